@@ -1,0 +1,12 @@
++define+TNV_BUILD_CLIENT
+-f rtl/tnv_common.f
+rtl/regs/tnv_regs.sv
+rtl/qctx/tnv_qctx.sv
+rtl/arb/tnv_arb.sv
+rtl/cmd/tnv_cmd.sv
+rtl/be/tnv_be.sv
+rtl/dptr/tnv_dptr.sv
+rtl/dma/tnv_dma.sv
+rtl/cpl/tnv_cpl.sv
+rtl/top/tnv_top.sv
+rtl/top/tnv_client_top.sv
