@@ -524,7 +524,8 @@ package tnv_pkg;
 
   // SQE fetch context carried through the read engine
   typedef struct packed {
-    logic [5:0] rsvd;
+    logic [FnW-1:0] fn;
+    logic rsvd;
     logic [QidW-1:0] sq;
     logic [QptrW-1:0] slot;
   } tnv_fetch_ctx_t;

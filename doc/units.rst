@@ -1,0 +1,188 @@
+Unit interfaces
+===============
+
+The units talk over valid-ready channels whose payloads are the structs of
+``tnv_pkg``. A transfer happens in a cycle where both valid and ready are high.
+Once valid is raised, the payload holds until the transfer. Channels named
+"pulse" have no ready and must be taken in the cycle they are shown. This page
+gives the meaning of every field that crosses a unit boundary. What is seen at
+the block's own ports is specified in the interface specification.
+
+Numbering
+---------
+
+Queue contexts are indexed by a global queue number. Admin queues come first
+(the admin queue pair of function f is number f), then the I/O pool. I/O queue
+y of function f is number ``num_fn + io_q_base(f) + y - 1``. In the client
+build there is one function, so I/O queue y is number y. MSI-X vector v of
+function f is global vector ``vec_base(f) + v``, which is v in the client build.
+Tags run from 0 to ``num_tags - 1``.
+
+Queue context operations
+------------------------
+
+Each of ``tnv_regs``, ``tnv_arb``, ``tnv_cmd``, ``tnv_cpl`` and ``tnv_rst`` has
+its own request channel into ``tnv_qctx`` (``qop_valid``, ``qop_ready``,
+``tnv_qop_t``). ``tnv_qctx`` accepts at most one operation per cycle over all
+sources. Every accepted operation produces exactly one result on the shared
+``qres_valid`` pulse, in acceptance order, with ``src`` naming the requester
+and ``tag`` echoed from the request. Every unit watches every result, because
+results also carry the state that the arbiter's bitmaps follow. Fields of a
+result that an operation does not define are zero. ``sq_avail`` and
+``cq_credit`` always give the state after the operation, for the operation's
+SQ and CQ.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operation
+     - request fields
+     - result
+   * - ``QopSqDoorbell``
+     - ``sq``, ``fn``, ``value`` = new tail
+     - ``err`` = ``QerrInvalidDoorbell`` when the SQ is not valid or belongs
+       to another function, ``QerrInvalidValue`` when the value is not below
+       the size or moves the tail back over entries not yet fetched, else
+       ``QerrNone``. ``sq_avail``, ``cq``, ``prio``.
+   * - ``QopCqDoorbell``
+     - ``cq``, ``fn``, ``value`` = new head
+     - ``err`` as above, with the value rule that the new head lies between
+       the old head and the tail. ``cq_credit`` after the credit is returned.
+   * - ``QopFetch``
+     - ``sq``, ``limit`` = the arbiter's cap (burst left, tags, quota, at
+       least 1), ``pair`` = take at least two entries or none
+     - ``count`` SQEs from ``slot`` at host address ``addr``, with ``count``
+       CQ entries reserved and the SQ's in-flight count raised by ``count``.
+       ``count`` is at most 8, never crosses the wrap and never crosses an
+       8-entry block, except a pair, which may cross the block. A pair at the
+       wrap returns ``count`` = 2 with ``wrap_split`` set: the first SQE is at
+       ``slot`` = size - 1, the second at slot 0. ``count`` = 0 with
+       ``QerrCqFull`` when the CQ has too little credit, or 0 with
+       ``QerrNoEffect`` when the SQ has no entries. ``cq``, ``fn``, ``prio``,
+       ``sq_avail``, ``cq_credit``.
+   * - ``QopConsume``
+     - ``sq``, ``value`` = number of SQEs accepted
+     - consumed head (the SQHD) advanced; ``sqhd`` after.
+   * - ``QopRewind``
+     - ``sq``, ``value`` = slot of the dropped fused first
+     - when the fetch head is ``value + 1`` (mod size) the fetch head moves
+       back to ``value``, one CQ reservation and one in-flight count are
+       returned and ``err`` = ``QerrNone``. Otherwise nothing changes and
+       ``err`` = ``QerrNoEffect``.
+   * - ``QopPost``
+     - ``sq``, ``tag``
+     - one reservation used, CQ tail advanced, SQ in-flight count lowered.
+       ``cq``, ``addr`` of the entry, ``slot`` = entry index, ``phase`` to
+       write, ``sqhd`` = consumed head, ``vec``, ``ien``, ``fn``.
+   * - ``QopReserve``
+     - ``sq``
+     - one CQ entry of the SQ's CQ reserved, or ``QerrCqFull`` with nothing
+       changed. ``cq_credit``.
+   * - ``QopCreateSq``
+     - ``sq``, ``cq``, ``fn``, ``base``, ``qsize_m1``, ``prio``
+     - ``QerrInUse`` when the SQ is already valid, ``QerrNoQueue`` when the CQ
+       is not valid, else created empty and attached to the CQ.
+   * - ``QopCreateCq``
+     - ``cq``, ``fn``, ``base``, ``qsize_m1``, ``vec``, ``ien``
+     - ``QerrInUse`` when the CQ is already valid, else created empty with
+       phase 1 and credit ``qsize_m1``.
+   * - ``QopDeleteSq``
+     - ``sq``
+     - SQ invalid and detached from its CQ. ``QerrNoQueue`` if it was not
+       valid.
+   * - ``QopDeleteCq``
+     - ``cq``
+     - ``QerrInUse`` when SQs are attached, else invalid.
+   * - ``QopClear``
+     - ``sq``, ``cq``
+     - both contexts at these numbers made invalid, whatever their state.
+
+CQ credit is the number of entries a CQ can still take: size minus one, minus
+posted entries not yet released by a CQ head doorbell, minus reservations.
+
+Fetch
+-----
+
+``tnv_arb`` sends ``tnv_fetch_req_t`` to ``tnv_dma``: ``addr`` of the first
+SQE, ``count`` from 1 to 8, ``sq``, first ``slot`` and ``fn``. ``tnv_dma``
+returns ``count`` beats on the SQE channel to ``tnv_cmd``, one SQE a beat, in
+slot order. Each beat's ``ctx`` is a ``tnv_fetch_ctx_t`` with the beat's own
+``fn``, ``sq`` and ``slot``. ``first`` and ``last`` mark the fetch's first and
+last beat, and ``err`` marks a beat whose read returned an error response.
+``fetch_done`` pulses once per fetch when its last beat is taken.
+
+Tag credits are owned by ``tnv_arb``. It starts with ``num_tags``, takes away
+the ``count`` of every fetch result and adds ``tag_return`` (0 to 2 a cycle),
+on which ``tnv_cmd`` returns one credit for each fetched SQE once the SQE's
+tag is free again, or at once for an SQE that took no tag.
+
+Host reads
+----------
+
+``tnv_hrd_req_t`` asks for ``len`` bytes from ``addr`` for function ``fn``.
+``ctx`` is the requester's own and comes back on each beat. The beats of one
+request arrive in order. Beat data is in host-address lanes: byte i of
+``data`` is the host byte at the 64-byte line address plus i. ``first_byte``
+is the lane of the beat's first requested byte and ``byte_count`` the number
+of requested bytes in the beat (1 to 64). ``first`` and ``last`` mark the
+request's first and last beat and ``err`` a beat whose response was an error
+or was gated.
+
+Commands, grants and transfers
+------------------------------
+
+``tnv_cmd`` hands each decoded command to ``tnv_be`` as ``tnv_be_cmd_t``:
+``admin`` selects an ADMIN message, ``xfer`` says a GRANT is expected,
+``linked`` and ``link_tag`` name the other half of a fused pair, and
+``xfer_len`` is the data length in bytes (zero for admin commands, whose
+length comes with the GRANT). ``tnv_be`` hands every accepted GRANT back to
+``tnv_cmd`` as ``tnv_grant_t``. ``tnv_cmd`` then reads the command table and
+starts the walk with ``tnv_xfer_t`` on the transfer channel to ``tnv_dptr``.
+
+``tnv_dptr`` presents segments on one channel per mover: host to buffer for
+Write, Dataset Management and admin data out, buffer to host for Read, Compare
+and admin data in. ``h2b_xfer`` and ``b2h_xfer`` carry the transfer record of
+the walk that owns the segment shown, valid with it. Once the first segment of
+a walk is taken, the channel shows only that walk's segments until its last.
+A segment gives ``addr`` and ``len`` in bytes. ``bucket`` marks an SGL bit
+bucket: the bytes are skipped on the host side. ``meta`` marks a separate
+metadata segment. A walk error is shown as a last segment with ``err`` set,
+``len`` zero and the status in ``status``. The lengths of a walk's data
+segments add up to ``len`` of its transfer.
+
+``tnv_dma`` reports the end of each transfer to ``tnv_be`` as ``tnv_xdone_t``
+once the walk and mover have released the tag and every host and buffer
+transaction of the transfer has its response. ``status`` is success, the walk
+error, Data Transfer Error for a host error response, Internal Error for a
+buffer error response, or Compare Failure.
+
+Completions
+-----------
+
+``tnv_cmd`` writes the tag table entry (``tnv_tagtab_t``, pulse) when it
+allocates a tag, before any completion request for it. Completion requests
+(``tnv_cpl_req_t``) come from ``tnv_cmd`` and ``tnv_be``. With ``has_tag`` the
+entry's SQ, CID and function come from the tag table and the tag is returned
+with ``tag_free`` once the entry is posted or dropped. Without it, ``sq``,
+``cid`` and ``fn`` are given directly. ``reserve`` asks ``tnv_cpl`` to take
+the CQ entry with ``QopReserve`` first, for completions that hold no
+reservation (asynchronous events). ``tnv_cpl`` writes entries and MSI-X
+messages through ``tnv_dma`` as ``tnv_hwr_req_t``: a 16-byte entry at a
+16-byte aligned address, or a message of ``data[31:0]`` at a dword address
+when ``msi`` is set. ``tnv_dma`` issues them on the one host write ID after
+every data write it accepted before, and answers each with one
+``tnv_hwr_rsp_t`` in order.
+
+Registers and events
+--------------------
+
+``tnv_regs`` drives ``fn_ctl`` for every function (CC.EN, CSTS.RDY, CC.AMS,
+CC.IOSQES, CC.IOCQES, CC.SHN) and pulses ``ctrl_reset`` of a function when its
+controller reset starts, so that units drop the function's per-function state.
+MSI-X table and PBA accesses go from ``tnv_regs`` to ``tnv_cpl`` as
+``tnv_mmio_req_t`` with the BAR0 offset, and every accepted access gets one
+``mmio_rsp_valid`` pulse. Events raised by the doorbell checks go from
+``tnv_regs`` to ``tnv_cmd`` as ``tnv_event_t``, and events raised by firmware
+come the same way from ``tnv_be``. ``tnv_be`` pulses ``cfs_set_all`` on a
+back-end protocol fault, and ``tnv_cpl`` pulses ``cfs_set_valid`` with the
+function whose entry or message write failed.
