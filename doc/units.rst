@@ -111,6 +111,13 @@ slot order. Each beat's ``ctx`` is a ``tnv_fetch_ctx_t`` with the beat's own
 last beat, and ``err`` marks a beat whose read returned an error response.
 ``fetch_done`` pulses once per fetch when its last beat is taken.
 
+An SQE whose beat came back with an error is read again. ``tnv_cmd`` asks
+``tnv_arb`` for a one-SQE read on the refetch channel (``tnv_fetch_req_t`` with
+``count`` = 1 and the slot's own address), and ``tnv_arb`` issues it ahead of
+new fetches without any queue context operation, since the slot's CQ
+reservation and tag credit are still held. ``tnv_cmd`` moves the consumed head
+with ``QopConsume`` only over slots whose SQEs it has taken, in fetch order.
+
 Tag credits are owned by ``tnv_arb``. It starts with ``num_tags``, takes away
 the ``count`` of every fetch result and adds ``tag_return`` (0 to 2 a cycle),
 on which ``tnv_cmd`` returns one credit for each fetched SQE once the SQE's

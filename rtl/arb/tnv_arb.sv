@@ -17,8 +17,12 @@ module tnv_arb
     input logic fetch_ready,
     output tnv_fetch_req_t fetch_req,
     input logic fetch_done,
-    input logic [1:0] tag_return
+    input logic [1:0] tag_return,
+    input logic refetch_valid,
+    output logic refetch_ready,
+    input tnv_fetch_req_t refetch_req
 );
+  assign refetch_ready = 1'b0;
   assign qop_valid = 1'b0;
   assign qop = '0;
   assign fetch_valid = 1'b0;

@@ -17,6 +17,9 @@ module tnv_cmd
     input logic qres_valid,
     input tnv_qres_t qres,
     output logic [1:0] tag_return,
+    output logic refetch_valid,
+    input logic refetch_ready,
+    output tnv_fetch_req_t refetch_req,
     output logic be_cmd_valid,
     input logic be_cmd_ready,
     output tnv_be_cmd_t be_cmd,
@@ -47,6 +50,8 @@ module tnv_cmd
   assign qop_valid = 1'b0;
   assign qop = '0;
   assign tag_return = '0;
+  assign refetch_valid = 1'b0;
+  assign refetch_req = '0;
   assign be_cmd_valid = 1'b0;
   assign be_cmd = '0;
   assign grant_ready = 1'b1;

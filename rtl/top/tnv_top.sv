@@ -78,6 +78,9 @@ module tnv_top
   logic sqe_ready;
   tnv_hrd_beat_t sqe_beat;
   logic [1:0] tag_return;
+  logic refetch_valid;
+  logic refetch_ready;
+  tnv_fetch_req_t refetch_req;
 
   // Command hand-off
   logic be_cmd_valid;
@@ -202,7 +205,10 @@ module tnv_top
       .fetch_ready(fetch_ready),
       .fetch_req(fetch_req),
       .fetch_done(fetch_done),
-      .tag_return(tag_return)
+      .tag_return(tag_return),
+      .refetch_valid(refetch_valid),
+      .refetch_ready(refetch_ready),
+      .refetch_req(refetch_req)
   );
 
   tnv_cmd #(
@@ -222,6 +228,9 @@ module tnv_top
       .qres_valid(qres_valid),
       .qres(qres),
       .tag_return(tag_return),
+      .refetch_valid(refetch_valid),
+      .refetch_ready(refetch_ready),
+      .refetch_req(refetch_req),
       .be_cmd_valid(be_cmd_valid),
       .be_cmd_ready(be_cmd_ready),
       .be_cmd(be_cmd),
