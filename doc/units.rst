@@ -73,7 +73,8 @@ SQ and CQ.
      - ``sq``, ``tag``
      - one reservation used, CQ tail advanced, SQ in-flight count lowered.
        ``cq``, ``addr`` of the entry, ``slot`` = entry index, ``phase`` to
-       write, ``sqhd`` = consumed head, ``vec``, ``ien``, ``fn``.
+       write, ``sqhd`` = consumed head, ``vec``, ``ien``, ``fn``, ``count`` =
+       the SQ's commands still in flight.
    * - ``QopReserve``
      - ``sq``
      - one CQ entry of the SQ's CQ reserved, or ``QerrCqFull`` with nothing
@@ -88,8 +89,12 @@ SQ and CQ.
        phase 1 and credit ``qsize_m1``.
    * - ``QopDeleteSq``
      - ``sq``
-     - SQ invalid and detached from its CQ. ``QerrNoQueue`` if it was not
-       valid.
+     - ``QerrNoQueue`` if the SQ is not valid. With commands in flight the SQ
+       is marked deleting (fetches return nothing and doorbells to it are
+       invalid) and the result is ``QerrInUse`` with ``count`` = commands in
+       flight. With none it is made invalid and detached from its CQ.
+       ``tnv_cmd`` repeats the operation after the SQ's last POST, whose
+       ``count`` reports zero commands in flight.
    * - ``QopDeleteCq``
      - ``cq``
      - ``QerrInUse`` when SQs are attached, else invalid.

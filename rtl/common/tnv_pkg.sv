@@ -367,7 +367,8 @@ package tnv_pkg;
     BeFlrRequest = 4'h5,
     BeEventRaise = 4'h6,
     BeFlushDone = 4'h7,
-    BeShutdownDone = 4'h8
+    BeShutdownDone = 4'h8,
+    BeEventUnmask = 4'h9
   } tnv_be_rsp_kind_e;
 
   // Payload views of a back-end response
