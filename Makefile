@@ -1,0 +1,42 @@
+# Trowbridge-NVMe build and test entry points
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= $(shell nproc)
+BUILDS := client enterprise
+
+include tools/tools.mk
+
+export SIM_RUN SIM_SEED SIM_RANDOM_STATE SIM_BUILD_ERROR ELAB_RUN
+
+.PHONY: all ci lint test elab model mutants mutants-draw clean
+
+all: ci
+
+ci: lint test elab mutants
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint: verilator $$b"; \
+	  verilator --lint-only -Wall rtl/lint/verilator.vlt -f rtl/tnv_$$b.f --top-module tnv_$${b}_top; \
+	  echo "lint: slang $$b"; \
+	  slang -q -Werror -f rtl/tnv_$$b.f --top tnv_$${b}_top; \
+	done; echo "lint: passed"
+
+test:
+	@dv/run_tests.sh $(BUILD)/test $(JOBS)
+
+elab:
+	@set -e; for b in $(BUILDS); do \
+	  echo "elab: $$b"; \
+	  $(ELAB_RUN) --top tnv_$${b}_top -f rtl/tnv_$$b.f; \
+	done; echo "elab: passed"
+
+model:
+	@model/run.sh $(BUILD)/model
+
+mutants:
+	@dv/mutants/run.sh $(BUILD)/mutants $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# Runs every unit testbench and top-level test; known failures are reported but do not fail the run
+set -uo pipefail
+out=${1:-build/test}
+jobs=${2:-4}
+: "${SIM_RUN:?SIM_RUN not set, run through make}"
+mkdir -p "$out"
+
+list="$out/tests.txt"
+: > "$list"
+for tbf in dv/unit/*/tb.f; do
+  [ -e "$tbf" ] || continue
+  unit=$(basename "$(dirname "$tbf")")
+  for seed in 1 2; do
+    echo "unit_$unit $seed $tbf tb_$unit tnv_$unit" >> "$list"
+  done
+done
+if [ -f dv/tests/list.txt ]; then
+  grep -v '^\s*#' dv/tests/list.txt | grep -v '^\s*$' | while read -r name seed; do
+    echo "$name $seed dv/tb/tb.f tb_top tnv_client_top" >> "$list"
+  done
+fi
+total=$(wc -l < "$list")
+if [ "$total" -eq 0 ]; then
+  echo "test: no test found"
+  exit 1
+fi
+
+run_one() {
+  local name=$1 seed=$2 flist=$3 top=$4 module=$5
+  local log="$out/${name}_${seed}.log"
+  local random=${SIM_RANDOM_STATE//SEED/$seed}
+  random=${random//MODULE/$module}
+  local plus=""
+  [ "$top" = tb_top ] && plus="+test=$name"
+  # shellcheck disable=SC2086
+  if timeout 600 $SIM_RUN -f "$flist" --top "$top" $SIM_SEED "$seed" $random $plus > "$log" 2>&1; then
+    echo "PASS $name $seed"
+  else
+    echo "FAIL $name $seed"
+  fi
+}
+export -f run_one
+export out
+
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$list" | sort > "$out/results.txt"
+
+known=dv/tests/known_failures.txt
+passed=0; failed=0; known_failed=0; fixed=0
+while read -r verdict name seed; do
+  is_known=0
+  if [ -f "$known" ] && grep -qE "^$name( |$)" "$known"; then is_known=1; fi
+  if [ "$verdict" = PASS ]; then
+    passed=$((passed + 1))
+    [ $is_known -eq 1 ] && { echo "now passes, remove from known failures: $name $seed"; fixed=$((fixed + 1)); }
+  elif [ $is_known -eq 1 ]; then
+    known_failed=$((known_failed + 1))
+    echo "known failure: $name $seed (see doc/known_issues.rst)"
+  else
+    failed=$((failed + 1))
+    echo "FAILED: $name $seed, log $out/${name}_${seed}.log"
+    tail -n 20 "$out/${name}_${seed}.log" | sed 's/^/    /'
+  fi
+done < "$out/results.txt"
+
+grep -h "MEASURE" "$out"/*.log 2>/dev/null | sort -u || true
+echo "known failures: $known_failed"
+echo "test: $passed passed, $failed failed"
+[ "$failed" -eq 0 ]
