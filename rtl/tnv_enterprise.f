@@ -4,6 +4,7 @@ rtl/regs/tnv_regs.sv
 rtl/qctx/tnv_qctx.sv
 rtl/arb/tnv_arb.sv
 rtl/cmd/tnv_cmd.sv
+rtl/be/tnv_be_queue.sv
 rtl/be/tnv_be.sv
 rtl/dptr/tnv_dptr.sv
 rtl/dma/tnv_dma.sv

@@ -1,3 +1,9 @@
+// Back-end message layer. Commands from tnv_cmd and transfer ends from the
+// movers share one output register towards the back end, with the two halves
+// of a fused pair kept adjacent. Every GRANT and DONE is checked against a
+// per-tag state in flops and queued in RAM queues deep enough for every tag,
+// so the response stream is never stalled by tnv_cmd or tnv_cpl. A response
+// that the tag's state does not expect is dropped and sets CFS in every function.
 module tnv_be
   import tnv_pkg::*;
 #(
@@ -35,21 +41,396 @@ module tnv_be
     output tnv_be_msix_t msix_ctl,
     output logic cfs_set_all
 );
-  assign be_req_valid = 1'b0;
-  assign be_req = '0;
-  assign be_rsp_ready = 1'b0;
-  assign be_cmd_ready = 1'b0;
-  assign xdone_ready = 1'b0;
-  assign grant_valid = 1'b0;
-  assign grant = '0;
-  assign cpl_valid = 1'b0;
-  assign cpl_req = '0;
-  assign ns_wr_valid = 1'b0;
-  assign ns_wr = '0;
-  assign fw_event_valid = 1'b0;
-  assign fw_event = '0;
-  assign msix_ctl_valid = 1'b0;
-  assign msix_ctl_fn = '0;
-  assign msix_ctl = '0;
-  assign cfs_set_all = 1'b0;
+
+  localparam int unsigned NumTags = Cfg.num_tags;
+  localparam int unsigned TagIdxW = (NumTags > 1) ? $clog2(NumTags) : 1;
+  localparam int unsigned CountW = $clog2(NumTags + 1);
+  localparam int unsigned EventDepth = 4;
+  localparam int unsigned EventCountW = $clog2(EventDepth + 1);
+
+  typedef enum logic [1:0] {
+    TagFree = 2'd0,
+    TagWaitGrant = 2'd1,
+    TagGranted = 2'd2,
+    TagWaitDone = 2'd3
+  } tag_state_e;
+
+  // Outgoing message with the bit that says whether a GRANT will follow
+  typedef struct packed {
+    tnv_be_req_kind_e kind;
+    logic [TagW-1:0] tag;
+    logic [FnW-1:0] fn;
+    logic linked;
+    logic [TagW-1:0] link_tag;
+    tnv_status_t status;
+    logic [LenW-1:0] xfer_len;
+    tnv_sqe_t sqe;
+    logic xfer;
+  } out_msg_t;
+
+  typedef struct packed {
+    logic [TagW-1:0] tag;
+    tnv_status_t status;
+    logic [31:0] dw0;
+  } cpl_entry_t;
+
+  tag_state_e tag_state_q[NumTags];
+  logic [NumTags-1:0] xfer_failed_q;
+
+  // Output arbitration
+  logic pair_lock_q;
+  logic prefer_xdone_q;
+  logic out_in_valid;
+  logic out_in_ready;
+  out_msg_t out_in;
+  logic take_cmd;
+  logic take_xdone;
+  logic out_valid;
+  out_msg_t out_msg;
+  logic send;
+  logic [TagIdxW-1:0] send_tag;
+
+  assign be_cmd_ready = out_in_ready && (pair_lock_q || !xdone_valid || !prefer_xdone_q);
+  assign xdone_ready = out_in_ready && !pair_lock_q && (!be_cmd_valid || prefer_xdone_q);
+  assign take_cmd = be_cmd_valid && be_cmd_ready;
+  assign take_xdone = xdone_valid && xdone_ready;
+  assign out_in_valid = take_cmd || take_xdone;
+
+  always_comb begin
+    out_in = '0;
+    if (take_cmd) begin
+      out_in.kind = be_cmd.admin ? BeAdmin : BeCommand;
+      out_in.tag = be_cmd.tag;
+      out_in.fn = be_cmd.fn;
+      out_in.linked = be_cmd.linked;
+      out_in.link_tag = be_cmd.link_tag;
+      out_in.xfer_len = be_cmd.xfer_len;
+      out_in.sqe = be_cmd.sqe;
+      out_in.xfer = be_cmd.xfer;
+    end else begin
+      out_in.kind = BeTransferDone;
+      out_in.tag = xdone.tag;
+      out_in.status = xdone.status;
+    end
+  end
+
+  // Fused pair stays adjacent
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_lock_q <= 1'b0;
+      prefer_xdone_q <= 1'b0;
+    end else begin
+      if (take_cmd) begin
+        pair_lock_q <= be_cmd.linked && (be_cmd.sqe.fuse == FuseFirst);
+        prefer_xdone_q <= 1'b1;
+      end else if (take_xdone) begin
+        prefer_xdone_q <= 1'b0;
+      end
+    end
+  end
+
+  tnv_skid #(
+      .data_t(out_msg_t)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(out_in_valid),
+      .in_ready(out_in_ready),
+      .in_data(out_in),
+      .out_valid(out_valid),
+      .out_ready(be_req_ready),
+      .out_data(out_msg)
+  );
+
+  assign be_req_valid = out_valid;
+  assign send = out_valid && be_req_ready;
+  assign send_tag = out_msg.tag[TagIdxW-1:0];
+
+  always_comb begin
+    be_req = '0;
+    be_req.kind = out_msg.kind;
+    be_req.tag = out_msg.tag;
+    be_req.fn = out_msg.fn;
+    be_req.linked = out_msg.linked;
+    be_req.link_tag = out_msg.link_tag;
+    be_req.status = out_msg.status;
+    be_req.xfer_len = out_msg.xfer_len;
+    be_req.sqe = out_msg.sqe;
+  end
+
+  // Response check
+  logic rsp_enable_q;
+  logic rsp_take;
+  logic [TagIdxW-1:0] rsp_tag;
+  logic rsp_tag_known;
+  tag_state_e rsp_state;
+  logic rsp_is_grant;
+  logic rsp_is_done;
+  logic grant_ok;
+  logic done_ok;
+  logic rsp_fault;
+  logic [EventCountW-1:0] event_count;
+  logic event_in_ready;
+  logic event_push;
+
+  assign be_rsp_ready = rsp_enable_q && (event_count != EventCountW'(EventDepth));
+  assign rsp_take = be_rsp_valid && be_rsp_ready;
+  assign rsp_tag = be_rsp.tag[TagIdxW-1:0];
+  assign rsp_tag_known = (32'(be_rsp.tag) < NumTags);
+  assign rsp_state = tag_state_q[rsp_tag];
+  assign rsp_is_grant = (be_rsp.kind == BeGrant);
+  assign rsp_is_done = (be_rsp.kind == BeDone);
+
+  // A DONE may come straight from waiting for GRANT, when the back end
+  // ends a command with data without moving any.
+  assign grant_ok = rsp_take && rsp_is_grant && rsp_tag_known && (rsp_state == TagWaitGrant);
+  assign done_ok = rsp_take && rsp_is_done && rsp_tag_known &&
+      ((rsp_state == TagWaitDone) || (rsp_state == TagWaitGrant));
+  assign rsp_fault = rsp_take && (rsp_is_grant || rsp_is_done) && !grant_ok && !done_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_enable_q <= 1'b0;
+    end else begin
+      rsp_enable_q <= 1'b1;
+    end
+  end
+
+  // Per-tag state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < NumTags; i++) begin
+        tag_state_q[i] <= TagFree;
+      end
+      xfer_failed_q <= '0;
+    end else begin
+      if (send) begin
+        if (out_msg.kind == BeTransferDone) begin
+          tag_state_q[send_tag] <= TagWaitDone;
+        end else begin
+          tag_state_q[send_tag]   <= out_msg.xfer ? TagWaitGrant : TagWaitDone;
+          xfer_failed_q[send_tag] <= 1'b0;
+        end
+      end
+      if (take_xdone && (xdone.status.sct != SctGeneric || xdone.status.sc != ScSuccess)) begin
+        xfer_failed_q[xdone.tag[TagIdxW-1:0]] <= 1'b1;
+      end
+      if (grant_ok) tag_state_q[rsp_tag] <= TagGranted;
+      if (done_ok) tag_state_q[rsp_tag] <= TagFree;
+    end
+  end
+
+  // Transfer status by tag, read back at DONE
+  tnv_status_t xfer_status_rdata;
+
+  tnv_ram_1r1w #(
+      .Depth(NumTags),
+      .Width($bits(tnv_status_t))
+  ) u_xfer_status (
+      .clk(clk),
+      .re(done_ok),
+      .raddr(rsp_tag),
+      .rdata(xfer_status_rdata),
+      .we(take_xdone),
+      .waddr(xdone.tag[TagIdxW-1:0]),
+      .wdata(xdone.status)
+  );
+
+  // Second stage: queue grants and completions
+  logic grant_s1_q;
+  logic done_s1_q;
+  logic xfer_failed_s1_q;
+  logic fault_q;
+  logic [TagW-1:0] tag_s1_q;
+  tnv_be_payload_t payload_s1_q;
+  tnv_grant_t grant_in;
+  cpl_entry_t cpl_in;
+  cpl_entry_t cpl_out;
+  logic grant_in_ready;
+  logic cpl_in_ready;
+  logic [CountW-1:0] grant_count;
+  logic [CountW-1:0] cpl_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_s1_q <= 1'b0;
+      done_s1_q <= 1'b0;
+      fault_q <= 1'b0;
+    end else begin
+      grant_s1_q <= grant_ok;
+      done_s1_q <= done_ok;
+      fault_q <= rsp_fault;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_ok || done_ok) begin
+      tag_s1_q <= be_rsp.tag;
+      payload_s1_q <= be_rsp.payload;
+      xfer_failed_s1_q <= xfer_failed_q[rsp_tag];
+    end
+  end
+
+  assign cfs_set_all = fault_q;
+
+  assign grant_in.tag = tag_s1_q;
+  assign grant_in.buf_addr = payload_s1_q.grant.buf_addr;
+  assign grant_in.xfer_len = payload_s1_q.grant.xfer_len;
+
+  // The transfer's own error wins over the back end's status
+  assign cpl_in.tag = tag_s1_q;
+  assign cpl_in.status = xfer_failed_s1_q ? xfer_status_rdata : payload_s1_q.done.status;
+  assign cpl_in.dw0 = payload_s1_q.done.dw0;
+
+  tnv_be_queue #(
+      .data_t(tnv_grant_t),
+      .Depth (NumTags)
+  ) u_grant_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(grant_s1_q),
+      .in_ready(grant_in_ready),
+      .in_data(grant_in),
+      .out_valid(grant_valid),
+      .out_ready(grant_ready),
+      .out_data(grant),
+      .count(grant_count)
+  );
+
+  tnv_be_queue #(
+      .data_t(cpl_entry_t),
+      .Depth (NumTags)
+  ) u_cpl_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(done_s1_q),
+      .in_ready(cpl_in_ready),
+      .in_data(cpl_in),
+      .out_valid(cpl_valid),
+      .out_ready(cpl_ready),
+      .out_data(cpl_out),
+      .count(cpl_count)
+  );
+
+  always_comb begin
+    cpl_req = '0;
+    cpl_req.has_tag = 1'b1;
+    cpl_req.tag = cpl_out.tag;
+    cpl_req.dw0 = cpl_out.dw0;
+    cpl_req.status = cpl_out.status;
+  end
+
+  // Configuration and events from firmware
+  tnv_event_t event_in;
+
+  assign event_push = rsp_take && (be_rsp.kind == BeEventRaise);
+  assign event_in.fn = be_rsp.fn;
+  assign event_in.event_type = be_rsp.payload.event_raise.event_type;
+  assign event_in.event_info = be_rsp.payload.event_raise.event_info;
+  assign event_in.log_page = be_rsp.payload.event_raise.log_page;
+
+  tnv_fifo #(
+      .data_t(tnv_event_t),
+      .Depth (EventDepth)
+  ) u_event_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(event_push),
+      .in_ready(event_in_ready),
+      .in_data(event_in),
+      .out_valid(fw_event_valid),
+      .out_ready(fw_event_ready),
+      .out_data(fw_event),
+      .count(event_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ns_wr_valid <= 1'b0;
+      msix_ctl_valid <= 1'b0;
+    end else begin
+      ns_wr_valid <= rsp_take && (be_rsp.kind == BeNsConfig);
+      msix_ctl_valid <= rsp_take && (be_rsp.kind == BeMsixControl);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_take && (be_rsp.kind == BeNsConfig)) ns_wr <= be_rsp.payload.ns;
+    if (rsp_take && (be_rsp.kind == BeMsixControl)) begin
+      msix_ctl_fn <= be_rsp.fn;
+      msix_ctl <= be_rsp.payload.msix;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Message order per tag
+  a_command_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send && out_msg.kind != BeTransferDone |-> tag_state_q[send_tag] == TagFree);
+  a_transfer_done_when_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send && out_msg.kind == BeTransferDone |-> tag_state_q[send_tag] == TagGranted);
+  a_xdone_when_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_xdone |-> tag_state_q[xdone.tag[TagIdxW-1:0]] == TagGranted);
+  a_tags_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (take_cmd |-> 32'(be_cmd.tag) < NumTags) and (take_xdone |-> 32'(xdone.tag) < NumTags));
+  a_pair_adjacent :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_lock_q |-> !take_xdone);
+  a_one_state_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send && (grant_ok || done_ok) |-> send_tag != rsp_tag);
+
+  // Queues never overflow
+  a_grant_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_s1_q |-> grant_in_ready && 32'(grant_count) < NumTags);
+  a_cpl_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_s1_q |-> cpl_in_ready && 32'(cpl_count) < NumTags);
+  a_event_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) event_push |-> event_in_ready);
+
+  // Responses are held back only by a full event queue
+  a_rsp_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_enable_q && event_in_ready |-> be_rsp_ready);
+  a_fault_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_fault |-> !grant_ok && !done_ok);
+
+  // Handshake stability
+  a_be_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_req_valid && !be_req_ready |=> be_req_valid && $stable(
+      be_req
+  ));
+  a_grant_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_valid && !grant_ready |=> grant_valid && $stable(
+      grant
+  ));
+  a_cpl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && !cpl_ready |=> cpl_valid && $stable(
+      cpl_req
+  ));
+  a_event_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fw_event_valid && !fw_event_ready |=> fw_event_valid && $stable(
+      fw_event
+  ));
+  a_be_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_cmd_valid && !be_cmd_ready |=> be_cmd_valid && $stable(
+      be_cmd
+  ));
+  a_xdone_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xdone_valid && !xdone_ready |=> xdone_valid && $stable(
+      xdone
+  ));
+`endif
+
 endmodule

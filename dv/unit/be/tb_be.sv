@@ -1,0 +1,472 @@
+// Unit testbench of tnv_be with a back-end model, a transfer model and faults
+module tb_be;
+  import tnv_pkg::*;
+
+  localparam tnv_cfg_t Cfg = TNV_CLIENT;
+  localparam int unsigned NumTags = Cfg.num_tags;
+  localparam int unsigned NumCmds = 3000;
+  localparam int unsigned Watchdog = 400000;
+
+  // Tag life as the testbench sees it
+  typedef enum int {
+    Pool,
+    Queued,
+    AtBackEnd,
+    Granted,
+    Moving,
+    Finished,
+    WaitDone,
+    DoneSent
+  } life_e;
+
+  typedef struct {
+    int due;
+    tnv_be_rsp_kind_e kind;
+    int tag;
+    tnv_be_payload_t payload;
+    bit fault;
+  } rsp_item_t;
+
+  typedef struct {
+    int due;
+    tnv_xdone_t xdone;
+  } xdone_item_t;
+
+  logic clk;
+  logic rst_n;
+  logic be_req_valid;
+  logic be_req_ready;
+  tnv_be_req_t be_req;
+  logic be_rsp_valid;
+  logic be_rsp_ready;
+  tnv_be_rsp_t be_rsp;
+  logic be_cmd_valid;
+  logic be_cmd_ready;
+  tnv_be_cmd_t be_cmd;
+  logic xdone_valid;
+  logic xdone_ready;
+  tnv_xdone_t xdone;
+  logic grant_valid;
+  logic grant_ready;
+  tnv_grant_t grant;
+  logic cpl_valid;
+  logic cpl_ready;
+  tnv_cpl_req_t cpl_req;
+  logic ns_wr_valid;
+  tnv_be_ns_t ns_wr;
+  logic fw_event_valid;
+  logic fw_event_ready;
+  tnv_event_t fw_event;
+  logic msix_ctl_valid;
+  logic [FnW-1:0] msix_ctl_fn;
+  tnv_be_msix_t msix_ctl;
+  logic cfs_set_all;
+
+  tnv_be #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .be_req_valid(be_req_valid),
+      .be_req_ready(be_req_ready),
+      .be_req(be_req),
+      .be_rsp_valid(be_rsp_valid),
+      .be_rsp_ready(be_rsp_ready),
+      .be_rsp(be_rsp),
+      .be_cmd_valid(be_cmd_valid),
+      .be_cmd_ready(be_cmd_ready),
+      .be_cmd(be_cmd),
+      .xdone_valid(xdone_valid),
+      .xdone_ready(xdone_ready),
+      .xdone(xdone),
+      .grant_valid(grant_valid),
+      .grant_ready(grant_ready),
+      .grant(grant),
+      .cpl_valid(cpl_valid),
+      .cpl_ready(cpl_ready),
+      .cpl_req(cpl_req),
+      .ns_wr_valid(ns_wr_valid),
+      .ns_wr(ns_wr),
+      .fw_event_valid(fw_event_valid),
+      .fw_event_ready(fw_event_ready),
+      .fw_event(fw_event),
+      .msix_ctl_valid(msix_ctl_valid),
+      .msix_ctl_fn(msix_ctl_fn),
+      .msix_ctl(msix_ctl),
+      .cfs_set_all(cfs_set_all)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  life_e life[NumTags];
+  bit cmd_xfer[NumTags];
+  tnv_status_t xfer_status[NumTags];
+  tnv_status_t exp_status[NumTags];
+  logic [31:0] exp_dw0[NumTags];
+  tnv_be_grant_t granted[NumTags];
+
+  int cycle;
+  int passed;
+  int failed;
+  int issued;
+  int completed;
+  int faults_sent;
+  int cfs_seen;
+  int ns_seen;
+  int ns_sent;
+  int events_seen;
+  int events_sent;
+  bit traffic_on;
+  bit expect_partner;
+  int partner_tag;
+  int cmd_plan[$];
+  tnv_be_cmd_t cmd_next[$];
+  rsp_item_t rsp_list[$];
+  xdone_item_t xdone_list[$];
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("tb_be: %s at cycle %0d", what, cycle);
+    end
+  endtask
+
+  function automatic tnv_status_t random_error();
+    tnv_status_t s;
+    s = '0;
+    s.sct = SctGeneric;
+    s.sc = ($urandom_range(0, 1) != 0) ? ScDataXferError : ScInternalError;
+    return s;
+  endfunction
+
+  function automatic int free_tag();
+    int start;
+    start = $urandom_range(0, NumTags - 1);
+    for (int i = 0; i < NumTags; i++) begin
+      if (life[(start+i)%NumTags] == Pool) return (start + i) % NumTags;
+    end
+    return -1;
+  endfunction
+
+  function automatic tnv_be_cmd_t make_cmd(input int tag, input bit fused_first,
+                                           input bit fused_second, input int link);
+    tnv_be_cmd_t c;
+    c = '0;
+    c.tag = TagW'(tag);
+    c.fn = FnW'($urandom_range(0, 31));
+    c.admin = !fused_first && !fused_second && ($urandom_range(0, 7) == 0);
+    c.xfer = fused_first || fused_second || ($urandom_range(0, 3) != 0);
+    c.linked = fused_first || fused_second;
+    c.link_tag = TagW'(link);
+    c.xfer_len = 32'($urandom_range(1, 64) * 4096);
+    c.sqe.opc = fused_first ? OpcCompare : OpcRead;
+    c.sqe.fuse = fused_first ? FuseFirst : (fused_second ? FuseSecond : FuseNone);
+    c.sqe.cid = 16'($urandom);
+    c.sqe.cdw10 = $urandom;
+    return c;
+  endfunction
+
+  // Commands, with fused pairs back to back
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      be_cmd_valid <= 1'b0;
+    end else begin
+      if (be_cmd_valid && be_cmd_ready) begin
+        void'(cmd_next.pop_front());
+      end
+      if (cmd_next.size() == 0 && traffic_on && issued < NumCmds && $urandom_range(0, 3) != 0) begin
+        int first;
+        int second;
+        first = free_tag();
+        if (first >= 0) begin
+          life[first] = Queued;
+          second = free_tag();
+          if (second >= 0 && $urandom_range(0, 7) == 0) begin
+            life[second] = Queued;
+            cmd_next.push_back(make_cmd(first, 1'b1, 1'b0, second));
+            cmd_next.push_back(make_cmd(second, 1'b0, 1'b1, first));
+            issued += 2;
+          end else begin
+            life[first] = Queued;
+            cmd_next.push_back(make_cmd(first, 1'b0, 1'b0, 0));
+            issued++;
+          end
+          cmd_xfer[first] = cmd_next[0].xfer;
+          if (cmd_next.size() > 1) cmd_xfer[second] = cmd_next[1].xfer;
+        end
+      end
+      // Valid may drop only between commands of different pairs
+      be_cmd_valid <= cmd_next.size() != 0;
+      if (cmd_next.size() != 0) be_cmd <= cmd_next[0];
+    end
+  end
+
+  // Back-end model
+  function automatic void schedule(input tnv_be_rsp_kind_e kind, input int tag, input int delay);
+    rsp_item_t item;
+    item.due = cycle + delay;
+    item.kind = kind;
+    item.tag = tag;
+    item.payload = '0;
+    item.fault = 1'b0;
+    if (kind == BeGrant) begin
+      item.payload.grant.buf_addr = BaddrW'({$urandom, $urandom});
+      item.payload.grant.xfer_len = 32'($urandom_range(1, 64) * 512);
+    end else begin
+      item.payload.done.status = ($urandom_range(0, 9) == 0) ? random_error() : '0;
+      item.payload.done.dw0 = $urandom;
+    end
+    rsp_list.push_back(item);
+  endfunction
+
+  function automatic int pick_fault_tag(input life_e want);
+    int start;
+    start = $urandom_range(0, NumTags - 1);
+    for (int i = 0; i < NumTags; i++) begin
+      if (life[(start+i)%NumTags] == want) return (start + i) % NumTags;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit make_fault(output rsp_item_t item);
+    int tag;
+    item.due = cycle;
+    item.payload = '0;
+    item.fault = 1'b1;
+    case ($urandom_range(
+        0, 3
+    ))
+      0: begin
+        item.kind = ($urandom_range(0, 1) != 0) ? BeGrant : BeDone;
+        item.tag  = NumTags + $urandom_range(0, 1023 - NumTags);
+        return 1'b1;
+      end
+      1: begin
+        tag = pick_fault_tag(Pool);
+        item.kind = BeDone;
+        item.tag = tag;
+        return tag >= 0;
+      end
+      2: begin
+        tag = pick_fault_tag(($urandom_range(0, 1) != 0) ? Finished : WaitDone);
+        item.kind = BeGrant;
+        item.tag = tag;
+        return tag >= 0;
+      end
+      default: begin
+        tag = pick_fault_tag(Moving);
+        item.kind = ($urandom_range(0, 1) != 0) ? BeGrant : BeDone;
+        item.tag = tag;
+        return tag >= 0;
+      end
+    endcase
+  endfunction
+
+  rsp_item_t rsp_now;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      be_rsp_valid <= 1'b0;
+      be_req_ready <= 1'b0;
+      expect_partner = 1'b0;
+    end else begin
+      // Messages from the unit
+      if (be_req_valid && be_req_ready) begin
+        int tag;
+        tag = int'(be_req.tag);
+        if (expect_partner) begin
+          check(be_req.kind == BeCommand && tag == partner_tag, "fused pair split on be_req");
+          expect_partner = 1'b0;
+        end
+        if (be_req.kind == BeCommand || be_req.kind == BeAdmin) begin
+          check(life[tag] == Queued, "COMMAND for a tag not queued");
+          life[tag] = AtBackEnd;
+          if (be_req.linked && be_req.sqe.fuse == FuseFirst) begin
+            expect_partner = 1'b1;
+            partner_tag = int'(be_req.link_tag);
+          end
+          if (cmd_xfer[tag] && $urandom_range(0, 7) != 0)
+            schedule(BeGrant, tag, $urandom_range(1, 40));
+          else schedule(BeDone, tag, $urandom_range(1, 40));
+        end else if (be_req.kind == BeTransferDone) begin
+          check(life[tag] == Finished, "TRANSFER_DONE for a tag not finished");
+          check(be_req.status == xfer_status[tag], "TRANSFER_DONE status");
+          life[tag] = WaitDone;
+          schedule(BeDone, tag, $urandom_range(1, 40));
+        end else begin
+          check(1'b0, "unexpected message kind");
+        end
+      end
+      be_req_ready <= ($urandom_range(0, 3) != 0);
+
+      // Responses: one at a time, held until taken
+      if (be_rsp_valid && be_rsp_ready) begin
+        if (rsp_now.fault) begin
+          faults_sent++;
+        end else if (rsp_now.kind == BeGrant) begin
+          check(life[rsp_now.tag] == AtBackEnd, "GRANT model order");
+          life[rsp_now.tag] = Granted;
+          granted[rsp_now.tag] = rsp_now.payload.grant;
+        end else if (rsp_now.kind == BeDone) begin
+          check(life[rsp_now.tag] == AtBackEnd || life[rsp_now.tag] == WaitDone,
+                "DONE model order");
+          life[rsp_now.tag] = DoneSent;
+          exp_status[rsp_now.tag] = (xfer_status[rsp_now.tag] != '0) ? xfer_status[rsp_now.tag] :
+              rsp_now.payload.done.status;
+          exp_dw0[rsp_now.tag] = rsp_now.payload.done.dw0;
+        end else if (rsp_now.kind == BeNsConfig) begin
+          ns_sent++;
+        end else if (rsp_now.kind == BeEventRaise) begin
+          events_sent++;
+        end
+        be_rsp_valid <= 1'b0;
+      end
+      if (!(be_rsp_valid && !be_rsp_ready) && $urandom_range(0, 1) != 0) begin
+        int idx;
+        idx = -1;
+        for (int i = 0; i < rsp_list.size(); i++) begin
+          if (rsp_list[i].due <= cycle) begin
+            idx = i;
+            break;
+          end
+        end
+        // A fault goes out only when it will be taken next cycle, so the tag
+        // cannot change state while it waits.
+        if (dut.event_count < 2 && $urandom_range(0, 60) == 0 && make_fault(rsp_now)) begin
+          be_rsp_valid <= 1'b1;
+        end else if ($urandom_range(0, 200) == 0) begin
+          rsp_now.fault = 1'b0;
+          rsp_now.tag = 0;
+          rsp_now.payload = '0;
+          rsp_now.kind = ($urandom_range(0, 1) != 0) ? BeNsConfig : BeEventRaise;
+          rsp_now.payload.ns.nsze = {$urandom, $urandom};
+          be_rsp_valid <= 1'b1;
+        end else if (idx >= 0) begin
+          rsp_now = rsp_list[idx];
+          rsp_list.delete(idx);
+          be_rsp_valid <= 1'b1;
+        end
+      end
+      be_rsp.kind <= rsp_now.kind;
+      be_rsp.tag <= TagW'(rsp_now.tag);
+      be_rsp.fn <= '0;
+      be_rsp.payload <= rsp_now.payload;
+    end
+  end
+
+  // Transfer model: takes grants, reports transfer ends
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_ready <= 1'b0;
+      xdone_valid <= 1'b0;
+    end else begin
+      if (grant_valid && grant_ready) begin
+        int tag;
+        xdone_item_t item;
+        tag = int'(grant.tag);
+        check(life[tag] == Granted, "grant for a tag not granted");
+        check(grant.buf_addr == granted[tag].buf_addr && grant.xfer_len == granted[tag].xfer_len,
+              "grant payload");
+        life[tag] = Moving;
+        item.due = cycle + $urandom_range(1, 60);
+        item.xdone.tag = grant.tag;
+        item.xdone.status = ($urandom_range(0, 5) == 0) ? random_error() : '0;
+        xfer_status[tag] = item.xdone.status;
+        xdone_list.push_back(item);
+      end
+      grant_ready <= ($urandom_range(0, 2) != 0);
+
+      if (xdone_valid && xdone_ready) begin
+        life[int'(xdone.tag)] = Finished;
+        void'(xdone_list.pop_front());
+      end
+      xdone_valid <= (xdone_list.size() != 0) && (xdone_list[0].due <= cycle);
+      if (xdone_list.size() != 0) xdone <= xdone_list[0].xdone;
+    end
+  end
+
+  // Completions and side outputs
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_ready <= 1'b0;
+      fw_event_ready <= 1'b0;
+    end else begin
+      cycle++;
+      if (cpl_valid && cpl_ready) begin
+        int tag;
+        tag = int'(cpl_req.tag);
+        check(cpl_req.has_tag, "completion without tag");
+        check(life[tag] == DoneSent, "completion for a tag without DONE");
+        check(cpl_req.status == exp_status[tag], "completion status");
+        check(cpl_req.dw0 == exp_dw0[tag], "completion DW0");
+        xfer_status[tag] = '0;
+        life[tag] = Pool;
+        completed++;
+      end
+      cpl_ready <= ($urandom_range(0, 2) != 0);
+      if (fw_event_valid && fw_event_ready) events_seen++;
+      fw_event_ready <= ($urandom_range(0, 1) != 0);
+      if (cfs_set_all) cfs_seen++;
+      if (ns_wr_valid) ns_seen++;
+    end
+  end
+
+  // Response stream must stay open
+  always @(posedge clk) begin
+    if (rst_n && dut.rsp_enable_q && !be_rsp_ready && dut.event_count != 4) begin
+      check(1'b0, "be_rsp_ready low with room");
+    end
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    traffic_on = 1'b0;
+    for (int i = 0; i < NumTags; i++) begin
+      life[i] = Pool;
+      xfer_status[i] = '0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Idle latency from be_cmd to be_req
+    begin
+      int start;
+      tnv_be_cmd_t c;
+      c = make_cmd(7, 1'b0, 1'b0, 0);
+      cmd_xfer[7] = c.xfer;
+      life[7] = Queued;
+      issued++;
+      cmd_next.push_back(c);
+      @(posedge clk);
+      start = cycle;
+      while (!(be_req_valid && be_req.tag == 7)) @(posedge clk);
+      check(cycle - start <= 2, $sformatf("idle latency %0d cycles", cycle - start));
+    end
+
+    traffic_on = 1'b1;
+    while (completed < issued || issued < NumCmds) begin
+      @(posedge clk);
+      if (cycle > Watchdog) begin
+        check(1'b0, "watchdog");
+        break;
+      end
+    end
+    repeat (50) @(posedge clk);
+    check(rsp_list.size() == 0 && xdone_list.size() == 0, "model queues drained");
+    check(cfs_seen == faults_sent, $sformatf("CFS pulses %0d for %0d faults", cfs_seen, faults_sent
+          ));
+    check(faults_sent > 10, "enough faults injected");
+    check(ns_seen == ns_sent, "NS_CONFIG pulses");
+    check(events_seen == events_sent, "events passed on");
+    check(completed == issued, "every command completed once");
+    $display("tb_be: %0d commands, %0d faults, %0d cycles", completed, faults_sent, cycle);
+    $display("tb_be: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_be failed");
+    $finish;
+  end
+
+endmodule
