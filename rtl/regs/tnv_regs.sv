@@ -1,3 +1,8 @@
+// Controller registers of every function, doorbell decode and the enable
+// sequence. We decode one AXI-Lite access at a time: registers answer at once,
+// a doorbell becomes one queue context operation, and an MSI-X table access
+// waits for tnv_cpl. Setting CC.EN creates the admin queue pair before CSTS.RDY
+// rises, and clearing it clears every queue of the function before RDY falls.
 module tnv_regs
   import tnv_pkg::*;
 #(
@@ -13,7 +18,9 @@ module tnv_regs
     input logic qop_ready,
     output tnv_qop_t qop,
     input logic qres_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // results carry fields for every unit
     input tnv_qres_t qres,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic mmio_valid,
     input logic mmio_ready,
     output tnv_mmio_req_t mmio_req,
@@ -28,13 +35,702 @@ module tnv_regs
     input logic cfs_set_valid,
     input logic [FnW-1:0] cfs_set_fn
 );
-  assign s_axil_rsp = '0;
-  assign qop_valid = 1'b0;
-  assign qop = '0;
-  assign mmio_valid = 1'b0;
-  assign mmio_req = '0;
-  assign event_valid = 1'b0;
-  assign event_out = '0;
-  assign fn_ctl = '{default: '0};
-  assign ctrl_reset = '0;
+
+  localparam int unsigned NumFn = Cfg.num_fn;
+  localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
+
+  // Queue and vector ranges are split evenly between functions until the
+  // function manager hands them out.
+  localparam int unsigned IoPerFn = (Cfg.num_q - Cfg.num_fn) / Cfg.num_fn;
+  localparam int unsigned VecPerFn = Cfg.num_vec / Cfg.num_fn;
+
+  localparam int unsigned DbIdxW = 11;
+  localparam int unsigned EventDepth = 8;
+  localparam int unsigned EventCntW = $clog2(EventDepth + 1);
+  localparam int unsigned ClearCntW = 8;
+
+  // BAR0 offsets
+  localparam logic [AxilAddrW-1:0] OffCapLo = 16'h0000;
+  localparam logic [AxilAddrW-1:0] OffCapHi = 16'h0004;
+  localparam logic [AxilAddrW-1:0] OffVs = 16'h0008;
+  localparam logic [AxilAddrW-1:0] OffIntms = 16'h000C;
+  localparam logic [AxilAddrW-1:0] OffIntmc = 16'h0010;
+  localparam logic [AxilAddrW-1:0] OffCc = 16'h0014;
+  localparam logic [AxilAddrW-1:0] OffCsts = 16'h001C;
+  localparam logic [AxilAddrW-1:0] OffAqa = 16'h0024;
+  localparam logic [AxilAddrW-1:0] OffAsqLo = 16'h0028;
+  localparam logic [AxilAddrW-1:0] OffAsqHi = 16'h002C;
+  localparam logic [AxilAddrW-1:0] OffAcqLo = 16'h0030;
+  localparam logic [AxilAddrW-1:0] OffAcqHi = 16'h0034;
+  localparam logic [AxilAddrW-1:0] OffDoorbell = 16'h1000;
+
+  // CAP: MQES FFFFh, CQR, AMS WRR with urgent, TO 20, CSS NVM
+  localparam logic [31:0] CapLoValue = 32'h1403_FFFF;
+  localparam logic [31:0] CapHiValue = 32'h0000_0020;
+  localparam logic [31:0] VsValue = 32'h0002_0000;
+
+  localparam logic [2:0] AmsRoundRobin = 3'b000;
+  localparam logic [2:0] AmsWrrUrgent = 3'b001;
+  localparam logic [1:0] ShstNormal = 2'b00;
+  localparam logic [1:0] ShstOccurring = 2'b01;
+  localparam logic [1:0] ShstComplete = 2'b10;
+  localparam logic [1:0] PrioUrgent = 2'b00;
+
+  typedef struct packed {
+    logic [7:0] rsvd_hi;
+    logic [3:0] iocqes;
+    logic [3:0] iosqes;
+    logic [1:0] shn;
+    logic [2:0] ams;
+    logic [3:0] mps;
+    logic [2:0] css;
+    logic [2:0] rsvd_lo;
+    logic en;
+  } cc_t;
+
+  typedef struct packed {
+    logic [3:0]  rsvd_hi;
+    logic [11:0] acqs;
+    logic [3:0]  rsvd_lo;
+    logic [11:0] asqs;
+  } aqa_t;
+
+  typedef enum logic [2:0] {
+    SeqIdle,
+    SeqCreateCq,
+    SeqWaitCq,
+    SeqCreateSq,
+    SeqWaitSq,
+    SeqClear,
+    SeqDrain
+  } seq_state_e;
+
+  typedef enum logic [1:0] {
+    MmIdle,
+    MmRequest,
+    MmWait
+  } mm_state_e;
+
+  // Register state of every function
+  cc_t cc_q[NumFn];
+  logic [NumFn-1:0] rdy_q;
+  logic [NumFn-1:0] cfs_q;
+  logic [1:0] shst_q[NumFn];
+  logic [NumFn-1:0] shn_step_q;
+  aqa_t aqa_q[NumFn];
+  logic [63:12] asq_q[NumFn];
+  logic [63:12] acq_q[NumFn];
+  logic [31:0] intm_q[NumFn];
+
+  // AXI-Lite holding registers
+  logic aw_held;
+  logic [AxilAddrW-1:0] aw_addr;
+  logic [FnW-1:0] aw_fn;
+  logic w_held;
+  logic [AxilDataW-1:0] w_data;
+  logic [AxilDataW/8-1:0] w_strb;
+  logic ar_held;
+  logic [AxilAddrW-1:0] ar_addr;
+  logic [FnW-1:0] ar_fn;
+  logic b_valid_q;
+  logic [1:0] b_resp_q;
+  logic r_valid_q;
+  logic [AxilDataW-1:0] r_data_q;
+  logic [1:0] r_resp_q;
+  logic last_write_q;
+
+  // Selected access
+  logic wr_cand;
+  logic rd_cand;
+  logic sel_write;
+  logic [AxilAddrW-1:0] acc_addr;
+  logic [FnW-1:0] acc_fn;
+  logic [AxilAddrW-1:0] acc_reg;
+  logic acc_fn_bad;
+  logic [FnIdxW-1:0] fidx;
+  logic [AxilDataW-1:0] wmask;
+  logic [AxilDataW-1:0] wval;
+  logic acc_mmio;
+  logic acc_db;
+  logic [DbIdxW-1:0] db_idx;
+  logic db_is_cq;
+  logic db_live;
+  logic db_absent;
+  logic db_bad_value;
+  logic [AxilDataW-1:0] rd_value;
+  logic go;
+  logic go_write;
+  logic go_read;
+
+  // MMIO forwarding
+  mm_state_e mm_state;
+  logic mm_write_q;
+  logic mmio_valid_q;
+  tnv_mmio_req_t mmio_req_q;
+  logic mm_done;
+
+  // Queue context request
+  logic qop_valid_q;
+  tnv_qop_t qop_q;
+  logic qop_free;
+  logic db_load;
+  logic seq_load;
+  tnv_qop_t seq_qop;
+  tnv_qop_t db_qop;
+  logic regs_res;
+
+  // Events
+  logic [EventCntW-1:0] db_inflight;
+  logic [EventCntW-1:0] event_count;
+  logic event_credit;
+  logic direct_ev_valid;
+  tnv_event_t direct_ev;
+  logic direct_load;
+  tnv_event_t direct_new;
+  logic res_ev_push;
+  tnv_event_t res_ev;
+  logic ev_push;
+  tnv_event_t ev_in;
+  logic ev_in_ready;
+
+  // Enable sequence
+  seq_state_e seq_state;
+  logic [FnW-1:0] seq_fn;
+  logic [DbIdxW-1:0] seq_idx;
+  logic [ClearCntW-1:0] clear_inflight;
+  logic seq_busy;
+  logic seq_wants_qop;
+  logic cc_start_en;
+  logic cc_start_dis;
+  logic cc_bad;
+  cc_t cc_new;
+  logic seq_ready_set;
+  logic seq_cfs_set;
+  logic seq_done_dis;
+  logic [NumFn-1:0] ctrl_reset_q;
+
+  function automatic logic [QidW-1:0] global_q(input logic [FnW-1:0] fn,
+                                               input logic [DbIdxW-1:0] idx);
+    if (idx == '0) return QidW'(fn);
+    return QidW'(NumFn) + QidW'(fn) * QidW'(IoPerFn) + QidW'(idx) - QidW'(1);
+  endfunction
+
+  function automatic logic [AxilDataW-1:0] strobe_mask(input logic [AxilDataW/8-1:0] strb);
+    logic [AxilDataW-1:0] mask;
+    for (int unsigned i = 0; i < AxilDataW / 8; i++) mask[8*i+:8] = {8{strb[i]}};
+    return mask;
+  endfunction
+
+  // AXI-Lite channels
+  assign s_axil_rsp.aw_ready = !aw_held;
+  assign s_axil_rsp.w_ready  = !w_held;
+  assign s_axil_rsp.ar_ready = !ar_held;
+  assign s_axil_rsp.b_valid  = b_valid_q;
+  assign s_axil_rsp.b_resp   = b_resp_q;
+  assign s_axil_rsp.r_valid  = r_valid_q;
+  assign s_axil_rsp.r_data   = r_data_q;
+  assign s_axil_rsp.r_resp   = r_resp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held <= 1'b0;
+      aw_addr <= '0;
+      aw_fn   <= '0;
+      w_held  <= 1'b0;
+      w_data  <= '0;
+      w_strb  <= '0;
+      ar_held <= 1'b0;
+      ar_addr <= '0;
+      ar_fn   <= '0;
+    end else begin
+      if (s_axil_req.aw_valid && !aw_held) begin
+        aw_held <= 1'b1;
+        aw_addr <= s_axil_req.aw.addr;
+        aw_fn   <= s_axil_req.aw.user;
+      end else if (go_write) begin
+        aw_held <= 1'b0;
+      end
+
+      if (s_axil_req.w_valid && !w_held) begin
+        w_held <= 1'b1;
+        w_data <= s_axil_req.w_data;
+        w_strb <= s_axil_req.w_strb;
+      end else if (go_write) begin
+        w_held <= 1'b0;
+      end
+
+      if (s_axil_req.ar_valid && !ar_held) begin
+        ar_held <= 1'b1;
+        ar_addr <= s_axil_req.ar.addr;
+        ar_fn   <= s_axil_req.ar.user;
+      end else if (go_read) begin
+        ar_held <= 1'b0;
+      end
+    end
+  end
+
+  // Access selection, alternating when both wait
+  assign wr_cand = aw_held && w_held && !b_valid_q && (mm_state == MmIdle);
+  assign rd_cand = ar_held && !r_valid_q && (mm_state == MmIdle);
+  assign sel_write = wr_cand && (!rd_cand || !last_write_q);
+
+  assign acc_addr = sel_write ? aw_addr : ar_addr;
+  assign acc_fn = sel_write ? aw_fn : ar_fn;
+  assign acc_reg = {acc_addr[AxilAddrW-1:2], 2'b00};
+  assign acc_fn_bad = (32'(acc_fn) >= NumFn);
+  assign fidx = acc_fn_bad ? '0 : FnIdxW'(acc_fn);
+  assign wmask = strobe_mask(w_strb);
+  assign wval = w_data & wmask;
+
+  assign acc_mmio = (acc_addr[15:14] == 2'b01);
+  assign acc_db = (acc_addr >= OffDoorbell) && (acc_addr[15:14] == 2'b00);
+  assign db_idx = DbIdxW'((acc_addr - OffDoorbell) >> 3);
+  assign db_is_cq = acc_addr[2];
+  assign db_live = cc_q[fidx].en && rdy_q[fidx];
+  assign db_absent = (db_idx > DbIdxW'(IoPerFn));
+  assign db_bad_value = (wval[31:16] != '0);
+
+  // Register read
+  always_comb begin
+    rd_value = '0;
+    unique case (acc_reg)
+      OffCapLo: rd_value = CapLoValue;
+      OffCapHi: rd_value = CapHiValue;
+      OffVs: rd_value = VsValue;
+      OffIntms, OffIntmc: rd_value = intm_q[fidx];
+      OffCc: rd_value = cc_q[fidx];
+      OffCsts: rd_value = {28'h0, shst_q[fidx], cfs_q[fidx], rdy_q[fidx]};
+      OffAqa: rd_value = aqa_q[fidx];
+      OffAsqLo: rd_value = {asq_q[fidx][31:12], 12'h000};
+      OffAsqHi: rd_value = asq_q[fidx][63:32];
+      OffAcqLo: rd_value = {acq_q[fidx][31:12], 12'h000};
+      OffAcqHi: rd_value = acq_q[fidx][63:32];
+      default: rd_value = '0;
+    endcase
+  end
+
+  // Go conditions
+  always_comb begin
+    go_write = 1'b0;
+    go_read = 1'b0;
+    db_load = 1'b0;
+    direct_load = 1'b0;
+    if (sel_write) begin
+      if (acc_fn_bad || acc_mmio) begin
+        go_write = 1'b1;
+      end else if (acc_db) begin
+        if (!db_live) begin
+          go_write = 1'b1;
+        end else if (db_absent || db_bad_value) begin
+          go_write = event_credit && !direct_ev_valid;
+          direct_load = go_write;
+        end else begin
+          go_write = event_credit && qop_free && !seq_wants_qop;
+          db_load  = go_write;
+        end
+      end else if (acc_reg == OffCc) begin
+        go_write = !seq_busy;
+      end else begin
+        go_write = 1'b1;
+      end
+    end else begin
+      go_read = rd_cand;
+    end
+  end
+
+  assign go = go_write || go_read;
+
+  // Responses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+      b_resp_q <= AxiRespOkay;
+      r_valid_q <= 1'b0;
+      r_data_q <= '0;
+      r_resp_q <= AxiRespOkay;
+      last_write_q <= 1'b0;
+    end else begin
+      if (go) last_write_q <= go_write;
+
+      if (go_write && (acc_fn_bad || !acc_mmio)) begin
+        b_valid_q <= 1'b1;
+        b_resp_q  <= acc_fn_bad ? AxiRespSlverr : AxiRespOkay;
+      end else if (mm_done && mm_write_q) begin
+        b_valid_q <= 1'b1;
+        b_resp_q  <= mmio_rsp.err ? AxiRespSlverr : AxiRespOkay;
+      end else if (s_axil_req.b_ready) begin
+        b_valid_q <= 1'b0;
+      end
+
+      if (go_read && (acc_fn_bad || !acc_mmio)) begin
+        r_valid_q <= 1'b1;
+        r_data_q  <= acc_fn_bad ? '0 : rd_value;
+        r_resp_q  <= acc_fn_bad ? AxiRespSlverr : AxiRespOkay;
+      end else if (mm_done && !mm_write_q) begin
+        r_valid_q <= 1'b1;
+        r_data_q  <= mmio_rsp.rdata;
+        r_resp_q  <= mmio_rsp.err ? AxiRespSlverr : AxiRespOkay;
+      end else if (s_axil_req.r_ready) begin
+        r_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // MSI-X table and PBA go to tnv_cpl
+  assign mmio_valid = mmio_valid_q;
+  assign mmio_req = mmio_req_q;
+  assign mm_done = mmio_rsp_valid && (mm_state != MmIdle);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mm_state <= MmIdle;
+      mm_write_q <= 1'b0;
+      mmio_valid_q <= 1'b0;
+      mmio_req_q <= '0;
+    end else begin
+      unique case (mm_state)
+        MmIdle: begin
+          if (go && !acc_fn_bad && acc_mmio) begin
+            mm_state <= MmRequest;
+            mm_write_q <= go_write;
+            mmio_valid_q <= 1'b1;
+            mmio_req_q.fn <= acc_fn;
+            mmio_req_q.addr <= acc_reg;
+            mmio_req_q.write <= go_write;
+            mmio_req_q.wdata <= w_data;
+            mmio_req_q.wstrb <= go_write ? w_strb : '0;
+          end
+        end
+        MmRequest: begin
+          if (mmio_ready) begin
+            mmio_valid_q <= 1'b0;
+            mm_state <= mmio_rsp_valid ? MmIdle : MmWait;
+          end
+        end
+        MmWait: begin
+          if (mmio_rsp_valid) mm_state <= MmIdle;
+        end
+        default: mm_state <= MmIdle;
+      endcase
+    end
+  end
+
+  // Queue context request, shared by doorbells and the enable sequence
+  assign qop_valid = qop_valid_q;
+  assign qop = qop_q;
+  assign qop_free = !qop_valid_q || qop_ready;
+  assign regs_res = qres_valid && (qres.src == QsrcRegs);
+
+  // The function rides in the tag so that the result can name it
+  always_comb begin
+    db_qop = '0;
+    db_qop.op = db_is_cq ? QopCqDoorbell : QopSqDoorbell;
+    db_qop.sq = global_q(acc_fn, db_idx);
+    db_qop.cq = global_q(acc_fn, db_idx);
+    db_qop.fn = acc_fn;
+    db_qop.value = wval[QptrW-1:0];
+    db_qop.tag = TagW'(acc_fn);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qop_valid_q <= 1'b0;
+      qop_q <= '0;
+    end else if (qop_free) begin
+      qop_valid_q <= db_load || seq_load;
+      if (seq_load) qop_q <= seq_qop;
+      else if (db_load) qop_q <= db_qop;
+    end
+  end
+
+  // Doorbell events: results with an error, and doorbells we refuse ourselves.
+  // Every doorbell holds an event credit until its result is back, so the
+  // event FIFO never overflows while tnv_cmd is busy.
+  assign event_credit = (db_inflight + event_count + EventCntW'(direct_ev_valid))
+                        < EventCntW'(EventDepth);
+
+  always_comb begin
+    res_ev_push = regs_res && (qres.op inside {QopSqDoorbell, QopCqDoorbell})
+                  && (qres.err != QerrNone);
+    res_ev.fn = qres.tag[FnW-1:0];
+    res_ev.event_type = AerTypeError;
+    res_ev.event_info = (qres.err == QerrInvalidValue) ? AerInfoInvalidDoorbellValue
+                                                       : AerInfoInvalidDoorbell;
+    res_ev.log_page = LogPageError;
+
+    direct_new.fn = acc_fn;
+    direct_new.event_type = AerTypeError;
+    direct_new.event_info = db_absent ? AerInfoInvalidDoorbell : AerInfoInvalidDoorbellValue;
+    direct_new.log_page = LogPageError;
+
+    ev_push = res_ev_push || direct_ev_valid;
+    ev_in = res_ev_push ? res_ev : direct_ev;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      db_inflight <= '0;
+      direct_ev_valid <= 1'b0;
+      direct_ev <= '0;
+    end else begin
+      if (db_load && !(regs_res && qres.op inside {QopSqDoorbell, QopCqDoorbell})) begin
+        db_inflight <= db_inflight + 1'b1;
+      end else if (!db_load && regs_res && qres.op inside {QopSqDoorbell, QopCqDoorbell}) begin
+        db_inflight <= db_inflight - 1'b1;
+      end
+
+      if (direct_load) begin
+        direct_ev_valid <= 1'b1;
+        direct_ev <= direct_new;
+      end else if (direct_ev_valid && !res_ev_push) begin
+        direct_ev_valid <= 1'b0;
+      end
+    end
+  end
+
+  tnv_fifo #(
+      .data_t(tnv_event_t),
+      .Depth (EventDepth)
+  ) u_event_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(ev_push),
+      .in_ready(ev_in_ready),
+      .in_data(ev_in),
+      .out_valid(event_valid),
+      .out_ready(event_ready),
+      .out_data(event_out),
+      .count(event_count)
+  );
+
+  // CC writes: CSS, MPS and AMS change only while the controller is disabled
+  always_comb begin
+    cc_new = cc_q[fidx];
+    cc_new.en = wmask[0] ? w_data[0] : cc_q[fidx].en;
+    if (w_strb[1]) cc_new.shn = w_data[15:14];
+    if (w_strb[2]) begin
+      cc_new.iosqes = w_data[19:16];
+      cc_new.iocqes = w_data[23:20];
+    end
+    if (!cc_q[fidx].en) begin
+      if (w_strb[0]) cc_new.css = w_data[6:4];
+      if (w_strb[0]) cc_new.mps[0] = w_data[7];
+      if (w_strb[1]) cc_new.mps[3:1] = w_data[10:8];
+      if (w_strb[1]) cc_new.ams = w_data[13:11];
+    end
+    cc_new.rsvd_hi = '0;
+    cc_new.rsvd_lo = '0;
+  end
+
+  assign cc_bad = (cc_new.css != 3'b000) || (cc_new.mps != 4'h0)
+                  || !(cc_new.ams inside {AmsRoundRobin, AmsWrrUrgent});
+  assign cc_start_en = go_write && !acc_fn_bad && (acc_reg == OffCc) && !cc_q[fidx].en && cc_new.en;
+  assign cc_start_dis = go_write && !acc_fn_bad && (acc_reg == OffCc)
+                        && cc_q[fidx].en && !cc_new.en;
+
+  // Enable and disable sequence, one function at a time
+  assign seq_busy = (seq_state != SeqIdle);
+  assign seq_wants_qop = seq_state inside {SeqCreateCq, SeqCreateSq, SeqClear};
+  assign seq_load = seq_wants_qop && qop_free;
+
+  always_comb begin
+    seq_qop = '0;
+    seq_qop.fn = seq_fn;
+    seq_qop.tag = TagW'(seq_fn);
+    unique case (seq_state)
+      SeqCreateCq: begin
+        seq_qop.op = QopCreateCq;
+        seq_qop.cq = QidW'(seq_fn);
+        seq_qop.base = {acq_q[seq_fn[FnIdxW-1:0]], 12'h000};
+        seq_qop.qsize_m1 = QptrW'(aqa_q[seq_fn[FnIdxW-1:0]].acqs);
+        seq_qop.vec = VecW'(seq_fn) * VecW'(VecPerFn);
+        seq_qop.ien = 1'b1;
+      end
+      SeqCreateSq: begin
+        seq_qop.op = QopCreateSq;
+        seq_qop.sq = QidW'(seq_fn);
+        seq_qop.cq = QidW'(seq_fn);
+        seq_qop.base = {asq_q[seq_fn[FnIdxW-1:0]], 12'h000};
+        seq_qop.qsize_m1 = QptrW'(aqa_q[seq_fn[FnIdxW-1:0]].asqs);
+        seq_qop.prio = PrioUrgent;
+      end
+      default: begin
+        seq_qop.op = QopClear;
+        seq_qop.sq = global_q(seq_fn, seq_idx);
+        seq_qop.cq = global_q(seq_fn, seq_idx);
+      end
+    endcase
+  end
+
+  assign seq_ready_set = (seq_state == SeqWaitSq) && regs_res && (qres.op == QopCreateSq)
+                         && (qres.err == QerrNone);
+  assign seq_cfs_set = regs_res && (qres.err != QerrNone)
+                       && ((seq_state == SeqWaitCq && qres.op == QopCreateCq)
+                           || (seq_state == SeqWaitSq && qres.op == QopCreateSq));
+  assign seq_done_dis = (seq_state == SeqDrain) && (clear_inflight == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_state <= SeqIdle;
+      seq_fn <= '0;
+      seq_idx <= '0;
+      clear_inflight <= '0;
+    end else begin
+      if (seq_load && seq_state == SeqClear && !(regs_res && qres.op == QopClear)) begin
+        clear_inflight <= clear_inflight + 1'b1;
+      end else if (!(seq_load && seq_state == SeqClear) && regs_res && qres.op == QopClear) begin
+        clear_inflight <= clear_inflight - 1'b1;
+      end
+
+      unique case (seq_state)
+        SeqIdle: begin
+          seq_idx <= '0;
+          if (cc_start_en && !cc_bad) begin
+            seq_state <= SeqCreateCq;
+            seq_fn <= acc_fn;
+          end else if (cc_start_dis) begin
+            seq_state <= SeqClear;
+            seq_fn <= acc_fn;
+          end
+        end
+        SeqCreateCq: if (seq_load) seq_state <= SeqWaitCq;
+        SeqWaitCq: begin
+          if (regs_res && qres.op == QopCreateCq) begin
+            seq_state <= (qres.err == QerrNone) ? SeqCreateSq : SeqIdle;
+          end
+        end
+        SeqCreateSq: if (seq_load) seq_state <= SeqWaitSq;
+        SeqWaitSq: begin
+          if (regs_res && qres.op == QopCreateSq) seq_state <= SeqIdle;
+        end
+        SeqClear: begin
+          if (seq_load) begin
+            seq_idx <= seq_idx + 1'b1;
+            if (seq_idx == DbIdxW'(IoPerFn)) seq_state <= SeqDrain;
+          end
+        end
+        SeqDrain: if (clear_inflight == '0) seq_state <= SeqIdle;
+        default: seq_state <= SeqIdle;
+      endcase
+    end
+  end
+
+  // Register writes and status of every function
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        cc_q[f] <= '0;
+        rdy_q[f] <= 1'b0;
+        cfs_q[f] <= 1'b0;
+        shst_q[f] <= ShstNormal;
+        shn_step_q[f] <= 1'b0;
+        aqa_q[f] <= '0;
+        asq_q[f] <= '0;
+        acq_q[f] <= '0;
+        intm_q[f] <= '0;
+        ctrl_reset_q[f] <= 1'b0;
+      end
+    end else begin
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        ctrl_reset_q[f] <= cc_start_dis && (fidx == FnIdxW'(f));
+
+        // Shutdown reports complete one cycle after it starts, since the
+        // drain of commands in flight belongs to the reset unit.
+        shn_step_q[f]   <= 1'b0;
+        if (shn_step_q[f]) shst_q[f] <= ShstComplete;
+
+        if (seq_ready_set && seq_fn == FnW'(f)) rdy_q[f] <= 1'b1;
+
+        if (seq_done_dis && seq_fn == FnW'(f)) begin
+          rdy_q[f]  <= 1'b0;
+          cfs_q[f]  <= 1'b0;
+          shst_q[f] <= ShstNormal;
+        end
+
+        if (cfs_set_all || (cfs_set_valid && cfs_set_fn == FnW'(f))
+            || (seq_cfs_set && seq_fn == FnW'(f))
+            || (cc_start_en && cc_bad && fidx == FnIdxW'(f))) begin
+          cfs_q[f] <= 1'b1;
+        end
+      end
+
+      if (go_write && !acc_fn_bad && !acc_mmio && !acc_db) begin
+        unique case (acc_reg)
+          OffIntms: intm_q[fidx] <= intm_q[fidx] | wval;
+          OffIntmc: intm_q[fidx] <= intm_q[fidx] & ~wval;
+          OffCc: begin
+            cc_q[fidx] <= cc_new;
+            if (cc_new.shn != 2'b00 && cc_q[fidx].shn == 2'b00) begin
+              shst_q[fidx] <= ShstOccurring;
+              shn_step_q[fidx] <= 1'b1;
+            end
+          end
+          OffAqa:   aqa_q[fidx] <= (aqa_q[fidx] & ~wmask) | (wval & 32'h0FFF_0FFF);
+          OffAsqLo: asq_q[fidx][31:12] <= (asq_q[fidx][31:12] & ~wmask[31:12]) | wval[31:12];
+          OffAsqHi: asq_q[fidx][63:32] <= (asq_q[fidx][63:32] & ~wmask) | wval;
+          OffAcqLo: acq_q[fidx][31:12] <= (acq_q[fidx][31:12] & ~wmask[31:12]) | wval[31:12];
+          OffAcqHi: acq_q[fidx][63:32] <= (acq_q[fidx][63:32] & ~wmask) | wval;
+          default:  ;
+        endcase
+      end
+    end
+  end
+
+  // Function control outputs
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      fn_ctl[f].en = cc_q[f].en;
+      fn_ctl[f].rdy = rdy_q[f];
+      fn_ctl[f].ams = cc_q[f].ams;
+      fn_ctl[f].iosqes = cc_q[f].iosqes;
+      fn_ctl[f].iocqes = cc_q[f].iocqes;
+      fn_ctl[f].shn = cc_q[f].shn;
+    end
+  end
+
+  assign ctrl_reset = ctrl_reset_q;
+
+`ifndef SYNTHESIS
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rsp.b_valid && !s_axil_req.b_ready |=> s_axil_rsp.b_valid
+      && $stable(
+      s_axil_rsp.b_resp
+  ));
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rsp.r_valid && !s_axil_req.r_ready |=> s_axil_rsp.r_valid
+      && $stable(
+      s_axil_rsp.r_data
+  ) && $stable(
+      s_axil_rsp.r_resp
+  ));
+  a_qop_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qop_valid && !qop_ready |=> qop_valid && $stable(
+      qop
+  ));
+  a_mmio_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mmio_valid && !mmio_ready |=> mmio_valid && $stable(
+      mmio_req
+  ));
+  a_mmio_one_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mmio_rsp_valid |-> (mm_state == MmWait) || (mm_state == MmRequest && mmio_ready));
+  a_event_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_push |-> ev_in_ready);
+  a_db_result_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_res && qres.op inside {QopSqDoorbell, QopCqDoorbell} |-> db_inflight != '0);
+  a_clear_result_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_res && qres.op == QopClear |-> clear_inflight != '0);
+  a_ctrl_reset_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctrl_reset));
+  a_single_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) !(db_load && seq_load));
+`endif
+
 endmodule
