@@ -1,0 +1,1731 @@
+Trowbridge-NVMe interface specification
+=======================================
+
+Trowbridge-NVMe is the command and data path of an NVMe 2.0 controller behind
+a PCIe Gen5 x4 link. The host writes doorbells and registers through an
+AXI4-Lite slave. The block fetches submission queue entries (SQEs) from host
+memory, checks them, hands the media work to the back end, moves the data
+between host memory and the drive's data buffer, and writes completion queue
+entries (CQEs) and MSI-X messages back to host memory. This page gives what is
+seen at the ports and registers of ``tnv_top``. A reference model written from
+this page alone must predict every completion and every message the block
+sends, except where a rule below says that the order is free.
+
+Register and command semantics follow the NVM Express Base Specification,
+Revision 2.0, and the NVM Express NVM Command Set Specification, Revision 1.0.
+Where this page is silent they apply, and where this page decides a point that
+they leave open, this page holds.
+
+There is one clock, ``clk`` (333 MHz), and one active-low asynchronous reset,
+``rst_n``, synchronized inside the block. There is no other clock domain.
+Controller reset, shutdown and function level reset (FLR) are logical
+sequences on top of ``rst_n`` and are described in `Resets and shutdown`_.
+
+Operation
+---------
+
+A Read shows at the ports as follows. The host writes the command into its SQ
+in host memory and writes the SQ's tail doorbell on ``s_axil``. The block
+reads the new SQE (and up to seven more) on ``m_axi_host``, checks it and
+sends a COMMAND message on ``be_req`` with a tag of its choice. The back end
+reads the media into the data buffer and answers with a GRANT that names the
+buffer address. The block reads the PRP list if there is one, moves the data
+from ``m_axi_buf`` to the host pages on ``m_axi_host``, and reports the end of
+the move with TRANSFER_DONE. The back end answers DONE, and the block writes
+the CQE and then the MSI-X message on the host write channel. The host
+consumes the CQE and writes the CQ head doorbell.
+
+A Write is the same with the data moved from host memory into the buffer
+before TRANSFER_DONE. Flush and Write Zeroes move no data and go COMMAND then
+DONE. A command that fails a check gets its CQE at once and never reaches the
+back end. Admin commands that the block does not execute itself go to the back
+end as ADMIN messages and follow the same steps.
+
+Builds
+------
+
+``tnv_top`` takes one configuration struct, ``tnv_pkg::tnv_cfg_t``, as its
+parameter ``Cfg``. Two constants of it ship.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 10 50
+
+   * - field
+     - ``TNV_CLIENT``
+     - ``TNV_ENTERPRISE``
+     - meaning
+   * - ``num_fn``
+     - 1
+     - 32
+     - PCIe functions (one PF and 31 VFs in the enterprise build)
+   * - ``num_q``
+     - 65
+     - 544
+     - SQ contexts, and as many CQ contexts. One admin pair per function,
+       then the I/O pool (64, or 512 shared).
+   * - ``num_tags``
+     - 256
+     - 1024
+     - commands in flight (back-end tags)
+   * - ``num_vec``
+     - 65
+     - 544
+     - MSI-X vectors over all functions
+   * - ``num_ns``
+     - 8
+     - 32
+     - namespaces (NSID 1 to ``num_ns``)
+   * - ``num_walks``
+     - 16
+     - 16
+     - concurrent PRP and SGL walks
+   * - ``num_rid``
+     - 128
+     - 128
+     - host read IDs
+   * - ``rob_beats``
+     - 1024
+     - 1024
+     - reorder buffer beats of 64 bytes (64 KiB)
+   * - ``fetch_max``
+     - 8
+     - 8
+     - SQEs per fetch read
+   * - ``fetch_reads``
+     - 32
+     - 32
+     - fetch reads in flight
+   * - ``max_segs``
+     - 64
+     - 64
+     - SGL segments per command
+   * - ``max_burst``
+     - 128
+     - 128
+     - largest arbitration burst
+   * - ``mdts_bytes``
+     - 262144
+     - 262144
+     - maximum data transfer size (MDTS), 256 KiB
+   * - ``has_pi``
+     - 0
+     - 1
+     - protection information unit present
+   * - ``has_fn``
+     - 0
+     - 1
+     - function manager present
+
+Both builds support queues of up to 65,536 entries, a 4 KiB memory page only
+and physically contiguous queues only. The client build supports LBA data
+sizes of 512 and 4096 bytes without metadata. The enterprise build adds 8 or 16
+bytes of metadata, extended or separate, with protection information types 0
+to 3.
+
+The struct types of the ports are also parameters (``axil_req_t``,
+``axil_rsp_t``, ``host_req_t``, ``host_rsp_t``, ``buf_req_t``, ``buf_rsp_t``,
+``be_req_t``, ``be_rsp_t``), with the ``tnv_pkg`` structs of the same names as
+defaults. A testbench uses the defaults.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - port
+     - dir
+     - type
+     - use
+   * - ``clk``
+     - in
+     - logic
+     - the only clock, rising edge
+   * - ``rst_n``
+     - in
+     - logic
+     - asynchronous reset, active low, synchronized inside
+   * - ``s_axil_req``
+     - in
+     - ``tnv_axil_req_t``
+     - AXI4-Lite slave, 32-bit data, BAR0 of every function
+   * - ``s_axil_rsp``
+     - out
+     - ``tnv_axil_rsp_t``
+     -
+   * - ``m_axi_host_req``
+     - out
+     - ``tnv_host_req_t``
+     - AXI4 master, 512-bit data, 64-bit address, host memory through the
+       PCIe core, MSI-X messages included
+   * - ``m_axi_host_rsp``
+     - in
+     - ``tnv_host_rsp_t``
+     -
+   * - ``m_axi_buf_req``
+     - out
+     - ``tnv_buf_req_t``
+     - AXI4 master, 512-bit data, 40-bit address, the drive's data buffer
+   * - ``m_axi_buf_rsp``
+     - in
+     - ``tnv_buf_rsp_t``
+     -
+   * - ``be_req_valid``
+     - out
+     - logic
+     - messages to the back end
+   * - ``be_req_ready``
+     - in
+     - logic
+     -
+   * - ``be_req``
+     - out
+     - ``tnv_be_req_t``
+     -
+   * - ``be_rsp_valid``
+     - in
+     - logic
+     - messages from the back end (media engine and firmware)
+   * - ``be_rsp_ready``
+     - out
+     - logic
+     -
+   * - ``be_rsp``
+     - in
+     - ``tnv_be_rsp_t``
+     -
+
+Every channel is a valid-ready handshake. A transfer happens on a rising edge
+where valid and ready are both high. Once the block raises a valid, it holds
+the payload unchanged until the transfer, and the testbench must do the same.
+Every AXI channel follows the AMBA AXI and ACE Protocol Specification (AXI4 and
+AXI4-Lite). PCIe configuration space (FLR, MSI-X Enable, Function Mask) has no
+port. Firmware sees it first and forwards it as ``be_rsp`` messages.
+
+While ``rst_n`` is low every ready and valid output is low: ``aw_ready``,
+``w_ready``, ``b_valid``, ``ar_ready`` and ``r_valid`` of ``s_axil_rsp``,
+``aw_valid``, ``w_valid``, ``b_ready``, ``ar_valid`` and ``r_ready`` of both
+AXI masters, ``be_req_valid`` and ``be_rsp_ready``. The inputs are ignored
+while ``rst_n`` is low. After ``rst_n`` rises they stay low for the few cycles
+of the reset synchronizer. An access or message presented in the first cycle
+after ``rst_n`` rises is therefore held by the testbench until the ready rises,
+and is then taken like any other. The testbench's memory, buffer and back-end
+models are reset together with the block, since no response to a request made
+before ``rst_n`` fell is expected.
+
+AXI4-Lite slave
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - field of ``tnv_axil_req_t``
+     - width
+     - use
+   * - ``aw_valid``, ``ar_valid``
+     - 1
+     - address valid
+   * - ``aw.addr``, ``ar.addr``
+     - 16
+     - BAR0 byte offset. Bits 1:0 are ignored, so every access is to the
+       aligned dword.
+   * - ``aw.prot``, ``ar.prot``
+     - 3
+     - ignored
+   * - ``aw.user``, ``ar.user``
+     - 5
+     - PCIe function number (``awuser``, ``aruser``)
+   * - ``w_valid``
+     - 1
+     - write data valid
+   * - ``w_data``
+     - 32
+     - write data
+   * - ``w_strb``
+     - 4
+     - byte strobes, used by registers and ignored by doorbells
+   * - ``b_ready``, ``r_ready``
+     - 1
+     - response ready
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - field of ``tnv_axil_rsp_t``
+     - width
+     - use
+   * - ``aw_ready``, ``w_ready``, ``ar_ready``
+     - 1
+     - channel ready
+   * - ``b_valid``, ``b_resp``
+     - 1, 2
+     - write response, OKAY (00b) or SLVERR (10b)
+   * - ``r_valid``, ``r_data``, ``r_resp``
+     - 1, 32, 2
+     - read response, OKAY or SLVERR
+
+The slave takes a write when both its address and its data are valid, raising
+``aw_ready`` and ``w_ready`` in the same cycle, so the master may present them
+in either order. It takes at most one access, read or write, every two cycles,
+and holds one write response and one read response. A ready stays low while
+the slave is busy or its response waits, so a doorbell is never dropped, only
+delayed. Accesses take effect in the order they are taken. When a read and a
+write are first presented in the same cycle, the write is taken first. A read
+returns the register state left by every access taken before it.
+
+Host memory master
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - field of ``tnv_host_ax_t``
+     - width
+     - value
+   * - ``id``
+     - 7
+     - read: 0 to 127, write: always 0
+   * - ``addr``
+     - 64
+     - host byte address of the first byte wanted, which may be unaligned
+   * - ``len``
+     - 8
+     - beats minus one, at most 7 for reads and 63 for writes
+   * - ``size``
+     - 3
+     - always 6 (64 bytes a beat)
+   * - ``burst``
+     - 2
+     - always INCR (01b)
+   * - ``cache``
+     - 4
+     - always 0011b (normal, non-cacheable, bufferable)
+   * - ``prot``
+     - 3
+     - always 010b (unprivileged, non-secure, data)
+
+``tnv_host_req_t`` carries ``aw_valid``, ``aw``, ``w_valid``, ``w`` (a
+``tnv_axi_w_t`` of ``data`` 512 bits, ``strb`` 64 bits and ``last``),
+``b_ready``, ``ar_valid``, ``ar`` and ``r_ready``. ``tnv_host_rsp_t`` carries
+``aw_ready``, ``w_ready``, ``b_valid``, ``b`` (``id``, ``resp``),
+``ar_ready``, ``r_valid`` and ``r`` (``id``, ``data``, ``resp``, ``last``).
+Data is in host-address lanes: byte i of a beat is the host byte at the beat's
+64-byte aligned address plus i. ``r_ready`` and ``b_ready`` are high in every
+cycle out of reset. A response ``resp`` of SLVERR or DECERR is an error, and
+OKAY or EXOKAY is success. See `Host memory`_ for the traffic.
+
+Data buffer master
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - field of ``tnv_buf_ax_t``
+     - width
+     - value
+   * - ``id``
+     - 2
+     - always 0, for reads and for writes
+   * - ``addr``
+     - 40
+     - buffer byte address, 64-byte aligned
+   * - ``len``
+     - 8
+     - beats minus one, at most 63
+   * - ``size``
+     - 3
+     - always 6
+   * - ``burst``
+     - 2
+     - always INCR
+
+``tnv_buf_req_t`` and ``tnv_buf_rsp_t`` have the same channels and field
+names as the host structs, with ``tnv_buf_b_t`` and ``tnv_buf_r_t`` for B and
+R. ``b_ready`` is high in every cycle out of reset. ``r_ready`` can be low
+while the host write channel back-pressures the buffer-to-host mover. See
+`Data buffer`_ for the traffic.
+
+Back-end streams
+~~~~~~~~~~~~~~~~
+
+``be_req`` and ``be_rsp`` are valid-ready streams of ``tnv_be_req_t`` and
+``tnv_be_rsp_t``, one message a transfer. Their fields and the message rules
+are in `Back-end messages`_.
+
+BAR0 registers
+--------------
+
+Every function has its own BAR0. An access reaches function ``aw.user`` (or
+``ar.user``), and only ``addr[15:0]`` is decoded. The map follows the NVM
+Express Base Specification, Revision 2.0, section Controller Properties, with
+a doorbell stride of 4 bytes (CAP.DSTRD = 0) and the MSI-X structures of the
+PCI Express Base Specification placed in the same BAR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 16 44
+
+   * - offset
+     - name
+     - access
+     - reset
+     - content
+   * - 0000h
+     - CAP
+     - RO, 64 bits
+     - 0000_0020_1403_FFFFh
+     - controller capabilities, below
+   * - 0008h
+     - VS
+     - RO
+     - 0002_0000h
+     - version 2.0.0
+   * - 000Ch
+     - INTMS
+     - RO
+     - 0
+     - reads 0, writes ignored (MSI-X only)
+   * - 0010h
+     - INTMC
+     - RO
+     - 0
+     - reads 0, writes ignored (MSI-X only)
+   * - 0014h
+     - CC
+     - RW
+     - 0
+     - controller configuration, below
+   * - 001Ch
+     - CSTS
+     - RO
+     - 0
+     - controller status, below
+   * - 0020h
+     - NSSR
+     - RO
+     - 0
+     - NVM subsystem reset is not supported. Reads 0, writes ignored.
+   * - 0024h
+     - AQA
+     - RW
+     - 0
+     - admin queue attributes, below
+   * - 0028h
+     - ASQ
+     - RW, 64 bits
+     - 0
+     - admin SQ base, bits 63:12 (bits 11:0 read 0)
+   * - 0030h
+     - ACQ
+     - RW, 64 bits
+     - 0
+     - admin CQ base, bits 63:12 (bits 11:0 read 0)
+   * - 1000h + 8y
+     - SQyTDBL
+     - WO
+     - 0
+     - SQ y tail doorbell, value in bits 15:0
+   * - 1004h + 8y
+     - CQyHDBL
+     - WO
+     - 0
+     - CQ y head doorbell, value in bits 15:0
+   * - 4000h + 16v
+     - MSI-X entry v
+     - RW
+     - see below
+     - message address, upper address, data and vector control
+   * - 6000h + 8i
+     - PBA qword i
+     - RO, 64 bits
+     - 0
+     - pending bits of vectors 64i to 64i + 63
+
+Every other offset is unmapped. Doorbells occupy 1000h to 3FFFh, the MSI-X
+table 4000h to 5FFFh and the PBA 6000h to 6FFFh. Within them, only the
+entries of queues and vectors that the function owns are mapped (see
+`Doorbells`_ and `MSI-X table and PBA`_).
+
+Access rules
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - access
+     - outcome
+   * - read of a mapped register
+     - its value, OKAY
+   * - read of a write-only doorbell, of an unmapped offset or of an unowned
+       MSI-X entry
+     - 0, OKAY
+   * - write to a read-only register or field, to an unmapped offset or to
+       an unowned MSI-X entry
+     - ignored, OKAY
+   * - write to a RW register
+     - each byte lane with its ``w_strb`` bit set is written, OKAY
+   * - any access with a function number of ``num_fn`` or more, or (with the
+       function manager) to a function that firmware has not made valid
+     - no effect, read data 0, SLVERR
+   * - any access to a function in FLR (`Function level reset`_)
+     - no effect, read data 0, SLVERR
+
+A 64-bit register (CAP, ASQ, ACQ, a PBA qword, and the two address dwords of
+an MSI-X entry) is accessed as two independent 32-bit halves, the low half at
+the register's offset and the high half at offset + 4. The halves may be
+accessed in either order. A read of one half returns that half's present value
+and latches nothing, and a write to one half changes only that half. ASQ and
+ACQ are used whole when CC.EN is set (`Enable`_), and an MSI-X address is used
+whole when a message is sent, so software writes both halves before those
+points.
+
+CAP
+~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 14 58
+
+   * - bits
+     - field
+     - value
+     - meaning
+   * - 15:0
+     - MQES
+     - FFFFh
+     - 65,536 entries a queue
+   * - 16
+     - CQR
+     - 1
+     - contiguous queues required
+   * - 18:17
+     - AMS
+     - 01b
+     - weighted round robin with urgent priority class supported
+   * - 31:24
+     - TO
+     - 20
+     - 10 s ready timeout (500 ms units)
+   * - 35:32
+     - DSTRD
+     - 0
+     - 4-byte doorbell stride
+   * - 36
+     - NSSRS
+     - 0
+     - no NVM subsystem reset
+   * - 44:37
+     - CSS
+     - 01h
+     - NVM command set only
+   * - 45
+     - BPS
+     - 0
+     - no boot partitions
+   * - 51:48
+     - MPSMIN
+     - 0
+     - 4 KiB memory page
+   * - 55:52
+     - MPSMAX
+     - 0
+     - 4 KiB memory page
+   * - 57
+     - CMBS
+     - 0
+     - no controller memory buffer
+   * - others
+     -
+     - 0
+     -
+
+CC
+~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 12 60
+
+   * - bits
+     - field
+     - access
+     - rule
+   * - 0
+     - EN
+     - RW
+     - enable. 0 to 1 starts `Enable`_, 1 to 0 starts `Controller reset`_.
+   * - 6:4
+     - CSS
+     - RW
+     - must be 000b (NVM command set) when EN is set
+   * - 10:7
+     - MPS
+     - RW
+     - must be 0 (4 KiB) when EN is set
+   * - 13:11
+     - AMS
+     - RW
+     - 000b round robin, 001b weighted round robin with urgent. Other values
+       are refused at enable.
+   * - 15:14
+     - SHN
+     - RW
+     - 00b none, 01b normal, 10b abrupt. 00b to a nonzero value starts
+       `Shutdown`_.
+   * - 19:16
+     - IOSQES
+     - RW
+     - must be 6 (64-byte SQE) when an I/O SQ is created
+   * - 23:20
+     - IOCQES
+     - RW
+     - must be 4 (16-byte CQE) when an I/O CQ is created
+   * - others
+     -
+     - RO
+     - 0
+
+CSS, MPS and AMS are written only by a write that finds CC.EN at 0, which
+includes the write that sets EN. While EN is 1 they keep their values and the
+written bytes of those fields are ignored. The other fields are written at any
+time, except as `Controller reset`_ states for EN.
+
+CSTS
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - bits
+     - field
+     - meaning
+   * - 0
+     - RDY
+     - ready. Set when `Enable`_ has created the admin queues, cleared when
+       a controller reset has drained.
+   * - 1
+     - CFS
+     - controller fatal status. Set by a refused enable, by an error response
+       to a CQE or MSI-X write of the function, and by a back-end protocol
+       fault (in every function). Cleared by rst_n, FLR and the end of a
+       controller reset.
+   * - 3:2
+     - SHST
+     - 00b normal, 01b shutdown processing, 10b shutdown complete
+   * - others
+     -
+     - 0 (NSSRO, PP and ST are not supported)
+
+Setting CFS changes nothing else. The function keeps fetching and completing
+commands until the host resets it.
+
+AQA
+~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - bits
+     - field
+     - meaning
+   * - 11:0
+     - ASQS
+     - admin SQ size, zero based (1 to 4095 is 2 to 4096 entries)
+   * - 27:16
+     - ACQS
+     - admin CQ size, zero based
+   * - others
+     -
+     - RO, 0
+
+Doorbells
+---------
+
+A write to 1000h + 8y is the tail doorbell of SQ y and a write to 1004h + 8y
+the head doorbell of CQ y of the writing function. Queue 0 is the admin queue.
+The new value is ``w_data[15:0]``. Bits 31:16 and the strobes are ignored.
+Reads return 0. The doorbell checks follow the NVM Express Base
+Specification, Revision 2.0, sections Controller Properties (the SQ Tail and
+CQ Head doorbell properties) and Asynchronous Event Request command (Invalid
+Doorbell Register and Invalid Doorbell Write Value).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - doorbell
+     - outcome
+   * - any doorbell while the function's CSTS.RDY is 0, or while its
+       controller reset drains (CC.EN 0, CSTS.RDY 1)
+     - ignored, no event
+   * - SQ or CQ y that the function has not created (or an SQ being deleted)
+     - ignored, Error event with info 00h (Invalid Doorbell Register)
+   * - SQ tail value not below the SQ size, or moving the tail back over
+       entries not yet fetched
+     - ignored, Error event with info 01h (Invalid Doorbell Write Value)
+   * - CQ head value not below the CQ size, or not between the old head and
+       the tail
+     - ignored, Error event with info 01h
+   * - any other
+     - applied
+
+Both events are of type Error (000b) with log page 01h (Error Information),
+raised for the writing function (`Asynchronous events`_). A doorbell that is
+ignored leaves the queue context exactly as it was.
+
+The two value rules, with every count taken modulo the queue size:
+
+SQ tail
+   Let T be the tail before the write, F the fetch head (the next slot to be
+   fetched) and T' the value written. T' is accepted when T' is below the
+   size and (T' - F) >= (T - F). In other words T' may not point into the
+   slots F to T - 1, which are written by the host and not yet fetched.
+   Writing T' = T is accepted and adds nothing.
+
+CQ head
+   Let H be the head before the write, P the tail (the next slot the block
+   posts into) and H' the value written. H' is accepted when H' is below the
+   size and (H' - H) <= (P - H). H' = H is accepted and releases nothing.
+
+Note that F and P move with the block's own fetches and posts, which the
+ports do not show exactly. A doorbell that points into the window between
+what the host has seen and what the block has done (for example a tail moved
+back by one after every entry was fetched, which reads as size - 1 new
+entries) can go either way. A value not below the size, or a doorbell to an
+absent queue, is rejected whatever the timing. A tail that moves forward by no
+more than the free entries (size - 1 minus the entries between the last
+reported SQHD and T), and a head that does not pass the last CQE the host has
+read, are accepted whatever the timing. Random tests that corrupt doorbells
+use the first kind, and the model follows the block's outcome for any other
+value through the Error event.
+
+Two doorbells to one queue are applied in the order the slave takes them,
+each checked against the state the one before left. A doorbell that meets a
+fetch or a post on the same queue is exact: it is applied before or after the
+fetch or post as a whole, and the fetch never reads a slot the doorbell has
+not yet made valid.
+
+Work for an SQ is its entries from F to T. The consumed head (the SQHD written
+in every CQE of the SQ) moves only over slots whose SQEs have returned, in
+slot order, so SQHD never passes a slot whose SQE has not been read. The host
+may reuse a slot once a CQE with SQHD past it has been read.
+
+MSI-X table and PBA
+-------------------
+
+The layout follows the PCI Express Base Specification, section MSI-X
+Capability and Table Structure. The client function owns vectors 0 to 64.
+In the enterprise build a function owns ``vec_count`` vectors from its
+``FN_CONFIG`` message, at most 512.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 14 42
+
+   * - offset
+     - field
+     - reset
+     - rule
+   * - 4000h + 16v
+     - message address, bits 31:2
+     - 0
+     - bits 1:0 read 0
+   * - 4004h + 16v
+     - message upper address
+     - 0
+     - bits 63:32 of the address
+   * - 4008h + 16v
+     - message data
+     - 0
+     - written as the message's 32-bit payload
+   * - 400Ch + 16v
+     - vector control
+     - 1
+     - bit 0 is the vector's mask, other bits read 0
+   * - 6000h + 8i
+     - pending bits
+     - 0
+     - bit j of the qword is the pending bit of vector 64i + j, read only
+
+An entry or pending bit of a vector the function does not own reads 0 and
+ignores writes. `Interrupts`_ gives when a message is sent and when a pending
+bit is set or cleared.
+
+Resets and shutdown
+-------------------
+
+``rst_n`` resets everything. The other three sequences act on one function
+and leave the others running. Controller reset and FLR follow one rule: the
+function's traffic is stopped and drained before CSTS.RDY clears or FLR_DONE
+is sent, as the NVM Express Base Specification, Revision 2.0, section
+Controller Reset requires. Only the sequences with no traffic in flight are
+built so far (see `Not yet built`_).
+
+Enable
+~~~~~~
+
+A CC write that changes EN from 0 to 1 while CSTS.RDY is 0 starts an enable.
+The block first checks the configuration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - condition at the enabling write
+     - outcome
+   * - CC.CSS not 000b, CC.MPS not 0, CC.AMS not 000b or 001b, AQA.ASQS 0 or
+       AQA.ACQS 0
+     - CSTS.CFS set, CSTS.RDY stays 0, nothing is created
+   * - otherwise
+     - admin queues created, then CSTS.RDY set
+
+The admin SQ (queue 0) is created at ASQ with ASQS + 1 entries and attached
+to the admin CQ. The admin CQ (queue 0) is created at ACQ with ACQS + 1
+entries, phase 1, interrupts enabled on vector 0. Both start with head and
+tail 0. CSTS.SHST returns to 00b at the enabling write. IOSQES and IOCQES are
+not checked at enable. They are checked when an I/O queue is created
+(`Admin commands`_).
+
+Controller reset
+~~~~~~~~~~~~~~~~
+
+A CC write that changes EN from 1 to 0 starts a controller reset of the
+writing function.
+
+* If CSTS.RDY is 0 because the enable was refused, CSTS.CFS clears at once and
+  nothing else happens.
+* If an enable is still creating the admin queues, it finishes and sets
+  CSTS.RDY, and then the reset runs.
+* Otherwise the reset runs as below.
+
+While the reset drains (CC.EN 0, CSTS.RDY 1) the EN bit of a CC write is
+ignored and the other CC fields follow the usual rules. The steps are:
+
+1. From the cycle after the CC write is taken, doorbells of the function are
+   ignored, nothing more is fetched for it, no COMMAND or ADMIN is sent for
+   it, and its CQEs and MSI-X messages are dropped.
+2. The block raises no ``ar_valid`` or ``aw_valid`` for a new host transaction
+   of the function later than two cycles after the CC write is taken. An AR
+   or AW already presented completes its handshake, and every AW taken gets
+   its W beats.
+3. Every tag of the function that has a GRANT gets TRANSFER_DONE with a
+   nonzero status once its host and buffer transactions have their
+   responses. No CQE is written for the function, so that status is not
+   specified further.
+4. When every such TRANSFER_DONE is sent, the block sends FLUSH for the
+   function. The back end answers FLUSH_DONE once it will send no further
+   GRANT or DONE for that function's tags and use none of their buffers.
+   The block then frees every tag of the function still held.
+5. The function's SQs and CQs are deleted, its outstanding AERs, pending
+   events and event masks are discarded, and its features return to their
+   defaults. CSTS.CFS and CSTS.SHST clear. CC, AQA, ASQ, ACQ, the MSI-X table
+   and the PBA keep their values.
+6. CSTS.RDY clears.
+
+A DONE for one of the function's tags that arrives during the drain is taken
+and frees the tag, and no CQE is written for it.
+
+Shutdown
+~~~~~~~~
+
+A CC write that changes SHN from 00b to 01b (normal) or 10b (abrupt) starts a
+shutdown. The two kinds are handled the same way. CSTS.SHST becomes 01b at
+once. Nothing more is fetched for the function, while doorbells are still
+checked and applied and commands already fetched run to their CQEs and MSI-X
+messages. When the function has no command in flight (outstanding AERs do not
+count), the block sends SHUTDOWN for it, and at the back end's SHUTDOWN_DONE
+CSTS.SHST becomes 10b. A shutdown started while CSTS.RDY is 0 sends SHUTDOWN
+at once.
+
+Fetch stays stopped after the shutdown completes. CSTS.SHST returns to 00b
+only at the end of a controller reset or at the next enabling write, as the
+NVM Express Base Specification, Revision 2.0, section Shutdown describes.
+Further SHN writes during or after the shutdown change the field and nothing
+else. A controller reset or FLR that starts during a shutdown takes over. If
+SHUTDOWN was already sent, the reset waits for SHUTDOWN_DONE before its own
+step 6 (or FLR_DONE).
+
+Function level reset
+~~~~~~~~~~~~~~~~~~~~
+
+Firmware forwards an FLR of a function as FLR_REQUEST. From the cycle after
+FLR_REQUEST is taken until FLR_DONE is taken on ``be_req``, the function is
+in FLR and every BAR0 access to it gets SLVERR with no effect. The steps are
+those of a controller reset (whatever CC.EN was), then every BAR0 register of
+the function returns to its reset value, including CC, AQA, ASQ, ACQ, the
+MSI-X table and the PBA, and MSI-X Enable and Function Mask of the function
+clear. Last, the block sends FLR_DONE. An FLR_REQUEST for a function already
+in FLR is ignored.
+
+Reset summary
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - port
+     - ``rst_n`` low
+     - controller reset of f
+     - shutdown of f
+     - FLR of f
+   * - ``s_axil``
+     - readies and ``b_valid``, ``r_valid`` low
+     - normal. Doorbells of f ignored from the CC write on.
+     - normal
+     - SLVERR for f
+   * - ``m_axi_host``
+     - valids and readies low
+     - no new transaction of f after step 2, no CQE or MSI-X of f
+     - fetch of f stopped, CQEs and messages continue
+     - as controller reset
+   * - ``m_axi_buf``
+     - valids and readies low
+     - f's transfers end
+     - normal
+     - as controller reset
+   * - ``be_req``
+     - ``be_req_valid`` low
+     - TRANSFER_DONE for granted tags, FLUSH, no COMMAND or ADMIN of f
+     - SHUTDOWN after the drain
+     - as controller reset, then FLR_DONE
+   * - ``be_rsp``
+     - ``be_rsp_ready`` low
+     - GRANT and DONE of f's tags taken until FLUSH_DONE
+     - SHUTDOWN_DONE expected
+     - as controller reset
+   * - state of f
+     - everything at reset values
+     - queues, AERs, events, features, CFS, SHST cleared
+     - SHST only
+     - everything at reset values
+
+The first access after each sequence ends is served as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - sequence ends
+     - an access in the next cycle
+   * - ``rst_n`` rises
+     - waits for the readies to rise after the synchronizer, then is served
+       against reset values
+   * - controller reset: CSTS.RDY falls
+     - served normally. A CSTS read returns RDY 0. A CC write setting EN
+       starts an enable. A doorbell is ignored.
+   * - shutdown: SHST becomes 10b
+     - served normally. Doorbells are applied and nothing is fetched.
+   * - FLR: FLR_DONE taken
+     - served normally (OKAY) against reset values
+
+Host memory
+-----------
+
+Reads
+~~~~~
+
+The block reads SQEs, PRP lists and payload (Write, Compare, Dataset
+Management and admin data to the controller). Every read request is split
+into pieces that never cross a 512-byte boundary, and therefore never a
+4 KiB one. ``ar.addr`` is the address of the first byte wanted, ``ar.len`` is
+the number of 64-byte lines the piece touches minus one (at most 7), and
+``ar.size`` is 6 with INCR bursts. Each piece takes an ID from 0 to 127 that
+no other outstanding read holds. An ID is free again after the last beat of
+its piece. Beats of different IDs may return in any order and interleaved,
+and ``r_ready`` is always high, so the host model may return them as it
+likes.
+
+Every 64-byte line a read touches overlaps the bytes the command or queue
+describes: the SQ slots being fetched, the PRP list entries the transfer
+needs, or the data bytes of the transfer. A walk never reads list entries
+past the last one the transfer needs.
+
+SQE fetch reads are 64 bytes times 1 to 8 SQEs from the SQ base plus 64 times
+the first slot. A fetch read never crosses the end of the queue and never
+crosses an 8-entry block, except the read of a fused pair (see `Queue protocol
+decisions`_). At most 32 fetch reads are in flight. A slot may be read more
+than once, when a fused Compare is rewound or an SQE read failed.
+
+Writes
+~~~~~~
+
+Every host write uses ID 0, ``aw.size`` 6 and INCR bursts, with ``aw.addr``
+the address of the first byte written, ``aw.len`` the number of 64-byte lines
+touched minus one, and ``w.strb`` set for exactly the bytes written. Payload
+writes are split so that no burst crosses a 4 KiB boundary (at most 64
+beats). A CQE is one beat of 16 bytes at a 16-byte aligned address. An MSI-X
+message is one beat of 4 bytes (the message data) at the entry's message
+address. The W beats of each burst follow the AWs in order, and the block may
+raise several AWs before their data.
+
+Because every write has the same ID, the host sees them in issue order, and
+``b_ready`` is always high. The order rules are:
+
+* A command's CQE is issued only after every host read and write of its
+  transfer has its response (B for writes, the last beat for reads).
+* The MSI-X message that a CQE causes is issued after that CQE, without
+  waiting for the CQE's B response.
+
+So for every command the host sees its data, then its CQE, then the message.
+
+Data buffer
+-----------
+
+The back end names a buffer region for each transfer in its GRANT.
+``buf_addr`` is 64-byte aligned. Transfer byte k (in logical order, whatever
+the host layout) is at ``buf_addr + k``. The data region holds the transfer's
+data bytes, and when the namespace has metadata, the metadata region follows
+at the next 64-byte boundary after the data and holds the metadata bytes in
+order. The data length is (NLB + 1) x 2^LBADS for Read, Write and Compare,
+(NR + 1) x 16 for Dataset Management, and the GRANT's ``xfer_len`` for admin
+commands. The metadata length is (NLB + 1) x MS.
+
+Buffer reads (Read, Compare, admin data to the host) and buffer writes
+(Write, Dataset Management, admin data from the host) use ID 0, ``size`` 6,
+INCR bursts of 1 to 64 beats on 64-byte aligned addresses, never crossing a
+4 KiB boundary. Reads return in order. Writes have ``w.strb`` set for exactly
+the transfer's bytes, so a region's last beat can be partial and the gap
+before the metadata region is never written. The block touches only the
+regions of granted transfers, and none after the transfer's TRANSFER_DONE.
+A buffer response of SLVERR or DECERR fails the command with Internal Error.
+A Write's data is all in the buffer, with OKAY responses, when its successful
+TRANSFER_DONE is sent.
+
+Back-end messages
+-----------------
+
+Both streams carry one message a transfer. Fields that a kind does not use
+are zero on ``be_req`` and ignored on ``be_rsp``.
+
+Requests
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - ``be_req.kind``
+     - fields used
+   * - COMMAND (0)
+     - ``tag``, ``fn``, ``sqe`` (the whole SQE as read), ``xfer_len`` (data
+       length in bytes as in `Data buffer`_, 0 for Flush and Write Zeroes),
+       ``linked`` and ``link_tag`` (fused pairs only)
+   * - ADMIN (1)
+     - ``tag``, ``fn``, ``sqe``. The length comes with the GRANT.
+   * - TRANSFER_DONE (2)
+     - ``tag``, ``fn``, ``status`` (all zero for success, else the error that
+       the CQE will carry, DNR included)
+   * - FLR_DONE (3)
+     - ``fn``
+   * - SHUTDOWN (4)
+     - ``fn``
+   * - FLUSH (5)
+     - ``fn``
+   * - EVENT_ACK (6)
+     - ``fn``, ``xfer_len`` = DW0 of the AER completion just written, sent
+       once for every AER completion that reports an event
+
+Responses
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - ``be_rsp.kind``
+     - fields used (payload view in parentheses)
+   * - GRANT (0)
+     - ``tag``, ``buf_addr`` and ``xfer_len`` (``payload.grant``). For an
+       I/O command ``xfer_len`` must equal the COMMAND's and the block uses
+       its own. For ADMIN it sets the length, 1 to 262,144 bytes.
+   * - DONE (1)
+     - ``tag``, ``status`` and ``dw0`` (``payload.done``)
+   * - NS_CONFIG (2)
+     - ``ns_index`` (NSID - 1), ``valid`` (active), ``nsze`` (blocks),
+       ``lbaf`` (``lbads`` 9 or 12, ``ms``, ``extended``, ``pi_type``,
+       ``pi_first``), ``attach`` (bit f set when attached to function f)
+       (``payload.ns``)
+   * - FN_CONFIG (3)
+     - ``fn``, ``io_q_base``, ``io_q_count``, ``vec_base``, ``vec_count``,
+       ``tag_quota``, ``valid`` (``payload.fn_cfg``)
+   * - MSIX_CONTROL (4)
+     - ``fn``, ``msix_enable`` and ``fn_mask`` (``payload.msix``), the MSI-X
+       Enable and Function Mask bits of the function's configuration space
+   * - FLR_REQUEST (5)
+     - ``fn``
+   * - EVENT_RAISE (6)
+     - ``fn``, ``event_type``, ``event_info``, ``log_page``
+       (``payload.event_raise``)
+   * - FLUSH_DONE (7)
+     - ``fn``
+   * - SHUTDOWN_DONE (8)
+     - ``fn``
+   * - EVENT_UNMASK (9)
+     - ``fn``, ``event_type`` (``payload.event_raise``)
+
+``be_rsp_ready`` is never held low behind a busy resource: not behind the
+host, the data buffer, ``be_req`` or a full CQ. It can be low for a few
+cycles, so the back-end model must hold its message until it is taken.
+
+Configuration after ``rst_n``: no namespace is valid, so the testbench sends
+NS_CONFIG before its first I/O command. MSI-X Enable and Function Mask are 0,
+so it sends MSIX_CONTROL with ``msix_enable`` 1 before it expects messages.
+The client build has one function with 64 I/O queue pairs, 65 vectors and
+all 256 tags, and ignores FN_CONFIG. The enterprise build starts with
+function 0 valid with ``io_q_base`` 0, ``io_q_count`` 64, ``vec_base`` 0,
+``vec_count`` 65 and ``tag_quota`` 1024, and every other function not valid.
+Firmware sends FN_CONFIG for a function only while its CSTS.RDY is 0, and
+keeps the ranges of different functions apart, which the block does not
+check. ``vec_count`` counts vector 0 and is at most 512. A namespace change
+applies to every command decoded after the NS_CONFIG is taken.
+
+Per-tag order
+~~~~~~~~~~~~~
+
+Tags run from 0 to ``num_tags`` - 1 and are chosen by the block. A tag is in
+use from its COMMAND or ADMIN to its DONE. Every tag sees exactly this
+sequence:
+
+1. exactly one COMMAND or ADMIN,
+2. at most one GRANT, only for a command that moves data (Read, Write,
+   Compare, Dataset Management, or an ADMIN whose opcode bits 1:0 are 01b or
+   10b),
+3. one TRANSFER_DONE if there was a GRANT,
+4. exactly one DONE.
+
+The back end may send DONE without a GRANT, for example for a media error,
+and the command then completes with the DONE status. The CQE of a command
+that reached the back end carries the TRANSFER_DONE status if that was an
+error, else the DONE status, and always the DONE's ``dw0``.
+
+Protocol faults
+~~~~~~~~~~~~~~~
+
+These back-end responses are protocol faults:
+
+* a GRANT for a tag not in use, for a command that moves no data, for a tag
+  that already had one, or with ``buf_addr`` not 64-byte aligned, and a GRANT
+  for an ADMIN with ``xfer_len`` 0 or above 262,144;
+* a DONE for a tag not in use, or for a granted tag whose TRANSFER_DONE has
+  not yet been sent;
+* a FLUSH_DONE or SHUTDOWN_DONE for a function with none outstanding;
+* a message naming a function of ``num_fn`` or more, an FN_CONFIG for a
+  function whose CSTS.RDY is 1, or a kind above 9.
+
+A fault drops the message and sets CSTS.CFS in every function. Nothing else
+changes, and no command is completed twice. A tag whose DONE was dropped
+stays in use until a correct DONE or a reset of its function.
+
+Fused pairs
+~~~~~~~~~~~
+
+The two COMMAND messages of a fused Compare and Write are sent back to back
+on ``be_req``, Compare first. Each has ``linked`` 1 and ``link_tag`` set to
+the other's tag. The back end must hold every other command whose LBA range
+overlaps the pair's, from the Compare's media read until the Write is
+committed or has failed, and must grant the Compare without waiting for
+anything of the Write. The block sends the Write's TRANSFER_DONE with success
+only after the Compare's data has matched. If the Compare fails, the Write's
+TRANSFER_DONE carries Command Aborted due to Failed Fused Command and the
+back end must not commit it. The block does not compare the two commands'
+LBA ranges.
+
+Back-end obligations
+~~~~~~~~~~~~~~~~~~~~
+
+The back-end model answers every COMMAND and ADMIN with exactly one DONE,
+waits for TRANSFER_DONE before the DONE of a granted tag, answers every FLUSH
+with FLUSH_DONE and every SHUTDOWN with SHUTDOWN_DONE, and takes ``be_req``
+without waiting for ``be_rsp_ready``. Messages of different tags and different
+functions may be answered in any order.
+
+I/O commands
+------------
+
+The block runs the NVM command set opcodes below, as the NVM Express NVM
+Command Set Specification, Revision 1.0, defines them. LBA fields are SLBA in
+CDW10 and CDW11, and NLB (zero based) in CDW12 bits 15:0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 34 34
+
+   * - command
+     - opcode
+     - checks (numbers as in the precedence below)
+     - at the back end
+   * - Flush
+     - 00h
+     - 1, 2, 3 (NSID FFFFFFFFh allowed)
+     - COMMAND, no GRANT
+   * - Write
+     - 01h
+     - 1 to 6
+     - COMMAND, GRANT, host to buffer
+   * - Read
+     - 02h
+     - 1 to 6
+     - COMMAND, GRANT, buffer to host
+   * - Compare
+     - 05h
+     - 1 to 6
+     - COMMAND, GRANT, host and buffer compared
+   * - Write Zeroes
+     - 08h
+     - 1, 2, 3, 6
+     - COMMAND, no GRANT
+   * - Dataset Management
+     - 09h
+     - 1 to 5, with length (NR + 1) x 16 from CDW10 bits 7:0
+     - COMMAND, GRANT, host to buffer
+
+Every other opcode fails check 1. A command fails the first check in this
+order and gets that status, and a command that fails a check completes
+without any back-end message.
+
+1. Invalid Command Opcode: the opcode is not in the table.
+2. Fused errors: Invalid Field in Command for FUSE 11b, for FUSE 01b on an
+   opcode other than Compare, or for FUSE 10b on an opcode other than Write.
+   Otherwise Command Aborted due to Missing Fused Command for a FUSE 01b
+   command whose next slot below the tail does not hold a FUSE 10b command,
+   or a FUSE 10b command whose previous slot was not a FUSE 01b command.
+3. Invalid Namespace or Format: NSID 0, NSID above ``num_ns``, a namespace
+   that is not valid or not attached to the function, or FFFFFFFFh for any
+   opcode but Flush.
+4. Invalid Field in Command: PSDT 11b, or a data length above MDTS (262,144
+   bytes, counting interleaved metadata). Write Zeroes has no MDTS limit.
+5. PRP Offset Invalid: PRP1 bits 1:0 not zero. When the transfer spans
+   exactly two memory pages, PRP2 bits 11:0 not zero. When it spans more,
+   PRP2 (a list pointer) bits 2:0 not zero.
+6. LBA Out of Range: SLBA + NLB + 1 > NSZE, computed without overflow.
+
+An adjacent FUSE 01b and FUSE 10b pair is one pair even when one of them
+fails a check. The command that fails gets its own status, and its partner,
+if it passed its own checks, completes with Command Aborted due to Failed
+Fused Command. Reserved fields and the Command Identifier are not checked, so
+Command ID Conflict is never returned.
+
+Some PRP errors are found only while the list is walked, after the GRANT: a
+list entry other than the first data pointer with bits 11:0 not zero, or a
+chain pointer (the last entry of a list page when more entries follow) with
+bits 2:0 not zero. The transfer then ends with TRANSFER_DONE status PRP
+Offset Invalid after the reads already issued have drained, and the CQE
+carries that status. Bytes of earlier pages may already have been moved.
+The PRP rules are those of the NVM Express Base Specification, Revision 2.0,
+section Physical Region Page Entry and List.
+
+A host or buffer error during a transfer fails only that command, with Data
+Transfer Error for a host response and Internal Error for a buffer response.
+For a Read, host pages covered by a failed transfer may or may not have been
+written. Bytes outside the described pages never are.
+
+A fused Compare and Write follow the NVM Express Base Specification, Revision
+2.0, section Fused Operations, with the pair fetched whole (see `Queue
+protocol decisions`_). A Compare whose data differs completes with Compare
+Failure, and its Write with Command Aborted due to Failed Fused Command. The
+order of the two CQEs is free.
+
+Until SGL walks are built, tests send no command with PSDT 01b or 10b.
+
+Admin commands
+--------------
+
+The block executes the admin commands below itself. Every other admin opcode
+goes to the back end as an ADMIN message with the whole SQE, with no check,
+and follows GRANT, TRANSFER_DONE and DONE as any command. Its data is moved
+with PRP1 and PRP2, with the direction given by opcode bits 1:0 and the
+length by the GRANT. An admin command with FUSE not 00b completes with
+Invalid Field in Command, executed or forwarded alike.
+
+A function owns I/O queues 1 to ``io_q_count`` (64 in the client build) and
+vectors 0 to ``vec_count`` - 1 (0 to 64 in the client build). Each command's
+checks are tried in the order of its list, and the first that fails gives the
+status.
+
+Create I/O Completion Queue (05h)
+   CDW10 holds QID (15:0) and QSIZE (31:16, zero based). CDW11 holds PC (0),
+   IEN (1) and IV (31:16). PRP1 is the base.
+
+   1. Invalid Queue Identifier: QID 0, QID above ``io_q_count``, or the CQ
+      already exists.
+   2. Invalid Queue Size: QSIZE 0.
+   3. Invalid Field in Command: PC 0, or CC.IOCQES not 4.
+   4. Invalid Interrupt Vector: IEN 1 and IV not owned by the function.
+   5. PRP Offset Invalid: PRP1 bits 11:0 not zero.
+
+   The CQ is created empty with phase 1.
+
+Create I/O Submission Queue (01h)
+   CDW10 holds QID and QSIZE. CDW11 holds PC (0), QPRIO (2:1) and CQID
+   (31:16). PRP1 is the base.
+
+   1. Invalid Queue Identifier: QID 0, QID above ``io_q_count``, or the SQ
+      already exists.
+   2. Invalid Queue Size: QSIZE 0.
+   3. Invalid Field in Command: PC 0, or CC.IOSQES not 6.
+   4. Completion Queue Invalid: CQID 0, CQID above ``io_q_count``, or the CQ
+      does not exist.
+   5. PRP Offset Invalid: PRP1 bits 11:0 not zero.
+
+   The SQ is created empty. QPRIO (00b urgent, 01b high, 10b medium, 11b low)
+   is used when CC.AMS is 001b.
+
+Delete I/O Submission Queue (00h)
+   Invalid Queue Identifier for QID 0, QID above ``io_q_count`` or an SQ that
+   does not exist. Otherwise fetch from the SQ stops, entries not yet fetched
+   are dropped, and doorbells to it raise Invalid Doorbell Register. Each of
+   its commands in flight that has not started its transfer completes with
+   Command Aborted due to SQ Deletion, and the others run to their own CQE.
+   The Delete completes with success after the SQ's last CQE.
+
+Delete I/O Completion Queue (04h)
+   Invalid Queue Identifier for QID 0, QID above ``io_q_count`` or a CQ that
+   does not exist. Invalid Queue Deletion while any SQ, deleting ones
+   included, is attached. Otherwise the CQ is deleted at once.
+
+Abort (08h)
+   CDW10 holds SQID (15:0) and CID (31:16). It completes with success and DW0
+   bit 0 set (command not aborted). The rule that applies once Abort of live
+   commands is built is in `Where requests meet`_.
+
+Asynchronous Event Request (0Ch)
+   Up to four per function are outstanding (AERL 3). A fifth completes at
+   once with Asynchronous Event Request Limit Exceeded. See `Asynchronous
+   events`_.
+
+Get Features (0Ah) and Set Features (09h)
+   CDW10 holds FID (7:0), SEL (10:8, Get) and SV (31, Set). The block
+   executes FIDs 01h, 07h, 08h, 09h and 0Bh and forwards every other FID as
+   ADMIN. Set with SV 1 fails with Feature Identifier Not Saveable. Get with
+   SEL 000b returns the current value, 001b and 010b the default (nothing is
+   saved), 011b the capabilities 0000_0004h (changeable, not saveable, not
+   namespace specific), and 100b to 111b fail with Invalid Field in Command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 22 22
+
+   * - feature
+     - Set (CDW11) and its checks
+     - Get DW0
+     - default
+   * - Arbitration (01h)
+     - AB 2:0, LPW 15:8, MPW 23:16, HPW 31:24
+     - as set
+     - 0000_0007h (AB no limit, capped at 128 commands)
+   * - Number of Queues (07h)
+     - NSQR 15:0, NCQR 31:16. Invalid Field in Command if either is FFFFh.
+       Command Sequence Error once an I/O queue has been created since the
+       enable. The allocation does not change.
+     - NCQA 31:16 and NSQA 15:0, both ``io_q_count`` - 1 (client
+       003F_003Fh). Set returns the same.
+     - fixed
+   * - Interrupt Coalescing (08h)
+     - THR 7:0, TIME 15:8
+     - as set
+     - 0
+   * - Interrupt Vector Configuration (09h)
+     - IV 15:0, CD 16. Invalid Field in Command if IV is not owned.
+     - CD and IV of the vector named in CDW11
+     - CD 0
+   * - Asynchronous Event Configuration (0Bh)
+     - 32 bits, stored
+     - as set
+     - 0
+
+Set Features returns DW0 0 except for Number of Queues. Features return to
+their defaults at ``rst_n``, at the end of a controller reset and at FLR. The
+Asynchronous Event Configuration is stored and returned but not applied to
+events that firmware raises.
+
+Asynchronous events
+-------------------
+
+Events of a function come from its doorbell checks (type Error, info 00h or
+01h, log page 01h) and from firmware as EVENT_RAISE. The block keeps, per
+function, the outstanding AERs in arrival order, one pending event per event
+type and one mask bit per event type, as the NVM Express Base Specification,
+Revision 2.0, section Asynchronous Event Request command describes.
+
+* An event of a type that is masked, or of which one is already pending, is
+  dropped. So is every event raised for a function whose CSTS.RDY is 0 or
+  whose reset is draining.
+* While the function has an outstanding AER and a pending event, the oldest
+  AER completes with the pending event of the lowest type number. DW0 holds
+  the type in bits 2:0, the information in bits 15:8 and the log page in bits
+  23:16. The type becomes masked and EVENT_ACK is sent with that DW0.
+* EVENT_UNMASK clears the mask of its type. Firmware sends it when the host
+  reads the log page with Retain Asynchronous Event cleared.
+* An AER holds no CQ entry while it waits. Its completion reserves one just
+  before it is written and waits while the admin CQ is full, which holds up
+  no other CQ.
+* A controller reset or FLR discards the outstanding AERs without CQEs,
+  together with pending events and masks.
+
+Completions
+-----------
+
+The CQE follows the NVM Express Base Specification, Revision 2.0, section
+Completion Queue Entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - dword
+     - content
+   * - 0
+     - DONE ``dw0`` for commands that reached the back end. Feature values,
+       Abort's 1 and AER event data as above. 0 otherwise.
+   * - 1
+     - 0
+   * - 2
+     - SQHD (15:0) = the SQ's consumed head when the entry is written, SQID
+       (31:16)
+   * - 3
+     - CID (15:0), phase (16), status (31:17): SC, SCT, CRD, More, DNR
+
+The phase starts at 1 when the CQ is created and inverts each time the tail
+wraps. A status the block makes has More 0, CRD 00b and DNR as listed in
+`Status codes`_. A DONE status is copied whole. Completions of different
+commands may come in any order, within one SQ and across SQs, and no entry is
+ever written into a full CQ.
+
+Interrupts
+----------
+
+After it writes a CQE on a CQ with interrupts enabled, the block signals the
+CQ's vector v of function f:
+
+* With MSI-X Enable of f at 0, nothing is sent and nothing is set.
+* With Function Mask of f or the mask bit of v at 1, the pending bit of v is
+  set.
+* Otherwise the message is written: the entry's message data to its message
+  address, as they are when the message is issued.
+
+When the mask bit of a vector or the Function Mask clears and the pending bit
+is set, with MSI-X Enable 1 and the other mask clear, the message is written
+and the pending bit clears. Until coalescing is built every CQE sends its own
+message. Once it is built, a vector of an I/O CQ with CD 0 sends one message
+when THR + 1 entries have gathered or TIME x 100 us has passed since the
+first, and the admin CQ is never coalesced. These rules follow the PCI
+Express Base Specification, section MSI-X Capability and Table Structure, and
+the NVM Express Base Specification, Revision 2.0, section Interrupt
+Coalescing.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - event
+     - outcome
+   * - check failure at decode
+     - CQE with the status of `I/O commands`_ or `Admin commands`_, no
+       back-end message
+   * - host read or write error response during a transfer
+     - that command only: TRANSFER_DONE and CQE with Data Transfer Error
+   * - data buffer error response
+     - that command only: TRANSFER_DONE and CQE with Internal Error
+   * - error on an SQE fetch beat
+     - the slot is read again (see `Queue protocol decisions`_)
+   * - error response to a CQE or MSI-X write
+     - CSTS.CFS of that function. The entry counts as written.
+   * - back-end protocol fault
+     - message dropped, CSTS.CFS of every function
+   * - bad doorbell
+     - queue untouched, Error event for the writing function
+   * - doorbell to a function that is not ready
+     - ignored
+
+Status codes
+------------
+
+Values are those of the NVM Express Base Specification, Revision 2.0, section
+Status Field Definition, and of the NVM Command Set Specification for
+Compare Failure. Constants of the same names are in ``tnv_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 40 6 38
+
+   * - SCT
+     - SC
+     - status
+     - DNR
+     - produced by
+   * - 0
+     - 00h
+     - Successful Completion
+     - 0
+     - every successful command
+   * - 0
+     - 01h
+     - Invalid Command Opcode
+     - 1
+     - I/O check 1
+   * - 0
+     - 02h
+     - Invalid Field in Command
+     - 1
+     - I/O checks 2 and 4, admin FUSE, Create checks, features
+   * - 0
+     - 04h
+     - Data Transfer Error
+     - 0
+     - host error response, SQE read failing three times
+   * - 0
+     - 06h
+     - Internal Error
+     - 0
+     - data buffer error response
+   * - 0
+     - 07h
+     - Command Abort Requested
+     - 0
+     - Abort (once built)
+   * - 0
+     - 08h
+     - Command Aborted due to SQ Deletion
+     - 0
+     - Delete I/O SQ
+   * - 0
+     - 09h
+     - Command Aborted due to Failed Fused Command
+     - 0
+     - partner of a failed fused command
+   * - 0
+     - 0Ah
+     - Command Aborted due to Missing Fused Command
+     - 1
+     - I/O check 2
+   * - 0
+     - 0Bh
+     - Invalid Namespace or Format
+     - 1
+     - I/O check 3
+   * - 0
+     - 0Ch
+     - Command Sequence Error
+     - 1
+     - Set Features Number of Queues after a queue was created
+   * - 0
+     - 0Dh to 11h, 16h
+     - SGL errors
+     - 1
+     - SGL walks (not yet built)
+   * - 0
+     - 13h
+     - PRP Offset Invalid
+     - 1
+     - I/O check 5, PRP list walk, Create I/O queue base
+   * - 0
+     - 80h
+     - LBA Out of Range
+     - 1
+     - I/O check 6
+   * - 1
+     - 00h
+     - Completion Queue Invalid
+     - 1
+     - Create I/O SQ
+   * - 1
+     - 01h
+     - Invalid Queue Identifier
+     - 1
+     - Create and Delete I/O queue
+   * - 1
+     - 02h
+     - Invalid Queue Size
+     - 1
+     - Create I/O queue
+   * - 1
+     - 05h
+     - Asynchronous Event Request Limit Exceeded
+     - 1
+     - fifth outstanding AER
+   * - 1
+     - 08h
+     - Invalid Interrupt Vector
+     - 1
+     - Create I/O CQ
+   * - 1
+     - 0Ch
+     - Invalid Queue Deletion
+     - 1
+     - Delete I/O CQ with SQs attached
+   * - 1
+     - 0Dh
+     - Feature Identifier Not Saveable
+     - 1
+     - Set Features with SV 1
+   * - 2
+     - 82h to 84h
+     - Guard, Application Tag and Reference Tag Check Error
+     - 1
+     - protection information (not yet built)
+   * - 2
+     - 85h
+     - Compare Failure
+     - 1
+     - Compare whose data differs
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - requests
+     - outcome
+   * - two accesses to one register, two doorbells on one queue
+     - applied in the order the slave takes them, each against the state the
+       one before left. Exact.
+   * - a doorbell and a fetch or post on the same queue
+     - the doorbell is applied wholly before or wholly after the fetch or
+       post. Exact in outcome, free in which (see `Doorbells`_).
+   * - SQs of one function, and functions, competing for fetch
+     - the order is free. Within a function the admin SQ goes first, then by
+       CC.AMS: round robin, or urgent, then high, medium and low weighted by
+       HPW, MPW and LPW with bursts of 2^AB. Every SQ with work and CQ credit
+       is fetched in bounded time.
+   * - several SQs on one CQ
+     - the order of their CQEs is free. Fetch never takes more SQEs for a CQ
+       than its free entries less its reservations, so no entry is written
+       into a full CQ, and a full CQ stops only the SQs attached to it.
+   * - CQE and its MSI-X message
+     - the message is issued strictly after its CQE, on the same ID
+   * - a command's data and its CQE
+     - the CQE is issued after every data transaction of the command has its
+       response
+   * - an MSI-X table write and a message of that vector
+     - the message uses the entry as it is when the message is issued. A
+       write taken after the CQE's post and before the issue may go either
+       way.
+   * - two functions on the shared back end
+     - the order of their messages is free. A reset of one function adds
+       only TRANSFER_DONE, FLUSH, FLR_DONE or SHUTDOWN of that function, and
+       never delays another function's messages except through the shared
+       ``be_req`` channel.
+   * - two commands on the same LBAs
+     - their order is the back end's, except for fused pairs (`Fused pairs`_)
+   * - NS_CONFIG or Set Features and commands in flight
+     - applies to every command decoded after it. Whether a command fetched
+       at the same time is decoded before or after is free.
+   * - Abort and its target
+     - once built: a target whose COMMAND has not been sent completes at
+       once with Command Abort Requested. A target waiting at the back end
+       skips its transfer at the GRANT (TRANSFER_DONE with Command Abort
+       Requested) and completes at its DONE with Command Abort Requested.
+       In both cases Abort returns DW0 bit 0 clear. A target in its transfer
+       or already completed is not touched and Abort returns DW0 bit 0 set.
+       An Abort names a command by SQID and CID. Until built, Abort never
+       touches its target.
+   * - Delete I/O SQ and its commands in flight
+     - the same two check points as Abort, with Command Aborted due to SQ
+       Deletion. The Delete's CQE follows the last CQE of the SQ.
+   * - controller reset or FLR and traffic in flight
+     - drained as in `Controller reset`_. No CQE or message of the function
+       is written after the CC write or FLR_REQUEST is taken.
+   * - a GRANT or DONE and a reset of the tag's function
+     - taken as usual until FLUSH_DONE, with no CQE written
+   * - shutdown and traffic in flight
+     - commands already fetched complete normally. Entries written after
+       SHUTDOWN is sent are impossible, since it waits for the last one.
+   * - AER and event
+     - an event raised with no AER outstanding stays pending and completes
+       the next AER after its decode
+
+Queue protocol decisions
+------------------------
+
+These rules decide how the queues behave where requests collide. They hold at
+the ports and will be extended as the queue protocol and the queue context
+pipeline are model-checked.
+
+Consumed head as SQHD
+   The SQHD in every CQE is the consumed head: it moves only over slots whose
+   SQEs have returned and been accepted, in slot order. A fetch read that is
+   still outstanding therefore never lets the host reuse its slots, even
+   while other commands of the SQ complete.
+
+CQ credit
+   A CQ's credit is its size minus one, minus the entries written and not yet
+   released by a head doorbell, minus the entries reserved by fetched
+   commands. A fetch reserves one entry per SQE and the CQE uses it. Fetch
+   takes at most the credit.
+
+AER reservation
+   An AER gives back its reservation when it is decoded. Its completion
+   reserves an entry just before it is written and waits in a stall of its
+   own CQ while that CQ is full.
+
+Fused pairs are fetched whole
+   When the last SQE of a fetch read is a FUSE 01b command and no later fetch
+   of the SQ is in flight, the command is dropped and the fetch head moves
+   back by one (a conditional rewind, which does nothing if the head has
+   moved since). The SQ's next fetch then takes at least two SQEs with two
+   credits, crossing an 8-entry block if needed, or as two reads at the wrap.
+   The dropped SQE is read again. If a later fetch was already in flight,
+   the rewind does nothing and the Compare waits for its partner from that
+   fetch. A FUSE 01b command that is the last entry below the tail completes
+   with Command Aborted due to Missing Fused Command. On a CQ of two entries
+   both commands of a pair complete with Command Aborted due to Missing
+   Fused Command, since the pair can never hold two reservations.
+
+Pair on a busy shared CQ
+   While an SQ marked for a pair waits for two credits, fetches of the other
+   SQs on the same CQ are held until the pair is fetched. One marked SQ per
+   CQ is served at a time, so single credits cannot starve the pair.
+
+Rewind racing a fetch
+   The dropped Compare keeps its tag until the rewind's result is known. If
+   the head had moved, the Compare is kept and paired with the first SQE of
+   the later fetch, and it is not read again.
+
+SQE read errors
+   Every beat of a fetch read carries its own error flag. SQEs of good beats
+   are decoded and run. An SQE whose beat failed is read again as a
+   one-SQE read of its slot, up to two more times, while the consumed head
+   waits at that slot. After the third failed read it completes with Data
+   Transfer Error and CID FFFFh, and the consumed head moves past it.
+
+Per-CQ stall
+   A completion that finds its CQ without room waits in a stall of that CQ
+   and holds up no other CQ. Only AER completions can meet this, since every
+   other command holds a reservation.
+
+Not yet built
+-------------
+
+The present RTL does not yet do the following. Each is specified above as the
+rule that the later RTL meets, and tests of it stand in the known-issues list
+until it lands.
+
+* Controller reset with commands in flight (disable under traffic), including
+  the host request gate, the drain and the FLUSH and FLUSH_DONE exchange.
+* Shutdown (CC.SHN, CSTS.SHST, SHUTDOWN and SHUTDOWN_DONE).
+* FLR (FLR_REQUEST, SLVERR during FLR, FLR_DONE).
+* Abort of a live command, and the Command Aborted due to SQ Deletion status
+  for commands of a deleted SQ. Until then Abort completes with DW0 bit 0
+  set and touches nothing, and the commands of a deleted SQ run to their
+  own CQEs before the Delete completes.
+* SGL data pointers (PSDT 01b and 10b), with the limits of 64 segments and
+  256 descriptors per command.
+* Protection information (enterprise).
+* Interrupt coalescing. Every CQE sends its own message.
+* The function manager (enterprise): FN_CONFIG, per-function queue and
+  vector ranges, tag quotas.
