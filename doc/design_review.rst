@@ -1,0 +1,192 @@
+Design review
+=============
+
+Before design work the architecture was reviewed against the requirements by
+readers who had no part in it. They worked concrete cases through it (requests
+meeting on the same state, full queues, errors and resets in mid-operation)
+and recomputed its budgets. Every fault below was shown with its failing case
+and fixed in the architecture before any RTL was written. Rows DR-13 to DR-18
+come from a second review of the fixed plan, and their rules are part of the
+interface specification. No requirement was eased. The review found no fault
+in the idle doorbell budget (28 of 30 cycles), the 66 host write beats of a
+4 KiB read against 72 cycles, the number of tags and read IDs needed, the
+reorder buffer size, or the depth of the CRC and byte rotator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 8 33 14
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - SQHD was the fetch head, which moves when the fetch read is issued. A
+       CQE written while that read was outstanding told the host the slots
+       were free. The host overwrote them before they were read, so old
+       commands were lost and new ones ran twice.
+     - high
+     - SQHD is a consumed head, which moves only over slots whose SQEs have
+       returned and been accepted.
+     - not yet covered
+   * - DR-2
+     - A fused Compare at the end of a fetch (block end, burst end or credit
+       limit) waited for its Write, which needed a CQ credit that only the
+       Compare's own completion could return. Eight SQs on one 8-entry CQ
+       deadlocked, and reset, shutdown or SQ deletion could stop the fetch it
+       waited for.
+     - high
+     - The Compare is dropped and the fetch head rewound if no later fetch is
+       in flight. The SQ's next fetch takes both SQEs with two credits. Pairs
+       on a 2-entry CQ complete with Missing Fused Command.
+     - not yet covered
+   * - DR-3
+     - A Compare read its host data through the reorder buffer while the
+       read-direction PI path belonged to a Read waiting for a PRP list beat
+       queued behind that host data. The in-order drain stopped and every
+       fetch and transfer hung.
+     - high
+     - Compare is moved by the buffer-to-host mover, which issues its host
+       reads only after taking the command, so the comparator waits only on
+       buffer reads.
+     - not yet covered
+   * - DR-4
+     - An AER held its admin CQ reservation until an event came. With a
+       2-entry admin CQ, an AER followed by Create I/O CQ hung the admin
+       queue.
+     - high
+     - The AER gives its reservation back at decode. Its completion reserves
+       an entry just before it is written and waits in the per-CQ stall
+       while the CQ is full.
+     - not yet covered
+   * - DR-5
+     - An AER outstanding across a controller reset or FLR completed after
+       the next enable, with a CID the host had reused, and was written
+       without a reservation.
+     - high
+     - Controller reset and FLR discard the function's outstanding AERs and
+       pending events.
+     - not yet covered
+   * - DR-6
+     - Abort freed a tag whose COMMAND the back end still held. The tag was
+       reused, the old GRANT landed on the new command's data, and the real
+       GRANT then set CFS in every function.
+     - high
+     - A tag is freed only after its DONE or before its COMMAND. A marked tag
+       skips its walk at the GRANT, sends a failed TRANSFER_DONE and
+       completes at its DONE.
+     - not yet covered
+   * - DR-7
+     - A controller reset freed a tag while its mover still had payload reads
+       draining into a buffer that the back end had given to another
+       function. A gated write also stalled the shared mover for every
+       function, and wrote stale data after the next enable.
+     - high
+     - Gated host requests complete locally with an error. TRANSFER_DONE
+       waits until the walk and mover have released the tag and every
+       transaction of the tag has its response.
+     - not yet covered
+   * - DR-8
+     - The queue context pipeline forwarded only from its compute and write
+       stages, but with the RAM read two or three stages ahead of the write
+       a third operation read stale data. A fetch and a doorbell three cycles
+       apart ran eight commands twice, and in the other order lost the
+       doorbell.
+     - high
+     - Every operation written after a read was issued is forwarded to it,
+       with a register holding the last word written.
+     - not yet covered
+   * - DR-9
+     - Each SGL segment hop costs a host round trip, so a looping SGL held a
+       walk for about 26,000 cycles. One VM with 16 such commands held all
+       16 walks and stalled the transfers of every function.
+     - high
+     - At most 8 walks per function, and at most 4 walks chasing segments
+       with no data segment ready.
+     - not yet covered
+   * - DR-10
+     - With two descriptor beats per walk, 128 KiB writes built from 4 KiB
+       SGL data blocks kept only 82% of host read beats carrying payload,
+       because a descriptor read returns behind about 400 cycles of payload.
+     - medium
+     - Four descriptor beats per walk, refilled while two are free.
+     - not yet covered
+   * - DR-11
+     - The fetch sizing loop (a five-input minimum, the head add, then the
+       bypass) came to about 4.2 ns against a 3.0 ns cycle.
+     - medium
+     - Operands that no bypassed value changes are reduced a stage early, so
+       the loop is a three-value minimum and one add.
+     - not yet covered
+   * - DR-12
+     - An Abort scanning a one-port tag table of 1,024 entries blocked
+       completions for over 1,024 cycles, and reading several entries a cycle
+       needed wide words that every tag write would have to read back.
+     - medium
+     - A hash of SQ number and CID per tag, kept in flops, is compared in one
+       cycle, and each candidate is confirmed by one read. The tag table is
+       1R1W.
+     - not yet covered
+   * - DR-13
+     - Two fused pairs on the same LBAs. Their COMMAND messages reached the
+       back end separately, so the second Compare could read the media
+       between the first Compare and its Write. Both Compares matched and the
+       second Write overwrote the first, which breaks the atomic compare and
+       write.
+     - high
+     - The two COMMANDs of a pair are sent back to back, Compare first, each
+       linked to the other's tag. The back end holds every other command
+       overlapping the pair's LBAs from the Compare's media read until the
+       Write is committed or has failed.
+     - not yet covered
+   * - DR-14
+     - A chained SGL of many zero-length data blocks, or with segments slow
+       to arrive, held the shared mover. The 64-segment limit did not bound
+       the descriptors inside the segments, and the mover waited for the
+       walk's next segment while other commands had data ready.
+     - high
+     - A command may use 256 descriptors in all, zero-length data blocks
+       included, and the next one ends the walk with an SGL error. A mover
+       whose next segment is not ready parks the command and serves another.
+     - not yet covered
+   * - DR-15
+     - One bad beat in an SQE fetch read failed all of its up to eight SQEs
+       with Data Transfer Error and CID FFFFh. Good commands never ran and the
+       host could not tell which ones were lost.
+     - high
+     - Each beat's error flag is used and good SQEs are decoded. A failed SQE
+       is read again, up to two more times, with the consumed head held at
+       its slot. Only after the third failed read does it complete with Data
+       Transfer Error and CID FFFFh.
+     - not yet covered
+   * - DR-16
+     - A rewind racing a fetch. The Compare was dropped and its tag freed when
+       the rewind was asked for, but a fetch of the same SQ issued in between
+       made the rewind do nothing. That fetch started at the Write, so the
+       Compare never ran and the pair was broken.
+     - high
+     - The dropped Compare keeps its tag until the rewind's result is known.
+       If the head had moved, the Compare is kept and paired with the first
+       SQE of the later fetch.
+     - not yet covered
+   * - DR-17
+     - A fused pair on a busy shared CQ. The SQ marked for the pair needs two
+       credits at once, while the other SQs on the CQ take each credit as it
+       comes back. With eight SQs on one small CQ the pair could wait
+       forever.
+     - high
+     - While a marked SQ waits for two credits, fetches of the other SQs on
+       its CQ are held until the pair is fetched. One marked SQ per CQ is
+       served at a time.
+     - not yet covered
+   * - DR-18
+     - A reset after a back-end tag fault. A tag whose DONE was dropped as a
+       fault, or never came, stayed in use, so the drain of a controller
+       reset or FLR waited for it forever and CSTS.RDY never cleared.
+     - high
+     - Controller reset and FLR send FLUSH for the function. The back end
+       answers FLUSH_DONE once it will send no further message and use no
+       buffer for that function's old tags, and the block then frees every
+       tag still held.
+     - not yet covered
