@@ -2,6 +2,7 @@
 -f rtl/tnv_common.f
 rtl/regs/tnv_regs.sv
 rtl/qctx/tnv_qctx.sv
+rtl/arb/tnv_arb_min.sv
 rtl/arb/tnv_arb.sv
 rtl/cmd/tnv_cmd.sv
 rtl/be/tnv_be_queue.sv
