@@ -1,5 +1,6 @@
 +define+TNV_BUILD_CLIENT
 -f rtl/tnv_common.f
+rtl/regs/tnv_regs_seq.sv
 rtl/regs/tnv_regs.sv
 rtl/qctx/tnv_qctx.sv
 rtl/arb/tnv_arb_min.sv
@@ -9,6 +10,7 @@ rtl/be/tnv_be_queue.sv
 rtl/be/tnv_be.sv
 rtl/dptr/tnv_dptr.sv
 rtl/dma/tnv_dma.sv
+rtl/cpl/tnv_cpl_msix.sv
 rtl/cpl/tnv_cpl.sv
 rtl/top/tnv_top.sv
 rtl/top/tnv_client_top.sv

@@ -1,3 +1,9 @@
+// Completion engine. Each request takes one of eight slots, reads its SQ, CID
+// and function from the tag table, and runs a POST on the queue contexts
+// (after a RESERVE for requests that hold no CQ entry). The POST result gives
+// the entry address, phase and SQ head; we write the entry to the host, then
+// hand the CQ's vector to the MSI-X block. A RESERVE that finds its CQ full
+// parks the slot until a CQ head doorbell returns credit to that CQ.
 module tnv_cpl
   import tnv_pkg::*;
 #(
@@ -21,12 +27,16 @@ module tnv_cpl
     input logic qop_ready,
     output tnv_qop_t qop,
     input logic qres_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // results carry fields for every unit
     input tnv_qres_t qres,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic hwr_valid,
     input logic hwr_ready,
     output tnv_hwr_req_t hwr_req,
     input logic hwr_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the error and function matter here
     input tnv_hwr_rsp_t hwr_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic mmio_valid,
     output logic mmio_ready,
     input tnv_mmio_req_t mmio_req,
@@ -38,17 +48,551 @@ module tnv_cpl
     output logic cfs_set_valid,
     output logic [FnW-1:0] cfs_set_fn
 );
-  assign cmd_cpl_ready = 1'b0;
-  assign be_cpl_ready = 1'b0;
-  assign tag_free_valid = 1'b0;
-  assign tag_free = '0;
-  assign qop_valid = 1'b0;
-  assign qop = '0;
-  assign hwr_valid = 1'b0;
-  assign hwr_req = '0;
-  assign mmio_ready = 1'b1;
-  assign mmio_rsp_valid = 1'b0;
-  assign mmio_rsp = '0;
-  assign cfs_set_valid = 1'b0;
-  assign cfs_set_fn = '0;
+
+  localparam int unsigned NumFn = Cfg.num_fn;
+  localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
+  localparam int unsigned FnPad = 2 ** FnIdxW;
+  localparam int unsigned IoPerFn = (Cfg.num_q - Cfg.num_fn) / Cfg.num_fn;
+  localparam int unsigned NumTags = Cfg.num_tags;
+  localparam int unsigned TagIdxW = $clog2(NumTags);
+  localparam int unsigned NumSlots = 8;
+  localparam int unsigned SlotW = $clog2(NumSlots);
+  localparam int unsigned SlotCntW = $clog2(NumSlots + 1);
+  localparam int unsigned MaxReserveSlots = NumSlots / 2;
+  localparam int unsigned HashW = 8;
+
+  typedef enum logic [2:0] {
+    SlotFree,
+    SlotLoad,
+    SlotOp,
+    SlotWait,
+    SlotPark,
+    SlotEntry
+  } slot_state_e;
+
+  typedef struct packed {
+    logic [QidW-1:0] sq;
+    logic [CidW-1:0] cid;
+    logic [FnW-1:0]  fn;
+  } tt_entry_t;
+
+  localparam int unsigned TtW = $bits(tt_entry_t);
+
+  // Slots
+  slot_state_e st[NumSlots];
+  logic [NumSlots-1:0] has_tag;
+  logic [NumSlots-1:0] reserve;
+  logic [NumSlots-1:0] resv_done;
+  logic [NumSlots-1:0] kill;
+  logic [TagW-1:0] tag[NumSlots];
+  logic [QidW-1:0] sq[NumSlots];
+  logic [CidW-1:0] cid[NumSlots];
+  logic [FnW-1:0] fn[NumSlots];
+  logic [31:0] dw0[NumSlots];
+  tnv_status_t status[NumSlots];
+  logic [QidW-1:0] cq[NumSlots];
+  logic [HaddrW-1:0] addr[NumSlots];
+  logic [NumSlots-1:0] phase;
+  logic [QptrW-1:0] sqhd[NumSlots];
+  logic [VecW-1:0] vec[NumSlots];
+  logic [NumSlots-1:0] ien;
+  logic [NumSlots-1:0] dead;
+  logic [FnPad-1:0] fn_live;
+
+  // Admission
+  logic [NumSlots-1:0] slot_free;
+  logic [SlotW-1:0] free_idx;
+  logic [SlotCntW-1:0] resv_count;
+  logic [1:0] in_ok;
+  logic [1:0] in_grant;
+  logic in_grant_idx;
+  logic in_any;
+  logic admit;
+  tnv_cpl_req_t in_req;
+
+  // Tag table
+  tt_entry_t tt_rdata;
+  tt_entry_t tt_wdata;
+  logic load_valid;
+  logic [SlotW-1:0] load_slot;
+  logic load_byp;
+  tt_entry_t load_byp_data;
+  tt_entry_t load_entry;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the Abort lookup, which has no port yet
+  logic [HashW-1:0] tag_hash[NumTags];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Operation issue
+  logic [NumSlots-1:0] op_cand;
+  logic [NumSlots-1:0] op_grant;
+  logic [SlotW-1:0] op_slot;
+  logic op_any;
+  logic op_drop;
+  logic op_issue;
+  logic qop_free;
+  logic qop_valid_q;
+  tnv_qop_t qop_q;
+  logic [SlotW-1:0] qop_slot_q;
+  tnv_qop_t op_new;
+
+  // Results, in issue order
+  logic cpl_res;
+  logic order_valid;
+  logic [SlotW-1:0] res_slot;
+  logic post_res;
+  logic resv_res;
+  logic credit_evt;
+
+  // Host writes
+  logic [NumSlots-1:0] ent_cand;
+  logic [NumSlots-1:0] ent_grant;
+  logic [SlotW-1:0] ent_slot;
+  logic ent_any;
+  logic hwr_free;
+  logic hwr_valid_q;
+  tnv_hwr_req_t hwr_q;
+  tnv_cqe_t cqe;
+  logic msg_valid;
+  logic msg_ready;
+  tnv_hwr_req_t msg;
+  logic raise_valid;
+  logic raise_ready;
+
+  // Tag return and fatal status
+  logic tag_free_valid_q;
+  logic [TagW-1:0] tag_free_q;
+  logic cfs_set_valid_q;
+  logic [FnW-1:0] cfs_set_fn_q;
+
+  function automatic logic [15:0] local_sq(input logic [QidW-1:0] q, input logic [FnW-1:0] f);
+    if (32'(q) < NumFn) return 16'h0;
+    return 16'(q) - 16'(NumFn) - 16'(f) * 16'(IoPerFn) + 16'h1;
+  endfunction
+
+  function automatic logic [HashW-1:0] sq_cid_hash(input logic [QidW-1:0] q,
+                                                   input logic [CidW-1:0] c);
+    return c[7:0] ^ c[15:8] ^ q[7:0] ^ HashW'(q[QidW-1:8]);
+  endfunction
+
+  // A function that is not ready loses its completions
+  always_comb begin
+    fn_live = '0;
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      fn_live[f] = fn_ctl[f].en && fn_ctl[f].rdy && !ctrl_reset[f];
+    end
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      dead[s] = kill[s] || !fn_live[FnIdxW'(fn[s])];
+      slot_free[s] = (st[s] == SlotFree);
+    end
+  end
+
+  // Admission; requests that need a RESERVE may hold at most half the slots
+  always_comb begin
+    free_idx = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (slot_free[s]) free_idx = SlotW'(s);
+    end
+    resv_count = '0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      resv_count = resv_count + SlotCntW'(!slot_free[s] && reserve[s]);
+    end
+    in_ok[0] = cmd_cpl_valid && (slot_free != '0)
+               && (!cmd_cpl.reserve || resv_count < SlotCntW'(MaxReserveSlots));
+    in_ok[1] = be_cpl_valid && (slot_free != '0)
+               && (!be_cpl.reserve || resv_count < SlotCntW'(MaxReserveSlots));
+  end
+
+  tnv_rr_arb #(
+      .N(2)
+  ) u_in_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(in_ok),
+      .advance(1'b1),
+      .grant(in_grant),
+      .grant_idx(in_grant_idx),
+      .grant_valid(in_any)
+  );
+
+  assign admit = in_any;
+  assign in_req = in_grant_idx ? be_cpl : cmd_cpl;
+  assign cmd_cpl_ready = in_grant[0];
+  assign be_cpl_ready = in_grant[1];
+
+  // Tag table, written when tnv_cmd allocates the tag
+  assign tt_wdata = '{sq: tagtab.sq, cid: tagtab.cid, fn: tagtab.fn};
+
+  tnv_ram_1r1w #(
+      .Depth(NumTags),
+      .Width(TtW)
+  ) u_tagtab (
+      .clk(clk),
+      .re(admit && in_req.has_tag),
+      .raddr(TagIdxW'(in_req.tag)),
+      .rdata(tt_rdata),
+      .we(tagtab_valid),
+      .waddr(TagIdxW'(tagtab.tag)),
+      .wdata(tt_wdata)
+  );
+
+  // A write in the cycle of our read returns the old word, so we take it here
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid <= 1'b0;
+      load_slot <= '0;
+      load_byp <= 1'b0;
+      load_byp_data <= '0;
+    end else begin
+      load_valid <= admit;
+      load_slot <= free_idx;
+      load_byp <= tagtab_valid && (tagtab.tag == in_req.tag);
+      load_byp_data <= tt_wdata;
+    end
+  end
+
+  assign load_entry = load_byp ? load_byp_data : tt_rdata;
+
+  // Abort lookup hash of every live tag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned t = 0; t < NumTags; t++) tag_hash[t] <= '0;
+    end else if (tagtab_valid) begin
+      tag_hash[TagIdxW'(tagtab.tag)] <= sq_cid_hash(tagtab.sq, tagtab.cid);
+    end
+  end
+
+  // Operation issue: a dead slot is dropped here instead of issuing
+  assign qop_free = !qop_valid_q || qop_ready;
+  assign cpl_res  = qres_valid && (qres.src == QsrcCpl);
+  assign post_res = cpl_res && (qres.op == QopPost);
+  assign resv_res = cpl_res && (qres.op == QopReserve);
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      op_cand[s] = (st[s] == SlotOp) && (dead[s] ? !(post_res && has_tag[res_slot]) : qop_free);
+    end
+  end
+
+  tnv_rr_arb #(
+      .N(NumSlots)
+  ) u_op_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(op_cand),
+      .advance(1'b1),
+      .grant(op_grant),
+      .grant_idx(op_slot),
+      .grant_valid(op_any)
+  );
+
+  assign op_drop  = op_any && dead[op_slot];
+  assign op_issue = op_any && !dead[op_slot];
+
+  always_comb begin
+    op_new = '0;
+    op_new.op = resv_done[op_slot] ? QopPost : QopReserve;
+    op_new.sq = sq[op_slot];
+    op_new.fn = fn[op_slot];
+    op_new.tag = has_tag[op_slot] ? tag[op_slot] : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qop_valid_q <= 1'b0;
+      qop_q <= '0;
+      qop_slot_q <= '0;
+    end else if (qop_free) begin
+      qop_valid_q <= op_issue;
+      if (op_issue) begin
+        qop_q <= op_new;
+        qop_slot_q <= op_slot;
+      end
+    end
+  end
+
+  assign qop_valid = qop_valid_q;
+  assign qop = qop_q;
+
+  /* verilator lint_off PINCONNECTEMPTY */  // at most one entry per slot, never full
+  tnv_fifo #(
+      .data_t(logic [SlotW-1:0]),
+      .Depth (NumSlots)
+  ) u_order_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(qop_valid_q && qop_ready),
+      .in_ready(),
+      .in_data(qop_slot_q),
+      .out_valid(order_valid),
+      .out_ready(cpl_res),
+      .out_data(res_slot),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Credit returned to a CQ wakes the slots parked on it
+  assign credit_evt = qres_valid && (qres.op inside {QopCqDoorbell, QopRewind})
+                      && (qres.err == QerrNone) && (qres.cq_credit != '0);
+
+  // Host writes: MSI-X messages first, then entries
+  assign hwr_free = !hwr_valid_q || hwr_ready;
+  assign msg_ready = hwr_free;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      ent_cand[s] = (st[s] == SlotEntry) && !dead[s] && hwr_free && !msg_valid
+                    && (!ien[s] || raise_ready);
+    end
+  end
+
+  tnv_rr_arb #(
+      .N(NumSlots)
+  ) u_ent_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(ent_cand),
+      .advance(1'b1),
+      .grant(ent_grant),
+      .grant_idx(ent_slot),
+      .grant_valid(ent_any)
+  );
+
+  always_comb begin
+    cqe.dw0 = dw0[ent_slot];
+    cqe.dw1 = '0;
+    cqe.sqhd = sqhd[ent_slot];
+    cqe.sqid = local_sq(sq[ent_slot], fn[ent_slot]);
+    cqe.cid = cid[ent_slot];
+    cqe.phase = phase[ent_slot];
+    cqe.status = status[ent_slot];
+  end
+
+  assign raise_valid = ent_any && ien[ent_slot];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hwr_valid_q <= 1'b0;
+      hwr_q <= '0;
+    end else if (hwr_free) begin
+      hwr_valid_q <= msg_valid || ent_any;
+      if (msg_valid) begin
+        hwr_q <= msg;
+      end else if (ent_any) begin
+        hwr_q.addr <= addr[ent_slot];
+        hwr_q.data <= cqe;
+        hwr_q.msi  <= 1'b0;
+        hwr_q.fn   <= fn[ent_slot];
+      end
+    end
+  end
+
+  assign hwr_valid = hwr_valid_q;
+  assign hwr_req   = hwr_q;
+
+  // Slot state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        st[s] <= SlotFree;
+        has_tag[s] <= 1'b0;
+        reserve[s] <= 1'b0;
+        resv_done[s] <= 1'b0;
+        kill[s] <= 1'b0;
+        tag[s] <= '0;
+        sq[s] <= '0;
+        cid[s] <= '0;
+        fn[s] <= '0;
+        dw0[s] <= '0;
+        status[s] <= '0;
+        cq[s] <= '0;
+        addr[s] <= '0;
+        phase[s] <= 1'b0;
+        sqhd[s] <= '0;
+        vec[s] <= '0;
+        ien[s] <= 1'b0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (!(st[s] inside {SlotFree, SlotLoad}) && dead[s]) kill[s] <= 1'b1;
+
+        unique case (st[s])
+          SlotFree: begin
+            if (admit && free_idx == SlotW'(s)) begin
+              st[s] <= SlotLoad;
+              has_tag[s] <= in_req.has_tag;
+              reserve[s] <= in_req.reserve;
+              resv_done[s] <= !in_req.reserve;
+              kill[s] <= 1'b0;
+              tag[s] <= in_req.tag;
+              sq[s] <= in_req.sq;
+              cid[s] <= in_req.cid;
+              fn[s] <= in_req.fn;
+              dw0[s] <= in_req.dw0;
+              status[s] <= in_req.status;
+            end
+          end
+          SlotLoad: begin
+            if (load_valid && load_slot == SlotW'(s)) begin
+              st[s] <= SlotOp;
+              if (has_tag[s]) begin
+                sq[s]  <= load_entry.sq;
+                cid[s] <= load_entry.cid;
+                fn[s]  <= load_entry.fn;
+              end
+            end
+          end
+          SlotOp: begin
+            if (op_drop && op_grant[s]) st[s] <= SlotFree;
+            else if (op_issue && op_grant[s]) st[s] <= SlotWait;
+          end
+          SlotWait: begin
+            if (cpl_res && res_slot == SlotW'(s)) begin
+              if (resv_res) begin
+                if (dead[s]) begin
+                  st[s] <= SlotOp;
+                end else if (qres.err == QerrNone) begin
+                  resv_done[s] <= 1'b1;
+                  st[s] <= SlotOp;
+                end else if (qres.err == QerrCqFull) begin
+                  cq[s] <= qres.cq;
+                  st[s] <= SlotPark;
+                end else begin
+                  kill[s] <= 1'b1;
+                  st[s]   <= SlotOp;
+                end
+              end else if (dead[s] || qres.err != QerrNone) begin
+                st[s] <= SlotFree;
+              end else begin
+                cq[s] <= qres.cq;
+                addr[s] <= qres.addr;
+                phase[s] <= qres.phase;
+                sqhd[s] <= qres.sqhd;
+                vec[s] <= qres.vec;
+                ien[s] <= qres.ien;
+                st[s] <= SlotEntry;
+              end
+            end
+          end
+          SlotPark: begin
+            if (dead[s] || (credit_evt && qres.cq == cq[s])) st[s] <= SlotOp;
+          end
+          SlotEntry: begin
+            if (dead[s]) st[s] <= SlotFree;
+            else if (ent_grant[s]) st[s] <= SlotFree;
+          end
+          default: st[s] <= SlotFree;
+        endcase
+      end
+    end
+  end
+
+  // Tags go back once their POST is done or the completion is dropped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_free_valid_q <= 1'b0;
+      tag_free_q <= '0;
+      cfs_set_valid_q <= 1'b0;
+      cfs_set_fn_q <= '0;
+    end else begin
+      tag_free_valid_q <= 1'b0;
+      if (post_res && has_tag[res_slot]) begin
+        tag_free_valid_q <= 1'b1;
+        tag_free_q <= tag[res_slot];
+      end else if (op_drop && has_tag[op_slot]) begin
+        tag_free_valid_q <= 1'b1;
+        tag_free_q <= tag[op_slot];
+      end
+
+      cfs_set_valid_q <= hwr_rsp_valid && hwr_rsp.err;
+      cfs_set_fn_q <= hwr_rsp.fn;
+    end
+  end
+
+  assign tag_free_valid = tag_free_valid_q;
+  assign tag_free = tag_free_q;
+  assign cfs_set_valid = cfs_set_valid_q;
+  assign cfs_set_fn = cfs_set_fn_q;
+
+  tnv_cpl_msix #(
+      .Cfg(Cfg)
+  ) u_msix (
+      .clk(clk),
+      .rst_n(rst_n),
+      .raise_valid(raise_valid),
+      .raise_ready(raise_ready),
+      .raise_vec(vec[ent_slot]),
+      .msg_valid(msg_valid),
+      .msg_ready(msg_ready),
+      .msg(msg),
+      .mmio_valid(mmio_valid),
+      .mmio_ready(mmio_ready),
+      .mmio_req(mmio_req),
+      .mmio_rsp_valid(mmio_rsp_valid),
+      .mmio_rsp(mmio_rsp),
+      .msix_ctl_valid(msix_ctl_valid),
+      .msix_ctl_fn(msix_ctl_fn),
+      .msix_ctl(msix_ctl)
+  );
+
+`ifndef SYNTHESIS
+  logic [ NumTags-1:0] tag_held;
+  logic [NumSlots-1:0] resv_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_held  <= '0;
+      resv_seen <= '0;
+    end else begin
+      if (admit && in_req.has_tag) tag_held[TagIdxW'(in_req.tag)] <= 1'b1;
+      if (tag_free_valid) tag_held[TagIdxW'(tag_free)] <= 1'b0;
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (admit && free_idx == SlotW'(s)) resv_seen[s] <= 1'b0;
+        else if (resv_res && res_slot == SlotW'(s) && qres.err == QerrNone) resv_seen[s] <= 1'b1;
+      end
+    end
+  end
+
+  a_qop_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qop_valid && !qop_ready |=> qop_valid && $stable(
+      qop
+  ));
+  a_hwr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hwr_valid && !hwr_ready |=> hwr_valid && $stable(
+      hwr_req
+  ));
+  a_result_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_res |-> order_valid);
+  a_result_slot_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_res |-> st[res_slot] == SlotWait);
+  a_result_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_res && has_tag[res_slot] |-> qres.tag == tag[res_slot]);
+  a_result_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_res |-> qres.op inside {QopPost, QopReserve});
+  a_post_after_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qop_valid && qop.op == QopPost && reserve[qop_slot_q] |-> resv_seen[qop_slot_q]);
+  a_tag_free_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_free_valid |-> tag_held[TagIdxW'(tag_free)]);
+  a_tag_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admit && in_req.has_tag |-> !tag_held[TagIdxW'(in_req.tag)]
+      || (tag_free_valid && tag_free == in_req.tag));
+  a_input_stable_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_cpl_valid && !cmd_cpl_ready |=> cmd_cpl_valid && $stable(
+      cmd_cpl
+  ));
+  a_input_stable_be :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_cpl_valid && !be_cpl_ready |=> be_cpl_valid && $stable(
+      be_cpl
+  ));
+`endif
+
 endmodule

@@ -39,15 +39,13 @@ module tnv_regs
   localparam int unsigned NumFn = Cfg.num_fn;
   localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
 
-  // Queue and vector ranges are split evenly between functions until the
-  // function manager hands them out.
+  // Queue ranges are split evenly between functions until the function
+  // manager hands them out.
   localparam int unsigned IoPerFn = (Cfg.num_q - Cfg.num_fn) / Cfg.num_fn;
-  localparam int unsigned VecPerFn = Cfg.num_vec / Cfg.num_fn;
 
   localparam int unsigned DbIdxW = 11;
   localparam int unsigned EventDepth = 8;
   localparam int unsigned EventCntW = $clog2(EventDepth + 1);
-  localparam int unsigned ClearCntW = 8;
 
   // BAR0 offsets
   localparam logic [AxilAddrW-1:0] OffCapLo = 16'h0000;
@@ -74,7 +72,6 @@ module tnv_regs
   localparam logic [1:0] ShstNormal = 2'b00;
   localparam logic [1:0] ShstOccurring = 2'b01;
   localparam logic [1:0] ShstComplete = 2'b10;
-  localparam logic [1:0] PrioUrgent = 2'b00;
 
   typedef struct packed {
     logic [7:0] rsvd_hi;
@@ -94,16 +91,6 @@ module tnv_regs
     logic [3:0]  rsvd_lo;
     logic [11:0] asqs;
   } aqa_t;
-
-  typedef enum logic [2:0] {
-    SeqIdle,
-    SeqCreateCq,
-    SeqWaitCq,
-    SeqCreateSq,
-    SeqWaitSq,
-    SeqClear,
-    SeqDrain
-  } seq_state_e;
 
   typedef enum logic [1:0] {
     MmIdle,
@@ -148,6 +135,14 @@ module tnv_regs
   logic [AxilAddrW-1:0] acc_reg;
   logic acc_fn_bad;
   logic [FnIdxW-1:0] fidx;
+  cc_t cur_cc;
+  logic cur_rdy;
+  logic cur_cfs;
+  logic [1:0] cur_shst;
+  aqa_t cur_aqa;
+  logic [63:12] cur_asq;
+  logic [63:12] cur_acq;
+  logic [31:0] cur_intm;
   logic [AxilDataW-1:0] wmask;
   logic [AxilDataW-1:0] wval;
   logic acc_mmio;
@@ -194,10 +189,7 @@ module tnv_regs
   logic ev_in_ready;
 
   // Enable sequence
-  seq_state_e seq_state;
   logic [FnW-1:0] seq_fn;
-  logic [DbIdxW-1:0] seq_idx;
-  logic [ClearCntW-1:0] clear_inflight;
   logic seq_busy;
   logic seq_wants_qop;
   logic cc_start_en;
@@ -279,6 +271,29 @@ module tnv_regs
   assign acc_reg = {acc_addr[AxilAddrW-1:2], 2'b00};
   assign acc_fn_bad = (32'(acc_fn) >= NumFn);
   assign fidx = acc_fn_bad ? '0 : FnIdxW'(acc_fn);
+  always_comb begin
+    cur_cc   = '0;
+    cur_rdy  = 1'b0;
+    cur_cfs  = 1'b0;
+    cur_shst = '0;
+    cur_aqa  = '0;
+    cur_asq  = '0;
+    cur_acq  = '0;
+    cur_intm = '0;
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      if (fidx == FnIdxW'(f)) begin
+        cur_cc   = cc_q[f];
+        cur_rdy  = rdy_q[f];
+        cur_cfs  = cfs_q[f];
+        cur_shst = shst_q[f];
+        cur_aqa  = aqa_q[f];
+        cur_asq  = asq_q[f];
+        cur_acq  = acq_q[f];
+        cur_intm = intm_q[f];
+      end
+    end
+  end
+
   assign wmask = strobe_mask(w_strb);
   assign wval = w_data & wmask;
 
@@ -286,7 +301,7 @@ module tnv_regs
   assign acc_db = (acc_addr >= OffDoorbell) && (acc_addr[15:14] == 2'b00);
   assign db_idx = DbIdxW'((acc_addr - OffDoorbell) >> 3);
   assign db_is_cq = acc_addr[2];
-  assign db_live = cc_q[fidx].en && rdy_q[fidx];
+  assign db_live = cur_cc.en && cur_rdy;
   assign db_absent = (db_idx > DbIdxW'(IoPerFn));
   assign db_bad_value = (wval[31:16] != '0);
 
@@ -297,14 +312,14 @@ module tnv_regs
       OffCapLo: rd_value = CapLoValue;
       OffCapHi: rd_value = CapHiValue;
       OffVs: rd_value = VsValue;
-      OffIntms, OffIntmc: rd_value = intm_q[fidx];
-      OffCc: rd_value = cc_q[fidx];
-      OffCsts: rd_value = {28'h0, shst_q[fidx], cfs_q[fidx], rdy_q[fidx]};
-      OffAqa: rd_value = aqa_q[fidx];
-      OffAsqLo: rd_value = {asq_q[fidx][31:12], 12'h000};
-      OffAsqHi: rd_value = asq_q[fidx][63:32];
-      OffAcqLo: rd_value = {acq_q[fidx][31:12], 12'h000};
-      OffAcqHi: rd_value = acq_q[fidx][63:32];
+      OffIntms, OffIntmc: rd_value = cur_intm;
+      OffCc: rd_value = cur_cc;
+      OffCsts: rd_value = {28'h0, cur_shst, cur_cfs, cur_rdy};
+      OffAqa: rd_value = cur_aqa;
+      OffAsqLo: rd_value = {cur_asq[31:12], 12'h000};
+      OffAsqHi: rd_value = cur_asq[63:32];
+      OffAcqLo: rd_value = {cur_acq[31:12], 12'h000};
+      OffAcqHi: rd_value = cur_acq[63:32];
       default: rd_value = '0;
     endcase
   end
@@ -506,14 +521,14 @@ module tnv_regs
 
   // CC writes: CSS, MPS and AMS change only while the controller is disabled
   always_comb begin
-    cc_new = cc_q[fidx];
-    cc_new.en = wmask[0] ? w_data[0] : cc_q[fidx].en;
+    cc_new = cur_cc;
+    cc_new.en = wmask[0] ? w_data[0] : cur_cc.en;
     if (w_strb[1]) cc_new.shn = w_data[15:14];
     if (w_strb[2]) begin
       cc_new.iosqes = w_data[19:16];
       cc_new.iocqes = w_data[23:20];
     end
-    if (!cc_q[fidx].en) begin
+    if (!cur_cc.en) begin
       if (w_strb[0]) cc_new.css = w_data[6:4];
       if (w_strb[0]) cc_new.mps[0] = w_data[7];
       if (w_strb[1]) cc_new.mps[3:1] = w_data[10:8];
@@ -525,96 +540,35 @@ module tnv_regs
 
   assign cc_bad = (cc_new.css != 3'b000) || (cc_new.mps != 4'h0)
                   || !(cc_new.ams inside {AmsRoundRobin, AmsWrrUrgent});
-  assign cc_start_en = go_write && !acc_fn_bad && (acc_reg == OffCc) && !cc_q[fidx].en && cc_new.en;
-  assign cc_start_dis = go_write && !acc_fn_bad && (acc_reg == OffCc)
-                        && cc_q[fidx].en && !cc_new.en;
+  assign cc_start_en = go_write && !acc_fn_bad && (acc_reg == OffCc) && !cur_cc.en && cc_new.en;
+  assign cc_start_dis = go_write && !acc_fn_bad && (acc_reg == OffCc) && cur_cc.en && !cc_new.en;
 
-  // Enable and disable sequence, one function at a time
-  assign seq_busy = (seq_state != SeqIdle);
-  assign seq_wants_qop = seq_state inside {SeqCreateCq, SeqCreateSq, SeqClear};
+  // Enable and disable sequence
+  tnv_regs_seq #(
+      .Cfg(Cfg)
+  ) u_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start_en(cc_start_en && !cc_bad),
+      .start_dis(cc_start_dis),
+      .start_fn(acc_fn),
+      .start_asq(cur_asq),
+      .start_acq(cur_acq),
+      .start_asqs(cur_aqa.asqs),
+      .start_acqs(cur_aqa.acqs),
+      .busy(seq_busy),
+      .qop_want(seq_wants_qop),
+      .qop_take(seq_load),
+      .qop(seq_qop),
+      .res_valid(regs_res),
+      .qres(qres),
+      .ready_set(seq_ready_set),
+      .cfs_set(seq_cfs_set),
+      .done(seq_done_dis),
+      .fn(seq_fn)
+  );
+
   assign seq_load = seq_wants_qop && qop_free;
-
-  always_comb begin
-    seq_qop = '0;
-    seq_qop.fn = seq_fn;
-    seq_qop.tag = TagW'(seq_fn);
-    unique case (seq_state)
-      SeqCreateCq: begin
-        seq_qop.op = QopCreateCq;
-        seq_qop.cq = QidW'(seq_fn);
-        seq_qop.base = {acq_q[seq_fn[FnIdxW-1:0]], 12'h000};
-        seq_qop.qsize_m1 = QptrW'(aqa_q[seq_fn[FnIdxW-1:0]].acqs);
-        seq_qop.vec = VecW'(seq_fn) * VecW'(VecPerFn);
-        seq_qop.ien = 1'b1;
-      end
-      SeqCreateSq: begin
-        seq_qop.op = QopCreateSq;
-        seq_qop.sq = QidW'(seq_fn);
-        seq_qop.cq = QidW'(seq_fn);
-        seq_qop.base = {asq_q[seq_fn[FnIdxW-1:0]], 12'h000};
-        seq_qop.qsize_m1 = QptrW'(aqa_q[seq_fn[FnIdxW-1:0]].asqs);
-        seq_qop.prio = PrioUrgent;
-      end
-      default: begin
-        seq_qop.op = QopClear;
-        seq_qop.sq = global_q(seq_fn, seq_idx);
-        seq_qop.cq = global_q(seq_fn, seq_idx);
-      end
-    endcase
-  end
-
-  assign seq_ready_set = (seq_state == SeqWaitSq) && regs_res && (qres.op == QopCreateSq)
-                         && (qres.err == QerrNone);
-  assign seq_cfs_set = regs_res && (qres.err != QerrNone)
-                       && ((seq_state == SeqWaitCq && qres.op == QopCreateCq)
-                           || (seq_state == SeqWaitSq && qres.op == QopCreateSq));
-  assign seq_done_dis = (seq_state == SeqDrain) && (clear_inflight == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_state <= SeqIdle;
-      seq_fn <= '0;
-      seq_idx <= '0;
-      clear_inflight <= '0;
-    end else begin
-      if (seq_load && seq_state == SeqClear && !(regs_res && qres.op == QopClear)) begin
-        clear_inflight <= clear_inflight + 1'b1;
-      end else if (!(seq_load && seq_state == SeqClear) && regs_res && qres.op == QopClear) begin
-        clear_inflight <= clear_inflight - 1'b1;
-      end
-
-      unique case (seq_state)
-        SeqIdle: begin
-          seq_idx <= '0;
-          if (cc_start_en && !cc_bad) begin
-            seq_state <= SeqCreateCq;
-            seq_fn <= acc_fn;
-          end else if (cc_start_dis) begin
-            seq_state <= SeqClear;
-            seq_fn <= acc_fn;
-          end
-        end
-        SeqCreateCq: if (seq_load) seq_state <= SeqWaitCq;
-        SeqWaitCq: begin
-          if (regs_res && qres.op == QopCreateCq) begin
-            seq_state <= (qres.err == QerrNone) ? SeqCreateSq : SeqIdle;
-          end
-        end
-        SeqCreateSq: if (seq_load) seq_state <= SeqWaitSq;
-        SeqWaitSq: begin
-          if (regs_res && qres.op == QopCreateSq) seq_state <= SeqIdle;
-        end
-        SeqClear: begin
-          if (seq_load) begin
-            seq_idx <= seq_idx + 1'b1;
-            if (seq_idx == DbIdxW'(IoPerFn)) seq_state <= SeqDrain;
-          end
-        end
-        SeqDrain: if (clear_inflight == '0) seq_state <= SeqIdle;
-        default: seq_state <= SeqIdle;
-      endcase
-    end
-  end
 
   // Register writes and status of every function
   always_ff @(posedge clk or negedge rst_n) begin
@@ -657,20 +611,20 @@ module tnv_regs
 
       if (go_write && !acc_fn_bad && !acc_mmio && !acc_db) begin
         unique case (acc_reg)
-          OffIntms: intm_q[fidx] <= intm_q[fidx] | wval;
-          OffIntmc: intm_q[fidx] <= intm_q[fidx] & ~wval;
+          OffIntms: intm_q[fidx] <= cur_intm | wval;
+          OffIntmc: intm_q[fidx] <= cur_intm & ~wval;
           OffCc: begin
             cc_q[fidx] <= cc_new;
-            if (cc_new.shn != 2'b00 && cc_q[fidx].shn == 2'b00) begin
+            if (cc_new.shn != 2'b00 && cur_cc.shn == 2'b00) begin
               shst_q[fidx] <= ShstOccurring;
               shn_step_q[fidx] <= 1'b1;
             end
           end
-          OffAqa:   aqa_q[fidx] <= (aqa_q[fidx] & ~wmask) | (wval & 32'h0FFF_0FFF);
-          OffAsqLo: asq_q[fidx][31:12] <= (asq_q[fidx][31:12] & ~wmask[31:12]) | wval[31:12];
-          OffAsqHi: asq_q[fidx][63:32] <= (asq_q[fidx][63:32] & ~wmask) | wval;
-          OffAcqLo: acq_q[fidx][31:12] <= (acq_q[fidx][31:12] & ~wmask[31:12]) | wval[31:12];
-          OffAcqHi: acq_q[fidx][63:32] <= (acq_q[fidx][63:32] & ~wmask) | wval;
+          OffAqa:   aqa_q[fidx] <= (cur_aqa & ~wmask) | (wval & 32'h0FFF_0FFF);
+          OffAsqLo: asq_q[fidx][31:12] <= (cur_asq[31:12] & ~wmask[31:12]) | wval[31:12];
+          OffAsqHi: asq_q[fidx][63:32] <= (cur_asq[63:32] & ~wmask) | wval;
+          OffAcqLo: acq_q[fidx][31:12] <= (cur_acq[31:12] & ~wmask[31:12]) | wval[31:12];
+          OffAcqHi: acq_q[fidx][63:32] <= (cur_acq[63:32] & ~wmask) | wval;
           default:  ;
         endcase
       end
@@ -724,9 +678,6 @@ module tnv_regs
   a_db_result_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_res && qres.op inside {QopSqDoorbell, QopCqDoorbell} |-> db_inflight != '0);
-  a_clear_result_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      regs_res && qres.op == QopClear |-> clear_inflight != '0);
   a_ctrl_reset_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctrl_reset));
   a_single_issue :

@@ -1,0 +1,494 @@
+// MSI-X table, vector masks and pending bits. Each interrupt request either
+// reads the vector's table entry and sends its message, or sets the pending
+// bit when the vector, its function or MSI-X itself is off. A scan over the
+// pending bits, one group of 32 vectors a cycle, sends what an unmask opened.
+module tnv_cpl_msix
+  import tnv_pkg::*;
+#(
+    parameter tnv_cfg_t Cfg = TNV_CLIENT
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic raise_valid,
+    output logic raise_ready,
+    input logic [VecW-1:0] raise_vec,
+    output logic msg_valid,
+    input logic msg_ready,
+    output tnv_hwr_req_t msg,
+    input logic mmio_valid,
+    output logic mmio_ready,
+    input tnv_mmio_req_t mmio_req,
+    output logic mmio_rsp_valid,
+    output tnv_mmio_rsp_t mmio_rsp,
+    input logic msix_ctl_valid,
+    input logic [FnW-1:0] msix_ctl_fn,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the enable and function mask are used
+    input tnv_be_msix_t msix_ctl
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned NumFn = Cfg.num_fn;
+  localparam int unsigned NumVec = Cfg.num_vec;
+  localparam int unsigned VecPerFn = Cfg.num_vec / Cfg.num_fn;
+  localparam int unsigned VecIdxW = $clog2(NumVec);
+  localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
+  localparam int unsigned FnPad = 2 ** FnIdxW;
+  localparam int unsigned VecPad = 2 ** VecIdxW;
+  localparam int unsigned GroupSize = 32;
+  localparam int unsigned NumGroups = (NumVec + GroupSize - 1) / GroupSize;
+  localparam int unsigned GroupW = (NumGroups > 1) ? $clog2(NumGroups) : 1;
+  localparam int unsigned GroupPad = 2 ** GroupW;
+  localparam int unsigned PbaWords = (VecPerFn + GroupSize - 1) / GroupSize;
+  localparam int unsigned RaiseDepth = 4;
+  localparam int unsigned LocalVecW = 9;
+
+  localparam logic [1:0] DwAddrLo = 2'd0;
+  localparam logic [1:0] DwAddrHi = 2'd1;
+  localparam logic [1:0] DwData = 2'd2;
+  localparam logic [1:0] DwControl = 2'd3;
+
+  // Table word; the coalescing fields have their place here for later use
+  typedef struct packed {
+    logic coal_disable;
+    logic [7:0] coal_time;
+    logic [7:0] coal_thresh;
+    logic [7:0] coal_count;
+    logic [31:0] msg_data;
+    logic [31:0] addr_hi;
+    logic [29:0] addr_lo;
+  } entry_t;
+
+  localparam int unsigned EntryW = $bits(entry_t);
+
+  typedef enum logic [2:0] {
+    MmIdle,
+    MmSimple,
+    MmRamRead,
+    MmRamData,
+    MmRamWrite
+  } mm_state_e;
+
+  typedef enum logic [1:0] {
+    KindNone,
+    KindTable,
+    KindControl,
+    KindPba
+  } mm_kind_e;
+
+  // Vector state in flops
+  logic [NumVec-1:0] vmask;
+  logic [NumVec-1:0] pend;
+  logic [NumFn-1:0] msix_en;
+  logic [NumFn-1:0] fn_mask;
+  logic [NumFn-1:0] fn_open;
+  logic [NumVec-1:0] vec_fn_open;
+  logic [NumVec-1:0] vec_open;
+  logic [FnW-1:0] vec_fn_tab[VecPad];
+  logic [VecPad-1:0] vec_open_pad;
+  logic [VecPad-1:0] vmask_pad;
+
+  // RAM port
+  logic ram_req;
+  logic ram_we;
+  logic [VecIdxW-1:0] ram_addr;
+  entry_t ram_wdata;
+  entry_t ram_rdata;
+  logic init_active;
+  logic [VecIdxW-1:0] init_idx;
+
+  // Interrupt requests
+  logic rq_valid;
+  logic rq_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // vector numbers stay below num_vec
+  logic [VecW-1:0] rq_vec_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [VecIdxW-1:0] rq_vec;
+  logic rq_open;
+  logic rd_ok;
+  logic rd_raise;
+  logic rd_scan;
+  logic rd_valid_q;
+  logic [VecIdxW-1:0] rd_vec_q;
+  logic msg_valid_q;
+  tnv_hwr_req_t msg_q;
+  logic land_open;
+
+  // Pending scan
+  logic [GroupPad*GroupSize-1:0] scan_bits;
+  logic [GroupW-1:0] scan_grp;
+  logic [GroupSize-1:0] scan_cand;
+  logic [4:0] scan_pos;
+  logic scan_valid_q;
+  logic [VecIdxW-1:0] scan_vec_q;
+
+  // Pending bit updates
+  logic set_a_valid;
+  logic [VecIdxW-1:0] set_a_vec;
+  logic set_b_valid;
+  logic [VecIdxW-1:0] set_b_vec;
+
+  // MMIO
+  mm_state_e mm_state;
+  mm_kind_e mm_kind;
+  logic [VecIdxW-1:0] mm_vec;
+  logic [1:0] mm_dword;
+  logic [FnIdxW-1:0] mm_fn;
+  logic mm_write;
+  logic [AxilDataW-1:0] mm_wdata;
+  logic [AxilDataW/8-1:0] mm_wstrb;
+  logic [9:0] mm_pba_word;
+  mm_kind_e acc_kind;
+  logic [LocalVecW-1:0] acc_local;
+  logic [VecIdxW-1:0] acc_vec;
+  logic mm_ram;
+  logic [AxilDataW-1:0] mm_wmask;
+  logic [AxilDataW-1:0] mm_field;
+  logic [AxilDataW-1:0] mm_merged;
+  entry_t mm_entry;
+  entry_t mm_entry_q;
+  logic [AxilDataW-1:0] pba_word;
+  logic [PbaWords*GroupSize-1:0] fn_pend[FnPad];
+  logic mmio_rsp_valid_q;
+  logic [AxilDataW-1:0] mmio_rdata_q;
+
+  // Function of each vector and whether its messages may go out
+  // Reads of the padded copies stay inside the arrays for any index
+  for (genvar v = 0; v < VecPad; v++) begin : g_vec_fn
+    assign vec_fn_tab[v] = (v < NumVec) ? FnW'(v / VecPerFn) : '0;
+  end
+
+  for (genvar v = 0; v < NumVec; v++) begin : g_vec
+    assign vec_fn_open[v] = fn_open[v/VecPerFn];
+  end
+
+  assign fn_open = msix_en & ~fn_mask;
+  assign vec_open = vec_fn_open & ~vmask;
+  assign vec_open_pad = VecPad'(vec_open);
+  assign vmask_pad = VecPad'(vmask);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msix_en <= '0;
+      fn_mask <= '0;
+    end else if (msix_ctl_valid) begin
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        if (msix_ctl_fn == FnW'(f)) begin
+          msix_en[f] <= msix_ctl.msix_enable;
+          fn_mask[f] <= msix_ctl.fn_mask;
+        end
+      end
+    end
+  end
+
+  // Table contents are cleared after reset so that the coalescing fields
+  // start defined; accesses to the RAM wait until the sweep ends.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_active <= 1'b1;
+      init_idx <= '0;
+    end else if (init_active) begin
+      init_idx <= init_idx + 1'b1;
+      if (init_idx == VecIdxW'(NumVec - 1)) init_active <= 1'b0;
+    end
+  end
+
+  // Interrupt request queue
+  /* verilator lint_off PINCONNECTEMPTY */  // the fill level is not needed
+  tnv_fifo #(
+      .data_t(logic [VecW-1:0]),
+      .Depth (RaiseDepth)
+  ) u_raise_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(raise_valid),
+      .in_ready(raise_ready),
+      .in_data(raise_vec),
+      .out_valid(rq_valid),
+      .out_ready(rq_ready),
+      .out_data(rq_vec_full),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign rq_vec = VecIdxW'(rq_vec_full);
+  assign rq_open = vec_open_pad[rq_vec];
+
+  // Message reads: one read in flight, landing in the message register
+  assign rd_ok = !init_active && !mm_ram && !rd_valid_q && (!msg_valid_q || msg_ready);
+  assign rd_raise = rq_valid && rq_open && rd_ok;
+  assign rd_scan = scan_valid_q && rd_ok && !(rq_valid && rq_open);
+  assign rq_ready = !rq_open || rd_ok;
+  assign land_open = vec_open_pad[rd_vec_q];
+
+  assign set_a_valid = rq_valid && !rq_open;
+  assign set_a_vec = rq_vec;
+  assign set_b_valid = rd_valid_q && !land_open;
+  assign set_b_vec = rd_vec_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+      rd_vec_q <= '0;
+      msg_valid_q <= 1'b0;
+      msg_q <= '0;
+    end else begin
+      rd_valid_q <= rd_raise || rd_scan;
+      if (rd_raise) rd_vec_q <= rq_vec;
+      else if (rd_scan) rd_vec_q <= scan_vec_q;
+
+      // Vector masked again while its entry was read: the message stays pending
+      if (rd_valid_q && land_open) begin
+        msg_valid_q <= 1'b1;
+        msg_q.addr <= {ram_rdata.addr_hi, ram_rdata.addr_lo, 2'b00};
+        msg_q.data <= CqeW'(ram_rdata.msg_data);
+        msg_q.msi <= 1'b1;
+        msg_q.fn <= vec_fn_tab[rd_vec_q];
+      end else if (msg_ready) begin
+        msg_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign msg_valid = msg_valid_q;
+  assign msg = msg_q;
+
+  // Pending bits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend <= '0;
+    end else begin
+      for (int unsigned v = 0; v < NumVec; v++) begin
+        if ((set_a_valid && set_a_vec == VecIdxW'(v)) || (set_b_valid && set_b_vec == VecIdxW'(v))) begin
+          pend[v] <= 1'b1;
+        end else if (rd_scan && scan_vec_q == VecIdxW'(v)) begin
+          pend[v] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Pending scan
+  assign scan_bits = (GroupPad * GroupSize)'(pend & vec_open);
+  assign scan_cand = scan_bits[scan_grp*GroupSize+:GroupSize];
+
+  always_comb begin
+    scan_pos = '0;
+    for (int i = GroupSize - 1; i >= 0; i--) begin
+      if (scan_cand[i]) scan_pos = 5'(i);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_grp <= '0;
+      scan_valid_q <= 1'b0;
+      scan_vec_q <= '0;
+    end else if (rd_scan) begin
+      scan_valid_q <= 1'b0;
+    end else if (!scan_valid_q) begin
+      if (scan_cand != '0) begin
+        scan_valid_q <= 1'b1;
+        scan_vec_q   <= VecIdxW'({scan_grp, scan_pos});
+      end else if (scan_grp == GroupW'(NumGroups - 1)) begin
+        scan_grp <= '0;
+      end else begin
+        scan_grp <= scan_grp + 1'b1;
+      end
+    end
+  end
+
+  // MMIO decode
+  always_comb begin
+    acc_local = mmio_req.addr[12:4];
+    acc_vec   = VecIdxW'(VecW'(mmio_req.fn) * VecW'(VecPerFn) + VecW'(acc_local));
+    if (mmio_req.addr[15:13] == 3'b010) begin
+      if (32'(acc_local) >= VecPerFn) acc_kind = KindNone;
+      else if (mmio_req.addr[3:2] == DwControl) acc_kind = KindControl;
+      else acc_kind = KindTable;
+    end else if (mmio_req.addr[15:12] == 4'h6) begin
+      acc_kind = KindPba;
+    end else begin
+      acc_kind = KindNone;
+    end
+  end
+
+  for (genvar f = 0; f < FnPad; f++) begin : g_fn_pend
+    if (f < NumFn) begin : g_used
+      assign fn_pend[f] = (PbaWords * GroupSize)'(pend[f*VecPerFn+:VecPerFn]);
+    end else begin : g_unused
+      assign fn_pend[f] = '0;
+    end
+  end
+
+  always_comb begin
+    pba_word = '0;
+    for (int unsigned w = 0; w < PbaWords; w++) begin
+      if (mm_pba_word == 10'(w)) pba_word = fn_pend[mm_fn][w*GroupSize+:GroupSize];
+    end
+  end
+
+  assign mm_ram   = (mm_state == MmRamRead && !init_active) || (mm_state == MmRamWrite);
+  assign mm_wmask = {{8{mm_wstrb[3]}}, {8{mm_wstrb[2]}}, {8{mm_wstrb[1]}}, {8{mm_wstrb[0]}}};
+
+  always_comb begin
+    unique case (mm_dword)
+      DwAddrLo: mm_field = {ram_rdata.addr_lo, 2'b00};
+      DwAddrHi: mm_field = ram_rdata.addr_hi;
+      DwData:   mm_field = ram_rdata.msg_data;
+      default:  mm_field = '0;
+    endcase
+    mm_merged = (mm_field & ~mm_wmask) | (mm_wdata & mm_wmask);
+    mm_entry  = ram_rdata;
+    unique case (mm_dword)
+      DwAddrLo: mm_entry.addr_lo = mm_merged[31:2];
+      DwAddrHi: mm_entry.addr_hi = mm_merged;
+      DwData:   mm_entry.msg_data = mm_merged;
+      default:  ;
+    endcase
+  end
+
+  assign mmio_ready = (mm_state == MmIdle);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mm_state <= MmIdle;
+      mm_kind <= KindNone;
+      mm_vec <= '0;
+      mm_dword <= '0;
+      mm_fn <= '0;
+      mm_write <= 1'b0;
+      mm_wdata <= '0;
+      mm_wstrb <= '0;
+      mm_pba_word <= '0;
+      mm_entry_q <= '0;
+      mmio_rsp_valid_q <= 1'b0;
+      mmio_rdata_q <= '0;
+    end else begin
+      mmio_rsp_valid_q <= 1'b0;
+      unique case (mm_state)
+        MmIdle: begin
+          if (mmio_valid) begin
+            mm_fn <= FnIdxW'(mmio_req.fn);
+            mm_write <= mmio_req.write;
+            mm_wdata <= mmio_req.wdata;
+            mm_wstrb <= mmio_req.wstrb;
+            mm_kind <= acc_kind;
+            mm_vec <= acc_vec;
+            mm_dword <= mmio_req.addr[3:2];
+            mm_pba_word <= mmio_req.addr[11:2];
+            mm_state <= (acc_kind == KindTable) ? MmRamRead : MmSimple;
+          end
+        end
+        MmSimple: begin
+          mmio_rsp_valid_q <= 1'b1;
+          mm_state <= MmIdle;
+          unique case (mm_kind)
+            KindControl: mmio_rdata_q <= {31'h0, vmask_pad[mm_vec]};
+            KindPba: mmio_rdata_q <= pba_word;
+            default: mmio_rdata_q <= '0;
+          endcase
+        end
+        MmRamRead: begin
+          if (!init_active) mm_state <= MmRamData;
+        end
+        MmRamData: begin
+          if (mm_write) begin
+            mm_entry_q <= mm_entry;
+            mm_state   <= MmRamWrite;
+          end else begin
+            mmio_rsp_valid_q <= 1'b1;
+            mmio_rdata_q <= mm_field;
+            mm_state <= MmIdle;
+          end
+        end
+        MmRamWrite: begin
+          mmio_rsp_valid_q <= 1'b1;
+          mmio_rdata_q <= '0;
+          mm_state <= MmIdle;
+        end
+        default: mm_state <= MmIdle;
+      endcase
+    end
+  end
+
+  // Vector control writes; masks reset set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vmask <= '1;
+    end else if (mm_state == MmSimple && mm_kind == KindControl && mm_write && mm_wstrb[0]) begin
+      vmask[mm_vec] <= mm_wdata[0];
+    end
+  end
+
+  assign mmio_rsp_valid = mmio_rsp_valid_q;
+  assign mmio_rsp.rdata = mmio_rdata_q;
+  assign mmio_rsp.err   = 1'b0;
+
+  // RAM port: reset sweep, then register accesses, then message reads
+  always_comb begin
+    ram_req = 1'b0;
+    ram_we = 1'b0;
+    ram_addr = rq_vec;
+    ram_wdata = mm_entry_q;
+    if (init_active) begin
+      ram_req = 1'b1;
+      ram_we = 1'b1;
+      ram_addr = init_idx;
+      ram_wdata = '0;
+    end else if (mm_state == MmRamRead) begin
+      ram_req  = 1'b1;
+      ram_addr = mm_vec;
+    end else if (mm_state == MmRamWrite) begin
+      ram_req  = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = mm_vec;
+    end else if (rd_raise) begin
+      ram_req  = 1'b1;
+      ram_addr = rq_vec;
+    end else if (rd_scan) begin
+      ram_req  = 1'b1;
+      ram_addr = scan_vec_q;
+    end
+  end
+
+  tnv_ram_1rw #(
+      .Depth(NumVec),
+      .Width(EntryW)
+  ) u_table (
+      .clk(clk),
+      .req(ram_req),
+      .we(ram_we),
+      .addr(ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+`ifndef SYNTHESIS
+  logic mm_outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mm_outstanding <= 1'b0;
+    else if (mmio_valid && mmio_ready) mm_outstanding <= 1'b1;
+    else if (mmio_rsp_valid) mm_outstanding <= 1'b0;
+  end
+
+  a_msg_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid && !msg_ready |=> msg_valid && $stable(
+      msg
+  ));
+  a_mmio_one_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n) mmio_rsp_valid |-> mm_outstanding);
+  a_mmio_no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mmio_valid && mmio_ready |-> !mm_outstanding || mmio_rsp_valid);
+  a_ram_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {init_active, mm_ram, rd_raise || rd_scan}
+  ));
+  a_msg_land_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid_q |-> !msg_valid_q || msg_ready);
+`endif
+
+endmodule
