@@ -230,8 +230,8 @@ AXI4-Lite slave
      - address valid
    * - ``aw.addr``, ``ar.addr``
      - 16
-     - BAR0 byte offset. Bits 1:0 are ignored, so every access is to the
-       aligned dword.
+     - BAR0 byte offset. Bits 1:0 are ignored and the aligned dword is
+       accessed.
    * - ``aw.prot``, ``ar.prot``
      - 3
      - ignored
@@ -269,13 +269,14 @@ AXI4-Lite slave
      - read response, OKAY or SLVERR
 
 The slave takes a write when both its address and its data are valid, raising
-``aw_ready`` and ``w_ready`` in the same cycle, so the master may present them
-in either order. It takes at most one access, read or write, every two cycles,
+``aw_ready`` and ``w_ready`` in the same cycle. The master may present them in
+either order. It takes at most one access, read or write, every two cycles,
 and holds one write response and one read response. A ready stays low while
-the slave is busy or its response waits, so a doorbell is never dropped, only
-delayed. Accesses take effect in the order they are taken. When a read and a
-write are first presented in the same cycle, the write is taken first. A read
-returns the register state left by every access taken before it.
+the slave is busy or its response waits. A doorbell is therefore never
+dropped, only delayed. Accesses take effect in the order they are taken. When
+a read and a write are first presented in the same cycle, the write is taken
+first. A read returns the register state left by every access taken before
+it.
 
 Host memory master
 ~~~~~~~~~~~~~~~~~~
@@ -483,7 +484,7 @@ the register's offset and the high half at offset + 4. The halves may be
 accessed in either order. A read of one half returns that half's present value
 and latches nothing, and a write to one half changes only that half. ASQ and
 ACQ are used whole when CC.EN is set (`Enable`_), and an MSI-X address is used
-whole when a message is sent, so software writes both halves before those
+whole when a message is sent. Software writes both halves before those
 points.
 
 CAP
@@ -716,7 +717,7 @@ not yet made valid.
 
 Work for an SQ is its entries from F to T. The consumed head (the SQHD written
 in every CQE of the SQ) moves only over slots whose SQEs have returned, in
-slot order, so SQHD never passes a slot whose SQE has not been read. The host
+slot order. SQHD never passes a slot whose SQE has not been read. The host
 may reuse a slot once a CQE with SQHD past it has been read.
 
 MSI-X table and PBA
@@ -819,8 +820,8 @@ ignored and the other CC fields follow the usual rules. The steps are:
    its W beats.
 3. Every tag of the function that has a GRANT gets TRANSFER_DONE with a
    nonzero status once its host and buffer transactions have their
-   responses. No CQE is written for the function, so that status is not
-   specified further.
+   responses. Its status is not specified further, because no CQE is
+   written for the function.
 4. When every such TRANSFER_DONE is sent, the block sends FLUSH for the
    function. The back end answers FLUSH_DONE once it will send no further
    GRANT or DONE for that function's tags and use none of their buffers.
@@ -942,7 +943,7 @@ the number of 64-byte lines the piece touches minus one (at most 7), and
 ``ar.size`` is 6 with INCR bursts. Each piece takes an ID from 0 to 127 that
 no other outstanding read holds. An ID is free again after the last beat of
 its piece. Beats of different IDs may return in any order and interleaved,
-and ``r_ready`` is always high, so the host model may return them as it
+and ``r_ready`` is always high. The host model may return them as it
 likes.
 
 Every 64-byte line a read touches overlaps the bytes the command or queue
@@ -994,7 +995,7 @@ Buffer reads (Read, Compare, admin data to the host) and buffer writes
 (Write, Dataset Management, admin data from the host) use ID 0, ``size`` 6,
 INCR bursts of 1 to 64 beats on 64-byte aligned addresses, never crossing a
 4 KiB boundary. Reads return in order. Writes have ``w.strb`` set for exactly
-the transfer's bytes, so a region's last beat can be partial and the gap
+the transfer's bytes. A region's last beat can be partial, and the gap
 before the metadata region is never written. The block touches only the
 regions of granted transfers, and none after the transfer's TRANSFER_DONE.
 A buffer response of SLVERR or DECERR fails the command with Internal Error.
@@ -1075,10 +1076,10 @@ Responses
 
 ``be_rsp_ready`` is never held low behind a busy resource: not behind the
 host, the data buffer, ``be_req`` or a full CQ. It can be low for a few
-cycles, so the back-end model must hold its message until it is taken.
+cycles, and the back-end model holds its message until it is taken.
 
-Configuration after ``rst_n``: no namespace is valid, so the testbench sends
-NS_CONFIG before its first I/O command. MSI-X Enable and Function Mask are 0,
+After ``rst_n`` no namespace is valid, and the testbench sends NS_CONFIG
+before its first I/O command. MSI-X Enable and Function Mask are 0,
 so it sends MSIX_CONTROL with ``msix_enable`` 1 before it expects messages.
 The client build has one function with 64 I/O queue pairs, 65 vectors and
 all 256 tags, and ignores FN_CONFIG. The enterprise build starts with
@@ -1115,12 +1116,12 @@ These back-end responses are protocol faults:
 
 * a GRANT for a tag not in use, for a command that moves no data, for a tag
   that already had one, or with ``buf_addr`` not 64-byte aligned, and a GRANT
-  for an ADMIN with ``xfer_len`` 0 or above 262,144;
+  for an ADMIN with ``xfer_len`` 0 or above 262,144
 * a DONE for a tag not in use, or for a granted tag whose TRANSFER_DONE has
-  not yet been sent;
-* a FLUSH_DONE or SHUTDOWN_DONE for a function with none outstanding;
+  not yet been sent
+* a FLUSH_DONE or SHUTDOWN_DONE for a function with none outstanding
 * a message naming a function of ``num_fn`` or more, an FN_CONFIG for a
-  function whose CSTS.RDY is 1, or a kind above 9.
+  function whose CSTS.RDY is 1, or a kind above 9
 
 A fault drops the message and sets CSTS.CFS in every function. Nothing else
 changes, and no command is completed twice. A tag whose DONE was dropped
@@ -1235,7 +1236,19 @@ protocol decisions`_). A Compare whose data differs completes with Compare
 Failure, and its Write with Command Aborted due to Failed Fused Command. The
 order of the two CQEs is free.
 
-Until SGL walks are built, tests send no command with PSDT 01b or 10b.
+SGL data pointers
+~~~~~~~~~~~~~~~~~
+
+SGL walks are not yet built, and until they are, tests send no command with
+PSDT 01b or 10b. The rules they will meet are these. A walk handles data
+block, bit bucket (reads only), segment and last segment descriptors, as the
+NVM Express Base Specification, Revision 2.0, section Scatter Gather List
+describes. A command may use at most 64 segments and 256 descriptors in all,
+zero-length data blocks included. The 65th segment or the 257th descriptor
+ends the walk with Invalid Number of SGL Descriptors, which is how a segment
+that points to itself ends. One function holds at most 8 of the 16 walks, and
+at most 4 walks may be chasing segments with no data segment ready. A mover
+whose next segment is not ready parks that command and serves another.
 
 Admin commands
 --------------
@@ -1244,7 +1257,8 @@ The block executes the admin commands below itself. Every other admin opcode
 goes to the back end as an ADMIN message with the whole SQE, with no check,
 and follows GRANT, TRANSFER_DONE and DONE as any command. Its data is moved
 with PRP1 and PRP2, with the direction given by opcode bits 1:0 and the
-length by the GRANT. An admin command with FUSE not 00b completes with
+length by the GRANT. The walk applies the PRP rules of I/O check 5 and of the
+list walk, and a violation ends the transfer with PRP Offset Invalid. An admin command with FUSE not 00b completes with
 Invalid Field in Command, executed or forwarded alike.
 
 A function owns I/O queues 1 to ``io_q_count`` (64 in the client build) and
@@ -1336,7 +1350,7 @@ Get Features (0Ah) and Set Features (09h)
      - 0
    * - Interrupt Vector Configuration (09h)
      - IV 15:0, CD 16. Invalid Field in Command if IV is not owned.
-     - CD and IV of the vector named in CDW11
+     - CD and IV of the vector named in CDW11, with the same check
      - CD 0
    * - Asynchronous Event Configuration (0Bh)
      - 32 bits, stored
@@ -1689,7 +1703,8 @@ Fused pairs are fetched whole
 Pair on a busy shared CQ
    While an SQ marked for a pair waits for two credits, fetches of the other
    SQs on the same CQ are held until the pair is fetched. One marked SQ per
-   CQ is served at a time, so single credits cannot starve the pair.
+   CQ is served at a time. Single credits taken by other SQs then cannot
+   starve the pair.
 
 Rewind racing a fetch
    The dropped Compare keeps its tag until the rewind's result is known. If

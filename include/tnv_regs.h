@@ -16,7 +16,7 @@
 #define TNV_REG_ASQ 0x0028u
 #define TNV_REG_ACQ 0x0030u
 
-/* 64-bit registers are reached as two 32-bit halves, low half first in the map */
+/* 64-bit registers are two 32-bit halves, the high half at offset + 4 */
 #define TNV_REG_HI(offset) ((offset) + 4u)
 
 /* Doorbells, stride 4 bytes */
@@ -29,7 +29,8 @@
 /* MSI-X table and pending bit array */
 #define TNV_MSIX_TABLE 0x4000u
 #define TNV_MSIX_ENTRY_SIZE 16u
-#define TNV_MSIX_ENTRY(vec) (TNV_MSIX_TABLE + TNV_MSIX_ENTRY_SIZE * (uint32_t)(vec))
+#define TNV_MSIX_ENTRY(vec) \
+  (TNV_MSIX_TABLE + TNV_MSIX_ENTRY_SIZE * (uint32_t)(vec))
 #define TNV_MSIX_ADDR_LO 0x0u
 #define TNV_MSIX_ADDR_HI 0x4u
 #define TNV_MSIX_DATA 0x8u
@@ -117,9 +118,11 @@
 #define TNV_AQA_ASQS_MASK 0xFFFu
 #define TNV_AQA_ACQS_SHIFT 16
 #define TNV_AQA_ACQS_MASK 0xFFFu
-#define TNV_AQA(sq_entries, cq_entries)                                  \
-  (((((uint32_t)(sq_entries) - 1u) & TNV_AQA_ASQS_MASK) << TNV_AQA_ASQS_SHIFT) | \
-   ((((uint32_t)(cq_entries) - 1u) & TNV_AQA_ACQS_MASK) << TNV_AQA_ACQS_SHIFT))
+#define TNV_AQA(sq_entries, cq_entries)                               \
+  (((((uint32_t)(sq_entries) - 1u) & TNV_AQA_ASQS_MASK)               \
+    << TNV_AQA_ASQS_SHIFT) |                                          \
+   ((((uint32_t)(cq_entries) - 1u) & TNV_AQA_ACQS_MASK)               \
+    << TNV_AQA_ACQS_SHIFT))
 
 /* ASQ and ACQ bases are 4 KiB aligned */
 #define TNV_AQ_BASE_MASK 0xFFFFFFFFFFFFF000ull
