@@ -1615,7 +1615,8 @@ Where requests meet
      - the order is free. Within a function the admin SQ goes first, then by
        CC.AMS: round robin, or urgent, then high, medium and low weighted by
        HPW, MPW and LPW with bursts of 2^AB. Every SQ with work and CQ credit
-       is fetched in bounded time.
+       is fetched in bounded time. One tag per function is kept for admin
+       commands, and an I/O flood never stops an admin queue.
    * - several SQs on one CQ
      - the order of their CQEs is free. Fetch never takes more SQEs for a CQ
        than its free entries less its reservations, so no entry is written
