@@ -530,6 +530,7 @@ module tnv_cpl
       .mmio_req(mmio_req),
       .mmio_rsp_valid(mmio_rsp_valid),
       .mmio_rsp(mmio_rsp),
+      .fn_live(fn_live[NumFn-1:0]),
       .msix_ctl_valid(msix_ctl_valid),
       .msix_ctl_fn(msix_ctl_fn),
       .msix_ctl(msix_ctl)

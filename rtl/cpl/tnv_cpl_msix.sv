@@ -20,6 +20,7 @@ module tnv_cpl_msix
     input tnv_mmio_req_t mmio_req,
     output logic mmio_rsp_valid,
     output tnv_mmio_rsp_t mmio_rsp,
+    input logic [Cfg.num_fn-1:0] fn_live,
     input logic msix_ctl_valid,
     input logic [FnW-1:0] msix_ctl_fn,
     /* verilator lint_off UNUSEDSIGNAL */  // only the enable and function mask are used
@@ -80,9 +81,12 @@ module tnv_cpl_msix
   logic [NumVec-1:0] pend;
   logic [NumFn-1:0] msix_en;
   logic [NumFn-1:0] fn_mask;
+  logic [NumFn-1:0] fn_on;
   logic [NumFn-1:0] fn_open;
+  logic [NumVec-1:0] vec_fn_on;
   logic [NumVec-1:0] vec_fn_open;
   logic [NumVec-1:0] vec_open;
+  logic [VecPad-1:0] vec_on_pad;
   logic [FnW-1:0] vec_fn_tab[VecPad];
   logic [VecPad-1:0] vec_open_pad;
   logic [VecPad-1:0] vmask_pad;
@@ -103,6 +107,7 @@ module tnv_cpl_msix
   logic [VecW-1:0] rq_vec_full;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [VecIdxW-1:0] rq_vec;
+  logic rq_on;
   logic rq_open;
   logic rd_ok;
   logic rd_raise;
@@ -111,6 +116,7 @@ module tnv_cpl_msix
   logic [VecIdxW-1:0] rd_vec_q;
   logic msg_valid_q;
   tnv_hwr_req_t msg_q;
+  logic land_on;
   logic land_open;
 
   // Pending scan
@@ -158,12 +164,18 @@ module tnv_cpl_msix
   end
 
   for (genvar v = 0; v < NumVec; v++) begin : g_vec
+    assign vec_fn_on[v]   = fn_on[v/VecPerFn];
     assign vec_fn_open[v] = fn_open[v/VecPerFn];
   end
 
-  assign fn_open = msix_en & ~fn_mask;
+  // A vector is on while MSI-X is enabled and the controller is live, and
+  // open when no mask is set as well. Requests for a vector that is off are
+  // dropped, and those for a closed one set its pending bit.
+  assign fn_on = msix_en & fn_live;
+  assign fn_open = fn_on & ~fn_mask;
   assign vec_open = vec_fn_open & ~vmask;
   assign vec_open_pad = VecPad'(vec_open);
+  assign vec_on_pad = VecPad'(vec_fn_on);
   assign vmask_pad = VecPad'(vmask);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -212,6 +224,7 @@ module tnv_cpl_msix
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign rq_vec = VecIdxW'(rq_vec_full);
+  assign rq_on = vec_on_pad[rq_vec];
   assign rq_open = vec_open_pad[rq_vec];
 
   // Message reads: one read in flight, landing in the message register
@@ -219,11 +232,12 @@ module tnv_cpl_msix
   assign rd_raise = rq_valid && rq_open && rd_ok;
   assign rd_scan = scan_valid_q && rd_ok && !(rq_valid && rq_open);
   assign rq_ready = !rq_open || rd_ok;
+  assign land_on = vec_on_pad[rd_vec_q];
   assign land_open = vec_open_pad[rd_vec_q];
 
-  assign set_a_valid = rq_valid && !rq_open;
+  assign set_a_valid = rq_valid && rq_on && !rq_open;
   assign set_a_vec = rq_vec;
-  assign set_b_valid = rd_valid_q && !land_open;
+  assign set_b_valid = rd_valid_q && land_on && !land_open;
   assign set_b_vec = rd_vec_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -237,7 +251,7 @@ module tnv_cpl_msix
       if (rd_raise) rd_vec_q <= rq_vec;
       else if (rd_scan) rd_vec_q <= scan_vec_q;
 
-      // Vector masked again while its entry was read: the message stays pending
+      // A vector masked while its entry was read keeps the message pending
       if (rd_valid_q && land_open) begin
         msg_valid_q <= 1'b1;
         msg_q.addr <= {ram_rdata.addr_hi, ram_rdata.addr_lo, 2'b00};

@@ -51,8 +51,6 @@ module tnv_regs
   localparam logic [AxilAddrW-1:0] OffCapLo = 16'h0000;
   localparam logic [AxilAddrW-1:0] OffCapHi = 16'h0004;
   localparam logic [AxilAddrW-1:0] OffVs = 16'h0008;
-  localparam logic [AxilAddrW-1:0] OffIntms = 16'h000C;
-  localparam logic [AxilAddrW-1:0] OffIntmc = 16'h0010;
   localparam logic [AxilAddrW-1:0] OffCc = 16'h0014;
   localparam logic [AxilAddrW-1:0] OffCsts = 16'h001C;
   localparam logic [AxilAddrW-1:0] OffAqa = 16'h0024;
@@ -107,31 +105,26 @@ module tnv_regs
   aqa_t aqa_q[NumFn];
   logic [63:12] asq_q[NumFn];
   logic [63:12] acq_q[NumFn];
-  logic [31:0] intm_q[NumFn];
 
-  // AXI-Lite holding registers
-  logic aw_held;
-  logic [AxilAddrW-1:0] aw_addr;
-  logic [FnW-1:0] aw_fn;
-  logic w_held;
-  logic [AxilDataW-1:0] w_data;
-  logic [AxilDataW/8-1:0] w_strb;
-  logic ar_held;
-  logic [AxilAddrW-1:0] ar_addr;
-  logic [FnW-1:0] ar_fn;
+  // AXI-Lite: one access taken at a time
+  logic can_write;
+  logic can_read;
+  logic take_write;
+  logic take_read;
+  logic read_first;
+  logic acc_valid;
+  logic acc_write;
+  logic [AxilAddrW-1:0] acc_addr;
+  logic [FnW-1:0] acc_fn;
+  logic [AxilDataW-1:0] acc_data;
+  logic [AxilDataW/8-1:0] acc_strb;
   logic b_valid_q;
   logic [1:0] b_resp_q;
   logic r_valid_q;
   logic [AxilDataW-1:0] r_data_q;
   logic [1:0] r_resp_q;
-  logic last_write_q;
 
-  // Selected access
-  logic wr_cand;
-  logic rd_cand;
-  logic sel_write;
-  logic [AxilAddrW-1:0] acc_addr;
-  logic [FnW-1:0] acc_fn;
+  // Decode of the access taken
   logic [AxilAddrW-1:0] acc_reg;
   logic acc_fn_bad;
   logic [FnIdxW-1:0] fidx;
@@ -142,7 +135,6 @@ module tnv_regs
   aqa_t cur_aqa;
   logic [63:12] cur_asq;
   logic [63:12] cur_acq;
-  logic [31:0] cur_intm;
   logic [AxilDataW-1:0] wmask;
   logic [AxilDataW-1:0] wval;
   logic acc_mmio;
@@ -151,15 +143,14 @@ module tnv_regs
   logic db_is_cq;
   logic db_live;
   logic db_absent;
-  logic db_bad_value;
   logic [AxilDataW-1:0] rd_value;
   logic go;
   logic go_write;
   logic go_read;
+  logic go_local;
 
   // MMIO forwarding
   mm_state_e mm_state;
-  logic mm_write_q;
   logic mmio_valid_q;
   tnv_mmio_req_t mmio_req_q;
   logic mm_done;
@@ -192,8 +183,10 @@ module tnv_regs
   logic [FnW-1:0] seq_fn;
   logic seq_busy;
   logic seq_wants_qop;
+  logic cc_write;
   logic cc_start_en;
   logic cc_start_dis;
+  logic cc_drop_refused;
   logic cc_bad;
   cc_t cc_new;
   logic seq_ready_set;
@@ -213,64 +206,59 @@ module tnv_regs
     return mask;
   endfunction
 
-  // AXI-Lite channels
-  assign s_axil_rsp.aw_ready = !aw_held;
-  assign s_axil_rsp.w_ready  = !w_held;
-  assign s_axil_rsp.ar_ready = !ar_held;
-  assign s_axil_rsp.b_valid  = b_valid_q;
-  assign s_axil_rsp.b_resp   = b_resp_q;
-  assign s_axil_rsp.r_valid  = r_valid_q;
-  assign s_axil_rsp.r_data   = r_data_q;
-  assign s_axil_rsp.r_resp   = r_resp_q;
+  // A write is taken with its address and data together. The older of a
+  // waiting read and write goes first, and the write when both arrive at once.
+  assign can_write = !acc_valid && !b_valid_q && s_axil_req.aw_valid && s_axil_req.w_valid;
+  assign can_read = !acc_valid && !r_valid_q && s_axil_req.ar_valid;
+  assign take_write = can_write && !(can_read && read_first);
+  assign take_read = can_read && !take_write;
+
+  assign s_axil_rsp.aw_ready = take_write;
+  assign s_axil_rsp.w_ready = take_write;
+  assign s_axil_rsp.ar_ready = take_read;
+  assign s_axil_rsp.b_valid = b_valid_q;
+  assign s_axil_rsp.b_resp = b_resp_q;
+  assign s_axil_rsp.r_valid = r_valid_q;
+  assign s_axil_rsp.r_data = r_data_q;
+  assign s_axil_rsp.r_resp = r_resp_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_held <= 1'b0;
-      aw_addr <= '0;
-      aw_fn   <= '0;
-      w_held  <= 1'b0;
-      w_data  <= '0;
-      w_strb  <= '0;
-      ar_held <= 1'b0;
-      ar_addr <= '0;
-      ar_fn   <= '0;
+      read_first <= 1'b0;
+      acc_valid <= 1'b0;
+      acc_write <= 1'b0;
+      acc_addr <= '0;
+      acc_fn <= '0;
+      acc_data <= '0;
+      acc_strb <= '0;
     end else begin
-      if (s_axil_req.aw_valid && !aw_held) begin
-        aw_held <= 1'b1;
-        aw_addr <= s_axil_req.aw.addr;
-        aw_fn   <= s_axil_req.aw.user;
-      end else if (go_write) begin
-        aw_held <= 1'b0;
-      end
-
-      if (s_axil_req.w_valid && !w_held) begin
-        w_held <= 1'b1;
-        w_data <= s_axil_req.w_data;
-        w_strb <= s_axil_req.w_strb;
-      end else if (go_write) begin
-        w_held <= 1'b0;
-      end
-
-      if (s_axil_req.ar_valid && !ar_held) begin
-        ar_held <= 1'b1;
-        ar_addr <= s_axil_req.ar.addr;
-        ar_fn   <= s_axil_req.ar.user;
-      end else if (go_read) begin
-        ar_held <= 1'b0;
+      read_first <= s_axil_req.ar_valid && !take_read
+                    && (read_first || !(s_axil_req.aw_valid && s_axil_req.w_valid));
+      if (take_write) begin
+        acc_valid <= 1'b1;
+        acc_write <= 1'b1;
+        acc_addr <= s_axil_req.aw.addr;
+        acc_fn <= s_axil_req.aw.user;
+        acc_data <= s_axil_req.w_data;
+        acc_strb <= s_axil_req.w_strb;
+      end else if (take_read) begin
+        acc_valid <= 1'b1;
+        acc_write <= 1'b0;
+        acc_addr <= s_axil_req.ar.addr;
+        acc_fn <= s_axil_req.ar.user;
+        acc_strb <= '0;
+      end else if (go_local || mm_done) begin
+        acc_valid <= 1'b0;
       end
     end
   end
 
-  // Access selection, alternating when both wait
-  assign wr_cand = aw_held && w_held && !b_valid_q && (mm_state == MmIdle);
-  assign rd_cand = ar_held && !r_valid_q && (mm_state == MmIdle);
-  assign sel_write = wr_cand && (!rd_cand || !last_write_q);
-
-  assign acc_addr = sel_write ? aw_addr : ar_addr;
-  assign acc_fn = sel_write ? aw_fn : ar_fn;
   assign acc_reg = {acc_addr[AxilAddrW-1:2], 2'b00};
   assign acc_fn_bad = (32'(acc_fn) >= NumFn);
   assign fidx = acc_fn_bad ? '0 : FnIdxW'(acc_fn);
+  assign wmask = strobe_mask(acc_strb);
+  assign wval = acc_data & wmask;
+
   always_comb begin
     cur_cc   = '0;
     cur_rdy  = 1'b0;
@@ -279,7 +267,6 @@ module tnv_regs
     cur_aqa  = '0;
     cur_asq  = '0;
     cur_acq  = '0;
-    cur_intm = '0;
     for (int unsigned f = 0; f < NumFn; f++) begin
       if (fidx == FnIdxW'(f)) begin
         cur_cc   = cc_q[f];
@@ -289,13 +276,9 @@ module tnv_regs
         cur_aqa  = aqa_q[f];
         cur_asq  = asq_q[f];
         cur_acq  = acq_q[f];
-        cur_intm = intm_q[f];
       end
     end
   end
-
-  assign wmask = strobe_mask(w_strb);
-  assign wval = w_data & wmask;
 
   assign acc_mmio = (acc_addr[15:14] == 2'b01);
   assign acc_db = (acc_addr >= OffDoorbell) && (acc_addr[15:14] == 2'b00);
@@ -303,7 +286,6 @@ module tnv_regs
   assign db_is_cq = acc_addr[2];
   assign db_live = cur_cc.en && cur_rdy;
   assign db_absent = (db_idx > DbIdxW'(IoPerFn));
-  assign db_bad_value = (wval[31:16] != '0);
 
   // Register read
   always_comb begin
@@ -312,7 +294,6 @@ module tnv_regs
       OffCapLo: rd_value = CapLoValue;
       OffCapHi: rd_value = CapHiValue;
       OffVs: rd_value = VsValue;
-      OffIntms, OffIntmc: rd_value = cur_intm;
       OffCc: rd_value = cur_cc;
       OffCsts: rd_value = {28'h0, cur_shst, cur_cfs, cur_rdy};
       OffAqa: rd_value = cur_aqa;
@@ -324,19 +305,22 @@ module tnv_regs
     endcase
   end
 
-  // Go conditions
+  // When the access can finish. A CC write waits while the enable sequence
+  // works for another function, or while an enable of its own runs.
   always_comb begin
     go_write = 1'b0;
     go_read = 1'b0;
     db_load = 1'b0;
     direct_load = 1'b0;
-    if (sel_write) begin
-      if (acc_fn_bad || acc_mmio) begin
+    if (acc_valid && mm_state == MmIdle) begin
+      if (!acc_write) begin
+        go_read = 1'b1;
+      end else if (acc_fn_bad || acc_mmio) begin
         go_write = 1'b1;
       end else if (acc_db) begin
         if (!db_live) begin
           go_write = 1'b1;
-        end else if (db_absent || db_bad_value) begin
+        end else if (db_absent) begin
           go_write = event_credit && !direct_ev_valid;
           direct_load = go_write;
         end else begin
@@ -344,44 +328,40 @@ module tnv_regs
           db_load  = go_write;
         end
       end else if (acc_reg == OffCc) begin
-        go_write = !seq_busy;
+        go_write = !seq_busy || (!cur_cc.en && cur_rdy);
       end else begin
         go_write = 1'b1;
       end
-    end else begin
-      go_read = rd_cand;
     end
   end
 
   assign go = go_write || go_read;
+  assign go_local = go && (acc_fn_bad || !acc_mmio);
 
   // Responses
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid_q <= 1'b0;
-      b_resp_q <= AxiRespOkay;
+      b_resp_q  <= AxiRespOkay;
       r_valid_q <= 1'b0;
-      r_data_q <= '0;
-      r_resp_q <= AxiRespOkay;
-      last_write_q <= 1'b0;
+      r_data_q  <= '0;
+      r_resp_q  <= AxiRespOkay;
     end else begin
-      if (go) last_write_q <= go_write;
-
-      if (go_write && (acc_fn_bad || !acc_mmio)) begin
+      if (go_write && go_local) begin
         b_valid_q <= 1'b1;
         b_resp_q  <= acc_fn_bad ? AxiRespSlverr : AxiRespOkay;
-      end else if (mm_done && mm_write_q) begin
+      end else if (mm_done && acc_write) begin
         b_valid_q <= 1'b1;
         b_resp_q  <= mmio_rsp.err ? AxiRespSlverr : AxiRespOkay;
       end else if (s_axil_req.b_ready) begin
         b_valid_q <= 1'b0;
       end
 
-      if (go_read && (acc_fn_bad || !acc_mmio)) begin
+      if (go_read && go_local) begin
         r_valid_q <= 1'b1;
         r_data_q  <= acc_fn_bad ? '0 : rd_value;
         r_resp_q  <= acc_fn_bad ? AxiRespSlverr : AxiRespOkay;
-      end else if (mm_done && !mm_write_q) begin
+      end else if (mm_done && !acc_write) begin
         r_valid_q <= 1'b1;
         r_data_q  <= mmio_rsp.rdata;
         r_resp_q  <= mmio_rsp.err ? AxiRespSlverr : AxiRespOkay;
@@ -399,21 +379,19 @@ module tnv_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mm_state <= MmIdle;
-      mm_write_q <= 1'b0;
       mmio_valid_q <= 1'b0;
       mmio_req_q <= '0;
     end else begin
       unique case (mm_state)
         MmIdle: begin
-          if (go && !acc_fn_bad && acc_mmio) begin
+          if (go && !go_local) begin
             mm_state <= MmRequest;
-            mm_write_q <= go_write;
             mmio_valid_q <= 1'b1;
             mmio_req_q.fn <= acc_fn;
             mmio_req_q.addr <= acc_reg;
-            mmio_req_q.write <= go_write;
-            mmio_req_q.wdata <= w_data;
-            mmio_req_q.wstrb <= go_write ? w_strb : '0;
+            mmio_req_q.write <= acc_write;
+            mmio_req_q.wdata <= acc_data;
+            mmio_req_q.wstrb <= acc_strb;
           end
         end
         MmRequest: begin
@@ -458,7 +436,7 @@ module tnv_regs
     end
   end
 
-  // Doorbell events: results with an error, and doorbells we refuse ourselves.
+  // Doorbell events: results with an error, and doorbells to absent queues.
   // Every doorbell holds an event credit until its result is back, so the
   // event FIFO never overflows while tnv_cmd is busy.
   assign event_credit = (db_inflight + event_count + EventCntW'(direct_ev_valid))
@@ -475,7 +453,7 @@ module tnv_regs
 
     direct_new.fn = acc_fn;
     direct_new.event_type = AerTypeError;
-    direct_new.event_info = db_absent ? AerInfoInvalidDoorbell : AerInfoInvalidDoorbellValue;
+    direct_new.event_info = AerInfoInvalidDoorbell;
     direct_new.log_page = LogPageError;
 
     ev_push = res_ev_push || direct_ev_valid;
@@ -519,29 +497,33 @@ module tnv_regs
       .count(event_count)
   );
 
-  // CC writes: CSS, MPS and AMS change only while the controller is disabled
+  // CC writes. CSS, MPS and AMS change only while EN is 0, and EN itself
+  // is held while a controller reset drains.
   always_comb begin
     cc_new = cur_cc;
-    cc_new.en = wmask[0] ? w_data[0] : cur_cc.en;
-    if (w_strb[1]) cc_new.shn = w_data[15:14];
-    if (w_strb[2]) begin
-      cc_new.iosqes = w_data[19:16];
-      cc_new.iocqes = w_data[23:20];
+    if (acc_strb[0] && !(!cur_cc.en && cur_rdy)) cc_new.en = acc_data[0];
+    if (acc_strb[1]) cc_new.shn = acc_data[15:14];
+    if (acc_strb[2]) begin
+      cc_new.iosqes = acc_data[19:16];
+      cc_new.iocqes = acc_data[23:20];
     end
     if (!cur_cc.en) begin
-      if (w_strb[0]) cc_new.css = w_data[6:4];
-      if (w_strb[0]) cc_new.mps[0] = w_data[7];
-      if (w_strb[1]) cc_new.mps[3:1] = w_data[10:8];
-      if (w_strb[1]) cc_new.ams = w_data[13:11];
+      if (acc_strb[0]) cc_new.css = acc_data[6:4];
+      if (acc_strb[0]) cc_new.mps[0] = acc_data[7];
+      if (acc_strb[1]) cc_new.mps[3:1] = acc_data[10:8];
+      if (acc_strb[1]) cc_new.ams = acc_data[13:11];
     end
     cc_new.rsvd_hi = '0;
     cc_new.rsvd_lo = '0;
   end
 
+  assign cc_write = go_write && !acc_fn_bad && (acc_reg == OffCc);
   assign cc_bad = (cc_new.css != 3'b000) || (cc_new.mps != 4'h0)
-                  || !(cc_new.ams inside {AmsRoundRobin, AmsWrrUrgent});
-  assign cc_start_en = go_write && !acc_fn_bad && (acc_reg == OffCc) && !cur_cc.en && cc_new.en;
-  assign cc_start_dis = go_write && !acc_fn_bad && (acc_reg == OffCc) && cur_cc.en && !cc_new.en;
+                  || !(cc_new.ams inside {AmsRoundRobin, AmsWrrUrgent})
+                  || (cur_aqa.asqs == '0) || (cur_aqa.acqs == '0);
+  assign cc_start_en = cc_write && !cur_cc.en && cc_new.en && !cur_rdy;
+  assign cc_start_dis = cc_write && cur_cc.en && !cc_new.en && cur_rdy;
+  assign cc_drop_refused = cc_write && cur_cc.en && !cc_new.en && !cur_rdy;
 
   // Enable and disable sequence
   tnv_regs_seq #(
@@ -582,7 +564,6 @@ module tnv_regs
         aqa_q[f] <= '0;
         asq_q[f] <= '0;
         acq_q[f] <= '0;
-        intm_q[f] <= '0;
         ctrl_reset_q[f] <= 1'b0;
       end
     end else begin
@@ -595,6 +576,9 @@ module tnv_regs
         if (shn_step_q[f]) shst_q[f] <= ShstComplete;
 
         if (seq_ready_set && seq_fn == FnW'(f)) rdy_q[f] <= 1'b1;
+
+        // A refused enable is undone at once, with nothing to clear
+        if (cc_drop_refused && fidx == FnIdxW'(f)) cfs_q[f] <= 1'b0;
 
         if (seq_done_dis && seq_fn == FnW'(f)) begin
           rdy_q[f]  <= 1'b0;
@@ -611,10 +595,9 @@ module tnv_regs
 
       if (go_write && !acc_fn_bad && !acc_mmio && !acc_db) begin
         unique case (acc_reg)
-          OffIntms: intm_q[fidx] <= cur_intm | wval;
-          OffIntmc: intm_q[fidx] <= cur_intm & ~wval;
           OffCc: begin
             cc_q[fidx] <= cc_new;
+            if (cc_start_en) shst_q[fidx] <= ShstNormal;
             if (cc_new.shn != 2'b00 && cur_cc.shn == 2'b00) begin
               shst_q[fidx] <= ShstOccurring;
               shn_step_q[fidx] <= 1'b1;
