@@ -9,6 +9,7 @@ rtl/cmd/tnv_cmd.sv
 rtl/be/tnv_be_queue.sv
 rtl/be/tnv_be.sv
 rtl/dptr/tnv_dptr.sv
+rtl/dma/tnv_dma_rd.sv
 rtl/dma/tnv_dma.sv
 rtl/cpl/tnv_cpl_msix.sv
 rtl/cpl/tnv_cpl.sv

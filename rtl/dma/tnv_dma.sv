@@ -44,15 +44,78 @@ module tnv_dma
     input logic xdone_ready,
     output tnv_xdone_t xdone
 );
-  assign m_axi_host_req = '0;
+
+  localparam int unsigned NumSrc = 4;
+  localparam int unsigned SrcW = 2;
+  localparam int unsigned SrcFetch = 0;
+  localparam int unsigned SrcDesc = 1;
+  localparam int unsigned SrcH2b = 2;
+  localparam int unsigned SrcCmp = 3;
+
+  host_req_t rd_host_req;
+  logic [NumSrc-1:0] rd_req_valid;
+  logic [NumSrc-1:0] rd_req_ready;
+  tnv_hrd_req_t rd_req[NumSrc];
+  logic rd_beat_valid;
+  logic [SrcW-1:0] rd_beat_src;
+  logic [NumSrc-1:0] rd_beat_ready;
+  tnv_hrd_beat_t rd_beat;
+  logic [NumSrc-1:0] rd_idle;
+  tnv_fetch_ctx_t fetch_ctx;
+
+  // Fetch and descriptor requests
+  assign fetch_ctx = '{fn: fetch_req.fn, rsvd: 1'b0, sq: fetch_req.sq, slot: fetch_req.slot};
+  assign rd_req_valid[SrcFetch] = fetch_valid;
+  assign fetch_ready = rd_req_ready[SrcFetch];
+  assign rd_req[SrcFetch] = '{
+          addr: fetch_req.addr,
+          len: LenW'({fetch_req.count, 6'b0}),
+          fn: fetch_req.fn,
+          ctx: CtxW'(fetch_ctx)
+      };
+  assign rd_req_valid[SrcDesc] = drd_req_valid;
+  assign drd_req_ready = rd_req_ready[SrcDesc];
+  assign rd_req[SrcDesc] = drd_req;
+
+  tnv_dma_rd #(
+      .Cfg(Cfg),
+      .host_req_t(host_req_t),
+      .host_rsp_t(host_rsp_t)
+  ) u_rd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .host_req(rd_host_req),
+      .host_rsp(m_axi_host_rsp),
+      .fn_gate(fn_gate),
+      .req_valid(rd_req_valid),
+      .req_ready(rd_req_ready),
+      .req(rd_req),
+      .beat_valid(rd_beat_valid),
+      .beat_src(rd_beat_src),
+      .beat_ready(rd_beat_ready),
+      .beat(rd_beat),
+      .idle(rd_idle)
+  );
+
+  // Drain to consumers
+  assign sqe_valid = rd_beat_valid && (rd_beat_src == SrcW'(SrcFetch));
+  assign sqe_beat = rd_beat;
+  assign rd_beat_ready[SrcFetch] = sqe_ready;
+  assign fetch_done = sqe_valid && sqe_ready && rd_beat.last;
+  assign drd_beat_valid = rd_beat_valid && (rd_beat_src == SrcW'(SrcDesc));
+  assign drd_beat = rd_beat;
+  assign rd_beat_ready[SrcDesc] = drd_beat_ready;
+
+  assign rd_req_valid[SrcH2b] = 1'b0;
+  assign rd_req[SrcH2b] = '0;
+  assign rd_req_valid[SrcCmp] = 1'b0;
+  assign rd_req[SrcCmp] = '0;
+  assign rd_beat_ready[SrcH2b] = 1'b1;
+  assign rd_beat_ready[SrcCmp] = 1'b1;
+  always_comb begin
+    m_axi_host_req = rd_host_req;
+  end
   assign m_axi_buf_req = '0;
-  assign fetch_ready = 1'b0;
-  assign fetch_done = 1'b0;
-  assign sqe_valid = 1'b0;
-  assign sqe_beat = '0;
-  assign drd_req_ready = 1'b0;
-  assign drd_beat_valid = 1'b0;
-  assign drd_beat = '0;
   assign h2b_seg_ready = 1'b0;
   assign b2h_seg_ready = 1'b0;
   assign hwr_ready = 1'b0;

@@ -1,0 +1,392 @@
+// Unit testbench of tnv_dma
+module tb_dma;
+  import tnv_pkg::*;
+  import tb_dma_pkg::*;
+
+  localparam tnv_cfg_t Cfg = TNV_ENTERPRISE;
+  localparam int unsigned NumSrc = 4;
+  localparam logic [63:0] RegionFetch = 64'h0000_0010_0000_0000;
+  localparam logic [63:0] RegionDesc = 64'h0000_0020_0000_0000;
+  localparam logic [63:0] RegionH2b = 64'h0000_0030_0000_0000;
+  localparam logic [63:0] RegionCmp = 64'h0000_0040_0000_0000;
+  localparam logic [FnW-1:0] GatedFn = 5'd5;
+  localparam int unsigned Watchdog = 20000;
+
+  typedef struct {
+    logic [CtxW-1:0] ctx;
+    logic [DataW-1:0] data;
+    logic [5:0] first_byte;
+    logic [6:0] byte_count;
+    logic first;
+    logic last;
+    logic err;
+  } expect_t;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+  longint unsigned last_progress;
+  int unsigned errors;
+  int unsigned passed;
+  int unsigned failed;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Read engine under test
+  tnv_host_req_t rd_host_req;
+  tnv_host_rsp_t rd_host_rsp;
+  logic [Cfg.num_fn-1:0] fn_gate;
+  logic [NumSrc-1:0] req_valid;
+  logic [NumSrc-1:0] req_ready;
+  tnv_hrd_req_t req[NumSrc];
+  logic beat_valid;
+  logic [1:0] beat_src;
+  logic [NumSrc-1:0] beat_ready;
+  tnv_hrd_beat_t beat;
+  logic [NumSrc-1:0] rd_idle;
+  int unsigned min_delay;
+  int unsigned max_delay;
+  logic backpressure;
+  int unsigned ready_pct;
+
+  tnv_dma_rd #(
+      .Cfg(Cfg)
+  ) u_rd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .host_req(rd_host_req),
+      .host_rsp(rd_host_rsp),
+      .fn_gate(fn_gate),
+      .req_valid(req_valid),
+      .req_ready(req_ready),
+      .req(req),
+      .beat_valid(beat_valid),
+      .beat_src(beat_src),
+      .beat_ready(beat_ready),
+      .beat(beat),
+      .idle(rd_idle)
+  );
+
+  tb_dma_host u_rd_host (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(rd_host_req),
+      .rsp(rd_host_rsp),
+      .min_delay(min_delay),
+      .max_delay(max_delay),
+      .backpressure(backpressure)
+  );
+
+  // Stimulus and expected beats per source
+  tnv_hrd_req_t req_q[NumSrc][$];
+  expect_t expect_q[NumSrc][$];
+  int unsigned beats_checked[NumSrc];
+
+  function automatic void check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $error("tb_dma: %s", what);
+    end
+  endfunction
+
+  function automatic void add_read(input int src, input logic [63:0] addr, input int unsigned len,
+                                   input logic [FnW-1:0] fn, input logic [CtxW-1:0] ctx);
+    tnv_hrd_req_t r;
+    logic [63:0] first_line;
+    logic [63:0] last_line;
+    bit gated;
+    r.addr = addr;
+    r.len  = LenW'(len);
+    r.fn   = fn;
+    r.ctx  = ctx;
+    req_q[src].push_back(r);
+    gated = (fn == GatedFn) && fn_gate[GatedFn];
+    first_line = addr >> 6;
+    last_line = (addr + 64'(len) - 1) >> 6;
+    for (logic [63:0] line = first_line; line <= last_line; line++) begin
+      expect_t e;
+      logic [63:0] start;
+      logic [63:0] stop;
+      start = (line == first_line) ? addr : (line << 6);
+      stop  = (line == last_line) ? addr + 64'(len) : ((line + 1) << 6);
+      e.ctx = ctx;
+      if (src == 0) e.ctx[QptrW-1:0] = ctx[QptrW-1:0] + QptrW'(line - first_line);
+      e.data = host_line(line << 6);
+      e.first_byte = start[5:0];
+      e.byte_count = 7'(stop - start);
+      e.first = (line == first_line);
+      e.last = (line == last_line);
+      e.err = gated || (read_resp(line << 6) != AxiRespOkay);
+      expect_q[src].push_back(e);
+    end
+  endfunction
+
+  // Fetch of count SQEs from slot, in the fetch context layout
+  function automatic void add_fetch(input int unsigned slot, input int unsigned count,
+                                    input logic [FnW-1:0] fn);
+    tnv_fetch_ctx_t c;
+    c.fn   = fn;
+    c.rsvd = 1'b0;
+    c.sq   = QidW'($urandom);
+    c.slot = QptrW'(slot);
+    add_read(0, RegionFetch + 64'(slot * 64) + 64'({fn, 20'b0}), count * 64, fn, CtxW'(c));
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid <= '0;
+    end else begin
+      for (int s = 0; s < NumSrc; s++) begin
+        if (!req_valid[s] || req_ready[s]) begin
+          if (req_q[s].size() != 0 && ($urandom % 4 != 0 || !backpressure)) begin
+            req[s] <= req_q[s].pop_front();
+            req_valid[s] <= 1'b1;
+          end else begin
+            req_valid[s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Consumers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_ready <= '0;
+    end else begin
+      for (int s = 0; s < NumSrc; s++) beat_ready[s] <= ($urandom % 100) < ready_pct;
+      if (beat_valid && beat_ready[beat_src]) begin
+        last_progress <= cycle;
+        if (expect_q[beat_src].size() == 0) begin
+          check(0, $sformatf("unexpected beat for source %0d", beat_src));
+        end else begin
+          expect_t e;
+          e = expect_q[beat_src].pop_front();
+          beats_checked[beat_src]++;
+          check(beat.ctx == e.ctx, $sformatf("src %0d ctx %h expected %h", beat_src, beat.ctx, e.ctx
+                ));
+          check(beat.first_byte == e.first_byte && beat.byte_count == e.byte_count, $sformatf(
+                "src %0d bytes %0d+%0d expected %0d+%0d",
+                beat_src,
+                beat.first_byte,
+                beat.byte_count,
+                e.first_byte,
+                e.byte_count
+                ));
+          check(beat.first == e.first && beat.last == e.last, $sformatf(
+                "src %0d first/last %b%b expected %b%b",
+                beat_src,
+                beat.first,
+                beat.last,
+                e.first,
+                e.last
+                ));
+          check(beat.err == e.err, $sformatf("src %0d err %b expected %b", beat_src, beat.err, e.err
+                ));
+          if (!e.err) check(beat.data == e.data, $sformatf("src %0d data mismatch", beat_src));
+        end
+      end
+    end
+  end
+
+  // Host-side checks: gated functions never reach the bus, budgets hold
+  int unsigned fetch_in_flight;
+  int unsigned payload_in_flight;
+  int unsigned max_in_flight;
+  int unsigned max_fetch;
+  int unsigned in_flight;
+  logic [3:0] region_of_id[128];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_in_flight <= 0;
+      payload_in_flight <= 0;
+      in_flight <= 0;
+    end else begin
+      int f;
+      int p;
+      int n;
+      f = fetch_in_flight;
+      p = payload_in_flight;
+      n = in_flight;
+      if (rd_host_req.ar_valid && rd_host_rsp.ar_ready) begin
+        logic [63:0] a;
+        a = rd_host_req.ar.addr;
+        region_of_id[rd_host_req.ar.id] = a[39:36];
+        if (a[39:36] == 4'h1) f++;
+        if (a[39:36] >= 4'h3) p++;
+        n++;
+        check(!(a[24:20] == GatedFn && fn_gate[GatedFn]), "gated read reached the host");
+      end
+      if (rd_host_rsp.r_valid && rd_host_req.r_ready && rd_host_rsp.r.last) begin
+        if (region_of_id[rd_host_rsp.r.id] == 4'h1) f--;
+        if (region_of_id[rd_host_rsp.r.id] >= 4'h3) p--;
+        n--;
+      end
+      fetch_in_flight <= f;
+      payload_in_flight <= p;
+      in_flight <= n;
+      if (n > max_in_flight) max_in_flight <= n;
+      if (f > max_fetch) max_fetch <= f;
+      check(f <= 32, $sformatf("%0d fetch reads in flight", f));
+      check(p <= 88, $sformatf("%0d payload reads in flight", p));
+      cycle <= cycle + 1;
+    end
+  end
+
+  task automatic wait_done(input string name);
+    bit busy;
+    longint unsigned start;
+    start = cycle;
+    last_progress = cycle;
+    do begin
+      @(posedge clk);
+      busy = 0;
+      for (int s = 0; s < NumSrc; s++) begin
+        if (req_q[s].size() != 0 || expect_q[s].size() != 0 || req_valid[s] || !rd_idle[s])
+          busy = 1;
+      end
+      if (cycle - last_progress > Watchdog) begin
+        check(0, $sformatf("%s: watchdog, no beat for %0d cycles", name, Watchdog));
+        for (int s = 0; s < NumSrc; s++) begin
+          req_q[s].delete();
+          expect_q[s].delete();
+        end
+        busy = 0;
+      end
+    end while (busy);
+    repeat (10) @(posedge clk);
+    check(!beat_valid, $sformatf("%s: beat left over", name));
+  endtask
+
+  task automatic finish_test(input string name, input int unsigned errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("tb_dma: %s passed", name);
+    end else begin
+      failed++;
+      $display("tb_dma: %s FAILED", name);
+    end
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    @(posedge clk);
+  endtask
+
+  // Idle path: first R beat to the drain output
+  task automatic test_latency();
+    int unsigned e0;
+    longint unsigned r_cycle;
+    e0 = errors;
+    min_delay = 0;
+    max_delay = 0;
+    backpressure = 0;
+    ready_pct = 100;
+    add_read(1, RegionDesc + 64'h40, 64, 0, 32'h1234);
+    r_cycle = 0;
+    fork
+      begin
+        while (!(rd_host_rsp.r_valid && rd_host_req.r_ready)) @(posedge clk);
+        r_cycle = cycle;
+      end
+    join_none
+    while (!beat_valid) @(posedge clk);
+    check(cycle - r_cycle == 3, $sformatf("idle latency %0d cycles", cycle - r_cycle));
+    wait_done("latency");
+    finish_test("idle latency", e0);
+  endtask
+
+  // Every 64-byte offset in a page, lengths across 512-byte and 4 KiB lines
+  task automatic test_sweep();
+    int unsigned e0;
+    int unsigned lens[] = '{1, 63, 64, 65, 448, 512, 513, 1000, 4096, 4097, 8192};
+    e0 = errors;
+    min_delay = 1;
+    max_delay = 300;
+    backpressure = 0;
+    ready_pct = 95;
+    for (int off = 0; off < 64; off++) begin
+      for (int l = 0; l < lens.size(); l++) begin
+        logic [63:0] addr;
+        addr = RegionH2b + 64'(off * 4096 * 3) + 64'(off * 64);
+        add_read(2, addr, lens[l], 0, CtxW'({off[15:0], l[15:0]}));
+        add_read(3, addr + 64'(8192 - off * 64) - 64'(lens[l] % 97), lens[l], 1, CtxW'($urandom));
+      end
+      add_read(2, RegionH2b + 64'(off * 64), 4096 - off * 64, 2, CtxW'(off));
+      for (int i = 0; i < 4; i++) begin
+        int unsigned slot;
+        int unsigned count;
+        slot  = $urandom % 4096;
+        count = 1 + $urandom % (8 - slot % 8);
+        add_fetch(slot, count, 0);
+        add_read(1, RegionDesc + 64'({$urandom % 65536, 3'b0}), 16 << ($urandom % 5), 3,
+                 CtxW'($urandom));
+      end
+    end
+    // Pair fetches across an 8-entry block
+    for (int i = 0; i < 16; i++) add_fetch(8 * i + 7, 2, 0);
+    wait_done("sweep");
+    finish_test("every offset and split", e0);
+  endtask
+
+  // Error responses, gating, backpressure and random sizes
+  task automatic test_errors();
+    int unsigned e0;
+    e0 = errors;
+    read_errors_on = 1'b1;
+    fn_gate = '0;
+    fn_gate[GatedFn] = 1'b1;
+    min_delay = 1;
+    max_delay = 400;
+    backpressure = 1;
+    ready_pct = 80;
+    for (int i = 0; i < 400; i++) begin
+      logic [FnW-1:0] fn;
+      fn = ($urandom % 6 == 0) ? GatedFn : FnW'($urandom % 4);
+      add_read(2, RegionH2b + 64'({fn, 20'b0}) + 64'($urandom % 1000000), 1 + $urandom % 9000, fn,
+               CtxW'($urandom));
+      add_read(3, RegionCmp + 64'({fn, 20'b0}) + 64'($urandom % 1000000), 1 + $urandom % 3000, fn,
+               CtxW'($urandom));
+      add_fetch($urandom % 4096 & ~7, 1 + $urandom % 8, fn);
+      add_read(1, RegionDesc + 64'({fn, 20'b0}) + 64'({$urandom % 32768, 4'b0}),
+               16 << ($urandom % 5), fn, CtxW'($urandom));
+    end
+    wait_done("errors");
+    read_errors_on = 1'b0;
+    fn_gate = '0;
+    finish_test("error responses and gating", e0);
+  endtask
+
+  initial begin
+    errors = 0;
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    fn_gate = '0;
+    min_delay = 0;
+    max_delay = 0;
+    backpressure = 0;
+    ready_pct = 100;
+    reset_dut();
+    test_latency();
+    test_sweep();
+    test_errors();
+    check(max_in_flight >= 100, $sformatf("only %0d reads in flight at once", max_in_flight));
+    begin
+      int unsigned seen;
+      seen = 0;
+      for (int i = 0; i < 128; i++) seen += u_rd_host.id_seen[i];
+      check(seen == 128, $sformatf("only %0d read IDs used", seen));
+    end
+    $display("tb_dma: read beats checked %0d %0d %0d %0d, most reads in flight %0d, fetch %0d",
+             beats_checked[0], beats_checked[1], beats_checked[2], beats_checked[3], max_in_flight,
+             max_fetch);
+    $display("tb_dma: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_dma: failures");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,164 @@
+// Host memory model: reordered, delayed and failing reads, in-order writes
+module tb_dma_host
+  import tnv_pkg::*;
+  import tb_dma_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input tnv_host_req_t req,
+    output tnv_host_rsp_t rsp,
+    input int unsigned min_delay,
+    input int unsigned max_delay,
+    input logic backpressure
+);
+
+  typedef struct {
+    logic [HostIdW-1:0] id;
+    logic [63:0] addr;
+    int unsigned beats;
+    int unsigned sent;
+    longint unsigned due;
+  } read_t;
+
+  typedef struct {
+    logic [63:0] addr;
+    int unsigned beats;
+    int unsigned taken;
+  } write_t;
+
+  typedef struct {
+    logic [1:0] resp;
+    longint unsigned due;
+  } bresp_t;
+
+  read_t reads[$];
+  write_t writes[$];
+  bresp_t bresps[$];
+  logic [7:0] wmem[logic [63:0]];
+  bit busy_id[128];
+  longint unsigned cycle;
+  int unsigned ar_count;
+  int unsigned aw_count;
+  int unsigned r_beats;
+  logic [1:0] write_status;
+  bit id_seen[128];
+
+  // Host memory bytes written by the design
+  function automatic logic [7:0] read_written(input logic [63:0] addr, output bit found);
+    found = wmem.exists(addr);
+    return found ? wmem[addr] : 8'h00;
+  endfunction
+
+  function automatic void clear_written();
+    wmem.delete();
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp <= '0;
+      reads.delete();
+      writes.delete();
+      bresps.delete();
+      for (int i = 0; i < 128; i++) busy_id[i] = 1'b0;
+      cycle <= 0;
+      ar_count <= 0;
+      aw_count <= 0;
+      r_beats <= 0;
+      write_status = AxiRespOkay;
+    end else begin
+      cycle <= cycle + 1;
+
+      // AR accept
+      if (req.ar_valid && rsp.ar_ready) begin
+        read_t r;
+        if (busy_id[req.ar.id]) $error("host: read ID %0d reused while in flight", req.ar.id);
+        if (req.ar.size != 3'd6 || req.ar.burst != AxiBurstIncr)
+          $error("host: bad AR size or burst");
+        if (req.ar.addr[5:0] != 0) $error("host: AR address not line aligned");
+        if ((req.ar.addr[8:6] + req.ar.len) > 7) $error("host: AR crosses 512 bytes");
+        busy_id[req.ar.id] = 1'b1;
+        id_seen[req.ar.id] = 1'b1;
+        r.id = req.ar.id;
+        r.addr = req.ar.addr;
+        r.beats = int'(req.ar.len) + 1;
+        r.sent = 0;
+        r.due = cycle + longint'(min_delay + ($urandom % (max_delay - min_delay + 1)));
+        reads.push_back(r);
+        ar_count <= ar_count + 1;
+      end
+      rsp.ar_ready <= backpressure ? ($urandom % 4 != 0) : 1'b1;
+
+      // R, random order across IDs
+      if (!rsp.r_valid || req.r_ready) begin
+        int ready_list[$];
+        rsp.r_valid <= 1'b0;
+        ready_list.delete();
+        for (int i = 0; i < reads.size(); i++) if (reads[i].due <= cycle) ready_list.push_back(i);
+        if (ready_list.size() != 0 && (!backpressure || $urandom % 8 != 0)) begin
+          int k;
+          logic [63:0] line;
+          k = ready_list[$urandom%ready_list.size()];
+          line = reads[k].addr + 64'(64 * reads[k].sent);
+          rsp.r_valid <= 1'b1;
+          rsp.r.id <= reads[k].id;
+          rsp.r.data <= host_line(line);
+          rsp.r.resp <= read_resp(line);
+          rsp.r.last <= (reads[k].sent + 1 == reads[k].beats);
+          reads[k].sent++;
+          r_beats <= r_beats + 1;
+          if (reads[k].sent == reads[k].beats) begin
+            busy_id[reads[k].id] = 1'b0;
+            reads.delete(k);
+          end
+        end
+      end
+      if (rsp.r_valid && !req.r_ready) $error("host: rready low");
+
+      // AW and W in order on one ID
+      if (req.aw_valid && rsp.aw_ready) begin
+        write_t w;
+        if (req.aw.id != 0) $error("host: write ID %0d", req.aw.id);
+        if (req.aw.size != 3'd6 || req.aw.burst != AxiBurstIncr)
+          $error("host: bad AW size or burst");
+        if (int'(req.aw.addr[11:6]) + int'(req.aw.len) > 63) $error("host: AW crosses 4 KiB");
+        w.addr  = {req.aw.addr[63:6], 6'b0};
+        w.beats = int'(req.aw.len) + 1;
+        w.taken = 0;
+        writes.push_back(w);
+        aw_count <= aw_count + 1;
+      end
+      rsp.aw_ready <= backpressure ? ($urandom % 4 != 0) : 1'b1;
+
+      if (req.w_valid && rsp.w_ready) begin
+        if (writes.size() == 0) begin
+          $error("host: W ahead of its AW");
+        end else begin
+          logic [63:0] line;
+          line = writes[0].addr + 64'(64 * writes[0].taken);
+          for (int i = 0; i < 64; i++) if (req.w.strb[i]) wmem[line+64'(i)] = req.w.data[8*i+:8];
+          if (req.w.strb != 0 && write_resp(line) != AxiRespOkay) write_status = write_resp(line);
+          writes[0].taken++;
+          if (req.w.last != (writes[0].taken == writes[0].beats)) $error("host: WLAST mismatch");
+          if (writes[0].taken == writes[0].beats) begin
+            bresp_t b;
+            b.resp = write_status;
+            b.due  = cycle + longint'(min_delay / 4 + $urandom % 8);
+            bresps.push_back(b);
+            write_status = AxiRespOkay;
+            void'(writes.pop_front());
+          end
+        end
+      end
+      rsp.w_ready <= backpressure ? ($urandom % 5 != 0) : 1'b1;
+
+      if (rsp.b_valid && req.b_ready) rsp.b_valid <= 1'b0;
+      if ((!rsp.b_valid || req.b_ready) && bresps.size() != 0 && bresps[0].due <= cycle) begin
+        rsp.b_valid <= 1'b1;
+        rsp.b.id <= '0;
+        rsp.b.resp <= bresps[0].resp;
+        void'(bresps.pop_front());
+      end
+    end
+  end
+
+endmodule

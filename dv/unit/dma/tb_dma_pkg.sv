@@ -1,0 +1,46 @@
+// Shared models of host memory contents and error placement
+package tb_dma_pkg;
+  import tnv_pkg::*;
+
+  // Read errors are placed by address so the checker needs no record of them
+  bit read_errors_on = 1'b0;
+  bit write_errors_on = 1'b0;
+
+  function automatic logic [31:0] mix(input logic [63:0] value);
+    logic [31:0] h;
+    h = value[31:0] ^ value[63:32];
+    h = h ^ (h >> 16);
+    h = h * 32'h7feb352d;
+    h = h ^ (h >> 15);
+    h = h * 32'h846ca68b;
+    h = h ^ (h >> 16);
+    return h;
+  endfunction
+
+  function automatic logic [7:0] host_byte(input logic [63:0] addr);
+    logic [31:0] h;
+    h = mix({addr[63:2], 2'b0});
+    return h[8*addr[1:0]+:8];
+  endfunction
+
+  function automatic logic [DataW-1:0] host_line(input logic [63:0] line_addr);
+    logic [DataW-1:0] d;
+    for (int i = 0; i < 64; i++) d[8*i+:8] = host_byte({line_addr[63:6], 6'b0} + 64'(i));
+    return d;
+  endfunction
+
+  function automatic logic [1:0] read_resp(input logic [63:0] line_addr);
+    logic [31:0] h;
+    h = mix({line_addr[63:6], 6'h2a});
+    if (!read_errors_on || (h[9:0] > 10'd24)) return AxiRespOkay;
+    return h[10] ? AxiRespSlverr : AxiRespDecerr;
+  endfunction
+
+  function automatic logic [1:0] write_resp(input logic [63:0] addr);
+    logic [31:0] h;
+    h = mix({addr[63:6], 6'h15});
+    if (!write_errors_on || (h[9:0] > 10'd12)) return AxiRespOkay;
+    return AxiRespSlverr;
+  endfunction
+
+endpackage

@@ -1,0 +1,503 @@
+// Host read engine and reorder buffer.
+// Requests from four sources are cut at 512-byte boundaries into pieces of at
+// most eight beats. Each piece takes a free read ID together with that ID's own
+// eight-beat slot in the reorder buffer, so R is always accepted, and the slots
+// drain one beat per cycle in the order the pieces were issued.
+module tnv_dma_rd
+  import tnv_pkg::*;
+#(
+    parameter tnv_cfg_t Cfg = TNV_CLIENT,
+    parameter type host_req_t = tnv_host_req_t,
+    parameter type host_rsp_t = tnv_host_rsp_t,
+    localparam int unsigned NumSrc = 4,
+    localparam int unsigned SrcW = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    output host_req_t host_req,
+    /* verilator lint_off UNUSEDSIGNAL */  // write channels belong to the write engine
+    input host_rsp_t host_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [Cfg.num_fn-1:0] fn_gate,
+    input logic [NumSrc-1:0] req_valid,
+    output logic [NumSrc-1:0] req_ready,
+    input tnv_hrd_req_t req[NumSrc],
+    output logic beat_valid,
+    output logic [SrcW-1:0] beat_src,
+    input logic [NumSrc-1:0] beat_ready,
+    output tnv_hrd_beat_t beat,
+    output logic [NumSrc-1:0] idle
+);
+
+  localparam int unsigned NumId = Cfg.num_rid;
+  localparam int unsigned IdW = $clog2(NumId);
+  localparam int unsigned SlotBeats = Cfg.rob_beats / Cfg.num_rid;
+  localparam int unsigned BeatW = $clog2(SlotBeats);
+  localparam int unsigned RobW = $clog2(Cfg.rob_beats);
+  localparam int unsigned PieceBytes = SlotBeats * 64;
+  localparam int unsigned OffW = $clog2(PieceBytes);
+  localparam int unsigned CountW = OffW + 1;
+  localparam int unsigned UseW = IdW + 1;
+  localparam int unsigned DescReserve = 8;
+  localparam int unsigned FetchMax = Cfg.fetch_reads;
+  localparam int unsigned PayloadMax = NumId - FetchMax - DescReserve;
+
+  localparam logic [SrcW-1:0] SrcFetch = 2'd0;
+  localparam logic [SrcW-1:0] SrcDesc = 2'd1;
+
+  // Piece record kept per ID until its last beat drains
+  typedef struct packed {
+    logic [CtxW-1:0] ctx;
+    logic [SrcW-1:0] src;
+    logic [OffW-1:0] off;
+    logic [CountW-1:0] bytes;
+    logic req_first;
+    logic req_last;
+  } info_t;
+
+  // Issue order entry
+  typedef struct packed {
+    logic [IdW-1:0] id;
+    logic [BeatW-1:0] last_beat;
+    logic [SrcW-1:0] src;
+    logic gated;
+  } order_t;
+
+  localparam int unsigned InfoW = $bits(info_t);
+
+  // Splitters, one per source
+  logic [NumSrc-1:0] split_active;
+  logic [HaddrW-1:0] split_addr[NumSrc];
+  logic [LenW-1:0] split_rem[NumSrc];
+  logic [FnW-1:0] split_fn[NumSrc];
+  logic [CtxW-1:0] split_ctx[NumSrc];
+  logic [NumSrc-1:0] split_first;
+
+  logic [CountW-1:0] piece_bytes[NumSrc];
+  logic [NumSrc-1:0] piece_last;
+  logic [BeatW-1:0] piece_last_beat[NumSrc];
+
+  logic [NumSrc-1:0] eligible;
+  logic [NumSrc-1:0] grant;
+  logic [SrcW-1:0] grant_idx;
+  logic grant_valid;
+  logic alloc;
+
+  logic [NumId-1:0] id_free;
+  logic [IdW-1:0] free_id;
+  logic any_free;
+  logic [UseW-1:0] fetch_used;
+  logic [UseW-1:0] payload_used;
+
+  order_t order_in;
+  order_t order_head;
+  logic order_in_ready;
+  logic order_head_valid;
+  logic order_pop;
+  logic [IdW:0] order_count;
+  info_t info_in;
+
+  logic ar_valid_q;
+  tnv_host_ax_t ar_q;
+  logic ar_slot_free;
+  logic alloc_gated;
+  logic [31:0] gate_pad;
+
+  assign gate_pad = 32'(fn_gate);
+
+  for (genvar s = 0; s < NumSrc; s++) begin : g_split
+    logic [OffW-1:0] off;
+    logic [CountW-1:0] room;
+    /* verilator lint_off UNUSEDSIGNAL */  // only the line bits of the end offset matter
+    logic [OffW-1:0] end_off;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic taken;
+
+    assign off = split_addr[s][OffW-1:0];
+    assign room = CountW'(PieceBytes) - CountW'(off);
+    assign piece_last[s] = (split_rem[s] <= LenW'(room));
+    assign piece_bytes[s] = piece_last[s] ? split_rem[s][CountW-1:0] : room;
+    assign end_off = OffW'(CountW'(off) + piece_bytes[s] - 1'b1);
+    assign piece_last_beat[s] = end_off[OffW-1:6] - off[OffW-1:6];
+    assign taken = alloc && grant[s];
+    assign req_ready[s] = !split_active[s];
+    assign idle[s] = !split_active[s];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        split_active[s] <= 1'b0;
+        split_first[s]  <= 1'b0;
+      end else if (req_valid[s] && req_ready[s]) begin
+        split_active[s] <= 1'b1;
+        split_first[s]  <= 1'b1;
+      end else if (taken) begin
+        split_active[s] <= !piece_last[s];
+        split_first[s]  <= 1'b0;
+      end
+    end
+
+    // Fetch contexts count slots, so each piece starts at its own slot
+    always_ff @(posedge clk) begin
+      if (req_valid[s] && req_ready[s]) begin
+        split_addr[s] <= req[s].addr;
+        split_rem[s]  <= req[s].len;
+        split_fn[s]   <= req[s].fn;
+        split_ctx[s]  <= req[s].ctx;
+      end else if (taken) begin
+        split_addr[s] <= split_addr[s] + HaddrW'(piece_bytes[s]);
+        split_rem[s]  <= split_rem[s] - LenW'(piece_bytes[s]);
+        if (SrcW'(s) == SrcFetch) begin
+          split_ctx[s][QptrW-1:0] <= split_ctx[s][QptrW-1:0] + QptrW'(piece_last_beat[s]) + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ID budget per source class
+  always_comb begin
+    for (int unsigned s = 0; s < NumSrc; s++) begin
+      eligible[s] = split_active[s] && any_free;
+      if (SrcW'(s) == SrcFetch) eligible[s] &= (fetch_used < UseW'(FetchMax));
+      else if (SrcW'(s) != SrcDesc) eligible[s] &= (payload_used < UseW'(PayloadMax));
+    end
+  end
+
+  tnv_rr_arb #(
+      .N(NumSrc)
+  ) u_src_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(eligible),
+      .advance(alloc),
+      .grant(grant),
+      .grant_idx(grant_idx),
+      .grant_valid(grant_valid)
+  );
+
+  // Lowest free ID
+  always_comb begin
+    free_id = '0;
+    for (int i = NumId - 1; i >= 0; i--) begin
+      if (id_free[i]) free_id = IdW'(i);
+    end
+  end
+  assign any_free = (id_free != '0);
+
+  assign ar_slot_free = !ar_valid_q || host_rsp.ar_ready;
+  assign alloc = grant_valid && ar_slot_free && order_in_ready;
+  assign alloc_gated = gate_pad[split_fn[grant_idx]];
+
+  // Issue order and piece records
+
+  assign order_in = '{
+          id: free_id,
+          last_beat: piece_last_beat[grant_idx],
+          src: grant_idx,
+          gated: alloc_gated
+      };
+
+  assign info_in = '{
+          ctx: split_ctx[grant_idx],
+          src: grant_idx,
+          off: split_addr[grant_idx][OffW-1:0],
+          bytes: piece_bytes[grant_idx],
+          req_first: split_first[grant_idx],
+          req_last: piece_last[grant_idx]
+      };
+
+  tnv_fifo #(
+      .data_t(order_t),
+      .Depth (NumId)
+  ) u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(alloc),
+      .in_ready(order_in_ready),
+      .in_data(order_in),
+      .out_valid(order_head_valid),
+      .out_ready(order_pop),
+      .out_data(order_head),
+      .count(order_count)
+  );
+
+  // AR register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_slot_free) begin
+      ar_valid_q <= alloc && !alloc_gated;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc && !alloc_gated) begin
+      ar_q.id <= HostIdW'(free_id);
+      ar_q.addr <= {split_addr[grant_idx][HaddrW-1:6], 6'b0};
+      ar_q.len <= 8'(piece_last_beat[grant_idx]);
+      ar_q.size <= 3'd6;
+      ar_q.burst <= AxiBurstIncr;
+      ar_q.cache <= 4'b0011;
+      ar_q.prot <= 3'b000;
+    end
+  end
+
+  // R capture
+  logic r_ready_q;
+  logic r_valid_q;
+  logic [IdW-1:0] r_id_q;
+  logic r_err_q;
+  logic [DataW-1:0] r_data_q;
+  logic [BeatW:0] arrived[NumId];
+  logic [BeatW-1:0] r_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_ready_q <= 1'b0;
+      r_valid_q <= 1'b0;
+    end else begin
+      r_ready_q <= 1'b1;
+      r_valid_q <= host_rsp.r_valid && r_ready_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_rsp.r_valid && r_ready_q) begin
+      r_id_q   <= IdW'(host_rsp.r.id);
+      r_err_q  <= host_rsp.r.resp[1];
+      r_data_q <= host_rsp.r.data;
+    end
+  end
+
+  assign r_beat = arrived[r_id_q][BeatW-1:0];
+
+  always_comb begin
+    host_req = '0;
+    host_req.ar_valid = ar_valid_q;
+    host_req.ar = ar_q;
+    host_req.r_ready = r_ready_q;
+  end
+
+  // Drain
+  logic [BeatW-1:0] drain_beat;
+  logic head_arrived;
+  logic drain_issue;
+  logic spare_valid;
+  logic rd_valid;
+  logic out_take;
+
+  assign head_arrived = order_head.gated || (arrived[order_head.id] > (BeatW + 1)'(drain_beat));
+  assign drain_issue = order_head_valid && head_arrived && !spare_valid;
+  assign order_pop = drain_issue && (drain_beat == order_head.last_beat);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_beat <= '0;
+    end else if (drain_issue) begin
+      drain_beat <= order_pop ? '0 : drain_beat + 1'b1;
+    end
+  end
+
+  // ID state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_free <= '1;
+      fetch_used <= '0;
+      payload_used <= '0;
+      for (int i = 0; i < NumId; i++) arrived[i] <= '0;
+    end else begin
+      if (r_valid_q) arrived[r_id_q] <= arrived[r_id_q] + 1'b1;
+      if (alloc) id_free[free_id] <= 1'b0;
+      if (order_pop) begin
+        id_free[order_head.id] <= 1'b1;
+        arrived[order_head.id] <= '0;
+      end
+      fetch_used <= fetch_used + UseW'(alloc && grant_idx == SrcFetch)
+          - UseW'(order_pop && order_head.src == SrcFetch);
+      payload_used <= payload_used + UseW'(alloc && grant_idx != SrcFetch && grant_idx != SrcDesc)
+          - UseW'(order_pop && order_head.src != SrcFetch && order_head.src != SrcDesc);
+    end
+  end
+
+  // Reorder buffer, piece records and error bits
+  logic [DataW-1:0] rob_rdata;
+  logic err_rdata;
+  logic [InfoW-1:0] info_rdata;
+  info_t info_q;
+
+  tnv_ram_1r1w #(
+      .Depth(Cfg.rob_beats),
+      .Width(DataW)
+  ) u_rob (
+      .clk(clk),
+      .re(drain_issue),
+      .raddr({order_head.id, drain_beat}),
+      .rdata(rob_rdata),
+      .we(r_valid_q),
+      .waddr(RobW'({r_id_q, r_beat})),
+      .wdata(r_data_q)
+  );
+
+  tnv_ram_1r1w #(
+      .Depth(Cfg.rob_beats),
+      .Width(1)
+  ) u_rob_err (
+      .clk(clk),
+      .re(drain_issue),
+      .raddr({order_head.id, drain_beat}),
+      .rdata(err_rdata),
+      .we(r_valid_q),
+      .waddr(RobW'({r_id_q, r_beat})),
+      .wdata(r_err_q)
+  );
+
+  tnv_ram_1r1w #(
+      .Depth(NumId),
+      .Width(InfoW)
+  ) u_info (
+      .clk(clk),
+      .re(drain_issue),
+      .raddr(order_head.id),
+      .rdata(info_rdata),
+      .we(alloc),
+      .waddr(free_id),
+      .wdata(info_in)
+  );
+
+  assign info_q = info_t'(info_rdata);
+
+  // Beat fields from the piece record
+  logic [BeatW-1:0] rd_beat_q;
+  logic [BeatW-1:0] rd_last_beat_q;
+  logic rd_gated_q;
+  logic [OffW:0] line_start;
+  logic [OffW:0] line_end;
+  logic [OffW:0] piece_end;
+  logic [OffW:0] beat_start;
+  logic [OffW:0] beat_end;
+  tnv_hrd_beat_t rd_out;
+  tnv_hrd_beat_t spare_out;
+  logic [SrcW-1:0] spare_src;
+
+  always_ff @(posedge clk) begin
+    if (drain_issue) begin
+      rd_beat_q <= drain_beat;
+      rd_last_beat_q <= order_head.last_beat;
+      rd_gated_q <= order_head.gated;
+    end
+  end
+
+  always_comb begin
+    line_start = {1'b0, info_q.off[OffW-1:6] + rd_beat_q, 6'b0};
+    line_end = line_start + (OffW + 1)'(64);
+    piece_end = (OffW + 1)'(info_q.off) + (OffW + 1)'(info_q.bytes);
+    beat_start = (rd_beat_q == '0) ? (OffW + 1)'(info_q.off) : line_start;
+    beat_end = (piece_end < line_end) ? piece_end : line_end;
+    rd_out.ctx = info_q.ctx;
+    rd_out.data = rob_rdata;
+    rd_out.first_byte = beat_start[5:0];
+    rd_out.byte_count = 7'(beat_end - beat_start);
+    rd_out.first = info_q.req_first && (rd_beat_q == '0);
+    rd_out.last = info_q.req_last && (rd_beat_q == rd_last_beat_q);
+    rd_out.err = rd_gated_q || err_rdata;
+    if (info_q.src == SrcFetch) begin
+      rd_out.ctx[QptrW-1:0] = info_q.ctx[QptrW-1:0] + QptrW'(rd_beat_q);
+    end
+  end
+
+  // Output holds in the RAM register, with one spare behind it
+  assign beat_valid = spare_valid || rd_valid;
+  assign beat = spare_valid ? spare_out : rd_out;
+  assign beat_src = spare_valid ? spare_src : info_q.src;
+  assign out_take = beat_valid && beat_ready[beat_src];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_valid <= 1'b0;
+      rd_valid <= 1'b0;
+    end else begin
+      if (spare_valid) begin
+        if (out_take) spare_valid <= 1'b0;
+      end else if (rd_valid && !out_take && drain_issue) begin
+        spare_valid <= 1'b1;
+      end
+      if (drain_issue) rd_valid <= 1'b1;
+      else if (!spare_valid && out_take) rd_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!spare_valid && rd_valid && !out_take && drain_issue) begin
+      spare_out <= rd_out;
+      spare_src <= info_q.src;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [NumId-1:0] in_flight;
+  logic [  BeatW:0] expected  [NumId];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      if (host_req.ar_valid && host_rsp.ar_ready) in_flight[host_req.ar.id[IdW-1:0]] <= 1'b1;
+      if (host_rsp.r_valid && host_req.r_ready && host_rsp.r.last) begin
+        in_flight[host_rsp.r.id[IdW-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) expected[free_id] <= (BeatW + 1)'(piece_last_beat[grant_idx]) + 1'b1;
+  end
+
+  a_rready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> host_req.r_ready);
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> id_free[free_id]);
+  a_ar_not_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req.ar_valid |-> !in_flight[host_req.ar.id[IdW-1:0]]);
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req.ar_valid && !host_rsp.ar_ready |=> host_req.ar_valid && $stable(
+      host_req.ar
+  ));
+  a_r_known_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_rsp.r_valid |-> in_flight[host_rsp.r.id[IdW-1:0]] && !id_free[host_rsp.r.id[IdW-1:0]]);
+  a_r_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_valid_q |-> arrived[r_id_q] < expected[r_id_q]);
+  a_r_last_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_valid_q |-> (arrived[r_id_q] + 1'b1 == expected[r_id_q]) == $past(
+      host_rsp.r.last
+  ));
+  a_drain_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_issue |-> !id_free[order_head.id]);
+  a_spare_behind_rd :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> rd_valid);
+  a_beat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && !beat_ready[beat_src] |=> beat_valid && $stable(
+      beat
+  ) && $stable(
+      beat_src
+  ));
+  a_fetch_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_used <= UseW'(FetchMax));
+  a_order_matches_ids :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(order_count) + 32'($countones(
+      id_free
+  )) == NumId);
+  a_payload_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_used <= UseW'(PayloadMax));
+  for (genvar s = 0; s < NumSrc; s++) begin : g_req_assert
+    a_req_nonzero :
+    assert property (@(posedge clk) disable iff (!rst_n) req_valid[s] |-> req[s].len != '0);
+  end
+`endif
+
+endmodule
