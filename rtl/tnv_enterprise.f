@@ -5,6 +5,12 @@ rtl/regs/tnv_regs.sv
 rtl/qctx/tnv_qctx.sv
 rtl/arb/tnv_arb_min.sv
 rtl/arb/tnv_arb.sv
+rtl/cmd/tnv_cmd_pkg.sv
+rtl/cmd/tnv_cmd_tags.sv
+rtl/cmd/tnv_cmd_fetch.sv
+rtl/cmd/tnv_cmd_decode.sv
+rtl/cmd/tnv_cmd_admin.sv
+rtl/cmd/tnv_cmd_event.sv
 rtl/cmd/tnv_cmd.sv
 rtl/be/tnv_be_queue.sv
 rtl/be/tnv_be.sv

@@ -1,5 +1,11 @@
+// Command unit. SQE beats from the reorder buffer are checked in a short
+// pipeline, given a tag and written to the command table, and leave as a
+// back-end command, a completion, an admin command for the executor or an AER.
+// The last stage also pairs fused commands, reading the held Compare back from
+// the command table, and a GRANT reads the table again to start the walk.
 module tnv_cmd
   import tnv_pkg::*;
+  import tnv_cmd_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT
 ) (
@@ -45,22 +51,790 @@ module tnv_cmd
     input logic ns_wr_valid,
     input tnv_be_ns_t ns_wr
 );
-  assign arb_weights = '{default: '0};
-  assign sqe_ready = 1'b1;
-  assign qop_valid = 1'b0;
-  assign qop = '0;
-  assign tag_return = '0;
-  assign refetch_valid = 1'b0;
-  assign refetch_req = '0;
-  assign be_cmd_valid = 1'b0;
-  assign be_cmd = '0;
-  assign grant_ready = 1'b1;
-  assign xfer_valid = 1'b0;
-  assign xfer = '0;
-  assign cpl_valid = 1'b0;
-  assign cpl_req = '0;
-  assign tagtab_valid = 1'b0;
-  assign tagtab = '0;
-  assign reg_event_ready = 1'b1;
-  assign fw_event_ready = 1'b1;
+
+  localparam int unsigned TagIdxW = $clog2(Cfg.num_tags);
+  localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned GrantPatience = 3;
+
+  // Input register
+  logic a_valid;
+  logic a_take;
+  tnv_hrd_beat_t a_beat;
+  tnv_fetch_ctx_t a_ctx;
+  logic advance;
+
+  tnv_skid #(
+      .data_t(tnv_hrd_beat_t)
+  ) u_in (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(sqe_valid),
+      .in_ready(sqe_ready),
+      .in_data(sqe_beat),
+      .out_valid(a_valid),
+      .out_ready(advance),
+      .out_data(a_beat)
+  );
+
+  assign a_ctx  = tnv_fetch_ctx_t'(a_beat.ctx);
+  assign a_take = a_valid && advance;
+
+  // Fetch table
+  logic [Cfg.num_q-1:0] cq_small;
+  logic a_normal;
+  logic [EntW-1:0] a_entry;
+  logic a_first;
+  logic a_last;
+  logic a_retry;
+  logic a_at_tail;
+  logic a_small_cq;
+
+  logic settle_valid;
+  logic rewind_start;
+  logic link_set;
+  logic link_take;
+  logic [TagW-1:0] c_tag;
+  logic query_later;
+  logic [EntW-1:0] query_later_entry;
+  logic query_rewind_busy;
+  logic query_link_valid;
+  logic [TagW-1:0] query_link_tag;
+
+  logic drop_valid;
+  logic drop_ready;
+  logic [TagW-1:0] drop_tag;
+  logic orphan_valid;
+  logic orphan_ready;
+  logic [TagW-1:0] orphan_tag;
+
+  logic consume_valid;
+  logic consume_ready;
+  tnv_qop_t consume_qop;
+  logic rewind_valid;
+  logic rewind_ready;
+  tnv_qop_t rewind_qop;
+
+  logic c_valid;
+  tnv_cmd_dec_t c;
+
+  tnv_cmd_fetch #(
+      .Cfg(Cfg)
+  ) u_fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .qres_valid(qres_valid),
+      .qres(qres),
+      .cq_small(cq_small),
+      .beat_take(a_take),
+      .beat_ctx(a_ctx),
+      .beat_err(a_beat.err),
+      .beat_normal(a_normal),
+      .beat_entry(a_entry),
+      .beat_first(a_first),
+      .beat_last(a_last),
+      .beat_retry(a_retry),
+      .beat_at_tail(a_at_tail),
+      .beat_small_cq(a_small_cq),
+      .settle_valid(settle_valid),
+      .settle_entry(c.entry),
+      .rewind_start(rewind_start),
+      .rewind_entry(c.entry),
+      .rewind_tag(c_tag),
+      .link_set(link_set),
+      .link_set_entry(query_later_entry),
+      .link_set_tag(c_tag),
+      .link_take(link_take),
+      .link_take_entry(c.entry),
+      .query_sq(c.sq),
+      .query_entry(c.entry),
+      .query_later(query_later),
+      .query_later_entry(query_later_entry),
+      .query_rewind_busy(query_rewind_busy),
+      .query_link_valid(query_link_valid),
+      .query_link_tag(query_link_tag),
+      .drop_valid(drop_valid),
+      .drop_ready(drop_ready),
+      .drop_tag(drop_tag),
+      .orphan_valid(orphan_valid),
+      .orphan_ready(orphan_ready),
+      .orphan_tag(orphan_tag),
+      .consume_valid(consume_valid),
+      .consume_ready(consume_ready),
+      .consume_qop(consume_qop),
+      .rewind_valid(rewind_valid),
+      .rewind_ready(rewind_ready),
+      .rewind_qop(rewind_qop),
+      .refetch_valid(refetch_valid),
+      .refetch_ready(refetch_ready),
+      .refetch_req(refetch_req)
+  );
+
+  // Checks
+  logic [31:0] lookup_nsid;
+  tnv_lbaf_t lookup_lbaf;
+
+  tnv_cmd_decode #(
+      .Cfg(Cfg)
+  ) u_decode (
+      .clk(clk),
+      .rst_n(rst_n),
+      .a_valid(a_valid),
+      .a_beat(a_beat),
+      .a_normal(a_normal),
+      .a_entry(a_entry),
+      .a_first(a_first),
+      .a_last(a_last),
+      .a_retry(a_retry),
+      .a_at_tail(a_at_tail),
+      .a_small_cq(a_small_cq),
+      .advance(advance),
+      .ns_wr_valid(ns_wr_valid),
+      .ns_wr(ns_wr),
+      .lookup_nsid(lookup_nsid),
+      .lookup_lbaf(lookup_lbaf),
+      .c_valid(c_valid),
+      .c(c)
+  );
+
+  // Tags and credits
+  logic alloc_ready;
+  logic [TagW-1:0] alloc_tag;
+  logic alloc;
+  logic untagged;
+
+  tnv_cmd_tags #(
+      .NumTags(Cfg.num_tags)
+  ) u_tags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_ready(alloc_ready),
+      .alloc_tag(alloc_tag),
+      .alloc(alloc),
+      .free_valid(tag_free_valid),
+      .free_tag(tag_free),
+      .drop_valid(drop_valid),
+      .drop_ready(drop_ready),
+      .drop_tag(drop_tag),
+      .untagged(untagged),
+      .tag_return(tag_return)
+  );
+
+  // Command table port, shared by the last stage and the grant reader
+  logic table_req;
+  logic table_we;
+  logic [TagIdxW-1:0] table_addr;
+  tnv_cmd_entry_t table_wdata;
+  tnv_cmd_entry_t table_rdata;
+
+  tnv_ram_1rw #(
+      .Depth(Cfg.num_tags),
+      .Width($bits(tnv_cmd_entry_t))
+  ) u_table (
+      .clk(clk),
+      .req(table_req),
+      .we(table_we),
+      .addr(table_addr),
+      .wdata(table_wdata),
+      .rdata(table_rdata)
+  );
+
+  // Output queues
+  logic be_push;
+  tnv_be_cmd_t be_push_data;
+  logic be_in_ready;
+  logic [OutCountW-1:0] be_count;
+
+  tnv_fifo #(
+      .data_t(tnv_be_cmd_t),
+      .Depth (OutDepth)
+  ) u_be_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(be_push),
+      .in_ready(be_in_ready),
+      .in_data(be_push_data),
+      .out_valid(be_cmd_valid),
+      .out_ready(be_cmd_ready),
+      .out_data(be_cmd),
+      .count(be_count)
+  );
+
+  logic cpl_push;
+  tnv_cpl_req_t cpl_push_data;
+  logic cpl_in_ready;
+  logic [OutCountW-1:0] cpl_count_unused;
+
+  tnv_fifo #(
+      .data_t(tnv_cpl_req_t),
+      .Depth (OutDepth)
+  ) u_cpl_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(cpl_push),
+      .in_ready(cpl_in_ready),
+      .in_data(cpl_push_data),
+      .out_valid(cpl_valid),
+      .out_ready(cpl_ready),
+      .out_data(cpl_req),
+      .count(cpl_count_unused)
+  );
+
+  // Admin executor and events
+  logic admin_valid;
+  logic admin_ready;
+  tnv_cmd_admin_t admin_cmd;
+  logic admin_qop_valid;
+  logic admin_qop_ready;
+  tnv_qop_t admin_qop;
+  logic admin_cpl_valid;
+  logic admin_cpl_ready;
+  tnv_cpl_req_t admin_cpl;
+
+  // Function ranges from firmware have no path to this unit yet
+  tnv_cmd_admin #(
+      .Cfg(Cfg)
+  ) u_admin (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fn_ctl(fn_ctl),
+      .ctrl_reset(ctrl_reset),
+      .fn_cfg_valid(1'b0),
+      .fn_cfg_fn('0),
+      .fn_cfg('0),
+      .cmd_valid(admin_valid),
+      .cmd_ready(admin_ready),
+      .cmd(admin_cmd),
+      .qop_valid(admin_qop_valid),
+      .qop_ready(admin_qop_ready),
+      .qop(admin_qop),
+      .qres_valid(qres_valid),
+      .qres(qres),
+      .cpl_valid(admin_cpl_valid),
+      .cpl_ready(admin_cpl_ready),
+      .cpl_req(admin_cpl),
+      .arb_weights(arb_weights),
+      .cq_small(cq_small)
+  );
+
+  logic [Cfg.num_fn-1:0] aer_full;
+  logic aer_room;
+  logic aer_push;
+  logic event_cpl_valid;
+  logic event_cpl_ready;
+  tnv_cpl_req_t event_cpl;
+  logic unreserve_valid;
+  logic unreserve_ready;
+  tnv_qop_t unreserve_qop;
+
+  // Firmware unmask has no path to this unit yet
+  tnv_cmd_event #(
+      .Cfg(Cfg)
+  ) u_event (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fn_ctl(fn_ctl),
+      .ctrl_reset(ctrl_reset),
+      .reg_event_valid(reg_event_valid),
+      .reg_event_ready(reg_event_ready),
+      .reg_event(reg_event),
+      .fw_event_valid(fw_event_valid),
+      .fw_event_ready(fw_event_ready),
+      .fw_event(fw_event),
+      .unmask_valid(1'b0),
+      .unmask_fn('0),
+      .unmask_type('0),
+      .aer_full(aer_full),
+      .aer_room(aer_room),
+      .aer_push(aer_push),
+      .aer_fn(c.fn),
+      .aer_cid(c.sqe.cid),
+      .cpl_valid(event_cpl_valid),
+      .cpl_ready(event_cpl_ready),
+      .cpl_req(event_cpl),
+      .unreserve_valid(unreserve_valid),
+      .unreserve_ready(unreserve_ready),
+      .unreserve_qop(unreserve_qop)
+  );
+
+  // Grant reader
+  logic g1_valid;
+  tnv_grant_t g1;
+  logic [1:0] g1_wait;
+  logic g1_urgent;
+  logic g1_go;
+  logic g2_valid;
+  tnv_grant_t g2;
+  logic xfer_push;
+  tnv_xfer_t xfer_push_data;
+  logic xfer_in_ready_unused;
+  logic [OutCountW-1:0] xfer_count;
+  logic c_port;
+
+  assign grant_ready = !g1_valid;
+  assign g1_urgent = g1_wait == 2'(GrantPatience);
+  assign g1_go = g1_valid && !c_port && (32'(xfer_count) + 32'(g2_valid) < OutDepth);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g1_valid <= 1'b0;
+      g1 <= '0;
+      g1_wait <= '0;
+      g2_valid <= 1'b0;
+      g2 <= '0;
+    end else begin
+      if (grant_valid && grant_ready) begin
+        g1_valid <= 1'b1;
+        g1 <= grant;
+        g1_wait <= '0;
+      end else if (g1_go) begin
+        g1_valid <= 1'b0;
+      end else if (g1_valid && !g1_urgent) begin
+        g1_wait <= g1_wait + 1'b1;
+      end
+      g2_valid <= g1_go;
+      if (g1_go) g2 <= g1;
+    end
+  end
+
+  assign lookup_nsid = table_rdata.sqe.nsid;
+  assign xfer_push   = g2_valid;
+  always_comb begin
+    xfer_push_data = '0;
+    xfer_push_data.tag = g2.tag;
+    xfer_push_data.fn = table_rdata.fn;
+    xfer_push_data.dir = table_rdata.dir;
+    xfer_push_data.psdt = table_rdata.sqe.psdt;
+    xfer_push_data.dptr1 = table_rdata.sqe.dptr1;
+    xfer_push_data.dptr2 = table_rdata.sqe.dptr2;
+    xfer_push_data.mptr = table_rdata.sqe.mptr;
+    xfer_push_data.len = table_rdata.admin ? g2.xfer_len : table_rdata.len;
+    xfer_push_data.meta_len = '0;
+    xfer_push_data.buf_addr = g2.buf_addr;
+    if (!table_rdata.admin) begin
+      xfer_push_data.pi.lbaf = lookup_lbaf;
+      xfer_push_data.pi.pract = table_rdata.sqe.cdw12[29];
+      xfer_push_data.pi.prchk = table_rdata.sqe.cdw12[28:26];
+      xfer_push_data.pi.ref_tag = table_rdata.sqe.cdw14;
+      xfer_push_data.pi.app_tag = table_rdata.sqe.cdw15[15:0];
+      xfer_push_data.pi.app_mask = table_rdata.sqe.cdw15[31:16];
+    end
+  end
+
+  tnv_fifo #(
+      .data_t(tnv_xfer_t),
+      .Depth (OutDepth)
+  ) u_xfer_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(xfer_push),
+      .in_ready(xfer_in_ready_unused),
+      .in_data(xfer_push_data),
+      .out_valid(xfer_valid),
+      .out_ready(xfer_ready),
+      .out_data(xfer),
+      .count(xfer_count)
+  );
+
+  // Last stage: pairing and hand-off
+  logic c_cpl;
+  tnv_cpl_req_t c_cpl_data;
+
+  typedef enum logic [1:0] {
+    CsMain,
+    CsPairRead,
+    CsPairDecide,
+    CsPairFinish
+  } cstate_e;
+
+  typedef enum logic [3:0] {
+    ActNone,
+    ActCplUntagged,
+    ActAer,
+    ActCpl,
+    ActHold,
+    ActLink,
+    ActRewind,
+    ActBe,
+    ActAdmin
+  } act_e;
+
+  cstate_e cstate;
+  logic h_valid;
+  logic [TagW-1:0] h_tag;
+  logic partner_done;
+  logic [TagW-1:0] p_tag;
+  logic [TagW-1:0] x_tag;
+  logic fin_be;
+  tnv_status_t fin_status;
+
+  logic c_good;
+  logic c_second;
+  logic c_first;
+  logic partner_h;
+  logic partner_l;
+  logic partner;
+  logic [TagW-1:0] partner_tag;
+  logic rewind_wait;
+
+  assign c_good = c.kind != KindRetry && c.kind != KindFetchError;
+  assign c_second = c.kind == KindIo && c.fuse_second;
+  assign c_first = c.kind == KindIo && c.fuse_first;
+  assign partner_h = h_valid && c.normal;
+  assign partner_l = c.normal && c.first && query_link_valid;
+  assign partner = (partner_h || partner_l) && !partner_done;
+  assign partner_tag = partner_h ? h_tag : query_link_tag;
+  assign rewind_wait = c.normal && c.first && query_rewind_busy;
+
+  // Standalone action of the command in the last stage
+  act_e act;
+  tnv_status_t act_status;
+
+  always_comb begin
+    act = ActNone;
+    act_status = '0;
+    if (c.kind == KindRetry) begin
+      act = ActNone;
+    end else if (c.kind == KindFetchError) begin
+      act = ActCplUntagged;
+      act_status = status_of(SctGeneric, ScDataXferError);
+    end else if (c.kind == KindAer && !c.fail) begin
+      if (aer_full[FnIdxW'(c.fn)]) begin
+        act = ActCplUntagged;
+        act_status = status_of(SctCmdSpecific, ScAerLimitExceeded);
+      end else begin
+        act = ActAer;
+      end
+    end else if (c_first) begin
+      act = ActCpl;
+      act_status = c.early_fail ? c.status : status_of(SctGeneric, ScAbortMissingFused);
+      if (c.normal && !c.last) act = ActHold;
+      else if (!c.normal || c.small_cq) act = ActCpl;
+      else if (query_later) act = ActLink;
+      else if (!c.at_tail) act = ActRewind;
+    end else if (c_second) begin
+      act = ActCpl;
+      act_status = c.early_fail ? c.status : status_of(SctGeneric, ScAbortMissingFused);
+    end else if (c.fail) begin
+      act = ActCpl;
+      act_status = c.status;
+    end else if (c.kind == KindIo || c.kind == KindAdminFw) begin
+      act = ActBe;
+    end else begin
+      act = ActAdmin;
+    end
+  end
+
+  logic act_tagged;
+  logic act_writes;
+  logic act_cpl;
+  logic act_ok;
+
+  assign act_tagged = act inside {ActCpl, ActHold, ActLink, ActRewind, ActBe, ActAdmin};
+  assign act_writes = act inside {ActHold, ActLink, ActRewind, ActBe};
+  assign act_cpl = act inside {ActCplUntagged, ActCpl};
+  assign act_ok = (!act_tagged || alloc_ready) && (!act_cpl || cpl_in_ready)
+      && (act != ActBe || be_in_ready) && (act != ActAdmin || admin_ready)
+      && (act != ActAer || aer_room) && (!act_writes || !g1_urgent);
+
+  // Step decisions. A partner is always read back first: a pair needs its
+  // SQE, and a partner left alone needs its own status.
+  logic main_step;
+  logic pairing;
+  logic main_read;
+  logic main_pair;
+  logic main_done;
+  logic pair_ok;
+  logic decide_step;
+  logic missing_step;
+  logic finish_step;
+
+  assign main_step = cstate == CsMain && c_valid && !rewind_wait;
+  assign pairing = c_second && c_good;
+  assign main_read = main_step && partner
+      && (!pairing || (alloc_ready && be_count <= OutCountW'(OutDepth - 2)));
+  assign main_pair = main_read && pairing;
+  assign main_done = main_step && !partner && act_ok;
+  assign pair_ok = !c.fail && !table_rdata.fail;
+  assign decide_step = cstate == CsPairDecide && pairing && (pair_ok || cpl_in_ready);
+  assign missing_step = cstate == CsPairDecide && !pairing && cpl_in_ready;
+  assign finish_step = cstate == CsPairFinish && (fin_be || cpl_in_ready) && !g1_urgent;
+
+  assign advance = !c_valid || main_done || finish_step;
+  assign c_tag = alloc_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cstate <= CsMain;
+      h_valid <= 1'b0;
+      h_tag <= '0;
+      partner_done <= 1'b0;
+      p_tag <= '0;
+      x_tag <= '0;
+      fin_be <= 1'b0;
+      fin_status <= '0;
+    end else begin
+      unique case (cstate)
+        CsMain: begin
+          if (main_read) begin
+            p_tag  <= partner_tag;
+            cstate <= CsPairRead;
+          end
+          if (main_pair) x_tag <= alloc_tag;
+          if (main_done) begin
+            partner_done <= 1'b0;
+            if (act == ActHold) begin
+              h_valid <= 1'b1;
+              h_tag   <= alloc_tag;
+            end
+          end
+        end
+        CsPairRead: begin
+          cstate <= CsPairDecide;
+        end
+        CsPairDecide: begin
+          if (missing_step) begin
+            if (partner_h) h_valid <= 1'b0;
+            partner_done <= 1'b1;
+            cstate <= CsMain;
+          end
+          if (decide_step) begin
+            if (partner_h) h_valid <= 1'b0;
+            fin_be <= pair_ok;
+            fin_status <= c.fail ? c.status : status_of(SctGeneric, ScAbortFailedFused);
+            cstate <= CsPairFinish;
+          end
+        end
+        default: begin
+          if (finish_step) begin
+            partner_done <= 1'b0;
+            cstate <= CsMain;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Tags, credits and fetch table reports
+  assign alloc = main_pair || (main_done && act_tagged);
+  assign untagged = main_done && (act == ActCplUntagged || act == ActAer);
+  assign settle_valid = (main_done || finish_step) && c.normal && c.last;
+  assign rewind_start = main_done && act == ActRewind;
+  assign link_set = main_done && act == ActLink;
+  assign link_take = partner_l && (missing_step || decide_step);
+  assign aer_push = main_done && act == ActAer;
+  assign orphan_ready = cpl_in_ready && !c_cpl && !admin_cpl_valid && !event_cpl_valid;
+
+  // Tag table entry, written when the tag is given
+  always_comb begin
+    tagtab_valid = (main_done && act_tagged) || (finish_step);
+    tagtab.tag = finish_step ? x_tag : alloc_tag;
+    tagtab.sq = c.sq;
+    tagtab.cid = c.sqe.cid;
+    tagtab.fn = c.fn;
+  end
+
+  // Command table port
+  // The partner's word must stay on the read port until it is used
+  assign c_port = (main_done && act_writes) || cstate == CsPairRead || cstate == CsPairDecide
+      || (finish_step && fin_be);
+  assign table_req = c_port || g1_go;
+  assign table_we = (main_done && act_writes) || (finish_step && fin_be);
+  always_comb begin
+    if (cstate == CsPairRead || cstate == CsPairDecide) table_addr = TagIdxW'(p_tag);
+    else if (finish_step) table_addr = TagIdxW'(x_tag);
+    else if (c_port) table_addr = TagIdxW'(alloc_tag);
+    else table_addr = TagIdxW'(g1.tag);
+    table_wdata.early_fail = c.early_fail;
+    table_wdata.fail = c.fail;
+    table_wdata.status = c.status;
+    table_wdata.fn = c.fn;
+    table_wdata.admin = c.kind != KindIo;
+    table_wdata.dir = c.dir;
+    table_wdata.len = c.len;
+    table_wdata.sqe = c.sqe;
+  end
+
+  // Back-end commands
+  assign be_push = (main_done && act == ActBe) || (decide_step && pair_ok)
+      || (finish_step && fin_be);
+  always_comb begin
+    be_push_data = '0;
+    if (cstate == CsPairDecide) begin
+      be_push_data.tag = p_tag;
+      be_push_data.fn = table_rdata.fn;
+      be_push_data.xfer = table_rdata.len != '0;
+      be_push_data.linked = 1'b1;
+      be_push_data.link_tag = x_tag;
+      be_push_data.xfer_len = table_rdata.len;
+      be_push_data.sqe = table_rdata.sqe;
+    end else begin
+      be_push_data.tag = (cstate == CsPairFinish) ? x_tag : alloc_tag;
+      be_push_data.fn = c.fn;
+      be_push_data.admin = c.kind == KindAdminFw;
+      be_push_data.xfer = (c.kind == KindAdminFw) ? c.dir != DirNone : c.len != '0;
+      be_push_data.linked = cstate == CsPairFinish;
+      be_push_data.link_tag = (cstate == CsPairFinish) ? p_tag : '0;
+      be_push_data.xfer_len = c.len;
+      be_push_data.sqe = c.sqe;
+    end
+  end
+
+  // Admin executor input
+  assign admin_valid = main_done && act == ActAdmin;
+  always_comb begin
+    admin_cmd.tag = alloc_tag;
+    admin_cmd.fn = c.fn;
+    admin_cmd.opc = c.sqe.opc;
+    admin_cmd.cdw10 = c.sqe.cdw10;
+    admin_cmd.cdw11 = c.sqe.cdw11;
+    admin_cmd.dptr1 = c.sqe.dptr1;
+  end
+
+  // Completions: the last stage first, then the executor, events and orphans
+
+  assign c_cpl = missing_step || (main_done && act_cpl) || (decide_step && !pair_ok)
+      || (finish_step && !fin_be);
+  always_comb begin
+    c_cpl_data = '0;
+    c_cpl_data.has_tag = 1'b1;
+    if (missing_step) begin
+      c_cpl_data.tag = p_tag;
+      c_cpl_data.status = table_rdata.early_fail ? table_rdata.status :
+          status_of(SctGeneric, ScAbortMissingFused);
+    end else if (cstate == CsMain) begin
+      c_cpl_data.has_tag = act != ActCplUntagged;
+      c_cpl_data.tag = alloc_tag;
+      c_cpl_data.sq = c.sq;
+      c_cpl_data.fn = c.fn;
+      c_cpl_data.cid = (c.kind == KindFetchError) ? 16'hFFFF : c.sqe.cid;
+      c_cpl_data.status = act_status;
+    end else if (cstate == CsPairDecide) begin
+      c_cpl_data.tag = p_tag;
+      c_cpl_data.status = table_rdata.fail ? table_rdata.status :
+          status_of(SctGeneric, ScAbortFailedFused);
+    end else begin
+      c_cpl_data.tag = x_tag;
+      c_cpl_data.status = fin_status;
+    end
+  end
+
+  assign admin_cpl_ready = cpl_in_ready && !c_cpl;
+  assign event_cpl_ready = cpl_in_ready && !c_cpl && !admin_cpl_valid;
+  assign cpl_push = cpl_in_ready && (c_cpl || admin_cpl_valid || event_cpl_valid || orphan_valid);
+  always_comb begin
+    if (c_cpl) begin
+      cpl_push_data = c_cpl_data;
+    end else if (admin_cpl_valid) begin
+      cpl_push_data = admin_cpl;
+    end else if (event_cpl_valid) begin
+      cpl_push_data = event_cpl;
+    end else begin
+      cpl_push_data = '0;
+      cpl_push_data.has_tag = 1'b1;
+      cpl_push_data.tag = orphan_tag;
+      cpl_push_data.status = status_of(SctGeneric, ScAbortMissingFused);
+    end
+  end
+
+  // Queue context operations: executor, REWIND, CONSUME, reservation returns
+  logic qop_push;
+  tnv_qop_t qop_push_data;
+  logic qop_in_ready;
+  logic [1:0] qop_count_unused;
+
+  assign admin_qop_ready = qop_in_ready;
+  assign rewind_ready = qop_in_ready && !admin_qop_valid;
+  assign consume_ready = qop_in_ready && !admin_qop_valid && !rewind_valid;
+  assign unreserve_ready = qop_in_ready && !admin_qop_valid && !rewind_valid && !consume_valid;
+  assign qop_push = qop_in_ready
+      && (admin_qop_valid || rewind_valid || consume_valid || unreserve_valid);
+  always_comb begin
+    if (admin_qop_valid) qop_push_data = admin_qop;
+    else if (rewind_valid) qop_push_data = rewind_qop;
+    else if (consume_valid) qop_push_data = consume_qop;
+    else qop_push_data = unreserve_qop;
+  end
+
+  tnv_fifo #(
+      .data_t(tnv_qop_t),
+      .Depth (2)
+  ) u_qop_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(qop_push),
+      .in_ready(qop_in_ready),
+      .in_data(qop_push_data),
+      .out_valid(qop_valid),
+      .out_ready(qop_ready),
+      .out_data(qop),
+      .count(qop_count_unused)
+  );
+
+`ifndef SYNTHESIS
+  // Credits: every SQE of a FETCH result is paid back once
+  logic [TagW+1:0] credits_out;
+  logic fetch_result;
+
+  assign fetch_result = qres_valid && qres.op == QopFetch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credits_out <= '0;
+    end else begin
+      credits_out <= credits_out + (fetch_result ? (TagW + 2)'(qres.count) : '0)
+          - (TagW + 2)'(tag_return);
+    end
+  end
+
+  a_credits_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credits_out <= (TagW + 2)'(Cfg.num_tags));
+  a_cpl_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) c_cpl |-> cpl_in_ready);
+  a_be_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) be_push |-> be_in_ready);
+  a_xfer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) xfer_push |-> xfer_in_ready_unused);
+  a_port_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(c_port && g1_go));
+  a_be_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      be_cmd_valid && !be_cmd_ready |=> be_cmd_valid && $stable(
+      be_cmd
+  ));
+  a_cpl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && !cpl_ready |=> cpl_valid && $stable(
+      cpl_req
+  ));
+  a_qop_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qop_valid && !qop_ready |=> qop_valid && $stable(
+      qop
+  ));
+  a_xfer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xfer_valid && !xfer_ready |=> xfer_valid && $stable(
+      xfer
+  ));
+  a_grant_once :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid && grant_ready |-> !g1_valid);
+  a_pair_adjacent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_step && pair_ok |=> cstate == CsPairFinish && fin_be);
+  a_pair_finish_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cstate == CsPairFinish && be_push |-> finish_step);
+  a_hold_once :
+  assert property (@(posedge clk) disable iff (!rst_n) main_done && act == ActHold |-> !h_valid);
+  a_tag_before_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_cpl && c_cpl_data.has_tag && cstate == CsMain |-> tagtab_valid);
+`endif
+
 endmodule

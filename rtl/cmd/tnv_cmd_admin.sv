@@ -1,0 +1,571 @@
+// Admin executor of tnv_cmd. It runs the admin commands that hardware owns one
+// at a time: Create and Delete I/O SQ and CQ through queue context operations,
+// Get and Set Features for the features kept here, and Abort. A Delete I/O SQ
+// that finds commands in flight is parked and repeated after the SQ's last
+// POST, so a long drain never blocks the admin commands behind it.
+module tnv_cmd_admin
+  import tnv_pkg::*;
+  import tnv_cmd_pkg::*;
+#(
+    parameter tnv_cfg_t Cfg = TNV_CLIENT
+) (
+    input logic clk,
+    input logic rst_n,
+    input tnv_fn_ctl_t fn_ctl[Cfg.num_fn],
+    input logic [Cfg.num_fn-1:0] ctrl_reset,
+
+    // Function ranges from firmware
+    input logic fn_cfg_valid,
+    input logic [FnW-1:0] fn_cfg_fn,
+    /* verilator lint_off UNUSEDSIGNAL */  // tag quota and reserved bits belong elsewhere
+    input tnv_be_fn_t fn_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Commands from the decode stage
+    input logic cmd_valid,
+    output logic cmd_ready,
+    input tnv_cmd_admin_t cmd,
+
+    // Queue context operations
+    output logic qop_valid,
+    input logic qop_ready,
+    output tnv_qop_t qop,
+    input logic qres_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the source, operation, error and count
+    input tnv_qres_t qres,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Completions
+    output logic cpl_valid,
+    input logic cpl_ready,
+    output tnv_cpl_req_t cpl_req,
+
+    // Settings kept here
+    output tnv_arb_weights_t arb_weights[Cfg.num_fn],
+    output logic [Cfg.num_q-1:0] cq_small
+);
+
+  localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
+  localparam int unsigned VecIdxW = $clog2(Cfg.num_vec);
+  localparam int unsigned QIdxW = $clog2(Cfg.num_q);
+
+  // Ranges of function 0 out of reset; other functions wait for firmware
+  localparam int unsigned IoQueuesFirst = 64;
+  localparam int unsigned VectorsFirst = 65;
+
+  localparam int unsigned ParkDepth = 8;
+  localparam int unsigned ParkIdxW = $clog2(ParkDepth);
+
+  localparam tnv_arb_weights_t ArbDefault = '{hpw: '0, mpw: '0, lpw: '0, ab: 3'b111};
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StCheck,
+    StQop,
+    StWait,
+    StCpl
+  } state_e;
+
+  state_e state;
+  tnv_cmd_admin_t cur;
+  logic cur_retry;
+  logic [ParkIdxW-1:0] cur_park;
+
+  // Command queue
+  logic fifo_valid;
+  tnv_cmd_admin_t fifo_cmd;
+  logic fifo_pop;
+  logic [$clog2(4+1)-1:0] fifo_count_unused;
+
+  tnv_fifo #(
+      .data_t(tnv_cmd_admin_t),
+      .Depth (4)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(cmd_valid),
+      .in_ready(cmd_ready),
+      .in_data(cmd),
+      .out_valid(fifo_valid),
+      .out_ready(fifo_pop),
+      .out_data(fifo_cmd),
+      .count(fifo_count_unused)
+  );
+
+  // Parked deletions
+  logic [ParkDepth-1:0] park_valid;
+  logic [ParkDepth-1:0] park_ready;
+  logic [ParkDepth-1:0] park_reset;
+  logic [QidW-1:0] park_sq[ParkDepth];
+  tnv_cmd_admin_t park_cmd[ParkDepth];
+  logic park_any_ready;
+  logic [ParkIdxW-1:0] park_pick;
+  logic park_free;
+  logic [ParkIdxW-1:0] park_slot;
+
+  always_comb begin
+    park_any_ready = 1'b0;
+    park_pick = '0;
+    park_free = 1'b0;
+    park_slot = '0;
+    for (int j = ParkDepth - 1; j >= 0; j--) begin
+      if (park_valid[j] && park_ready[j]) begin
+        park_any_ready = 1'b1;
+        park_pick = ParkIdxW'(j);
+      end
+      if (!park_valid[j]) begin
+        park_free = 1'b1;
+        park_slot = ParkIdxW'(j);
+      end
+    end
+  end
+
+  // Function ranges; the client build has only its fixed one
+  logic [QidW-1:0] io_first[Cfg.num_fn];
+  logic [QidW-1:0] io_count[Cfg.num_fn];
+  logic [VecW-1:0] vec_first[Cfg.num_fn];
+  logic [VecW-1:0] vec_count[Cfg.num_fn];
+  logic [Cfg.num_fn-1:0] io_created;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+        io_first[f]  <= '0;
+        io_count[f]  <= (f == 0) ? QidW'(IoQueuesFirst) : '0;
+        vec_first[f] <= '0;
+        vec_count[f] <= (f == 0) ? VecW'(VectorsFirst) : '0;
+      end
+    end else if (Cfg.has_fn && fn_cfg_valid && 32'(fn_cfg_fn) < Cfg.num_fn) begin
+      io_first[FnIdxW'(fn_cfg_fn)]  <= fn_cfg.io_q_base;
+      io_count[FnIdxW'(fn_cfg_fn)]  <= fn_cfg.valid ? fn_cfg.io_q_count : '0;
+      vec_first[FnIdxW'(fn_cfg_fn)] <= fn_cfg.vec_base;
+      vec_count[FnIdxW'(fn_cfg_fn)] <= fn_cfg.valid ? fn_cfg.vec_count : '0;
+    end
+  end
+
+  // Queues created here, so the Create and Delete checks keep their order
+  logic [Cfg.num_q-1:0] sq_exists;
+  logic [Cfg.num_q-1:0] cq_exists;
+
+  // Fields of the current command
+  logic [FnIdxW-1:0] fn_idx;
+  logic [15:0] qid;
+  logic [15:0] qsize;
+  logic pc;
+  logic ien;
+  logic [15:0] iv;
+  logic [15:0] cqid;
+  logic [1:0] qprio;
+  logic qid_bad;
+  logic cqid_bad;
+  logic [QidW-1:0] io_base;
+  logic [QidW-1:0] q_global;
+  logic [QidW-1:0] cq_global;
+  logic [QIdxW-1:0] q_idx;
+  logic [QIdxW-1:0] cq_idx;
+  logic iv_owned;
+  logic [7:0] fid;
+  logic [2:0] sel;
+  logic save;
+  logic is_set;
+
+  assign fn_idx = FnIdxW'(cur.fn);
+  assign qid = cur.cdw10[15:0];
+  assign qsize = cur.cdw10[31:16];
+  assign pc = cur.cdw11[0];
+  assign ien = cur.cdw11[1];
+  assign iv = cur.cdw11[31:16];
+  assign cqid = cur.cdw11[31:16];
+  assign qprio = cur.cdw11[2:1];
+  assign qid_bad = qid == '0 || qid > 16'(io_count[fn_idx]);
+  assign cqid_bad = cqid == '0 || cqid > 16'(io_count[fn_idx]);
+  assign io_base = QidW'(Cfg.num_fn) + io_first[fn_idx] - 1'b1;
+  assign q_global = io_base + QidW'(qid);
+  assign cq_global = io_base + QidW'(cqid);
+  assign q_idx = QIdxW'(q_global);
+  assign cq_idx = QIdxW'(cq_global);
+  assign iv_owned = 32'(iv) < 32'(vec_count[fn_idx]);
+  assign fid = cur.cdw10[7:0];
+  assign sel = cur.cdw10[10:8];
+  assign save = cur.cdw10[31];
+  assign is_set = cur.opc == OpcSetFeatures;
+
+  // Feature state
+  tnv_arb_weights_t arb_q[Cfg.num_fn];
+  logic [15:0] coalesce[Cfg.num_fn];
+  logic [31:0] aec[Cfg.num_fn];
+  logic [Cfg.num_vec-1:0] vec_cd;
+  logic [FnIdxW-1:0] vec_owner[Cfg.num_vec];
+  logic [15:0] ivc_iv;
+  logic [VecIdxW-1:0] ivc_vec;
+
+  assign arb_weights = arb_q;
+  assign ivc_iv = cur.cdw11[15:0];
+  assign ivc_vec = VecIdxW'(vec_first[fn_idx] + VecW'(ivc_iv));
+
+  // Decision in StCheck
+  logic need_qop;
+  tnv_qop_t chk_qop;
+  tnv_status_t chk_status;
+  logic [31:0] chk_dw0;
+  logic chk_wait;
+  logic set_arb;
+  logic set_coalesce;
+  logic set_aec;
+  logic set_ivc;
+
+  always_comb begin
+    need_qop = 1'b0;
+    chk_qop = '0;
+    chk_qop.fn = cur.fn;
+    chk_qop.tag = cur.tag;
+    chk_status = '0;
+    chk_dw0 = '0;
+    chk_wait = 1'b0;
+    set_arb = 1'b0;
+    set_coalesce = 1'b0;
+    set_aec = 1'b0;
+    set_ivc = 1'b0;
+    unique case (cur.opc)
+      OpcCreateIoCq: begin
+        if (qid_bad || cq_exists[q_idx]) begin
+          chk_status = status_of(SctCmdSpecific, ScInvalidQueueId);
+        end else if (qsize == '0) begin
+          chk_status = status_of(SctCmdSpecific, ScInvalidQueueSize);
+        end else if (!pc || fn_ctl[fn_idx].iocqes != 4'd4) begin
+          chk_status = status_of(SctGeneric, ScInvalidField);
+        end else if (ien && !iv_owned) begin
+          chk_status = status_of(SctCmdSpecific, ScInvalidInterruptVector);
+        end else if (cur.dptr1[11:0] != '0) begin
+          chk_status = status_of(SctGeneric, ScInvalidPrpOffset);
+        end else begin
+          need_qop = 1'b1;
+        end
+        chk_qop.op = QopCreateCq;
+        chk_qop.cq = q_global;
+        chk_qop.base = cur.dptr1;
+        chk_qop.qsize_m1 = qsize;
+        chk_qop.vec = vec_first[fn_idx] + VecW'(iv);
+        chk_qop.ien = ien;
+      end
+      OpcCreateIoSq: begin
+        if (qid_bad || sq_exists[q_idx]) begin
+          chk_status = status_of(SctCmdSpecific, ScInvalidQueueId);
+        end else if (qsize == '0) begin
+          chk_status = status_of(SctCmdSpecific, ScInvalidQueueSize);
+        end else if (!pc || fn_ctl[fn_idx].iosqes != 4'd6) begin
+          chk_status = status_of(SctGeneric, ScInvalidField);
+        end else if (cqid_bad || !cq_exists[cq_idx]) begin
+          chk_status = status_of(SctCmdSpecific, ScCompletionQueueInvalid);
+        end else if (cur.dptr1[11:0] != '0) begin
+          chk_status = status_of(SctGeneric, ScInvalidPrpOffset);
+        end else begin
+          need_qop = 1'b1;
+        end
+        chk_qop.op = QopCreateSq;
+        chk_qop.sq = q_global;
+        chk_qop.cq = cq_global;
+        chk_qop.base = cur.dptr1;
+        chk_qop.qsize_m1 = qsize;
+        chk_qop.prio = qprio;
+      end
+      OpcDeleteIoSq: begin
+        if ((qid_bad || !sq_exists[q_idx]) && !cur_retry) begin
+          chk_status = status_of(SctCmdSpecific, ScInvalidQueueId);
+        end else if (!park_free && !cur_retry) begin
+          chk_wait = 1'b1;
+        end else begin
+          need_qop = 1'b1;
+        end
+        chk_qop.op = QopDeleteSq;
+        chk_qop.sq = q_global;
+      end
+      OpcDeleteIoCq: begin
+        if (qid_bad || !cq_exists[q_idx]) chk_status = status_of(SctCmdSpecific, ScInvalidQueueId);
+        else need_qop = 1'b1;
+        chk_qop.op = QopDeleteCq;
+        chk_qop.cq = q_global;
+      end
+      OpcAbort: begin
+        chk_dw0 = 32'h1;
+      end
+      default: begin
+        // Get and Set Features
+        if (is_set && save) begin
+          chk_status = status_of(SctCmdSpecific, ScFeatureNotSaveable);
+        end else if (!is_set && sel > 3'd3) begin
+          chk_status = status_of(SctGeneric, ScInvalidField);
+        end else if (!is_set && sel == 3'd3) begin
+          chk_dw0 = 32'h4;
+        end else begin
+          unique case (fid)
+            FidArbitration: begin
+              set_arb = is_set;
+              if (is_set) chk_dw0 = '0;
+              else if (sel != '0) chk_dw0 = {24'h0, 5'h00, ArbDefault.ab};
+              else
+                chk_dw0 = {
+                  arb_q[fn_idx].hpw, arb_q[fn_idx].mpw, arb_q[fn_idx].lpw, 5'h00, arb_q[fn_idx].ab
+                };
+            end
+            FidNumQueues: begin
+              if (is_set && (cur.cdw11[15:0] == 16'hFFFF || cur.cdw11[31:16] == 16'hFFFF)) begin
+                chk_status = status_of(SctGeneric, ScInvalidField);
+              end else if (is_set && io_created[fn_idx]) begin
+                chk_status = status_of(SctGeneric, ScCmdSeqError);
+              end
+              chk_dw0 = {16'(io_count[fn_idx] - 1'b1), 16'(io_count[fn_idx] - 1'b1)};
+            end
+            FidIntCoalescing: begin
+              set_coalesce = is_set;
+              chk_dw0 = (is_set || sel != '0) ? '0 : {16'h0000, coalesce[fn_idx]};
+            end
+            FidIntVectorConfig: begin
+              if (32'(ivc_iv) >= 32'(vec_count[fn_idx])) begin
+                chk_status = status_of(SctGeneric, ScInvalidField);
+              end else begin
+                set_ivc = is_set;
+                chk_dw0 = is_set ? '0 : {15'h0000, (sel == '0) && vec_cd[ivc_vec], ivc_iv};
+              end
+            end
+            default: begin
+              set_aec = is_set;
+              chk_dw0 = (is_set || sel != '0) ? '0 : aec[fn_idx];
+            end
+          endcase
+        end
+      end
+    endcase
+  end
+
+  // Result of the operation
+  logic result;
+  tnv_status_t res_status;
+  logic res_park;
+
+  assign result = state == StWait && qres_valid && qres.src == QsrcCmd && qres.op == qop.op;
+
+  always_comb begin
+    res_status = '0;
+    res_park   = 1'b0;
+    unique case (qop.op)
+      QopCreateCq: begin
+        if (qres.err != QerrNone) res_status = status_of(SctCmdSpecific, ScInvalidQueueId);
+      end
+      QopCreateSq: begin
+        if (qres.err == QerrNoQueue)
+          res_status = status_of(SctCmdSpecific, ScCompletionQueueInvalid);
+        else if (qres.err != QerrNone) res_status = status_of(SctCmdSpecific, ScInvalidQueueId);
+      end
+      QopDeleteSq: begin
+        if (qres.err == QerrInUse) res_park = 1'b1;
+        else if (qres.err != QerrNone && !cur_retry) begin
+          res_status = status_of(SctCmdSpecific, ScInvalidQueueId);
+        end
+      end
+      default: begin
+        if (qres.err == QerrInUse) res_status = status_of(SctCmdSpecific, ScInvalidQueueDeletion);
+        else if (qres.err != QerrNone) res_status = status_of(SctCmdSpecific, ScInvalidQueueId);
+      end
+    endcase
+  end
+
+  // Sequencer
+  assign fifo_pop  = state == StIdle && !park_any_ready && fifo_valid;
+  assign qop_valid = state == StQop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= StIdle;
+      cur <= '0;
+      cur_retry <= 1'b0;
+      cur_park <= '0;
+      qop <= '0;
+      cpl_valid <= 1'b0;
+      cpl_req <= '0;
+    end else begin
+      unique case (state)
+        StIdle: begin
+          if (park_any_ready) begin
+            cur <= park_cmd[park_pick];
+            cur_retry <= 1'b1;
+            cur_park <= park_pick;
+            state <= StCheck;
+          end else if (fifo_valid) begin
+            cur <= fifo_cmd;
+            cur_retry <= 1'b0;
+            state <= StCheck;
+          end
+        end
+        StCheck: begin
+          cpl_req <= '0;
+          cpl_req.has_tag <= 1'b1;
+          cpl_req.tag <= cur.tag;
+          cpl_req.fn <= cur.fn;
+          if (cur_retry && park_reset[cur_park]) begin
+            cpl_req.status <= status_of(SctGeneric, ScAbortRequested);
+            cpl_valid <= 1'b1;
+            state <= StCpl;
+          end else if (chk_wait) begin
+            state <= StCheck;
+          end else if (need_qop && chk_status == '0) begin
+            qop   <= chk_qop;
+            state <= StQop;
+          end else begin
+            cpl_req.status <= chk_status;
+            cpl_req.dw0 <= chk_dw0;
+            cpl_valid <= 1'b1;
+            state <= StCpl;
+          end
+        end
+        StQop: begin
+          if (qop_ready) state <= StWait;
+        end
+        StWait: begin
+          if (result) begin
+            if (res_park) begin
+              state <= StIdle;
+            end else begin
+              cpl_req.status <= res_status;
+              cpl_valid <= 1'b1;
+              state <= StCpl;
+            end
+          end
+        end
+        default: begin
+          if (cpl_ready) begin
+            cpl_valid <= 1'b0;
+            state <= StIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Park table
+  logic park_enter;
+  logic park_leave;
+
+  assign park_enter = result && res_park && !cur_retry;
+  assign park_leave = cur_retry && state == StCpl && cpl_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_valid <= '0;
+      park_ready <= '0;
+      park_reset <= '0;
+      for (int unsigned j = 0; j < ParkDepth; j++) begin
+        park_sq[j]  <= '0;
+        park_cmd[j] <= '0;
+      end
+    end else begin
+      for (int unsigned j = 0; j < ParkDepth; j++) begin
+        if (park_valid[j] && qres_valid && qres.op == QopPost && qres.sq == park_sq[j]
+            && qres.count == '0) begin
+          park_ready[j] <= 1'b1;
+        end
+        if (park_valid[j] && ctrl_reset[FnIdxW'(park_cmd[j].fn)]) begin
+          park_ready[j] <= 1'b1;
+          park_reset[j] <= 1'b1;
+        end
+      end
+      if (state == StIdle && park_any_ready) park_ready[park_pick] <= 1'b0;
+      if (park_enter) begin
+        park_valid[park_slot] <= 1'b1;
+        park_ready[park_slot] <= 1'b0;
+        park_reset[park_slot] <= 1'b0;
+        park_sq[park_slot] <= qop.sq;
+        park_cmd[park_slot] <= cur;
+      end
+      if (park_leave) park_valid[cur_park] <= 1'b0;
+    end
+  end
+
+  // Feature and queue state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+        arb_q[f] <= ArbDefault;
+        coalesce[f] <= '0;
+        aec[f] <= '0;
+      end
+      vec_cd <= '0;
+      cq_small <= '0;
+      sq_exists <= '0;
+      cq_exists <= '0;
+      io_created <= '0;
+      for (int unsigned v = 0; v < Cfg.num_vec; v++) vec_owner[v] <= '0;
+    end else begin
+      if (state == StCheck && !chk_wait && !need_qop && chk_status == '0 && !cur_retry) begin
+        if (set_arb) begin
+          arb_q[fn_idx] <= '{
+              hpw: cur.cdw11[31:24],
+              mpw: cur.cdw11[23:16],
+              lpw: cur.cdw11[15:8],
+              ab: cur.cdw11[2:0]
+          };
+        end
+        if (set_coalesce) coalesce[fn_idx] <= cur.cdw11[15:0];
+        if (set_aec) aec[fn_idx] <= cur.cdw11;
+        if (set_ivc) vec_cd[ivc_vec] <= cur.cdw11[16];
+      end
+      if (state == StCheck && set_ivc && chk_status == '0 && !cur_retry) begin
+        vec_owner[ivc_vec] <= fn_idx;
+      end
+      if (result && qres.err == QerrNone && (qop.op == QopCreateCq || qop.op == QopCreateSq)) begin
+        io_created[fn_idx] <= 1'b1;
+      end
+      if (result && qop.op == QopCreateCq && qres.err == QerrNone) begin
+        cq_small[QIdxW'(qop.cq)]  <= qop.qsize_m1 == 16'd1;
+        cq_exists[QIdxW'(qop.cq)] <= 1'b1;
+      end
+      if (result && qop.op == QopCreateSq && qres.err == QerrNone) begin
+        sq_exists[QIdxW'(qop.sq)] <= 1'b1;
+      end
+      if (result && qop.op == QopDeleteCq && qres.err == QerrNone) begin
+        cq_small[QIdxW'(qop.cq)]  <= 1'b0;
+        cq_exists[QIdxW'(qop.cq)] <= 1'b0;
+      end
+      if (result && qop.op == QopDeleteSq && qres.err == QerrNone) begin
+        sq_exists[QIdxW'(qop.sq)] <= 1'b0;
+      end
+      if (qres_valid && qres.op == QopClear) begin
+        if (32'(qres.sq) < Cfg.num_q) sq_exists[QIdxW'(qres.sq)] <= 1'b0;
+        if (32'(qres.cq) < Cfg.num_q) begin
+          cq_exists[QIdxW'(qres.cq)] <= 1'b0;
+          cq_small[QIdxW'(qres.cq)]  <= 1'b0;
+        end
+      end
+      for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+        if (ctrl_reset[f]) begin
+          arb_q[f] <= ArbDefault;
+          coalesce[f] <= '0;
+          aec[f] <= '0;
+          io_created[f] <= 1'b0;
+        end
+      end
+      for (int unsigned v = 0; v < Cfg.num_vec; v++) begin
+        if (ctrl_reset[vec_owner[v]]) vec_cd[v] <= 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_qop_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qop_valid && !qop_ready |=> qop_valid && $stable(
+      qop
+  ));
+  a_cpl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && !cpl_ready |=> cpl_valid && $stable(
+      cpl_req
+  ));
+  a_cpl_tagged :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_req.has_tag);
+  a_park_room :
+  assert property (@(posedge clk) disable iff (!rst_n) park_enter |-> park_free);
+`endif
+
+endmodule

@@ -1,0 +1,244 @@
+// Asynchronous events of tnv_cmd. Every function keeps up to four outstanding
+// AER commands and one pending event of each type; an event meets an AER in
+// the same function and completes it through tnv_cpl, which takes a CQ entry
+// with RESERVE first because the AER gave its reservation back when it was
+// decoded. A reported event type stays masked until firmware unmasks it, and a
+// controller reset drops the function's AERs, events and masks.
+module tnv_cmd_event
+  import tnv_pkg::*;
+#(
+    parameter tnv_cfg_t Cfg = TNV_CLIENT,
+    localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input tnv_fn_ctl_t fn_ctl[Cfg.num_fn],
+    input logic [Cfg.num_fn-1:0] ctrl_reset,
+
+    // Event sources
+    input logic reg_event_valid,
+    output logic reg_event_ready,
+    input tnv_event_t reg_event,
+    input logic fw_event_valid,
+    output logic fw_event_ready,
+    input tnv_event_t fw_event,
+    input logic unmask_valid,
+    input logic [FnW-1:0] unmask_fn,
+    input logic [2:0] unmask_type,
+
+    // AER commands from the decode stage
+    output logic [Cfg.num_fn-1:0] aer_full,
+    output logic aer_room,
+    input logic aer_push,
+    input logic [FnW-1:0] aer_fn,
+    input logic [CidW-1:0] aer_cid,
+
+    // Event completions and reservation returns
+    output logic cpl_valid,
+    input logic cpl_ready,
+    output tnv_cpl_req_t cpl_req,
+    output logic unreserve_valid,
+    input logic unreserve_ready,
+    output tnv_qop_t unreserve_qop
+);
+
+  localparam int unsigned AerMax = 4;
+  localparam int unsigned NumTypes = 8;
+
+  // Operation that returns one CQ reservation of an SQ without a completion
+  localparam tnv_qop_e QopUnreserve = tnv_qop_e'(4'hC);
+
+  logic [2:0] aer_count[Cfg.num_fn];
+  logic [1:0] aer_rd[Cfg.num_fn];
+  logic [CidW-1:0] aer_cids[Cfg.num_fn][AerMax];
+  logic [NumTypes-1:0] pending[Cfg.num_fn];
+  logic [NumTypes-1:0] masked[Cfg.num_fn];
+  logic [7:0] info[Cfg.num_fn][NumTypes];
+  logic [7:0] log_page[Cfg.num_fn][NumTypes];
+
+  assign reg_event_ready = 1'b1;
+  assign fw_event_ready  = 1'b1;
+
+  // Function ready to complete an AER
+  logic [Cfg.num_fn-1:0] fn_ready;
+  logic [Cfg.num_fn-1:0] pick_onehot_unused;
+  logic [FnIdxW-1:0] pick_fn;
+  logic pick_valid;
+  logic [2:0] pick_type;
+  logic load;
+
+  always_comb begin
+    for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+      fn_ready[f] = aer_count[f] != '0 && (pending[f] & ~masked[f]) != '0 && !ctrl_reset[f];
+      aer_full[f] = aer_count[f] == 3'(AerMax);
+    end
+  end
+
+  assign load = (!cpl_valid || cpl_ready) && pick_valid;
+
+  if (Cfg.num_fn > 1) begin : g_pick
+    tnv_rr_arb #(
+        .N(Cfg.num_fn)
+    ) u_pick (
+        .clk(clk),
+        .rst_n(rst_n),
+        .req(fn_ready),
+        .advance(load),
+        .grant(pick_onehot_unused),
+        .grant_idx(pick_fn),
+        .grant_valid(pick_valid)
+    );
+  end else begin : g_single
+    assign pick_onehot_unused = fn_ready;
+    assign pick_fn = '0;
+    assign pick_valid = fn_ready[0];
+  end
+
+  always_comb begin
+    pick_type = '0;
+    for (int t = NumTypes - 1; t >= 0; t--) begin
+      if (pending[pick_fn][t] && !masked[pick_fn][t]) pick_type = 3'(t);
+    end
+  end
+
+  // Completion register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_valid <= 1'b0;
+      cpl_req   <= '0;
+    end else if (load) begin
+      cpl_valid <= 1'b1;
+      cpl_req <= '0;
+      cpl_req.has_tag <= 1'b0;
+      cpl_req.sq <= QidW'(pick_fn);
+      cpl_req.fn <= FnW'(pick_fn);
+      cpl_req.cid <= aer_cids[pick_fn][aer_rd[pick_fn]];
+      cpl_req.reserve <= 1'b1;
+      cpl_req.dw0 <= {
+        8'h00, log_page[pick_fn][pick_type], info[pick_fn][pick_type], 5'h00, pick_type
+      };
+    end else if (cpl_ready) begin
+      cpl_valid <= 1'b0;
+    end
+  end
+
+  // Per-function strobes
+  logic [Cfg.num_fn-1:0] take;
+  logic [Cfg.num_fn-1:0] push;
+  logic [NumTypes-1:0] raise_reg[Cfg.num_fn];
+  logic [NumTypes-1:0] raise_fw[Cfg.num_fn];
+  logic [NumTypes-1:0] clear_type;
+
+  always_comb begin
+    clear_type = '0;
+    clear_type[pick_type] = 1'b1;
+    for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+      take[f] = load && pick_fn == FnIdxW'(f);
+      push[f] = aer_push && aer_fn == FnW'(f);
+      for (int unsigned t = 0; t < NumTypes; t++) begin
+        raise_reg[f][t] = reg_event_valid && reg_event.fn == FnW'(f)
+            && reg_event.event_type == 3'(t) && fn_ctl[f].en && fn_ctl[f].rdy;
+        raise_fw[f][t] = fw_event_valid && fw_event.fn == FnW'(f)
+            && fw_event.event_type == 3'(t) && fn_ctl[f].en && fn_ctl[f].rdy;
+      end
+    end
+  end
+
+  // Per-function state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+        aer_count[f] <= '0;
+        aer_rd[f] <= '0;
+        pending[f] <= '0;
+        masked[f] <= '0;
+        for (int unsigned k = 0; k < AerMax; k++) aer_cids[f][k] <= '0;
+        for (int unsigned t = 0; t < NumTypes; t++) begin
+          info[f][t] <= '0;
+          log_page[f][t] <= '0;
+        end
+      end
+    end else begin
+      for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+        // AER queue
+        if (push[f]) aer_cids[f][aer_rd[f]+2'(aer_count[f])] <= aer_cid;
+        if (take[f]) aer_rd[f] <= aer_rd[f] + 1'b1;
+        if (push[f] && !take[f]) aer_count[f] <= aer_count[f] + 1'b1;
+        else if (take[f] && !push[f]) aer_count[f] <= aer_count[f] - 1'b1;
+
+        // Events, one pending per type; one of a masked or pending type is dropped
+        for (int unsigned t = 0; t < NumTypes; t++) begin
+          if (take[f] && clear_type[t]) begin
+            pending[f][t] <= 1'b0;
+            masked[f][t]  <= 1'b1;
+          end
+          if (unmask_valid && unmask_fn == FnW'(f) && unmask_type == 3'(t)) begin
+            masked[f][t] <= 1'b0;
+          end
+          if ((raise_reg[f][t] || raise_fw[f][t]) && !pending[f][t] && !masked[f][t]) begin
+            pending[f][t] <= 1'b1;
+            info[f][t] <= raise_reg[f][t] ? reg_event.event_info : fw_event.event_info;
+            log_page[f][t] <= raise_reg[f][t] ? reg_event.log_page : fw_event.log_page;
+          end
+        end
+
+        // Controller reset drops everything of the function
+        if (ctrl_reset[f]) begin
+          aer_count[f] <= '0;
+          pending[f] <= '0;
+          masked[f] <= '0;
+        end
+      end
+    end
+  end
+
+  // Reservation returns
+  logic unreserve_fifo_valid;
+  logic [FnW-1:0] unreserve_fn;
+  logic [2:0] unreserve_count_unused;
+
+  tnv_fifo #(
+      .data_t(logic [FnW-1:0]),
+      .Depth (AerMax)
+  ) u_unreserve (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(aer_push),
+      .in_ready(aer_room),
+      .in_data(aer_fn),
+      .out_valid(unreserve_fifo_valid),
+      .out_ready(unreserve_ready),
+      .out_data(unreserve_fn),
+      .count(unreserve_count_unused)
+  );
+
+  assign unreserve_valid = unreserve_fifo_valid;
+  always_comb begin
+    unreserve_qop = '0;
+    unreserve_qop.op = QopUnreserve;
+    unreserve_qop.sq = QidW'(unreserve_fn);
+    unreserve_qop.fn = unreserve_fn;
+  end
+
+`ifndef SYNTHESIS
+  a_aer_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aer_push |-> aer_room && !aer_full[FnIdxW'(aer_fn)]);
+  a_cpl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && !cpl_ready |=> cpl_valid && $stable(
+      cpl_req
+  ));
+  a_cpl_reserves :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_req.reserve);
+  for (genvar f = 0; f < Cfg.num_fn; f++) begin : g_check
+    a_aer_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) aer_count[f] <= 3'(AerMax));
+    a_reset_clears :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctrl_reset[f] |=> aer_count[f] == '0 && pending[f] == '0);
+  end
+`endif
+
+endmodule

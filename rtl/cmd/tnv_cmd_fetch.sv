@@ -1,0 +1,516 @@
+// Ordered table of the SQE fetches in flight. An entry is opened by every FETCH
+// result that returned SQEs, receives that fetch's beats in order, tracks
+// slots whose read failed until a refetch brings them back, and holds the
+// fused Compare of a REWIND until its result. The oldest entry is closed with
+// one CONSUME once all its SQEs have been taken, so the consumed head never
+// passes a slot that is still being read.
+module tnv_cmd_fetch
+  import tnv_pkg::*;
+#(
+    parameter tnv_cfg_t Cfg = TNV_CLIENT,
+    localparam int unsigned NumEnt = Cfg.fetch_reads,
+    localparam int unsigned EntW = $clog2(NumEnt),
+    localparam int unsigned OffW = $clog2(Cfg.fetch_max)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Queue context results
+    input logic qres_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the FETCH and REWIND fields are used
+    input tnv_qres_t qres,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [Cfg.num_q-1:0] cq_small,
+
+    // SQE beat being accepted
+    input logic beat_take,
+    /* verilator lint_off UNUSEDSIGNAL */  // the function comes with the entry
+    input tnv_fetch_ctx_t beat_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic beat_err,
+
+    // Classification of the beat being accepted
+    output logic beat_normal,
+    output logic [EntW-1:0] beat_entry,
+    output logic beat_first,
+    output logic beat_last,
+    output logic beat_retry,
+    output logic beat_at_tail,
+    output logic beat_small_cq,
+
+    // Decode stage reports and queries
+    input logic settle_valid,
+    input logic [EntW-1:0] settle_entry,
+    input logic rewind_start,
+    input logic [EntW-1:0] rewind_entry,
+    input logic [TagW-1:0] rewind_tag,
+    input logic link_set,
+    input logic [EntW-1:0] link_set_entry,
+    input logic [TagW-1:0] link_set_tag,
+    input logic link_take,
+    input logic [EntW-1:0] link_take_entry,
+    input logic [QidW-1:0] query_sq,
+    input logic [EntW-1:0] query_entry,
+    output logic query_later,
+    output logic [EntW-1:0] query_later_entry,
+    output logic query_rewind_busy,
+    output logic query_link_valid,
+    output logic [TagW-1:0] query_link_tag,
+
+    // Fused Compare dropped after a REWIND, or left without any partner
+    output logic drop_valid,
+    input logic drop_ready,
+    output logic [TagW-1:0] drop_tag,
+    output logic orphan_valid,
+    input logic orphan_ready,
+    output logic [TagW-1:0] orphan_tag,
+
+    // Queue context operations
+    output logic consume_valid,
+    input logic consume_ready,
+    output tnv_qop_t consume_qop,
+    output logic rewind_valid,
+    input logic rewind_ready,
+    output tnv_qop_t rewind_qop,
+
+    // Refetch of failed SQEs
+    output logic refetch_valid,
+    input logic refetch_ready,
+    output tnv_fetch_req_t refetch_req
+);
+
+  localparam int unsigned SlotsW = Cfg.fetch_max;
+  localparam int unsigned QIdxW = $clog2(Cfg.num_q);
+  localparam int unsigned CntW = OffW + 1;
+  localparam int unsigned PendDepth = 8;
+
+  typedef enum logic [1:0] {
+    RwIdle,
+    RwPending,
+    RwDrop,
+    RwOrphan
+  } rw_state_e;
+
+  typedef struct packed {
+    logic [EntW-1:0] entry;
+    logic [OffW-1:0] off;
+  } pend_t;
+
+  // Entry storage
+  logic [NumEnt-1:0] ent_valid;
+  logic [QidW-1:0] ent_sq[NumEnt];
+  logic [FnW-1:0] ent_fn[NumEnt];
+  logic [QptrW-1:0] ent_slot[NumEnt];
+  logic [CntW-1:0] ent_count[NumEnt];
+  logic [NumEnt-1:0] ent_wrap;
+  logic [HaddrW-7:0] ent_base[NumEnt];
+  logic [NumEnt-1:0] ent_at_tail;
+  logic [NumEnt-1:0] ent_small_cq;
+  logic [NumEnt-1:0] ent_received;
+  logic [NumEnt-1:0] ent_settled;
+  logic [CntW-1:0] ent_wait[NumEnt];
+  logic [SlotsW-1:0] ent_need[NumEnt];
+  logic [SlotsW-1:0] ent_tried[NumEnt];
+  rw_state_e ent_rw[NumEnt];
+  logic [NumEnt-1:0] ent_rewound;
+  logic [TagW-1:0] ent_rw_tag[NumEnt];
+  logic [NumEnt-1:0] ent_link;
+  logic [TagW-1:0] ent_link_tag[NumEnt];
+
+  logic [EntW-1:0] head;
+  logic [EntW-1:0] tail;
+  logic [EntW-1:0] rx_ptr;
+  logic [OffW-1:0] rx_off;
+
+  // Open
+  logic open;
+  /* verilator lint_off UNUSEDSIGNAL */  // the base of an SQ is 64-byte aligned
+  logic [HaddrW-1:0] open_base;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign open = qres_valid && qres.op == QopFetch && qres.count != '0;
+  assign open_base = qres.addr - HaddrW'({qres.slot, 6'b0});
+
+  // Classify the beat
+  logic [QptrW-1:0] rx_expect_slot;
+  logic rx_match;
+  logic pend_valid;
+  pend_t pend_head;
+  logic pend_pop;
+  logic pend_push;
+  pend_t pend_push_data;
+  logic pend_in_ready;
+  logic [$clog2(PendDepth+1)-1:0] pend_count_unused;
+  logic [EntW-1:0] refetch_entry;
+  logic [OffW-1:0] refetch_off;
+
+  assign rx_expect_slot = (ent_wrap[rx_ptr] && rx_off != '0) ? '0
+      : ent_slot[rx_ptr] + QptrW'(rx_off);
+  assign rx_match = ent_valid[rx_ptr] && !ent_received[rx_ptr]
+      && beat_ctx.sq == ent_sq[rx_ptr] && beat_ctx.slot == rx_expect_slot;
+
+  assign beat_normal = rx_match;
+  assign beat_entry = rx_match ? rx_ptr : pend_head.entry;
+  assign beat_first = rx_match && rx_off == '0;
+  assign beat_last = rx_match && CntW'(rx_off) == ent_count[rx_ptr] - 1'b1;
+  assign beat_retry = beat_err && (rx_match || !ent_tried[pend_head.entry][pend_head.off]);
+  assign beat_at_tail = ent_at_tail[beat_entry];
+  assign beat_small_cq = ent_small_cq[beat_entry];
+
+  assign pend_pop = beat_take && !rx_match;
+
+  // Queries from the decode stage
+  logic [EntW-1:0] query_rank;
+  always_comb begin
+    query_later = 1'b0;
+    query_later_entry = '0;
+    query_rank = query_entry - head;
+    for (int k = NumEnt - 1; k >= 0; k--) begin
+      if (EntW'(k) > query_rank && ent_valid[head+EntW'(k)]
+          && ent_sq[head+EntW'(k)] == query_sq) begin
+        query_later = 1'b1;
+        query_later_entry = head + EntW'(k);
+      end
+    end
+  end
+
+  always_comb begin
+    query_rewind_busy = 1'b0;
+    for (int unsigned j = 0; j < NumEnt; j++) begin
+      if (ent_valid[j] && ent_rw[j] == RwPending && ent_sq[j] == query_sq) begin
+        query_rewind_busy = 1'b1;
+      end
+    end
+  end
+
+  assign query_link_valid = ent_link[query_entry];
+  assign query_link_tag   = ent_link_tag[query_entry];
+
+  // REWIND results
+  logic rw_result;
+  logic [EntW-1:0] rw_entry;
+  logic rw_later;
+  logic [EntW-1:0] rw_later_entry;
+  logic [EntW-1:0] rw_rank;
+
+  assign rw_result = qres_valid && qres.src == QsrcCmd && qres.op == QopRewind;
+  assign rw_entry  = qres.tag[EntW-1:0];
+
+  always_comb begin
+    rw_later = 1'b0;
+    rw_later_entry = '0;
+    rw_rank = rw_entry - head;
+    for (int k = NumEnt - 1; k >= 0; k--) begin
+      if (EntW'(k) > rw_rank && ent_valid[head+EntW'(k)]
+          && ent_sq[head+EntW'(k)] == ent_sq[rw_entry]) begin
+        rw_later = 1'b1;
+        rw_later_entry = head + EntW'(k);
+      end
+    end
+  end
+
+  // Drop and orphan actions, lowest entry first
+  logic [EntW-1:0] drop_entry;
+  logic [EntW-1:0] orphan_entry;
+  logic drop_take;
+  logic orphan_take;
+
+  always_comb begin
+    drop_valid   = 1'b0;
+    drop_entry   = '0;
+    orphan_valid = 1'b0;
+    orphan_entry = '0;
+    for (int j = NumEnt - 1; j >= 0; j--) begin
+      if (ent_valid[j] && ent_rw[j] == RwDrop) begin
+        drop_valid = 1'b1;
+        drop_entry = EntW'(j);
+      end
+      if (ent_valid[j] && ent_rw[j] == RwOrphan) begin
+        orphan_valid = 1'b1;
+        orphan_entry = EntW'(j);
+      end
+    end
+  end
+
+  assign drop_tag = ent_rw_tag[drop_entry];
+  assign orphan_tag = ent_rw_tag[orphan_entry];
+  assign drop_take = drop_valid && drop_ready;
+  assign orphan_take = orphan_valid && orphan_ready;
+
+  // REWIND requests, lowest entry first
+  logic rw_issue_valid;
+  logic [EntW-1:0] rw_issue_entry;
+  logic [NumEnt-1:0] rw_issued;
+  logic rw_issue;
+
+  always_comb begin
+    rw_issue_valid = 1'b0;
+    rw_issue_entry = '0;
+    for (int j = NumEnt - 1; j >= 0; j--) begin
+      if (ent_valid[j] && ent_rw[j] == RwPending && !rw_issued[j]) begin
+        rw_issue_valid = 1'b1;
+        rw_issue_entry = EntW'(j);
+      end
+    end
+  end
+
+  logic [QptrW-1:0] rw_issue_slot;
+  assign rw_issue_slot = (ent_wrap[rw_issue_entry] && ent_count[rw_issue_entry] == CntW'(2)) ? '0
+      : ent_slot[rw_issue_entry] + QptrW'(ent_count[rw_issue_entry] - 1'b1);
+
+  assign rewind_valid = rw_issue_valid;
+  assign rw_issue = rewind_valid && rewind_ready;
+  always_comb begin
+    rewind_qop = '0;
+    rewind_qop.op = QopRewind;
+    rewind_qop.sq = ent_sq[rw_issue_entry];
+    rewind_qop.fn = ent_fn[rw_issue_entry];
+    rewind_qop.value = rw_issue_slot;
+    rewind_qop.tag = TagW'(rw_issue_entry);
+  end
+
+  // Refetch requests, lowest entry and slot first
+  logic refetch_pick;
+  logic [EntW-1:0] pick_entry;
+  logic [OffW-1:0] pick_off;
+  logic [QptrW-1:0] pick_slot;
+  logic refetch_load;
+  logic refetch_sent;
+
+  always_comb begin
+    refetch_pick = 1'b0;
+    pick_entry   = '0;
+    for (int j = NumEnt - 1; j >= 0; j--) begin
+      if (ent_valid[j] && ent_need[j] != '0) begin
+        refetch_pick = 1'b1;
+        pick_entry   = EntW'(j);
+      end
+    end
+    pick_off = '0;
+    for (int s = SlotsW - 1; s >= 0; s--) begin
+      if (ent_need[pick_entry][s]) pick_off = OffW'(s);
+    end
+  end
+
+  assign pick_slot = (ent_wrap[pick_entry] && pick_off != '0) ? '0
+      : ent_slot[pick_entry] + QptrW'(pick_off);
+  assign refetch_sent = refetch_valid && refetch_ready;
+  assign refetch_load = (!refetch_valid || refetch_sent) && refetch_pick && pend_in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refetch_valid <= 1'b0;
+      refetch_req   <= '0;
+      refetch_entry <= '0;
+      refetch_off   <= '0;
+    end else if (refetch_load) begin
+      refetch_valid <= 1'b1;
+      refetch_req.addr <= {ent_base[pick_entry], 6'b0} + HaddrW'({pick_slot, 6'b0});
+      refetch_req.count <= 4'd1;
+      refetch_req.sq <= ent_sq[pick_entry];
+      refetch_req.slot <= pick_slot;
+      refetch_req.fn <= ent_fn[pick_entry];
+      refetch_entry <= pick_entry;
+      refetch_off <= pick_off;
+    end else if (refetch_sent) begin
+      refetch_valid <= 1'b0;
+    end
+  end
+
+  // Refetches in flight, answered in issue order
+  assign pend_push = refetch_sent;
+  assign pend_push_data = '{entry: refetch_entry, off: refetch_off};
+
+  tnv_fifo #(
+      .data_t(pend_t),
+      .Depth (PendDepth)
+  ) u_pending (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(pend_push),
+      .in_ready(pend_in_ready),
+      .in_data(pend_push_data),
+      .out_valid(pend_valid),
+      .out_ready(pend_pop),
+      .out_data(pend_head),
+      .count(pend_count_unused)
+  );
+
+  // Close the oldest entry with one CONSUME
+  logic close;
+  logic [CntW-1:0] close_count;
+
+  assign close_count = ent_count[head] - CntW'(ent_rewound[head]);
+  assign close = ent_valid[head] && ent_received[head] && ent_settled[head]
+      && ent_wait[head] == '0 && ent_rw[head] == RwIdle && !ent_link[head]
+      && (!consume_valid || consume_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      consume_valid <= 1'b0;
+      consume_qop   <= '0;
+    end else if (close && close_count != '0) begin
+      consume_valid <= 1'b1;
+      consume_qop <= '0;
+      consume_qop.op <= QopConsume;
+      consume_qop.sq <= ent_sq[head];
+      consume_qop.fn <= ent_fn[head];
+      consume_qop.value <= QptrW'(close_count);
+    end else if (consume_ready) begin
+      consume_valid <= 1'b0;
+    end
+  end
+
+  // Entry state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head <= '0;
+      tail <= '0;
+      rx_ptr <= '0;
+      rx_off <= '0;
+      ent_valid <= '0;
+      ent_received <= '0;
+      ent_settled <= '0;
+      ent_rewound <= '0;
+      ent_link <= '0;
+      ent_wrap <= '0;
+      ent_at_tail <= '0;
+      ent_small_cq <= '0;
+      rw_issued <= '0;
+      for (int unsigned j = 0; j < NumEnt; j++) begin
+        ent_sq[j] <= '0;
+        ent_fn[j] <= '0;
+        ent_slot[j] <= '0;
+        ent_count[j] <= '0;
+        ent_base[j] <= '0;
+        ent_wait[j] <= '0;
+        ent_need[j] <= '0;
+        ent_tried[j] <= '0;
+        ent_rw[j] <= RwIdle;
+        ent_rw_tag[j] <= '0;
+        ent_link_tag[j] <= '0;
+      end
+    end else begin
+      // Open at the tail
+      if (open) begin
+        tail <= tail + 1'b1;
+        ent_valid[tail] <= 1'b1;
+        ent_sq[tail] <= qres.sq;
+        ent_fn[tail] <= qres.fn;
+        ent_slot[tail] <= qres.slot;
+        ent_count[tail] <= CntW'(qres.count);
+        ent_wrap[tail] <= qres.wrap_split;
+        ent_base[tail] <= open_base[HaddrW-1:6];
+        ent_at_tail[tail] <= qres.sq_avail == '0;
+        ent_small_cq[tail] <= 32'(qres.cq) < Cfg.num_q && cq_small[QIdxW'(qres.cq)];
+        ent_received[tail] <= 1'b0;
+        ent_settled[tail] <= 1'b0;
+        ent_wait[tail] <= '0;
+        ent_need[tail] <= '0;
+        ent_tried[tail] <= '0;
+        ent_rw[tail] <= RwIdle;
+        ent_rewound[tail] <= 1'b0;
+        ent_link[tail] <= 1'b0;
+        rw_issued[tail] <= 1'b0;
+      end
+
+      // Beats in fetch order
+      if (beat_take && rx_match) begin
+        if (beat_last) begin
+          ent_received[rx_ptr] <= 1'b1;
+          rx_ptr <= rx_ptr + 1'b1;
+          rx_off <= '0;
+        end else begin
+          rx_off <= rx_off + 1'b1;
+        end
+        if (beat_err) begin
+          ent_need[rx_ptr][rx_off] <= 1'b1;
+          ent_wait[rx_ptr] <= ent_wait[rx_ptr] + 1'b1;
+        end
+      end
+
+      // Refetched beats
+      if (beat_take && !rx_match) begin
+        if (beat_retry) begin
+          ent_need[pend_head.entry][pend_head.off]  <= 1'b1;
+          ent_tried[pend_head.entry][pend_head.off] <= 1'b1;
+        end else begin
+          ent_wait[pend_head.entry] <= ent_wait[pend_head.entry] - 1'b1;
+        end
+      end
+
+      if (refetch_load) ent_need[pick_entry][pick_off] <= 1'b0;
+
+      // Decode stage reports
+      if (settle_valid) ent_settled[settle_entry] <= 1'b1;
+      if (rewind_start) begin
+        ent_rw[rewind_entry] <= RwPending;
+        ent_rw_tag[rewind_entry] <= rewind_tag;
+        rw_issued[rewind_entry] <= 1'b0;
+      end
+      if (link_take) ent_link[link_take_entry] <= 1'b0;
+      if (link_set) begin
+        ent_link[link_set_entry] <= 1'b1;
+        ent_link_tag[link_set_entry] <= link_set_tag;
+      end
+
+      if (rw_issue) rw_issued[rw_issue_entry] <= 1'b1;
+
+      // REWIND result: dropped, passed by a later fetch, or left alone
+      if (rw_result) begin
+        if (qres.err == QerrNone) begin
+          ent_rw[rw_entry] <= RwDrop;
+          ent_rewound[rw_entry] <= 1'b1;
+        end else if (rw_later) begin
+          ent_rw[rw_entry] <= RwIdle;
+          ent_link[rw_later_entry] <= 1'b1;
+          ent_link_tag[rw_later_entry] <= ent_rw_tag[rw_entry];
+        end else begin
+          ent_rw[rw_entry] <= RwOrphan;
+        end
+      end
+      if (drop_take) ent_rw[drop_entry] <= RwIdle;
+      if (orphan_take) ent_rw[orphan_entry] <= RwIdle;
+
+      // Close at the head
+      if (close) begin
+        ent_valid[head] <= 1'b0;
+        head <= head + 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) open |-> !ent_valid[tail]);
+  a_beat_known :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> rx_match || pend_valid);
+  a_refetch_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_take && !rx_match |-> ent_valid[pend_head.entry]
+      && beat_ctx.sq == ent_sq[pend_head.entry]);
+  a_rewind_result_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rw_result |-> ent_rw[rw_entry] == RwPending && rw_issued[rw_entry]);
+  a_link_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_set |-> !ent_link[link_set_entry] || link_take && link_take_entry == link_set_entry);
+  a_consume_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      consume_valid && !consume_ready |=> consume_valid && $stable(
+      consume_qop
+  ));
+  a_refetch_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refetch_valid && !refetch_ready |=> refetch_valid && $stable(
+      refetch_req
+  ));
+  a_rewind_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rewind_valid && !rewind_ready |=> rewind_valid && $stable(
+      rewind_qop
+  ));
+`endif
+
+endmodule
