@@ -1,0 +1,372 @@
+// Back-end model: media per namespace, grants, per-tag message order and faults
+
+typedef enum int {
+  TagIdle,
+  TagCommand,
+  TagGranted,
+  TagTransferDone
+} tb_tag_state_e;
+
+class tb_be_tag;
+  int tag;
+  tb_tag_state_e state;
+  tnv_pkg::tnv_be_req_t msg;
+  bit admin;
+  longint unsigned buf_addr;
+  longint unsigned len;
+  bit xfer_ok;
+  int nsid;
+  longint unsigned off;
+  longint unsigned media_bytes;
+  tnv_pkg::tnv_status_t done_status;
+  longint unsigned t_command;
+endclass
+
+typedef enum int {
+  JobGrant,
+  JobDone
+} tb_be_job_e;
+
+class tb_be_job;
+  longint unsigned at;
+  tb_be_job_e kind;
+  int tag;
+endclass
+
+class tb_be_lock;
+  int owner;
+  int partner;
+  int nsid;
+  longint unsigned lo;
+  longint unsigned hi;
+  int dones;
+endclass
+
+class tb_media_error;
+  int nsid;
+  longint unsigned lba;
+  bit [2:0] sct;
+  bit [7:0] sc;
+endclass
+
+class tb_backend;
+  tb_sparse_mem bufmem;
+  tb_be_tag tags[int];
+  tb_be_job jobs[$];
+  tnv_pkg::tnv_be_rsp_t outq[$];
+  tb_be_lock locks[$];
+  tb_media_error media_errors[$];
+  int pending_link = -1;
+
+  // counts and timing
+  int unsigned n_command;
+  int unsigned n_admin;
+  int unsigned n_transfer_done;
+  int unsigned n_done;
+  int unsigned n_other;
+  longint unsigned t_last_command;
+  bit [15:0] last_command_cid;
+
+  bit [31:0] event_acks[$];
+
+  // faults to inject
+  int repeat_done;
+  int repeat_grant;
+
+  function new(tb_sparse_mem bufmem);
+    this.bufmem = bufmem;
+  endfunction
+
+  function void reset();
+    tags.delete();
+    jobs.delete();
+    outq.delete();
+    locks.delete();
+    pending_link = -1;
+  endfunction
+
+  // Configuration messages sent after reset
+  function void config_messages();
+    tnv_pkg::tnv_be_rsp_t r;
+    foreach (be_store[n]) begin
+      r = '0;
+      r.kind = tnv_pkg::BeNsConfig;
+      r.payload.ns.ns_index = n - 1;
+      r.payload.ns.valid = 1;
+      r.payload.ns.nsze = be_store[n].nsze;
+      r.payload.ns.lbaf.lbads = (be_store[n].block == 4096) ? 12 : 9;
+      r.payload.ns.attach = 32'h1;
+      outq.push_back(r);
+    end
+    r = '0;
+    r.kind = tnv_pkg::BeMsixControl;
+    r.payload.msix.msix_enable = 1;
+    outq.push_back(r);
+  endfunction
+
+  function longint unsigned delay();
+    return knobs.be_latency + (knobs.be_jitter == 0 ? 0 : $urandom_range(0, knobs.be_jitter));
+  endfunction
+
+  function void schedule(tb_be_job_e kind, int tag, longint unsigned at);
+    tb_be_job j = new();
+    j.kind = kind;
+    j.tag = tag;
+    j.at = at;
+    jobs.push_back(j);
+  endfunction
+
+  function tb_media_error media_error(int nsid, longint unsigned lba, int unsigned nlb);
+    foreach (media_errors[i])
+      if (media_errors[i].nsid == nsid && media_errors[i].lba >= lba && media_errors[i].lba < lba + nlb)
+        return media_errors[i];
+    return null;
+  endfunction
+
+  // One message from the block
+  function void on_req(tnv_pkg::tnv_be_req_t m);
+    tb_be_tag t;
+    if (pending_link >= 0 && !(m.kind == tnv_pkg::BeCommand && m.linked)) begin
+      fail($sformatf("back end: fused COMMAND of tag %0d not followed by its partner (got kind %0d tag %0d)",
+                     pending_link, m.kind, m.tag));
+      pending_link = -1;
+    end
+    case (m.kind)
+      tnv_pkg::BeCommand, tnv_pkg::BeAdmin: begin
+        if (tags.exists(m.tag)) begin
+          fail($sformatf("back end: %s on tag %0d, which is still in state %s",
+                         m.kind == tnv_pkg::BeAdmin ? "ADMIN" : "COMMAND", m.tag, tags[m.tag].state.name()));
+          return;
+        end
+        t = new();
+        t.tag = m.tag;
+        t.msg = m;
+        t.state = TagCommand;
+        t.admin = m.kind == tnv_pkg::BeAdmin;
+        t.t_command = now();
+        t.buf_addr = 40'h10_0000_0000 + longint'(m.tag) * 'h40000;
+        t.done_status = '0;
+        tags[m.tag] = t;
+        t_last_command = now();
+        last_command_cid = m.sqe.cid;
+        if (t.admin) begin
+          n_admin++;
+          admin_command(t);
+        end else begin
+          n_command++;
+          if (m.linked) link_check(m);
+          io_command(t);
+        end
+      end
+      tnv_pkg::BeTransferDone: begin
+        n_transfer_done++;
+        if (!tags.exists(m.tag) || tags[m.tag].state != TagGranted) begin
+          fail($sformatf("back end: TRANSFER_DONE on tag %0d that holds no grant", m.tag));
+          return;
+        end
+        t = tags[m.tag];
+        t.state = TagTransferDone;
+        t.xfer_ok = m.status.sct == 0 && m.status.sc == 0;
+        if (t.admin && t.xfer_ok && !tb_model::firmware_to_host(t.msg.sqe.opc)) begin
+          tb_bytes rx = new();
+          rx.b = new[t.len];
+          foreach (rx.b[i]) rx.b[i] = bufmem.read_byte(t.buf_addr + i);
+          fw_rx[t.msg.sqe.cid] = rx;
+        end
+        schedule(JobDone, m.tag, now() + delay());
+      end
+      tnv_pkg::BeEventAck: begin
+        n_other++;
+        event_acks.push_back(m.xfer_len);
+      end
+      default: n_other++;
+    endcase
+  endfunction
+
+  function void link_check(tnv_pkg::tnv_be_req_t m);
+    if (pending_link < 0) begin
+      pending_link = m.tag;
+      return;
+    end
+    check(m.link_tag == pending_link && tags[pending_link].msg.link_tag == m.tag,
+          $sformatf("back end: fused COMMANDs on tags %0d and %0d do not name each other", pending_link, m.tag));
+    check(tags[pending_link].msg.sqe.opc == tnv_pkg::OpcCompare && m.sqe.opc == tnv_pkg::OpcWrite,
+          "back end: fused pair is not a Compare then a Write");
+    pending_link = -1;
+  endfunction
+
+  function void io_command(tb_be_tag t);
+    tnv_pkg::tnv_sqe_t s = t.msg.sqe;
+    tb_media_error me;
+    longint unsigned exp_len;
+    if (!be_store.exists(s.nsid)) begin
+      fail($sformatf("back end: command for namespace %0d, which is not configured", s.nsid));
+      schedule(JobDone, t.tag, now() + delay());
+      return;
+    end
+    t.nsid = s.nsid;
+    t.off = {s.cdw11, s.cdw10} * be_store[s.nsid].block;
+    t.media_bytes = longint'(s.cdw12[15:0] + 1) * be_store[s.nsid].block;
+    case (s.opc)
+      tnv_pkg::OpcRead, tnv_pkg::OpcWrite, tnv_pkg::OpcCompare: begin
+        exp_len = t.media_bytes;
+        t.len = exp_len;
+        check(t.msg.xfer_len == exp_len, $sformatf("back end: tag %0d opcode %02h transfer length %0d, expected %0d",
+                                                   t.tag, s.opc, t.msg.xfer_len, exp_len));
+        me = media_error(s.nsid, {s.cdw11, s.cdw10}, s.cdw12[15:0] + 1);
+        if (me != null && s.opc != tnv_pkg::OpcWrite) begin
+          t.done_status.sct = me.sct;
+          t.done_status.sc = me.sc;
+          schedule(JobDone, t.tag, now() + delay());
+        end else schedule(JobGrant, t.tag, now() + delay());
+      end
+      tnv_pkg::OpcDsm: begin
+        t.len = (s.cdw10[7:0] + 1) * 16;
+        t.media_bytes = 0;
+        schedule(JobGrant, t.tag, now() + delay());
+      end
+      tnv_pkg::OpcFlush, tnv_pkg::OpcWriteZeroes: begin
+        if (s.opc == tnv_pkg::OpcFlush) t.media_bytes = 0;
+        schedule(JobDone, t.tag, now() + delay());
+      end
+      default: begin
+        fail($sformatf("back end: COMMAND with opcode %02h, which the block should have refused", s.opc));
+        schedule(JobDone, t.tag, now() + delay());
+      end
+    endcase
+  endfunction
+
+  function void admin_command(tb_be_tag t);
+    tnv_pkg::tnv_sqe_t s = t.msg.sqe;
+    if (tb_model::hw_admin(s.opc))
+      fail($sformatf("back end: ADMIN with opcode %02h, which the block executes itself", s.opc));
+    t.len = tb_model::firmware_bytes(s);
+    if (t.len == 0) begin
+      t.done_status.sc = tnv_pkg::ScInvalidOpcode;
+      schedule(JobDone, t.tag, now() + delay());
+    end else schedule(JobGrant, t.tag, now() + delay());
+  endfunction
+
+  function bit blocked(tb_be_tag t);
+    if (t.admin || t.media_bytes == 0) return 0;
+    foreach (locks[i]) begin
+      tb_be_lock l = locks[i];
+      if (l.owner != t.tag && l.partner != t.tag && l.nsid == t.nsid && t.off < l.hi && l.lo < t.off + t.media_bytes)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function void grant(tb_be_tag t);
+    tnv_pkg::tnv_be_rsp_t r = '0;
+    tnv_pkg::tnv_sqe_t s = t.msg.sqe;
+    if (!t.admin && s.opc == tnv_pkg::OpcCompare && t.msg.linked) begin
+      tb_be_lock l = new();
+      l.owner = t.tag;
+      l.partner = t.msg.link_tag;
+      l.nsid = t.nsid;
+      l.lo = t.off;
+      l.hi = t.off + t.media_bytes;
+      locks.push_back(l);
+    end
+    if (t.admin) begin
+      if (tb_model::firmware_to_host(s.opc))
+        for (longint unsigned i = 0; i < t.len; i++) bufmem.write_byte(t.buf_addr + i, tb_model::firmware_byte(s, i));
+    end else if (s.opc == tnv_pkg::OpcRead || s.opc == tnv_pkg::OpcCompare) begin
+      for (longint unsigned i = 0; i < t.len; i += 64)
+        bufmem.write_line(t.buf_addr + i, be_store[t.nsid].get_line(t.off + i), '1);
+    end
+    r.kind = tnv_pkg::BeGrant;
+    r.tag = t.tag;
+    r.payload.grant.buf_addr = t.buf_addr;
+    r.payload.grant.xfer_len = t.len;
+    outq.push_back(r);
+    t.state = TagGranted;
+    if (repeat_grant > 0) begin
+      repeat_grant--;
+      outq.push_back(r);
+    end
+  endfunction
+
+  function void finish(tb_be_tag t);
+    tnv_pkg::tnv_be_rsp_t r = '0;
+    tnv_pkg::tnv_sqe_t s = t.msg.sqe;
+    if (!t.admin && t.state == TagTransferDone && t.xfer_ok && s.opc == tnv_pkg::OpcWrite) begin
+      for (longint unsigned i = 0; i < t.len; i += 64)
+        be_store[t.nsid].put_line(t.off + i, bufmem.read_line(t.buf_addr + i));
+    end
+    if (!t.admin && s.opc == tnv_pkg::OpcWriteZeroes) begin
+      for (longint unsigned i = 0; i < t.media_bytes; i += 64) be_store[t.nsid].put_line(t.off + i, '0);
+    end
+    foreach (locks[i]) begin
+      if (locks[i].owner == t.tag || locks[i].partner == t.tag) begin
+        locks[i].dones++;
+        if (locks[i].dones == 2) locks.delete(i);
+        break;
+      end
+    end
+    r.kind = tnv_pkg::BeDone;
+    r.tag = t.tag;
+    r.payload.done.status = t.done_status;
+    r.payload.done.dw0 = 0;
+    outq.push_back(r);
+    n_done++;
+    tags.delete(t.tag);
+    if (repeat_done > 0) begin
+      repeat_done--;
+      outq.push_back(r);
+    end
+    // reading the error log page lets the error event through again
+    if (t.admin && s.opc == tb_model::OpcGetLogPage && s.cdw10[7:0] == tnv_pkg::LogPageError && !s.cdw10[15]) begin
+      r = '0;
+      r.kind = tnv_pkg::BeEventUnmask;
+      r.payload.event_raise.event_type = tnv_pkg::AerTypeError;
+      r.payload.event_raise.log_page = tnv_pkg::LogPageError;
+      outq.push_back(r);
+    end
+  endfunction
+
+  // Due jobs, oldest first; a blocked grant waits for its lock
+  function void tick();
+    for (int i = 0; i < jobs.size(); i++) begin
+      tb_be_job j = jobs[i];
+      tb_be_tag t;
+      if (j.at > now()) continue;
+      if (!tags.exists(j.tag)) begin
+        jobs.delete(i);
+        i--;
+        continue;
+      end
+      t = tags[j.tag];
+      if (j.kind == JobGrant) begin
+        if (blocked(t)) continue;
+        grant(t);
+      end else finish(t);
+      jobs.delete(i);
+      i--;
+    end
+  endfunction
+
+  function void inject_unknown(tnv_pkg::tnv_be_rsp_kind_e kind, int tag);
+    tnv_pkg::tnv_be_rsp_t r = '0;
+    r.kind = kind;
+    r.tag = tag;
+    outq.push_back(r);
+  endfunction
+
+  // Buffer accesses stay inside transfers that hold a grant and have not ended
+  function bit granted(longint unsigned addr, longint unsigned n);
+    foreach (tags[i]) begin
+      tb_be_tag t = tags[i];
+      if (t.state == TagGranted && addr >= t.buf_addr && addr + n <= t.buf_addr + ((t.len + 63) & ~64'h3F))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function int busy_tags();
+    return tags.size();
+  endfunction
+endclass
+
+tb_backend be;

@@ -1,0 +1,45 @@
+// Pins of the back-end model on be_req and be_rsp
+module tb_backend_port
+  import tnv_pkg::*;
+  import tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic req_valid,
+    output logic req_ready,
+    input tnv_be_req_t req,
+    output logic rsp_valid,
+    input logic rsp_ready,
+    output tnv_be_rsp_t rsp
+);
+
+  bit configured;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_ready <= 1'b0;
+      rsp_valid <= 1'b0;
+      rsp <= '0;
+      configured = 0;
+      if (be != null) be.reset();
+    end else begin
+      if (!configured) begin
+        be.config_messages();
+        configured = 1;
+      end
+      if (req_valid && req_ready) be.on_req(req);
+      req_ready <= $urandom_range(0, 99) < knobs.be_ready_pct;
+
+      be.tick();
+      if (rsp_valid && rsp_ready) begin
+        void'(be.outq.pop_front());
+        rsp_valid <= 1'b0;
+      end
+      if (!(rsp_valid && !rsp_ready) && be.outq.size() != 0 && $urandom_range(0, 99) < knobs.be_ready_pct) begin
+        rsp_valid <= 1'b1;
+        rsp <= be.outq[0];
+      end
+    end
+  end
+
+endmodule

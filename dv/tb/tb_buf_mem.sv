@@ -1,0 +1,100 @@
+// Data buffer on m_axi_buf: in-order reads after a fixed latency, writes with responses
+module tb_buf_mem
+  import tnv_pkg::*;
+  import tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input tnv_buf_req_t req,
+    output tnv_buf_rsp_t rsp
+);
+
+  class buf_burst;
+    int id;
+    longint unsigned addr;
+    int unsigned beats;
+    int unsigned done;
+    longint unsigned at;
+    logic [1:0] resp;
+  endclass
+
+  buf_burst reads[$];
+  buf_burst writes[$];
+  tnv_axi_w_t w_early[$];
+  buf_burst b_queue[$];
+
+
+  function automatic buf_burst burst(tnv_buf_ax_t ax, bit write);
+    buf_burst b = new();
+    b.id = ax.id;
+    b.addr = ax.addr;
+    b.beats = ax.len + 1;
+    b.at = now() + knobs.buf_latency;
+    check(ax.burst == AxiBurstIncr && ax.size == 3'd6 && ax.addr[5:0] == 0,
+          $sformatf("buffer %s addr %h burst %0d size %0d", write ? "AW" : "AR", ax.addr, ax.burst, ax.size));
+    check(ax.id == 0 && (ax.addr >> 12) == ((ax.addr + 64 * b.beats - 1) >> 12),
+          $sformatf("buffer %s addr %h id %0d len %0d", write ? "AW" : "AR", ax.addr, ax.id, ax.len));
+    check(be.granted(ax.addr, 64 * b.beats),
+          $sformatf("buffer %s addr %h len %0d outside every granted transfer", write ? "AW" : "AR", ax.addr, ax.len));
+    b.resp = take_error(write, 1, ax.addr, ax.addr + 64 * b.beats);
+    return b;
+  endfunction
+
+  function automatic void take_w(tnv_axi_w_t wb);
+    buf_burst b = writes[0];
+    longint unsigned line = b.addr + 64 * b.done;
+    buf_w_beats++;
+    check(wb.last == (b.done + 1 == b.beats), $sformatf("buffer W last %0d on beat %0d of %0d", wb.last,
+                                                        b.done, b.beats));
+    if (b.resp == AxiRespOkay) buf_mem.write_line(line, wb.data, wb.strb);
+    b.done++;
+    if (b.done == b.beats) begin
+      b.at = now() + 2;
+      b_queue.push_back(b);
+      void'(writes.pop_front());
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp <= '0;
+      reads.delete();
+      writes.delete();
+      w_early.delete();
+      b_queue.delete();
+    end else begin
+      if (req.ar_valid && rsp.ar_ready) reads.push_back(burst(req.ar, 0));
+      rsp.ar_ready <= $urandom_range(0, 99) < knobs.buf_ready_pct;
+
+      if (rsp.r_valid && req.r_ready) begin
+        buf_r_beats++;
+        reads[0].done++;
+        if (reads[0].done == reads[0].beats) void'(reads.pop_front());
+        rsp.r_valid <= 1'b0;
+      end
+      if (!(rsp.r_valid && !req.r_ready) && reads.size() != 0 && reads[0].at <= now()) begin
+        automatic buf_burst b = reads[0];
+        rsp.r_valid <= 1'b1;
+        rsp.r.id <= b.id;
+        rsp.r.data <= buf_mem.read_line(b.addr + 64 * b.done);
+        rsp.r.resp <= b.resp;
+        rsp.r.last <= b.done + 1 == b.beats;
+      end
+
+      if (req.aw_valid && rsp.aw_ready) writes.push_back(burst(req.aw, 1));
+      if (req.w_valid && rsp.w_ready) w_early.push_back(req.w);
+      while (w_early.size() != 0 && writes.size() != 0) take_w(w_early.pop_front());
+      rsp.aw_ready <= $urandom_range(0, 99) < knobs.buf_ready_pct;
+      rsp.w_ready <= $urandom_range(0, 99) < knobs.buf_ready_pct;
+
+      if (rsp.b_valid && req.b_ready) rsp.b_valid <= 1'b0;
+      if (!(rsp.b_valid && !req.b_ready) && b_queue.size() != 0 && b_queue[0].at <= now()) begin
+        rsp.b_valid <= 1'b1;
+        rsp.b.id <= b_queue[0].id;
+        rsp.b.resp <= b_queue[0].resp;
+        void'(b_queue.pop_front());
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,564 @@
+// Host driver: registers, queues, submission, completion and MSI-X
+
+class tb_axil_op;
+  bit write;
+  int unsigned addr;
+  bit [31:0] data;
+  bit [3:0] strb = 4'hF;
+  int fn;
+  bit [1:0] resp;
+  bit aborted;
+  bit finished;
+  longint unsigned t_w;
+endclass
+
+mailbox #(tb_axil_op) axil_mb = new();
+
+class tb_sq_state;
+  int qid;
+  longint unsigned base;
+  int unsigned size;
+  int unsigned tail;
+  int unsigned sqhd;
+  int unsigned ring_count;
+  int cqid;
+  int region;
+  tb_cmd slot_cmd[];
+  bit returned[];
+  int unsigned error_returns[];
+  bit [15:0] next_cid;
+endclass
+
+class tb_cq_state;
+  int qid;
+  longint unsigned base;
+  int unsigned size;
+  int unsigned head;
+  bit phase;
+  int vec;
+  bit ien;
+  bit stalled;
+  bit hold_doorbell;
+  int region;
+  int unsigned entries;
+  int unsigned entries_since_msi;
+endclass
+
+class tb_host;
+  tb_sparse_mem mem;
+  tb_region_map regions;
+  tb_model model;
+
+  tb_sq_state sqs[int];
+  tb_cq_state cqs[int];
+  tb_cmd outstanding[bit [31:0]];
+  tb_cmd finished[$];
+  int unsigned completions;
+  longint unsigned last_progress;
+  longint unsigned next_page = 64'h0000_0040_0000_0000;
+  bit poll_enable = 1;
+  bit poll_running;
+  bit allow_cfs;
+  bit verbose;
+
+  // MSI-X
+  longint unsigned msix_addr[int];
+  bit [31:0] msix_data[int];
+  int unsigned msix_count[int];
+  int msix_region[int];
+
+  // latest entries of interest
+  tnv_pkg::tnv_cqe_t last_entry;
+
+  function new(tb_sparse_mem mem, tb_region_map regions, tb_model model);
+    this.mem = mem;
+    this.regions = regions;
+    this.model = model;
+  endfunction
+
+  // Register access
+
+  task reg_op(tb_axil_op op);
+    longint unsigned t0 = now();
+    axil_mb.put(op);
+    while (!op.finished) begin
+      @(posedge vif.clk);
+      if (now() - t0 > 5000) begin
+        fail($sformatf("register %s at %04h not answered in 5000 cycles", op.write ? "write" : "read", op.addr));
+        stop_now = 1;
+        wait (0);
+      end
+    end
+  endtask
+
+  task reg_write(int unsigned addr, bit [31:0] data, output longint unsigned t_w);
+    tb_axil_op op = new();
+    op.write = 1;
+    op.addr = addr;
+    op.data = data;
+    reg_op(op);
+    t_w = op.t_w;
+    if (op.resp != tnv_pkg::AxiRespOkay && !op.aborted)
+      fail($sformatf("register write %04h answered %0d", addr, op.resp));
+  endtask
+
+  task wr(int unsigned addr, bit [31:0] data);
+    longint unsigned t;
+    reg_write(addr, data, t);
+  endtask
+
+  task rd(int unsigned addr, output bit [31:0] data);
+    tb_axil_op op = new();
+    op.write = 0;
+    op.addr = addr;
+    reg_op(op);
+    data = op.data;
+    if (op.resp != tnv_pkg::AxiRespOkay && !op.aborted)
+      fail($sformatf("register read %04h answered %0d", addr, op.resp));
+  endtask
+
+  // Host pages, spaced apart so that a stray access lands outside every region
+  function longint unsigned alloc_pages(int unsigned n);
+    longint unsigned p = next_page;
+    next_page += longint'(n + 1 + $urandom_range(0, 3)) * 4096;
+    return p;
+  endfunction
+
+  static function int unsigned sq_doorbell(int qid);
+    return RegDoorbell + 8 * qid;
+  endfunction
+
+  static function int unsigned cq_doorbell(int qid);
+    return RegDoorbell + 8 * qid + 4;
+  endfunction
+
+  // Queue bookkeeping
+
+  function tb_sq_state add_sq(int qid, longint unsigned base, int unsigned size, int cqid);
+    tb_sq_state s = new();
+    s.qid = qid;
+    s.base = base;
+    s.size = size;
+    s.cqid = cqid;
+    s.slot_cmd = new[size];
+    s.returned = new[size];
+    s.error_returns = new[size];
+    s.next_cid = $urandom_range(0, 1000);
+    s.region = regions.add(RegionSq, base, longint'(size) * 64, qid);
+    sqs[qid] = s;
+    return s;
+  endfunction
+
+  function tb_cq_state add_cq(int qid, longint unsigned base, int unsigned size, int vec, bit ien);
+    tb_cq_state c = new();
+    c.qid = qid;
+    c.base = base;
+    c.size = size;
+    c.phase = 1;
+    c.vec = vec;
+    c.ien = ien;
+    c.region = regions.add(RegionCq, base, longint'(size) * 16, qid);
+    for (int unsigned i = 0; i < size; i++) mem.write_line(base + 16 * i, '0, 64'hFFFF << (16 * (i % 4)));
+    cqs[qid] = c;
+    return c;
+  endfunction
+
+  function void drop_sq(int qid);
+    if (!sqs.exists(qid)) return;
+    regions.remove(sqs[qid].region);
+    sqs.delete(qid);
+  endfunction
+
+  function void drop_cq(int qid);
+    if (!cqs.exists(qid)) return;
+    regions.remove(cqs[qid].region);
+    cqs.delete(qid);
+  endfunction
+
+  function void forget_all();
+    foreach (outstanding[k]) release_cmd(outstanding[k]);
+    outstanding.delete();
+    foreach (sqs[q]) regions.remove(sqs[q].region);
+    foreach (cqs[q]) regions.remove(cqs[q].region);
+    sqs.delete();
+    cqs.delete();
+  endfunction
+
+  // Controller enable
+
+  task enable(int unsigned asq_entries = 32, int unsigned acq_entries = 32, bit expect_ready = 1);
+    longint unsigned asq = alloc_pages((asq_entries * 64 + 4095) / 4096);
+    longint unsigned acq = alloc_pages((acq_entries * 16 + 4095) / 4096);
+    bit [31:0] csts;
+    longint unsigned t0;
+    forget_all();
+    void'(add_sq(0, asq, asq_entries, 0));
+    void'(add_cq(0, acq, acq_entries, 0, 1));
+    model.set_admin(asq_entries, acq_entries);
+    wr(RegAqa, {4'h0, 12'(acq_entries - 1), 4'h0, 12'(asq_entries - 1)});
+    wr(RegAsq, asq[31:0]);
+    wr(RegAsq + 4, asq[63:32]);
+    wr(RegAcq, acq[31:0]);
+    wr(RegAcq + 4, acq[63:32]);
+    // IOCQES 4, IOSQES 6, CSS NVM, MPS 4 KiB, round robin
+    wr(RegCc, 32'h0046_0001);
+    t0 = now();
+    do begin
+      rd(RegCsts, csts);
+      if (csts[1] && !allow_cfs) begin
+        fail("CSTS.CFS set while enabling");
+        break;
+      end
+    end while (!csts[0] && now() - t0 < 20000);
+    if (expect_ready) begin
+      check(csts[0], $sformatf("CSTS.RDY after CC.EN (CSTS %08h)", csts));
+      if (!csts[0]) begin
+        stop_now = 1;
+        wait (0);
+      end
+    end
+    note($sformatf("enable: CSTS %08h after %0d cycles", csts, now() - t0));
+    last_progress = now();
+  endtask
+
+  task disable_controller(output bit [31:0] csts);
+    longint unsigned t0;
+    wr(RegCc, 32'h0046_0000);
+    t0 = now();
+    do rd(RegCsts, csts); while (csts[0] && now() - t0 < 50000);
+    check(!csts[0], $sformatf("CSTS.RDY clears after CC.EN cleared (CSTS %08h)", csts));
+  endtask
+
+  // MSI-X table entries point at host addresses that the host watches
+  task setup_msix(int unsigned vectors);
+    for (int v = 0; v < int'(vectors); v++) begin
+      longint unsigned a = alloc_pages(1) + 4 * $urandom_range(0, 1000);
+      msix_addr[v] = a;
+      msix_data[v] = 32'hC0DE_0000 | v;
+      if (msix_region.exists(v)) regions.remove(msix_region[v]);
+      msix_region[v] = regions.add(RegionMsix, a, 4, 0, v);
+      wr(RegMsixTable + 16 * v, a[31:0]);
+      wr(RegMsixTable + 16 * v + 4, a[63:32]);
+      wr(RegMsixTable + 16 * v + 8, msix_data[v]);
+      wr(RegMsixTable + 16 * v + 12, 32'h0);
+    end
+  endtask
+
+  // Submission
+
+  function int unsigned sq_free(tb_sq_state s);
+    return s.size - 1 - ((s.tail - s.sqhd + s.size) % s.size);
+  endfunction
+
+  function bit [15:0] new_cid(tb_sq_state s);
+    bit [15:0] cid;
+    do begin
+      cid = s.next_cid++;
+    end while (cid == 16'hFFFF || outstanding.exists({16'(s.qid), cid}));
+    return cid;
+  endfunction
+
+  // Place the command in the next slot; the doorbell is rung separately
+  task place(tb_cmd c, int sqid);
+    tb_sq_state s;
+    longint unsigned t0 = now();
+    if (!sqs.exists(sqid)) begin
+      fail($sformatf("%s: SQ %0d does not exist on the host", c.describe(), sqid));
+      stop_now = 1;
+      wait (0);
+    end
+    s = sqs[sqid];
+    while (sq_free(s) == 0) begin
+      @(posedge vif.clk);
+      if (now() - t0 > knobs.stall_cycles) begin
+        fail($sformatf("SQ %0d never frees a slot", sqid));
+        return;
+      end
+    end
+    c.sqid = sqid;
+    c.slot = s.tail;
+    if (!c.exp_cid_ffff || c.sqe.cid == 0) c.sqe.cid = new_cid(s);
+    mem.write_line(s.base + 64 * s.tail, c.sqe, '1);
+    s.slot_cmd[s.tail] = c;
+    s.returned[s.tail] = 0;
+    s.error_returns[s.tail] = 0;
+    s.tail = (s.tail + 1) % s.size;
+    c.submitted = 1;
+    c.t_submit = now();
+    if (!c.no_completion) outstanding[{16'(sqid), c.sqe.cid}] = c;
+  endtask
+
+  task ring(int sqid, output longint unsigned t_w);
+    tb_sq_state s = sqs[sqid];
+    reg_write(sq_doorbell(sqid), s.tail, t_w);
+    s.ring_count++;
+  endtask
+
+  task submit(tb_cmd c, int sqid, bit do_ring = 1);
+    longint unsigned t;
+    place(c, sqid);
+    if (do_ring) begin
+      ring(sqid, t);
+      c.t_doorbell = t;
+    end
+  endtask
+
+  // Completion handling
+
+  task poll();
+    poll_running = 1;
+    forever begin
+      int ids[$];
+      @(posedge vif.clk);
+      if (!poll_enable) continue;
+      foreach (cqs[q]) ids.push_back(q);
+      foreach (ids[n]) begin
+        int q = ids[n];
+        tb_cq_state c;
+        int unsigned taken = 0;
+        if (!cqs.exists(q)) continue;
+        c = cqs[q];
+        if (c.stalled) continue;
+        while (1) begin
+          bit [511:0] line = mem.read_line(c.base + 16 * c.head);
+          tnv_pkg::tnv_cqe_t e = line[128*((c.head)%4)+:128];
+          if (e.phase != c.phase) break;
+          take_entry(c, e);
+          c.head++;
+          if (c.head == c.size) begin
+            c.head = 0;
+            c.phase = !c.phase;
+          end
+          taken++;
+          if (taken == c.size - 1) break;
+        end
+        if (taken != 0 && !c.hold_doorbell) wr(cq_doorbell(q), c.head);
+      end
+    end
+  endtask
+
+  task release_cq(int qid);
+    cqs[qid].stalled = 0;
+  endtask
+
+  function void on_read_beat(longint unsigned line_addr, bit ok);
+    tb_region r = regions.find(line_addr, 0);
+    tb_sq_state s;
+    int unsigned slot;
+    if (r == null || r.kind != RegionSq || !sqs.exists(r.owner)) return;
+    s = sqs[r.owner];
+    slot = (line_addr - s.base) / 64;
+    if (ok) s.returned[slot] = 1;
+    else begin
+      s.error_returns[slot]++;
+      if (s.error_returns[slot] >= 3) s.returned[slot] = 1;
+    end
+  endfunction
+
+  function void on_write(longint unsigned line_addr, bit [511:0] data, bit [63:0] strb);
+    for (int i = 0; i < 64; i++) begin
+      tb_region r;
+      if (!strb[i]) continue;
+      r = regions.find(line_addr + i, 1);
+      if (r == null) continue;
+      if (r.kind == RegionCq && i % 16 == 0 && cqs.exists(r.owner)) begin
+        cqs[r.owner].entries++;
+        cqs[r.owner].entries_since_msi++;
+      end else if (r.kind == RegionMsix && line_addr + i == r.base) begin
+        on_msix(r.index, data[8*i+:32], strb[i+:4]);
+      end
+    end
+  endfunction
+
+  function void on_msix(int vec, bit [31:0] data, bit [3:0] strb);
+    int unsigned pending = 0;
+    msix_count[vec]++;
+    check(strb == 4'hF && data == msix_data[vec],
+          $sformatf("MSI-X vector %0d message %08h strobes %b", vec, data, strb));
+    foreach (cqs[q]) begin
+      if (cqs[q].vec == vec && cqs[q].ien) begin
+        pending += cqs[q].entries_since_msi;
+        cqs[q].entries_since_msi = 0;
+      end
+    end
+    check(pending != 0, $sformatf("MSI-X vector %0d without a new completion entry before it", vec));
+  endfunction
+
+  function tb_cmd find_ffff(tb_sq_state s);
+    foreach (outstanding[k]) begin
+      tb_cmd c = outstanding[k];
+      if (c.sqid == s.qid && c.exp_cid_ffff && !c.done) return c;
+    end
+    return null;
+  endfunction
+
+  function void take_entry(tb_cq_state cq, tnv_pkg::tnv_cqe_t e);
+    tb_sq_state s;
+    tb_cmd c;
+    bit [31:0] key = {e.sqid, e.cid};
+    last_entry = e;
+    completions++;
+    last_progress = now();
+    if (!sqs.exists(e.sqid)) begin
+      fail($sformatf("CQ %0d entry names SQ %0d that does not exist (cid %04h)", cq.qid, e.sqid, e.cid));
+      return;
+    end
+    s = sqs[e.sqid];
+    if (s.cqid != cq.qid) fail($sformatf("SQ %0d entry posted to CQ %0d, mapped to CQ %0d", e.sqid, cq.qid, s.cqid));
+
+    // SQHD moves forward only over slots whose entries have been read back
+    begin
+      int unsigned adv = (e.sqhd - s.sqhd + s.size) % s.size;
+      int unsigned pend = (s.tail - s.sqhd + s.size) % s.size;
+      if (e.sqhd >= s.size || adv > pend) begin
+        fail($sformatf("SQ %0d SQHD %0d outside head %0d tail %0d", s.qid, e.sqhd, s.sqhd, s.tail));
+      end else begin
+        for (int unsigned i = 0; i < adv; i++) begin
+          int unsigned slot = (s.sqhd + i) % s.size;
+          if (!s.returned[slot]) fail($sformatf("SQ %0d SQHD %0d passes slot %0d whose entry has not returned", s.qid, e.sqhd, slot));
+        end
+        s.sqhd = e.sqhd;
+      end
+    end
+
+    if (e.cid == 16'hFFFF) c = find_ffff(s);
+    else if (outstanding.exists(key)) c = outstanding[key];
+    if (c == null) begin
+      fail($sformatf("entry for SQ %0d cid %04h matches no outstanding command (status %0h/%02h)",
+                     e.sqid, e.cid, e.status.sct, e.status.sc));
+      return;
+    end
+    outstanding.delete({16'(c.sqid), c.sqe.cid});
+    c.done = 1;
+    c.t_done = now();
+    c.status = e.status;
+    c.dw0 = e.dw0;
+    finished.push_back(c);
+    if (verbose || c.admin) note($sformatf("completed %s: status %0h/%02h dw0 %08h", c.describe(), c.status.sct, c.status.sc, c.dw0));
+    verify(c);
+    release_cmd(c);
+  endfunction
+
+  // Expected outcome from the model
+  function void verify(tb_cmd c);
+    check(c.status_ok(), $sformatf("%s: status %0h/%02h, expected %0h/%02h", c.describe(),
+                                   c.status.sct, c.status.sc, c.exp_sct, c.exp_sc));
+    if (c.status_ok()) begin
+      bit dnr = c.done_status ? c.exp_dnr : tb_model::status_dnr(c.status.sct, c.status.sc);
+      check(c.status.dnr == dnr && c.status.more == 0 && c.status.crd == 0,
+            $sformatf("%s: DNR %0d More %0d CRD %0d, expected DNR %0d", c.describe(), c.status.dnr,
+                      c.status.more, c.status.crd, dnr));
+    end
+    if (c.check_dw0)
+      check(c.dw0 == c.exp_dw0, $sformatf("%s: DW0 %08h, expected %08h", c.describe(), c.dw0, c.exp_dw0));
+    if (c.admin) begin
+      model.apply_admin(c);
+      if (c.succeeded() && !tb_model::hw_admin(c.sqe.opc) && c.nbytes != 0) begin
+        if (tb_model::firmware_to_host(c.sqe.opc)) check_host_data(c, null);
+        else check_firmware_rx(c);
+      end
+      return;
+    end
+    if (!c.succeeded() || !c.check_data) return;
+    case (c.sqe.opc)
+      tnv_pkg::OpcRead: check_host_data(c, model.ns[c.sqe.nsid]);
+      tnv_pkg::OpcWrite: begin
+        longint unsigned off = c.slba() * model.ns[c.sqe.nsid].block;
+        model.ns_write(c.sqe.nsid, off, c.wdata);
+        check_store(c.sqe.nsid, off, c.nbytes, c.describe());
+      end
+      tnv_pkg::OpcWriteZeroes: begin
+        longint unsigned off = c.slba() * model.ns[c.sqe.nsid].block;
+        model.ns_zero(c.sqe.nsid, off, longint'(c.nlb()) * model.ns[c.sqe.nsid].block);
+        check_store(c.sqe.nsid, off, longint'(c.nlb()) * model.ns[c.sqe.nsid].block, c.describe());
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Host buffer against the namespace (or the firmware pattern when ns is null)
+  function void check_host_data(tb_cmd c, tb_ns_data ns);
+    longint unsigned pos = 0;
+    int unsigned bad = 0;
+    longint unsigned first_bad;
+    byte unsigned exp[];
+    if (ns != null) model.ns_read(c.sqe.nsid, c.slba() * ns.block, c.nbytes, exp);
+    else begin
+      exp = new[c.nbytes];
+      foreach (exp[i]) exp[i] = tb_model::firmware_byte(c.sqe, i);
+    end
+    foreach (c.seg_addr[s]) begin
+      for (int unsigned i = 0; i < c.seg_len[s]; i++) begin
+        byte unsigned got = mem.read_byte(c.seg_addr[s] + i);
+        if (got != exp[pos]) begin
+          if (bad == 0) first_bad = pos;
+          bad++;
+        end
+        pos++;
+      end
+    end
+    check(bad == 0, $sformatf("%s: %0d of %0d data bytes wrong, first at byte %0d", c.describe(), bad,
+                              c.nbytes, first_bad));
+  endfunction
+
+  function void check_store(int nsid, longint unsigned off, longint unsigned n, string what);
+    int unsigned bad = 0;
+    for (longint unsigned i = 0; i < n; i += 64) begin
+      if (be_store.exists(nsid) && be_store[nsid].get_line(off + i) != model.ns[nsid].get_line(off + i)) bad++;
+    end
+    check(bad == 0, $sformatf("%s: %0d media lines differ from the model after completion", what, bad));
+  endfunction
+
+  function void check_firmware_rx(tb_cmd c);
+    bit ok = fw_rx.exists(c.sqe.cid) && fw_rx[c.sqe.cid].b.size() == c.wdata.size();
+    if (ok) foreach (c.wdata[i]) if (fw_rx[c.sqe.cid].b[i] != c.wdata[i]) ok = 0;
+    check(ok, $sformatf("%s: data seen by firmware differs from the host buffer", c.describe()));
+  endfunction
+
+  function void release_cmd(tb_cmd c);
+    foreach (c.region_ids[i]) regions.remove(c.region_ids[i]);
+    c.region_ids.delete();
+    foreach (c.seg_addr[i]) mem.forget(c.seg_addr[i], c.seg_len[i]);
+  endfunction
+
+  // Waiting
+
+  task wait_cmd(tb_cmd c, longint unsigned limit = 0);
+    longint unsigned t0 = now();
+    if (limit == 0) limit = knobs.stall_cycles;
+    while (!c.done) begin
+      @(posedge vif.clk);
+      if (now() - t0 > limit) begin
+        fail($sformatf("%s: no completion within %0d cycles", c.describe(), limit));
+        return;
+      end
+    end
+  endtask
+
+  task wait_idle(longint unsigned limit = 0);
+    longint unsigned t0 = now();
+    if (limit == 0) limit = knobs.stall_cycles;
+    last_progress = now();
+    while (outstanding.size() != 0) begin
+      @(posedge vif.clk);
+      if (now() - last_progress > limit) begin
+        fail($sformatf("%0d commands outstanding, no completion for %0d cycles", outstanding.size(), limit));
+        foreach (outstanding[k]) begin
+          note($sformatf("  outstanding %s", outstanding[k].describe()));
+          if (errors_shown++ > 60) break;
+        end
+        return;
+      end
+    end
+  endtask
+
+  // Every entry on an interrupting CQ is followed by a message
+  function void check_interrupts();
+    foreach (cqs[q]) begin
+      if (cqs[q].ien && cqs[q].entries_since_msi != 0)
+        fail($sformatf("CQ %0d: %0d entries with no MSI-X message after them", q, cqs[q].entries_since_msi));
+    end
+  endfunction
+endclass
+
+tb_host host;

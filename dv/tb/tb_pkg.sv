@@ -1,0 +1,23 @@
+// Classes of the top-level testbench
+package tb_pkg;
+
+  `include "tb_util.svh"
+  `include "tb_mem.svh"
+  `include "tb_cmd.svh"
+  `include "tb_model.svh"
+
+  tb_sparse_mem host_mem;
+  tb_sparse_mem buf_mem;
+  tb_region_map regions;
+  tb_model model;
+
+  `include "tb_backend.svh"
+  `include "tb_host.svh"
+
+  // Reset requests from the tests, carried out by tb_top
+  int unsigned reset_request;
+
+  `include "tb_build.svh"
+  `include "tb_tests.svh"
+
+endpackage

@@ -1,0 +1,211 @@
+// Top-level testbench of the client build
+module tb_top;
+  import tnv_pkg::*;
+  import tb_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  tnv_axil_req_t s_axil_req;
+  tnv_axil_rsp_t s_axil_rsp;
+  tnv_host_req_t m_axi_host_req;
+  tnv_host_rsp_t m_axi_host_rsp;
+  tnv_buf_req_t m_axi_buf_req;
+  tnv_buf_rsp_t m_axi_buf_rsp;
+  logic be_req_valid;
+  logic be_req_ready;
+  tnv_be_req_t be_req;
+  logic be_rsp_valid;
+  logic be_rsp_ready;
+  tnv_be_rsp_t be_rsp;
+
+  always #1 clk = ~clk;
+
+  tb_clk_if u_clk_if (
+      .clk(clk),
+      .rst_n(rst_n)
+  );
+
+  tnv_client_top u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_req(s_axil_req),
+      .s_axil_rsp(s_axil_rsp),
+      .m_axi_host_req(m_axi_host_req),
+      .m_axi_host_rsp(m_axi_host_rsp),
+      .m_axi_buf_req(m_axi_buf_req),
+      .m_axi_buf_rsp(m_axi_buf_rsp),
+      .be_req_valid(be_req_valid),
+      .be_req_ready(be_req_ready),
+      .be_req(be_req),
+      .be_rsp_valid(be_rsp_valid),
+      .be_rsp_ready(be_rsp_ready),
+      .be_rsp(be_rsp)
+  );
+
+  tb_axil_master u_axil (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(s_axil_req),
+      .rsp(s_axil_rsp)
+  );
+
+  tb_host_mem u_host_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(m_axi_host_req),
+      .rsp(m_axi_host_rsp)
+  );
+
+  tb_buf_mem u_buf_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(m_axi_buf_req),
+      .rsp(m_axi_buf_rsp)
+  );
+
+  tb_backend_port u_backend (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(be_req_valid),
+      .req_ready(be_req_ready),
+      .req(be_req),
+      .rsp_valid(be_rsp_valid),
+      .rsp_ready(be_rsp_ready),
+      .rsp(be_rsp)
+  );
+
+  // Environment
+  initial begin
+    int unsigned seed;
+    tb_pkg::vif = u_clk_if;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    knobs = new();
+    host_mem = new(32'h1105_7000);
+    buf_mem = new(32'hB0FF_0000);
+    regions = new();
+    model = new();
+    be = new(buf_mem);
+    host = new(host_mem, regions, model);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+  end
+
+  // Reset at start and on request
+  initial begin
+    rst_n = 1'b0;
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    forever begin
+      @(posedge clk);
+      if (reset_request != 0) begin
+        rst_n <= 1'b0;
+        repeat (reset_request) @(posedge clk);
+        reset_request = 0;
+        rst_n <= 1'b1;
+      end
+    end
+  end
+
+  // Test and closing line
+  initial begin
+    tb_tests tests;
+    @(posedge rst_n);
+    // the first-cycle access has its own test; the others start once the synchronizer is through
+    repeat (20) @(posedge clk);
+    tests = new();
+    tests.run(test_name);
+    finish_test();
+  end
+
+  // Watchdog on the whole run
+  always @(posedge clk) begin
+    if (stop_now) finish_test();
+    if (u_clk_if.cycle > knobs.max_cycles) begin
+      fail($sformatf("watchdog: test still running after %0d cycles", knobs.max_cycles));
+      finish_test();
+    end
+  end
+
+  // Ports stay quiet in reset
+  int unsigned reset_cycles;
+  bit reset_fault_seen;
+  always @(posedge clk) begin
+    if (!rst_n) reset_cycles <= reset_cycles + 1;
+    else reset_cycles <= 0;
+    if (!rst_n && reset_cycles >= 1) begin
+      automatic logic [4:0] axil = {s_axil_rsp.aw_ready, s_axil_rsp.w_ready, s_axil_rsp.b_valid, s_axil_rsp.ar_ready,
+                          s_axil_rsp.r_valid};
+      automatic logic [4:0] host = {m_axi_host_req.aw_valid, m_axi_host_req.w_valid, m_axi_host_req.b_ready,
+                          m_axi_host_req.ar_valid, m_axi_host_req.r_ready};
+      automatic logic [4:0] buffer = {m_axi_buf_req.aw_valid, m_axi_buf_req.w_valid, m_axi_buf_req.b_ready,
+                            m_axi_buf_req.ar_valid, m_axi_buf_req.r_ready};
+      automatic logic [1:0] backend = {be_req_valid, be_rsp_ready};
+      if ({axil, host, buffer, backend} !== '0 && !reset_fault_seen) begin
+        fail($sformatf("outputs not low in reset: s_axil %b, host %b, buffer %b, back end %b", axil, host, buffer,
+                       backend));
+        reset_fault_seen = 1;
+      end else checks_passed++;
+    end
+  end
+
+  // be_rsp is never held off for long
+  int unsigned rsp_wait;
+  always @(posedge clk) begin
+    if (rst_n && be_rsp_valid && !be_rsp_ready) rsp_wait <= rsp_wait + 1;
+    else rsp_wait <= 0;
+    if (rsp_wait == 64) fail("be_rsp_ready low for 64 cycles with a message waiting");
+  end
+
+  // Host r_ready and b_ready stay high once the block is out of reset
+  int unsigned out_of_reset;
+  bit ready_fault_seen;
+  always @(posedge clk) begin
+    if (!rst_n) out_of_reset <= 0;
+    else if (out_of_reset < 32) out_of_reset <= out_of_reset + 1;
+    if (out_of_reset == 32 && !(m_axi_host_req.r_ready && m_axi_host_req.b_ready && m_axi_buf_req.b_ready) &&
+        !ready_fault_seen) begin
+      fail($sformatf("low out of reset: host r_ready %b b_ready %b, buffer b_ready %b", m_axi_host_req.r_ready,
+                     m_axi_host_req.b_ready, m_axi_buf_req.b_ready));
+      ready_fault_seen = 1;
+    end
+  end
+
+  // Valid-ready handshakes hold their payload
+  property hold_until_ready(logic valid, logic ready, logic [1023:0] payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(payload);
+  endproperty
+
+  a_host_ar : assert property (hold_until_ready(m_axi_host_req.ar_valid, m_axi_host_rsp.ar_ready,
+                                               1024'(m_axi_host_req.ar)))
+  else fail("host AR changed before its handshake");
+  a_host_aw : assert property (hold_until_ready(m_axi_host_req.aw_valid, m_axi_host_rsp.aw_ready,
+                                               1024'(m_axi_host_req.aw)))
+  else fail("host AW changed before its handshake");
+  a_host_w : assert property (hold_until_ready(m_axi_host_req.w_valid, m_axi_host_rsp.w_ready,
+                                              1024'(m_axi_host_req.w)))
+  else fail("host W changed before its handshake");
+  a_buf_ar : assert property (hold_until_ready(m_axi_buf_req.ar_valid, m_axi_buf_rsp.ar_ready,
+                                              1024'(m_axi_buf_req.ar)))
+  else fail("buffer AR changed before its handshake");
+  a_buf_aw : assert property (hold_until_ready(m_axi_buf_req.aw_valid, m_axi_buf_rsp.aw_ready,
+                                              1024'(m_axi_buf_req.aw)))
+  else fail("buffer AW changed before its handshake");
+  a_buf_w : assert property (hold_until_ready(m_axi_buf_req.w_valid, m_axi_buf_rsp.w_ready,
+                                             1024'(m_axi_buf_req.w)))
+  else fail("buffer W changed before its handshake");
+  a_be_req : assert property (hold_until_ready(be_req_valid, be_req_ready, 1024'(be_req)))
+  else fail("be_req changed before its handshake");
+  a_axil_b : assert property (@(posedge clk) disable iff (!rst_n)
+                              s_axil_rsp.b_valid && !s_axil_req.b_ready |=> s_axil_rsp.b_valid)
+  else fail("s_axil B dropped before its handshake");
+  a_axil_r : assert property (@(posedge clk) disable iff (!rst_n)
+                              s_axil_rsp.r_valid && !s_axil_req.r_ready |=> s_axil_rsp.r_valid && $stable(s_axil_rsp.r_data))
+  else fail("s_axil R changed before its handshake");
+
+  task automatic finish_test();
+    $display("tb_top %s: %0d passed, %0d failed", test_name, checks_passed, checks_failed);
+    if (checks_failed != 0 || checks_passed == 0) $fatal(1, "tb_top %s failed", test_name);
+    $finish;
+  endtask
+
+endmodule

@@ -1,0 +1,132 @@
+// Shared handles, knobs and result counting
+
+virtual tb_clk_if vif;
+
+int unsigned checks_passed;
+int unsigned checks_failed;
+int unsigned errors_shown;
+string test_name = "none";
+bit stop_now;
+
+function automatic longint unsigned now();
+  return vif.cycle;
+endfunction
+
+task automatic wait_cycles(int unsigned n);
+  repeat (n) @(posedge vif.clk);
+endtask
+
+function automatic void fail(string msg);
+  checks_failed++;
+  if (errors_shown < 40) begin
+    $display("[%0d] ERROR %s", now(), msg);
+    errors_shown++;
+  end
+endfunction
+
+function automatic void check(bit ok, string msg);
+  if (ok) checks_passed++;
+  else fail(msg);
+endfunction
+
+function automatic void note(string msg);
+  $display("[%0d] %s", now(), msg);
+endfunction
+
+// Knobs that tests change before traffic starts
+class tb_knobs;
+  // host memory
+  int unsigned host_latency = 400;
+  int unsigned host_jitter = 0;
+  bit host_reorder = 1;
+  int unsigned host_ready_pct = 90;
+  int unsigned host_rvalid_pct = 100;
+  int unsigned host_bvalid_delay = 4;
+  int unsigned host_err_per_100k_beats = 0;
+
+  // data buffer
+  int unsigned buf_latency = 40;
+  int unsigned buf_ready_pct = 90;
+
+  // back end
+  int unsigned be_latency = 200;
+  int unsigned be_jitter = 0;
+  int unsigned be_ready_pct = 90;
+
+  // register port
+  int unsigned axil_gap_max = 2;
+
+  // watchdogs
+  longint unsigned max_cycles = 3_000_000;
+  longint unsigned stall_cycles = 60_000;
+
+  function void quiet();
+    host_jitter = 0;
+    host_ready_pct = 100;
+    host_rvalid_pct = 100;
+    buf_ready_pct = 100;
+    be_jitter = 0;
+    be_ready_pct = 100;
+    axil_gap_max = 0;
+  endfunction
+endclass
+
+tb_knobs knobs;
+
+// Error injection on one address range
+class tb_err_rule;
+  bit on_write;
+  bit on_buffer;
+  longint unsigned lo;
+  longint unsigned hi;
+  int count;
+  logic [1:0] resp;
+  int hits;
+
+  function new(bit on_write, bit on_buffer, longint unsigned lo, longint unsigned hi, int count,
+               logic [1:0] resp);
+    this.on_write = on_write;
+    this.on_buffer = on_buffer;
+    this.lo = lo;
+    this.hi = hi;
+    this.count = count;
+    this.resp = resp;
+  endfunction
+endclass
+
+tb_err_rule err_rules[$];
+
+function automatic void add_error(bit on_write, bit on_buffer, longint unsigned lo, longint unsigned hi, int count,
+                                  logic [1:0] resp);
+  tb_err_rule r = new(on_write, on_buffer, lo, hi, count, resp);
+  err_rules.push_back(r);
+endfunction
+
+function automatic logic [1:0] take_error(bit on_write, bit on_buffer, longint unsigned lo,
+                                          longint unsigned hi);
+  foreach (err_rules[i]) begin
+    tb_err_rule r = err_rules[i];
+    if (r.on_write == on_write && r.on_buffer == on_buffer && r.count > 0 && lo < r.hi &&
+        r.lo < hi) begin
+      r.count--;
+      r.hits++;
+      return r.resp;
+    end
+  end
+  return tnv_pkg::AxiRespOkay;
+endfunction
+
+function automatic bit [31:0] mix32(bit [63:0] x);
+  bit [63:0] h = x * 64'h9E37_79B9_7F4A_7C15;
+  h = h ^ (h >> 29);
+  h = h * 64'hBF58_476D_1CE4_E5B9;
+  return h[63:32] ^ h[31:0];
+endfunction
+
+// Port counters for measurements
+int unsigned host_r_beats;
+int unsigned host_w_beats;
+int unsigned host_ar_count;
+int unsigned host_aw_count;
+int unsigned buf_r_beats;
+int unsigned buf_w_beats;
