@@ -1,0 +1,9 @@
+-f rtl/tnv_common.f
+rtl/cmd/tnv_cmd_pkg.sv
+rtl/cmd/tnv_cmd_tags.sv
+rtl/cmd/tnv_cmd_fetch.sv
+rtl/cmd/tnv_cmd_decode.sv
+rtl/cmd/tnv_cmd_admin.sv
+rtl/cmd/tnv_cmd_event.sv
+rtl/cmd/tnv_cmd.sv
+dv/unit/cmd/tb_cmd.sv
