@@ -40,3 +40,5 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+include tools/synth.mk
