@@ -1,0 +1,751 @@
+// Directed testbench of tnv_cpl with a behavioral queue context model
+module tb_cpl;
+  import tnv_pkg::*;
+
+  localparam tnv_cfg_t Cfg = TNV_CLIENT;
+  localparam int NumCq = 4;
+  localparam int CqSize = 16;
+  localparam int ResultLatency = 5;
+  localparam int WatchdogCycles = 200000;
+  localparam int MaxCyclesPerCpl = 4;
+  localparam logic [63:0] CqBase = 64'h0000_0001_0000_0000;
+  localparam logic [63:0] MsgBase = 64'h0000_0002_FEE0_0000;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+
+  // DUT ports
+  tnv_fn_ctl_t fn_ctl[Cfg.num_fn];
+  logic [Cfg.num_fn-1:0] ctrl_reset;
+  logic cmd_cpl_valid;
+  logic cmd_cpl_ready;
+  tnv_cpl_req_t cmd_cpl;
+  logic be_cpl_valid;
+  logic be_cpl_ready;
+  tnv_cpl_req_t be_cpl;
+  logic tagtab_valid;
+  tnv_tagtab_t tagtab;
+  logic tag_free_valid;
+  logic [TagW-1:0] tag_free;
+  logic qop_valid;
+  logic qop_ready;
+  tnv_qop_t qop;
+  logic qres_valid;
+  tnv_qres_t qres;
+  logic hwr_valid;
+  logic hwr_ready;
+  tnv_hwr_req_t hwr_req;
+  logic hwr_rsp_valid;
+  tnv_hwr_rsp_t hwr_rsp;
+  logic mmio_valid;
+  logic mmio_ready;
+  tnv_mmio_req_t mmio_req;
+  logic mmio_rsp_valid;
+  tnv_mmio_rsp_t mmio_rsp;
+  logic msix_ctl_valid;
+  logic [FnW-1:0] msix_ctl_fn;
+  tnv_be_msix_t msix_ctl;
+  logic cfs_set_valid;
+  logic [FnW-1:0] cfs_set_fn;
+
+  tnv_cpl #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fn_ctl(fn_ctl),
+      .ctrl_reset(ctrl_reset),
+      .cmd_cpl_valid(cmd_cpl_valid),
+      .cmd_cpl_ready(cmd_cpl_ready),
+      .cmd_cpl(cmd_cpl),
+      .be_cpl_valid(be_cpl_valid),
+      .be_cpl_ready(be_cpl_ready),
+      .be_cpl(be_cpl),
+      .tagtab_valid(tagtab_valid),
+      .tagtab(tagtab),
+      .tag_free_valid(tag_free_valid),
+      .tag_free(tag_free),
+      .qop_valid(qop_valid),
+      .qop_ready(qop_ready),
+      .qop(qop),
+      .qres_valid(qres_valid),
+      .qres(qres),
+      .hwr_valid(hwr_valid),
+      .hwr_ready(hwr_ready),
+      .hwr_req(hwr_req),
+      .hwr_rsp_valid(hwr_rsp_valid),
+      .hwr_rsp(hwr_rsp),
+      .mmio_valid(mmio_valid),
+      .mmio_ready(mmio_ready),
+      .mmio_req(mmio_req),
+      .mmio_rsp_valid(mmio_rsp_valid),
+      .mmio_rsp(mmio_rsp),
+      .msix_ctl_valid(msix_ctl_valid),
+      .msix_ctl_fn(msix_ctl_fn),
+      .msix_ctl(msix_ctl),
+      .cfs_set_valid(cfs_set_valid),
+      .cfs_set_fn(cfs_set_fn)
+  );
+
+  // Scoreboard totals
+  int checks_failed;
+  int tests_passed;
+  int tests_failed;
+
+  function automatic void check(input bit cond, input string what);
+    if (!cond) begin
+      checks_failed++;
+      $error("tb_cpl: %s", what);
+    end
+  endfunction
+
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $error("tb_cpl: watchdog expired at cycle %0d", cycle);
+      $display("tb_cpl: %0d passed, %0d failed", tests_passed, tests_failed + 1);
+      $fatal(1, "tb_cpl: hung");
+    end
+  end
+
+  // Queue context model: CQ q is fed by SQ q, results come back in order
+  typedef struct {
+    tnv_qres_t res;
+    longint due;
+  } result_t;
+
+  typedef struct {
+    int cq;
+    logic [QidW-1:0] sq;
+    logic [15:0] sqhd;
+    logic phase;
+    logic [TagW-1:0] tag;
+  } posted_t;
+
+  result_t results[$];
+  posted_t posted[logic [63:0]];
+  int cq_tail[NumCq];
+  int cq_used[NumCq];
+  int cq_reserved[NumCq];
+  logic cq_phase[NumCq];
+  logic cq_ien[NumCq];
+  logic [15:0] sq_head[NumCq];
+  int qop_ready_pct;
+  int posts_seen;
+  int reserves_seen;
+
+  function automatic int cq_credit(input int c);
+    return CqSize - 1 - cq_used[c] - cq_reserved[c];
+  endfunction
+
+  function automatic tnv_qres_t apply_op(input tnv_qop_t op);
+    tnv_qres_t r;
+    int c;
+    r = '0;
+    r.src = QsrcCpl;
+    r.op = op.op;
+    r.sq = op.sq;
+    r.tag = op.tag;
+    c = int'(op.sq);
+    r.cq = QidW'(c);
+    if (c >= NumCq) begin
+      r.err = QerrNoQueue;
+      return r;
+    end
+    if (op.op == QopReserve) begin
+      reserves_seen++;
+      if (cq_credit(c) == 0) begin
+        r.err = QerrCqFull;
+      end else begin
+        cq_reserved[c]++;
+        r.err = QerrNone;
+      end
+      r.cq_credit = QcntW'(cq_credit(c));
+    end else if (op.op == QopPost) begin
+      posts_seen++;
+      if (cq_reserved[c] == 0) begin
+        checks_failed++;
+        $error("tb_cpl: POST on CQ %0d without a reservation", c);
+      end else begin
+        cq_reserved[c]--;
+      end
+      r.err = QerrNone;
+      r.addr = CqBase + 64'(c) * 64'h1000 + 64'(cq_tail[c]) * 16;
+      r.slot = QptrW'(cq_tail[c]);
+      r.phase = cq_phase[c];
+      r.sqhd = sq_head[c];
+      r.vec = VecW'(c);
+      r.ien = cq_ien[c];
+      r.fn = '0;
+      posted[r.addr] = '{cq: c, sq: op.sq, sqhd: sq_head[c], phase: cq_phase[c], tag: op.tag};
+      cq_used[c]++;
+      cq_tail[c]++;
+      if (cq_tail[c] == CqSize) begin
+        cq_tail[c] = 0;
+        cq_phase[c] = !cq_phase[c];
+      end
+      r.cq_credit = QcntW'(cq_credit(c));
+    end else begin
+      checks_failed++;
+      $error("tb_cpl: unexpected operation %s", op.op.name());
+    end
+    return r;
+  endfunction
+
+  // A CQ head doorbell from the host, seen as a result of the register unit
+  function automatic void release_cq(input int c, input int n);
+    tnv_qres_t r;
+    cq_used[c] -= n;
+    r = '0;
+    r.src = QsrcRegs;
+    r.op = QopCqDoorbell;
+    r.err = QerrNone;
+    r.cq = QidW'(c);
+    r.cq_credit = QcntW'(cq_credit(c));
+    results.push_back('{res: r, due: cycle + 1});
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qop_ready <= 1'b0;
+      qres_valid <= 1'b0;
+      qres <= '0;
+    end else begin
+      if (qop_valid && qop_ready) begin
+        results.push_back('{res: apply_op(qop), due: cycle + ResultLatency});
+      end
+      qop_ready <= ($urandom_range(99) < qop_ready_pct);
+      if (results.size() > 0 && results[0].due <= cycle) begin
+        qres_valid <= 1'b1;
+        qres <= results.pop_front().res;
+      end else begin
+        qres_valid <= 1'b0;
+        qres <= '0;
+      end
+    end
+  end
+
+  // Requests the testbench expects to see completed
+  typedef struct {
+    tnv_cpl_req_t req;
+    logic [QidW-1:0] sq;
+    logic [CidW-1:0] cid;
+  } expect_t;
+
+  expect_t by_tag[int];
+  expect_t aer_req;
+  bit aer_live;
+  bit tag_out[int];
+  int tags_freed;
+  int cqes_seen;
+  int msgs_seen;
+  int msg_expect[NumCq];
+  bit pend_model[NumCq];
+  bit vec_masked[NumCq];
+  bit msix_on;
+  bit fn_masked;
+  bit auto_release;
+  int hwr_ready_pct;
+  logic [31:0] msg_data[NumCq];
+
+  tnv_cpl_req_t cmd_q[$];
+  tnv_cpl_req_t be_q[$];
+  tnv_tagtab_t tt_q[$];
+  bit tt_done[int];
+  int hwr_err_at;
+  int rsp_delay[$];
+  tnv_hwr_rsp_t rsp_q[$];
+  int cfs_pulses;
+
+  function automatic bit can_present(input tnv_cpl_req_t r);
+    return !r.has_tag || (tt_done.exists(int'(r.tag)) && tt_done[int'(r.tag)]);
+  endfunction
+
+  // Tag table writes and completion requests. A request is shown once its
+  // tag table write is done, which may be in the same cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_cpl_valid <= 1'b0;
+      cmd_cpl <= '0;
+      be_cpl_valid <= 1'b0;
+      be_cpl <= '0;
+      tagtab_valid <= 1'b0;
+      tagtab <= '0;
+    end else begin
+      if (cmd_cpl_valid && cmd_cpl_ready) begin
+        tt_done[int'(cmd_q[0].tag)] = 1'b0;
+        void'(cmd_q.pop_front());
+      end
+      if (be_cpl_valid && be_cpl_ready) begin
+        tt_done[int'(be_q[0].tag)] = 1'b0;
+        void'(be_q.pop_front());
+      end
+
+      if (tt_q.size() > 0) begin
+        tagtab_valid <= 1'b1;
+        tagtab <= tt_q[0];
+        tt_done[int'(tt_q[0].tag)] = 1'b1;
+        void'(tt_q.pop_front());
+      end else begin
+        tagtab_valid <= 1'b0;
+      end
+
+      if (cmd_q.size() > 0 && can_present(cmd_q[0])) begin
+        cmd_cpl_valid <= 1'b1;
+        cmd_cpl <= cmd_q[0];
+      end else begin
+        cmd_cpl_valid <= 1'b0;
+      end
+      if (be_q.size() > 0 && can_present(be_q[0])) begin
+        be_cpl_valid <= 1'b1;
+        be_cpl <= be_q[0];
+      end else begin
+        be_cpl_valid <= 1'b0;
+      end
+
+      if (cfs_set_valid) begin
+        cfs_pulses++;
+        check(cfs_set_fn == '0, "CFS function");
+      end
+    end
+  end
+
+  // Tags come back once each
+  always @(posedge clk) begin
+    if (rst_n && tag_free_valid) begin
+      check(tag_out.exists(int'(tag_free)) && tag_out[int'(tag_free)],
+            $sformatf("tag %0d freed but not outstanding", tag_free));
+      tag_out[int'(tag_free)] = 1'b0;
+      tags_freed++;
+    end
+  end
+
+  // Host write sink and checker
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hwr_ready <= 1'b0;
+      hwr_rsp_valid <= 1'b0;
+      hwr_rsp <= '0;
+    end else begin
+      hwr_ready <= ($urandom_range(99) < hwr_ready_pct);
+      if (hwr_valid && hwr_ready) begin
+        rsp_q.push_back('{msi: hwr_req.msi, fn: hwr_req.fn, err: (hwr_err_at == cqes_seen + msgs_seen)});
+        rsp_delay.push_back(int'(cycle) + 3);
+        if (!hwr_req.msi) check_cqe(hwr_req);
+        else check_msg(hwr_req);
+      end
+      if (rsp_q.size() > 0 && rsp_delay[0] <= int'(cycle)) begin
+        hwr_rsp_valid <= 1'b1;
+        hwr_rsp <= rsp_q.pop_front();
+        void'(rsp_delay.pop_front());
+      end else begin
+        hwr_rsp_valid <= 1'b0;
+      end
+    end
+  end
+
+  function automatic void check_cqe(input tnv_hwr_req_t w);
+    tnv_cqe_t e;
+    posted_t p;
+    expect_t x;
+    e = tnv_cqe_t'(w.data);
+    cqes_seen++;
+    if (!posted.exists(w.addr)) begin
+      checks_failed++;
+      $error("tb_cpl: entry at %h was never posted", w.addr);
+      return;
+    end
+    p = posted[w.addr];
+    posted.delete(w.addr);
+    if (aer_live && p.sq == aer_req.sq && e.cid == aer_req.cid && p.tag == '0) begin
+      x = aer_req;
+      aer_live = 1'b0;
+    end else if (by_tag.exists(int'(p.tag))) begin
+      x = by_tag[int'(p.tag)];
+      by_tag.delete(int'(p.tag));
+    end else begin
+      checks_failed++;
+      $error("tb_cpl: entry at %h for tag %0d matches no request", w.addr, p.tag);
+      return;
+    end
+    check(e.cid == x.cid, $sformatf("CID %h, expected %h", e.cid, x.cid));
+    check(e.sqid == 16'(x.sq), $sformatf("SQID %h, expected %h", e.sqid, x.sq));
+    check(e.sqhd == p.sqhd, $sformatf("SQHD %h, expected %h", e.sqhd, p.sqhd));
+    check(e.phase == p.phase, "phase");
+    check(e.dw0 == x.req.dw0, "DW0");
+    check(e.dw1 == '0, "DW1");
+    check(e.status == x.req.status, "status");
+    check(w.fn == '0, "entry function");
+    if (cq_ien[p.cq] && msix_on) begin
+      if (fn_masked || vec_masked[p.cq]) pend_model[p.cq] = 1'b1;
+      else msg_expect[p.cq]++;
+    end
+    if (auto_release) release_cq(p.cq, 1);
+  endfunction
+
+  function automatic void check_msg(input tnv_hwr_req_t w);
+    int v;
+    msgs_seen++;
+    v = int'((w.addr - MsgBase) >> 4);
+    if (v < 0 || v >= NumCq || w.addr != MsgBase + 64'(v) * 16) begin
+      checks_failed++;
+      $error("tb_cpl: message to unexpected address %h", w.addr);
+      return;
+    end
+    check(w.data[31:0] == msg_data[v], $sformatf("message data of vector %0d", v));
+    check(w.data[CqeW-1:32] == '0, "message upper data");
+    check(msg_expect[v] > 0, $sformatf("message for vector %0d without a due entry", v));
+    if (msg_expect[v] > 0) msg_expect[v]--;
+  endfunction
+
+  // Register access through the MMIO channel
+  task automatic mmio(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                      output logic [31:0] rdata);
+    @(posedge clk);
+    mmio_valid <= 1'b1;
+    mmio_req <= '{fn: '0, addr: addr, write: write, wdata: wdata, wstrb: write ? 4'hF : 4'h0};
+    do @(posedge clk); while (!mmio_ready);
+    mmio_valid <= 1'b0;
+    while (!mmio_rsp_valid) @(posedge clk);
+    rdata = mmio_rsp.rdata;
+    check(!mmio_rsp.err, "MMIO error");
+  endtask
+
+  task automatic mmio_write(input logic [15:0] addr, input logic [31:0] wdata);
+    logic [31:0] unused;
+    mmio(1'b1, addr, wdata, unused);
+  endtask
+
+  task automatic mmio_read(input logic [15:0] addr, output logic [31:0] rdata);
+    mmio(1'b0, addr, '0, rdata);
+  endtask
+
+  task automatic set_mask(input int v, input bit m);
+    vec_masked[v] = m;
+    mmio_write(16'h400C + 16'(v * 16), {31'h0, m});
+  endtask
+
+  task automatic send_msix_ctl(input bit enable, input bit mask);
+    @(posedge clk);
+    msix_ctl_valid <= 1'b1;
+    msix_ctl_fn <= '0;
+    msix_ctl <= '0;
+    msix_ctl.msix_enable <= enable;
+    msix_ctl.fn_mask <= mask;
+    @(posedge clk);
+    msix_ctl_valid <= 1'b0;
+    msix_on = enable;
+    fn_masked = mask;
+  endtask
+
+  // One command completion; the tag's CQ entry was reserved at fetch
+  int next_tag;
+  int next_cid;
+
+  task automatic complete_cmd(input int c, input bit from_be, input bit same_cycle);
+    tnv_cpl_req_t r;
+    expect_t x;
+    int t;
+    while (cq_credit(c) == 0) @(posedge clk);
+    cq_reserved[c]++;
+    t = next_tag;
+    next_tag = (next_tag + 1) % Cfg.num_tags;
+    while (tag_out.exists(t) && tag_out[t]) @(posedge clk);
+    r = '0;
+    r.has_tag = 1'b1;
+    r.tag = TagW'(t);
+    r.dw0 = $urandom();
+    r.status = tnv_status_t'($urandom_range(0, 32767));
+    x.req = r;
+    x.sq = QidW'(c);
+    x.cid = CidW'(next_cid);
+    next_cid++;
+    by_tag[t] = x;
+    tag_out[t] = 1'b1;
+    tt_q.push_back('{tag: TagW'(t), sq: QidW'(c), cid: x.cid, fn: '0});
+    if (!same_cycle) begin
+      while (tt_q.size() > 0) @(posedge clk);
+      @(posedge clk);
+    end
+    if (from_be) be_q.push_back(r);
+    else cmd_q.push_back(r);
+  endtask
+
+  task automatic send_aer(input int cid);
+    tnv_cpl_req_t r;
+    r = '0;
+    r.has_tag = 1'b0;
+    r.reserve = 1'b1;
+    r.sq = '0;
+    r.cid = CidW'(cid);
+    r.fn = '0;
+    r.dw0 = 32'h0001_0000 | 32'(cid);
+    r.status = '0;
+    aer_req.req = r;
+    aer_req.sq = '0;
+    aer_req.cid = CidW'(cid);
+    aer_live = 1'b1;
+    cmd_q.push_back(r);
+  endtask
+
+  task automatic wait_idle();
+    int quiet;
+    quiet = 0;
+    while (quiet < 40) begin
+      @(posedge clk);
+      if (cmd_q.size() == 0 && be_q.size() == 0 && !qop_valid && results.size() == 0
+          && !hwr_valid) quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  function automatic bit all_messages_done();
+    for (int v = 0; v < NumCq; v++) if (msg_expect[v] != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic finish_test(input string name, input int failed_before);
+    if (checks_failed == failed_before) begin
+      tests_passed++;
+      $display("tb_cpl: PASS %s", name);
+    end else begin
+      tests_failed++;
+      $display("tb_cpl: FAIL %s", name);
+    end
+  endtask
+
+  // Tests
+  initial begin
+    int fails_at_start;
+    logic [31:0] rd;
+    longint start;
+    int n;
+
+    cycle = 0;
+    rst_n = 1'b0;
+    ctrl_reset = '0;
+    fn_ctl[0] = '{en: 1'b1, rdy: 1'b1, ams: '0, iosqes: 4'd6, iocqes: 4'd4, shn: '0};
+    cfs_pulses = 0;
+    mmio_valid = 1'b0;
+    mmio_req = '0;
+    msix_ctl_valid = 1'b0;
+    msix_ctl_fn = '0;
+    msix_ctl = '0;
+    qop_ready_pct = 70;
+    hwr_ready_pct = 70;
+    hwr_err_at = -1;
+    auto_release = 1'b1;
+    next_tag = 0;
+    next_cid = 16'h100;
+    for (int c = 0; c < NumCq; c++) begin
+      cq_tail[c] = 0;
+      cq_used[c] = 0;
+      cq_reserved[c] = 0;
+      cq_phase[c] = 1'b1;
+      cq_ien[c] = 1'b1;
+      sq_head[c] = 16'(c * 3 + 1);
+      msg_data[c] = 32'hD000 + 32'(c);
+      msg_expect[c] = 0;
+      pend_model[c] = 1'b0;
+      vec_masked[c] = 1'b1;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // MSI-X table set-up; the first access waits for the reset sweep
+    fails_at_start = checks_failed;
+    for (int v = 0; v < NumCq; v++) begin
+      mmio_write(16'h4000 + 16'(v * 16), MsgBase[31:0] + 32'(v * 16));
+      mmio_write(16'h4004 + 16'(v * 16), MsgBase[63:32]);
+      mmio_write(16'h4008 + 16'(v * 16), msg_data[v]);
+      mmio_read(16'h400C + 16'(v * 16), rd);
+      check(rd == 32'h1, "vector control resets masked");
+      set_mask(v, 1'b0);
+    end
+    for (int v = 0; v < NumCq; v++) begin
+      mmio_read(16'h4000 + 16'(v * 16), rd);
+      check(rd == MsgBase[31:0] + 32'(v * 16), "address low readback");
+      mmio_read(16'h4004 + 16'(v * 16), rd);
+      check(rd == MsgBase[63:32], "address high readback");
+      mmio_read(16'h4008 + 16'(v * 16), rd);
+      check(rd == msg_data[v], "data readback");
+      mmio_read(16'h400C + 16'(v * 16), rd);
+      check(rd == 32'h0, "vector control readback");
+    end
+    mmio_read(16'h4000 + 16'(70 * 16), rd);
+    check(rd == 32'h0, "unowned vector reads 0");
+    mmio_read(16'h6000, rd);
+    check(rd == 32'h0, "PBA starts clear");
+    finish_test("msix_table", fails_at_start);
+
+    send_msix_ctl(1'b1, 1'b0);
+
+    // Completions from both sources on three CQs with back-pressure
+    fails_at_start = checks_failed;
+    for (int i = 0; i < 64; i++) complete_cmd(1 + (i % 3), i[0], 1'b0);
+    wait_idle();
+    check(by_tag.num() == 0, $sformatf("%0d completions missing", by_tag.num()));
+    check(all_messages_done(), "messages missing");
+    finish_test("basic", fails_at_start);
+
+    // Tag table written in the cycle of the request
+    fails_at_start = checks_failed;
+    for (int i = 0; i < 8; i++) complete_cmd(1, 1'b0, 1'b1);
+    wait_idle();
+    check(by_tag.num() == 0, "completions missing with same-cycle tag table write");
+    finish_test("tagtab_bypass", fails_at_start);
+
+    // Masked vector: pending bit, then one message at unmask
+    fails_at_start = checks_failed;
+    set_mask(2, 1'b1);
+    for (int i = 0; i < 3; i++) complete_cmd(2, 1'b0, 1'b0);
+    wait_idle();
+    check(msg_expect[2] == 0, "no message while masked");
+    mmio_read(16'h6000, rd);
+    check(rd == 32'h4, $sformatf("PBA %h, expected bit 2", rd));
+    msg_expect[2] = 1;
+    pend_model[2] = 1'b0;
+    set_mask(2, 1'b0);
+    wait_idle();
+    check(msg_expect[2] == 0, "pending message sent at unmask");
+    mmio_read(16'h6000, rd);
+    check(rd == 32'h0, "PBA clear after unmask");
+    finish_test("vector_mask", fails_at_start);
+
+    // Function mask
+    fails_at_start = checks_failed;
+    send_msix_ctl(1'b1, 1'b1);
+    complete_cmd(1, 1'b1, 1'b0);
+    wait_idle();
+    mmio_read(16'h6000, rd);
+    check(rd == 32'h2, $sformatf("PBA %h, expected bit 1", rd));
+    msg_expect[1] = 1;
+    send_msix_ctl(1'b1, 1'b0);
+    wait_idle();
+    check(msg_expect[1] == 0, "pending message sent at function unmask");
+    finish_test("function_mask", fails_at_start);
+
+    // MSI-X disabled: nothing sent and nothing set
+    fails_at_start = checks_failed;
+    send_msix_ctl(1'b0, 1'b0);
+    for (int i = 0; i < 2; i++) complete_cmd(3, 1'b0, 1'b0);
+    wait_idle();
+    mmio_read(16'h6000, rd);
+    check(rd == 32'h0, "no pending bit with MSI-X disabled");
+    send_msix_ctl(1'b1, 1'b0);
+    wait_idle();
+    check(all_messages_done(), "no stray messages");
+    finish_test("msix_disabled", fails_at_start);
+
+    // AER on a full admin CQ parks and lets other CQs run
+    fails_at_start = checks_failed;
+    auto_release = 1'b0;
+    while (cq_credit(0) > 0) complete_cmd(0, 1'b0, 1'b0);
+    wait_idle();
+    check(cq_credit(0) == 0, "admin CQ filled");
+    send_aer(16'h0AE1);
+    repeat (30) @(posedge clk);
+    n = cqes_seen;
+    auto_release = 1'b1;
+    for (int i = 0; i < 6; i++) complete_cmd(1, 1'b1, 1'b0);
+    wait_idle();
+    check(cqes_seen == n + 6, "other CQ completed while the AER was parked");
+    check(aer_live, "AER not posted into a full CQ");
+    release_cq(0, 1);
+    wait_idle();
+    check(!aer_live, "AER posted after credit returned");
+    release_cq(0, cq_used[0]);
+    finish_test("aer_park", fails_at_start);
+
+    // Completions of a function that is not ready are dropped
+    fails_at_start = checks_failed;
+    fn_ctl[0].rdy = 1'b0;
+    n = cqes_seen;
+    for (int i = 0; i < 3; i++) complete_cmd(2, 1'b0, 1'b0);
+    wait_idle();
+    check(cqes_seen == n, "no entry for a function that is not ready");
+    for (int t = 0; t < Cfg.num_tags; t++) begin
+      if (tag_out.exists(t)) check(!tag_out[t], $sformatf("tag %0d not freed", t));
+    end
+    by_tag.delete();
+    for (int c = 0; c < NumCq; c++) begin
+      cq_reserved[c] = 0;
+    end
+    fn_ctl[0].rdy = 1'b1;
+    finish_test("not_ready_drop", fails_at_start);
+
+    // A parked AER is discarded by a controller reset
+    fails_at_start = checks_failed;
+    auto_release = 1'b0;
+    while (cq_credit(0) > 0) complete_cmd(0, 1'b0, 1'b0);
+    wait_idle();
+    send_aer(16'h0AE2);
+    repeat (30) @(posedge clk);
+    n = reserves_seen;
+    @(posedge clk);
+    ctrl_reset[0] <= 1'b1;
+    fn_ctl[0].en <= 1'b0;
+    @(posedge clk);
+    ctrl_reset[0] <= 1'b0;
+    repeat (20) @(posedge clk);
+    fn_ctl[0].en <= 1'b1;
+    release_cq(0, 1);
+    n = cqes_seen;
+    wait_idle();
+    check(cqes_seen == n, "no entry for the discarded AER");
+    aer_live = 1'b0;
+    release_cq(0, cq_used[0]);
+    auto_release = 1'b1;
+    finish_test("reset_discards_aer", fails_at_start);
+
+    // Error response to a host write sets CFS of its function
+    fails_at_start = checks_failed;
+    hwr_err_at = cqes_seen + msgs_seen;
+    n = cfs_pulses;
+    complete_cmd(1, 1'b0, 1'b0);
+    wait_idle();
+    check(cfs_pulses == n + 1, "CFS set once on a write error");
+    hwr_err_at = -1;
+    finish_test("write_error_cfs", fails_at_start);
+
+    // Throughput with no back-pressure
+    fails_at_start = checks_failed;
+    qop_ready_pct = 100;
+    hwr_ready_pct = 100;
+    wait_idle();
+    n = tags_freed;
+    start = cycle;
+    for (int i = 0; i < 240; i++) begin
+      cq_reserved[1 + (i % 3)]++;
+      by_tag[next_tag] = '{req: '{has_tag: 1'b1, tag: TagW'(next_tag), sq: '0, cid: '0, fn: '0,
+                                  reserve: 1'b0, dw0: 32'(i), status: '0},
+                           sq: QidW'(1 + (i % 3)), cid: CidW'(i)};
+      tag_out[next_tag] = 1'b1;
+      tt_q.push_back('{tag: TagW'(next_tag), sq: QidW'(1 + (i % 3)), cid: CidW'(i), fn: '0});
+      if (i[0]) be_q.push_back(by_tag[next_tag].req);
+      else cmd_q.push_back(by_tag[next_tag].req);
+      next_tag = (next_tag + 1) % Cfg.num_tags;
+    end
+    while (tags_freed < n + 240) @(posedge clk);
+    wait_idle();
+    $display("tb_cpl: %0d completions in %0d cycles", 240, cycle - start);
+    check((cycle - start - 40) <= 240 * MaxCyclesPerCpl,
+          $sformatf("%0d cycles for 240 completions", cycle - start - 40));
+    check(by_tag.num() == 0, "throughput completions missing");
+    check(all_messages_done(), "throughput messages missing");
+    finish_test("throughput", fails_at_start);
+
+    check(posted.num() == 0, "posted entries never written");
+    $display("tb_cpl: %0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0 || checks_failed != 0) $fatal(1, "tb_cpl: failures");
+    $finish;
+  end
+
+endmodule
