@@ -14,6 +14,7 @@ rtl/cmd/tnv_cmd_event.sv
 rtl/cmd/tnv_cmd.sv
 rtl/be/tnv_be_queue.sv
 rtl/be/tnv_be.sv
+rtl/dptr/tnv_dptr_chan.sv
 rtl/dptr/tnv_dptr.sv
 rtl/dma/tnv_dma_rd.sv
 rtl/dma/tnv_dma.sv

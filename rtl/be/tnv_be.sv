@@ -355,11 +355,17 @@ module tnv_be
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rsp_take && (be_rsp.kind == BeNsConfig)) ns_wr <= be_rsp.payload.ns;
-    if (rsp_take && (be_rsp.kind == BeMsixControl)) begin
-      msix_ctl_fn <= be_rsp.fn;
-      msix_ctl <= be_rsp.payload.msix;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ns_wr <= '0;
+      msix_ctl_fn <= '0;
+      msix_ctl <= '0;
+    end else begin
+      if (rsp_take && (be_rsp.kind == BeNsConfig)) ns_wr <= be_rsp.payload.ns;
+      if (rsp_take && (be_rsp.kind == BeMsixControl)) begin
+        msix_ctl_fn <= be_rsp.fn;
+        msix_ctl <= be_rsp.payload.msix;
+      end
     end
   end
 

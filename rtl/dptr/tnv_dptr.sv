@@ -1,3 +1,9 @@
+// Data pointer walks. Each granted transfer takes one of the walk contexts,
+// which turns PRP1, PRP2 and the PRP list into one host segment per memory
+// page, in transfer order. A walk reads its list through the host read engine
+// into four beat slots of its own and refills while two are free. One shared
+// two-stage step engine advances one walk a cycle, and two channel stages hand
+// the segments to the movers, one walk at a time per channel.
 module tnv_dptr
   import tnv_pkg::*;
 #(
@@ -23,14 +29,696 @@ module tnv_dptr
     output tnv_seg_t b2h_seg,
     output tnv_xfer_t b2h_xfer
 );
-  assign xfer_ready = 1'b0;
-  assign drd_req_valid = 1'b0;
-  assign drd_req = '0;
-  assign drd_beat_ready = 1'b1;
-  assign h2b_seg_valid = 1'b0;
-  assign h2b_seg = '0;
-  assign h2b_xfer = '0;
-  assign b2h_seg_valid = 1'b0;
-  assign b2h_seg = '0;
-  assign b2h_xfer = '0;
+
+  localparam int unsigned NumWalks = Cfg.num_walks;
+  localparam int unsigned NumFn = Cfg.num_fn;
+  localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
+  // A lone function holds up no other, so the single-function build lets it
+  // use every walk.
+  localparam int unsigned WalksPerFn = (NumFn > 1) ? 8 : NumWalks;
+  localparam int unsigned FnCountW = $clog2(WalksPerFn + 1);
+  localparam int unsigned Slots = 4;
+  localparam int unsigned SlotW = 2;
+  localparam int unsigned SlotCountW = 3;
+  localparam int unsigned EntryBits = 64;
+  localparam int unsigned EntryW = 3;
+  localparam int unsigned PageW = 12;
+  localparam int unsigned PageBytes = 1 << PageW;
+  localparam int unsigned PageEntries = PageBytes / 8;
+  localparam int unsigned ListW = 10;
+  localparam int unsigned PagesW = LenW - PageW;
+  localparam int unsigned RamDepth = NumWalks * Slots;
+
+  typedef enum logic [2:0] {
+    WalkFirst = 3'd0,
+    WalkSecond = 3'd1,
+    WalkList = 3'd2,
+    WalkError = 3'd3,
+    WalkEnd = 3'd4
+  } walk_state_e;
+
+  function automatic tnv_status_t generic_status(input logic [7:0] sc);
+    tnv_status_t s;
+    s = '0;
+    s.sct = SctGeneric;
+    s.sc = sc;
+    return s;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the client build has one function and ignores fn
+  function automatic logic [FnIdxW-1:0] fn_index(input logic [FnW-1:0] fn);
+    return (NumFn > 1) ? FnIdxW'(fn) : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Walk contexts
+  logic [NumWalks-1:0] active_q;
+  walk_state_e state_q[NumWalks];
+  tnv_xfer_t xfer_q[NumWalks];
+  tnv_status_t error_q[NumWalks];
+  logic [LenW-1:0] remaining_q[NumWalks];
+  logic [PagesW-1:0] entries_left_q[NumWalks];
+  logic [ListW-1:0] page_left_q[NumWalks];
+  logic [HaddrW-1:3] fetch_addr_q[NumWalks];
+  logic [ListW-1:0] fetch_left_q[NumWalks];
+  logic [SlotW-1:0] head_q[NumWalks];
+  logic [SlotW-1:0] tail_q[NumWalks];
+  logic [SlotCountW-1:0] used_q[NumWalks];
+  logic [SlotCountW-1:0] pending_q[NumWalks];
+  logic [EntryW-1:0] slot_next_q[NumWalks][Slots];
+  logic [EntryW-1:0] slot_last_q[NumWalks][Slots];
+  logic [Slots-1:0] slot_err_q[NumWalks];
+  logic [NumWalks-1:0] started_q;
+  logic [NumWalks-1:0] finished_q;
+  logic [NumWalks-1:0] seg_valid_q;
+  tnv_seg_t seg_q[NumWalks];
+  logic [FnCountW-1:0] fn_count_q[NumFn];
+
+  logic [NumWalks-1:0] is_h2b;
+  logic [NumWalks-1:0] h2b_take;
+  logic [NumWalks-1:0] b2h_take;
+  logic h2b_last_valid;
+  logic [WalkW-1:0] h2b_last_walk;
+  logic b2h_last_valid;
+  logic [WalkW-1:0] b2h_last_walk;
+  logic enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= 1'b1;
+    end
+  end
+
+  // Walk start
+  logic [NumWalks-1:0] free_walks;
+  logic [WalkW-1:0] free_walk;
+  logic start_take;
+  logic start_valid_q;
+  logic [WalkW-1:0] start_walk_q;
+  tnv_xfer_t start_xfer_q;
+
+  assign free_walks = ~active_q;
+
+  always_comb begin
+    free_walk = '0;
+    for (int i = NumWalks - 1; i >= 0; i--) begin
+      if (free_walks[i]) free_walk = WalkW'(i);
+    end
+  end
+
+  assign xfer_ready = enable_q && (free_walks != '0) && (fn_count_q[fn_index(
+      xfer.fn
+  )] < FnCountW'(WalksPerFn));
+  assign start_take = xfer_valid && xfer_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_valid_q <= 1'b0;
+      start_walk_q  <= '0;
+    end else begin
+      start_valid_q <= start_take;
+      if (start_take) start_walk_q <= free_walk;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_take) start_xfer_q <= xfer;
+  end
+
+  // First look at the pointers, one cycle after the start
+  logic [PageW-1:0] start_offset;
+  logic [PagesW-1:0] start_span_pages;
+  logic [PageW-1:0] unused_span_offset;
+  logic [PagesW-1:0] start_entries;
+  logic [ListW-1:0] start_list_room;
+  logic [ListW-1:0] start_list_entries;
+  logic start_uses_list;
+  logic start_list_bad;
+  walk_state_e start_state;
+  tnv_status_t start_error;
+
+  assign start_offset = start_xfer_q.dptr1[PageW-1:0];
+  assign {start_span_pages, unused_span_offset} = start_xfer_q.len + LenW'(start_offset) - 1'b1;
+  assign start_entries = (start_xfer_q.len == '0) ? '0 : start_span_pages;
+  assign start_uses_list = (start_entries > PagesW'(1));
+  assign start_list_bad = (start_xfer_q.dptr2[2:0] != '0);
+  assign start_list_room = ListW'(PageEntries) - ListW'(start_xfer_q.dptr2[PageW-1:3]);
+  assign start_list_entries = (start_entries > PagesW'(start_list_room)) ? start_list_room :
+      ListW'(start_entries);
+
+  always_comb begin
+    start_state = WalkFirst;
+    start_error = '0;
+    if (start_xfer_q.psdt != 2'b00) begin
+      start_state = WalkError;
+      start_error = generic_status(ScInvalidField);
+    end else if (start_xfer_q.dptr1[1:0] != '0) begin
+      start_state = WalkError;
+      start_error = generic_status(ScInvalidPrpOffset);
+    end
+  end
+
+  // Step engine, stage A: pick a walk and read its head descriptor beat
+  logic [NumWalks-1:0] step_ready;
+  logic [NumWalks-1:0] step_grant;
+  logic [WalkW-1:0] step_idx;
+  logic step_valid;
+  logic b_valid_q;
+  logic [WalkW-1:0] b_walk_q;
+  logic [DataW-1:0] ram_rdata;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWalks; w++) begin
+      step_ready[w] = active_q[w] && !seg_valid_q[w] &&
+          !(start_valid_q && start_walk_q == WalkW'(w)) &&
+          !(b_valid_q && b_walk_q == WalkW'(w));
+      case (state_q[w])
+        WalkFirst, WalkSecond, WalkError: ;
+        WalkList: step_ready[w] = step_ready[w] && (used_q[w] > pending_q[w]);
+        default: step_ready[w] = 1'b0;
+      endcase
+    end
+  end
+
+  tnv_rr_arb #(
+      .N(NumWalks)
+  ) u_step_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(step_ready),
+      .advance(step_valid),
+      .grant(step_grant),
+      .grant_idx(step_idx),
+      .grant_valid(step_valid)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid_q <= 1'b0;
+      b_walk_q  <= '0;
+    end else begin
+      b_valid_q <= step_valid;
+      if (step_valid) b_walk_q <= step_idx;
+    end
+  end
+
+  // Descriptor beats fill a walk's slots in order. The context names the walk
+  // and the first slot of the read, and every beat of a read carries the same.
+  logic beat_take;
+  logic [WalkW-1:0] beat_walk;
+  logic [SlotW-1:0] beat_slot;
+  logic [EntryW-1:0] beat_last_entry;
+
+  assign drd_beat_ready = enable_q;
+  assign beat_take = drd_beat_valid && drd_beat_ready;
+  assign beat_walk = drd_beat.ctx[SlotW+:WalkW];
+  assign beat_slot = head_q[beat_walk] + SlotW'(used_q[beat_walk] - pending_q[beat_walk]);
+  assign beat_last_entry = EntryW'(drd_beat.first_byte[5:3] + drd_beat.byte_count[6:3] - 1'b1);
+
+  tnv_ram_1r1w #(
+      .Depth(RamDepth),
+      .Width(DataW)
+  ) u_desc (
+      .clk(clk),
+      .re(step_valid),
+      .raddr({step_idx, head_q[step_idx]}),
+      .rdata(ram_rdata),
+      .we(beat_take),
+      .waddr({beat_walk, beat_slot}),
+      .wdata(drd_beat.data)
+  );
+
+  // Step engine, stage B: one segment or one chain hop for the walk
+  logic [WalkW-1:0] bw;
+  logic [SlotW-1:0] b_head;
+  logic [EntryW-1:0] b_entry_idx;
+  logic [EntryBits-1:0] b_entry;
+  logic [LenW-1:0] b_remaining;
+  logic [LenW-1:0] b_first_room;
+  logic [LenW-1:0] b_first_len;
+  logic [LenW-1:0] b_page_len;
+  logic b_chain;
+  logic [ListW-1:0] b_hop_room;
+  logic [ListW-1:0] b_hop_entries;
+
+  // Results of stage B
+  logic b_seg_valid;
+  tnv_seg_t b_seg;
+  walk_state_e b_state;
+  logic [LenW-1:0] b_remaining_next;
+  logic b_data_entry;
+  logic b_consume;
+  logic b_hop;
+
+  assign bw = b_walk_q;
+  assign b_head = head_q[bw];
+  assign b_entry_idx = slot_next_q[bw][b_head];
+  assign b_entry = ram_rdata[b_entry_idx*EntryBits+:EntryBits];
+  assign b_remaining = remaining_q[bw];
+  assign b_first_room = LenW'(PageBytes) - LenW'(xfer_q[bw].dptr1[PageW-1:0]);
+  assign b_first_len = (b_remaining < b_first_room) ? b_remaining : b_first_room;
+  assign b_page_len = (b_remaining < LenW'(PageBytes)) ? b_remaining : LenW'(PageBytes);
+
+  // The last entry of a list page chains only when more than one data entry is left
+  assign b_chain = (page_left_q[bw] == ListW'(1)) && (entries_left_q[bw] > PagesW'(1));
+  assign b_hop_room = ListW'(PageEntries) - ListW'(b_entry[PageW-1:3]);
+  assign b_hop_entries = (entries_left_q[bw] > PagesW'(b_hop_room)) ? b_hop_room :
+      ListW'(entries_left_q[bw]);
+
+  always_comb begin
+    b_seg = '0;
+    b_seg.walk = bw;
+    b_seg.tag = xfer_q[bw].tag;
+    b_seg.first = !started_q[bw];
+    b_seg.last = 1'b1;
+    b_seg_valid = 1'b0;
+    b_state = state_q[bw];
+    b_remaining_next = b_remaining;
+    b_data_entry = 1'b0;
+    b_consume = 1'b0;
+    b_hop = 1'b0;
+
+    case (state_q[bw])
+      WalkFirst: begin
+        b_seg_valid = 1'b1;
+        b_seg.addr = xfer_q[bw].dptr1;
+        b_seg.len = b_first_len;
+        b_seg.last = (b_remaining == b_first_len);
+        b_remaining_next = b_remaining - b_first_len;
+        if (b_seg.last) b_state = WalkEnd;
+        else if (entries_left_q[bw] == PagesW'(1)) b_state = WalkSecond;
+        else if (xfer_q[bw].dptr2[2:0] != '0) b_state = WalkError;
+        else b_state = WalkList;
+      end
+
+      WalkSecond: begin
+        b_seg_valid = 1'b1;
+        b_state = WalkEnd;
+        if (xfer_q[bw].dptr2[PageW-1:0] != '0) begin
+          b_seg.err = 1'b1;
+          b_seg.status = generic_status(ScInvalidPrpOffset);
+        end else begin
+          b_seg.addr = xfer_q[bw].dptr2;
+          b_seg.len = b_remaining;
+          b_remaining_next = '0;
+        end
+      end
+
+      WalkList: begin
+        b_consume = 1'b1;
+        if (slot_err_q[bw][b_head]) begin
+          b_seg_valid = 1'b1;
+          b_state = WalkEnd;
+          b_seg.err = 1'b1;
+          b_seg.status = generic_status(ScDataXferError);
+        end else if (b_chain) begin
+          if (b_entry[2:0] != '0) begin
+            b_seg_valid = 1'b1;
+            b_state = WalkEnd;
+            b_seg.err = 1'b1;
+            b_seg.status = generic_status(ScInvalidPrpOffset);
+          end else begin
+            b_hop = 1'b1;
+          end
+        end else if (b_entry[PageW-1:0] != '0) begin
+          b_seg_valid = 1'b1;
+          b_state = WalkEnd;
+          b_seg.err = 1'b1;
+          b_seg.status = generic_status(ScInvalidPrpOffset);
+        end else begin
+          b_seg_valid = 1'b1;
+          b_data_entry = 1'b1;
+          b_seg.addr = b_entry;
+          b_seg.len = b_page_len;
+          b_seg.last = (b_remaining == b_page_len);
+          b_remaining_next = b_remaining - b_page_len;
+          if (b_seg.last) b_state = WalkEnd;
+        end
+      end
+
+      WalkError: begin
+        b_seg_valid = 1'b1;
+        b_state = WalkEnd;
+        b_seg.err = 1'b1;
+        b_seg.status = error_q[bw];
+      end
+
+      default: ;
+    endcase
+  end
+
+  // A list pointer with a bad offset found after PRP1 is reported by the next step
+  tnv_status_t b_error_next;
+  assign b_error_next = generic_status(ScInvalidPrpOffset);
+
+  // Descriptor reads: one request a cycle over all walks
+  logic [NumWalks-1:0] fetch_want;
+  logic [NumWalks-1:0] fetch_grant;
+  logic [WalkW-1:0] fetch_idx;
+  logic fetch_valid;
+  logic fetch_in_ready;
+  logic fetch_take;
+  logic [SlotCountW-1:0] fetch_free;
+  logic [ListW-1:0] fetch_room;
+  logic [ListW-1:0] fetch_entries;
+  logic [ListW-1:0] fetch_span;
+  logic [SlotCountW-1:0] fetch_beats;
+  tnv_hrd_req_t fetch_req;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWalks; w++) begin
+      logic [SlotCountW-1:0] free;
+      logic [ListW-1:0] fits;
+      free = SlotCountW'(Slots) - used_q[w];
+      fits = ListW'(fetch_addr_q[w][5:3]) + fetch_left_q[w];
+      fetch_want[w] = active_q[w] && (fetch_left_q[w] != '0) &&
+          (state_q[w] == WalkFirst || state_q[w] == WalkList || state_q[w] == WalkSecond) &&
+          !(start_valid_q && start_walk_q == WalkW'(w)) &&
+          ((free >= SlotCountW'(2)) || ((free != '0) && (fits <= (ListW'(free) << EntryW))));
+    end
+  end
+
+  tnv_rr_arb #(
+      .N(NumWalks)
+  ) u_fetch_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(fetch_want),
+      .advance(fetch_take),
+      .grant(fetch_grant),
+      .grant_idx(fetch_idx),
+      .grant_valid(fetch_valid)
+  );
+
+  // Entries up to the end of the free slots, never past the list page
+  assign fetch_free = SlotCountW'(Slots) - used_q[fetch_idx];
+  assign fetch_room = (ListW'(fetch_free) << EntryW) - ListW'(fetch_addr_q[fetch_idx][5:3]);
+  assign fetch_entries = (fetch_left_q[fetch_idx] < fetch_room) ? fetch_left_q[fetch_idx] :
+      fetch_room;
+  assign fetch_span = ListW'(fetch_addr_q[fetch_idx][5:3]) + fetch_entries + ListW'(7);
+  assign fetch_beats = SlotCountW'(fetch_span >> 3);
+  assign fetch_take = fetch_valid && fetch_in_ready;
+
+  always_comb begin
+    fetch_req = '0;
+    fetch_req.addr = {fetch_addr_q[fetch_idx], 3'b000};
+    fetch_req.len = LenW'(fetch_entries) << 3;
+    fetch_req.fn = xfer_q[fetch_idx].fn;
+    fetch_req.ctx = CtxW'({fetch_idx, tail_q[fetch_idx]});
+  end
+
+  tnv_skid #(
+      .data_t(tnv_hrd_req_t)
+  ) u_drd_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fetch_take),
+      .in_ready(fetch_in_ready),
+      .in_data(fetch_req),
+      .out_valid(drd_req_valid),
+      .out_ready(drd_req_ready),
+      .out_data(drd_req)
+  );
+
+  // Walk release, one a cycle, once the last segment is out and reads have drained
+  logic [NumWalks-1:0] releasable;
+  logic release_valid;
+  logic [WalkW-1:0] release_walk;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWalks; w++) begin
+      releasable[w] = active_q[w] && finished_q[w] && (pending_q[w] == '0);
+    end
+  end
+
+  always_comb begin
+    release_valid = (releasable != '0);
+    release_walk  = '0;
+    for (int i = NumWalks - 1; i >= 0; i--) begin
+      if (releasable[i]) release_walk = WalkW'(i);
+    end
+  end
+
+  // Slot counts: allocated at the request, filled by beats, freed by the steps
+  logic b_slot_done;
+  logic [SlotCountW-1:0] used_next[NumWalks];
+  logic [SlotCountW-1:0] pending_next[NumWalks];
+
+  assign b_slot_done = b_consume && (b_entry_idx == slot_last_q[bw][b_head]);
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWalks; w++) begin
+      logic alloc;
+      logic fill;
+      logic free;
+      alloc = fetch_take && fetch_idx == WalkW'(w);
+      fill = beat_take && beat_walk == WalkW'(w);
+      free = b_valid_q && bw == WalkW'(w) && b_slot_done;
+      used_next[w] = used_q[w] + (alloc ? fetch_beats : '0) - SlotCountW'(free);
+      pending_next[w] = pending_q[w] + (alloc ? fetch_beats : '0) - SlotCountW'(fill);
+      if (start_valid_q && start_walk_q == WalkW'(w)) used_next[w] = '0;
+    end
+  end
+
+  // Context update
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= '0;
+      started_q <= '0;
+      finished_q <= '0;
+      seg_valid_q <= '0;
+      for (int unsigned w = 0; w < NumWalks; w++) begin
+        state_q[w] <= WalkEnd;
+        error_q[w] <= '0;
+        remaining_q[w] <= '0;
+        entries_left_q[w] <= '0;
+        page_left_q[w] <= '0;
+        fetch_addr_q[w] <= '0;
+        fetch_left_q[w] <= '0;
+        head_q[w] <= '0;
+        tail_q[w] <= '0;
+        used_q[w] <= '0;
+        pending_q[w] <= '0;
+        slot_err_q[w] <= '0;
+        for (int unsigned k = 0; k < Slots; k++) begin
+          slot_next_q[w][k] <= '0;
+          slot_last_q[w][k] <= '0;
+        end
+      end
+    end else begin
+      for (int unsigned w = 0; w < NumWalks; w++) begin
+        if (start_take && free_walk == WalkW'(w)) begin
+          active_q[w] <= 1'b1;
+        end else if (release_valid && release_walk == WalkW'(w)) begin
+          active_q[w]   <= 1'b0;
+          finished_q[w] <= 1'b0;
+        end
+
+        if (start_valid_q && start_walk_q == WalkW'(w)) begin
+          state_q[w] <= start_state;
+          error_q[w] <= start_error;
+          remaining_q[w] <= start_xfer_q.len;
+          entries_left_q[w] <= start_entries;
+          page_left_q[w] <= start_list_entries;
+          fetch_addr_q[w] <= start_xfer_q.dptr2[HaddrW-1:3];
+          fetch_left_q[w] <= (start_state == WalkFirst && start_uses_list && !start_list_bad) ?
+              start_list_entries : '0;
+          head_q[w] <= '0;
+          tail_q[w] <= '0;
+          started_q[w] <= 1'b0;
+          finished_q[w] <= 1'b0;
+        end
+
+        // Step result
+        if (b_valid_q && bw == WalkW'(w)) begin
+          state_q[w] <= b_state;
+          remaining_q[w] <= b_remaining_next;
+          if (state_q[w] == WalkFirst) error_q[w] <= b_error_next;
+          if (b_seg_valid) begin
+            seg_valid_q[w] <= 1'b1;
+            started_q[w]   <= 1'b1;
+          end
+          if (b_data_entry) begin
+            entries_left_q[w] <= entries_left_q[w] - 1'b1;
+            page_left_q[w] <= page_left_q[w] - 1'b1;
+          end
+          if (b_hop) begin
+            fetch_addr_q[w] <= b_entry[HaddrW-1:3];
+            fetch_left_q[w] <= b_hop_entries;
+            page_left_q[w]  <= b_hop_entries;
+          end
+          if (b_consume) begin
+            if (b_slot_done) begin
+              head_q[w] <= b_head + 1'b1;
+            end else begin
+              slot_next_q[w][b_head] <= b_entry_idx + 1'b1;
+            end
+          end
+          // Stop reading the list once the walk has ended
+          if (b_state == WalkEnd) fetch_left_q[w] <= '0;
+        end
+
+        if (h2b_take[w] || b2h_take[w]) seg_valid_q[w] <= 1'b0;
+        if ((h2b_last_valid && h2b_last_walk == WalkW'(w)) ||
+            (b2h_last_valid && b2h_last_walk == WalkW'(w))) begin
+          finished_q[w] <= 1'b1;
+        end
+
+        // Descriptor request issued
+        if (fetch_take && fetch_idx == WalkW'(w)) begin
+          fetch_addr_q[w] <= fetch_addr_q[w] + (HaddrW - 3)'(fetch_entries);
+          fetch_left_q[w] <= fetch_left_q[w] - fetch_entries;
+          tail_q[w] <= tail_q[w] + SlotW'(fetch_beats);
+        end
+
+        // Descriptor beat arrived
+        if (beat_take && beat_walk == WalkW'(w)) begin
+          slot_next_q[w][beat_slot] <= drd_beat.first_byte[5:3];
+          slot_last_q[w][beat_slot] <= beat_last_entry;
+          slot_err_q[w][beat_slot]  <= drd_beat.err;
+        end
+
+        used_q[w] <= used_next[w];
+        pending_q[w] <= pending_next[w];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_valid_q && b_seg_valid) seg_q[bw] <= b_seg;
+    if (start_valid_q) xfer_q[start_walk_q] <= start_xfer_q;
+  end
+
+  // Walks per function
+  logic [NumFn-1:0] fn_up;
+  logic [NumFn-1:0] fn_down;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      fn_up[f]   = start_take && fn_index(xfer.fn) == FnIdxW'(f);
+      fn_down[f] = release_valid && fn_index(xfer_q[release_walk].fn) == FnIdxW'(f);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < NumFn; f++) fn_count_q[f] <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        if (fn_up[f] && !fn_down[f]) fn_count_q[f] <= fn_count_q[f] + 1'b1;
+        else if (fn_down[f] && !fn_up[f]) fn_count_q[f] <= fn_count_q[f] - 1'b1;
+      end
+    end
+  end
+
+  // Mover channels
+  always_comb begin
+    for (int unsigned w = 0; w < NumWalks; w++) begin
+      is_h2b[w] = (xfer_q[w].dir == DirH2B);
+    end
+  end
+
+  tnv_dptr_chan #(
+      .NumWalks(NumWalks)
+  ) u_h2b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seg_valid(seg_valid_q & is_h2b),
+      .seg(seg_q),
+      .walk_xfer(xfer_q),
+      .seg_take(h2b_take),
+      .out_valid(h2b_seg_valid),
+      .out_ready(h2b_seg_ready),
+      .out_seg(h2b_seg),
+      .out_xfer(h2b_xfer),
+      .last_valid(h2b_last_valid),
+      .last_walk(h2b_last_walk)
+  );
+
+  tnv_dptr_chan #(
+      .NumWalks(NumWalks)
+  ) u_b2h (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seg_valid(seg_valid_q & ~is_h2b),
+      .seg(seg_q),
+      .walk_xfer(xfer_q),
+      .seg_take(b2h_take),
+      .out_valid(b2h_seg_valid),
+      .out_ready(b2h_seg_ready),
+      .out_seg(b2h_seg),
+      .out_xfer(b2h_xfer),
+      .last_valid(b2h_last_valid),
+      .last_walk(b2h_last_walk)
+  );
+
+`ifndef SYNTHESIS
+  // Walks per function and descriptor buffer occupancy
+  for (genvar f = 0; f < NumFn; f++) begin : g_fn_check
+    a_fn_walks :
+    assert property (@(posedge clk) disable iff (!rst_n) fn_count_q[f] <= FnCountW'(WalksPerFn));
+  end
+
+  for (genvar w = 0; w < NumWalks; w++) begin : g_walk_check
+    a_slots :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        used_q[w] <= SlotCountW'(Slots) && pending_q[w] <= used_q[w]);
+    a_segment_from_active :
+    assert property (@(posedge clk) disable iff (!rst_n) seg_valid_q[w] |-> active_q[w]);
+    a_no_fetch_past_page :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        active_q[w] |-> fetch_left_q[w] <= ListW'(PageEntries));
+  end
+
+  a_beat_whole_entries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_take |-> drd_beat.first_byte[2:0] == '0 && drd_beat.byte_count[2:0] == '0);
+  a_beat_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_take && !drd_beat.first |-> drd_beat.first_byte == '0);
+  a_beat_full_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_take && !drd_beat.last |-> 7'(drd_beat.first_byte) + drd_beat.byte_count == 7'd64);
+  a_beat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_take |-> active_q[beat_walk] && pending_q[beat_walk] != '0);
+  a_beat_first_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_take && drd_beat.first |-> beat_slot == drd_beat.ctx[SlotW-1:0]);
+  a_picks_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      fetch_grant
+  ) && $onehot0(
+      step_grant
+  ));
+  a_step_no_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid_q && b_seg_valid |-> !seg_valid_q[bw]);
+  a_fetch_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_take |-> fetch_beats != '0 && fetch_beats <= fetch_free);
+  a_drd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drd_req_valid && !drd_req_ready |=> drd_req_valid && $stable(
+      drd_req
+  ));
+  a_xfer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xfer_valid && !xfer_ready |=> xfer_valid && $stable(
+      xfer
+  ));
+  a_h2b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      h2b_seg_valid && !h2b_seg_ready |=> h2b_seg_valid && $stable(
+      h2b_seg
+  ));
+  a_b2h_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b2h_seg_valid && !b2h_seg_ready |=> b2h_seg_valid && $stable(
+      b2h_seg
+  ));
+`endif
+
 endmodule

@@ -1,0 +1,4 @@
+-f rtl/tnv_common.f
+rtl/dptr/tnv_dptr_chan.sv
+rtl/dptr/tnv_dptr.sv
+dv/unit/dptr/tb_dptr.sv
