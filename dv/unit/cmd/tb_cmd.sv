@@ -102,15 +102,31 @@ module tb_cmd;
   tnv_be_cmd_t be_seen[$];
   tnv_cpl_req_t cpl_seen[$];
   tnv_qop_t qop_seen[$];
+  tnv_qop_t ctl_seen[$];
   tnv_tagtab_t tagtab_seen[$];
   int credits = 0;
   int fetched = 0;
 
+  tnv_xfer_t xfer_seen[$];
+  tnv_fetch_req_t refetch_seen[$];
+  int cycle = 0;
+  int last_beat_cycle = 0;
+  int be_latency = 0;
+
   always @(posedge clk) begin
+    cycle++;
     if (rst_n) begin
+      if (sqe_valid && sqe_ready) last_beat_cycle = cycle;
+      if (be_cmd_valid && be_cmd_ready && be_seen.size() == 0 && be_latency == 0) begin
+        be_latency = cycle - last_beat_cycle;
+      end
+      if (xfer_valid && xfer_ready) xfer_seen.push_back(xfer);
+      if (refetch_valid && refetch_ready) refetch_seen.push_back(refetch_req);
       if (be_cmd_valid && be_cmd_ready) be_seen.push_back(be_cmd);
       if (cpl_valid && cpl_ready) cpl_seen.push_back(cpl_req);
       if (qop_valid && qop_ready) qop_seen.push_back(qop);
+      if (qop_valid && qop_ready && !(qop.op inside {QopConsume, QopRewind}))
+        ctl_seen.push_back(qop);
       if (tagtab_valid) tagtab_seen.push_back(tagtab);
       credits += int'(tag_return);
     end
@@ -158,6 +174,10 @@ module tb_cmd;
   endtask
 
   task automatic send_sqe(input int sq, input int slot, input tnv_sqe_t sqe);
+    send_beat(sq, slot, sqe, 1'b0);
+  endtask
+
+  task automatic send_beat(input int sq, input int slot, input tnv_sqe_t sqe, input logic err);
     tnv_fetch_ctx_t ctx;
     ctx = '0;
     ctx.sq = QidW'(sq);
@@ -168,9 +188,43 @@ module tb_cmd;
     sqe_beat.ctx = CtxW'(ctx);
     sqe_beat.data = DataW'(sqe);
     sqe_beat.byte_count = 7'd64;
+    sqe_beat.err = err;
     do @(posedge clk); while (!sqe_ready);
     @(negedge clk);
     sqe_valid = 1'b0;
+  endtask
+
+  task automatic qres_pulse(input tnv_qop_e op, input tnv_qerr_e err, input int sq,
+                            input logic [TagW-1:0] tag);
+    @(negedge clk);
+    qres_valid = 1'b1;
+    qres = '0;
+    qres.src = QsrcCmd;
+    qres.op = op;
+    qres.err = err;
+    qres.sq = QidW'(sq);
+    qres.tag = tag;
+    @(negedge clk);
+    qres_valid = 1'b0;
+  endtask
+
+  function automatic tnv_sqe_t admin_sqe(input logic [7:0] opc, input logic [15:0] cid,
+                                         input logic [31:0] cdw10, input logic [31:0] cdw11);
+    tnv_sqe_t sqe;
+    sqe = '0;
+    sqe.opc = opc;
+    sqe.cid = cid;
+    sqe.cdw10 = cdw10;
+    sqe.cdw11 = cdw11;
+    sqe.dptr1 = 64'h3000_0000;
+    return sqe;
+  endfunction
+
+  // One admin SQE on the admin SQ of function 0
+  task automatic run_admin(input tnv_sqe_t sqe, input int slot);
+    fetch_result(0, slot, 1, 0);
+    send_sqe(0, slot, sqe);
+    idle(12);
   endtask
 
   function automatic tnv_sqe_t io_sqe(input logic [7:0] opc, input logic [15:0] cid,
@@ -279,6 +333,31 @@ module tb_cmd;
           "read: tag table");
     end
     check(cpl_seen.size() == 0, "read: completed at decode");
+    $display("tb_cmd: SQE beat to back-end command in %0d cycles", be_latency);
+    check(be_latency >= 1 && be_latency <= 6, $sformatf(
+          "read: %0d cycles to the back end", be_latency));
+
+    // GRANT of the Read starts its walk
+    if (be_seen.size() == 1) begin
+      @(negedge clk);
+      grant_valid = 1'b1;
+      grant.tag = be_seen[0].tag;
+      grant.buf_addr = 40'h12_3400;
+      grant.xfer_len = 32'd4096;
+      do @(posedge clk); while (!grant_ready);
+      @(negedge clk);
+      grant_valid = 1'b0;
+      idle(8);
+      check(xfer_seen.size() == 1, "grant: no transfer");
+      if (xfer_seen.size() == 1) begin
+        check(
+            xfer_seen[0].tag == be_seen[0].tag && xfer_seen[0].dir == DirB2H
+              && xfer_seen[0].len == 32'd4096 && xfer_seen[0].buf_addr == 40'h12_3400
+              && xfer_seen[0].dptr1 == 64'h2000_0000 && xfer_seen[0].psdt == 2'b00,
+            "grant: transfer fields");
+      end
+      xfer_seen.delete();
+    end
     check(
         qop_seen.size() == 1 && qop_seen[0].op == QopConsume && qop_seen[0].value == 16'd1
           && qop_seen[0].sq == QidW'(1),
@@ -406,6 +485,216 @@ module tb_cmd;
     if (tagtab_seen.size() > 0) void'(tagtab_seen.pop_back());
     check(qop_seen.size() == 1, "no CONSUME for a rewound slot");
     qop_seen.delete();
+
+    // Compare at a fetch end, Write in a later fetch already in flight
+    sqe = io_sqe(OpcCompare, 16'h31, 32'd1, 64'd20, 16'd0);
+    sqe.fuse = FuseFirst;
+    second = io_sqe(OpcWrite, 16'h32, 32'd1, 64'd20, 16'd0);
+    second.fuse = FuseSecond;
+    qop_seen.delete();
+    fetch_result(1, slot, 1, 3);
+    fetch_result(1, slot + 1, 1, 2);
+    send_sqe(1, slot, sqe);
+    idle(4);
+    send_sqe(1, slot + 1, second);
+    slot += 2;
+    idle(15);
+    check(be_seen.size() == 2 && cpl_seen.size() == 0, "later fetch: pair sent");
+    if (be_seen.size() == 2) begin
+      check(
+          be_seen[0].sqe.cid == 16'h31 && be_seen[1].sqe.cid == 16'h32
+            && be_seen[0].link_tag == be_seen[1].tag,
+          "later fetch: order and links");
+    end
+    check(qop_seen.size() == 2 && qop_seen[0].op == QopConsume && qop_seen[1].op == QopConsume,
+          "later fetch: no REWIND");
+    be_seen.delete();
+    qop_seen.delete();
+
+    // REWIND passed by a fetch: the Compare waits for the later fetch
+    sqe.cid = 16'h33;
+    second.cid = 16'h34;
+    fetch_result(1, slot, 1, 4);
+    send_sqe(1, slot, sqe);
+    idle(8);
+    check(qop_seen.size() == 1 && qop_seen[0].op == QopRewind, "race: REWIND requested");
+    fetch_result(1, slot + 1, 1, 3);
+    if (qop_seen.size() == 1) qres_pulse(QopRewind, QerrNoEffect, 1, qop_seen[0].tag);
+    send_sqe(1, slot + 1, second);
+    slot += 2;
+    idle(15);
+    check(be_seen.size() == 2 && cpl_seen.size() == 0, "race: pair sent");
+    if (be_seen.size() == 2) begin
+      check(be_seen[0].sqe.cid == 16'h33 && be_seen[1].sqe.cid == 16'h34, "race: Compare first");
+    end
+    be_seen.delete();
+    qop_seen.delete();
+
+    // SQE read failing three times
+    fetch_result(1, slot, 2, 3);
+    send_beat(1, slot, io_sqe(OpcRead, 16'h41, 32'd1, 64'd0, 16'd0), 1'b1);
+    send_sqe(1, slot + 1, io_sqe(OpcRead, 16'h42, 32'd1, 64'd0, 16'd0));
+    idle(10);
+    check(
+        refetch_seen.size() == 1 && refetch_seen[0].count == 4'd1
+          && refetch_seen[0].slot == QptrW'(slot) && refetch_seen[0].sq == QidW'(1)
+          && refetch_seen[0].addr == 64'h1_0000 + 64'(slot * 64),
+        "refetch: first request");
+    check(qop_seen.size() == 0, "refetch: consumed over a failed slot");
+    check(be_seen.size() == 1 && be_seen[0].sqe.cid == 16'h42, "refetch: good neighbour runs");
+    send_beat(1, slot, io_sqe(OpcRead, 16'h41, 32'd1, 64'd0, 16'd0), 1'b1);
+    idle(10);
+    check(refetch_seen.size() == 2, "refetch: second request");
+    send_beat(1, slot, io_sqe(OpcRead, 16'h41, 32'd1, 64'd0, 16'd0), 1'b1);
+    idle(10);
+    check(refetch_seen.size() == 2, "refetch: no fourth read");
+    check(
+        cpl_seen.size() == 1 && !cpl_seen[0].has_tag && cpl_seen[0].cid == 16'hFFFF
+          && cpl_seen[0].status.sc == ScDataXferError && cpl_seen[0].sq == QidW'(1),
+        "refetch: Data Transfer Error");
+    check(qop_seen.size() == 1 && qop_seen[0].op == QopConsume && qop_seen[0].value == 16'd2,
+          "refetch: CONSUME after the last read");
+    be_seen.delete();
+    cpl_seen.delete();
+    qop_seen.delete();
+    refetch_seen.delete();
+
+    // A refetched SQE that reads well runs
+    fetch_result(1, slot + 2, 1, 3);
+    send_beat(1, slot + 2, io_sqe(OpcRead, 16'h43, 32'd1, 64'd0, 16'd0), 1'b1);
+    idle(8);
+    send_sqe(1, slot + 2, io_sqe(OpcRead, 16'h43, 32'd1, 64'd0, 16'd0));
+    slot += 3;
+    idle(10);
+    check(be_seen.size() == 1 && be_seen[0].sqe.cid == 16'h43, "refetch: good second read");
+    be_seen.delete();
+    qop_seen.delete();
+    refetch_seen.delete();
+
+    // Admin: create a CQ and an SQ
+    ctl_seen.delete();
+    run_admin(admin_sqe(OpcCreateIoCq, 16'h51, {16'd15, 16'd1}, {16'd1, 14'h0, 1'b1, 1'b1}), 0);
+    check(
+        ctl_seen.size() == 1 && ctl_seen[0].op == QopCreateCq && ctl_seen[0].cq == QidW'(1)
+          && ctl_seen[0].qsize_m1 == 16'd15 && ctl_seen[0].vec == VecW'(1) && ctl_seen[0].ien,
+        "create cq: operation");
+    if (ctl_seen.size() == 1) qres_pulse(QopCreateCq, QerrNone, 0, ctl_seen[0].tag);
+    idle(6);
+    check(cpl_seen.size() == 1 && cpl_seen[0].status == '0 && cpl_seen[0].has_tag,
+          "create cq: success");
+    cpl_seen.delete();
+    ctl_seen.delete();
+    run_admin(admin_sqe(OpcCreateIoSq, 16'h52, {16'd15, 16'd1}, {16'd1, 13'h0, 2'b10, 1'b1}), 1);
+    check(
+        ctl_seen.size() == 1 && ctl_seen[0].op == QopCreateSq && ctl_seen[0].sq == QidW'(1)
+          && ctl_seen[0].cq == QidW'(1) && ctl_seen[0].prio == 2'b10,
+        "create sq: operation");
+    if (ctl_seen.size() == 1) qres_pulse(QopCreateSq, QerrNone, 1, ctl_seen[0].tag);
+    idle(6);
+    check(cpl_seen.size() == 1 && cpl_seen[0].status == '0, "create sq: success");
+    cpl_seen.delete();
+    ctl_seen.delete();
+    run_admin(admin_sqe(OpcCreateIoCq, 16'h53, {16'd0, 16'd1}, 32'h1), 2);
+    expect_cpl("create cq: exists before size", SctCmdSpecific, ScInvalidQueueId);
+    run_admin(admin_sqe(OpcCreateIoCq, 16'h54, {16'd15, 16'd2}, 32'h0), 3);
+    expect_cpl("create cq: PC 0", SctGeneric, ScInvalidField);
+    run_admin(admin_sqe(OpcCreateIoCq, 16'h55, {16'd15, 16'd65}, 32'h1), 4);
+    expect_cpl("create cq: QID above count", SctCmdSpecific, ScInvalidQueueId);
+    run_admin(admin_sqe(OpcCreateIoCq, 16'h56, {16'd15, 16'd2}, {16'd65, 14'h0, 1'b1, 1'b1}), 5);
+    expect_cpl("create cq: vector", SctCmdSpecific, ScInvalidInterruptVector);
+    run_admin(admin_sqe(OpcCreateIoSq, 16'h57, {16'd15, 16'd2}, {16'd3, 15'h0, 1'b1}), 6);
+    expect_cpl("create sq: CQ absent", SctCmdSpecific, ScCompletionQueueInvalid);
+    run_admin(admin_sqe(OpcDeleteIoCq, 16'h58, {16'd0, 16'd1}, 32'h0), 7);
+    check(ctl_seen.size() == 1 && ctl_seen[0].op == QopDeleteCq, "delete cq: operation");
+    if (ctl_seen.size() == 1) qres_pulse(QopDeleteCq, QerrInUse, 0, ctl_seen[0].tag);
+    idle(6);
+    ctl_seen.delete();
+    expect_cpl("delete cq: SQ attached", SctCmdSpecific, ScInvalidQueueDeletion);
+
+    // Admin: features
+    run_admin(admin_sqe(OpcGetFeatures, 16'h61, {21'h0, 3'd0, FidNumQueues}, 32'h0), 8);
+    check(cpl_seen.size() == 1 && cpl_seen[0].status == '0 && cpl_seen[0].dw0 == 32'h003F_003F,
+          "get number of queues");
+    cpl_seen.delete();
+    run_admin(admin_sqe(OpcSetFeatures, 16'h62, {24'h0, FidNumQueues}, 32'h0001_0001), 9);
+    expect_cpl("set number of queues after create", SctGeneric, ScCmdSeqError);
+    run_admin(admin_sqe(OpcSetFeatures, 16'h63, {24'h0, FidArbitration}, 32'h0102_0303), 10);
+    check(cpl_seen.size() == 1 && cpl_seen[0].status == '0 && cpl_seen[0].dw0 == '0,
+          "set arbitration");
+    check(
+        arb_weights[0].ab == 3'd3 && arb_weights[0].lpw == 8'd3 && arb_weights[0].mpw == 8'd2
+          && arb_weights[0].hpw == 8'd1,
+        "arbitration weights");
+    cpl_seen.delete();
+    run_admin(admin_sqe(OpcGetFeatures, 16'h64, {21'h0, 3'd1, FidArbitration}, 32'h0), 11);
+    check(cpl_seen.size() == 1 && cpl_seen[0].dw0 == 32'h0000_0007, "get arbitration default");
+    cpl_seen.delete();
+    run_admin(admin_sqe(OpcSetFeatures, 16'h65, {1'b1, 23'h0, FidIntCoalescing}, 32'h0), 12);
+    expect_cpl("set saveable", SctCmdSpecific, ScFeatureNotSaveable);
+    run_admin(admin_sqe(OpcAbort, 16'h66, 32'h0, 32'h0), 13);
+    check(cpl_seen.size() == 1 && cpl_seen[0].status == '0 && cpl_seen[0].dw0 == 32'h1,
+          "abort not aborted");
+    cpl_seen.delete();
+    run_admin(admin_sqe(8'h06, 16'h67, 32'h1, 32'h0), 14);
+    check(be_seen.size() == 1 && be_seen[0].admin && be_seen[0].xfer && cpl_seen.size() == 0,
+          "identify to firmware");
+    be_seen.delete();
+    sqe = admin_sqe(8'h06, 16'h68, 32'h1, 32'h0);
+    sqe.fuse = FuseFirst;
+    run_admin(sqe, 15);
+    expect_cpl("admin fuse", SctGeneric, ScInvalidField);
+
+    // AERs and events
+    for (int k = 0; k < 4; k++) begin
+      run_admin(admin_sqe(OpcAsyncEventReq, 16'h70 + 16'(k), 32'h0, 32'h0), 16 + k);
+    end
+    check(cpl_seen.size() == 0, "aer: completed early");
+    check(ctl_seen.size() == 4 && ctl_seen[0].op == tnv_qop_e'(4'hC) && ctl_seen[0].sq == '0,
+          "aer: reservations returned");
+    ctl_seen.delete();
+    run_admin(admin_sqe(OpcAsyncEventReq, 16'h74, 32'h0, 32'h0), 20);
+    check(
+        cpl_seen.size() == 1 && !cpl_seen[0].has_tag && cpl_seen[0].cid == 16'h74
+          && cpl_seen[0].status.sc == ScAerLimitExceeded
+          && cpl_seen[0].status.sct == SctCmdSpecific,
+        "aer: limit");
+    cpl_seen.delete();
+    @(negedge clk);
+    reg_event_valid = 1'b1;
+    reg_event = '{fn: '0, event_type: AerTypeError, event_info: 8'h01, log_page: 8'h01};
+    @(negedge clk);
+    reg_event_valid = 1'b0;
+    idle(6);
+    check(
+        cpl_seen.size() == 1 && !cpl_seen[0].has_tag && cpl_seen[0].reserve
+          && cpl_seen[0].cid == 16'h70 && cpl_seen[0].sq == '0 && cpl_seen[0].dw0 == 32'h0001_0100,
+        "event: completes the oldest AER");
+    cpl_seen.delete();
+    @(negedge clk);
+    reg_event_valid = 1'b1;
+    @(negedge clk);
+    reg_event_valid = 1'b0;
+    idle(6);
+    check(cpl_seen.size() == 0, "event: masked type dropped");
+    @(negedge clk);
+    fw_event_valid = 1'b1;
+    fw_event = '{fn: '0, event_type: AerTypeNotice, event_info: 8'h02, log_page: 8'h04};
+    @(negedge clk);
+    fw_event_valid = 1'b0;
+    idle(6);
+    check(cpl_seen.size() == 1 && cpl_seen[0].cid == 16'h71 && cpl_seen[0].dw0 == 32'h0004_0202,
+          "event: firmware notice");
+    cpl_seen.delete();
+    @(negedge clk);
+    ctrl_reset = 1'b1;
+    @(negedge clk);
+    ctrl_reset = 1'b0;
+    fw_event_valid = 1'b1;
+    fw_event = '{fn: '0, event_type: AerTypeSmart, event_info: 8'h00, log_page: 8'h02};
+    @(negedge clk);
+    fw_event_valid = 1'b0;
+    idle(6);
+    check(cpl_seen.size() == 0, "event: AERs dropped at controller reset");
 
     // Credits: every fetched SQE that took no tag or whose tag came back
     free_all_tags();
