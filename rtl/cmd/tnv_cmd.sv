@@ -56,7 +56,6 @@ module tnv_cmd
   localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
-  localparam int unsigned GrantPatience = 3;
 
   // Input register
   logic a_valid;
@@ -361,83 +360,29 @@ module tnv_cmd
   );
 
   // Grant reader
-  logic g1_valid;
-  tnv_grant_t g1;
-  logic [1:0] g1_wait;
-  logic g1_urgent;
   logic g1_go;
-  logic g2_valid;
-  tnv_grant_t g2;
-  logic xfer_push;
-  tnv_xfer_t xfer_push_data;
-  logic xfer_in_ready_unused;
-  logic [OutCountW-1:0] xfer_count;
+  logic g1_urgent;
+  logic [TagIdxW-1:0] g1_addr;
   logic c_port;
 
-  assign grant_ready = !g1_valid;
-  assign g1_urgent = g1_wait == 2'(GrantPatience);
-  assign g1_go = g1_valid && !c_port && (32'(xfer_count) + 32'(g2_valid) < OutDepth);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      g1_valid <= 1'b0;
-      g1 <= '0;
-      g1_wait <= '0;
-      g2_valid <= 1'b0;
-      g2 <= '0;
-    end else begin
-      if (grant_valid && grant_ready) begin
-        g1_valid <= 1'b1;
-        g1 <= grant;
-        g1_wait <= '0;
-      end else if (g1_go) begin
-        g1_valid <= 1'b0;
-      end else if (g1_valid && !g1_urgent) begin
-        g1_wait <= g1_wait + 1'b1;
-      end
-      g2_valid <= g1_go;
-      if (g1_go) g2 <= g1;
-    end
-  end
-
-  assign lookup_nsid = table_rdata.sqe.nsid;
-  assign xfer_push   = g2_valid;
-  always_comb begin
-    xfer_push_data = '0;
-    xfer_push_data.tag = g2.tag;
-    xfer_push_data.fn = table_rdata.fn;
-    xfer_push_data.dir = table_rdata.dir;
-    xfer_push_data.psdt = table_rdata.sqe.psdt;
-    xfer_push_data.dptr1 = table_rdata.sqe.dptr1;
-    xfer_push_data.dptr2 = table_rdata.sqe.dptr2;
-    xfer_push_data.mptr = table_rdata.sqe.mptr;
-    xfer_push_data.len = table_rdata.admin ? g2.xfer_len : table_rdata.len;
-    xfer_push_data.meta_len = '0;
-    xfer_push_data.buf_addr = g2.buf_addr;
-    if (!table_rdata.admin) begin
-      xfer_push_data.pi.lbaf = lookup_lbaf;
-      xfer_push_data.pi.pract = table_rdata.sqe.cdw12[29];
-      xfer_push_data.pi.prchk = table_rdata.sqe.cdw12[28:26];
-      xfer_push_data.pi.ref_tag = table_rdata.sqe.cdw14;
-      xfer_push_data.pi.app_tag = table_rdata.sqe.cdw15[15:0];
-      xfer_push_data.pi.app_mask = table_rdata.sqe.cdw15[31:16];
-    end
-  end
-
-  tnv_fifo #(
-      .data_t(tnv_xfer_t),
-      .Depth (OutDepth)
-  ) u_xfer_out (
+  tnv_cmd_grant #(
+      .Cfg(Cfg)
+  ) u_grant (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(1'b0),
-      .in_valid(xfer_push),
-      .in_ready(xfer_in_ready_unused),
-      .in_data(xfer_push_data),
-      .out_valid(xfer_valid),
-      .out_ready(xfer_ready),
-      .out_data(xfer),
-      .count(xfer_count)
+      .grant_valid(grant_valid),
+      .grant_ready(grant_ready),
+      .grant(grant),
+      .port_busy(c_port),
+      .read_req(g1_go),
+      .read_addr(g1_addr),
+      .urgent(g1_urgent),
+      .rdata(table_rdata),
+      .lookup_nsid(lookup_nsid),
+      .lookup_lbaf(lookup_lbaf),
+      .xfer_valid(xfer_valid),
+      .xfer_ready(xfer_ready),
+      .xfer(xfer)
   );
 
   // Last stage: pairing and hand-off
@@ -648,7 +593,7 @@ module tnv_cmd
     if (cstate == CsPairRead || cstate == CsPairDecide) table_addr = TagIdxW'(p_tag);
     else if (finish_step) table_addr = TagIdxW'(x_tag);
     else if (c_port) table_addr = TagIdxW'(alloc_tag);
-    else table_addr = TagIdxW'(g1.tag);
+    else table_addr = g1_addr;
     table_wdata.early_fail = c.early_fail;
     table_wdata.fail = c.fail;
     table_wdata.status = c.status;
@@ -798,8 +743,6 @@ module tnv_cmd
   assert property (@(posedge clk) disable iff (!rst_n) c_cpl |-> cpl_in_ready);
   a_be_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) be_push |-> be_in_ready);
-  a_xfer_room :
-  assert property (@(posedge clk) disable iff (!rst_n) xfer_push |-> xfer_in_ready_unused);
   a_port_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(c_port && g1_go));
   a_be_cmd_stable :
@@ -817,13 +760,6 @@ module tnv_cmd
       qop_valid && !qop_ready |=> qop_valid && $stable(
       qop
   ));
-  a_xfer_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      xfer_valid && !xfer_ready |=> xfer_valid && $stable(
-      xfer
-  ));
-  a_grant_once :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid && grant_ready |-> !g1_valid);
   a_pair_adjacent :
   assert property (@(posedge clk) disable iff (!rst_n)
       decide_step && pair_ok |=> cstate == CsPairFinish && fin_be);

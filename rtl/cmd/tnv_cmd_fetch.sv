@@ -1,9 +1,9 @@
 // Ordered table of the SQE fetches in flight. An entry is opened by every FETCH
 // result that returned SQEs, receives that fetch's beats in order, tracks
 // slots whose read failed until a refetch brings them back, and holds the
-// fused Compare of a REWIND until its result. The oldest entry is closed with
-// one CONSUME once all its SQEs have been taken, so the consumed head never
-// passes a slot that is still being read.
+// fused Compare of a REWIND until its result. CONSUME moves the consumed head
+// over the oldest entry's slots in order, stopping at a slot that is being
+// read again, so the consumed head never passes a slot still being read.
 module tnv_cmd_fetch
   import tnv_pkg::*;
 #(
@@ -108,7 +108,8 @@ module tnv_cmd_fetch
   logic [NumEnt-1:0] ent_small_cq;
   logic [NumEnt-1:0] ent_received;
   logic [NumEnt-1:0] ent_settled;
-  logic [CntW-1:0] ent_wait[NumEnt];
+  logic [SlotsW-1:0] ent_bad[NumEnt];
+  logic [CntW-1:0] ent_consumed[NumEnt];
   logic [SlotsW-1:0] ent_need[NumEnt];
   logic [SlotsW-1:0] ent_tried[NumEnt];
   rw_state_e ent_rw[NumEnt];
@@ -337,26 +338,40 @@ module tnv_cmd_fetch
       .count(pend_count_unused)
   );
 
-  // Close the oldest entry with one CONSUME
+  // Consume the oldest entry up to its first slot still being read, and close
+  // it once every slot is taken
+  logic head_ready;
+  logic [CntW-1:0] first_bad;
   logic close;
+  logic part;
   logic [CntW-1:0] close_count;
+  logic [CntW-1:0] part_count;
 
-  assign close_count = ent_count[head] - CntW'(ent_rewound[head]);
-  assign close = ent_valid[head] && ent_received[head] && ent_settled[head]
-      && ent_wait[head] == '0 && ent_rw[head] == RwIdle && !ent_link[head]
-      && (!consume_valid || consume_ready);
+  always_comb begin
+    first_bad = ent_count[head];
+    for (int k = SlotsW - 1; k >= 0; k--) begin
+      if (ent_bad[head][k]) first_bad = CntW'(k);
+    end
+  end
+
+  assign head_ready = ent_valid[head] && ent_received[head] && ent_settled[head]
+      && ent_rw[head] == RwIdle && !ent_link[head] && (!consume_valid || consume_ready);
+  assign close_count = ent_count[head] - CntW'(ent_rewound[head]) - ent_consumed[head];
+  assign part_count = first_bad - ent_consumed[head];
+  assign close = head_ready && ent_bad[head] == '0;
+  assign part = head_ready && ent_bad[head] != '0 && part_count != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       consume_valid <= 1'b0;
       consume_qop   <= '0;
-    end else if (close && close_count != '0) begin
+    end else if ((close && close_count != '0) || part) begin
       consume_valid <= 1'b1;
       consume_qop <= '0;
       consume_qop.op <= QopConsume;
       consume_qop.sq <= ent_sq[head];
       consume_qop.fn <= ent_fn[head];
-      consume_qop.value <= QptrW'(close_count);
+      consume_qop.value <= QptrW'(close ? close_count : part_count);
     end else if (consume_ready) begin
       consume_valid <= 1'b0;
     end
@@ -384,7 +399,8 @@ module tnv_cmd_fetch
         ent_slot[j] <= '0;
         ent_count[j] <= '0;
         ent_base[j] <= '0;
-        ent_wait[j] <= '0;
+        ent_bad[j] <= '0;
+        ent_consumed[j] <= '0;
         ent_need[j] <= '0;
         ent_tried[j] <= '0;
         ent_rw[j] <= RwIdle;
@@ -406,7 +422,8 @@ module tnv_cmd_fetch
         ent_small_cq[tail] <= 32'(qres.cq) < Cfg.num_q && cq_small[QIdxW'(qres.cq)];
         ent_received[tail] <= 1'b0;
         ent_settled[tail] <= 1'b0;
-        ent_wait[tail] <= '0;
+        ent_bad[tail] <= '0;
+        ent_consumed[tail] <= '0;
         ent_need[tail] <= '0;
         ent_tried[tail] <= '0;
         ent_rw[tail] <= RwIdle;
@@ -426,7 +443,7 @@ module tnv_cmd_fetch
         end
         if (beat_err) begin
           ent_need[rx_ptr][rx_off] <= 1'b1;
-          ent_wait[rx_ptr] <= ent_wait[rx_ptr] + 1'b1;
+          ent_bad[rx_ptr][rx_off]  <= 1'b1;
         end
       end
 
@@ -436,7 +453,7 @@ module tnv_cmd_fetch
           ent_need[pend_head.entry][pend_head.off]  <= 1'b1;
           ent_tried[pend_head.entry][pend_head.off] <= 1'b1;
         end else begin
-          ent_wait[pend_head.entry] <= ent_wait[pend_head.entry] - 1'b1;
+          ent_bad[pend_head.entry][pend_head.off] <= 1'b0;
         end
       end
 
@@ -474,6 +491,7 @@ module tnv_cmd_fetch
       if (orphan_take) ent_rw[orphan_entry] <= RwIdle;
 
       // Close at the head
+      if (part) ent_consumed[head] <= first_bad;
       if (close) begin
         ent_valid[head] <= 1'b0;
         head <= head + 1'b1;

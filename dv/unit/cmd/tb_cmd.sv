@@ -559,14 +559,21 @@ module tb_cmd;
     qop_seen.delete();
     refetch_seen.delete();
 
-    // A refetched SQE that reads well runs
-    fetch_result(1, slot + 2, 1, 3);
-    send_beat(1, slot + 2, io_sqe(OpcRead, 16'h43, 32'd1, 64'd0, 16'd0), 1'b1);
-    idle(8);
-    send_sqe(1, slot + 2, io_sqe(OpcRead, 16'h43, 32'd1, 64'd0, 16'd0));
-    slot += 3;
+    // The consumed head stops at a slot being read again, which then runs
+    fetch_result(1, slot, 2, 3);
+    send_sqe(1, slot, io_sqe(OpcRead, 16'h43, 32'd1, 64'd0, 16'd0));
+    send_beat(1, slot + 1, io_sqe(OpcRead, 16'h44, 32'd1, 64'd0, 16'd0), 1'b1);
     idle(10);
-    check(be_seen.size() == 1 && be_seen[0].sqe.cid == 16'h43, "refetch: good second read");
+    check(qop_seen.size() == 1 && qop_seen[0].op == QopConsume && qop_seen[0].value == 16'd1,
+          "refetch: CONSUME up to the failed slot");
+    check(refetch_seen.size() == 1 && refetch_seen[0].slot == QptrW'(slot + 1),
+          "refetch: request for the second slot");
+    send_sqe(1, slot + 1, io_sqe(OpcRead, 16'h44, 32'd1, 64'd0, 16'd0));
+    slot += 2;
+    idle(10);
+    check(be_seen.size() == 2 && be_seen[1].sqe.cid == 16'h44, "refetch: good second read");
+    check(qop_seen.size() == 2 && qop_seen[1].op == QopConsume && qop_seen[1].value == 16'd1,
+          "refetch: CONSUME of the refetched slot");
     be_seen.delete();
     qop_seen.delete();
     refetch_seen.delete();
