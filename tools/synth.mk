@@ -1,8 +1,4 @@
-# Synthesis with gatesyn at the ASAP7 slow corner, included by the Makefile
-#
-# make synth                         every unit and the client top
-# make synth SYNTH_TOPS=tnv_cpl      one top
-# make synth-tnv_enterprise_top      the enterprise build
+# Synthesis at the ASAP7 slow corner, included by the Makefile
 
 SYNTH_UNITS ?= regs qctx arb cmd be dptr dma cpl
 SYNTH_TOPS ?= $(addprefix tnv_,$(SYNTH_UNITS)) tnv_client_top

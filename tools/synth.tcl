@@ -1,9 +1,4 @@
-# Synthesis of one top with gatesyn, and its summary
-#
-# Run as: gatesyn tools/synth.tcl top=T flist=F sdc=S out=DIR threads=N
-#         reset=PORT lib=L.. [macro_lib=L..] [dont_use=PATTERN..]
-# The summary is written last, and only when every figure was found, so a
-# summary.txt that exists belongs to a run that completed.
+# Synthesis of one top, and its summary
 
 proc fail {message} {
   puts stderr "synth: $message"
@@ -247,6 +242,7 @@ lappend lines [format "total negative slack, ideal clock: %.1f ps" $figure(tns)]
 lappend lines "arrays cut to one word: $mocked_count ($mocked_bits bits, not in cells or area)"
 lappend lines "self-check: $self_check"
 
+# Written last, so a summary exists only for a run that completed
 set partial "$summary_file.partial"
 set channel [open $partial w]
 puts $channel [join $lines "\n"]
