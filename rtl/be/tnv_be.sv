@@ -43,6 +43,7 @@ module tnv_be
 );
 
   localparam int unsigned NumTags = Cfg.num_tags;
+  localparam int unsigned NumFn = Cfg.num_fn;
   localparam int unsigned TagIdxW = (NumTags > 1) ? $clog2(NumTags) : 1;
   localparam int unsigned CountW = $clog2(NumTags + 1);
   localparam int unsigned EventDepth = 4;
@@ -76,6 +77,31 @@ module tnv_be
 
   tag_state_e tag_state_q[NumTags];
   logic [NumTags-1:0] xfer_failed_q;
+  logic [NumTags-1:0] admin_q;
+
+  // Transfer ends wait one cycle in a stage while the tag's function is read
+  logic take_xdone;
+  logic xd_valid_q;
+  tnv_xdone_t xd_q;
+  logic [FnW-1:0] xd_fn;
+  logic xd_pick;
+
+  assign xdone_ready = !xd_valid_q || xd_pick;
+  assign take_xdone  = xdone_valid && xdone_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xd_valid_q <= 1'b0;
+      xd_q <= '0;
+    end else begin
+      if (take_xdone) begin
+        xd_valid_q <= 1'b1;
+        xd_q <= xdone;
+      end else if (xd_pick) begin
+        xd_valid_q <= 1'b0;
+      end
+    end
+  end
 
   // Output arbitration
   logic pair_lock_q;
@@ -84,17 +110,15 @@ module tnv_be
   logic out_in_ready;
   out_msg_t out_in;
   logic take_cmd;
-  logic take_xdone;
   logic out_valid;
   out_msg_t out_msg;
   logic send;
   logic [TagIdxW-1:0] send_tag;
 
-  assign be_cmd_ready = out_in_ready && (pair_lock_q || !xdone_valid || !prefer_xdone_q);
-  assign xdone_ready = out_in_ready && !pair_lock_q && (!be_cmd_valid || prefer_xdone_q);
+  assign be_cmd_ready = out_in_ready && (pair_lock_q || !xd_valid_q || !prefer_xdone_q);
+  assign xd_pick = xd_valid_q && out_in_ready && !pair_lock_q && (!be_cmd_valid || prefer_xdone_q);
   assign take_cmd = be_cmd_valid && be_cmd_ready;
-  assign take_xdone = xdone_valid && xdone_ready;
-  assign out_in_valid = take_cmd || take_xdone;
+  assign out_in_valid = take_cmd || xd_pick;
 
   always_comb begin
     out_in = '0;
@@ -104,13 +128,14 @@ module tnv_be
       out_in.fn = be_cmd.fn;
       out_in.linked = be_cmd.linked;
       out_in.link_tag = be_cmd.link_tag;
-      out_in.xfer_len = be_cmd.xfer_len;
+      out_in.xfer_len = be_cmd.admin ? '0 : be_cmd.xfer_len;
       out_in.sqe = be_cmd.sqe;
       out_in.xfer = be_cmd.xfer;
     end else begin
       out_in.kind = BeTransferDone;
-      out_in.tag = xdone.tag;
-      out_in.status = xdone.status;
+      out_in.tag = xd_q.tag;
+      out_in.fn = xd_fn;
+      out_in.status = xd_q.status;
     end
   end
 
@@ -123,7 +148,7 @@ module tnv_be
       if (take_cmd) begin
         pair_lock_q <= be_cmd.linked && (be_cmd.sqe.fuse == FuseFirst);
         prefer_xdone_q <= 1'b1;
-      end else if (take_xdone) begin
+      end else if (xd_pick) begin
         prefer_xdone_q <= 1'b0;
       end
     end
@@ -166,8 +191,13 @@ module tnv_be
   tag_state_e rsp_state;
   logic rsp_is_grant;
   logic rsp_is_done;
+  logic rsp_names_fn;
+  logic rsp_fn_known;
+  logic rsp_kind_known;
+  logic grant_len_ok;
   logic grant_ok;
   logic done_ok;
+  logic other_ok;
   logic rsp_fault;
   logic [EventCountW-1:0] event_count;
   logic event_in_ready;
@@ -180,13 +210,26 @@ module tnv_be
   assign rsp_state = tag_state_q[rsp_tag];
   assign rsp_is_grant = (be_rsp.kind == BeGrant);
   assign rsp_is_done = (be_rsp.kind == BeDone);
+  assign rsp_kind_known = (be_rsp.kind <= BeEventUnmask);
+  assign rsp_fn_known = (32'(be_rsp.fn) < NumFn);
+  assign rsp_names_fn = !rsp_is_grant && !rsp_is_done && (be_rsp.kind != BeNsConfig);
+
+  // An ADMIN gets its length from the GRANT, so only there is it checked
+  assign grant_len_ok = !admin_q[rsp_tag] || ((be_rsp.payload.grant.xfer_len != '0) &&
+      (be_rsp.payload.grant.xfer_len <= LenW'(Cfg.mdts_bytes)));
 
   // A DONE may come straight from waiting for GRANT, when the back end
   // ends a command with data without moving any.
-  assign grant_ok = rsp_take && rsp_is_grant && rsp_tag_known && (rsp_state == TagWaitGrant);
+  assign grant_ok = rsp_take && rsp_is_grant && rsp_tag_known && (rsp_state == TagWaitGrant) &&
+      (be_rsp.payload.grant.buf_addr[5:0] == '0) && grant_len_ok;
   assign done_ok = rsp_take && rsp_is_done && rsp_tag_known &&
       ((rsp_state == TagWaitDone) || (rsp_state == TagWaitGrant));
-  assign rsp_fault = rsp_take && (rsp_is_grant || rsp_is_done) && !grant_ok && !done_ok;
+
+  // FLUSH and SHUTDOWN are not sent yet, so their answers are always unexpected
+  assign other_ok = rsp_take && rsp_kind_known && !rsp_is_grant && !rsp_is_done &&
+      (!rsp_names_fn || rsp_fn_known) && (be_rsp.kind != BeFlushDone) &&
+      (be_rsp.kind != BeShutdownDone);
+  assign rsp_fault = rsp_take && !grant_ok && !done_ok && !other_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,13 +246,15 @@ module tnv_be
         tag_state_q[i] <= TagFree;
       end
       xfer_failed_q <= '0;
+      admin_q <= '0;
     end else begin
       if (send) begin
         if (out_msg.kind == BeTransferDone) begin
           tag_state_q[send_tag] <= TagWaitDone;
         end else begin
-          tag_state_q[send_tag]   <= out_msg.xfer ? TagWaitGrant : TagWaitDone;
+          tag_state_q[send_tag] <= out_msg.xfer ? TagWaitGrant : TagWaitDone;
           xfer_failed_q[send_tag] <= 1'b0;
+          admin_q[send_tag] <= (out_msg.kind == BeAdmin);
         end
       end
       if (take_xdone && (xdone.status.sct != SctGeneric || xdone.status.sc != ScSuccess)) begin
@@ -219,6 +264,20 @@ module tnv_be
       if (done_ok) tag_state_q[rsp_tag] <= TagFree;
     end
   end
+
+  // Function by tag, written with the COMMAND and read for its TRANSFER_DONE
+  tnv_ram_1r1w #(
+      .Depth(NumTags),
+      .Width(FnW)
+  ) u_tag_fn (
+      .clk(clk),
+      .re(take_xdone),
+      .raddr(xdone.tag[TagIdxW-1:0]),
+      .rdata(xd_fn),
+      .we(send && out_msg.kind != BeTransferDone),
+      .waddr(send_tag),
+      .wdata(out_msg.fn)
+  );
 
   // Transfer status by tag, read back at DONE
   tnv_status_t xfer_status_rdata;
@@ -323,7 +382,7 @@ module tnv_be
   // Configuration and events from firmware
   tnv_event_t event_in;
 
-  assign event_push = rsp_take && (be_rsp.kind == BeEventRaise);
+  assign event_push = other_ok && (be_rsp.kind == BeEventRaise);
   assign event_in.fn = be_rsp.fn;
   assign event_in.event_type = be_rsp.payload.event_raise.event_type;
   assign event_in.event_info = be_rsp.payload.event_raise.event_info;
@@ -350,8 +409,8 @@ module tnv_be
       ns_wr_valid <= 1'b0;
       msix_ctl_valid <= 1'b0;
     end else begin
-      ns_wr_valid <= rsp_take && (be_rsp.kind == BeNsConfig);
-      msix_ctl_valid <= rsp_take && (be_rsp.kind == BeMsixControl);
+      ns_wr_valid <= other_ok && (be_rsp.kind == BeNsConfig);
+      msix_ctl_valid <= other_ok && (be_rsp.kind == BeMsixControl);
     end
   end
 
@@ -361,8 +420,8 @@ module tnv_be
       msix_ctl_fn <= '0;
       msix_ctl <= '0;
     end else begin
-      if (rsp_take && (be_rsp.kind == BeNsConfig)) ns_wr <= be_rsp.payload.ns;
-      if (rsp_take && (be_rsp.kind == BeMsixControl)) begin
+      if (other_ok && (be_rsp.kind == BeNsConfig)) ns_wr <= be_rsp.payload.ns;
+      if (other_ok && (be_rsp.kind == BeMsixControl)) begin
         msix_ctl_fn <= be_rsp.fn;
         msix_ctl <= be_rsp.payload.msix;
       end
@@ -384,7 +443,7 @@ module tnv_be
   assert property (@(posedge clk) disable iff (!rst_n)
       (take_cmd |-> 32'(be_cmd.tag) < NumTags) and (take_xdone |-> 32'(xdone.tag) < NumTags));
   a_pair_adjacent :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_lock_q |-> !take_xdone);
+  assert property (@(posedge clk) disable iff (!rst_n) pair_lock_q |-> !xd_pick);
   a_one_state_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       send && (grant_ok || done_ok) |-> send_tag != rsp_tag);
@@ -404,7 +463,12 @@ module tnv_be
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_enable_q && event_in_ready |-> be_rsp_ready);
   a_fault_drops :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_fault |-> !grant_ok && !done_ok);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_fault |-> !grant_ok && !done_ok && !other_ok);
+  a_one_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_take |-> $onehot(
+      {grant_ok, done_ok, other_ok, rsp_fault}
+  ));
 
   // Handshake stability
   a_be_req_stable :

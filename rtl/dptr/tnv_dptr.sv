@@ -33,9 +33,7 @@ module tnv_dptr
   localparam int unsigned NumWalks = Cfg.num_walks;
   localparam int unsigned NumFn = Cfg.num_fn;
   localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
-  // A lone function holds up no other, so the single-function build lets it
-  // use every walk.
-  localparam int unsigned WalksPerFn = (NumFn > 1) ? 8 : NumWalks;
+  localparam int unsigned WalksPerFn = 8;
   localparam int unsigned FnCountW = $clog2(WalksPerFn + 1);
   localparam int unsigned Slots = 4;
   localparam int unsigned SlotW = 2;
@@ -57,11 +55,13 @@ module tnv_dptr
     WalkEnd = 3'd4
   } walk_state_e;
 
+  // Offset and field errors are final, a failed descriptor read may be retried
   function automatic tnv_status_t generic_status(input logic [7:0] sc);
     tnv_status_t s;
     s = '0;
     s.sct = SctGeneric;
     s.sc = sc;
+    s.dnr = (sc != ScDataXferError);
     return s;
   endfunction
 

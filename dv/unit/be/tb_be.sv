@@ -23,6 +23,7 @@ module tb_be;
     int due;
     tnv_be_rsp_kind_e kind;
     int tag;
+    logic [FnW-1:0] fn;
     tnv_be_payload_t payload;
     bit fault;
   } rsp_item_t;
@@ -101,6 +102,8 @@ module tb_be;
 
   life_e life[NumTags];
   bit cmd_xfer[NumTags];
+  bit cmd_admin[NumTags];
+  logic [FnW-1:0] cmd_fn[NumTags];
   tnv_status_t xfer_status[NumTags];
   tnv_status_t exp_status[NumTags];
   logic [31:0] exp_dw0[NumTags];
@@ -115,6 +118,8 @@ module tb_be;
   int cfs_seen;
   int ns_seen;
   int ns_sent;
+  int msix_sent;
+  int msix_seen;
   int events_seen;
   int events_sent;
   bit traffic_on;
@@ -195,7 +200,13 @@ module tb_be;
             issued++;
           end
           cmd_xfer[first] = cmd_next[0].xfer;
-          if (cmd_next.size() > 1) cmd_xfer[second] = cmd_next[1].xfer;
+          cmd_admin[first] = cmd_next[0].admin;
+          cmd_fn[first] = cmd_next[0].fn;
+          if (cmd_next.size() > 1) begin
+            cmd_xfer[second] = cmd_next[1].xfer;
+            cmd_admin[second] = cmd_next[1].admin;
+            cmd_fn[second] = cmd_next[1].fn;
+          end
         end
       end
       // Valid may drop only between commands of different pairs
@@ -210,11 +221,13 @@ module tb_be;
     item.due = cycle + delay;
     item.kind = kind;
     item.tag = tag;
+    item.fn = '0;
     item.payload = '0;
     item.fault = 1'b0;
     if (kind == BeGrant) begin
-      item.payload.grant.buf_addr = BaddrW'({$urandom, $urandom});
-      item.payload.grant.xfer_len = 32'($urandom_range(1, 64) * 512);
+      item.payload.grant.buf_addr = BaddrW'({$urandom, $urandom}) & ~BaddrW'(63);
+      item.payload.grant.xfer_len = ($urandom_range(0, 3) == 0) ? 32'($urandom_range(1, 262144)) :
+          32'($urandom_range(1, 64) * 512);
     end else begin
       item.payload.done.status = ($urandom_range(0, 9) == 0) ? random_error() : '0;
       item.payload.done.dw0 = $urandom;
@@ -236,8 +249,9 @@ module tb_be;
     item.due = cycle;
     item.payload = '0;
     item.fault = 1'b1;
+    item.fn = '0;
     case ($urandom_range(
-        0, 3
+        0, 5
     ))
       0: begin
         item.kind = ($urandom_range(0, 1) != 0) ? BeGrant : BeDone;
@@ -256,11 +270,42 @@ module tb_be;
         item.tag = tag;
         return tag >= 0;
       end
-      default: begin
+      3: begin
         tag = pick_fault_tag(Moving);
         item.kind = ($urandom_range(0, 1) != 0) ? BeGrant : BeDone;
         item.tag = tag;
         return tag >= 0;
+      end
+      4: begin
+        // Misaligned buffer, or an ADMIN length out of range
+        tag = pick_fault_tag(AtBackEnd);
+        item.kind = BeGrant;
+        item.tag = tag;
+        if (tag < 0 || !cmd_xfer[tag]) return 1'b0;
+        item.payload.grant.buf_addr = BaddrW'($urandom_range(1, 63));
+        item.payload.grant.xfer_len = 32'(4096);
+        if (cmd_admin[tag] && $urandom_range(0, 1) != 0) begin
+          item.payload.grant.buf_addr = '0;
+          item.payload.grant.xfer_len = ($urandom_range(0, 1) != 0) ? '0 :
+              32'($urandom_range(262145, 1 << 30));
+        end
+        return 1'b1;
+      end
+      default: begin
+        // Answers to nothing sent, unknown kinds and unknown functions
+        item.tag = 0;
+        case ($urandom_range(
+            0, 3
+        ))
+          0: item.kind = BeFlushDone;
+          1: item.kind = BeShutdownDone;
+          2: item.kind = tnv_be_rsp_kind_e'($urandom_range(10, 15));
+          default: begin
+            item.kind = ($urandom_range(0, 1) != 0) ? BeEventRaise : BeMsixControl;
+            item.fn   = FnW'($urandom_range(1, 31));
+          end
+        endcase
+        return 1'b1;
       end
     endcase
   endfunction
@@ -283,6 +328,9 @@ module tb_be;
         end
         if (be_req.kind == BeCommand || be_req.kind == BeAdmin) begin
           check(life[tag] == Queued, "COMMAND for a tag not queued");
+          check(be_req.fn == cmd_fn[tag], "COMMAND function");
+          check((be_req.kind == BeAdmin) == cmd_admin[tag], "COMMAND or ADMIN");
+          check(!cmd_admin[tag] || be_req.xfer_len == '0, "ADMIN carries no length");
           life[tag] = AtBackEnd;
           if (be_req.linked && be_req.sqe.fuse == FuseFirst) begin
             expect_partner = 1'b1;
@@ -294,6 +342,7 @@ module tb_be;
         end else if (be_req.kind == BeTransferDone) begin
           check(life[tag] == Finished, "TRANSFER_DONE for a tag not finished");
           check(be_req.status == xfer_status[tag], "TRANSFER_DONE status");
+          check(be_req.fn == cmd_fn[tag], "TRANSFER_DONE function");
           life[tag] = WaitDone;
           schedule(BeDone, tag, $urandom_range(1, 40));
         end else begin
@@ -321,6 +370,8 @@ module tb_be;
           ns_sent++;
         end else if (rsp_now.kind == BeEventRaise) begin
           events_sent++;
+        end else if (rsp_now.kind == BeMsixControl) begin
+          msix_sent++;
         end
         be_rsp_valid <= 1'b0;
       end
@@ -341,7 +392,14 @@ module tb_be;
           rsp_now.fault = 1'b0;
           rsp_now.tag = 0;
           rsp_now.payload = '0;
-          rsp_now.kind = ($urandom_range(0, 1) != 0) ? BeNsConfig : BeEventRaise;
+          rsp_now.fn = '0;
+          case ($urandom_range(
+              0, 2
+          ))
+            0: rsp_now.kind = BeNsConfig;
+            1: rsp_now.kind = BeEventRaise;
+            default: rsp_now.kind = BeMsixControl;
+          endcase
           rsp_now.payload.ns.nsze = {$urandom, $urandom};
           be_rsp_valid <= 1'b1;
         end else if (idx >= 0) begin
@@ -352,7 +410,7 @@ module tb_be;
       end
       be_rsp.kind <= rsp_now.kind;
       be_rsp.tag <= TagW'(rsp_now.tag);
-      be_rsp.fn <= '0;
+      be_rsp.fn <= rsp_now.fn;
       be_rsp.payload <= rsp_now.payload;
     end
   end
@@ -411,6 +469,7 @@ module tb_be;
       fw_event_ready <= ($urandom_range(0, 1) != 0);
       if (cfs_set_all) cfs_seen++;
       if (ns_wr_valid) ns_seen++;
+      if (msix_ctl_valid) msix_seen++;
     end
   end
 
@@ -438,6 +497,8 @@ module tb_be;
       tnv_be_cmd_t c;
       c = make_cmd(7, 1'b0, 1'b0, 0);
       cmd_xfer[7] = c.xfer;
+      cmd_admin[7] = c.admin;
+      cmd_fn[7] = c.fn;
       life[7] = Queued;
       issued++;
       cmd_next.push_back(c);
@@ -461,6 +522,7 @@ module tb_be;
           ));
     check(faults_sent > 10, "enough faults injected");
     check(ns_seen == ns_sent, "NS_CONFIG pulses");
+    check(msix_seen == msix_sent, "MSIX_CONTROL pulses");
     check(events_seen == events_sent, "events passed on");
     check(completed == issued, "every command completed once");
     $display("tb_be: %0d commands, %0d faults, %0d cycles", completed, faults_sent, cycle);

@@ -489,8 +489,10 @@ module tb_dptr;
     check(longint'(s.len) == e.len, $sformatf(
           "length of tag %0d segment %0d: %0d, expected %0d", tag, exp_cursor[tag], s.len, e.len));
     if (e.err) begin
-      check(s.status.sct == SctGeneric && s.status.sc == e.sc, $sformatf(
-            "status %h of tag %0d, expected %h", s.status.sc, tag, e.sc));
+      check(
+          s.status.sct == SctGeneric && s.status.sc == e.sc &&
+                s.status.dnr == (e.sc != ScDataXferError) && !s.status.more && s.status.crd == '0,
+          $sformatf("status %h of tag %0d, expected %h", s.status.sc, tag, e.sc));
       error_segments++;
     end else begin
       check(s.addr == e.addr, $sformatf(
