@@ -112,6 +112,7 @@ module tnv_regs
   logic take_write;
   logic take_read;
   logic read_first;
+  logic running;
   logic acc_valid;
   logic acc_write;
   logic [AxilAddrW-1:0] acc_addr;
@@ -208,8 +209,9 @@ module tnv_regs
 
   // A write is taken with its address and data together. The older of a
   // waiting read and write goes first, and the write when both arrive at once.
-  assign can_write = !acc_valid && !b_valid_q && s_axil_req.aw_valid && s_axil_req.w_valid;
-  assign can_read = !acc_valid && !r_valid_q && s_axil_req.ar_valid;
+  assign can_write = running && !acc_valid && !b_valid_q && s_axil_req.aw_valid
+                     && s_axil_req.w_valid;
+  assign can_read = running && !acc_valid && !r_valid_q && s_axil_req.ar_valid;
   assign take_write = can_write && !(can_read && read_first);
   assign take_read = can_read && !take_write;
 
@@ -221,6 +223,12 @@ module tnv_regs
   assign s_axil_rsp.r_valid = r_valid_q;
   assign s_axil_rsp.r_data = r_data_q;
   assign s_axil_rsp.r_resp = r_resp_q;
+
+  // Readies stay low while rst_n is low
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,0 +1,643 @@
+// Directed testbench of tnv_regs with queue context, MMIO and event stand-ins
+module tb_regs;
+  import tnv_pkg::*;
+
+  localparam tnv_cfg_t Cfg = TNV_CLIENT;
+  localparam int ResultLatency = 5;
+  localparam int WatchdogCycles = 100000;
+  localparam int DoorbellBudget = 2;
+  localparam int NumQueues = 65;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+
+  tnv_axil_req_t s_axil_req;
+  tnv_axil_rsp_t s_axil_rsp;
+  logic qop_valid;
+  logic qop_ready;
+  tnv_qop_t qop;
+  logic qres_valid;
+  tnv_qres_t qres;
+  logic mmio_valid;
+  logic mmio_ready;
+  tnv_mmio_req_t mmio_req;
+  logic mmio_rsp_valid;
+  tnv_mmio_rsp_t mmio_rsp;
+  logic event_valid;
+  logic event_ready;
+  tnv_event_t event_out;
+  tnv_fn_ctl_t fn_ctl[Cfg.num_fn];
+  logic [Cfg.num_fn-1:0] ctrl_reset;
+  logic cfs_set_all;
+  logic cfs_set_valid;
+  logic [FnW-1:0] cfs_set_fn;
+
+  tnv_regs #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_req(s_axil_req),
+      .s_axil_rsp(s_axil_rsp),
+      .qop_valid(qop_valid),
+      .qop_ready(qop_ready),
+      .qop(qop),
+      .qres_valid(qres_valid),
+      .qres(qres),
+      .mmio_valid(mmio_valid),
+      .mmio_ready(mmio_ready),
+      .mmio_req(mmio_req),
+      .mmio_rsp_valid(mmio_rsp_valid),
+      .mmio_rsp(mmio_rsp),
+      .event_valid(event_valid),
+      .event_ready(event_ready),
+      .event_out(event_out),
+      .fn_ctl(fn_ctl),
+      .ctrl_reset(ctrl_reset),
+      .cfs_set_all(cfs_set_all),
+      .cfs_set_valid(cfs_set_valid),
+      .cfs_set_fn(cfs_set_fn)
+  );
+
+  int checks_failed;
+  int tests_passed;
+  int tests_failed;
+
+  function automatic void check(input bit cond, input string what);
+    if (!cond) begin
+      checks_failed++;
+      $error("tb_regs: %s", what);
+    end
+  endfunction
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $error("tb_regs: watchdog expired at cycle %0d", cycle);
+      $display("tb_regs: %0d passed, %0d failed", tests_passed, tests_failed + 1);
+      $fatal(1, "tb_regs: hung");
+    end
+  end
+
+  // Queue context stand-in: queues exist once created, doorbell values are
+  // checked against the size only
+  typedef struct {
+    tnv_qres_t res;
+    longint due;
+  } result_t;
+
+  result_t results[$];
+  tnv_qop_t ops[$];
+  longint op_cycle[$];
+  bit sq_valid[NumQueues];
+  bit cq_valid[NumQueues];
+  int sq_size[NumQueues];
+  int cq_size[NumQueues];
+  int qop_ready_pct;
+  int clears[NumQueues];
+  bit create_fail;
+
+  function automatic tnv_qres_t apply_op(input tnv_qop_t op);
+    tnv_qres_t r;
+    r = '0;
+    r.src = QsrcRegs;
+    r.op = op.op;
+    r.sq = op.sq;
+    r.cq = op.cq;
+    r.tag = op.tag;
+    r.err = QerrNone;
+    unique case (op.op)
+      QopCreateCq: begin
+        if (create_fail || cq_valid[op.cq]) r.err = QerrInUse;
+        else begin
+          cq_valid[op.cq] = 1'b1;
+          cq_size[op.cq]  = int'(op.qsize_m1) + 1;
+        end
+      end
+      QopCreateSq: begin
+        if (sq_valid[op.sq]) r.err = QerrInUse;
+        else if (!cq_valid[op.cq]) r.err = QerrNoQueue;
+        else begin
+          sq_valid[op.sq] = 1'b1;
+          sq_size[op.sq]  = int'(op.qsize_m1) + 1;
+        end
+      end
+      QopSqDoorbell: begin
+        if (op.sq >= NumQueues || !sq_valid[op.sq]) r.err = QerrInvalidDoorbell;
+        else if (int'(op.value) >= sq_size[op.sq]) r.err = QerrInvalidValue;
+      end
+      QopCqDoorbell: begin
+        if (op.cq >= NumQueues || !cq_valid[op.cq]) r.err = QerrInvalidDoorbell;
+        else if (int'(op.value) >= cq_size[op.cq]) r.err = QerrInvalidValue;
+      end
+      QopClear: begin
+        check(op.sq == op.cq, "clear names one queue number");
+        if (op.sq < NumQueues) begin
+          clears[op.sq]++;
+          sq_valid[op.sq] = 1'b0;
+          cq_valid[op.cq] = 1'b0;
+        end
+      end
+      default: begin
+        checks_failed++;
+        $error("tb_regs: unexpected operation %s", op.op.name());
+      end
+    endcase
+    return r;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qop_ready <= 1'b0;
+      qres_valid <= 1'b0;
+      qres <= '0;
+    end else begin
+      if (qop_valid && qop_ready) begin
+        ops.push_back(qop);
+        op_cycle.push_back(cycle);
+        results.push_back('{res: apply_op(qop), due: cycle + 64'(ResultLatency)});
+      end
+      qop_ready <= ($urandom_range(99) < qop_ready_pct);
+      if (results.size() > 0 && results[0].due <= cycle) begin
+        qres_valid <= 1'b1;
+        qres <= results.pop_front().res;
+      end else begin
+        qres_valid <= 1'b0;
+        qres <= '0;
+      end
+    end
+  end
+
+  // MMIO stand-in: reads return a pattern of the offset
+  tnv_mmio_req_t mmio_seen[$];
+  int mmio_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mmio_ready <= 1'b0;
+      mmio_rsp_valid <= 1'b0;
+      mmio_rsp <= '0;
+      mmio_wait <= -1;
+    end else begin
+      mmio_rsp_valid <= 1'b0;
+      if (mmio_valid && mmio_ready) begin
+        mmio_seen.push_back(mmio_req);
+        mmio_wait  <= 3;
+        mmio_ready <= 1'b0;
+      end else if (mmio_wait > 0) begin
+        mmio_wait <= mmio_wait - 1;
+      end else if (mmio_wait == 0) begin
+        mmio_rsp_valid <= 1'b1;
+        mmio_rsp.rdata <= {16'hA5A5, mmio_seen[$].addr};
+        mmio_rsp.err <= 1'b0;
+        mmio_wait <= -1;
+      end else begin
+        mmio_ready <= $urandom_range(1);
+      end
+    end
+  end
+
+  // Event sink and reset pulses
+  tnv_event_t events[$];
+  int event_ready_pct;
+  int ctrl_resets;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_ready <= 1'b0;
+    end else begin
+      if (event_valid && event_ready) events.push_back(event_out);
+      if (ctrl_reset[0]) ctrl_resets++;
+      event_ready <= ($urandom_range(99) < event_ready_pct);
+    end
+  end
+
+  // AXI-Lite master
+  longint w_taken_at;
+
+  task automatic axil_write(input logic [FnW-1:0] fn, input logic [15:0] addr,
+                            input logic [31:0] data, input logic [3:0] strb,
+                            output logic [1:0] resp);
+    @(posedge clk);
+    s_axil_req.aw_valid <= 1'b1;
+    s_axil_req.aw <= '{addr: addr, prot: '0, user: fn};
+    s_axil_req.w_valid <= 1'b1;
+    s_axil_req.w_data <= data;
+    s_axil_req.w_strb <= strb;
+    s_axil_req.b_ready <= 1'b1;
+    do @(posedge clk); while (!(s_axil_rsp.aw_ready && s_axil_rsp.w_ready));
+    w_taken_at = cycle;
+    s_axil_req.aw_valid <= 1'b0;
+    s_axil_req.w_valid  <= 1'b0;
+    while (!s_axil_rsp.b_valid) @(posedge clk);
+    resp = s_axil_rsp.b_resp;
+    s_axil_req.b_ready <= 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [FnW-1:0] fn, input logic [15:0] addr,
+                           output logic [31:0] data, output logic [1:0] resp);
+    @(posedge clk);
+    s_axil_req.ar_valid <= 1'b1;
+    s_axil_req.ar <= '{addr: addr, prot: '0, user: fn};
+    s_axil_req.r_ready <= 1'b1;
+    do @(posedge clk); while (!s_axil_rsp.ar_ready);
+    s_axil_req.ar_valid <= 1'b0;
+    while (!s_axil_rsp.r_valid) @(posedge clk);
+    data = s_axil_rsp.r_data;
+    resp = s_axil_rsp.r_resp;
+    s_axil_req.r_ready <= 1'b0;
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    axil_write('0, addr, data, 4'hF, resp);
+    check(resp == AxiRespOkay, $sformatf("write %h answered %b", addr, resp));
+  endtask
+
+  task automatic rd_expect(input logic [15:0] addr, input logic [31:0] expected);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axil_read('0, addr, data, resp);
+    check(resp == AxiRespOkay, $sformatf("read %h answered %b", addr, resp));
+    check(data == expected, $sformatf("read %h gave %h, expected %h", addr, data, expected));
+  endtask
+
+  // Takes the write and read handshakes of accesses already presented
+  task automatic take_both(output bit write_was_first);
+    bit w_done;
+    bit r_done;
+    w_done = 1'b0;
+    r_done = 1'b0;
+    write_was_first = 1'b0;
+    while (!(w_done && r_done)) begin
+      @(posedge clk);
+      if (!w_done && s_axil_rsp.aw_ready) begin
+        check(s_axil_rsp.w_ready, "AW and W taken together");
+        w_done = 1'b1;
+        write_was_first = !r_done;
+        s_axil_req.aw_valid <= 1'b0;
+        s_axil_req.w_valid  <= 1'b0;
+      end
+      if (!r_done && s_axil_rsp.ar_ready) begin
+        check(!s_axil_rsp.aw_ready, "one access taken at a time");
+        r_done = 1'b1;
+        s_axil_req.ar_valid <= 1'b0;
+      end
+    end
+  endtask
+
+  task automatic settle();
+    repeat (20) @(posedge clk);
+    while (results.size() > 0 || qop_valid) @(posedge clk);
+    repeat (10) @(posedge clk);
+  endtask
+
+  task automatic finish_test(input string name, input int failed_at_start);
+    if (checks_failed == failed_at_start) begin
+      tests_passed++;
+      $display("tb_regs: PASS %s", name);
+    end else begin
+      tests_failed++;
+      $display("tb_regs: FAIL %s", name);
+    end
+  endtask
+
+  task automatic enable(input logic [11:0] asqs, input logic [11:0] acqs);
+    wr(16'h0024, {4'h0, acqs, 4'h0, asqs});
+    wr(16'h0028, 32'h1234_5000);
+    wr(16'h002C, 32'h0000_0007);
+    wr(16'h0030, 32'h89AB_C000);
+    wr(16'h0034, 32'h0000_0008);
+    wr(16'h0014, 32'h0046_0801);
+  endtask
+
+  task automatic wait_ready(input bit value);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    do axil_read('0, 16'h001C, data, resp); while (data[0] != value);
+  endtask
+
+  initial begin
+    int failed_at_start;
+    logic [31:0] data;
+    logic [1:0] resp;
+    int n;
+    longint first_op;
+    bit write_was_first;
+
+    cycle = 0;
+    rst_n = 1'b0;
+    s_axil_req = '0;
+    cfs_set_all = 1'b0;
+    cfs_set_valid = 1'b0;
+    cfs_set_fn = '0;
+    qop_ready_pct = 80;
+    event_ready_pct = 80;
+    create_fail = 1'b0;
+    ctrl_resets = 0;
+    for (int q = 0; q < NumQueues; q++) begin
+      sq_valid[q] = 1'b0;
+      cq_valid[q] = 1'b0;
+      clears[q]   = 0;
+    end
+    repeat (3) @(posedge clk);
+    s_axil_req.aw_valid <= 1'b1;
+    s_axil_req.w_valid  <= 1'b1;
+    s_axil_req.ar_valid <= 1'b1;
+    @(posedge clk);
+    check(!s_axil_rsp.aw_ready && !s_axil_rsp.w_ready && !s_axil_rsp.ar_ready,
+          "readies low in reset");
+    s_axil_req <= '0;
+    rst_n <= 1'b1;
+
+    // Reset values
+    failed_at_start = checks_failed;
+    rd_expect(16'h0000, 32'h1403_FFFF);
+    rd_expect(16'h0004, 32'h0000_0020);
+    rd_expect(16'h0008, 32'h0002_0000);
+    rd_expect(16'h000C, 32'h0);
+    rd_expect(16'h0010, 32'h0);
+    rd_expect(16'h0014, 32'h0);
+    rd_expect(16'h001C, 32'h0);
+    rd_expect(16'h0020, 32'h0);
+    rd_expect(16'h0024, 32'h0);
+    rd_expect(16'h0028, 32'h0);
+    rd_expect(16'h0030, 32'h0);
+    rd_expect(16'h0800, 32'h0);
+    rd_expect(16'h1000, 32'h0);
+    wr(16'h000C, 32'hFFFF_FFFF);
+    rd_expect(16'h000C, 32'h0);
+    wr(16'h0000, 32'h0);
+    rd_expect(16'h0000, 32'h1403_FFFF);
+    finish_test("reset_values", failed_at_start);
+
+    // Function numbers past the build
+    failed_at_start = checks_failed;
+    axil_read(5'd1, 16'h0000, data, resp);
+    check(resp == AxiRespSlverr && data == '0, "read of function 1 gets SLVERR and 0");
+    axil_write(5'd1, 16'h0024, 32'h000F_000F, 4'hF, resp);
+    check(resp == AxiRespSlverr, "write of function 1 gets SLVERR");
+    rd_expect(16'h0024, 32'h0);
+    finish_test("function_range", failed_at_start);
+
+    // Enable creates the admin CQ, then the admin SQ, then sets RDY
+    failed_at_start = checks_failed;
+    n = ops.size();
+    enable(12'd15, 12'd31);
+    wait_ready(1'b1);
+    check(ops.size() == n + 2, "two operations at enable");
+    if (ops.size() == n + 2) begin
+      check(
+          ops[n].op == QopCreateCq && ops[n].cq == '0 && ops[n].base == 64'h8_89AB_C000
+            && ops[n].qsize_m1 == 16'd31 && ops[n].vec == '0 && ops[n].ien,
+          "admin CQ create");
+      check(
+          ops[n+1].op == QopCreateSq && ops[n+1].sq == '0 && ops[n+1].cq == '0
+            && ops[n+1].base == 64'h7_1234_5000 && ops[n+1].qsize_m1 == 16'd15
+            && ops[n+1].prio == 2'b00,
+          "admin SQ create");
+    end
+    check(fn_ctl[0].en && fn_ctl[0].rdy && fn_ctl[0].ams == 3'b001, "function control");
+    check(fn_ctl[0].iosqes == 4'd6 && fn_ctl[0].iocqes == 4'd4, "queue entry sizes");
+    rd_expect(16'h0014, 32'h0046_0801);
+    rd_expect(16'h0028, 32'h1234_5000);
+    rd_expect(16'h002C, 32'h0000_0007);
+    finish_test("enable", failed_at_start);
+
+    // Doorbells reach the queue contexts within the budget
+    failed_at_start = checks_failed;
+    qop_ready_pct   = 100;
+    settle();
+    n = ops.size();
+    wr(16'h1000, 32'h0000_0005);
+    first_op = w_taken_at;
+    settle();
+    check(ops.size() == n + 1, "one operation for the SQ doorbell");
+    if (ops.size() == n + 1) begin
+      check(ops[n].op == QopSqDoorbell && ops[n].sq == '0 && ops[n].value == 16'd5,
+            "SQ 0 tail doorbell");
+      check(op_cycle[n] - first_op <= DoorbellBudget, $sformatf(
+            "doorbell took %0d cycles", op_cycle[n] - first_op));
+    end
+    n = ops.size();
+    wr(16'h1004, 32'hFFFF_0003);
+    settle();
+    check(
+        ops.size() == n + 1 && ops[n].op == QopCqDoorbell && ops[n].cq == '0
+          && ops[n].value == 16'd3,
+        "CQ 0 head doorbell uses bits 15:0");
+    check(events.size() == 0, "no event for good doorbells");
+    finish_test("doorbell", failed_at_start);
+
+    // Bad doorbells raise the Error event and leave no operation behind
+    failed_at_start = checks_failed;
+    qop_ready_pct = 80;
+    n = ops.size();
+    wr(16'h1000 + 16'(65 * 8), 32'h1);
+    settle();
+    check(ops.size() == n, "no operation for an absent queue");
+    check(
+        events.size() == 1 && events[0].event_info == AerInfoInvalidDoorbell
+          && events[0].event_type == AerTypeError && events[0].log_page == LogPageError
+          && events[0].fn == '0,
+        "Invalid Doorbell Register for queue 65");
+    events.delete();
+    wr(16'h1000 + 16'(3 * 8), 32'h1);
+    settle();
+    check(events.size() == 1 && events[0].event_info == AerInfoInvalidDoorbell,
+          "Invalid Doorbell Register for an SQ not created");
+    events.delete();
+    wr(16'h1000, 32'd16);
+    settle();
+    check(events.size() == 1 && events[0].event_info == AerInfoInvalidDoorbellValue,
+          "Invalid Doorbell Write Value for a tail past the size");
+    events.delete();
+    finish_test("bad_doorbell", failed_at_start);
+
+    // Back-pressure on the queue contexts and the event channel loses nothing
+    failed_at_start = checks_failed;
+    qop_ready_pct = 0;
+    event_ready_pct = 0;
+    n = ops.size();
+    fork
+      begin
+        for (int i = 0; i < 6; i++) wr(16'h1000, 32'(i));
+        for (int i = 0; i < 12; i++) wr(16'h1000 + 16'(100 * 8), 32'(i));
+      end
+      begin
+        repeat (200) @(posedge clk);
+        qop_ready_pct = 50;
+        repeat (200) @(posedge clk);
+        event_ready_pct = 30;
+      end
+    join
+    settle();
+    repeat (200) @(posedge clk);
+    check(ops.size() == n + 6, $sformatf("%0d of 6 doorbells arrived", ops.size() - n));
+    for (int i = 0; i < 6 && n + i < ops.size(); i++) begin
+      check(ops[n+i].value == 16'(i), "doorbells in order");
+    end
+    check(events.size() == 12, $sformatf("%0d of 12 events arrived", events.size()));
+    events.delete();
+    qop_ready_pct   = 80;
+    event_ready_pct = 80;
+    finish_test("backpressure", failed_at_start);
+
+    // MSI-X table accesses go to the completion unit
+    failed_at_start = checks_failed;
+    n = mmio_seen.size();
+    wr(16'h4010, 32'hCAFE_0000);
+    axil_read('0, 16'h6004, data, resp);
+    check(mmio_seen.size() == n + 2, "two MMIO accesses");
+    if (mmio_seen.size() == n + 2) begin
+      check(
+          mmio_seen[n].write && mmio_seen[n].addr == 16'h4010
+            && mmio_seen[n].wdata == 32'hCAFE_0000 && mmio_seen[n].wstrb == 4'hF,
+          "MMIO write");
+      check(!mmio_seen[n+1].write && mmio_seen[n+1].addr == 16'h6004, "MMIO read");
+    end
+    check(resp == AxiRespOkay && data == 32'hA5A5_6004, "MMIO read data");
+    finish_test("mmio", failed_at_start);
+
+    // A read and a write presented together: the write goes first
+    failed_at_start = checks_failed;
+    @(posedge clk);
+    s_axil_req.aw_valid <= 1'b1;
+    s_axil_req.aw <= '{addr: 16'h0028, prot: '0, user: '0};
+    s_axil_req.w_valid <= 1'b1;
+    s_axil_req.w_data <= 32'h5555_5000;
+    s_axil_req.w_strb <= 4'hF;
+    s_axil_req.b_ready <= 1'b1;
+    s_axil_req.ar_valid <= 1'b1;
+    s_axil_req.ar <= '{addr: 16'h0028, prot: '0, user: '0};
+    s_axil_req.r_ready <= 1'b1;
+    take_both(write_was_first);
+    check(write_was_first, "the write goes first");
+    while (!s_axil_rsp.r_valid) @(posedge clk);
+    check(s_axil_rsp.r_data == 32'h5555_5000, "read sees the write taken before it");
+    s_axil_req <= '0;
+    finish_test("write_first", failed_at_start);
+
+    // A read that waits for its response slot goes before a later write
+    // that waits for its own, when both slots free in the same cycle
+    failed_at_start = checks_failed;
+    @(posedge clk);
+    s_axil_req.aw_valid <= 1'b1;
+    s_axil_req.aw <= '{addr: 16'h0024, prot: '0, user: '0};
+    s_axil_req.w_valid <= 1'b1;
+    s_axil_req.w_data <= 32'h000F_000F;
+    s_axil_req.w_strb <= 4'hF;
+    s_axil_req.b_ready <= 1'b0;
+    s_axil_req.r_ready <= 1'b0;
+    do @(posedge clk); while (!s_axil_rsp.aw_ready);
+    s_axil_req.aw_valid <= 1'b0;
+    s_axil_req.w_valid <= 1'b0;
+    s_axil_req.ar_valid <= 1'b1;
+    s_axil_req.ar <= '{addr: 16'h001C, prot: '0, user: '0};
+    do @(posedge clk); while (!s_axil_rsp.ar_ready);
+    s_axil_req.ar_valid <= 1'b0;
+    while (!(s_axil_rsp.b_valid && s_axil_rsp.r_valid)) @(posedge clk);
+    s_axil_req.ar_valid <= 1'b1;
+    s_axil_req.ar <= '{addr: 16'h0028, prot: '0, user: '0};
+    @(posedge clk);
+    s_axil_req.aw_valid <= 1'b1;
+    s_axil_req.aw <= '{addr: 16'h0028, prot: '0, user: '0};
+    s_axil_req.w_valid <= 1'b1;
+    s_axil_req.w_data <= 32'h7777_7000;
+    repeat (2) @(posedge clk);
+    check(!s_axil_rsp.aw_ready && !s_axil_rsp.ar_ready, "no access taken while responses wait");
+    s_axil_req.b_ready <= 1'b1;
+    s_axil_req.r_ready <= 1'b1;
+    take_both(write_was_first);
+    check(!write_was_first, "the later write waits for the older read");
+    while (!s_axil_rsp.r_valid) @(posedge clk);
+    check(s_axil_rsp.r_data == 32'h5555_5000, "older read sees the value before the write");
+    @(posedge clk);
+    s_axil_req <= '0;
+    rd_expect(16'h0028, 32'h7777_7000);
+    finish_test("read_first", failed_at_start);
+
+    // Controller reset clears every queue number once, then RDY falls
+    failed_at_start = checks_failed;
+    n = ctrl_resets;
+    wr(16'h0014, 32'h0046_0800);
+    check(!fn_ctl[0].en, "EN falls at the write");
+    wr(16'h1000, 32'h2);
+    wr(16'h0014, 32'h0046_0801);
+    wait_ready(1'b0);
+    settle();
+    rd_expect(16'h0014, 32'h0046_0800);
+    check(ctrl_resets == n + 1, "one controller reset pulse");
+    for (int q = 0; q < NumQueues; q++) begin
+      check(clears[q] == 1, $sformatf("queue %0d cleared %0d times", q, clears[q]));
+    end
+    check(events.size() == 0, "no event for a doorbell during the drain");
+    finish_test("controller_reset", failed_at_start);
+
+    // A refused enable sets CFS, and clearing EN undoes it at once
+    failed_at_start = checks_failed;
+    n = ops.size();
+    wr(16'h0014, 32'h0046_0811);
+    settle();
+    rd_expect(16'h001C, 32'h2);
+    check(ops.size() == n, "nothing created for a bad CC");
+    n = ops.size();
+    first_op = longint'(ctrl_resets);
+    wr(16'h0014, 32'h0046_0800);
+    rd_expect(16'h001C, 32'h0);
+    settle();
+    check(ops.size() == n && longint'(ctrl_resets) == first_op,
+          "no reset sequence after a refused enable");
+    wr(16'h0024, 32'h000F_0000);
+    wr(16'h0014, 32'h0046_0801);
+    settle();
+    rd_expect(16'h001C, 32'h2);
+    wr(16'h0014, 32'h0046_0800);
+    finish_test("refused_enable", failed_at_start);
+
+    // A failed admin queue creation also reports CFS
+    failed_at_start = checks_failed;
+    create_fail = 1'b1;
+    enable(12'd7, 12'd7);
+    settle();
+    rd_expect(16'h001C, 32'h2);
+    create_fail = 1'b0;
+    wr(16'h0014, 32'h0046_0800);
+    rd_expect(16'h001C, 32'h0);
+    finish_test("create_failure", failed_at_start);
+
+    // Shutdown and fatal status inputs
+    failed_at_start = checks_failed;
+    enable(12'd7, 12'd7);
+    wait_ready(1'b1);
+    wr(16'h0014, 32'h0046_4801);
+    rd_expect(16'h001C, 32'h9);
+    check(fn_ctl[0].shn == 2'b01, "SHN output");
+    @(posedge clk);
+    cfs_set_valid <= 1'b1;
+    cfs_set_fn <= '0;
+    @(posedge clk);
+    cfs_set_valid <= 1'b0;
+    rd_expect(16'h001C, 32'hB);
+    wr(16'h0014, 32'h0046_0800);
+    wait_ready(1'b0);
+    rd_expect(16'h001C, 32'h0);
+    @(posedge clk);
+    cfs_set_all <= 1'b1;
+    @(posedge clk);
+    cfs_set_all <= 1'b0;
+    rd_expect(16'h001C, 32'h2);
+    finish_test("shutdown_and_cfs", failed_at_start);
+
+    $display("tb_regs: %0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0 || checks_failed != 0) $fatal(1, "tb_regs: failures");
+    $finish;
+  end
+
+endmodule
