@@ -651,6 +651,11 @@ module tnv_regs
   ) && $stable(
       s_axil_rsp.r_resp
   ));
+  a_aw_w_together :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rsp.aw_ready == s_axil_rsp.w_ready);
+  a_one_access_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(s_axil_rsp.aw_ready && s_axil_rsp.ar_ready));
   a_qop_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       qop_valid && !qop_ready |=> qop_valid && $stable(
