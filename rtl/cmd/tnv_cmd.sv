@@ -448,7 +448,7 @@ module tnv_cmd
       act = ActCplUntagged;
       act_status = status_of(SctGeneric, ScDataXferError);
     end else if (c.kind == KindAer && !c.fail) begin
-      if (aer_full[FnIdxW'(c.fn)]) begin
+      if (32'(c.fn) >= Cfg.num_fn || aer_full[FnIdxW'(c.fn)]) begin
         act = ActCplUntagged;
         act_status = status_of(SctCmdSpecific, ScAerLimitExceeded);
       end else begin

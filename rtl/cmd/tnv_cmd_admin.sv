@@ -127,6 +127,15 @@ module tnv_cmd_admin
   logic [VecW-1:0] vec_first[Cfg.num_fn];
   logic [VecW-1:0] vec_count[Cfg.num_fn];
   logic [Cfg.num_fn-1:0] io_created;
+  logic [QidW-1:0] cur_io_first;
+  logic [QidW-1:0] cur_io_count;
+  logic [VecW-1:0] cur_vec_first;
+  logic [VecW-1:0] cur_vec_count;
+
+  assign cur_io_first  = (32'(cur.fn) < Cfg.num_fn) ? io_first[FnIdxW'(cur.fn)] : '0;
+  assign cur_io_count  = (32'(cur.fn) < Cfg.num_fn) ? io_count[FnIdxW'(cur.fn)] : '0;
+  assign cur_vec_first = (32'(cur.fn) < Cfg.num_fn) ? vec_first[FnIdxW'(cur.fn)] : '0;
+  assign cur_vec_count = (32'(cur.fn) < Cfg.num_fn) ? vec_count[FnIdxW'(cur.fn)] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,8 +171,6 @@ module tnv_cmd_admin
   logic [QidW-1:0] io_base;
   logic [QidW-1:0] q_global;
   logic [QidW-1:0] cq_global;
-  logic [QIdxW-1:0] q_idx;
-  logic [QIdxW-1:0] cq_idx;
   logic iv_owned;
   logic [7:0] fid;
   logic [2:0] sel;
@@ -178,14 +185,12 @@ module tnv_cmd_admin
   assign iv = cur.cdw11[31:16];
   assign cqid = cur.cdw11[31:16];
   assign qprio = cur.cdw11[2:1];
-  assign qid_bad = qid == '0 || qid > 16'(io_count[fn_idx]);
-  assign cqid_bad = cqid == '0 || cqid > 16'(io_count[fn_idx]);
-  assign io_base = QidW'(Cfg.num_fn) + io_first[fn_idx] - 1'b1;
+  assign qid_bad = qid == '0 || qid > 16'(cur_io_count);
+  assign cqid_bad = cqid == '0 || cqid > 16'(cur_io_count);
+  assign io_base = QidW'(Cfg.num_fn) + cur_io_first - 1'b1;
   assign q_global = io_base + QidW'(qid);
   assign cq_global = io_base + QidW'(cqid);
-  assign q_idx = QIdxW'(q_global);
-  assign cq_idx = QIdxW'(cq_global);
-  assign iv_owned = 32'(iv) < 32'(vec_count[fn_idx]);
+  assign iv_owned = 32'(iv) < 32'(cur_vec_count);
   assign fid = cur.cdw10[7:0];
   assign sel = cur.cdw10[10:8];
   assign save = cur.cdw10[31];
@@ -202,7 +207,31 @@ module tnv_cmd_admin
 
   assign arb_weights = arb_q;
   assign ivc_iv = cur.cdw11[15:0];
-  assign ivc_vec = VecIdxW'(vec_first[fn_idx] + VecW'(ivc_iv));
+  assign ivc_vec = VecIdxW'(cur_vec_first + VecW'(ivc_iv));
+
+  // Reads of per-function and per-queue state, guarded against indices past
+  // the end of the arrays
+  /* verilator lint_off UNUSEDSIGNAL */  // only the entry sizes are checked here
+  tnv_fn_ctl_t cur_ctl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tnv_arb_weights_t cur_arb;
+  logic [15:0] cur_coalesce;
+  logic [31:0] cur_aec;
+  logic cur_io_created;
+  logic q_cq_exists;
+  logic q_sq_exists;
+  logic cq_exists_named;
+  logic cur_vec_cd;
+
+  assign cur_ctl = (32'(cur.fn) < Cfg.num_fn) ? fn_ctl[FnIdxW'(cur.fn)] : '0;
+  assign cur_arb = (32'(cur.fn) < Cfg.num_fn) ? arb_q[FnIdxW'(cur.fn)] : ArbDefault;
+  assign cur_coalesce = (32'(cur.fn) < Cfg.num_fn) ? coalesce[FnIdxW'(cur.fn)] : '0;
+  assign cur_aec = (32'(cur.fn) < Cfg.num_fn) ? aec[FnIdxW'(cur.fn)] : '0;
+  assign cur_io_created = (32'(cur.fn) < Cfg.num_fn) && io_created[FnIdxW'(cur.fn)];
+  assign q_cq_exists = (32'(q_global) < Cfg.num_q) && cq_exists[QIdxW'(q_global)];
+  assign q_sq_exists = (32'(q_global) < Cfg.num_q) && sq_exists[QIdxW'(q_global)];
+  assign cq_exists_named = (32'(cq_global) < Cfg.num_q) && cq_exists[QIdxW'(cq_global)];
+  assign cur_vec_cd = (32'(ivc_vec) < Cfg.num_vec) && vec_cd[ivc_vec];
 
   // Decision in StCheck
   logic need_qop;
@@ -229,11 +258,11 @@ module tnv_cmd_admin
     set_ivc = 1'b0;
     unique case (cur.opc)
       OpcCreateIoCq: begin
-        if (qid_bad || cq_exists[q_idx]) begin
+        if (qid_bad || q_cq_exists) begin
           chk_status = status_of(SctCmdSpecific, ScInvalidQueueId);
         end else if (qsize == '0) begin
           chk_status = status_of(SctCmdSpecific, ScInvalidQueueSize);
-        end else if (!pc || fn_ctl[fn_idx].iocqes != 4'd4) begin
+        end else if (!pc || cur_ctl.iocqes != 4'd4) begin
           chk_status = status_of(SctGeneric, ScInvalidField);
         end else if (ien && !iv_owned) begin
           chk_status = status_of(SctCmdSpecific, ScInvalidInterruptVector);
@@ -246,17 +275,17 @@ module tnv_cmd_admin
         chk_qop.cq = q_global;
         chk_qop.base = cur.dptr1;
         chk_qop.qsize_m1 = qsize;
-        chk_qop.vec = vec_first[fn_idx] + VecW'(iv);
+        chk_qop.vec = cur_vec_first + VecW'(iv);
         chk_qop.ien = ien;
       end
       OpcCreateIoSq: begin
-        if (qid_bad || sq_exists[q_idx]) begin
+        if (qid_bad || q_sq_exists) begin
           chk_status = status_of(SctCmdSpecific, ScInvalidQueueId);
         end else if (qsize == '0) begin
           chk_status = status_of(SctCmdSpecific, ScInvalidQueueSize);
-        end else if (!pc || fn_ctl[fn_idx].iosqes != 4'd6) begin
+        end else if (!pc || cur_ctl.iosqes != 4'd6) begin
           chk_status = status_of(SctGeneric, ScInvalidField);
-        end else if (cqid_bad || !cq_exists[cq_idx]) begin
+        end else if (cqid_bad || !cq_exists_named) begin
           chk_status = status_of(SctCmdSpecific, ScCompletionQueueInvalid);
         end else if (cur.dptr1[11:0] != '0) begin
           chk_status = status_of(SctGeneric, ScInvalidPrpOffset);
@@ -271,7 +300,7 @@ module tnv_cmd_admin
         chk_qop.prio = qprio;
       end
       OpcDeleteIoSq: begin
-        if ((qid_bad || !sq_exists[q_idx]) && !cur_retry) begin
+        if ((qid_bad || !q_sq_exists) && !cur_retry) begin
           chk_status = status_of(SctCmdSpecific, ScInvalidQueueId);
         end else if (!park_free && !cur_retry) begin
           chk_wait = 1'b1;
@@ -282,7 +311,7 @@ module tnv_cmd_admin
         chk_qop.sq = q_global;
       end
       OpcDeleteIoCq: begin
-        if (qid_bad || !cq_exists[q_idx]) chk_status = status_of(SctCmdSpecific, ScInvalidQueueId);
+        if (qid_bad || !q_cq_exists) chk_status = status_of(SctCmdSpecific, ScInvalidQueueId);
         else need_qop = 1'b1;
         chk_qop.op = QopDeleteCq;
         chk_qop.cq = q_global;
@@ -304,34 +333,31 @@ module tnv_cmd_admin
               set_arb = is_set;
               if (is_set) chk_dw0 = '0;
               else if (sel != '0) chk_dw0 = {24'h0, 5'h00, ArbDefault.ab};
-              else
-                chk_dw0 = {
-                  arb_q[fn_idx].hpw, arb_q[fn_idx].mpw, arb_q[fn_idx].lpw, 5'h00, arb_q[fn_idx].ab
-                };
+              else chk_dw0 = {cur_arb.hpw, cur_arb.mpw, cur_arb.lpw, 5'h00, cur_arb.ab};
             end
             FidNumQueues: begin
               if (is_set && (cur.cdw11[15:0] == 16'hFFFF || cur.cdw11[31:16] == 16'hFFFF)) begin
                 chk_status = status_of(SctGeneric, ScInvalidField);
-              end else if (is_set && io_created[fn_idx]) begin
+              end else if (is_set && cur_io_created) begin
                 chk_status = status_of(SctGeneric, ScCmdSeqError);
               end
-              chk_dw0 = {16'(io_count[fn_idx] - 1'b1), 16'(io_count[fn_idx] - 1'b1)};
+              chk_dw0 = {16'(cur_io_count - 1'b1), 16'(cur_io_count - 1'b1)};
             end
             FidIntCoalescing: begin
               set_coalesce = is_set;
-              chk_dw0 = (is_set || sel != '0) ? '0 : {16'h0000, coalesce[fn_idx]};
+              chk_dw0 = (is_set || sel != '0) ? '0 : {16'h0000, cur_coalesce};
             end
             FidIntVectorConfig: begin
-              if (32'(ivc_iv) >= 32'(vec_count[fn_idx])) begin
+              if (32'(ivc_iv) >= 32'(cur_vec_count)) begin
                 chk_status = status_of(SctGeneric, ScInvalidField);
               end else begin
                 set_ivc = is_set;
-                chk_dw0 = is_set ? '0 : {15'h0000, (sel == '0) && vec_cd[ivc_vec], ivc_iv};
+                chk_dw0 = is_set ? '0 : {15'h0000, (sel == '0) && cur_vec_cd, ivc_iv};
               end
             end
             default: begin
               set_aec = is_set;
-              chk_dw0 = (is_set || sel != '0) ? '0 : aec[fn_idx];
+              chk_dw0 = (is_set || sel != '0) ? '0 : cur_aec;
             end
           endcase
         end
@@ -444,6 +470,14 @@ module tnv_cmd_admin
   end
 
   // Park table
+  logic [ParkDepth-1:0] park_fn_reset;
+
+  always_comb begin
+    for (int unsigned j = 0; j < ParkDepth; j++) begin
+      park_fn_reset[j] = (32'(park_cmd[j].fn) < Cfg.num_fn) ? ctrl_reset[FnIdxW'(park_cmd[j].fn)]
+          : 1'b0;
+    end
+  end
   logic park_enter;
   logic park_leave;
 
@@ -465,7 +499,7 @@ module tnv_cmd_admin
             && qres.count == '0) begin
           park_ready[j] <= 1'b1;
         end
-        if (park_valid[j] && ctrl_reset[FnIdxW'(park_cmd[j].fn)]) begin
+        if (park_valid[j] && park_fn_reset[j]) begin
           park_ready[j] <= 1'b1;
           park_reset[j] <= 1'b1;
         end
@@ -546,7 +580,7 @@ module tnv_cmd_admin
         end
       end
       for (int unsigned v = 0; v < Cfg.num_vec; v++) begin
-        if (ctrl_reset[vec_owner[v]]) vec_cd[v] <= 1'b0;
+        if (32'(vec_owner[v]) < Cfg.num_fn && ctrl_reset[vec_owner[v]]) vec_cd[v] <= 1'b0;
       end
     end
   end

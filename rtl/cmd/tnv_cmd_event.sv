@@ -94,10 +94,28 @@ module tnv_cmd_event
     assign pick_valid = fn_ready[0];
   end
 
+  // State of the picked function, guarded against an index past the end
+  logic [NumTypes-1:0] pick_open;
+  logic [CidW-1:0] pick_cid;
+  logic [7:0] pick_info;
+  logic [7:0] pick_log;
+
   always_comb begin
+    pick_open = '0;
+    pick_cid  = '0;
+    if (32'(pick_fn) < Cfg.num_fn) begin
+      pick_open = pending[pick_fn] & ~masked[pick_fn];
+      pick_cid  = aer_cids[pick_fn][aer_rd[pick_fn]];
+    end
     pick_type = '0;
     for (int t = NumTypes - 1; t >= 0; t--) begin
-      if (pending[pick_fn][t] && !masked[pick_fn][t]) pick_type = 3'(t);
+      if (pick_open[t]) pick_type = 3'(t);
+    end
+    pick_info = '0;
+    pick_log  = '0;
+    if (32'(pick_fn) < Cfg.num_fn) begin
+      pick_info = info[pick_fn][pick_type];
+      pick_log  = log_page[pick_fn][pick_type];
     end
   end
 
@@ -112,11 +130,9 @@ module tnv_cmd_event
       cpl_req.has_tag <= 1'b0;
       cpl_req.sq <= QidW'(pick_fn);
       cpl_req.fn <= FnW'(pick_fn);
-      cpl_req.cid <= aer_cids[pick_fn][aer_rd[pick_fn]];
+      cpl_req.cid <= pick_cid;
       cpl_req.reserve <= 1'b1;
-      cpl_req.dw0 <= {
-        8'h00, log_page[pick_fn][pick_type], info[pick_fn][pick_type], 5'h00, pick_type
-      };
+      cpl_req.dw0 <= {8'h00, pick_log, pick_info, 5'h00, pick_type};
     end else if (cpl_ready) begin
       cpl_valid <= 1'b0;
     end

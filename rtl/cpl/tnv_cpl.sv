@@ -1,7 +1,7 @@
 // Completion engine. Each request takes one of eight slots, reads its SQ, CID
 // and function from the tag table, and runs a POST on the queue contexts
 // (after a RESERVE for requests that hold no CQ entry). The POST result gives
-// the entry address, phase and SQ head; we write the entry to the host, then
+// the entry address, phase and SQ head. We write the entry to the host, then
 // hand the CQ's vector to the MSI-X block. A RESERVE that finds its CQ full
 // parks the slot until a CQ head doorbell returns credit to that CQ.
 module tnv_cpl
@@ -186,7 +186,7 @@ module tnv_cpl
     end
   end
 
-  // Admission; requests that need a RESERVE may hold at most half the slots
+  // Admission. Requests that need a RESERVE may hold at most half the slots.
   always_comb begin
     free_idx = '0;
     for (int s = NumSlots - 1; s >= 0; s--) begin
@@ -261,7 +261,7 @@ module tnv_cpl
     end
   end
 
-  // Operation issue: a dead slot is dropped here instead of issuing
+  // Operation issue. A dead slot is dropped here instead.
   assign qop_free = !qop_valid_q || qop_ready;
   assign cpl_res  = qres_valid && (qres.src == QsrcCpl);
   assign post_res = cpl_res && (qres.op == QopPost);
@@ -335,7 +335,7 @@ module tnv_cpl
   assign credit_evt = qres_valid && (qres.op inside {QopCqDoorbell, QopRewind})
                       && (qres.err == QerrNone) && (qres.cq_credit != '0);
 
-  // Host writes: MSI-X messages first, then entries
+  // Host writes, MSI-X messages ahead of entries
   assign hwr_free = !hwr_valid_q || hwr_ready;
   assign msg_ready = hwr_free;
 

@@ -48,7 +48,7 @@ module tnv_cpl_msix
   localparam logic [1:0] DwData = 2'd2;
   localparam logic [1:0] DwControl = 2'd3;
 
-  // Table word; the coalescing fields have their place here for later use
+  // Table word, with places for the coalescing state
   typedef struct packed {
     logic coal_disable;
     logic [7:0] coal_time;
@@ -193,7 +193,7 @@ module tnv_cpl_msix
   end
 
   // Table contents are cleared after reset so that the coalescing fields
-  // start defined; accesses to the RAM wait until the sweep ends.
+  // start defined. Accesses to the RAM wait until the sweep ends.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_active <= 1'b1;
@@ -227,7 +227,7 @@ module tnv_cpl_msix
   assign rq_on = vec_on_pad[rq_vec];
   assign rq_open = vec_open_pad[rq_vec];
 
-  // Message reads: one read in flight, landing in the message register
+  // Message reads, one at a time, land in the message register
   assign rd_ok = !init_active && !mm_ram && !rd_valid_q && (!msg_valid_q || msg_ready);
   assign rd_raise = rq_valid && rq_open && rd_ok;
   assign rd_scan = scan_valid_q && rd_ok && !(rq_valid && rq_open);
@@ -426,7 +426,7 @@ module tnv_cpl_msix
     end
   end
 
-  // Vector control writes; masks reset set
+  // Vector control writes, masks reset to set
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vmask <= '1;
@@ -439,7 +439,7 @@ module tnv_cpl_msix
   assign mmio_rsp.rdata = mmio_rdata_q;
   assign mmio_rsp.err   = 1'b0;
 
-  // RAM port: reset sweep, then register accesses, then message reads
+  // RAM port, in order of priority: reset sweep, register accesses, message reads
   always_comb begin
     ram_req = 1'b0;
     ram_we = 1'b0;

@@ -106,7 +106,7 @@ module tnv_regs
   logic [63:12] asq_q[NumFn];
   logic [63:12] acq_q[NumFn];
 
-  // AXI-Lite: one access taken at a time
+  // AXI-Lite, one access taken at a time
   logic can_write;
   logic can_read;
   logic take_write;
@@ -444,7 +444,7 @@ module tnv_regs
     end
   end
 
-  // Doorbell events: results with an error, and doorbells to absent queues.
+  // Doorbell events come from results with an error and from absent queues.
   // Every doorbell holds an event credit until its result is back, so the
   // event FIFO never overflows while tnv_cmd is busy.
   assign event_credit = (db_inflight + event_count + EventCntW'(direct_ev_valid))
