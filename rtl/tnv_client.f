@@ -2,6 +2,8 @@
 -f rtl/tnv_common.f
 rtl/regs/tnv_regs_seq.sv
 rtl/regs/tnv_regs.sv
+rtl/qctx/tnv_qctx_pkg.sv
+rtl/qctx/tnv_qctx_exec.sv
 rtl/qctx/tnv_qctx.sv
 rtl/arb/tnv_arb_min.sv
 rtl/arb/tnv_arb.sv
