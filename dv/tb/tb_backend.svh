@@ -199,6 +199,11 @@ class tb_backend;
     tnv_pkg::tnv_sqe_t s = t.msg.sqe;
     tb_media_error me;
     longint unsigned exp_len;
+    if (s.opc == tnv_pkg::OpcFlush) begin
+      t.media_bytes = 0;
+      schedule(JobDone, t.tag, now() + delay());
+      return;
+    end
     if (!be_store.exists(s.nsid)) begin
       fail($sformatf("back end: command for namespace %0d, which is not configured", s.nsid));
       schedule(JobDone, t.tag, now() + delay());
@@ -243,6 +248,7 @@ class tb_backend;
     t.len = tb_model::firmware_bytes(s);
     if (t.len == 0) begin
       t.done_status.sc = tnv_pkg::ScInvalidOpcode;
+      t.done_status.dnr = 1;
       schedule(JobDone, t.tag, now() + delay());
     end else schedule(JobGrant, t.tag, now() + delay());
   endfunction

@@ -27,11 +27,17 @@ module tb_backend_port
         be.config_messages();
         configured = 1;
       end
-      if (req_valid && req_ready) be.on_req(req);
+      if (req_valid && req_ready) begin
+        if (trace) note($sformatf("be_req kind %s tag %0d opc %02h cid %04h linked %0d link %0d xfer_len %0d status %0h/%02h",
+                                  req.kind.name(), req.tag, req.sqe.opc, req.sqe.cid, req.linked, req.link_tag,
+                                  req.xfer_len, req.status.sct, req.status.sc));
+        be.on_req(req);
+      end
       req_ready <= $urandom_range(0, 99) < knobs.be_ready_pct;
 
       be.tick();
       if (rsp_valid && rsp_ready) begin
+        if (trace) note($sformatf("be_rsp kind %s tag %0d payload %h", rsp.kind.name(), rsp.tag, rsp.payload.raw));
         void'(be.outq.pop_front());
         rsp_valid <= 1'b0;
       end

@@ -63,7 +63,10 @@ module tb_buf_mem
       w_early.delete();
       b_queue.delete();
     end else begin
-      if (req.ar_valid && rsp.ar_ready) reads.push_back(burst(req.ar, 0));
+      if (req.ar_valid && rsp.ar_ready) begin
+        if (trace) note($sformatf("buffer AR addr %h len %0d", req.ar.addr, req.ar.len));
+        reads.push_back(burst(req.ar, 0));
+      end
       rsp.ar_ready <= $urandom_range(0, 99) < knobs.buf_ready_pct;
 
       if (rsp.r_valid && req.r_ready) begin
@@ -81,7 +84,10 @@ module tb_buf_mem
         rsp.r.last <= b.done + 1 == b.beats;
       end
 
-      if (req.aw_valid && rsp.aw_ready) writes.push_back(burst(req.aw, 1));
+      if (req.aw_valid && rsp.aw_ready) begin
+        if (trace) note($sformatf("buffer AW addr %h len %0d", req.aw.addr, req.aw.len));
+        writes.push_back(burst(req.aw, 1));
+      end
       if (req.w_valid && rsp.w_ready) w_early.push_back(req.w);
       while (w_early.size() != 0 && writes.size() != 0) take_w(w_early.pop_front());
       rsp.aw_ready <= $urandom_range(0, 99) < knobs.buf_ready_pct;

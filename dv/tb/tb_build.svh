@@ -30,7 +30,8 @@ class tb_build;
       c.region_ids.push_back(host.regions.add(kind, p, len, c.serial));
     end
 
-    if (npages == 1 && mode != PrpList) c.sqe.dptr2 = pages[0];
+    // exactly two pages always use PRP2 as a page pointer
+    if (npages == 1) c.sqe.dptr2 = pages[0];
     else if (npages >= 1) begin
       longint unsigned list = host.alloc_pages(1);
       int unsigned slot;
@@ -134,7 +135,7 @@ class tb_build;
     model.predict_io(c);
     bytes = model.io_bytes(c);
     if (bytes != 0 && bytes <= MdtsBytes) prp_setup(c, bytes, to_host, offset, mode, list_slots);
-    if (offset[1:0] != 0) model.predict_io(c);
+    model.predict_io(c);
   endfunction
 
   static function tb_cmd flush(int nsid);

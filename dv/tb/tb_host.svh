@@ -21,6 +21,7 @@ class tb_sq_state;
   int unsigned tail;
   int unsigned sqhd;
   int unsigned ring_count;
+  int unsigned rung;
   int cqid;
   int region;
   tb_cmd slot_cmd[];
@@ -93,6 +94,7 @@ class tb_host;
 
   task reg_write(int unsigned addr, bit [31:0] data, output longint unsigned t_w);
     tb_axil_op op = new();
+    if (trace) note($sformatf("register write %04h = %08h", addr, data));
     op.write = 1;
     op.addr = addr;
     op.data = data;
@@ -268,6 +270,11 @@ class tb_host;
       wait (0);
     end
     s = sqs[sqid];
+    // a full SQ whose last entries were never announced must be rung first
+    if (sq_free(s) == 0 && s.rung != s.tail) begin
+      longint unsigned t;
+      ring(sqid, t);
+    end
     while (sq_free(s) == 0) begin
       @(posedge vif.clk);
       if (now() - t0 > knobs.stall_cycles) begin
@@ -290,6 +297,7 @@ class tb_host;
 
   task ring(int sqid, output longint unsigned t_w);
     tb_sq_state s = sqs[sqid];
+    s.rung = s.tail;
     reg_write(sq_doorbell(sqid), s.tail, t_w);
     s.ring_count++;
   endtask
@@ -363,7 +371,8 @@ class tb_host;
       if (r == null) continue;
       if (r.kind == RegionCq && i % 16 == 0 && cqs.exists(r.owner)) begin
         cqs[r.owner].entries++;
-        cqs[r.owner].entries_since_msi++;
+        // only vectors the host has programmed and unmasked send messages
+        if (msix_data.exists(cqs[r.owner].vec)) cqs[r.owner].entries_since_msi++;
       end else if (r.kind == RegionMsix && line_addr + i == r.base) begin
         on_msix(r.index, data[8*i+:32], strb[i+:4]);
       end

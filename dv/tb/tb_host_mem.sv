@@ -63,6 +63,7 @@ module tb_host_mem
     r.at = now() + knobs.host_latency + (knobs.host_jitter == 0 ? 0 : $urandom_range(0, knobs.host_jitter));
     r.burst_resp = AxiRespOkay;
     host_ar_count++;
+    if (trace) note($sformatf("host AR id %0d addr %h len %0d", ar.id, ar.addr, ar.len));
     check(ar.burst == AxiBurstIncr && ar.size == 3'd6,
           $sformatf("host AR addr %h burst %0d size %0d", ar.addr, ar.burst, ar.size));
     check(ar.len <= 7 && (ar.addr >> 9) == ((ar.addr + bytes - 1) >> 9),
@@ -87,6 +88,7 @@ module tb_host_mem
     w.addr = aw.addr;
     w.beats = aw.len + 1;
     host_aw_count++;
+    if (trace) note($sformatf("host AW addr %h len %0d", aw.addr, aw.len));
     check(aw.burst == AxiBurstIncr && aw.size == 3'd6,
           $sformatf("host AW addr %h burst %0d size %0d", aw.addr, aw.burst, aw.size));
     check((aw.addr >> 12) == ((aw.addr + bytes - 1) >> 12),
@@ -110,6 +112,7 @@ module tb_host_mem
           $sformatf("host W last %0d on beat %0d of %0d", wb.last, w.taken, w.beats));
     check(regions.write_ok(line, strb),
           $sformatf("host write outside every described buffer: line %h strobes %h", line, strb));
+    if (trace) note($sformatf("host W line %h strb %h last %0d", line, strb, wb.last));
     if (w.resp == AxiRespOkay) begin
       host_mem.write_line(line, wb.data, strb);
       host.on_write(line, wb.data, strb);
@@ -144,6 +147,7 @@ module tb_host_mem
       // read data, one burst at a time, bursts of different IDs in any order
       if (rsp.r_valid && req.r_ready) begin
         host_r_beats++;
+        if (trace) note($sformatf("host R id %0d line %h resp %0d last %0d", rsp.r.id, beat_line, rsp.r.resp, rsp.r.last));
         host.on_read_beat(beat_line, rsp.r.resp == AxiRespOkay);
         current.sent++;
         if (current.sent == current.beats) begin

@@ -1,5 +1,15 @@
 // Directed and random tests of the main path
 
+// Namespaces of every test, configured by the back end after each reset
+function automatic void default_namespaces();
+  be_store[1] = new(1, 64'h10_0000, 4096);
+  be_store[2] = new(2, 64'h20_0000, 512);
+  be_store[3] = new(3, 64'd4096, 4096);
+  model.add_namespace(1, 64'h10_0000, 4096);
+  model.add_namespace(2, 64'h20_0000, 512);
+  model.add_namespace(3, 64'd4096, 4096);
+endfunction
+
 class tb_tests;
 
   // Setup
@@ -81,17 +91,7 @@ class tb_tests;
     return tb_build::write(nsid, lba, nlb, offset);
   endfunction
 
-  function void namespaces();
-    be_store[1] = new(1, 64'h10_0000, 4096);
-    be_store[2] = new(2, 64'h20_0000, 512);
-    be_store[3] = new(3, 64'd4096, 4096);
-    model.add_namespace(1, 64'h10_0000, 4096);
-    model.add_namespace(2, 64'h20_0000, 512);
-    model.add_namespace(3, 64'd4096, 4096);
-  endfunction
-
   task run(string name);
-    namespaces();
     note($sformatf("test %s", name));
     case (name)
       "smoke": t_smoke();
@@ -446,13 +446,18 @@ class tb_tests;
         end
       end
     end
-    // PRP1 and PRP2 exactly two pages, and a two-page transfer through a list of one entry
+    // exactly two pages, and three pages through a list of two entries
     begin
       tb_cmd w = tb_build::write(1, 50, 2, 0);
       host.submit(w, 1);
       host.wait_cmd(w);
-      w = tb_build::read(1, 50, 2, 0, PrpList, 1);
+      w = tb_build::read(1, 50, 2, 0);
       host.submit(w, 1);
+      w = tb_build::write(1, 60, 3, 0, PrpList, 2);
+      host.submit(w, 1);
+      host.wait_cmd(w);
+      w = tb_build::read(1, 60, 3, 8, PrpList, 3);
+      host.submit(w, 2);
     end
     finish_checks();
   endtask
@@ -472,7 +477,7 @@ class tb_tests;
       host.wait_cmd(r);
     end
     // 256 KiB at an offset needs 64 entries; lists that end on a page's last entry at every size
-    for (int n = 2; n <= 64; n += 7) begin
+    for (int n = 3; n <= 64; n += 7) begin
       tb_cmd w = tb_build::write(1, 9000 + 64 * n, n, 0, PrpList, n - 1);
       tb_cmd r;
       host.submit(w, 1);
@@ -612,6 +617,7 @@ class tb_tests;
   task t_cq_stall();
     tb_cmd c;
     tb_cmd held[$];
+    tb_cmd running[$];
     int unsigned other = 0;
     start();
     io_queues(4, 16, 8, 2);
@@ -621,11 +627,15 @@ class tb_tests;
       host.submit(c, 1 + i % 2);
       held.push_back(c);
     end
-    for (int i = 0; i < 60; i++) host.submit(tb_build::read(2, 9000 + 8 * i, 8), 3 + i % 2);
-    wait_cycles(30000);
+    for (int i = 0; i < 60; i++) begin
+      c = tb_build::read(2, 9000 + 8 * i, 8);
+      host.submit(c, 3 + i % 2);
+      running.push_back(c);
+    end
+    foreach (running[i]) host.wait_cmd(running[i]);
     foreach (held[i]) if (held[i].done) other++;
     check(other == 0, "commands of a stalled CQ completed while the host held it");
-    check(host.cqs[3].entries >= 60, $sformatf("CQ 3 took %0d entries while CQ 1 was stalled", host.cqs[3].entries));
+    check(host.cqs[3].entries == 60, $sformatf("CQ 3 took %0d entries while CQ 1 was stalled", host.cqs[3].entries));
     // the stalled CQ holds at most size - 1 entries
     check(host.cqs[1].entries <= 7, $sformatf("stalled CQ of 8 entries took %0d entries", host.cqs[1].entries));
     host.release_cq(1);
@@ -778,6 +788,7 @@ class tb_tests;
     wait_cycles(200);
     host.wr(tb_host::sq_doorbell(40), 1);
     expect_event(aer, tnv_pkg::AerInfoInvalidDoorbell, "SQ doorbell of an absent queue");
+    for (int i = 0; i < 1000 && be.event_acks.size() == 0; i++) @(posedge vif.clk);
     check(be.event_acks.size() == 1 && be.event_acks[0] == aer.dw0, "EVENT_ACK with the AER's DW0");
     read_error_log();
 
@@ -1105,7 +1116,7 @@ class tb_tests;
     fork
       host.poll();
     join_none
-    host.enable(4, 2);
+    host.enable(16, 2);
     host.setup_msix(4);
     aer = tb_build::aer();
     host.submit(aer, 0);

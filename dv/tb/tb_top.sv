@@ -26,7 +26,10 @@ module tb_top;
       .rst_n(rst_n)
   );
 
-  tnv_client_top u_dut (
+`ifndef TB_DUT
+`define TB_DUT tnv_client_top
+`endif
+  `TB_DUT u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .s_axil_req(s_axil_req),
@@ -87,7 +90,13 @@ module tb_top;
     model = new();
     be = new(buf_mem);
     host = new(host_mem, regions, model);
+    default_namespaces();
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    trace = $test$plusargs("trace");
+    void'($value$plusargs("host_latency=%d", knobs.host_latency));
+    void'($value$plusargs("be_latency=%d", knobs.be_latency));
+    void'($value$plusargs("stall_cycles=%d", knobs.stall_cycles));
+    void'($value$plusargs("max_cycles=%d", knobs.max_cycles));
   end
 
   // Reset at start and on request

@@ -7,6 +7,7 @@ int unsigned checks_failed;
 int unsigned errors_shown;
 string test_name = "none";
 bit stop_now;
+bit trace;
 
 function automatic longint unsigned now();
   return vif.cycle;
