@@ -79,6 +79,17 @@ module tnv_be
   logic [NumTags-1:0] xfer_failed_q;
   logic [NumTags-1:0] admin_q;
 
+  // Inputs open one cycle after reset
+  logic enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= 1'b1;
+    end
+  end
+
   // Transfer ends wait one cycle in a stage while the tag's function is read
   logic take_xdone;
   logic xd_valid_q;
@@ -86,7 +97,7 @@ module tnv_be
   logic [FnW-1:0] xd_fn;
   logic xd_pick;
 
-  assign xdone_ready = !xd_valid_q || xd_pick;
+  assign xdone_ready = enable_q && (!xd_valid_q || xd_pick);
   assign take_xdone  = xdone_valid && xdone_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -115,7 +126,7 @@ module tnv_be
   logic send;
   logic [TagIdxW-1:0] send_tag;
 
-  assign be_cmd_ready = out_in_ready && (pair_lock_q || !xd_valid_q || !prefer_xdone_q);
+  assign be_cmd_ready = enable_q && out_in_ready && (pair_lock_q || !xd_valid_q || !prefer_xdone_q);
   assign xd_pick = xd_valid_q && out_in_ready && !pair_lock_q && (!be_cmd_valid || prefer_xdone_q);
   assign take_cmd = be_cmd_valid && be_cmd_ready;
   assign out_in_valid = take_cmd || xd_pick;
@@ -184,7 +195,6 @@ module tnv_be
   end
 
   // Response check
-  logic rsp_enable_q;
   logic rsp_take;
   logic [TagIdxW-1:0] rsp_tag;
   logic rsp_tag_known;
@@ -203,7 +213,7 @@ module tnv_be
   logic event_in_ready;
   logic event_push;
 
-  assign be_rsp_ready = rsp_enable_q && (event_count != EventCountW'(EventDepth));
+  assign be_rsp_ready = enable_q && (event_count != EventCountW'(EventDepth));
   assign rsp_take = be_rsp_valid && be_rsp_ready;
   assign rsp_tag = be_rsp.tag[TagIdxW-1:0];
   assign rsp_tag_known = (32'(be_rsp.tag) < NumTags);
@@ -230,14 +240,6 @@ module tnv_be
       (!rsp_names_fn || rsp_fn_known) && (be_rsp.kind != BeFlushDone) &&
       (be_rsp.kind != BeShutdownDone);
   assign rsp_fault = rsp_take && !grant_ok && !done_ok && !other_ok;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_enable_q <= 1'b0;
-    end else begin
-      rsp_enable_q <= 1'b1;
-    end
-  end
 
   // Per-tag state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -460,8 +462,7 @@ module tnv_be
 
   // Responses are held back only by a full event queue
   a_rsp_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_enable_q && event_in_ready |-> be_rsp_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) enable_q && event_in_ready |-> be_rsp_ready);
   a_fault_drops :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_fault |-> !grant_ok && !done_ok && !other_ok);

@@ -375,9 +375,13 @@ module tnv_dptr
 
   // Descriptor reads: one request a cycle over all walks
   logic [NumWalks-1:0] fetch_want;
+  logic [NumWalks-1:0] fetch_pickable;
   logic [NumWalks-1:0] fetch_grant;
+  logic [WalkW-1:0] fetch_pick;
+  logic fetch_pick_valid;
+  logic fetch_load;
+  logic fetch_held_q;
   logic [WalkW-1:0] fetch_idx;
-  logic fetch_valid;
   logic fetch_in_ready;
   logic fetch_take;
   logic [SlotCountW-1:0] fetch_free;
@@ -400,17 +404,43 @@ module tnv_dptr
     end
   end
 
+  // The pick is registered and the request is sized from the walk's state a
+  // cycle later, to keep the arbiter and the sizing in separate cycles. The
+  // held walk is kept out of the next pick, because its state changes only
+  // when its request goes out.
+  always_comb begin
+    fetch_pickable = fetch_want;
+    if (fetch_held_q) fetch_pickable[fetch_idx] = 1'b0;
+  end
+
   tnv_rr_arb #(
       .N(NumWalks)
   ) u_fetch_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .req(fetch_want),
-      .advance(fetch_take),
+      .req(fetch_pickable),
+      .advance(fetch_load),
       .grant(fetch_grant),
-      .grant_idx(fetch_idx),
-      .grant_valid(fetch_valid)
+      .grant_idx(fetch_pick),
+      .grant_valid(fetch_pick_valid)
   );
+
+  // A held walk that no longer wants a read is dropped
+  assign fetch_load = fetch_pick_valid && (!fetch_held_q || fetch_take || !fetch_want[fetch_idx]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_held_q <= 1'b0;
+      fetch_idx <= '0;
+    end else begin
+      if (fetch_load) begin
+        fetch_held_q <= 1'b1;
+        fetch_idx <= fetch_pick;
+      end else if (fetch_take || !fetch_want[fetch_idx]) begin
+        fetch_held_q <= 1'b0;
+      end
+    end
+  end
 
   // Entries up to the end of the free slots, never past the list page
   assign fetch_free = SlotCountW'(Slots) - used_q[fetch_idx];
@@ -419,7 +449,7 @@ module tnv_dptr
       fetch_room;
   assign fetch_span = ListW'(fetch_addr_q[fetch_idx][5:3]) + fetch_entries + ListW'(7);
   assign fetch_beats = SlotCountW'(fetch_span >> 3);
-  assign fetch_take = fetch_valid && fetch_in_ready;
+  assign fetch_take = fetch_held_q && fetch_want[fetch_idx] && fetch_in_ready;
 
   always_comb begin
     fetch_req = '0;
@@ -568,7 +598,8 @@ module tnv_dptr
 
         // Descriptor request issued
         if (fetch_take && fetch_idx == WalkW'(w)) begin
-          fetch_addr_q[w] <= fetch_addr_q[w] + (HaddrW - 3)'(fetch_entries);
+          // A read never leaves its list page, so only the entry index moves
+          fetch_addr_q[w][PageW-1:3] <= fetch_addr_q[w][PageW-1:3] + (PageW - 3)'(fetch_entries);
           fetch_left_q[w] <= fetch_left_q[w] - fetch_entries;
           tail_q[w] <= tail_q[w] + SlotW'(fetch_beats);
         end

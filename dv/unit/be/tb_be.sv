@@ -114,6 +114,8 @@ module tb_be;
   int failed;
   int issued;
   int completed;
+  int aborted;
+  bit hold_rsp;
   int faults_sent;
   int cfs_seen;
   int ns_seen;
@@ -375,7 +377,7 @@ module tb_be;
         end
         be_rsp_valid <= 1'b0;
       end
-      if (!(be_rsp_valid && !be_rsp_ready) && $urandom_range(0, 1) != 0) begin
+      if (!(be_rsp_valid && !be_rsp_ready) && !hold_rsp && $urandom_range(0, 1) != 0) begin
         int idx;
         idx = -1;
         for (int i = 0; i < rsp_list.size(); i++) begin
@@ -475,7 +477,7 @@ module tb_be;
 
   // Response stream must stay open
   always @(posedge clk) begin
-    if (rst_n && dut.rsp_enable_q && !be_rsp_ready && dut.event_count != 4) begin
+    if (rst_n && dut.enable_q && !be_rsp_ready && dut.event_count != 4) begin
       check(1'b0, "be_rsp_ready low with room");
     end
   end
@@ -509,7 +511,38 @@ module tb_be;
     end
 
     traffic_on = 1'b1;
-    while (completed < issued || issued < NumCmds) begin
+    while (issued < NumCmds / 2) @(posedge clk);
+
+    // Reset in mid-traffic, once the pulses of earlier responses are counted
+    hold_rsp = 1'b1;
+    repeat (4) @(posedge clk);
+    check(cfs_seen == faults_sent && ns_seen == ns_sent && msix_seen == msix_sent,
+          "pulses before the reset");
+    check(completed < issued, "commands in flight at the reset");
+    @(negedge clk);
+    rst_n   = 1'b0;
+    aborted = issued - completed;
+    cmd_next.delete();
+    rsp_list.delete();
+    xdone_list.delete();
+    expect_partner = 1'b0;
+    for (int i = 0; i < NumTags; i++) begin
+      life[i] = Pool;
+      xfer_status[i] = '0;
+    end
+    repeat (4) begin
+      @(posedge clk);
+      check(
+          !be_req_valid && !be_rsp_ready && !be_cmd_ready && !xdone_ready && !grant_valid &&
+                !cpl_valid && !fw_event_valid && !ns_wr_valid && !msix_ctl_valid && !cfs_set_all,
+          "valid or ready high in reset");
+    end
+    events_sent = events_seen;
+    @(negedge clk);
+    rst_n = 1'b1;
+    hold_rsp = 1'b0;
+
+    while (completed + aborted < issued || issued < NumCmds) begin
       @(posedge clk);
       if (cycle > Watchdog) begin
         check(1'b0, "watchdog");
@@ -524,7 +557,7 @@ module tb_be;
     check(ns_seen == ns_sent, "NS_CONFIG pulses");
     check(msix_seen == msix_sent, "MSIX_CONTROL pulses");
     check(events_seen == events_sent, "events passed on");
-    check(completed == issued, "every command completed once");
+    check(completed + aborted == issued, "every command completed once");
     $display("tb_be: %0d commands, %0d faults, %0d cycles", completed, faults_sent, cycle);
     $display("tb_be: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_be failed");

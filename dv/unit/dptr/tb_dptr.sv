@@ -108,6 +108,7 @@ module tb_dptr;
   int failed;
   int accepted;
   int finished;
+  int aborted;
   int segments;
   int error_segments;
   int chain_hops;
@@ -705,7 +706,50 @@ module tb_dptr;
       pace_h2b = 1'b0;
     end
 
-    check(accepted == finished, "every transfer finished");
+    // Reset in mid-traffic, then a transfer offered in the first cycle after it
+    seg_ready_pct = 50;
+    latency_min   = 1;
+    latency_max   = 60;
+    for (int round = 0; round < 3; round++) begin
+      for (int k = 0; k < 60; k++) begin
+        add_xfer(4 * $urandom_range(0, 1023), pages($urandom_range(1, 300)), 8 * $urandom_range(
+                 0, 511), -1, FaultNone, k % 4);
+      end
+      repeat ($urandom_range(50, 400)) @(posedge clk);
+      for (int wait_cycles = 0; wait_cycles < 2000; wait_cycles++) begin
+        if (in_flight_total != 0 && read_q.size() != 0) break;
+        @(posedge clk);
+      end
+      check(in_flight_total != 0 && read_q.size() != 0, "traffic in flight at the reset");
+      @(negedge clk);
+      rst_n = 1'b0;
+      send_q.delete();
+      read_q.delete();
+      for (int t = 0; t < 1024; t++) begin
+        if (in_flight[t]) begin
+          in_flight[t] = 1'b0;
+          aborted++;
+        end
+      end
+      for (int f = 0; f < 32; f++) fn_in_flight[f] = 0;
+      in_flight_total = 0;
+      lock_valid[0]   = 1'b0;
+      lock_valid[1]   = 1'b0;
+      repeat (4) begin
+        @(posedge clk);
+        check(!xfer_ready && !drd_req_valid && !drd_beat_ready && !h2b_seg_valid && !b2h_seg_valid,
+              "valid or ready high in reset");
+      end
+      for (int k = 0; k < 40; k++) begin
+        add_xfer(4 * $urandom_range(0, 1023), pages($urandom_range(1, 60)), 8 * $urandom_range(
+                 0, 511), -1, FaultNone, k % 4);
+      end
+      @(negedge clk);
+      rst_n = 1'b1;
+      drain("reset in traffic");
+    end
+
+    check(accepted == finished + aborted, "every transfer finished");
     check(in_flight_total == 0, "nothing left in flight");
     $display("tb_dptr: %0d transfers, %0d segments, %0d error segments, %0d cycles", finished,
              segments, error_segments, cycle);
