@@ -39,6 +39,13 @@ module tnv_be
     output logic msix_ctl_valid,
     output logic [FnW-1:0] msix_ctl_fn,
     output tnv_be_msix_t msix_ctl,
+    output logic fn_cfg_valid,
+    output logic [FnW-1:0] fn_cfg_fn,
+    output tnv_be_fn_t fn_cfg,
+    input logic event_ack_valid,
+    output logic event_ack_ready,
+    input logic [FnW-1:0] event_ack_fn,
+    input logic [31:0] event_ack_dw0,
     output logic cfs_set_all
 );
 
@@ -124,12 +131,17 @@ module tnv_be
   logic out_valid;
   out_msg_t out_msg;
   logic send;
+  logic send_tagged;
   logic [TagIdxW-1:0] send_tag;
+  logic ack_pick;
 
   assign be_cmd_ready = enable_q && out_in_ready && (pair_lock_q || !xd_valid_q || !prefer_xdone_q);
   assign xd_pick = xd_valid_q && out_in_ready && !pair_lock_q && (!be_cmd_valid || prefer_xdone_q);
   assign take_cmd = be_cmd_valid && be_cmd_ready;
-  assign out_in_valid = take_cmd || xd_pick;
+  // Event acknowledgements take the output only when nothing else wants it
+  assign ack_pick = event_ack_valid && enable_q && out_in_ready && !pair_lock_q && !be_cmd_valid && !xd_valid_q;
+  assign event_ack_ready = ack_pick;
+  assign out_in_valid = take_cmd || xd_pick || ack_pick;
 
   always_comb begin
     out_in = '0;
@@ -142,11 +154,15 @@ module tnv_be
       out_in.xfer_len = be_cmd.admin ? '0 : be_cmd.xfer_len;
       out_in.sqe = be_cmd.sqe;
       out_in.xfer = be_cmd.xfer;
-    end else begin
+    end else if (xd_pick) begin
       out_in.kind = BeTransferDone;
       out_in.tag = xd_q.tag;
       out_in.fn = xd_fn;
       out_in.status = xd_q.status;
+    end else begin
+      out_in.kind = BeEventAck;
+      out_in.fn = event_ack_fn;
+      out_in.xfer_len = event_ack_dw0;
     end
   end
 
@@ -180,6 +196,7 @@ module tnv_be
 
   assign be_req_valid = out_valid;
   assign send = out_valid && be_req_ready;
+  assign send_tagged = send && (out_msg.kind != BeEventAck);
   assign send_tag = out_msg.tag[TagIdxW-1:0];
 
   always_comb begin
@@ -250,7 +267,7 @@ module tnv_be
       xfer_failed_q <= '0;
       admin_q <= '0;
     end else begin
-      if (send) begin
+      if (send_tagged) begin
         if (out_msg.kind == BeTransferDone) begin
           tag_state_q[send_tag] <= TagWaitDone;
         end else begin
@@ -276,7 +293,7 @@ module tnv_be
       .re(take_xdone),
       .raddr(xdone.tag[TagIdxW-1:0]),
       .rdata(xd_fn),
-      .we(send && out_msg.kind != BeTransferDone),
+      .we(send_tagged && out_msg.kind != BeTransferDone),
       .waddr(send_tag),
       .wdata(out_msg.fn)
   );
@@ -384,7 +401,8 @@ module tnv_be
   // Configuration and events from firmware
   tnv_event_t event_in;
 
-  assign event_push = other_ok && (be_rsp.kind == BeEventRaise);
+  assign event_push = other_ok && (be_rsp.kind == BeEventRaise || be_rsp.kind == BeEventUnmask);
+  assign event_in.unmask = (be_rsp.kind == BeEventUnmask);
   assign event_in.fn = be_rsp.fn;
   assign event_in.event_type = be_rsp.payload.event_raise.event_type;
   assign event_in.event_info = be_rsp.payload.event_raise.event_info;
@@ -409,9 +427,11 @@ module tnv_be
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ns_wr_valid <= 1'b0;
+      fn_cfg_valid <= 1'b0;
       msix_ctl_valid <= 1'b0;
     end else begin
       ns_wr_valid <= other_ok && (be_rsp.kind == BeNsConfig);
+      fn_cfg_valid <= other_ok && (be_rsp.kind == BeFnConfig);
       msix_ctl_valid <= other_ok && (be_rsp.kind == BeMsixControl);
     end
   end
@@ -419,10 +439,16 @@ module tnv_be
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ns_wr <= '0;
+      fn_cfg_fn <= '0;
+      fn_cfg <= '0;
       msix_ctl_fn <= '0;
       msix_ctl <= '0;
     end else begin
       if (other_ok && (be_rsp.kind == BeNsConfig)) ns_wr <= be_rsp.payload.ns;
+      if (other_ok && (be_rsp.kind == BeFnConfig)) begin
+        fn_cfg_fn <= be_rsp.fn;
+        fn_cfg <= be_rsp.payload.fn_cfg;
+      end
       if (other_ok && (be_rsp.kind == BeMsixControl)) begin
         msix_ctl_fn <= be_rsp.fn;
         msix_ctl <= be_rsp.payload.msix;
@@ -434,7 +460,7 @@ module tnv_be
   // Message order per tag
   a_command_when_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      send && out_msg.kind != BeTransferDone |-> tag_state_q[send_tag] == TagFree);
+      send_tagged && out_msg.kind != BeTransferDone |-> tag_state_q[send_tag] == TagFree);
   a_transfer_done_when_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
       send && out_msg.kind == BeTransferDone |-> tag_state_q[send_tag] == TagGranted);
@@ -448,7 +474,7 @@ module tnv_be
   assert property (@(posedge clk) disable iff (!rst_n) pair_lock_q |-> !xd_pick);
   a_one_state_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      send && (grant_ok || done_ok) |-> send_tag != rsp_tag);
+      send_tagged && (grant_ok || done_ok) |-> send_tag != rsp_tag);
 
   // Queues never overflow
   a_grant_queue_room :

@@ -49,7 +49,14 @@ module tnv_cmd
     output logic fw_event_ready,
     input tnv_event_t fw_event,
     input logic ns_wr_valid,
-    input tnv_be_ns_t ns_wr
+    input tnv_be_ns_t ns_wr,
+    input logic fn_cfg_valid,
+    input logic [FnW-1:0] fn_cfg_fn,
+    input tnv_be_fn_t fn_cfg,
+    output logic event_ack_valid,
+    input logic event_ack_ready,
+    output logic [FnW-1:0] event_ack_fn,
+    output logic [31:0] event_ack_dw0
 );
 
   localparam int unsigned TagIdxW = $clog2(Cfg.num_tags);
@@ -293,7 +300,6 @@ module tnv_cmd
   logic admin_cpl_ready;
   tnv_cpl_req_t admin_cpl;
 
-  // Function ranges from firmware have no path to this unit yet
   tnv_cmd_admin #(
       .Cfg(Cfg)
   ) u_admin (
@@ -301,9 +307,9 @@ module tnv_cmd
       .rst_n(rst_n),
       .fn_ctl(fn_ctl),
       .ctrl_reset(ctrl_reset),
-      .fn_cfg_valid(1'b0),
-      .fn_cfg_fn('0),
-      .fn_cfg('0),
+      .fn_cfg_valid(fn_cfg_valid),
+      .fn_cfg_fn(fn_cfg_fn),
+      .fn_cfg(fn_cfg),
       .cmd_valid(admin_valid),
       .cmd_ready(admin_ready),
       .cmd(admin_cmd),
@@ -329,7 +335,6 @@ module tnv_cmd
   logic unreserve_ready;
   tnv_qop_t unreserve_qop;
 
-  // Firmware unmask has no path to this unit yet
   tnv_cmd_event #(
       .Cfg(Cfg)
   ) u_event (
@@ -343,9 +348,9 @@ module tnv_cmd
       .fw_event_valid(fw_event_valid),
       .fw_event_ready(fw_event_ready),
       .fw_event(fw_event),
-      .unmask_valid(1'b0),
-      .unmask_fn('0),
-      .unmask_type('0),
+      .unmask_valid(fw_event_valid && fw_event.unmask),
+      .unmask_fn(fw_event.fn),
+      .unmask_type(fw_event.event_type),
       .aer_full(aer_full),
       .aer_room(aer_room),
       .aer_push(aer_push),
@@ -356,7 +361,11 @@ module tnv_cmd
       .cpl_req(event_cpl),
       .unreserve_valid(unreserve_valid),
       .unreserve_ready(unreserve_ready),
-      .unreserve_qop(unreserve_qop)
+      .unreserve_qop(unreserve_qop),
+      .ack_valid(event_ack_valid),
+      .ack_ready(event_ack_ready),
+      .ack_fn(event_ack_fn),
+      .ack_dw0(event_ack_dw0)
   );
 
   // Grant reader

@@ -39,14 +39,17 @@ module tnv_cmd_event
     output tnv_cpl_req_t cpl_req,
     output logic unreserve_valid,
     input logic unreserve_ready,
-    output tnv_qop_t unreserve_qop
+    output tnv_qop_t unreserve_qop,
+
+    // Acknowledgement of each reported event to firmware
+    output logic ack_valid,
+    input logic ack_ready,
+    output logic [FnW-1:0] ack_fn,
+    output logic [31:0] ack_dw0
 );
 
   localparam int unsigned AerMax = 4;
   localparam int unsigned NumTypes = 8;
-
-  // Operation that returns one CQ reservation of an SQ without a completion
-  localparam tnv_qop_e QopUnreserve = tnv_qop_e'(4'hC);
 
   logic [2:0] aer_count[Cfg.num_fn];
   logic [1:0] aer_rd[Cfg.num_fn];
@@ -74,7 +77,8 @@ module tnv_cmd_event
     end
   end
 
-  assign load = (!cpl_valid || cpl_ready) && pick_valid;
+  logic ack_room;
+  assign load = (!cpl_valid || cpl_ready) && pick_valid && ack_room;
 
   if (Cfg.num_fn > 1) begin : g_pick
     tnv_rr_arb #(
@@ -152,9 +156,9 @@ module tnv_cmd_event
       take[f] = load && pick_fn == FnIdxW'(f);
       push[f] = aer_push && aer_fn == FnW'(f);
       for (int unsigned t = 0; t < NumTypes; t++) begin
-        raise_reg[f][t] = reg_event_valid && reg_event.fn == FnW'(f)
+        raise_reg[f][t] = reg_event_valid && !reg_event.unmask && reg_event.fn == FnW'(f)
             && reg_event.event_type == 3'(t) && fn_ctl[f].en && fn_ctl[f].rdy;
-        raise_fw[f][t] = fw_event_valid && fw_event.fn == FnW'(f)
+        raise_fw[f][t] = fw_event_valid && !fw_event.unmask && fw_event.fn == FnW'(f)
             && fw_event.event_type == 3'(t) && fn_ctl[f].en && fn_ctl[f].rdy;
       end
     end
@@ -207,6 +211,25 @@ module tnv_cmd_event
       end
     end
   end
+
+  // Event acknowledgements
+  logic [1:0] ack_count_unused;
+
+  tnv_fifo #(
+      .data_t(logic [FnW+31:0]),
+      .Depth (2)
+  ) u_ack (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(load),
+      .in_ready(ack_room),
+      .in_data({FnW'(pick_fn), 8'h00, pick_log, pick_info, 5'h00, pick_type}),
+      .out_valid(ack_valid),
+      .out_ready(ack_ready),
+      .out_data({ack_fn, ack_dw0}),
+      .count(ack_count_unused)
+  );
 
   // Reservation returns
   logic unreserve_fifo_valid;

@@ -446,7 +446,8 @@ package tnv_pkg;
     QopCreateCq = 4'h8,
     QopDeleteSq = 4'h9,
     QopDeleteCq = 4'hA,
-    QopClear = 4'hB
+    QopClear = 4'hB,
+    QopUnreserve = 4'hC
   } tnv_qop_e;
 
   typedef enum logic [2:0] {
@@ -675,6 +676,7 @@ package tnv_pkg;
     logic [2:0] event_type;
     logic [7:0] event_info;
     logic [7:0] log_page;
+    logic unmask;
   } tnv_event_t;
 
   // Per-function controller settings from CC

@@ -2,12 +2,14 @@
 module tnv_rst_sync #(
     parameter int unsigned Stages = 2
 ) (
-    input logic clk,
-    input logic rst_n_in,
+    input  logic clk,
+    input  logic rst_n_in,
     output logic rst_n_out
 );
 
+  /* verilator lint_off SYNCASYNCNET */  // a reset synchronizer flops the reset it releases
   logic [Stages-1:0] sync;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) sync <= '0;

@@ -18,14 +18,14 @@ module tnv_top
     input logic clk,
     input logic rst_n,
 
-    input axil_req_t s_axil_req,
+    input  axil_req_t s_axil_req,
     output axil_rsp_t s_axil_rsp,
 
     output host_req_t m_axi_host_req,
-    input host_rsp_t m_axi_host_rsp,
+    input  host_rsp_t m_axi_host_rsp,
 
     output buf_req_t m_axi_buf_req,
-    input buf_rsp_t m_axi_buf_rsp,
+    input  buf_rsp_t m_axi_buf_rsp,
 
     output logic be_req_valid,
     input logic be_req_ready,
@@ -42,7 +42,9 @@ module tnv_top
 
   // Queue context operations
   logic [NumSrc-1:0] qop_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the reset sequencer's ready has no reader until that unit is built
   logic [NumSrc-1:0] qop_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   tnv_qop_t qop[NumSrc];
   logic qres_valid;
   tnv_qres_t qres;
@@ -91,6 +93,13 @@ module tnv_top
   tnv_grant_t grant;
   logic ns_wr_valid;
   tnv_be_ns_t ns_wr;
+  logic fn_cfg_valid;
+  logic [FnW-1:0] fn_cfg_fn;
+  tnv_be_fn_t fn_cfg;
+  logic event_ack_valid;
+  logic event_ack_ready;
+  logic [FnW-1:0] event_ack_fn;
+  logic [31:0] event_ack_dw0;
   logic msix_ctl_valid;
   logic [FnW-1:0] msix_ctl_fn;
   tnv_be_msix_t msix_ctl;
@@ -254,7 +263,14 @@ module tnv_top
       .fw_event_ready(fw_event_ready),
       .fw_event(fw_event),
       .ns_wr_valid(ns_wr_valid),
-      .ns_wr(ns_wr)
+      .ns_wr(ns_wr),
+      .fn_cfg_valid(fn_cfg_valid),
+      .fn_cfg_fn(fn_cfg_fn),
+      .fn_cfg(fn_cfg),
+      .event_ack_valid(event_ack_valid),
+      .event_ack_ready(event_ack_ready),
+      .event_ack_fn(event_ack_fn),
+      .event_ack_dw0(event_ack_dw0)
   );
 
   tnv_be #(
@@ -290,6 +306,13 @@ module tnv_top
       .msix_ctl_valid(msix_ctl_valid),
       .msix_ctl_fn(msix_ctl_fn),
       .msix_ctl(msix_ctl),
+      .fn_cfg_valid(fn_cfg_valid),
+      .fn_cfg_fn(fn_cfg_fn),
+      .fn_cfg(fn_cfg),
+      .event_ack_valid(event_ack_valid),
+      .event_ack_ready(event_ack_ready),
+      .event_ack_fn(event_ack_fn),
+      .event_ack_dw0(event_ack_dw0),
       .cfs_set_all(cfs_set_all)
   );
 

@@ -94,6 +94,13 @@ module tb_be;
       .msix_ctl_valid(msix_ctl_valid),
       .msix_ctl_fn(msix_ctl_fn),
       .msix_ctl(msix_ctl),
+      .fn_cfg_valid(),
+      .fn_cfg_fn(),
+      .fn_cfg(),
+      .event_ack_valid(1'b0),
+      .event_ack_ready(),
+      .event_ack_fn('0),
+      .event_ack_dw0('0),
       .cfs_set_all(cfs_set_all)
   );
 

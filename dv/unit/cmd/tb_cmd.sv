@@ -47,6 +47,9 @@ module tb_cmd;
   logic fw_event_ready;
   tnv_event_t fw_event;
   logic ns_wr_valid;
+  logic event_ack_valid;
+  logic [31:0] event_ack_dw0;
+  logic [31:0] ack_seen[$];
   tnv_be_ns_t ns_wr;
 
   tnv_cmd #(
@@ -92,7 +95,14 @@ module tb_cmd;
       .fw_event_ready(fw_event_ready),
       .fw_event(fw_event),
       .ns_wr_valid(ns_wr_valid),
-      .ns_wr(ns_wr)
+      .ns_wr(ns_wr),
+      .fn_cfg_valid(1'b0),
+      .fn_cfg_fn('0),
+      .fn_cfg('0),
+      .event_ack_valid(event_ack_valid),
+      .event_ack_ready(1'b1),
+      .event_ack_fn(),
+      .event_ack_dw0(event_ack_dw0)
   );
 
   int passed = 0;
@@ -124,6 +134,7 @@ module tb_cmd;
       if (refetch_valid && refetch_ready) refetch_seen.push_back(refetch_req);
       if (be_cmd_valid && be_cmd_ready) be_seen.push_back(be_cmd);
       if (cpl_valid && cpl_ready) cpl_seen.push_back(cpl_req);
+      if (event_ack_valid) ack_seen.push_back(event_ack_dw0);
       if (qop_valid && qop_ready) qop_seen.push_back(qop);
       if (qop_valid && qop_ready && !(qop.op inside {QopConsume, QopRewind}))
         ctl_seen.push_back(qop);
@@ -668,7 +679,7 @@ module tb_cmd;
     cpl_seen.delete();
     @(negedge clk);
     reg_event_valid = 1'b1;
-    reg_event = '{fn: '0, event_type: AerTypeError, event_info: 8'h01, log_page: 8'h01};
+    reg_event = '{fn: '0, event_type: AerTypeError, event_info: 8'h01, log_page: 8'h01, unmask: 1'b0};
     @(negedge clk);
     reg_event_valid = 1'b0;
     idle(6);
@@ -676,6 +687,8 @@ module tb_cmd;
         cpl_seen.size() == 1 && !cpl_seen[0].has_tag && cpl_seen[0].reserve
           && cpl_seen[0].cid == 16'h70 && cpl_seen[0].sq == '0 && cpl_seen[0].dw0 == 32'h0001_0100,
         "event: completes the oldest AER");
+    check(ack_seen.size() == 1 && ack_seen[0] == 32'h0001_0100, "event: acknowledged to firmware");
+    ack_seen.delete();
     cpl_seen.delete();
     @(negedge clk);
     reg_event_valid = 1'b1;
@@ -685,7 +698,7 @@ module tb_cmd;
     check(cpl_seen.size() == 0, "event: masked type dropped");
     @(negedge clk);
     fw_event_valid = 1'b1;
-    fw_event = '{fn: '0, event_type: AerTypeNotice, event_info: 8'h02, log_page: 8'h04};
+    fw_event = '{fn: '0, event_type: AerTypeNotice, event_info: 8'h02, log_page: 8'h04, unmask: 1'b0};
     @(negedge clk);
     fw_event_valid = 1'b0;
     idle(6);
@@ -697,7 +710,7 @@ module tb_cmd;
     @(negedge clk);
     ctrl_reset = 1'b0;
     fw_event_valid = 1'b1;
-    fw_event = '{fn: '0, event_type: AerTypeSmart, event_info: 8'h00, log_page: 8'h02};
+    fw_event = '{fn: '0, event_type: AerTypeSmart, event_info: 8'h00, log_page: 8'h02, unmask: 1'b0};
     @(negedge clk);
     fw_event_valid = 1'b0;
     idle(6);
