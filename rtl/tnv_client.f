@@ -19,7 +19,14 @@ rtl/be/tnv_be_queue.sv
 rtl/be/tnv_be.sv
 rtl/dptr/tnv_dptr_chan.sv
 rtl/dptr/tnv_dptr.sv
+rtl/dma/tnv_dma_pkg.sv
 rtl/dma/tnv_dma_rd.sv
+rtl/dma/tnv_dma_wr.sv
+rtl/dma/tnv_dma_buf.sv
+rtl/dma/tnv_dma_align_h2b.sv
+rtl/dma/tnv_dma_align_b2h.sv
+rtl/dma/tnv_dma_h2b.sv
+rtl/dma/tnv_dma_b2h.sv
 rtl/dma/tnv_dma.sv
 rtl/cpl/tnv_cpl_msix.sv
 rtl/cpl/tnv_cpl.sv

@@ -1,5 +1,11 @@
+// Data movement unit: host read engine with its reorder buffer, host write
+// engine, data buffer port and the two movers with their byte aligners. All
+// host reads share one reorder buffer that drains in issue order to the SQE,
+// descriptor, host-to-buffer and Compare consumers. All host writes share one
+// AXI ID, so data, completion entries and MSI-X messages stay in order.
 module tnv_dma
   import tnv_pkg::*;
+  import tnv_dma_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT,
     parameter type host_req_t = tnv_host_req_t,
@@ -52,7 +58,9 @@ module tnv_dma
   localparam int unsigned SrcH2b = 2;
   localparam int unsigned SrcCmp = 3;
 
+  /* verilator lint_off UNUSEDSIGNAL */  // the read engine drives only the read channels
   host_req_t rd_host_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumSrc-1:0] rd_req_valid;
   logic [NumSrc-1:0] rd_req_ready;
   tnv_hrd_req_t rd_req[NumSrc];
@@ -106,21 +114,212 @@ module tnv_dma
   assign drd_beat = rd_beat;
   assign rd_beat_ready[SrcDesc] = drd_beat_ready;
 
-  assign rd_req_valid[SrcH2b] = 1'b0;
-  assign rd_req[SrcH2b] = '0;
-  assign rd_req_valid[SrcCmp] = 1'b0;
-  assign rd_req[SrcCmp] = '0;
-  assign rd_beat_ready[SrcH2b] = 1'b1;
-  assign rd_beat_ready[SrcCmp] = 1'b1;
+  // Host-to-buffer mover
+  logic h2b_breq_valid;
+  logic h2b_breq_ready;
+  dma_breq_t h2b_breq;
+  logic h2b_bw_valid;
+  logic h2b_bw_ready;
+  dma_bwbeat_t h2b_bw;
+  logic h2b_bdone_valid;
+  logic h2b_bdone_ready;
+  logic h2b_bdone_err;
+  logic h2b_done_valid;
+  logic h2b_done_ready;
+  tnv_xdone_t h2b_done;
+  logic h2b_idle;
+
+  tnv_dma_h2b u_h2b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seg_valid(h2b_seg_valid),
+      .seg_ready(h2b_seg_ready),
+      .seg(h2b_seg),
+      .xfer(h2b_xfer),
+      .rd_req_valid(rd_req_valid[SrcH2b]),
+      .rd_req_ready(rd_req_ready[SrcH2b]),
+      .rd_req(rd_req[SrcH2b]),
+      .rob_valid(rd_beat_valid && (rd_beat_src == SrcW'(SrcH2b))),
+      .rob_ready(rd_beat_ready[SrcH2b]),
+      .rob_beat(rd_beat),
+      .breq_valid(h2b_breq_valid),
+      .breq_ready(h2b_breq_ready),
+      .breq(h2b_breq),
+      .bw_valid(h2b_bw_valid),
+      .bw_ready(h2b_bw_ready),
+      .bw_beat(h2b_bw),
+      .bdone_valid(h2b_bdone_valid),
+      .bdone_ready(h2b_bdone_ready),
+      .bdone_err(h2b_bdone_err),
+      .done_valid(h2b_done_valid),
+      .done_ready(h2b_done_ready),
+      .done(h2b_done),
+      .idle(h2b_idle)
+  );
+
+  // Buffer-to-host mover
+  logic b2h_breq_valid;
+  logic b2h_breq_ready;
+  dma_breq_t b2h_breq;
+  logic b2h_br_valid;
+  logic b2h_br_ready;
+  dma_brbeat_t b2h_br;
+  logic b2h_aw_valid;
+  logic b2h_aw_ready;
+  dma_hwr_burst_t b2h_aw;
+  logic b2h_w_valid;
+  logic b2h_w_ready;
+  dma_wbeat_t b2h_w;
+  logic b2h_idle;
+
+  tnv_dma_b2h u_b2h (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seg_valid(b2h_seg_valid),
+      .seg_ready(b2h_seg_ready),
+      .seg(b2h_seg),
+      .xfer(b2h_xfer),
+      .breq_valid(b2h_breq_valid),
+      .breq_ready(b2h_breq_ready),
+      .breq(b2h_breq),
+      .br_valid(b2h_br_valid),
+      .br_ready(b2h_br_ready),
+      .br_beat(b2h_br),
+      .rd_req_valid(rd_req_valid[SrcCmp]),
+      .rd_req_ready(rd_req_ready[SrcCmp]),
+      .rd_req(rd_req[SrcCmp]),
+      .rob_valid(rd_beat_valid && (rd_beat_src == SrcW'(SrcCmp))),
+      .rob_ready(rd_beat_ready[SrcCmp]),
+      .rob_beat(rd_beat),
+      .aw_valid(b2h_aw_valid),
+      .aw_ready(b2h_aw_ready),
+      .aw(b2h_aw),
+      .w_valid(b2h_w_valid),
+      .w_ready(b2h_w_ready),
+      .w(b2h_w),
+      .idle(b2h_idle)
+  );
+
+  // Host writes
+  host_req_t wr_host_req;
+  logic b2h_done_valid;
+  logic b2h_done_ready;
+  tnv_xdone_t b2h_done;
+  logic wr_idle;
+
+  tnv_dma_wr #(
+      .Cfg(Cfg),
+      .host_req_t(host_req_t),
+      .host_rsp_t(host_rsp_t)
+  ) u_wr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .host_req(wr_host_req),
+      .host_rsp(m_axi_host_rsp),
+      .fn_gate(fn_gate),
+      .mv_aw_valid(b2h_aw_valid),
+      .mv_aw_ready(b2h_aw_ready),
+      .mv_aw(b2h_aw),
+      .mv_w_valid(b2h_w_valid),
+      .mv_w_ready(b2h_w_ready),
+      .mv_w(b2h_w),
+      .mv_done_valid(b2h_done_valid),
+      .mv_done_ready(b2h_done_ready),
+      .mv_done(b2h_done),
+      .hwr_valid(hwr_valid),
+      .hwr_ready(hwr_ready),
+      .hwr_req(hwr_req),
+      .hwr_rsp_valid(hwr_rsp_valid),
+      .hwr_rsp(hwr_rsp),
+      .idle(wr_idle)
+  );
+
   always_comb begin
-    m_axi_host_req = rd_host_req;
+    m_axi_host_req = wr_host_req;
+    m_axi_host_req.ar_valid = rd_host_req.ar_valid;
+    m_axi_host_req.ar = rd_host_req.ar;
+    m_axi_host_req.r_ready = rd_host_req.r_ready;
   end
-  assign m_axi_buf_req = '0;
-  assign h2b_seg_ready = 1'b0;
-  assign b2h_seg_ready = 1'b0;
-  assign hwr_ready = 1'b0;
-  assign hwr_rsp_valid = 1'b0;
-  assign hwr_rsp = '0;
-  assign xdone_valid = 1'b0;
-  assign xdone = '0;
+
+  // Data buffer port
+  logic buf_idle;
+
+  tnv_dma_buf #(
+      .buf_req_t(buf_req_t),
+      .buf_rsp_t(buf_rsp_t)
+  ) u_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .buf_req(m_axi_buf_req),
+      .buf_rsp(m_axi_buf_rsp),
+      .rd_req_valid(b2h_breq_valid),
+      .rd_req_ready(b2h_breq_ready),
+      .rd_req(b2h_breq),
+      .rd_beat_valid(b2h_br_valid),
+      .rd_beat_ready(b2h_br_ready),
+      .rd_beat(b2h_br),
+      .wr_req_valid(h2b_breq_valid),
+      .wr_req_ready(h2b_breq_ready),
+      .wr_req(h2b_breq),
+      .wr_beat_valid(h2b_bw_valid),
+      .wr_beat_ready(h2b_bw_ready),
+      .wr_beat(h2b_bw),
+      .wr_done_valid(h2b_bdone_valid),
+      .wr_done_ready(h2b_bdone_ready),
+      .wr_done_err(h2b_bdone_err),
+      .idle(buf_idle)
+  );
+
+  // Transfer ends, alternating between the movers
+  logic xdone_slot_free;
+  logic pick_b2h;
+  logic last_b2h;
+
+  assign xdone_slot_free = !xdone_valid || xdone_ready;
+  assign pick_b2h = b2h_done_valid && (!h2b_done_valid || !last_b2h);
+  assign b2h_done_ready = xdone_slot_free && pick_b2h;
+  assign h2b_done_ready = xdone_slot_free && !pick_b2h;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xdone_valid <= 1'b0;
+      last_b2h <= 1'b0;
+    end else if (xdone_slot_free) begin
+      xdone_valid <= b2h_done_valid || h2b_done_valid;
+      if (b2h_done_valid || h2b_done_valid) last_b2h <= pick_b2h;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xdone_slot_free) xdone <= pick_b2h ? b2h_done : h2b_done;
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off UNUSEDSIGNAL */  // read by testbenches to find quiet points
+  logic unit_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unit_idle = (rd_idle == '1) && h2b_idle && b2h_idle && wr_idle && buf_idle;
+
+  a_xdone_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xdone_valid && !xdone_ready |=> xdone_valid && $stable(
+      xdone
+  ));
+  a_sqe_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sqe_valid && !sqe_ready |=> sqe_valid && $stable(
+      sqe_beat
+  ));
+  a_drd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drd_beat_valid && !drd_beat_ready |=> drd_beat_valid && $stable(
+      drd_beat
+  ));
+  a_hwr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hwr_valid && !hwr_ready |=> hwr_valid && $stable(
+      hwr_req
+  ));
+`endif
+
 endmodule

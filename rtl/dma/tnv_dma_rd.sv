@@ -233,12 +233,12 @@ module tnv_dma_rd
   always_ff @(posedge clk) begin
     if (alloc && !alloc_gated) begin
       ar_q.id <= HostIdW'(free_id);
-      ar_q.addr <= {split_addr[grant_idx][HaddrW-1:6], 6'b0};
+      ar_q.addr <= split_addr[grant_idx];
       ar_q.len <= 8'(piece_last_beat[grant_idx]);
       ar_q.size <= 3'd6;
       ar_q.burst <= AxiBurstIncr;
       ar_q.cache <= 4'b0011;
-      ar_q.prot <= 3'b000;
+      ar_q.prot <= 3'b010;
     end
   end
 

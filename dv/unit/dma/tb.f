@@ -1,5 +1,15 @@
 -f rtl/tnv_common.f
+rtl/dma/tnv_dma_pkg.sv
 rtl/dma/tnv_dma_rd.sv
+rtl/dma/tnv_dma_wr.sv
+rtl/dma/tnv_dma_buf.sv
+rtl/dma/tnv_dma_align_h2b.sv
+rtl/dma/tnv_dma_align_b2h.sv
+rtl/dma/tnv_dma_h2b.sv
+rtl/dma/tnv_dma_b2h.sv
+rtl/dma/tnv_dma.sv
 dv/unit/dma/tb_dma_pkg.sv
 dv/unit/dma/tb_dma_host.sv
+dv/unit/dma/tb_dma_buffer.sv
+dv/unit/dma/tb_dma_e2e.sv
 dv/unit/dma/tb_dma.sv

@@ -78,6 +78,20 @@ module tb_dma;
       .backpressure(backpressure)
   );
 
+  // Movers end to end
+  logic e2e_go;
+  logic e2e_finished;
+  int unsigned e2e_passed;
+  int unsigned e2e_failed;
+
+  tb_dma_e2e u_e2e (
+      .clk(clk),
+      .go(e2e_go),
+      .finished(e2e_finished),
+      .passed(e2e_passed),
+      .failed(e2e_failed)
+  );
+
   // Stimulus and expected beats per source
   tnv_hrd_req_t req_q[NumSrc][$];
   expect_t expect_q[NumSrc][$];
@@ -362,6 +376,7 @@ module tb_dma;
 
   initial begin
     errors = 0;
+    e2e_go = 1'b0;
     passed = 0;
     failed = 0;
     cycle = 0;
@@ -384,6 +399,10 @@ module tb_dma;
     $display("tb_dma: read beats checked %0d %0d %0d %0d, most reads in flight %0d, fetch %0d",
              beats_checked[0], beats_checked[1], beats_checked[2], beats_checked[3], max_in_flight,
              max_fetch);
+    e2e_go = 1'b1;
+    wait (e2e_finished);
+    passed += e2e_passed;
+    failed += e2e_failed;
     $display("tb_dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_dma: failures");
     $finish;

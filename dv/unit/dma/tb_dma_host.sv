@@ -12,25 +12,6 @@ module tb_dma_host
     input logic backpressure
 );
 
-  typedef struct {
-    logic [HostIdW-1:0] id;
-    logic [63:0] addr;
-    int unsigned beats;
-    int unsigned sent;
-    longint unsigned due;
-  } read_t;
-
-  typedef struct {
-    logic [63:0] addr;
-    int unsigned beats;
-    int unsigned taken;
-  } write_t;
-
-  typedef struct {
-    logic [1:0] resp;
-    longint unsigned due;
-  } bresp_t;
-
   read_t reads[$];
   write_t writes[$];
   bresp_t bresps[$];
@@ -74,12 +55,12 @@ module tb_dma_host
         if (busy_id[req.ar.id]) $error("host: read ID %0d reused while in flight", req.ar.id);
         if (req.ar.size != 3'd6 || req.ar.burst != AxiBurstIncr)
           $error("host: bad AR size or burst");
-        if (req.ar.addr[5:0] != 0) $error("host: AR address not line aligned");
+        if (req.ar.cache != 4'b0011 || req.ar.prot != 3'b010) $error("host: bad AR cache or prot");
         if ((req.ar.addr[8:6] + req.ar.len) > 7) $error("host: AR crosses 512 bytes");
         busy_id[req.ar.id] = 1'b1;
         id_seen[req.ar.id] = 1'b1;
         r.id = req.ar.id;
-        r.addr = req.ar.addr;
+        r.addr = {req.ar.addr[63:6], 6'b0};
         r.beats = int'(req.ar.len) + 1;
         r.sent = 0;
         r.due = cycle + longint'(min_delay + ($urandom % (max_delay - min_delay + 1)));

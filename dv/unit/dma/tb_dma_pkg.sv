@@ -2,6 +2,33 @@
 package tb_dma_pkg;
   import tnv_pkg::*;
 
+  // Model records, kept here because some simulators duplicate types of repeated instances
+  typedef struct {
+    logic [HostIdW-1:0] id;
+    logic [63:0] addr;
+    int unsigned beats;
+    int unsigned sent;
+    longint unsigned due;
+  } read_t;
+
+  typedef struct {
+    logic [63:0] addr;
+    int unsigned beats;
+    int unsigned taken;
+  } write_t;
+
+  typedef struct {
+    logic [1:0] resp;
+    longint unsigned due;
+  } bresp_t;
+
+  typedef struct {
+    logic [39:0] addr;
+    int unsigned beats;
+    int unsigned sent;
+    longint unsigned due;
+  } buffer_burst_t;
+
   // Read errors are placed by address so the checker needs no record of them
   bit read_errors_on = 1'b0;
   bit write_errors_on = 1'b0;
@@ -41,6 +68,29 @@ package tb_dma_pkg;
     h = mix({addr[63:6], 6'h15});
     if (!write_errors_on || (h[9:0] > 10'd12)) return AxiRespOkay;
     return AxiRespSlverr;
+  endfunction
+
+  bit buffer_read_errors_on = 1'b0;
+  bit buffer_write_errors_on = 1'b0;
+
+  function automatic logic [7:0] buffer_byte(input logic [39:0] addr);
+    logic [31:0] h;
+    h = mix({24'h5a5a5a, addr[39:2], 2'b0});
+    return h[8*addr[1:0]+:8];
+  endfunction
+
+  function automatic logic [1:0] buffer_read_resp(input logic [39:0] line_addr);
+    logic [31:0] h;
+    h = mix({24'h0, line_addr[39:6], 6'h33});
+    if (!buffer_read_errors_on || (h[9:0] > 10'd6)) return AxiRespOkay;
+    return AxiRespSlverr;
+  endfunction
+
+  function automatic logic [1:0] buffer_write_resp(input logic [39:0] line_addr);
+    logic [31:0] h;
+    h = mix({24'h0, line_addr[39:6], 6'h0c});
+    if (!buffer_write_errors_on || (h[9:0] > 10'd6)) return AxiRespOkay;
+    return AxiRespDecerr;
   endfunction
 
 endpackage

@@ -1,0 +1,693 @@
+// Movers end to end: segment sources, host memory, data buffer and completion writes
+module tb_dma_e2e
+  import tnv_pkg::*;
+  import tb_dma_pkg::*;
+(
+    input logic clk,
+    input logic go,
+    output logic finished,
+    output int unsigned passed,
+    output int unsigned failed
+);
+
+  localparam tnv_cfg_t Cfg = TNV_ENTERPRISE;
+  localparam logic [63:0] HostBase = 64'h0000_0050_0000_0000;
+  localparam logic [63:0] EntryBase = 64'h0000_0060_0000_0000;
+  localparam logic [FnW-1:0] GatedFn = 5'd7;
+  localparam int unsigned Watchdog = 20000;
+
+  typedef struct {
+    logic [63:0] addr;
+    int unsigned len;
+    bit bucket;
+    bit err;
+  } tseg_t;
+
+  class Walk;
+    tnv_xfer_t xfer;
+    tseg_t segs[$];
+    tnv_status_t expect_status;
+    int unsigned used;
+  endclass
+
+  logic rst_n;
+  longint unsigned cycle;
+  longint unsigned last_progress;
+  int unsigned errors;
+
+  // Unit under test
+  tnv_host_req_t host_req;
+  tnv_host_rsp_t host_rsp;
+  tnv_buf_req_t buf_req;
+  tnv_buf_rsp_t buf_rsp;
+  logic [Cfg.num_fn-1:0] fn_gate;
+  logic h2b_seg_valid;
+  logic h2b_seg_ready;
+  tnv_seg_t h2b_seg;
+  tnv_xfer_t h2b_xfer;
+  logic b2h_seg_valid;
+  logic b2h_seg_ready;
+  tnv_seg_t b2h_seg;
+  tnv_xfer_t b2h_xfer;
+  logic hwr_valid;
+  logic hwr_ready;
+  tnv_hwr_req_t hwr_req;
+  logic hwr_rsp_valid;
+  tnv_hwr_rsp_t hwr_rsp;
+  logic xdone_valid;
+  logic xdone_ready;
+  tnv_xdone_t xdone;
+  logic fetch_ready;
+  logic fetch_done;
+  logic sqe_valid;
+  tnv_hrd_beat_t sqe_beat;
+  logic drd_req_ready;
+  logic drd_beat_valid;
+  tnv_hrd_beat_t drd_beat;
+  int unsigned min_delay;
+  int unsigned max_delay;
+  logic backpressure;
+  int unsigned buffer_latency;
+
+  tnv_dma #(
+      .Cfg(Cfg)
+  ) u_dma (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_axi_host_req(host_req),
+      .m_axi_host_rsp(host_rsp),
+      .m_axi_buf_req(buf_req),
+      .m_axi_buf_rsp(buf_rsp),
+      .fn_gate(fn_gate),
+      .fetch_valid(1'b0),
+      .fetch_ready(fetch_ready),
+      .fetch_req('0),
+      .fetch_done(fetch_done),
+      .sqe_valid(sqe_valid),
+      .sqe_ready(1'b1),
+      .sqe_beat(sqe_beat),
+      .drd_req_valid(1'b0),
+      .drd_req_ready(drd_req_ready),
+      .drd_req('0),
+      .drd_beat_valid(drd_beat_valid),
+      .drd_beat_ready(1'b1),
+      .drd_beat(drd_beat),
+      .h2b_seg_valid(h2b_seg_valid),
+      .h2b_seg_ready(h2b_seg_ready),
+      .h2b_seg(h2b_seg),
+      .h2b_xfer(h2b_xfer),
+      .b2h_seg_valid(b2h_seg_valid),
+      .b2h_seg_ready(b2h_seg_ready),
+      .b2h_seg(b2h_seg),
+      .b2h_xfer(b2h_xfer),
+      .hwr_valid(hwr_valid),
+      .hwr_ready(hwr_ready),
+      .hwr_req(hwr_req),
+      .hwr_rsp_valid(hwr_rsp_valid),
+      .hwr_rsp(hwr_rsp),
+      .xdone_valid(xdone_valid),
+      .xdone_ready(xdone_ready),
+      .xdone(xdone)
+  );
+
+  tb_dma_host u_host (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(host_req),
+      .rsp(host_rsp),
+      .min_delay(min_delay),
+      .max_delay(max_delay),
+      .backpressure(backpressure)
+  );
+
+  tb_dma_buffer u_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(buf_req),
+      .rsp(buf_rsp),
+      .read_latency(buffer_latency),
+      .backpressure(backpressure)
+  );
+
+  function automatic void check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $error("tb_dma_e2e: %s", what);
+    end
+  endfunction
+
+  // Walks waiting on each channel, and the expected transfer ends by tag
+  Walk h2b_walks[$];
+  Walk b2h_walks[$];
+  Walk open_walks[int unsigned];
+  logic [7:0] expect_host[logic [63:0]];
+  int unsigned entries_sent;
+  int unsigned entries_answered;
+  int unsigned entry_errors_expected;
+  int unsigned entry_errors_seen;
+  int unsigned xdone_count;
+  bit send_entries;
+  tnv_hwr_req_t entry_q[$];
+  bit entry_err_q[$];
+
+  // Segment source, one per mover
+  int unsigned h2b_index;
+  int unsigned b2h_index;
+  int unsigned walk_id;
+  int unsigned only_dir;
+  int unsigned mix_walks;
+
+  function automatic tnv_seg_t seg_of(input Walk w, input int unsigned i);
+    tnv_seg_t s;
+    s = '0;
+    s.walk = WalkW'(w.xfer.tag);
+    s.tag = w.xfer.tag;
+    s.addr = w.segs[i].addr;
+    s.len = LenW'(w.segs[i].len);
+    s.first = (i == 0);
+    s.last = (i == w.segs.size() - 1);
+    s.bucket = w.segs[i].bucket;
+    s.err = w.segs[i].err;
+    if (w.segs[i].err) begin
+      s.status.sct = SctGeneric;
+      s.status.sc  = ScInvalidSglType;
+      s.status.dnr = 1'b1;
+    end
+    return s;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h2b_seg_valid <= 1'b0;
+      b2h_seg_valid <= 1'b0;
+      h2b_index = 0;
+      b2h_index = 0;
+    end else begin
+      if (h2b_seg_valid && h2b_seg_ready) begin
+        h2b_index++;
+        if (h2b_index == h2b_walks[0].segs.size()) begin
+          void'(h2b_walks.pop_front());
+          h2b_index = 0;
+        end
+      end
+      if (!h2b_seg_valid || h2b_seg_ready) begin
+        h2b_seg_valid <= 1'b0;
+        if (h2b_walks.size() != 0 && (!backpressure || $urandom % 4 != 0)) begin
+          h2b_seg_valid <= 1'b1;
+          h2b_seg <= seg_of(h2b_walks[0], h2b_index);
+          h2b_xfer <= h2b_walks[0].xfer;
+        end
+      end
+      if (b2h_seg_valid && b2h_seg_ready) begin
+        b2h_index++;
+        if (b2h_index == b2h_walks[0].segs.size()) begin
+          void'(b2h_walks.pop_front());
+          b2h_index = 0;
+        end
+      end
+      if (!b2h_seg_valid || b2h_seg_ready) begin
+        b2h_seg_valid <= 1'b0;
+        if (b2h_walks.size() != 0 && (!backpressure || $urandom % 4 != 0)) begin
+          b2h_seg_valid <= 1'b1;
+          b2h_seg <= seg_of(b2h_walks[0], b2h_index);
+          b2h_xfer <= b2h_walks[0].xfer;
+        end
+      end
+    end
+  end
+
+  // Transfer ends, each followed by a completion entry and a message like the completion unit's
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xdone_ready <= 1'b0;
+      hwr_valid   <= 1'b0;
+    end else begin
+      xdone_ready <= !backpressure || ($urandom % 3 != 0);
+      if (xdone_valid && xdone_ready) begin
+        last_progress <= cycle;
+        xdone_count++;
+        if (!open_walks.exists(int'(xdone.tag))) begin
+          check(0, $sformatf("transfer end for tag %0d that is not open", xdone.tag));
+        end else begin
+          Walk w;
+          w = open_walks[int'(xdone.tag)];
+          check(xdone.status == w.expect_status, $sformatf(
+                "tag %0d status %0h/%02h expected %0h/%02h",
+                xdone.tag,
+                xdone.status.sct,
+                xdone.status.sc,
+                w.expect_status.sct,
+                w.expect_status.sc
+                ));
+          u_buffer.close_bytes(w.xfer.buf_addr, w.xfer.len);
+          open_walks.delete(int'(xdone.tag));
+          if (send_entries) begin
+            tnv_hwr_req_t e;
+            e.addr = EntryBase + 64'(16 * entries_sent);
+            e.data = {32'(xdone.tag), 32'hc0de0000 | 32'(entries_sent), 64'(cycle)};
+            e.msi  = 1'b0;
+            e.fn   = w.xfer.fn;
+            entry_q.push_back(e);
+            entry_err_q.push_back(fn_gate[w.xfer.fn] || write_resp(e.addr) != AxiRespOkay);
+            e.addr = EntryBase + 64'h10_0000 + 64'(4 * entries_sent);
+            e.data = 128'(32'h4d000000 | 32'(entries_sent));
+            e.msi  = 1'b1;
+            entry_q.push_back(e);
+            entry_err_q.push_back(fn_gate[w.xfer.fn] || write_resp(e.addr) != AxiRespOkay);
+            entries_sent++;
+          end
+        end
+      end
+      if (!hwr_valid || hwr_ready) begin
+        hwr_valid <= 1'b0;
+        if (entry_q.size() != 0) begin
+          tnv_hwr_req_t e;
+          e = entry_q.pop_front();
+          hwr_valid <= 1'b1;
+          hwr_req   <= e;
+          if (!fn_gate[e.fn]) begin
+            if (e.msi) begin
+              for (int i = 0; i < 4; i++) expect_host[e.addr+64'(i)] = e.data[8*i+:8];
+            end else begin
+              for (int i = 0; i < 16; i++) expect_host[e.addr+64'(i)] = e.data[8*i+:8];
+            end
+          end
+          if (entry_err_q.pop_front()) entry_errors_expected++;
+        end
+      end
+      if (hwr_rsp_valid) begin
+        entries_answered++;
+        if (hwr_rsp.err) entry_errors_seen++;
+      end
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Build a walk and its expected outcome
+  function automatic Walk make_walk(input tnv_dir_e dir, input bit prp, input int unsigned len,
+                                    input bit walk_error, input bit mismatch,
+                                    input logic [FnW-1:0] fn, input bit page_aligned = 1'b0);
+    Walk w;
+    logic [63:0] cursor;
+    int unsigned left;
+    int unsigned stop;
+    int unsigned offset;
+    bit stream_err;
+    bit tail_err;
+    w = new();
+    w.xfer = '0;
+    w.xfer.tag = TagW'(walk_id);
+    w.xfer.fn = fn;
+    w.xfer.dir = dir;
+    w.xfer.len = LenW'(len);
+    w.xfer.buf_addr = BaddrW'(64'h40_0000 * (walk_id % 1024 + 1)) + BaddrW'(64 * ($urandom % 256));
+    cursor = HostBase + 64'(walk_id) * 64'h100_0000;
+    walk_id++;
+    left = len;
+    stop = walk_error ? len * ($urandom % 100) / 100 : len;
+    while (left != 0) begin
+      tseg_t s;
+      int unsigned done_bytes;
+      done_bytes = len - left;
+      if (walk_error && done_bytes >= stop && w.segs.size() != 0) break;
+      s.err = 1'b0;
+      s.bucket = 1'b0;
+      if (prp) begin
+        s.addr = (w.segs.size() == 0 && !page_aligned) ? cursor + 64'(4 * ($urandom % 1024)) : cursor;
+        s.len = 4096 - int'(s.addr[11:0]);
+        cursor = {s.addr[63:12] + 52'(1 + $urandom % 3), 12'b0};
+      end else begin
+        s.addr = cursor + 64'($urandom % 200);
+        s.len = 1 + $urandom % 2500;
+        s.bucket = (dir == DirB2H) && ($urandom % 5 == 0);
+        cursor = s.addr + 64'(s.len) + 64'($urandom % 300);
+      end
+      if (s.len > left) s.len = left;
+      w.segs.push_back(s);
+      left -= s.len;
+    end
+    w.used = len - left;
+    if (left != 0) begin
+      tseg_t s;
+      s.addr = '0;
+      s.len = 0;
+      s.bucket = 1'b0;
+      s.err = 1'b1;
+      w.segs.push_back(s);
+    end
+
+    // Expected bytes and the first error in stream order
+    stream_err = 1'b0;
+    tail_err = 1'b0;
+    offset = 0;
+    w.expect_status = '0;
+    foreach (w.segs[i]) begin
+      for (int unsigned b = 0; b < w.segs[i].len; b++) begin
+        logic [63:0] haddr;
+        logic [39:0] baddr;
+        haddr = w.segs[i].addr + 64'(b);
+        baddr = w.xfer.buf_addr + 40'(offset + b);
+        if (dir == DirH2B) begin
+          if (read_resp({haddr[63:6], 6'b0}) != AxiRespOkay) stream_err = 1'b1;
+          if (buffer_write_resp({baddr[39:6], 6'b0}) != AxiRespOkay) tail_err = 1'b1;
+        end else begin
+          if (buffer_read_resp({baddr[39:6], 6'b0}) != AxiRespOkay) stream_err = 1'b1;
+          if (dir == DirB2H && !w.segs[i].bucket) begin
+            if (!fn_gate[fn]) expect_host[haddr] = u_buffer.peek(baddr);
+            if (write_resp({haddr[63:6], 6'b0}) != AxiRespOkay || fn_gate[fn]) tail_err = 1'b1;
+          end
+          if (dir == DirCompare && !w.segs[i].bucket) u_buffer.poke(baddr, host_byte(haddr));
+        end
+      end
+      offset += w.segs[i].len;
+    end
+    if (dir == DirH2B && fn_gate[fn] && w.used != 0) stream_err = 1'b1;
+    if (dir == DirCompare) begin
+      int flip;
+      flip = (mismatch && w.used != 0) ? int'($urandom % w.used) : -1;
+      if (flip >= 0) begin
+        u_buffer.poke(w.xfer.buf_addr + 40'(flip), u_buffer.peek(w.xfer.buf_addr + 40'(flip)
+                      ) ^ 8'h01);
+      end
+      w.expect_status = compare_status(w, flip);
+      stream_err = 1'b0;
+    end
+    if (stream_err) begin
+      w.expect_status =
+          dma_status_tb(SctGeneric, (dir == DirH2B) ? ScDataXferError : ScInternalError);
+    end else if (!status_ok_tb(w.expect_status)) begin
+      // compare failure already set
+    end else if (w.used != len) begin
+      w.expect_status = dma_status_tb(SctGeneric, ScInvalidSglType);
+      w.expect_status.dnr = 1'b1;
+    end else if (tail_err) begin
+      w.expect_status =
+          dma_status_tb(SctGeneric, (dir == DirH2B) ? ScInternalError : ScDataXferError);
+    end
+    u_buffer.open_bytes(w.xfer.buf_addr, len);
+    open_walks[int'(w.xfer.tag)] = w;
+    return w;
+  endfunction
+
+  // First error of a Compare in the order its host beats are checked
+  function automatic tnv_status_t compare_status(input Walk w, input int flip);
+    int unsigned offset;
+    offset = 0;
+    foreach (w.segs[i]) begin
+      int unsigned pos;
+      int unsigned lane;
+      if (w.segs[i].err) break;
+      pos  = 0;
+      lane = w.segs[i].bucket ? 0 : int'(w.segs[i].addr[5:0]);
+      while (pos < w.segs[i].len) begin
+        int unsigned count;
+        int unsigned t0;
+        int unsigned t1;
+        count = 64 - lane;
+        if (count > w.segs[i].len - pos) count = w.segs[i].len - pos;
+        t0 = offset + pos;
+        t1 = t0 + count;
+        for (int unsigned line = t0 / 64; line <= (t1 - 1) / 64; line++) begin
+          if (buffer_read_resp(w.xfer.buf_addr + 40'(64 * line)) != AxiRespOkay) begin
+            return dma_status_tb(SctGeneric, ScInternalError);
+          end
+        end
+        if (!w.segs[i].bucket) begin
+          logic [63:0] haddr;
+          haddr = w.segs[i].addr + 64'(pos);
+          if (read_resp({haddr[63:6], 6'b0}) != AxiRespOkay || fn_gate[w.xfer.fn]) begin
+            return dma_status_tb(SctGeneric, ScDataXferError);
+          end
+          if (flip >= int'(t0) && flip < int'(t1))
+            return dma_status_tb(SctMediaIntegrity, ScCompareFailure);
+        end
+        pos += count;
+        lane = 0;
+      end
+      offset += w.segs[i].len;
+    end
+    if (w.used != w.xfer.len) begin
+      tnv_status_t s;
+      s = dma_status_tb(SctGeneric, ScInvalidSglType);
+      s.dnr = 1'b1;
+      return s;
+    end
+    return dma_status_tb(SctGeneric, ScSuccess);
+  endfunction
+
+  function automatic tnv_status_t dma_status_tb(input logic [2:0] sct, input logic [7:0] sc);
+    tnv_status_t s;
+    s = '0;
+    s.sct = sct;
+    s.sc = sc;
+    return s;
+  endfunction
+
+  function automatic bit status_ok_tb(input tnv_status_t s);
+    return s.sct == SctGeneric && s.sc == ScSuccess;
+  endfunction
+
+  // Written-to-buffer bytes of finished host-to-buffer walks
+  Walk h2b_done_walks[$];
+
+  function automatic void check_buffer(input Walk w);
+    int unsigned offset;
+    int unsigned bad;
+    offset = 0;
+    bad = 0;
+    if (!status_ok_tb(w.expect_status)) return;
+    foreach (w.segs[i]) begin
+      for (int unsigned b = 0; b < w.segs[i].len; b++) begin
+        logic [39:0] baddr;
+        baddr = w.xfer.buf_addr + 40'(offset + b);
+        if (u_buffer.peek(baddr) != host_byte(w.segs[i].addr + 64'(b))) bad++;
+      end
+      offset += w.segs[i].len;
+    end
+    check(bad == 0, $sformatf("tag %0d: %0d buffer bytes wrong", w.xfer.tag, bad));
+  endfunction
+
+  task automatic wait_quiet(input string name);
+    last_progress = cycle;
+    while (open_walks.size() != 0 || entry_q.size() != 0 || hwr_valid ||
+           entries_answered != 2 * entries_sent) begin
+      @(posedge clk);
+      if (cycle - last_progress > Watchdog) begin
+        check(0, $sformatf("%s: watchdog, %0d transfers open", name, open_walks.size()));
+        open_walks.delete();
+        h2b_walks.delete();
+        b2h_walks.delete();
+        break;
+      end
+    end
+    repeat (50) @(posedge clk);
+    check(u_dma.unit_idle, $sformatf("%s: unit not idle at the end", name));
+  endtask
+
+  task automatic check_host(input string name);
+    int unsigned bad;
+    bad = 0;
+    foreach (expect_host[a]) begin
+      bit found;
+      logic [7:0] v;
+      v = u_host.read_written(a, found);
+      if (!found || v != expect_host[a]) bad++;
+    end
+    check(bad == 0, $sformatf("%s: %0d host bytes wrong", name, bad));
+    check(u_host.wmem.size() == expect_host.size(), $sformatf(
+          "%s: %0d host bytes written, %0d expected", name, u_host.wmem.size(), expect_host.size()
+          ));
+    check(u_buffer.stray_writes == 0, $sformatf(
+          "%s: %0d buffer bytes written outside open transfers", name, u_buffer.stray_writes));
+    check(entry_errors_seen == entry_errors_expected, $sformatf(
+          "%s: %0d entry errors, %0d expected", name, entry_errors_seen, entry_errors_expected));
+  endtask
+
+  task automatic reset_env();
+    rst_n = 1'b0;
+    expect_host.delete();
+    u_host.clear_written();
+    u_buffer.stray_writes = 0;
+    entry_q.delete();
+    entry_err_q.delete();
+    h2b_walks.delete();
+    b2h_walks.delete();
+    open_walks.delete();
+    entries_sent = 0;
+    entries_answered = 0;
+    entry_errors_expected = 0;
+    entry_errors_seen = 0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic finish_test(input string name, input int unsigned errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("tb_dma: %s passed", name);
+    end else begin
+      failed++;
+      $display("tb_dma: %s FAILED", name);
+    end
+  endtask
+
+  // Random mixes of both movers with PRP-like and byte-aligned segments
+  task automatic test_mix(input string name, input bit errors_on, input int unsigned walks);
+    int unsigned e0;
+    e0 = errors;
+    reset_env();
+    read_errors_on = errors_on;
+    write_errors_on = errors_on;
+    buffer_read_errors_on = errors_on;
+    buffer_write_errors_on = errors_on;
+    min_delay = 1;
+    max_delay = 200;
+    buffer_latency = 1 + $urandom % 40;
+    backpressure = 1;
+    send_entries = 1;
+    for (int i = 0; i < walks; i++) begin
+      tnv_dir_e dir;
+      Walk w;
+      int unsigned len;
+      bit prp;
+      int unsigned pick;
+      logic [FnW-1:0] fn;
+      pick = $urandom % 10;
+      dir  = (pick < 4) ? DirH2B : ((pick < 8) ? DirB2H : DirCompare);
+      if (only_dir != 0) dir = tnv_dir_e'(only_dir);
+      prp = $urandom % 2;
+      len = (prp && ($urandom % 2)) ? 512 * (1 + $urandom % 64) : 1 + $urandom % 20000;
+      fn  = ($urandom % 8 == 0 && errors_on) ? GatedFn : FnW'($urandom % 4);
+      w   = make_walk(dir, prp, len, ($urandom % 8 == 0), ($urandom % 2 == 0), fn);
+      if (dir == DirH2B) begin
+        h2b_walks.push_back(w);
+        h2b_done_walks.push_back(w);
+      end else begin
+        b2h_walks.push_back(w);
+      end
+    end
+    wait_quiet(name);
+    while (h2b_done_walks.size() != 0) check_buffer(h2b_done_walks.pop_front());
+    check_host(name);
+    read_errors_on = 0;
+    write_errors_on = 0;
+    buffer_read_errors_on = 0;
+    buffer_write_errors_on = 0;
+    finish_test(name, e0);
+  endtask
+
+  // Back-to-back 4 KiB reads: host write channel cycles per command
+  task automatic test_read_rate();
+    int unsigned e0;
+    longint unsigned first_w;
+    longint unsigned last_w;
+    int unsigned commands;
+    real per_command;
+    e0 = errors;
+    reset_env();
+    min_delay = 400;
+    max_delay = 400;
+    buffer_latency = 40;
+    backpressure = 0;
+    send_entries = 1;
+    commands = 128;
+    for (int i = 0; i < commands; i++) begin
+      Walk w;
+      w = make_walk(DirB2H, 1'b1, 4096, 1'b0, 1'b0, 0, 1'b1);
+      expect_host.delete();
+      b2h_walks.push_back(w);
+    end
+    first_w = 0;
+    last_w  = 0;
+    fork
+      begin
+        while (open_walks.size() != 0 || entries_answered != 2 * entries_sent) begin
+          @(posedge clk);
+          if (host_req.w_valid && host_rsp.w_ready) begin
+            if (first_w == 0) first_w = cycle;
+            last_w = cycle;
+          end
+        end
+      end
+    join_none
+    wait_quiet("read rate");
+    expect_host.delete();
+    u_host.clear_written();
+    per_command = real'(last_w - first_w + 1) / real'(commands);
+    $display("tb_dma: 4 KiB reads, %0.1f host write cycles per command (target 72)", per_command);
+    check(per_command <= 72.0, $sformatf("4 KiB read rate %0.1f cycles per command", per_command));
+    finish_test("4 KiB read rate", e0);
+  endtask
+
+  // 128 KiB writes from 4 KiB pages: payload share of host read beats
+  task automatic test_write_rate();
+    int unsigned e0;
+    longint unsigned first_r;
+    longint unsigned last_r;
+    int unsigned beats;
+    real share;
+    e0 = errors;
+    reset_env();
+    min_delay = 400;
+    max_delay = 400;
+    buffer_latency = 40;
+    backpressure = 0;
+    send_entries = 0;
+    for (int i = 0; i < 8; i++) begin
+      Walk w;
+      w = make_walk(DirH2B, 1'b1, 131072, 1'b0, 1'b0, 0);
+      h2b_walks.push_back(w);
+      h2b_done_walks.push_back(w);
+    end
+    first_r = 0;
+    last_r  = 0;
+    beats   = 0;
+    fork
+      begin
+        while (open_walks.size() != 0) begin
+          @(posedge clk);
+          if (host_rsp.r_valid && host_req.r_ready) begin
+            if (first_r == 0) first_r = cycle;
+            last_r = cycle;
+            beats++;
+          end
+        end
+      end
+    join_none
+    wait_quiet("write rate");
+    while (h2b_done_walks.size() != 0) check_buffer(h2b_done_walks.pop_front());
+    share = 100.0 * real'(beats) / real'(last_r - first_r + 1);
+    $display("tb_dma: 128 KiB writes, %0.1f%% of host read beat slots carry payload (target 85%%)",
+             share);
+    check(share >= 85.0, $sformatf("128 KiB write payload share %0.1f%%", share));
+    finish_test("128 KiB write rate", e0);
+  endtask
+
+  initial begin
+    finished = 1'b0;
+    passed = 0;
+    failed = 0;
+    errors = 0;
+    walk_id = 0;
+    rst_n = 1'b0;
+    fn_gate = '0;
+    min_delay = 1;
+    max_delay = 1;
+    backpressure = 0;
+    buffer_latency = 1;
+    send_entries = 0;
+    if (!$value$plusargs("dma_dir=%d", only_dir)) only_dir = 0;
+    if (!$value$plusargs("dma_walks=%d", mix_walks)) mix_walks = 120;
+    wait (go);
+    test_mix("movers end to end", 1'b0, mix_walks);
+    fn_gate[GatedFn] = 1'b1;
+    test_mix("movers with error responses and gating", 1'b1, mix_walks);
+    fn_gate = '0;
+    test_read_rate();
+    test_write_rate();
+    finished = 1'b1;
+  end
+
+endmodule

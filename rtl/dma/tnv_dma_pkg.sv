@@ -1,0 +1,109 @@
+// Types shared by the submodules of tnv_dma
+package tnv_dma_pkg;
+  import tnv_pkg::*;
+
+  localparam int unsigned BurstLenW = 6;
+  localparam int unsigned BeatsW = LenW - 6;
+
+  // Host write burst from the buffer-to-host mover, or its transfer end token
+  typedef struct packed {
+    logic token;
+    logic parity;
+    logic [HaddrW-1:0] addr;
+    logic [BurstLenW-1:0] last_beat;
+    logic [FnW-1:0] fn;
+    logic [TagW-1:0] tag;
+    tnv_status_t status;
+  } dma_hwr_burst_t;
+
+  typedef struct packed {
+    logic [DataW-1:0] data;
+    logic [StrbW-1:0] strb;
+  } dma_wbeat_t;
+
+  // Buffer region of one transfer
+  typedef struct packed {
+    logic [BaddrW-1:0] addr;
+    logic [BeatsW-1:0] beats;
+  } dma_breq_t;
+
+  // Logical beat towards the buffer; an item without a beat only ends the transfer
+  typedef struct packed {
+    logic [DataW-1:0] data;
+    logic [StrbW-1:0] strb;
+    logic beat;
+    logic last;
+  } dma_bwbeat_t;
+
+  typedef struct packed {
+    logic [DataW-1:0] data;
+    logic err;
+  } dma_brbeat_t;
+
+  // Host-lane bytes entering the host-to-buffer aligner
+  typedef struct packed {
+    logic [DataW-1:0] data;
+    logic [5:0] first_byte;
+    logic [6:0] byte_count;
+    logic start;
+    logic flush;
+  } dma_hbeat_t;
+
+  // One segment scheduled on the buffer-to-host aligner
+  typedef struct packed {
+    logic [5:0] lane;
+    logic [LenW-1:0] len;
+    logic bucket;
+    logic start;
+    logic finish;
+    logic [BeatsW-1:0] xfer_beats;
+  } dma_bseg_t;
+
+  // Host-lane beat leaving the buffer-to-host aligner
+  typedef struct packed {
+    logic [DataW-1:0] data;
+    logic [StrbW-1:0] strb;
+    logic bucket;
+    logic seg_last;
+    logic finish;
+    logic err;
+  } dma_obeat_t;
+
+  // Byte lane i moves to lane i + shift, modulo 64
+  function automatic logic [DataW-1:0] rotate_lanes(input logic [DataW-1:0] data,
+                                                    input logic [5:0] shift);
+    logic [DataW-1:0] value;
+    value = data;
+    if (shift[0]) value = {value[DataW-9:0], value[DataW-1-:8]};
+    if (shift[1]) value = {value[DataW-17:0], value[DataW-1-:16]};
+    if (shift[2]) value = {value[DataW-33:0], value[DataW-1-:32]};
+    if (shift[3]) value = {value[DataW-65:0], value[DataW-1-:64]};
+    if (shift[4]) value = {value[DataW-129:0], value[DataW-1-:128]};
+    if (shift[5]) value = {value[DataW-257:0], value[DataW-1-:256]};
+    return value;
+  endfunction
+
+  // Lanes from low up to, not including, high (high up to 64)
+  function automatic logic [StrbW-1:0] lane_range(input logic [6:0] low, input logic [6:0] high);
+    logic [StrbW:0] below_high;
+    logic [StrbW:0] below_low;
+    below_high = ({(StrbW + 1) {1'b1}} << high) ^ {(StrbW + 1) {1'b1}};
+    below_low  = ({(StrbW + 1) {1'b1}} << low) ^ {(StrbW + 1) {1'b1}};
+    return StrbW'(below_high & ~below_low);
+  endfunction
+
+  function automatic tnv_status_t dma_status(input logic [2:0] sct, input logic [7:0] sc);
+    tnv_status_t s;
+    s = '0;
+    s.sct = sct;
+    s.sc = sc;
+    return s;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the retry and more bits do not decide success
+  function automatic logic status_ok(input tnv_status_t s);
+    return (s.sct == SctGeneric) && (s.sc == ScSuccess);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

@@ -1,0 +1,437 @@
+// Host write engine on the single write ID.
+// Mover bursts, completion entries and MSI-X messages are issued in the order
+// they are accepted, with every AW sent before its W beats. Two order queues
+// follow the AWs: one steers W beats, the other matches B responses back to
+// their sources. Transfer end tokens from the mover ride the B queue so that a
+// transfer is reported only after every earlier write has its response.
+module tnv_dma_wr
+  import tnv_pkg::*;
+  import tnv_dma_pkg::*;
+#(
+    parameter tnv_cfg_t Cfg = TNV_CLIENT,
+    parameter type host_req_t = tnv_host_req_t,
+    parameter type host_rsp_t = tnv_host_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+    output host_req_t host_req,
+    /* verilator lint_off UNUSEDSIGNAL */  // read channels belong to the read engine
+    input host_rsp_t host_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [Cfg.num_fn-1:0] fn_gate,
+    input logic mv_aw_valid,
+    output logic mv_aw_ready,
+    input dma_hwr_burst_t mv_aw,
+    input logic mv_w_valid,
+    output logic mv_w_ready,
+    input dma_wbeat_t mv_w,
+    output logic mv_done_valid,
+    input logic mv_done_ready,
+    output tnv_xdone_t mv_done,
+    input logic hwr_valid,
+    output logic hwr_ready,
+    input tnv_hwr_req_t hwr_req,
+    output logic hwr_rsp_valid,
+    output tnv_hwr_rsp_t hwr_rsp,
+    output logic idle
+);
+
+  localparam int unsigned OrderDepth = 16;
+  localparam int unsigned BDepth = 8;
+
+  typedef enum logic [1:0] {
+    KindBurst = 2'd0,
+    KindEntry = 2'd1,
+    KindToken = 2'd2
+  } kind_e;
+
+  typedef struct packed {
+    logic from_mover;
+    logic [BurstLenW-1:0] last_beat;
+    logic drop;
+  } worder_t;
+
+  typedef struct packed {
+    kind_e kind;
+    logic parity;
+    logic local_err;
+    logic msi;
+    logic [FnW-1:0] fn;
+    logic [TagW-1:0] tag;
+    tnv_status_t status;
+  } border_t;
+
+  // Entry and message data in their byte lanes
+  typedef struct packed {
+    logic [DataW-1:0] data;
+    logic [StrbW-1:0] strb;
+  } entry_w_t;
+
+  logic [31:0] gate_pad;
+  logic pick_mover;
+  logic pick_entry;
+  logic pick;
+  logic pick_gated;
+  logic aw_slot_free;
+  logic aw_valid_q;
+  tnv_host_ax_t aw_q;
+  logic worder_ready;
+  logic border_ready;
+  logic entry_w_ready;
+  logic last_pick_entry;
+  logic [FnW-1:0] pick_fn;
+
+  assign gate_pad = 32'(fn_gate);
+  assign aw_slot_free = !aw_valid_q || host_rsp.aw_ready;
+
+  // Pick, alternating when both wait
+  logic order_room;
+  assign order_room = aw_slot_free && worder_ready && border_ready && entry_w_ready;
+  assign pick_entry = order_room && hwr_valid && (!mv_aw_valid || !last_pick_entry);
+  assign pick_mover = order_room && mv_aw_valid && !pick_entry;
+  assign pick = pick_entry || pick_mover;
+  assign pick_fn = pick_entry ? hwr_req.fn : mv_aw.fn;
+  assign pick_gated = gate_pad[pick_fn] && !(pick_mover && mv_aw.token);
+  assign hwr_ready = pick_entry;
+  assign mv_aw_ready = pick_mover;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_pick_entry <= 1'b0;
+    end else if (pick) begin
+      last_pick_entry <= pick_entry;
+    end
+  end
+
+  // AW register
+  logic pick_bus;
+  assign pick_bus = pick && !pick_gated && !(pick_mover && mv_aw.token);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_valid_q <= 1'b0;
+    end else if (aw_slot_free) begin
+      aw_valid_q <= pick_bus;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_bus) begin
+      aw_q.id <= '0;
+      aw_q.addr <= pick_entry ? hwr_req.addr : mv_aw.addr;
+      aw_q.len <= pick_entry ? 8'd0 : 8'(mv_aw.last_beat);
+      aw_q.size <= 3'd6;
+      aw_q.burst <= AxiBurstIncr;
+      aw_q.cache <= 4'b0011;
+      aw_q.prot <= 3'b010;
+    end
+  end
+
+  // AWs sent ahead of their W beats
+  logic [$clog2(OrderDepth+1)-1:0] aw_credit;
+  logic w_start;
+  logic aw_sent;
+  logic aw_local;
+  assign aw_sent  = aw_valid_q && host_rsp.aw_ready;
+  assign aw_local = pick && pick_gated;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_credit <= '0;
+    end else begin
+      aw_credit <= aw_credit + $bits(aw_credit)'(aw_sent) + $bits(aw_credit)'(aw_local) -
+          $bits(aw_credit)'(w_start);
+    end
+  end
+
+  // W order
+  worder_t worder_in;
+  worder_t worder_head;
+  logic worder_push;
+  logic worder_valid;
+  logic worder_pop;
+  logic [$clog2(OrderDepth+1)-1:0] worder_count;
+
+  assign worder_push = pick && !(pick_mover && mv_aw.token);
+  assign worder_in = '{
+          from_mover: pick_mover,
+          last_beat: pick_mover ? mv_aw.last_beat : '0,
+          drop: pick_gated
+      };
+
+  tnv_fifo #(
+      .data_t(worder_t),
+      .Depth (OrderDepth)
+  ) u_worder (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(worder_push),
+      .in_ready(worder_ready),
+      .in_data(worder_in),
+      .out_valid(worder_valid),
+      .out_ready(worder_pop),
+      .out_data(worder_head),
+      .count(worder_count)
+  );
+
+  // Entry data
+  entry_w_t entry_w_in;
+  entry_w_t entry_w_head;
+  logic entry_w_valid;
+  logic entry_w_pop;
+  logic [2:0] entry_w_count;
+
+  always_comb begin
+    entry_w_in.data = '0;
+    entry_w_in.strb = '0;
+    if (hwr_req.msi) begin
+      entry_w_in.data[32*hwr_req.addr[5:2]+:32] = hwr_req.data[31:0];
+      entry_w_in.strb[4*hwr_req.addr[5:2]+:4]   = '1;
+    end else begin
+      entry_w_in.data[128*hwr_req.addr[5:4]+:128] = hwr_req.data;
+      entry_w_in.strb[16*hwr_req.addr[5:4]+:16]   = '1;
+    end
+  end
+
+  tnv_fifo #(
+      .data_t(entry_w_t),
+      .Depth (4)
+  ) u_entry_w (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(pick_entry),
+      .in_ready(entry_w_ready),
+      .in_data(entry_w_in),
+      .out_valid(entry_w_valid),
+      .out_ready(entry_w_pop),
+      .out_data(entry_w_head),
+      .count(entry_w_count)
+  );
+
+  // W beats
+  logic w_active;
+  logic [BurstLenW-1:0] w_beat;
+  logic w_src_valid;
+  logic w_take;
+  logic w_valid_q;
+  tnv_axi_w_t w_q;
+  logic w_slot_free;
+  logic w_last;
+  logic [$clog2(BDepth+1)-1:0] dropped_bursts;
+  logic drop_done;
+  logic drop_used;
+
+  assign w_start = worder_valid && !w_active && (aw_credit != '0);
+  assign w_slot_free = !w_valid_q || host_rsp.w_ready;
+  assign w_src_valid = worder_head.from_mover ? mv_w_valid : entry_w_valid;
+  assign w_last = (w_beat == worder_head.last_beat);
+  assign w_take = (w_active || w_start) && w_src_valid && (worder_head.drop || w_slot_free);
+  assign mv_w_ready = w_take && worder_head.from_mover;
+  assign entry_w_pop = w_take && !worder_head.from_mover;
+  assign worder_pop = w_take && w_last;
+  assign drop_done = worder_pop && worder_head.drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_active <= 1'b0;
+      w_beat <= '0;
+      w_valid_q <= 1'b0;
+      dropped_bursts <= '0;
+    end else begin
+      if (w_take) begin
+        w_active <= !w_last;
+        w_beat   <= w_last ? '0 : w_beat + 1'b1;
+      end else if (w_start) begin
+        w_active <= 1'b1;
+      end
+      if (w_slot_free) w_valid_q <= w_take && !worder_head.drop;
+      dropped_bursts <= dropped_bursts + drop_done - drop_used;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_take && !worder_head.drop && w_slot_free) begin
+      w_q.data <= worder_head.from_mover ? mv_w.data : entry_w_head.data;
+      w_q.strb <= worder_head.from_mover ? mv_w.strb : entry_w_head.strb;
+      w_q.last <= w_last;
+    end
+  end
+
+  // B order
+  border_t border_in;
+  border_t border_head;
+  logic border_valid;
+  logic border_pop;
+  logic [$clog2(OrderDepth+1)-1:0] border_count;
+
+  assign border_in = '{
+          kind: pick_entry ? KindEntry : (mv_aw.token ? KindToken : KindBurst),
+          parity: mv_aw.parity,
+          local_err: pick_gated,
+          msi: hwr_req.msi,
+          fn: pick_fn,
+          tag: mv_aw.tag,
+          status: mv_aw.status
+      };
+
+  tnv_fifo #(
+      .data_t(border_t),
+      .Depth (OrderDepth)
+  ) u_border (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(pick),
+      .in_ready(border_ready),
+      .in_data(border_in),
+      .out_valid(border_valid),
+      .out_ready(border_pop),
+      .out_data(border_head),
+      .count(border_count)
+  );
+
+  // B responses wait in a small queue while local entries ahead retire
+  logic b_ready_q;
+  logic bq_valid;
+  logic bq_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // bit 1 alone tells an error response
+  logic [1:0] bq_resp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [$clog2(BDepth+1)-1:0] bq_count;
+  logic bq_in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) b_ready_q <= 1'b0;
+    else b_ready_q <= 1'b1;
+  end
+
+  tnv_fifo #(
+      .data_t(logic [1:0]),
+      .Depth (BDepth)
+  ) u_bq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(host_rsp.b_valid && b_ready_q),
+      .in_ready(bq_in_ready),
+      .in_data(host_rsp.b.resp),
+      .out_valid(bq_valid),
+      .out_ready(bq_pop),
+      .out_data(bq_resp),
+      .count(bq_count)
+  );
+
+  // Retire in order
+  logic retire;
+  logic retire_err;
+  logic [1:0] mover_err;
+
+  always_comb begin
+    retire = 1'b0;
+    bq_pop = 1'b0;
+    drop_used = 1'b0;
+    if (border_valid) begin
+      if (border_head.kind == KindToken) begin
+        retire = mv_done_ready;
+      end else if (border_head.local_err) begin
+        retire = (dropped_bursts != '0);
+        drop_used = retire;
+      end else begin
+        retire = bq_valid;
+        bq_pop = bq_valid;
+      end
+    end
+  end
+  assign border_pop = retire;
+  assign retire_err = border_head.local_err || (bq_pop && bq_resp[1]);
+
+  // Bursts of the next transfer may pass the previous token, so errors are kept per parity
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mover_err <= '0;
+    end else if (retire && border_head.kind == KindToken) begin
+      mover_err[border_head.parity] <= 1'b0;
+    end else if (retire && border_head.kind == KindBurst && retire_err) begin
+      mover_err[border_head.parity] <= 1'b1;
+    end
+  end
+
+  assign hwr_rsp_valid = retire && (border_head.kind == KindEntry);
+  assign hwr_rsp = '{msi: border_head.msi, fn: border_head.fn, err: retire_err};
+
+  // The mover's own error wins over a later write response error
+  assign mv_done_valid = border_valid && (border_head.kind == KindToken);
+  always_comb begin
+    mv_done.tag = border_head.tag;
+    mv_done.status = border_head.status;
+    if (status_ok(border_head.status) && mover_err[border_head.parity]) begin
+      mv_done.status = dma_status(SctGeneric, ScDataXferError);
+    end
+  end
+
+  assign idle = (bq_count == '0) && !border_valid && !aw_valid_q && !w_valid_q && !w_active;
+
+  always_comb begin
+    host_req = '0;
+    host_req.aw_valid = aw_valid_q;
+    host_req.aw = aw_q;
+    host_req.w_valid = w_valid_q;
+    host_req.w = w_q;
+    host_req.b_ready = b_ready_q;
+  end
+
+`ifndef SYNTHESIS
+  // W beats counted against the AW lengths on the bus
+  logic [15:0] bus_w_owed;
+  logic [15:0] bus_w_owed_next;
+  always_comb begin
+    bus_w_owed_next = bus_w_owed;
+    if (host_req.aw_valid && host_rsp.aw_ready) begin
+      bus_w_owed_next = bus_w_owed_next + 16'(host_req.aw.len) + 1'b1;
+    end
+    if (host_req.w_valid && host_rsp.w_ready) bus_w_owed_next = bus_w_owed_next - 1'b1;
+  end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bus_w_owed <= '0;
+    else bus_w_owed <= bus_w_owed_next;
+  end
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req.w_valid && host_rsp.w_ready |-> bus_w_owed != '0);
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req.aw_valid && !host_rsp.aw_ready |=> host_req.aw_valid && $stable(
+      host_req.aw
+  ));
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req.w_valid && !host_rsp.w_ready |=> host_req.w_valid && $stable(
+      host_req.w
+  ));
+  a_bready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> host_req.b_ready);
+  a_b_room :
+  assert property (@(posedge clk) disable iff (!rst_n) host_rsp.b_valid |-> bq_in_ready);
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_rsp.b_valid |-> border_valid || bq_valid);
+  a_entry_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hwr_valid |-> (hwr_req.msi ? hwr_req.addr[1:0] == '0 : hwr_req.addr[3:0] == '0));
+  a_mover_burst_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mv_aw_valid && !mv_aw.token |-> 32'(mv_aw.addr[11:6]) + 32'(mv_aw.last_beat) < 64);
+  a_order_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      worder_count <= border_count && entry_w_count <= 3'd4);
+  a_mv_done_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mv_done_valid && !mv_done_ready |=> mv_done_valid && $stable(
+      mv_done
+  ));
+`endif
+
+endmodule
