@@ -161,6 +161,10 @@ module tnv_cpl
   // Tag return and fatal status
   logic tag_free_valid_q;
   logic [TagW-1:0] tag_free_q;
+  logic post_free;
+  logic drop_free;
+  logic spare_valid;
+  logic [TagW-1:0] spare_tag;
   logic cfs_set_valid_q;
   logic [FnW-1:0] cfs_set_fn_q;
 
@@ -269,7 +273,7 @@ module tnv_cpl
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      op_cand[s] = (st[s] == SlotOp) && (dead[s] ? !(post_res && has_tag[res_slot]) : qop_free);
+      op_cand[s] = (st[s] == SlotOp) && (dead[s] ? !spare_valid : qop_free);
     end
   end
 
@@ -332,7 +336,7 @@ module tnv_cpl
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Credit returned to a CQ wakes the slots parked on it
-  assign credit_evt = qres_valid && (qres.op inside {QopCqDoorbell, QopRewind})
+  assign credit_evt = qres_valid && (qres.op inside {QopCqDoorbell, QopRewind, QopUnreserve})
                       && (qres.err == QerrNone) && (qres.cq_credit != '0);
 
   // Host writes, MSI-X messages ahead of entries
@@ -487,21 +491,31 @@ module tnv_cpl
     end
   end
 
-  // Tags go back once their POST is done or the completion is dropped
+  // Tags go back once their POST is done or the completion is dropped. A
+  // drop that meets a POST result waits in the spare register, and no drop
+  // is picked while it is full, which keeps results off the issue path.
+  assign post_free = post_res && has_tag[res_slot];
+  assign drop_free = op_drop && has_tag[op_slot];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_free_valid_q <= 1'b0;
       tag_free_q <= '0;
+      spare_valid <= 1'b0;
+      spare_tag <= '0;
       cfs_set_valid_q <= 1'b0;
       cfs_set_fn_q <= '0;
     end else begin
-      tag_free_valid_q <= 1'b0;
-      if (post_res && has_tag[res_slot]) begin
-        tag_free_valid_q <= 1'b1;
-        tag_free_q <= tag[res_slot];
-      end else if (op_drop && has_tag[op_slot]) begin
-        tag_free_valid_q <= 1'b1;
-        tag_free_q <= tag[op_slot];
+      tag_free_valid_q <= post_free || spare_valid || drop_free;
+      if (post_free) tag_free_q <= tag[res_slot];
+      else if (spare_valid) tag_free_q <= spare_tag;
+      else if (drop_free) tag_free_q <= tag[op_slot];
+
+      if (post_free && drop_free) begin
+        spare_valid <= 1'b1;
+        spare_tag   <= tag[op_slot];
+      end else if (!post_free) begin
+        spare_valid <= 1'b0;
       end
 
       cfs_set_valid_q <= hwr_rsp_valid && hwr_rsp.err;
@@ -577,6 +591,8 @@ module tnv_cpl
   a_post_after_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
       qop_valid && qop.op == QopPost && reserve[qop_slot_q] |-> resv_seen[qop_slot_q]);
+  a_spare_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_free |-> !spare_valid);
   a_tag_free_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       tag_free_valid |-> tag_held[TagIdxW'(tag_free)]);

@@ -453,12 +453,14 @@ module tnv_regs
   always_comb begin
     res_ev_push = regs_res && (qres.op inside {QopSqDoorbell, QopCqDoorbell})
                   && (qres.err != QerrNone);
+    res_ev = '0;
     res_ev.fn = qres.tag[FnW-1:0];
     res_ev.event_type = AerTypeError;
     res_ev.event_info = (qres.err == QerrInvalidValue) ? AerInfoInvalidDoorbellValue
                                                        : AerInfoInvalidDoorbell;
     res_ev.log_page = LogPageError;
 
+    direct_new = '0;
     direct_new.fn = acc_fn;
     direct_new.event_type = AerTypeError;
     direct_new.event_info = AerInfoInvalidDoorbell;
