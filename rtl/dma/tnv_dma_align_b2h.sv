@@ -3,7 +3,8 @@
 // logical bytes from the fill position onward, which may span the two oldest
 // beats of a four-beat window, so the two are combined by lane first and then
 // rotated once. At the end of a transfer the logical beats still unused are
-// dropped, which drains the buffer reads of a transfer that ended early.
+// dropped, and only then is the transfer's last beat marked, so that a
+// transfer that ended early is not reported while its buffer reads return.
 module tnv_dma_align_b2h
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -72,6 +73,8 @@ module tnv_dma_align_b2h
   logic step;
   logic seg_done;
   logic drop;
+  logic drain_more;
+  logic closing;
   logic finish_q;
   logic bucket_q;
 
@@ -84,6 +87,8 @@ module tnv_dma_align_b2h
   assign step = seg_active && !draining && have_data && s1_free;
   assign seg_done = step && (LenW'(count) == rem);
   assign drop = draining && (beats_left != '0) && (win_count != '0);
+  assign drain_more = (beats_left != BeatsW'(use_up));
+  assign closing = draining && s1_free && ((beats_left == '0) || (beats_left == BeatsW'(1) && drop));
   assign win_pop = (step && use_up) || drop;
   assign seg_ready = !seg_active;
 
@@ -104,12 +109,12 @@ module tnv_dma_align_b2h
         fill <= total[5:0];
         beats_left <= beats_left - BeatsW'(use_up);
         if (seg_done) begin
-          draining   <= finish_q;
-          seg_active <= finish_q;
+          draining   <= finish_q && drain_more;
+          seg_active <= finish_q && drain_more;
         end
       end else if (draining) begin
         beats_left <= beats_left - BeatsW'(drop);
-        if (beats_left == '0 || (beats_left == BeatsW'(1) && drop)) begin
+        if (closing) begin
           draining <= 1'b0;
           seg_active <= 1'b0;
           fill <= '0;
@@ -149,7 +154,7 @@ module tnv_dma_align_b2h
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s1_valid <= 1'b0;
-    else if (s1_free) s1_valid <= step;
+    else if (s1_free) s1_valid <= step || closing;
   end
 
   always_ff @(posedge clk) begin
@@ -161,8 +166,14 @@ module tnv_dma_align_b2h
       s1_strb <= lane_range(7'(lane), 7'(lane) + count);
       s1_bucket <= bucket_q;
       s1_seg_last <= seg_done;
-      s1_finish <= seg_done && finish_q;
+      s1_finish <= seg_done && finish_q && !drain_more;
       s1_err <= (count != '0) && (cur.err || (need_next && nxt.err));
+    end else if (closing) begin
+      s1_strb <= '0;
+      s1_bucket <= 1'b1;
+      s1_seg_last <= 1'b1;
+      s1_finish <= 1'b1;
+      s1_err <= 1'b0;
     end
   end
 

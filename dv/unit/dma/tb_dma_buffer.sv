@@ -15,6 +15,7 @@ module tb_dma_buffer
   buffer_burst_t writes[$];
   longint unsigned bdue[$];
   logic [1:0] bresp[$];
+  logic [39:0] baddr[$];
   logic [7:0] bmem[logic [39:0]];
   bit open_region[logic [39:0]];
   longint unsigned cycle;
@@ -27,6 +28,16 @@ module tb_dma_buffer
 
   function automatic void poke(input logic [39:0] addr, input logic [7:0] value);
     bmem[addr] = value;
+  endfunction
+
+  // Any read or write of [low, high) without its last beat or B response yet
+  function automatic bit pending_in(input logic [39:0] low, input logic [39:0] high);
+    foreach (reads[i])
+    if (reads[i].addr < high && reads[i].addr + 40'(64 * reads[i].beats) > low) return 1;
+    foreach (writes[i])
+    if (writes[i].addr < high && writes[i].addr + 40'(64 * writes[i].beats) > low) return 1;
+    foreach (baddr[i]) if (baddr[i] < high && baddr[i] + 40'h1000 > low) return 1;
+    return 0;
   endfunction
 
   function automatic void open_bytes(input logic [39:0] addr, input int unsigned len);
@@ -44,6 +55,7 @@ module tb_dma_buffer
       writes.delete();
       bdue.delete();
       bresp.delete();
+      baddr.delete();
       cycle <= 0;
       burst_status = AxiRespOkay;
     end else begin
@@ -110,6 +122,7 @@ module tb_dma_buffer
           if (writes[0].sent == writes[0].beats) begin
             bdue.push_back(cycle + 4 + $urandom % 10);
             bresp.push_back(burst_status);
+            baddr.push_back(writes[0].addr);
             burst_status = AxiRespOkay;
             void'(writes.pop_front());
           end
@@ -122,6 +135,7 @@ module tb_dma_buffer
         rsp.b_valid <= 1'b1;
         rsp.b.id <= '0;
         rsp.b.resp <= bresp.pop_front();
+        void'(baddr.pop_front());
         void'(bdue.pop_front());
       end
     end

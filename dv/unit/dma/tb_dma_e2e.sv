@@ -239,6 +239,14 @@ module tb_dma_e2e
                 w.expect_status.sct,
                 w.expect_status.sc
                 ));
+          check(!u_buffer.pending_in(w.xfer.buf_addr, w.xfer.buf_addr + 40'(w.xfer.len)), $sformatf(
+                "tag %0d ended with buffer transactions outstanding", xdone.tag));
+          foreach (w.segs[i]) begin
+            if (!w.segs[i].err && !w.segs[i].bucket) begin
+              check(!u_host.pending_in(w.segs[i].addr, w.segs[i].addr + 64'(w.segs[i].len)),
+                    $sformatf("tag %0d ended with host transactions outstanding", xdone.tag));
+            end
+          end
           u_buffer.close_bytes(w.xfer.buf_addr, w.xfer.len);
           open_walks.delete(int'(xdone.tag));
           if (send_entries) begin
@@ -511,6 +519,8 @@ module tb_dma_e2e
     u_buffer.stray_writes = 0;
     entry_q.delete();
     entry_err_q.delete();
+    h2b_done_walks.delete();
+    u_buffer.open_region.delete();
     h2b_walks.delete();
     b2h_walks.delete();
     open_walks.delete();
@@ -577,6 +587,39 @@ module tb_dma_e2e
     buffer_write_errors_on = 0;
     finish_test(name, e0);
   endtask
+
+  // Reset in the middle of traffic on both movers, then a clean run from the first cycle
+  task automatic test_reset();
+    int unsigned e0;
+    e0 = errors;
+    reset_env();
+    min_delay = 1;
+    max_delay = 200;
+    buffer_latency = 20;
+    backpressure = 1;
+    send_entries = 1;
+    for (int i = 0; i < 40; i++) begin
+      Walk w;
+      w = make_walk(tnv_dir_e'(1 + i % 3), i % 2, 1 + $urandom % 20000, 1'b0, 1'b0, 0);
+      if (w.xfer.dir == DirH2B) h2b_walks.push_back(w);
+      else b2h_walks.push_back(w);
+    end
+    repeat (1000 + $urandom % 3000) @(posedge clk);
+    check(open_walks.size() != 0, "reset test: traffic ended before the reset");
+    test_mix("mid-traffic reset, then traffic", 1'b0, 40);
+    if (errors != e0) failed++;
+  endtask
+
+  // Every valid and ready output toward the AXI ports is low in reset
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      check(
+          !host_req.ar_valid && !host_req.aw_valid && !host_req.w_valid && !host_req.r_ready &&
+            !host_req.b_ready && !buf_req.ar_valid && !buf_req.aw_valid && !buf_req.w_valid &&
+            !buf_req.r_ready && !buf_req.b_ready && !xdone_valid && !hwr_rsp_valid,
+          "output high in reset");
+    end
+  end
 
   // Back-to-back 4 KiB reads: host write channel cycles per command
   task automatic test_read_rate();
@@ -685,6 +728,7 @@ module tb_dma_e2e
     fn_gate[GatedFn] = 1'b1;
     test_mix("movers with error responses and gating", 1'b1, mix_walks);
     fn_gate = '0;
+    test_reset();
     test_read_rate();
     test_write_rate();
     finished = 1'b1;

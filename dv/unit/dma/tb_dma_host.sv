@@ -30,6 +30,16 @@ module tb_dma_host
     return found ? wmem[addr] : 8'h00;
   endfunction
 
+  // Any read or write of [low, high) without its last beat or B response yet
+  function automatic bit pending_in(input logic [63:0] low, input logic [63:0] high);
+    foreach (reads[i])
+    if (reads[i].addr < high && reads[i].addr + 64'(64 * reads[i].beats) > low) return 1;
+    foreach (writes[i])
+    if (writes[i].addr < high && writes[i].addr + 64'(64 * writes[i].beats) > low) return 1;
+    foreach (bresps[i]) if (bresps[i].addr < high && bresps[i].addr + 64'h1000 > low) return 1;
+    return 0;
+  endfunction
+
   function automatic void clear_written();
     wmem.delete();
   endfunction
@@ -123,6 +133,7 @@ module tb_dma_host
           if (writes[0].taken == writes[0].beats) begin
             bresp_t b;
             b.resp = write_status;
+            b.addr = writes[0].addr;
             b.due  = cycle + longint'(min_delay / 4 + $urandom % 8);
             bresps.push_back(b);
             write_status = AxiRespOkay;

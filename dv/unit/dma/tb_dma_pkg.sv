@@ -20,6 +20,7 @@ package tb_dma_pkg;
   typedef struct {
     logic [1:0] resp;
     longint unsigned due;
+    logic [63:0] addr;
   } bresp_t;
 
   typedef struct {
