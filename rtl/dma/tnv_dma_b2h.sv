@@ -196,7 +196,8 @@ module tnv_dma_b2h
       split_rem  <= seg.len;
       split_fn   <= xfer.fn;
     end else if (burst_push) begin
-      split_addr <= split_addr + HaddrW'(split_bytes);
+      // Only a burst that is not the last moves on, and it ends on a page
+      split_addr <= {split_addr[HaddrW-1:12] + 1'b1, 12'b0};
       split_rem  <= split_rem - LenW'(split_bytes);
     end
   end
