@@ -1,0 +1,411 @@
+// Formal harness of tnv_qctx: a few small queues, five free requesters
+module tnv_qctx_formal
+  import tnv_pkg::*;
+  import tnv_qctx_pkg::*;
+#(
+    parameter int unsigned NumQ = 3,
+    parameter int unsigned SizeMin = 4,
+    parameter int unsigned SizeMax = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [4:0] req_valid,
+    input tnv_qop_t [4:0] req
+);
+
+  localparam int unsigned NumSrc = 5;
+  localparam int unsigned Depth = 4;
+  localparam int unsigned AddrW = $clog2(NumQ);
+  localparam logic [QptrW-1:0] SizeM1Min = QptrW'(SizeMin - 1);
+  localparam logic [QptrW-1:0] SizeM1Max = QptrW'(SizeMax - 1);
+
+  localparam tnv_cfg_t Cfg = '{
+      num_fn: 1,
+      num_q: NumQ,
+      num_tags: 256,
+      num_vec: 65,
+      num_ns: 8,
+      num_walks: 16,
+      num_rid: 128,
+      rob_beats: 1024,
+      fetch_max: 8,
+      fetch_reads: 32,
+      max_segs: 64,
+      max_burst: 128,
+      mdts_bytes: 262144,
+      has_pi: 1'b0,
+      has_fn: 1'b0
+  };
+
+  // Reset in the first cycle only
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+    else assume (rst_n);
+  end
+
+  // Block under proof
+  logic [NumSrc-1:0] qop_ready;
+  tnv_qop_t qop[NumSrc];
+  logic qres_valid;
+  tnv_qres_t qres;
+
+  for (genvar i = 0; i < NumSrc; i++) begin : g_req
+    assign qop[i] = req[i];
+  end
+
+  tnv_qctx #(
+      .Cfg(Cfg),
+      .NumSrc(NumSrc)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .qop_valid(req_valid),
+      .qop_ready(qop_ready),
+      .qop(qop),
+      .qres_valid(qres_valid),
+      .qres(qres)
+  );
+
+  // Accepted operations in acceptance order, four cycles to their result
+  logic accept;
+  logic [2:0] accept_src;
+  tnv_qop_t accept_op;
+  logic pend_valid[Depth];
+  logic [2:0] pend_src[Depth];
+  tnv_qop_t pend_op[Depth];
+
+  always_comb begin
+    accept = 1'b0;
+    accept_src = '0;
+    accept_op = req[0];
+    for (int unsigned i = 0; i < NumSrc; i++) begin
+      if (req_valid[i] && qop_ready[i]) begin
+        accept = 1'b1;
+        accept_src = 3'(i);
+        accept_op = req[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned d = 0; d < Depth; d++) pend_valid[d] <= 1'b0;
+    end else begin
+      pend_valid[0] <= accept;
+      for (int unsigned d = 1; d < Depth; d++) pend_valid[d] <= pend_valid[d-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pend_src[0] <= accept_src;
+    pend_op[0]  <= accept_op;
+    for (int unsigned d = 1; d < Depth; d++) begin
+      pend_src[d] <= pend_src[d-1];
+      pend_op[d]  <= pend_op[d-1];
+    end
+  end
+
+  // Reference model, fed in result order
+  tnv_qerr_e seen_err;
+  logic expect_ok;
+  tnv_qerr_e expect_err;
+  logic err_open;
+  logic [QcntW-1:0] expect_count;
+  logic [QptrW-1:0] expect_slot;
+  logic [HaddrW-1:0] expect_addr;
+  logic expect_wrap_split;
+  logic expect_phase;
+  logic [QptrW-1:0] expect_sqhd;
+  logic check_count;
+  logic check_slot;
+  logic check_phase;
+  logic check_sqhd;
+  logic check_avail;
+  logic [QcntW-1:0] expect_avail;
+  logic check_credit;
+  logic [QcntW-1:0] expect_credit;
+
+  assign seen_err = qres.err;
+
+  tnv_qctx_ref #(
+      .NumQ(NumQ)
+  ) u_ref (
+      .clk(clk),
+      .rst_n(rst_n),
+      .op_valid(pend_valid[Depth-1]),
+      .op(pend_op[Depth-1]),
+      .seen_err(seen_err),
+      .expect_ok(expect_ok),
+      .expect_err(expect_err),
+      .err_open(err_open),
+      .expect_count(expect_count),
+      .expect_slot(expect_slot),
+      .expect_addr(expect_addr),
+      .expect_wrap_split(expect_wrap_split),
+      .expect_phase(expect_phase),
+      .expect_sqhd(expect_sqhd),
+      .check_count(check_count),
+      .check_slot(check_slot),
+      .check_phase(check_phase),
+      .check_sqhd(check_sqhd),
+      .check_avail(check_avail),
+      .expect_avail(expect_avail),
+      .check_credit(check_credit),
+      .expect_credit(expect_credit)
+  );
+
+  function automatic logic [QcntW-1:0] used(input logic [QptrW-1:0] to, input logic [QptrW-1:0] from,
+                                            input logic [QptrW-1:0] size_m1);
+    if (to >= from) return QcntW'(to) - QcntW'(from);
+    return QcntW'(to) + QcntW'(size_m1) + 1'b1 - QcntW'(from);
+  endfunction
+
+  // Requester rules of the unit interface. POST, REWIND and CONSUME spend what
+  // earlier results gave, counting those still in the pipeline, and never share
+  // the pipeline with an operation that creates, deletes or clears a queue.
+  logic [QcntW-1:0] pend_consumed[NumQ];
+  logic [QcntW-1:0] pend_rewinds[NumQ];
+  logic [QcntW-1:0] pend_posts[NumQ];
+  logic [QcntW-1:0] pend_cq_uses[NumQ];
+  logic pend_struct;
+  logic pend_use;
+
+  function automatic logic is_struct(input tnv_qop_e kind);
+    return kind == QopCreateSq || kind == QopCreateCq || kind == QopDeleteSq ||
+        kind == QopDeleteCq || kind == QopClear;
+  endfunction
+
+  function automatic logic is_use(input tnv_qop_e kind);
+    return kind == QopPost || kind == QopRewind || kind == QopConsume;
+  endfunction
+
+  always_comb begin
+    pend_struct = 1'b0;
+    pend_use = 1'b0;
+    for (int unsigned q = 0; q < NumQ; q++) begin
+      pend_consumed[q] = '0;
+      pend_rewinds[q] = '0;
+      pend_posts[q] = '0;
+      pend_cq_uses[q] = '0;
+    end
+    for (int unsigned d = 0; d < Depth; d++) begin
+      if (pend_valid[d]) begin
+        if (is_struct(pend_op[d].op)) pend_struct = 1'b1;
+        if (is_use(pend_op[d].op)) pend_use = 1'b1;
+        for (int unsigned q = 0; q < NumQ; q++) begin
+          if (32'(pend_op[d].sq) == q) begin
+            if (pend_op[d].op == QopConsume) pend_consumed[q] += QcntW'(pend_op[d].value);
+            if (pend_op[d].op == QopRewind) pend_rewinds[q] += 1'b1;
+            if (pend_op[d].op == QopPost) pend_posts[q] += 1'b1;
+          end
+          if ((pend_op[d].op == QopPost || pend_op[d].op == QopRewind) &&
+              32'(u_ref.sq_state[pend_op[d].sq].cq) == q) begin
+            pend_cq_uses[q] += 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NumSrc; i++) begin : g_rules
+    tnv_qop_t r;
+    logic [QidW-1:0] r_cq;
+    logic [QcntW-1:0] fetched;
+    logic [QcntW-1:0] inflight;
+    logic [QcntW-1:0] reserved;
+    logic fetched_left;
+    logic inflight_left;
+    logic reserved_left;
+
+    assign r = req[i];
+    assign r_cq = u_ref.sq_state[r.sq].cq;
+    assign fetched = used(u_ref.sq_state[r.sq].fetch_head, u_ref.sq_state[r.sq].cons_head,
+                          u_ref.sq_state[r.sq].size_m1);
+    assign inflight = QcntW'(u_ref.sq_state[r.sq].inflight);
+    assign reserved = u_ref.cq_state[r_cq].reserved;
+    assign fetched_left = fetched > pend_consumed[r.sq] + pend_rewinds[r.sq];
+    assign inflight_left = inflight > pend_posts[r.sq] + pend_rewinds[r.sq];
+    assign reserved_left = reserved > pend_cq_uses[r_cq];
+
+    always_comb begin
+      if (req_valid[i]) begin
+        assume (32'(r.sq) < NumQ && 32'(r.cq) < NumQ);
+        assume (32'(r.fn) < 2);
+        assume (r.op <= QopClear);
+        if (r.op == QopCreateSq || r.op == QopCreateCq) begin
+          assume (r.qsize_m1 >= SizeM1Min && r.qsize_m1 <= SizeM1Max);
+          assume (r.base[PageW-1:0] == '0);
+        end
+        if (r.op == QopFetch) assume (r.limit != '0);
+        if (is_struct(r.op)) assume (!pend_use);
+        if (is_use(r.op)) assume (!pend_struct);
+        if (r.op == QopConsume) begin
+          assume (QcntW'(r.value) + pend_consumed[r.sq] + pend_rewinds[r.sq] <= fetched);
+        end
+        if (r.op == QopRewind) begin
+          assume (r.value <= u_ref.sq_state[r.sq].size_m1);
+          assume (fetched_left && inflight_left && reserved_left);
+        end
+        if (r.op == QopPost) assume (inflight_left && reserved_left);
+      end
+    end
+  end
+
+  // Results: one per accepted operation, in order, as the model says
+  tnv_qop_t rop;
+
+  assign rop = pend_op[Depth-1];
+
+  always_comb begin
+    if (rst_n) begin
+      a_result_per_accept : assert (qres_valid == pend_valid[Depth-1]);
+      a_one_accept : assert ((qop_ready & (qop_ready - 1'b1)) == '0);
+      a_ready_has_valid : assert ((qop_ready & ~req_valid) == '0);
+      if (qres_valid) begin
+        a_result_src : assert (qres.src == tnv_qsrc_e'(pend_src[Depth-1]));
+        a_result_op : assert (qres.op == rop.op);
+        a_result_tag : assert (qres.tag == rop.tag);
+        a_result_allowed : assert (expect_ok);
+        if (!err_open) a_result_err : assert (qres.err == expect_err);
+        if (check_count) a_result_count : assert (qres.count == expect_count);
+        if (check_slot) begin
+          a_result_slot : assert (qres.slot == expect_slot);
+          a_result_addr : assert (qres.addr == expect_addr);
+        end
+        if (check_slot && rop.op == QopFetch) begin
+          a_result_split : assert (qres.wrap_split == expect_wrap_split);
+        end
+        if (check_phase) a_result_phase : assert (qres.phase == expect_phase);
+        if (check_phase) a_post_room : assert (u_ref.post_room);
+        if (check_sqhd) a_result_sqhd : assert (qres.sqhd == expect_sqhd);
+        if (check_avail) a_result_avail : assert (qres.sq_avail == expect_avail);
+        if (check_credit) a_result_credit : assert (qres.cq_credit == expect_credit);
+      end
+    end
+  end
+
+  // Rejected doorbells write nothing
+  always_comb begin
+    if (rst_n && dut.s3_valid &&
+        (dut.s3_kind == QopSqDoorbell || dut.s3_kind == QopCqDoorbell) &&
+        dut.s3_res.err != QerrNone) begin
+      a_rejected_doorbell : assert (!dut.s3_sq_write && !dut.s3_cq_write);
+    end
+  end
+
+  // Context words: pointers below the size, counts as the pointers say
+  tnv_sq_ctx_t ram_sq[NumQ];
+  tnv_cq_ctx_t ram_cq[NumQ];
+
+  for (genvar q = 0; q < NumQ; q++) begin : g_ctx
+    assign ram_sq[q] = tnv_sq_ctx_t'(dut.u_sq_ram.mem[q]);
+    assign ram_cq[q] = tnv_cq_ctx_t'(dut.u_cq_ram.mem[q]);
+
+    always_comb begin
+      if (rst_n && !dut.sweep_busy) begin
+        if (ram_sq[q].valid) begin
+          a_sq_tail_range : assert (ram_sq[q].tail <= ram_sq[q].size_m1);
+          a_sq_fetch_range : assert (ram_sq[q].fetch_head <= ram_sq[q].size_m1);
+          a_sq_cons_range : assert (ram_sq[q].cons_head <= ram_sq[q].size_m1);
+          a_sq_avail_range : assert (ram_sq[q].avail <= ram_sq[q].size_m1);
+          a_sq_avail_ring : assert (QcntW'(ram_sq[q].avail) ==
+                                    used(ram_sq[q].tail, ram_sq[q].fetch_head, ram_sq[q].size_m1));
+          a_sq_heads_order : assert (used(ram_sq[q].tail, ram_sq[q].cons_head, ram_sq[q].size_m1) ==
+                                     used(ram_sq[q].tail, ram_sq[q].fetch_head, ram_sq[q].size_m1) +
+                                     used(ram_sq[q].fetch_head, ram_sq[q].cons_head,
+                                          ram_sq[q].size_m1));
+        end
+        if (ram_cq[q].valid) begin
+          a_cq_tail_range : assert (ram_cq[q].tail <= ram_cq[q].size_m1);
+          a_cq_head_range : assert (ram_cq[q].head <= ram_cq[q].size_m1);
+          a_cq_credit_range : assert (QcntW'(ram_cq[q].credit) +
+                                      used(ram_cq[q].tail, ram_cq[q].head, ram_cq[q].size_m1) <=
+                                      QcntW'(ram_cq[q].size_m1));
+          a_cq_credit_ring : assert (QcntW'(ram_cq[q].credit) ==
+                                     QcntW'(ram_cq[q].size_m1) -
+                                     used(ram_cq[q].tail, ram_cq[q].head, ram_cq[q].size_m1) -
+                                     u_ref.cq_after[q].reserved);
+        end
+      end
+    end
+  end
+
+  // Induction strengthening: the words in RAM are the model's state after the
+  // operation now being reported, and the pipeline holds the accepted operations
+  for (genvar q = 0; q < NumQ; q++) begin : g_match
+    always_comb begin
+      if (rst_n && !dut.sweep_busy) begin
+        s_sq_valid : assert (ram_sq[q].valid == u_ref.sq_after[q].valid);
+        if (ram_sq[q].valid) begin
+          s_sq_deleting : assert (ram_sq[q].deleting == u_ref.sq_after[q].deleting);
+          s_sq_fn : assert (ram_sq[q].fn == u_ref.sq_after[q].fn);
+          s_sq_base : assert (ram_sq[q].base == u_ref.sq_after[q].base[HaddrW-1:PageW]);
+          s_sq_size : assert (ram_sq[q].size_m1 == u_ref.sq_after[q].size_m1);
+          s_sq_tail : assert (ram_sq[q].tail == u_ref.sq_after[q].tail);
+          s_sq_fetch : assert (ram_sq[q].fetch_head == u_ref.sq_after[q].fetch_head);
+          s_sq_cons : assert (ram_sq[q].cons_head == u_ref.sq_after[q].cons_head);
+          s_sq_cq : assert (ram_sq[q].cq == u_ref.sq_after[q].cq);
+          s_sq_prio : assert (ram_sq[q].prio == u_ref.sq_after[q].prio);
+          s_sq_inflight : assert (ram_sq[q].inflight == u_ref.sq_after[q].inflight);
+          s_sq_model_size : assert (u_ref.sq_after[q].size_m1 >= SizeM1Min &&
+                                    u_ref.sq_after[q].size_m1 <= SizeM1Max);
+          s_sq_model_cq : assert (32'(u_ref.sq_after[q].cq) < NumQ);
+          s_sq_model_base : assert (u_ref.sq_after[q].base[PageW-1:0] == '0);
+        end
+        s_cq_valid : assert (ram_cq[q].valid == u_ref.cq_after[q].valid);
+        if (ram_cq[q].valid) begin
+          s_cq_fn : assert (ram_cq[q].fn == u_ref.cq_after[q].fn);
+          s_cq_base : assert (ram_cq[q].base == u_ref.cq_after[q].base[HaddrW-1:PageW]);
+          s_cq_size : assert (ram_cq[q].size_m1 == u_ref.cq_after[q].size_m1);
+          s_cq_tail : assert (ram_cq[q].tail == u_ref.cq_after[q].tail);
+          s_cq_head : assert (ram_cq[q].head == u_ref.cq_after[q].head);
+          s_cq_phase : assert (ram_cq[q].phase == u_ref.cq_after[q].phase);
+          s_cq_vec : assert (ram_cq[q].vec == u_ref.cq_after[q].vec);
+          s_cq_ien : assert (ram_cq[q].ien == u_ref.cq_after[q].ien);
+          s_cq_attached : assert (ram_cq[q].attached == u_ref.cq_after[q].attached);
+          s_cq_model_size : assert (u_ref.cq_after[q].size_m1 >= SizeM1Min &&
+                                    u_ref.cq_after[q].size_m1 <= SizeM1Max);
+          s_cq_model_base : assert (u_ref.cq_after[q].base[PageW-1:0] == '0);
+        end
+      end
+      if (rst_n && dut.sweep_busy) begin
+        s_sweep_sq : assert (!u_ref.sq_state[q].valid);
+        s_sweep_cq : assert (!u_ref.cq_state[q].valid);
+        if (32'(q) < 32'(dut.sweep_addr)) begin
+          s_sweep_sq_done : assert (!ram_sq[q].valid);
+          s_sweep_cq_done : assert (!ram_cq[q].valid);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      s_s1 : assert (dut.s1_valid == pend_valid[0]);
+      s_s2 : assert (dut.s2_valid == pend_valid[1]);
+      s_s3 : assert (dut.s3_valid == pend_valid[2]);
+      s_sweep_empty : assert (!dut.sweep_busy || (!pend_valid[0] && !pend_valid[1] &&
+                                                 !pend_valid[2] && !pend_valid[3]));
+      s_sweep_addr : assert (!dut.sweep_busy || 32'(dut.sweep_addr) < NumQ);
+      if (pend_valid[0]) s_s1_op : assert (dut.s1_op == pend_op[0] && dut.s1_src == pend_src[0]);
+      if (pend_valid[1]) s_s2_op : assert (dut.s2_op == pend_op[1] && dut.s2_src == pend_src[1]);
+      if (pend_valid[2]) begin
+        s_s3_op : assert (dut.s3_kind == pend_op[2].op && dut.s3_sq_num == pend_op[2].sq &&
+                          dut.s3_tag == pend_op[2].tag && dut.s3_src == pend_src[2]);
+      end
+      if (dut.lw_sq_valid) begin
+        s_lw_sq : assert (32'(dut.lw_sq_num) < NumQ &&
+                          dut.lw_sq == ram_sq[dut.lw_sq_num[AddrW-1:0]]);
+      end
+      if (dut.lw_cq_valid) begin
+        s_lw_cq : assert (32'(dut.lw_cq_num) < NumQ &&
+                          dut.lw_cq == ram_cq[dut.lw_cq_num[AddrW-1:0]]);
+      end
+    end
+  end
+
+endmodule

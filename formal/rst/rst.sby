@@ -1,0 +1,51 @@
+[options]
+mode bmc
+depth 48
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang tnv_pkg.sv tnv_fifo.sv tnv_skid.sv tnv_rr_arb.sv tnv_rst_sync.sv tnv_ram_1rw.sv tnv_ram_1r1w.sv tnv_regs_seq.sv tnv_regs.sv tnv_qctx_pkg.sv tnv_qctx_exec.sv tnv_qctx.sv tnv_arb_min.sv tnv_arb.sv tnv_cmd_pkg.sv tnv_cmd_tags.sv tnv_cmd_fetch.sv tnv_cmd_decode.sv tnv_cmd_admin.sv tnv_cmd_event.sv tnv_cmd_grant.sv tnv_cmd.sv tnv_be_queue.sv tnv_be.sv tnv_dptr_chan.sv tnv_dptr.sv tnv_dma_pkg.sv tnv_dma_rd.sv tnv_dma_wr.sv tnv_dma_buf.sv tnv_dma_align_h2b.sv tnv_dma_align_b2h.sv tnv_dma_h2b.sv tnv_dma_b2h.sv tnv_dma.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_top.sv tnv_rst_formal.sv --top tnv_rst_formal
+prep -top tnv_rst_formal
+
+[files]
+../../rtl/common/tnv_pkg.sv
+../../rtl/common/tnv_fifo.sv
+../../rtl/common/tnv_skid.sv
+../../rtl/common/tnv_rr_arb.sv
+../../rtl/common/tnv_rst_sync.sv
+../../rtl/common/tnv_ram_1rw.sv
+../../rtl/common/tnv_ram_1r1w.sv
+../../rtl/regs/tnv_regs_seq.sv
+../../rtl/regs/tnv_regs.sv
+../../rtl/qctx/tnv_qctx_pkg.sv
+../../rtl/qctx/tnv_qctx_exec.sv
+../../rtl/qctx/tnv_qctx.sv
+../../rtl/arb/tnv_arb_min.sv
+../../rtl/arb/tnv_arb.sv
+../../rtl/cmd/tnv_cmd_pkg.sv
+../../rtl/cmd/tnv_cmd_tags.sv
+../../rtl/cmd/tnv_cmd_fetch.sv
+../../rtl/cmd/tnv_cmd_decode.sv
+../../rtl/cmd/tnv_cmd_admin.sv
+../../rtl/cmd/tnv_cmd_event.sv
+../../rtl/cmd/tnv_cmd_grant.sv
+../../rtl/cmd/tnv_cmd.sv
+../../rtl/be/tnv_be_queue.sv
+../../rtl/be/tnv_be.sv
+../../rtl/dptr/tnv_dptr_chan.sv
+../../rtl/dptr/tnv_dptr.sv
+../../rtl/dma/tnv_dma_pkg.sv
+../../rtl/dma/tnv_dma_rd.sv
+../../rtl/dma/tnv_dma_wr.sv
+../../rtl/dma/tnv_dma_buf.sv
+../../rtl/dma/tnv_dma_align_h2b.sv
+../../rtl/dma/tnv_dma_align_b2h.sv
+../../rtl/dma/tnv_dma_h2b.sv
+../../rtl/dma/tnv_dma_b2h.sv
+../../rtl/dma/tnv_dma.sv
+../../rtl/cpl/tnv_cpl_msix.sv
+../../rtl/cpl/tnv_cpl.sv
+../../rtl/top/tnv_top.sv
+tnv_rst_formal.sv
