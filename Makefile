@@ -9,7 +9,7 @@ include tools/tools.mk
 
 export SIM_RUN SIM_SEED SIM_RANDOM_STATE SIM_BUILD_ERROR ELAB_RUN
 
-.PHONY: all ci lint test elab model mutants mutants-draw clean
+.PHONY: all ci lint test elab model formal mutants mutants-draw clean
 
 all: ci
 
@@ -34,6 +34,9 @@ elab:
 
 model:
 	@model/run.sh $(BUILD)/model
+
+formal:
+	@formal/run.sh $(BUILD)/formal
 
 mutants:
 	@dv/mutants/run.sh $(BUILD)/mutants $(JOBS)
