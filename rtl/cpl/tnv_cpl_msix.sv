@@ -99,6 +99,8 @@ module tnv_cpl_msix
   entry_t ram_rdata;
   logic init_active;
   logic [VecIdxW-1:0] init_idx;
+  logic [VecIdxW-1:0] msg_addr;
+  logic [NumFn-1:0] fn_live_q;
 
   // Interrupt requests
   logic rq_valid;
@@ -171,12 +173,19 @@ module tnv_cpl_msix
   // A vector is on while MSI-X is enabled and the controller is live, and
   // open when no mask is set as well. Requests for a vector that is off are
   // dropped, and those for a closed one set its pending bit.
-  assign fn_on = msix_en & fn_live;
+  assign fn_on = msix_en & fn_live_q;
   assign fn_open = fn_on & ~fn_mask;
   assign vec_open = vec_fn_open & ~vmask;
   assign vec_open_pad = VecPad'(vec_open);
   assign vec_on_pad = VecPad'(vec_fn_on);
   assign vmask_pad = VecPad'(vmask);
+
+  // The live state is taken a cycle late to keep the reset inputs off the
+  // RAM path. The completion slots drop a dead function's entries at once.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fn_live_q <= '0;
+    else fn_live_q <= fn_live;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -437,13 +446,17 @@ module tnv_cpl_msix
 
   assign mmio_rsp_valid = mmio_rsp_valid_q;
   assign mmio_rsp.rdata = mmio_rdata_q;
-  assign mmio_rsp.err   = 1'b0;
+  assign mmio_rsp.err = 1'b0;
 
-  // RAM port, in order of priority: reset sweep, register accesses, message reads
+  // RAM port, in order of priority: reset sweep, register accesses, message
+  // reads. The message address is chosen ahead of the grant to keep the
+  // grant off the RAM inputs.
+  assign msg_addr = (rq_valid && rq_open) ? rq_vec : scan_vec_q;
+
   always_comb begin
     ram_req = 1'b0;
     ram_we = 1'b0;
-    ram_addr = rq_vec;
+    ram_addr = msg_addr;
     ram_wdata = mm_entry_q;
     if (init_active) begin
       ram_req = 1'b1;
@@ -457,12 +470,8 @@ module tnv_cpl_msix
       ram_req  = 1'b1;
       ram_we   = 1'b1;
       ram_addr = mm_vec;
-    end else if (rd_raise) begin
-      ram_req  = 1'b1;
-      ram_addr = rq_vec;
-    end else if (rd_scan) begin
-      ram_req  = 1'b1;
-      ram_addr = scan_vec_q;
+    end else begin
+      ram_req = rd_raise || rd_scan;
     end
   end
 
