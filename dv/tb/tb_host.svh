@@ -8,11 +8,13 @@ class tb_axil_op;
   int fn;
   bit [1:0] resp;
   bit aborted;
+  bit hold;
   bit finished;
   longint unsigned t_w;
 endclass
 
 mailbox #(tb_axil_op) axil_mb = new();
+bit axil_preload;
 
 class tb_sq_state;
   int qid;

@@ -917,12 +917,13 @@ class tb_tests;
     foreach (host.outstanding[k]) inflight.push_back(host.outstanding[k]);
     reset_request = 6;
     wait (vif.rst_n == 1'b0);
-    wait (vif.rst_n == 1'b1);
-    // an access in the first cycle after rst_n rises
+    // an access presented in the first cycle after rst_n rises
     op = new();
     op.write = 0;
     op.addr = RegCap;
+    axil_preload = 1;
     axil_mb.put(op);
+    wait (vif.rst_n == 1'b1);
     host.forget_all();
     // writes in flight may or may not have reached the media
     foreach (inflight[i]) begin

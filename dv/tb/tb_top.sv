@@ -171,7 +171,7 @@ module tb_top;
   always @(posedge clk) begin
     if (!rst_n) out_of_reset <= 0;
     else if (out_of_reset < 32) out_of_reset <= out_of_reset + 1;
-    if (out_of_reset == 32 && !(m_axi_host_req.r_ready && m_axi_host_req.b_ready && m_axi_buf_req.b_ready) &&
+    if (rst_n && out_of_reset == 32 && !(m_axi_host_req.r_ready && m_axi_host_req.b_ready && m_axi_buf_req.b_ready) &&
         !ready_fault_seen) begin
       fail($sformatf("low out of reset: host r_ready %b b_ready %b, buffer b_ready %b", m_axi_host_req.r_ready,
                      m_axi_host_req.b_ready, m_axi_buf_req.b_ready));

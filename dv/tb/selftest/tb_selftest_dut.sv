@@ -20,6 +20,18 @@ module tb_selftest_dut
 
   localparam int NQ = 65;
 
+  tnv_host_req_t host_req_r;
+  tnv_buf_req_t buf_req_r;
+
+  always_comb begin
+    m_axi_host_req = host_req_r;
+    m_axi_host_req.r_ready = rst_n;
+    m_axi_host_req.b_ready = rst_n;
+    m_axi_buf_req = buf_req_r;
+    m_axi_buf_req.r_ready = rst_n;
+    m_axi_buf_req.b_ready = rst_n;
+  end
+
   // registers
   logic [31:0] cc, csts, aqa;
   logic [63:0] asq, acq;
@@ -69,10 +81,6 @@ module tb_selftest_dut
         cq_valid[q] = 0;
       end
     end else begin
-      m_axi_host_req.r_ready <= 1'b1;
-      m_axi_host_req.b_ready <= 1'b1;
-      m_axi_buf_req.r_ready <= 1'b1;
-      m_axi_buf_req.b_ready <= 1'b1;
       s_axil_rsp.aw_ready <= 1'b0;
       s_axil_rsp.w_ready <= 1'b0;
       s_axil_rsp.ar_ready <= 1'b0;
@@ -223,16 +231,16 @@ module tb_selftest_dut
       int unsigned k = 0;
       if (piece > n - done) piece = n - done;
       beats = (a % 64 + piece + 63) / 64;
-      m_axi_host_req.ar.id <= 5;
-      m_axi_host_req.ar.addr <= a;
-      m_axi_host_req.ar.len <= beats - 1;
-      m_axi_host_req.ar.size <= 6;
-      m_axi_host_req.ar.burst <= AxiBurstIncr;
-      m_axi_host_req.ar.cache <= 4'b0011;
-      m_axi_host_req.ar.prot <= 3'b010;
-      m_axi_host_req.ar_valid <= 1'b1;
+      host_req_r.ar.id <= 5;
+      host_req_r.ar.addr <= a;
+      host_req_r.ar.len <= beats - 1;
+      host_req_r.ar.size <= 6;
+      host_req_r.ar.burst <= AxiBurstIncr;
+      host_req_r.ar.cache <= 4'b0011;
+      host_req_r.ar.prot <= 3'b010;
+      host_req_r.ar_valid <= 1'b1;
       do @(posedge clk); while (!m_axi_host_rsp.ar_ready);
-      m_axi_host_req.ar_valid <= 1'b0;
+      host_req_r.ar_valid <= 1'b0;
       for (int b = 0; b < beats; b++) begin
         do @(posedge clk); while (!m_axi_host_rsp.r_valid);
         if (m_axi_host_rsp.r.resp[1]) err = 1;
@@ -254,16 +262,16 @@ module tb_selftest_dut
       int unsigned beats;
       if (piece > n - done) piece = n - done;
       beats = (a % 64 + piece + 63) / 64;
-      m_axi_host_req.aw.id <= 0;
-      m_axi_host_req.aw.addr <= a;
-      m_axi_host_req.aw.len <= beats - 1;
-      m_axi_host_req.aw.size <= 6;
-      m_axi_host_req.aw.burst <= AxiBurstIncr;
-      m_axi_host_req.aw.cache <= 4'b0011;
-      m_axi_host_req.aw.prot <= 3'b010;
-      m_axi_host_req.aw_valid <= 1'b1;
+      host_req_r.aw.id <= 0;
+      host_req_r.aw.addr <= a;
+      host_req_r.aw.len <= beats - 1;
+      host_req_r.aw.size <= 6;
+      host_req_r.aw.burst <= AxiBurstIncr;
+      host_req_r.aw.cache <= 4'b0011;
+      host_req_r.aw.prot <= 3'b010;
+      host_req_r.aw_valid <= 1'b1;
       do @(posedge clk); while (!m_axi_host_rsp.aw_ready);
-      m_axi_host_req.aw_valid <= 1'b0;
+      host_req_r.aw_valid <= 1'b0;
       for (int b = 0; b < beats; b++) begin
         tnv_axi_w_t w = '0;
         for (int i = 0; i < 64; i++) begin
@@ -274,10 +282,10 @@ module tb_selftest_dut
           end
         end
         w.last = b == beats - 1;
-        m_axi_host_req.w <= w;
-        m_axi_host_req.w_valid <= 1'b1;
+        host_req_r.w <= w;
+        host_req_r.w_valid <= 1'b1;
         do @(posedge clk); while (!m_axi_host_rsp.w_ready);
-        m_axi_host_req.w_valid <= 1'b0;
+        host_req_r.w_valid <= 1'b0;
       end
       do @(posedge clk); while (!m_axi_host_rsp.b_valid);
       if (m_axi_host_rsp.b.resp[1]) err = 1;
@@ -292,10 +300,10 @@ module tb_selftest_dut
     for (int unsigned done = 0; done < n; done += 4096) begin
       int unsigned piece = n - done < 4096 ? n - done : 4096;
       int unsigned beats = (piece + 63) / 64;
-      m_axi_buf_req.ar <= '{id: 0, addr: addr + done, len: beats - 1, size: 6, burst: AxiBurstIncr};
-      m_axi_buf_req.ar_valid <= 1'b1;
+      buf_req_r.ar <= '{id: 0, addr: addr + done, len: beats - 1, size: 6, burst: AxiBurstIncr};
+      buf_req_r.ar_valid <= 1'b1;
       do @(posedge clk); while (!m_axi_buf_rsp.ar_ready);
-      m_axi_buf_req.ar_valid <= 1'b0;
+      buf_req_r.ar_valid <= 1'b0;
       for (int b = 0; b < beats; b++) begin
         do @(posedge clk); while (!m_axi_buf_rsp.r_valid);
         if (m_axi_buf_rsp.r.resp[1]) err = 1;
@@ -310,10 +318,10 @@ module tb_selftest_dut
     for (int unsigned done = 0; done < n; done += 4096) begin
       int unsigned piece = n - done < 4096 ? n - done : 4096;
       int unsigned beats = (piece + 63) / 64;
-      m_axi_buf_req.aw <= '{id: 0, addr: addr + done, len: beats - 1, size: 6, burst: AxiBurstIncr};
-      m_axi_buf_req.aw_valid <= 1'b1;
+      buf_req_r.aw <= '{id: 0, addr: addr + done, len: beats - 1, size: 6, burst: AxiBurstIncr};
+      buf_req_r.aw_valid <= 1'b1;
       do @(posedge clk); while (!m_axi_buf_rsp.aw_ready);
-      m_axi_buf_req.aw_valid <= 1'b0;
+      buf_req_r.aw_valid <= 1'b0;
       for (int b = 0; b < beats; b++) begin
         tnv_axi_w_t w = '0;
         for (int i = 0; i < 64 && 64 * b + i < piece; i++) begin
@@ -321,10 +329,10 @@ module tb_selftest_dut
           w.strb[i] = 1'b1;
         end
         w.last = b == beats - 1;
-        m_axi_buf_req.w <= w;
-        m_axi_buf_req.w_valid <= 1'b1;
+        buf_req_r.w <= w;
+        buf_req_r.w_valid <= 1'b1;
         do @(posedge clk); while (!m_axi_buf_rsp.w_ready);
-        m_axi_buf_req.w_valid <= 1'b0;
+        buf_req_r.w_valid <= 1'b0;
       end
       do @(posedge clk); while (!m_axi_buf_rsp.b_valid);
       if (m_axi_buf_rsp.b.resp[1]) err = 1;
@@ -695,26 +703,20 @@ module tb_selftest_dut
 
   always @(negedge rst_n) begin
     disable engine;
-    m_axi_host_req <= '0;
-    m_axi_buf_req <= '0;
+    host_req_r <= '0;
+    buf_req_r <= '0;
     be_req_valid <= 0;
   end
 
   initial begin
-    m_axi_host_req = '0;
-    m_axi_buf_req = '0;
+    host_req_r = '0;
+    buf_req_r = '0;
     be_req_valid = 0;
     be_req = '0;
   end
 
   always begin : engine
     @(posedge clk);
-    if (rst_n) begin
-      m_axi_host_req.r_ready <= 1'b1;
-      m_axi_host_req.b_ready <= 1'b1;
-      m_axi_buf_req.r_ready <= 1'b1;
-      m_axi_buf_req.b_ready <= 1'b1;
-    end
     if (rst_n && csts[0]) begin
       serve_events();
       for (int q = 0; q < NQ; q++) begin
@@ -735,7 +737,7 @@ module tb_selftest_dut
         end
         if (q == 0) run_admin(s);
         else begin
-          tnv_status_t cs = io_check(s);
+          automatic tnv_status_t cs = io_check(s);
           if (cs == 0 && s.fuse == 1) begin
             if (sq_head[q] == sq_tail[q] || cq_size[cq] == 2) cs = st(0, ScAbortMissingFused);
             else begin
