@@ -372,6 +372,13 @@ class tb_host;
       r = regions.find(line_addr + i, 1);
       if (r == null) continue;
       if (r.kind == RegionCq && i % 16 == 0 && cqs.exists(r.owner)) begin
+        tnv_pkg::tnv_cqe_t e = data[8*i+:128];
+        bit [31:0] key = {e.sqid, e.cid};
+        // every host transaction of the command has its response before the entry
+        if (outstanding.exists(key) && open_xfers.exists(outstanding[key].serial))
+          check(open_xfers[outstanding[key].serial] == 0,
+                $sformatf("%s: completion entry written with %0d of its host transactions unanswered",
+                          outstanding[key].describe(), open_xfers[outstanding[key].serial]));
         cqs[r.owner].entries++;
         // only vectors the host has programmed and unmasked send messages
         if (msix_data.exists(cqs[r.owner].vec)) cqs[r.owner].entries_since_msi++;

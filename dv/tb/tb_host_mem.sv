@@ -10,6 +10,7 @@ module tb_host_mem
 );
 
   class read_burst;
+    int owner;
     int id;
     longint unsigned addr;
     int unsigned beats;
@@ -19,6 +20,7 @@ module tb_host_mem
   endclass
 
   class write_burst;
+    int owner;
     int id;
     longint unsigned addr;
     int unsigned beats;
@@ -33,6 +35,7 @@ module tb_host_mem
   longint unsigned b_due[$];
   logic [1:0] b_resp[$];
   int b_id[$];
+  int b_owner[$];
   int unsigned beats_total;
 
 
@@ -52,6 +55,13 @@ module tb_host_mem
       end
     end
     return best;
+  endfunction
+
+  // The command whose data or list holds the address, 0 for queues and messages
+  function automatic int owner_of(longint unsigned addr, bit write);
+    tb_region r = regions.find(addr, write);
+    if (r == null || !(r.kind inside {RegionDataIn, RegionDataOut, RegionPrpList})) return 0;
+    return r.owner;
   endfunction
 
   function automatic void take_ar(tnv_host_ax_t ar);
@@ -74,6 +84,8 @@ module tb_host_mem
           $sformatf("host read outside every described buffer: addr %h, %0d bytes, id %0d", ar.addr, bytes, ar.id));
     // a rule on a PRP list or SQE fails the whole burst that covers it
     r.burst_resp = take_error(0, 0, ar.addr, ar.addr + bytes);
+    r.owner = owner_of(ar.addr, 0);
+    if (r.owner != 0) open_xfers[r.owner]++;
     if (reads.exists(r.id)) begin
       // keep the ID's bursts in order even when a later one draws less delay
       if (reads[r.id].size() != 0 && reads[r.id][$].at > r.at) r.at = reads[r.id][$].at;
@@ -96,6 +108,8 @@ module tb_host_mem
     check(aw.id == 0 && aw.cache == 4'b0011 && aw.prot == 3'b010,
           $sformatf("host AW addr %h id %0d cache %b prot %b", aw.addr, aw.id, aw.cache, aw.prot));
     w.resp = take_error(1, 0, aw.addr, aw.addr + bytes);
+    w.owner = owner_of(aw.addr, 1);
+    if (w.owner != 0) open_xfers[w.owner]++;
     writes.push_back(w);
   endfunction
 
@@ -122,12 +136,14 @@ module tb_host_mem
       b_due.push_back(now() + knobs.host_bvalid_delay);
       b_resp.push_back(w.resp);
       b_id.push_back(w.id);
+      b_owner.push_back(w.owner);
       void'(writes.pop_front());
     end
   endfunction
 
   logic [1:0] beat_resp;
   longint unsigned beat_line;
+  int b_taken_owner;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,7 +153,9 @@ module tb_host_mem
       writes.delete();
       w_early.delete();
       b_id.delete();
+      b_owner.delete();
       b_due.delete();
+      open_xfers.delete();
       b_resp.delete();
     end else begin
       // read address
@@ -151,6 +169,7 @@ module tb_host_mem
         host.on_read_beat(beat_line, rsp.r.resp == AxiRespOkay);
         current.sent++;
         if (current.sent == current.beats) begin
+          if (current.owner != 0) open_xfers[current.owner]--;
           void'(reads[current.id].pop_front());
           current = null;
         end
@@ -183,11 +202,16 @@ module tb_host_mem
       rsp.w_ready <= $urandom_range(0, 99) < knobs.host_ready_pct;
 
       // write responses in order on the one ID
-      if (rsp.b_valid && req.b_ready) rsp.b_valid <= 1'b0;
+      if (rsp.b_valid && req.b_ready) begin
+        rsp.b_valid <= 1'b0;
+        if (b_taken_owner != 0) open_xfers[b_taken_owner]--;
+        b_taken_owner = 0;
+      end
       if (!(rsp.b_valid && !req.b_ready) && b_due.size() != 0 && b_due[0] <= now()) begin
         rsp.b_valid <= 1'b1;
         rsp.b.id <= b_id[0];
         rsp.b.resp <= b_resp[0];
+        b_taken_owner = b_owner.pop_front();
         void'(b_id.pop_front());
         void'(b_due.pop_front());
         void'(b_resp.pop_front());

@@ -38,7 +38,7 @@ endfunction
 class tb_knobs;
   // host memory
   int unsigned host_latency = 400;
-  int unsigned host_jitter = 0;
+  int unsigned host_jitter = 64;
   bit host_reorder = 1;
   int unsigned host_ready_pct = 90;
   int unsigned host_rvalid_pct = 100;
@@ -51,7 +51,7 @@ class tb_knobs;
 
   // back end
   int unsigned be_latency = 200;
-  int unsigned be_jitter = 0;
+  int unsigned be_jitter = 100;
   int unsigned be_ready_pct = 90;
 
   // register port
@@ -131,3 +131,6 @@ int unsigned host_ar_count;
 int unsigned host_aw_count;
 int unsigned buf_r_beats;
 int unsigned buf_w_beats;
+
+// Host transactions of each command still waiting for their responses
+int unsigned open_xfers[int];
