@@ -57,6 +57,12 @@ module tb_dma_e2e
   logic xdone_valid;
   logic xdone_ready;
   tnv_xdone_t xdone;
+  logic fetch_valid;
+  tnv_fetch_req_t fetch_req;
+  logic sqe_ready;
+  logic drd_req_valid;
+  tnv_hrd_req_t drd_req;
+  logic drd_beat_ready;
   logic fetch_ready;
   logic fetch_done;
   logic sqe_valid;
@@ -79,18 +85,18 @@ module tb_dma_e2e
       .m_axi_buf_req(buf_req),
       .m_axi_buf_rsp(buf_rsp),
       .fn_gate(fn_gate),
-      .fetch_valid(1'b0),
+      .fetch_valid(fetch_valid),
       .fetch_ready(fetch_ready),
-      .fetch_req('0),
+      .fetch_req(fetch_req),
       .fetch_done(fetch_done),
       .sqe_valid(sqe_valid),
-      .sqe_ready(1'b1),
+      .sqe_ready(sqe_ready),
       .sqe_beat(sqe_beat),
-      .drd_req_valid(1'b0),
+      .drd_req_valid(drd_req_valid),
       .drd_req_ready(drd_req_ready),
-      .drd_req('0),
+      .drd_req(drd_req),
       .drd_beat_valid(drd_beat_valid),
-      .drd_beat_ready(1'b1),
+      .drd_beat_ready(drd_beat_ready),
       .drd_beat(drd_beat),
       .h2b_seg_valid(h2b_seg_valid),
       .h2b_seg_ready(h2b_seg_ready),
@@ -149,6 +155,125 @@ module tb_dma_e2e
   bit send_entries;
   tnv_hwr_req_t entry_q[$];
   bit entry_err_q[$];
+
+  // SQE fetches and descriptor reads running beside the movers
+  localparam logic [63:0] FetchBase = 64'h0000_0070_0000_0000;
+  localparam logic [63:0] DescBase = 64'h0000_0078_0000_0000;
+
+  typedef struct packed {
+    logic [CtxW-1:0] ctx;
+    logic [DataW-1:0] data;
+    logic [5:0] first_byte;
+    logic [6:0] byte_count;
+    logic first;
+    logic last;
+    logic err;
+  } side_beat_t;
+
+  tnv_fetch_req_t fetch_q[$];
+  tnv_hrd_req_t desc_q[$];
+  side_beat_t sqe_expect[$];
+  side_beat_t drd_expect[$];
+  int unsigned fetches_done;
+  int unsigned fetches_issued;
+  int unsigned side_beats;
+
+  function automatic void expect_beats(input bit is_fetch, input logic [63:0] addr,
+                                       input int unsigned len, input logic [CtxW-1:0] ctx,
+                                       input bit gated);
+    logic [63:0] first_line;
+    logic [63:0] last_line;
+    first_line = addr >> 6;
+    last_line  = (addr + 64'(len) - 1) >> 6;
+    for (logic [63:0] line = first_line; line <= last_line; line++) begin
+      side_beat_t e;
+      logic [63:0] start;
+      logic [63:0] stop;
+      start = (line == first_line) ? addr : (line << 6);
+      stop  = (line == last_line) ? addr + 64'(len) : ((line + 1) << 6);
+      e.ctx = ctx;
+      if (is_fetch) e.ctx[QptrW-1:0] = ctx[QptrW-1:0] + QptrW'(line - first_line);
+      e.data = host_line(line << 6);
+      e.first_byte = start[5:0];
+      e.byte_count = 7'(stop - start);
+      e.first = (line == first_line);
+      e.last = (line == last_line);
+      e.err = gated || (read_resp(line << 6) != AxiRespOkay);
+      if (is_fetch) sqe_expect.push_back(e);
+      else drd_expect.push_back(e);
+    end
+  endfunction
+
+  function automatic void add_side_traffic(input logic [FnW-1:0] fn);
+    tnv_fetch_req_t f;
+    tnv_hrd_req_t d;
+    tnv_fetch_ctx_t c;
+    int unsigned slot;
+    int unsigned count;
+    int unsigned len;
+    slot = ($urandom % 4096) & ~32'd7;
+    count = 1 + $urandom % 8;
+    f.count = count[3:0];
+    f.addr = FetchBase + 64'(64 * slot);
+    f.sq = QidW'($urandom);
+    f.slot = QptrW'(slot);
+    f.fn = fn;
+    fetch_q.push_back(f);
+    c = '{fn: f.fn, rsvd: 1'b0, sq: f.sq, slot: f.slot};
+    expect_beats(1'b1, f.addr, 64 * int'(f.count), CtxW'(c), fn_gate[fn]);
+    d.addr = DescBase + 64'({$urandom % 65536, 4'b0});
+    len = 16 << ($urandom % 5);
+    d.len = LenW'(len);
+    d.fn = fn;
+    d.ctx = CtxW'($urandom);
+    desc_q.push_back(d);
+    expect_beats(1'b0, d.addr, int'(d.len), d.ctx, fn_gate[fn]);
+  endfunction
+
+  function automatic void check_side(input string what, input side_beat_t e,
+                                     input tnv_hrd_beat_t b);
+    check(
+        b.ctx == e.ctx && b.first_byte == e.first_byte && b.byte_count == e.byte_count &&
+          b.first == e.first && b.last == e.last && b.err == e.err && (e.err || b.data == e.data),
+        $sformatf("%s beat differs from the model", what));
+    side_beats++;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid <= 1'b0;
+      drd_req_valid <= 1'b0;
+      sqe_ready <= 1'b0;
+      drd_beat_ready <= 1'b0;
+    end else begin
+      if (!fetch_valid || fetch_ready) begin
+        fetch_valid <= 1'b0;
+        if (fetch_q.size() != 0 && $urandom % 8 == 0) begin
+          fetch_valid <= 1'b1;
+          fetch_req   <= fetch_q.pop_front();
+          fetches_issued++;
+        end
+      end
+      if (!drd_req_valid || drd_req_ready) begin
+        drd_req_valid <= 1'b0;
+        if (desc_q.size() != 0 && $urandom % 8 == 0) begin
+          drd_req_valid <= 1'b1;
+          drd_req <= desc_q.pop_front();
+        end
+      end
+      sqe_ready <= !backpressure || ($urandom % 5 != 0);
+      drd_beat_ready <= !backpressure || ($urandom % 5 != 0);
+      if (sqe_valid && sqe_ready) begin
+        if (sqe_expect.size() == 0) check(0, "SQE beat without a fetch");
+        else check_side("SQE", sqe_expect.pop_front(), sqe_beat);
+      end
+      if (drd_beat_valid && drd_beat_ready) begin
+        if (drd_expect.size() == 0) check(0, "descriptor beat without a read");
+        else check_side("descriptor", drd_expect.pop_front(), drd_beat);
+      end
+      if (fetch_done) fetches_done++;
+    end
+  end
 
   // Segment source, one per mover
   int unsigned h2b_index;
@@ -313,12 +438,12 @@ module tb_dma_e2e
     cursor = HostBase + 64'(walk_id) * 64'h100_0000;
     walk_id++;
     left = len;
-    stop = walk_error ? len * ($urandom % 100) / 100 : len;
+    stop = !walk_error ? len : (($urandom % 4 == 0) ? 0 : len * ($urandom % 100) / 100);
     while (left != 0) begin
       tseg_t s;
       int unsigned done_bytes;
       done_bytes = len - left;
-      if (walk_error && done_bytes >= stop && w.segs.size() != 0) break;
+      if (walk_error && done_bytes >= stop && (w.segs.size() != 0 || stop == 0)) break;
       s.err = 1'b0;
       s.bucket = 1'b0;
       if (prp) begin
@@ -328,7 +453,7 @@ module tb_dma_e2e
       end else begin
         s.addr = cursor + 64'($urandom % 200);
         s.len = 1 + $urandom % 2500;
-        s.bucket = (dir == DirB2H) && ($urandom % 5 == 0);
+        s.bucket = (dir == DirH2B) ? ($urandom % 10 == 0) : ($urandom % 5 == 0);
         cursor = s.addr + 64'(s.len) + 64'($urandom % 300);
       end
       if (s.len > left) s.len = left;
@@ -357,7 +482,11 @@ module tb_dma_e2e
         haddr = w.segs[i].addr + 64'(b);
         baddr = w.xfer.buf_addr + 40'(offset + b);
         if (dir == DirH2B) begin
-          if (read_resp({haddr[63:6], 6'b0}) != AxiRespOkay) stream_err = 1'b1;
+          if (!w.segs[i].bucket && (read_resp(
+                  {haddr[63:6], 6'b0}
+              ) != AxiRespOkay || fn_gate[fn])) begin
+            stream_err = 1'b1;
+          end
           if (buffer_write_resp({baddr[39:6], 6'b0}) != AxiRespOkay) tail_err = 1'b1;
         end else begin
           if (buffer_read_resp({baddr[39:6], 6'b0}) != AxiRespOkay) stream_err = 1'b1;
@@ -370,7 +499,6 @@ module tb_dma_e2e
       end
       offset += w.segs[i].len;
     end
-    if (dir == DirH2B && fn_gate[fn] && w.used != 0) stream_err = 1'b1;
     if (dir == DirCompare) begin
       int flip;
       flip = (mismatch && w.used != 0) ? int'($urandom % w.used) : -1;
@@ -469,7 +597,9 @@ module tb_dma_e2e
       for (int unsigned b = 0; b < w.segs[i].len; b++) begin
         logic [39:0] baddr;
         baddr = w.xfer.buf_addr + 40'(offset + b);
-        if (u_buffer.peek(baddr) != host_byte(w.segs[i].addr + 64'(b))) bad++;
+        // Bit bucket bytes reach the buffer as zeros
+        if (u_buffer.peek(baddr) != (w.segs[i].bucket ? 8'h00 : host_byte(w.segs[i].addr + 64'(b))))
+          bad++;
       end
       offset += w.segs[i].len;
     end
@@ -479,13 +609,16 @@ module tb_dma_e2e
   task automatic wait_quiet(input string name);
     last_progress = cycle;
     while (open_walks.size() != 0 || entry_q.size() != 0 || hwr_valid ||
-           entries_answered != 2 * entries_sent) begin
+           entries_answered != 2 * entries_sent || sqe_expect.size() != 0 ||
+           drd_expect.size() != 0) begin
       @(posedge clk);
       if (cycle - last_progress > Watchdog) begin
         check(0, $sformatf("%s: watchdog, %0d transfers open", name, open_walks.size()));
         open_walks.delete();
         h2b_walks.delete();
         b2h_walks.delete();
+        sqe_expect.delete();
+        drd_expect.delete();
         break;
       end
     end
@@ -508,6 +641,10 @@ module tb_dma_e2e
           ));
     check(u_buffer.stray_writes == 0, $sformatf(
           "%s: %0d buffer bytes written outside open transfers", name, u_buffer.stray_writes));
+    $display("tb_dma: %s, %0d SQE and descriptor beats checked beside the movers", name,
+             side_beats);
+    check(fetches_done == fetches_issued, $sformatf(
+          "%s: %0d fetches done, %0d issued", name, fetches_done, fetches_issued));
     check(entry_errors_seen == entry_errors_expected, $sformatf(
           "%s: %0d entry errors, %0d expected", name, entry_errors_seen, entry_errors_expected));
   endtask
@@ -521,6 +658,13 @@ module tb_dma_e2e
     entry_err_q.delete();
     h2b_done_walks.delete();
     u_buffer.open_region.delete();
+    fetch_q.delete();
+    desc_q.delete();
+    sqe_expect.delete();
+    drd_expect.delete();
+    fetches_done = 0;
+    fetches_issued = 0;
+    side_beats = 0;
     h2b_walks.delete();
     b2h_walks.delete();
     open_walks.delete();
@@ -571,6 +715,7 @@ module tb_dma_e2e
       len = (prp && ($urandom % 2)) ? 512 * (1 + $urandom % 64) : 1 + $urandom % 20000;
       fn  = ($urandom % 8 == 0 && errors_on) ? GatedFn : FnW'($urandom % 4);
       w   = make_walk(dir, prp, len, ($urandom % 8 == 0), ($urandom % 2 == 0), fn);
+      if (i % 2 == 0) add_side_traffic(fn);
       if (dir == DirH2B) begin
         h2b_walks.push_back(w);
         h2b_done_walks.push_back(w);
