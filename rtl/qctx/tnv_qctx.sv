@@ -203,11 +203,12 @@ module tnv_qctx
     end
   end
 
-  // Stage 2: forward from the write stage and the last words, then compute
+  // Stage 2: forward from the write stage, and for the CQ also from the last word.
+  // The SQ word needs no last-word forward here because stage 1 already merged the
+  // writes of the two cycles after its read.
   always_comb begin
     s2_sq_fwd = s2_sq;
     if (s3_valid && s3_sq_write && (s3_sq_num == s2_op.sq)) s2_sq_fwd = s3_sq;
-    else if (lw_sq_valid && (lw_sq_num == s2_op.sq)) s2_sq_fwd = lw_sq;
 
     s2_cq_fwd = tnv_cq_ctx_t'(cq_rdata);
     if (s3_valid && s3_cq_write && (s3_cq_num == s2_cq_num)) s2_cq_fwd = s3_cq;
@@ -329,15 +330,27 @@ module tnv_qctx
 
 `ifndef SYNTHESIS
   // Handshake
+  // A request waiting for ready must hold; the copy is explicit because a wide
+  // $stable was seen to misfire in one simulator.
   for (genvar i = 0; i < NumSrc; i++) begin : g_src_check
     tnv_qop_t request;
+    tnv_qop_t held_request;
+    logic held;
+
     assign request = qop[i];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) held <= 1'b0;
+      else held <= qop_valid[i] && !qop_ready[i];
+    end
+
+    always_ff @(posedge clk) begin
+      held_request <= request;
+    end
 
     a_request_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        qop_valid[i] && !qop_ready[i] |=> qop_valid[i] && $stable(
-        request
-    ));
+        held |-> qop_valid[i] && request == held_request);
   end
 
   a_one_pick :
@@ -388,6 +401,9 @@ module tnv_qctx
       s3_sq.avail == ring_diff(
       s3_sq.tail, s3_sq.fetch_head, s3_sq.size_m1
   ));
+  a_inflight_within_tags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_sq_write && s3_sq.valid |-> 32'(s3_sq.inflight) <= Cfg.num_tags);
   a_fetched_within_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
       s3_valid && s3_sq_write && s3_sq.valid |->
