@@ -328,10 +328,14 @@ module tnv_arb
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_top
     logic [GroupSize-1:0] group_elig;
-    assign group_elig   = elig[g*GroupSize+:GroupSize];
-    assign top_valid[g] = l1_found[g] && group_elig[l1_local[g]];
-    assign top_key[g]   = l1_key[g];
-    assign top_data[g]  = {l1_local[g], l1_fn[g], l1_marked[g], l1_class[g]};
+    logic [GroupSize-1:0] group_marked;
+    assign group_elig = elig[g*GroupSize+:GroupSize];
+    assign group_marked = sq_marked[g*GroupSize+:GroupSize];
+    // A REWIND result since level one changes the pair bit, so that winner waits a cycle
+    assign top_valid[g] = l1_found[g] && group_elig[l1_local[g]] &&
+        (group_marked[l1_local[g]] == l1_marked[g]);
+    assign top_key[g] = l1_key[g];
+    assign top_data[g] = {l1_local[g], l1_fn[g], l1_marked[g], l1_class[g]};
   end
 
   tnv_arb_min #(

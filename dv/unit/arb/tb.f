@@ -1,0 +1,4 @@
+-f rtl/tnv_common.f
+rtl/arb/tnv_arb_min.sv
+rtl/arb/tnv_arb.sv
+dv/unit/arb/tb_arb.sv

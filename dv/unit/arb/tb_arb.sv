@@ -1,0 +1,794 @@
+// Unit testbench of tnv_arb with a behavioral queue context stand-in and SQE read sink
+module tb_arb;
+  import tnv_pkg::*;
+
+  localparam tnv_cfg_t Cfg = TNV_CLIENT;
+  localparam int NumQ = Cfg.num_q;
+  localparam int NumTags = Cfg.num_tags;
+  localparam int NumCq = 8;
+  localparam int ResultDelay = 4;
+  localparam int WatchdogCycles = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  tnv_fn_ctl_t fn_ctl[Cfg.num_fn];
+  tnv_arb_weights_t arb_weights[Cfg.num_fn];
+  logic [Cfg.num_fn-1:0] ctrl_reset;
+  logic qop_valid;
+  logic qop_ready;
+  tnv_qop_t qop;
+  logic qres_valid;
+  tnv_qres_t qres;
+  logic fetch_valid;
+  logic fetch_ready;
+  tnv_fetch_req_t fetch_req;
+  logic fetch_done;
+  logic [1:0] tag_return;
+  logic refetch_valid;
+  logic refetch_ready;
+  tnv_fetch_req_t refetch_req;
+
+  tnv_arb #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fn_ctl(fn_ctl),
+      .arb_weights(arb_weights),
+      .ctrl_reset(ctrl_reset),
+      .qop_valid(qop_valid),
+      .qop_ready(qop_ready),
+      .qop(qop),
+      .qres_valid(qres_valid),
+      .qres(qres),
+      .fetch_valid(fetch_valid),
+      .fetch_ready(fetch_ready),
+      .fetch_req(fetch_req),
+      .fetch_done(fetch_done),
+      .tag_return(tag_return),
+      .refetch_valid(refetch_valid),
+      .refetch_ready(refetch_ready),
+      .refetch_req(refetch_req)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Score
+  // ---------------------------------------------------------------------------
+
+  int passed = 0;
+  int failed = 0;
+  int errors = 0;
+  int cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("tb_arb: cycle %0d: %s", cycle, msg);
+  endtask
+
+  task automatic finish_test(input string name, input int errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("tb_arb: PASS %s", name);
+    end else begin
+      failed++;
+      $display("tb_arb: FAIL %s", name);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Queue context stand-in
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    bit valid;
+    int fn;
+    int cq;
+    int prio;
+    int size;
+    int tail;
+    int head;
+    longint base;
+  } sq_t;
+
+  typedef struct {
+    bit valid;
+    int size;
+    int credit;
+    int reserved;
+  } cq_t;
+
+  sq_t sq_model[NumQ];
+  cq_t cq_model[NumCq];
+  tnv_qop_t host_ops[$];
+  tnv_qres_t result_q[$];
+  int result_due[$];
+  int qop_ready_pct = 100;
+
+  // Reference state of the arbiter's duties
+  bit parked_ref[NumQ];
+  bit marked_ref[NumQ];
+  bit busy_ref[NumQ];
+  int rewind_cycle[NumQ];
+  int hold_cycle[NumCq];
+  int present_cycle = 0;
+  bit presented = 0;
+  int limit_ref[NumQ];
+  int holder_ref[NumCq];
+  int tags_held = 0;
+  int tags_pending = 0;
+  int reads_held = 0;
+
+  function automatic int avail(int q);
+    return (sq_model[q].tail - sq_model[q].head + sq_model[q].size) % sq_model[q].size;
+  endfunction
+
+  function automatic int min2(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic tnv_qres_t execute(input tnv_qop_t op, input tnv_qsrc_e src);
+    tnv_qres_t r;
+    int q;
+    int c;
+    r = '0;
+    r.src = src;
+    r.op = op.op;
+    r.tag = op.tag;
+    r.sq = op.sq;
+    q = int'(op.sq);
+    case (op.op)
+      QopCreateCq: begin
+        c = int'(op.cq);
+        cq_model[c].valid = 1;
+        cq_model[c].size = int'(op.qsize_m1) + 1;
+        cq_model[c].credit = int'(op.qsize_m1);
+        cq_model[c].reserved = 0;
+        holder_ref[c] = -1;
+        r.cq = op.cq;
+        r.cq_credit = QcntW'(cq_model[c].credit);
+      end
+      QopCreateSq: begin
+        sq_model[q].valid = 1;
+        sq_model[q].fn = int'(op.fn);
+        sq_model[q].cq = int'(op.cq);
+        sq_model[q].prio = int'(op.prio);
+        sq_model[q].size = int'(op.qsize_m1) + 1;
+        sq_model[q].tail = 0;
+        sq_model[q].head = 0;
+        sq_model[q].base = op.base;
+        parked_ref[q] = 0;
+        marked_ref[q] = 0;
+        r.cq = op.cq;
+        r.fn = op.fn;
+        r.prio = op.prio;
+      end
+      QopSqDoorbell: begin
+        sq_model[q].tail = int'(op.value);
+        r.cq = QidW'(sq_model[q].cq);
+        r.prio = 2'(sq_model[q].prio);
+        r.sq_avail = QcntW'(avail(q));
+      end
+      QopCqDoorbell: begin
+        c = int'(op.cq);
+        cq_model[c].credit += int'(op.value);
+        cq_model[c].reserved -= int'(op.value);
+        r.cq = op.cq;
+        r.cq_credit = QcntW'(cq_model[c].credit);
+      end
+      QopRewind: begin
+        c = sq_model[q].cq;
+        if (sq_model[q].head == (int'(op.value) + 1) % sq_model[q].size) begin
+          sq_model[q].head = int'(op.value);
+          cq_model[c].credit++;
+          cq_model[c].reserved--;
+          r.err = QerrNone;
+        end else begin
+          r.err = QerrNoEffect;
+        end
+        r.cq_credit = QcntW'(cq_model[c].credit);
+        r.sq_avail  = QcntW'(avail(q));
+      end
+      QopDeleteSq: begin
+        sq_model[q].valid = 0;
+      end
+      QopFetch: begin
+        int n;
+        int head;
+        c = sq_model[q].cq;
+        head = sq_model[q].head;
+        r.cq = QidW'(c);
+        r.fn = FnW'(sq_model[q].fn);
+        r.prio = 2'(sq_model[q].prio);
+        r.slot = QptrW'(head);
+        r.addr = sq_model[q].base + 64 * longint'(head);
+        if (!sq_model[q].valid || avail(q) == 0) begin
+          n = 0;
+          r.err = QerrNoEffect;
+        end else if (op.pair) begin
+          if (avail(q) < 2) begin
+            n = 0;
+            r.err = QerrNoEffect;
+          end else if (cq_model[c].credit < 2) begin
+            n = 0;
+            r.err = QerrCqFull;
+          end else begin
+            n = 2;
+            r.wrap_split = (head == sq_model[q].size - 1);
+          end
+        end else if (cq_model[c].credit == 0) begin
+          n = 0;
+          r.err = QerrCqFull;
+        end else begin
+          n = min2(avail(q), int'(op.limit));
+          n = min2(n, cq_model[c].credit);
+          n = min2(n, 8 - head % 8);
+          n = min2(n, sq_model[q].size - head);
+        end
+        r.count = QcntW'(n);
+        sq_model[q].head = (head + n) % sq_model[q].size;
+        cq_model[c].credit -= n;
+        cq_model[c].reserved += n;
+        r.sq_avail  = QcntW'(avail(q));
+        r.cq_credit = QcntW'(cq_model[c].credit);
+      end
+      default: ;
+    endcase
+    return r;
+  endfunction
+
+  // Requests are taken at the clock edge and their results show ResultDelay later
+  always @(posedge clk) begin
+    if (qop_valid && !presented) begin
+      presented = 1;
+      present_cycle = cycle;
+    end
+    if (qop_valid && qop_ready) presented = 0;
+    if (rst_n) begin
+      tnv_qres_t r;
+      bit taken;
+      taken = 0;
+      if (qop_valid && qop_ready) begin
+        check_fetch_request(qop);
+        r = execute(qop, QsrcArb);
+        taken = 1;
+      end else if (host_ops.size() > 0) begin
+        r = execute(host_ops.pop_front(), QsrcRegs);
+        taken = 1;
+      end
+      if (taken) begin
+        result_q.push_back(r);
+        result_due.push_back(cycle + ResultDelay);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    qres_valid <= 1'b0;
+    qres <= '0;
+    if (result_due.size() > 0 && result_due[0] <= cycle) begin
+      void'(result_due.pop_front());
+      qres_valid <= 1'b1;
+      qres <= result_q.pop_front();
+    end
+    qop_ready <= ($urandom_range(99) < qop_ready_pct);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks on every FETCH and every result
+  // ---------------------------------------------------------------------------
+
+  function automatic int burst_of(int fn);
+    int b;
+    b = 1 << arb_weights[fn].ab;
+    return (b > 128) ? 128 : b;
+  endfunction
+
+  task automatic check_fetch_request(input tnv_qop_t op);
+    int q;
+    int c;
+    int free_tags;
+    q = int'(op.sq);
+    c = sq_model[q].cq;
+    if (op.op != QopFetch) fail($sformatf("arbiter sent operation %0d", op.op));
+    if (!sq_model[q].valid) fail($sformatf("FETCH of invalid SQ %0d", q));
+    if (!fn_ctl[sq_model[q].fn].rdy || !fn_ctl[sq_model[q].fn].en)
+      fail($sformatf("FETCH of SQ %0d while its function is not ready", q));
+    if (busy_ref[q]) fail($sformatf("second FETCH of SQ %0d before its result", q));
+    if (parked_ref[q]) fail($sformatf("FETCH of SQ %0d parked on CQ %0d", q, c));
+    // A request already on its way when a REWIND result lands may miss its effect
+    if (holder_ref[c] >= 0 && holder_ref[c] != q && hold_cycle[c] < present_cycle - 2)
+      fail($sformatf("FETCH of SQ %0d while SQ %0d holds CQ %0d", q, holder_ref[c], c));
+    if (op.pair != marked_ref[q] && !(!op.pair && rewind_cycle[q] >= present_cycle - 2))
+      fail($sformatf("SQ %0d pair %0d, marked %0d", q, op.pair, marked_ref[q]));
+    free_tags = NumTags - tags_held - tags_pending - ((q < Cfg.num_fn) ? 0 : Cfg.num_fn);
+    if (int'(op.limit) < 1 || int'(op.limit) > free_tags)
+      fail($sformatf("FETCH limit %0d with %0d tags free", op.limit, free_tags));
+    if (!op.pair && int'(op.limit) > min2(8, burst_of(sq_model[q].fn)))
+      fail($sformatf("FETCH limit %0d past the burst", op.limit));
+    if (op.pair && op.limit < 2) fail("pair FETCH with a limit below two");
+    busy_ref[q]  = 1;
+    limit_ref[q] = int'(op.limit);
+    tags_pending += int'(op.limit);
+  endtask
+
+  // Expected SQE reads, in the order of Fetch results
+  tnv_fetch_req_t expect_reads[$];
+  tnv_fetch_req_t refetch_expect[$];
+  int done_due[$];
+
+  always @(posedge clk) begin
+    if (rst_n && qres_valid) begin
+      int q;
+      int c;
+      q = int'(qres.sq);
+      c = int'(qres.cq);
+      case (qres.op)
+        QopFetch: begin
+          busy_ref[q] = 0;
+          tags_pending -= limit_ref[q];
+          tags_held += int'(qres.count);
+          if (qres.count != 0 && limit_ref[q] >= 0 && marked_ref[q]) pairs_seen++;
+          if (qres.wrap_split) splits_seen++;
+          if (qres.err == QerrCqFull) begin
+            full_seen++;
+            parked_ref[q] = 1;
+            if (marked_ref[q] && holder_ref[c] < 0) begin
+              holder_ref[c] = q;
+              hold_cycle[c] = cycle;
+            end
+          end
+          if (qres.count != 0) begin
+            tnv_fetch_req_t e;
+            marked_ref[q] = 0;
+            if (holder_ref[c] == q) holder_ref[c] = -1;
+            e = '0;
+            e.sq = qres.sq;
+            e.fn = qres.fn;
+            e.addr = qres.addr;
+            e.slot = qres.slot;
+            e.count = qres.wrap_split ? 4'd1 : 4'(qres.count);
+            expect_reads.push_back(e);
+            if (qres.wrap_split) begin
+              e.slot = '0;
+              e.addr = sq_model[q].base;
+              expect_reads.push_back(e);
+            end
+          end else if (qres.err != QerrCqFull && marked_ref[q]) begin
+            marked_ref[q] = 0;
+            if (holder_ref[c] == q) holder_ref[c] = -1;
+          end
+        end
+        QopCqDoorbell: wake(c, int'(qres.cq_credit));
+        QopRewind: begin
+          if (qres.err == QerrNone) begin
+            c = sq_model[q].cq;
+            marked_ref[q] = 1;
+            rewind_cycle[q] = cycle;
+            if (holder_ref[c] < 0) begin
+              holder_ref[c] = q;
+              hold_cycle[c] = cycle;
+            end
+            wake(c, int'(qres.cq_credit));
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  task automatic wake(input int c, input int credit);
+    for (int q = 0; q < NumQ; q++) begin
+      if (sq_model[q].valid && sq_model[q].cq == c && parked_ref[q] &&
+          credit >= (marked_ref[q] ? 2 : 1))
+        parked_ref[q] = 0;
+    end
+  endtask
+
+  // SQE read sink
+  int fetch_ready_pct = 100;
+  int reads_seen = 0;
+  int full_seen = 0;
+  int pairs_seen = 0;
+  int splits_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && fetch_valid && fetch_ready) begin
+      tnv_fetch_req_t e;
+      if (refetch_expect.size() > 0 && fetch_req == refetch_expect[0]) begin
+        void'(refetch_expect.pop_front());
+        if (expect_reads.size() == 0) fail("refetch did not go ahead of the queued reads");
+      end else if (expect_reads.size() == 0) begin
+        fail("SQE read with none expected");
+      end else begin
+        e = expect_reads.pop_front();
+        if (fetch_req != e)
+          fail($sformatf(
+               "SQE read sq %0d slot %0d count %0d addr %h, expected sq %0d slot %0d count %0d addr %h",
+               fetch_req.sq,
+               fetch_req.slot,
+               fetch_req.count,
+               fetch_req.addr,
+               e.sq,
+               e.slot,
+               e.count,
+               e.addr
+               ));
+      end
+      reads_held++;
+      reads_seen++;
+      if (reads_held > Cfg.fetch_reads) fail($sformatf("%0d fetch reads in flight", reads_held));
+      done_due.push_back(cycle + $urandom_range(40, 2));
+    end
+  end
+
+  always @(negedge clk) begin
+    fetch_done  <= 1'b0;
+    fetch_ready <= ($urandom_range(99) < fetch_ready_pct);
+    for (int i = 0; i < done_due.size(); i++) begin
+      if (done_due[i] <= cycle) begin
+        done_due.delete(i);
+        fetch_done <= 1'b1;
+        reads_held--;
+        break;
+      end
+    end
+  end
+
+  bit refetch_taken;
+
+  always @(posedge clk) begin
+    if (refetch_valid && refetch_ready) refetch_taken <= 1'b1;
+  end
+
+  // Tag returns from the commands
+  bit return_tags = 1;
+
+  always @(negedge clk) begin
+    tag_return <= '0;
+    if (rst_n && return_tags && tags_held > 0) begin
+      int n;
+      n = min2($urandom_range(2), tags_held);
+      tag_return <= 2'(n);
+      tags_held -= n;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host side helpers
+  // ---------------------------------------------------------------------------
+
+  task automatic host_op(input tnv_qop_t op);
+    host_ops.push_back(op);
+  endtask
+
+  task automatic create_cq(input int c, input int size);
+    tnv_qop_t op;
+    op = '0;
+    op.op = QopCreateCq;
+    op.cq = QidW'(c);
+    op.qsize_m1 = QptrW'(size - 1);
+    host_op(op);
+  endtask
+
+  task automatic create_sq(input int q, input int c, input int prio, input int size);
+    tnv_qop_t op;
+    op = '0;
+    op.op = QopCreateSq;
+    op.sq = QidW'(q);
+    op.cq = QidW'(c);
+    op.fn = '0;
+    op.prio = 2'(prio);
+    op.base = 64'h1000_0000 + 64'(q) * 64'h10_0000;
+    op.qsize_m1 = QptrW'(size - 1);
+    host_op(op);
+  endtask
+
+  task automatic ring_sq(input int q, input int entries);
+    tnv_qop_t op;
+    op = '0;
+    op.op = QopSqDoorbell;
+    op.sq = QidW'(q);
+    op.value = QptrW'((sq_model[q].tail + entries) % sq_model[q].size);
+    sq_model[q].tail = int'(op.value);
+    op.value = QptrW'(sq_model[q].tail);
+    host_op(op);
+  endtask
+
+  task automatic release_cq(input int c, input int n);
+    tnv_qop_t op;
+    op = '0;
+    op.op = QopCqDoorbell;
+    op.cq = QidW'(c);
+    op.value = QptrW'(n);
+    host_op(op);
+  endtask
+
+  task automatic rewind(input int q, input int slot);
+    tnv_qop_t op;
+    op = '0;
+    op.op = QopRewind;
+    op.sq = QidW'(q);
+    op.value = QptrW'(slot);
+    host_op(op);
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    int guard;
+    guard = 0;
+    while ((host_ops.size() > 0 || result_q.size() > 0 || qop_valid ||
+            fetch_valid || expect_reads.size() > 0) && guard < 2000) begin
+      @(posedge clk);
+      guard++;
+    end
+    wait_cycles(4);
+  endtask
+
+  // Release every reservation of every CQ until all SQs are drained
+  task automatic drain_all(input int limit);
+    int guard;
+    bit work;
+    guard = 0;
+    do begin
+      work = 0;
+      for (int c = 0; c < NumCq; c++) begin
+        if (cq_model[c].valid && cq_model[c].reserved > 0) release_cq(c, cq_model[c].reserved);
+      end
+      for (int q = 0; q < NumQ; q++) begin
+        if (sq_model[q].valid && avail(q) > 0) work = 1;
+      end
+      wait_cycles(20);
+      guard += 20;
+    end while ((work || busy_any()) && guard < limit);
+    if (work) fail("SQs still hold work after the drain");
+  endtask
+
+  function automatic bit busy_any();
+    for (int q = 0; q < NumQ; q++) if (busy_ref[q]) return 1;
+    return 0;
+  endfunction
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    host_ops.delete();
+    result_q.delete();
+    result_due.delete();
+    expect_reads.delete();
+    refetch_expect.delete();
+    done_due.delete();
+    reads_held = 0;
+    tags_held = 0;
+    tags_pending = 0;
+    for (int q = 0; q < NumQ; q++) begin
+      sq_model[q]   = '{default: 0};
+      parked_ref[q] = 0;
+      marked_ref[q] = 0;
+      busy_ref[q]   = 0;
+    end
+    for (int c = 0; c < NumCq; c++) begin
+      cq_model[c]   = '{default: 0};
+      holder_ref[c] = -1;
+    end
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // Idle path latencies: SqDoorbell result to FETCH, Fetch result to the read
+  task automatic test_latency();
+    int errors_at_start;
+    int doorbell_at;
+    int fetch_at;
+    int result_at;
+    int read_at;
+    errors_at_start = errors;
+    reset_all();
+    create_cq(0, 16);
+    create_sq(0, 0, 0, 16);
+    wait_idle();
+    ring_sq(0, 1);
+    wait (qres_valid && qres.op == QopSqDoorbell);
+    doorbell_at = cycle;
+    wait (qop_valid);
+    fetch_at = cycle;
+    wait (qres_valid && qres.op == QopFetch);
+    result_at = cycle;
+    wait (fetch_valid);
+    read_at = cycle;
+    $display("tb_arb: SqDoorbell result to FETCH request: %0d cycles", fetch_at - doorbell_at);
+    $display("tb_arb: Fetch result to fetch_valid: %0d cycles", read_at - result_at);
+    if (fetch_at - doorbell_at > 3) fail("pick took more than 3 cycles");
+    if (read_at - result_at > 1) fail("read took more than 1 cycle after the Fetch result");
+    wait_idle();
+    drain_all(2000);
+    finish_test("latency", errors_at_start);
+  endtask
+
+  // A stalled CQ parks only its own SQs
+  task automatic test_parking();
+    int errors_at_start;
+    int fetches_of_a;
+    errors_at_start = errors;
+    reset_all();
+    create_cq(1, 2);
+    create_cq(2, 16);
+    create_sq(1, 1, 0, 16);
+    create_sq(2, 2, 0, 16);
+    create_sq(3, 1, 0, 16);
+    wait_idle();
+    ring_sq(1, 6);
+    ring_sq(3, 3);
+    wait_cycles(60);
+    if (!parked_ref[1] && !parked_ref[3]) fail("no SQ of the full CQ was parked");
+    ring_sq(2, 5);
+    release_cq(2, 0);
+    wait_cycles(60);
+    if (avail(2) != 0) fail("SQ 2 on a CQ with credit was not fetched");
+    if (avail(1) == 0 || avail(3) == 0) fail("SQs of the full CQ were fetched");
+    drain_all(4000);
+    finish_test("parking", errors_at_start);
+  endtask
+
+  // A marked SQ holds its CQ until its pair is fetched
+  task automatic test_pair_hold();
+    int errors_at_start;
+    errors_at_start = errors;
+    reset_all();
+    create_cq(1, 4);
+    create_sq(1, 1, 0, 8);
+    create_sq(2, 1, 0, 8);
+    wait_idle();
+    ring_sq(1, 4);
+    wait_cycles(30);
+    // Compare dropped at the end of the first fetch
+    rewind(1, sq_model[1].head - 1);
+    ring_sq(2, 4);
+    wait_cycles(80);
+    release_cq(1, cq_model[1].reserved);
+    wait_cycles(80);
+    drain_all(4000);
+    finish_test("pair hold", errors_at_start);
+  endtask
+
+  // Refetches go ahead of queued reads, with no queue context operation
+  task automatic test_refetch();
+    int errors_at_start;
+    tnv_fetch_req_t r;
+    errors_at_start = errors;
+    reset_all();
+    create_cq(0, 64);
+    for (int q = 1; q <= 6; q++) create_sq(q, 0, 0, 64);
+    wait_idle();
+    fetch_ready_pct = 0;
+    for (int q = 1; q <= 6; q++) ring_sq(q, 8);
+    wait_cycles(60);
+    r = '0;
+    r.addr = 64'hABC0_0040;
+    r.count = 4'd1;
+    r.sq = QidW'(5);
+    r.slot = QptrW'(1);
+    refetch_expect.push_back(r);
+    @(negedge clk);
+    refetch_taken = 0;
+    refetch_valid = 1'b1;
+    refetch_req = r;
+    fetch_ready_pct = 100;
+    wait (refetch_taken);
+    @(negedge clk);
+    refetch_valid = 1'b0;
+    wait_cycles(40);
+    if (refetch_expect.size() != 0) fail("refetch was not issued");
+    drain_all(4000);
+    finish_test("refetch", errors_at_start);
+  endtask
+
+  // A controller reset stops fetch and drops the function's SQs
+  task automatic test_reset();
+    int errors_at_start;
+    errors_at_start = errors;
+    reset_all();
+    create_cq(0, 64);
+    create_sq(0, 0, 0, 16);
+    create_sq(1, 0, 0, 16);
+    wait_idle();
+    @(negedge clk);
+    ctrl_reset[0] = 1'b1;
+    @(negedge clk);
+    ctrl_reset[0] = 1'b0;
+    ring_sq(1, 4);
+    wait_cycles(50);
+    if (avail(1) != 4) fail("FETCH after the controller reset");
+    @(negedge clk);
+    fn_ctl[0].rdy = 1'b0;
+    wait_cycles(5);
+    @(negedge clk);
+    fn_ctl[0].rdy = 1'b1;
+    create_sq(1, 0, 0, 16);
+    wait_idle();
+    ring_sq(1, 3);
+    wait_cycles(50);
+    if (avail(1) != 0) fail("SQ created after the reset was not fetched");
+    drain_all(4000);
+    finish_test("controller reset", errors_at_start);
+  endtask
+
+  // Random traffic over many SQs and CQs with backpressure
+  task automatic test_random(input int rounds);
+    int errors_at_start;
+    errors_at_start = errors;
+    reset_all();
+    qop_ready_pct   = 70;
+    fetch_ready_pct = 60;
+    for (int c = 0; c < NumCq; c++) create_cq(c, (c == 0) ? 32 : 2 + 3 * c);
+    for (int q = 0; q < 24; q++) create_sq(q, q % NumCq, $urandom_range(3), 8 + 4 * (q % 5));
+    wait_idle();
+    for (int i = 0; i < rounds; i++) begin
+      int q;
+      int c;
+      q = $urandom_range(23);
+      c = $urandom_range(NumCq - 1);
+      if ((avail(q) + 1) < sq_model[q].size - 1 && $urandom_range(3) != 0)
+        ring_sq(q, $urandom_range(min2(5, sq_model[q].size - 2 - avail(q)), 1));
+      if (cq_model[c].reserved > 0 && $urandom_range(2) == 0)
+        release_cq(c, $urandom_range(cq_model[c].reserved, 1));
+      if (!busy_ref[q] && !marked_ref[q] && sq_model[q].head != sq_model[q].tail && $urandom_range(
+              15
+          ) == 0)
+        rewind(q, (sq_model[q].head + sq_model[q].size - 1) % sq_model[q].size);
+      wait_cycles($urandom_range(6));
+    end
+    qop_ready_pct   = 100;
+    fetch_ready_pct = 100;
+    drain_all(20000);
+    wait_idle();
+    $display("tb_arb: random: %0d reads, %0d CQ full, %0d pair fetches, %0d wrap splits",
+             reads_seen, full_seen, pairs_seen, splits_seen);
+    if (reads_seen == 0 || full_seen == 0 || pairs_seen == 0)
+      fail("random test missed reads, full CQs or pair fetches");
+    finish_test("random", errors_at_start);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    ctrl_reset = '0;
+    refetch_valid = 1'b0;
+    refetch_req = '0;
+    for (int f = 0; f < Cfg.num_fn; f++) begin
+      fn_ctl[f] = '0;
+      fn_ctl[f].en = 1'b1;
+      fn_ctl[f].rdy = 1'b1;
+      arb_weights[f] = '0;
+      arb_weights[f].ab = 3'd3;
+    end
+    test_latency();
+    test_parking();
+    test_pair_hold();
+    test_refetch();
+    test_reset();
+    test_random(3000);
+    $display("tb_arb: %0d passed, %0d failed", passed, failed);
+    if (failed != 0 || errors != 0) $fatal(1, "tb_arb: failures");
+    $finish;
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("tb_arb: %0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "tb_arb: watchdog expired at cycle %0d", cycle);
+  end
+
+endmodule
