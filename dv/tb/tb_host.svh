@@ -69,6 +69,7 @@ class tb_host;
   bit [31:0] msix_data[int];
   int unsigned msix_count[int];
   int msix_region[int];
+  int unsigned vec_pending[int];
 
   // latest entries of interest
   tnv_pkg::tnv_cqe_t last_entry;
@@ -180,6 +181,7 @@ class tb_host;
   endfunction
 
   function void forget_all();
+    vec_pending.delete();
     foreach (outstanding[k]) release_cmd(outstanding[k]);
     outstanding.delete();
     foreach (sqs[q]) regions.remove(sqs[q].region);
@@ -281,7 +283,8 @@ class tb_host;
       @(posedge vif.clk);
       if (now() - t0 > knobs.stall_cycles) begin
         fail($sformatf("SQ %0d never frees a slot", sqid));
-        return;
+        stop_now = 1;
+        wait (0);
       end
     end
     c.sqid = sqid;
@@ -380,8 +383,11 @@ class tb_host;
                 $sformatf("%s: completion entry written with %0d of its host transactions unanswered",
                           outstanding[key].describe(), open_xfers[outstanding[key].serial]));
         cqs[r.owner].entries++;
-        // only vectors the host has programmed and unmasked send messages
-        if (msix_data.exists(cqs[r.owner].vec)) cqs[r.owner].entries_since_msi++;
+        // every entry on a programmed, unmasked vector sends its own message
+        if (cqs[r.owner].ien && msix_data.exists(cqs[r.owner].vec)) begin
+          cqs[r.owner].entries_since_msi++;
+          vec_pending[cqs[r.owner].vec]++;
+        end
       end else if (r.kind == RegionMsix && line_addr + i == r.base) begin
         on_msix(r.index, data[8*i+:32], strb[i+:4]);
       end
@@ -389,17 +395,18 @@ class tb_host;
   endfunction
 
   function void on_msix(int vec, bit [31:0] data, bit [3:0] strb);
-    int unsigned pending = 0;
     msix_count[vec]++;
     check(strb == 4'hF && data == msix_data[vec],
           $sformatf("MSI-X vector %0d message %08h strobes %b", vec, data, strb));
+    check(vec_pending.exists(vec) && vec_pending[vec] != 0,
+          $sformatf("MSI-X vector %0d message with no completion entry waiting for one", vec));
+    if (vec_pending.exists(vec) && vec_pending[vec] != 0) vec_pending[vec]--;
     foreach (cqs[q]) begin
-      if (cqs[q].vec == vec && cqs[q].ien) begin
-        pending += cqs[q].entries_since_msi;
-        cqs[q].entries_since_msi = 0;
+      if (cqs[q].vec == vec && cqs[q].ien && cqs[q].entries_since_msi != 0) begin
+        cqs[q].entries_since_msi--;
+        break;
       end
     end
-    check(pending != 0, $sformatf("MSI-X vector %0d without a new completion entry before it", vec));
   endfunction
 
   function tb_cmd find_ffff(tb_sq_state s);
@@ -565,16 +572,16 @@ class tb_host;
           note($sformatf("  outstanding %s", outstanding[k].describe()));
           if (errors_shown++ > 60) break;
         end
-        return;
+        stop_now = 1;
+        wait (0);
       end
     end
   endtask
 
   // Every entry on an interrupting CQ is followed by a message
   function void check_interrupts();
-    foreach (cqs[q]) begin
-      if (cqs[q].ien && cqs[q].entries_since_msi != 0)
-        fail($sformatf("CQ %0d: %0d entries with no MSI-X message after them", q, cqs[q].entries_since_msi));
+    foreach (vec_pending[v]) begin
+      if (vec_pending[v] != 0) fail($sformatf("vector %0d: %0d completion entries with no MSI-X message", v, vec_pending[v]));
     end
   endfunction
 endclass
