@@ -72,15 +72,6 @@ module tnv_arb
   localparam logic [1:0] PrioUrgent = 2'd0;
 
   typedef struct packed {
-    logic [HaddrW-1:0] addr;
-    logic [3:0] count;
-    logic [QidW-1:0] sq;
-    logic [QptrW-1:0] slot;
-    logic [FnW-1:0] fn;
-    logic split;
-  } read_t;
-
-  typedef struct packed {
     logic [LocalW-1:0] local_index;
     logic [FnW-1:0] fn;
     logic marked;
@@ -369,8 +360,8 @@ module tnv_arb
   logic pick_refill;
   logic [ReadsW-1:0] reads_used;
   logic [InflightW-1:0] fetch_inflight;
-  logic [FifoCountW-1:0] fifo_count;
   logic refetch_take;
+  logic [FifoCountW-1:0] fifo_count;
   logic reads_ok;
   logic fifo_ok;
   logic qop_free;
@@ -727,78 +718,35 @@ module tnv_arb
   // SQE reads to tnv_dma
   // ---------------------------------------------------------------------------
 
-  read_t res_read;
-  read_t fifo_head;
-  logic  fifo_in_ready;
-  logic  fifo_out_valid;
-  logic  fifo_push;
-  logic  fifo_pop;
-  logic  out_second;
-  logic  out_free;
-  logic  out_bypass;
-  read_t out_next;
+  tnv_fetch_req_t res_read;
 
   assign res_read = '{
           addr: qres.addr,
           count: 4'(qres.count),
           sq: qres.sq,
           slot: qres.slot,
-          fn: qres.fn,
-          split: qres.wrap_split
+          fn: qres.fn
       };
 
-  assign out_free = !fetch_valid || (fetch_ready && !out_second);
-  assign refetch_ready = out_free && (reads_used < ReadsW'(FetchReads));
-  assign refetch_take = refetch_valid && refetch_ready;
-  assign fifo_pop = out_free && !refetch_take && fifo_out_valid;
-  assign out_bypass = out_free && !refetch_take && !fifo_out_valid && res_got;
-  assign fifo_push = res_got && !out_bypass;
-  assign out_next = fifo_out_valid ? fifo_head : res_read;
-
-  tnv_fifo #(
-      .data_t(read_t),
-      .Depth (FifoDepth)
+  tnv_arb_reads #(
+      .FifoDepth(FifoDepth)
   ) u_reads (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(1'b0),
-      .in_valid(fifo_push),
-      .in_ready(fifo_in_ready),
-      .in_data(res_read),
-      .out_valid(fifo_out_valid),
-      .out_ready(fifo_pop),
-      .out_data(fifo_head),
-      .count(fifo_count)
+      .result_valid(res_got),
+      .result_read(res_read),
+      .result_split(qres.wrap_split),
+      .room(reads_used < ReadsW'(FetchReads)),
+      .refetch_valid(refetch_valid),
+      .refetch_ready(refetch_ready),
+      .refetch_req(refetch_req),
+      .fetch_valid(fetch_valid),
+      .fetch_ready(fetch_ready),
+      .fetch_req(fetch_req),
+      .queued(fifo_count)
   );
 
-  // A wrap split goes out as slot size-1, then slot 0 at the queue base
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_valid <= 1'b0;
-      fetch_req   <= '0;
-      out_second  <= 1'b0;
-    end else if (fetch_valid && fetch_ready && out_second) begin
-      fetch_req.addr <= fetch_req.addr - HaddrW'({fetch_req.slot, 6'b0});
-      fetch_req.slot <= '0;
-      out_second <= 1'b0;
-    end else if (out_free) begin
-      if (refetch_take) begin
-        fetch_valid <= 1'b1;
-        fetch_req   <= refetch_req;
-        out_second  <= 1'b0;
-      end else if (fifo_out_valid || res_got) begin
-        fetch_valid <= 1'b1;
-        fetch_req.addr <= out_next.addr;
-        fetch_req.count <= out_next.split ? 4'd1 : out_next.count;
-        fetch_req.sq <= out_next.sq;
-        fetch_req.slot <= out_next.slot;
-        fetch_req.fn <= out_next.fn;
-        out_second <= out_next.split;
-      end else begin
-        fetch_valid <= 1'b0;
-      end
-    end
-  end
+  assign refetch_take = refetch_valid && refetch_ready;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -826,17 +774,10 @@ module tnv_arb
   a_fetch_result_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
       res_fetch |-> qres.count <= QcntW'(res_limit) && qres.count <= QcntW'(FetchMax));
-  a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_in_ready);
   a_qop_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       qop_valid && !qop_ready |=> qop_valid && $stable(
       qop
-  ));
-  a_fetch_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_valid && !fetch_ready |=> fetch_valid && $stable(
-      fetch_req
   ));
   a_fetch_count :
   assert property (@(posedge clk) disable iff (!rst_n)

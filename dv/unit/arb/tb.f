@@ -1,4 +1,5 @@
 -f rtl/tnv_common.f
 rtl/arb/tnv_arb_min.sv
+rtl/arb/tnv_arb_reads.sv
 rtl/arb/tnv_arb.sv
 dv/unit/arb/tb_arb.sv
