@@ -274,6 +274,8 @@ module tb_dma;
   endtask
 
   task automatic finish_test(input string name, input int unsigned errors_before);
+    errors += u_rd_host.protocol_errors;
+    u_rd_host.protocol_errors = 0;
     if (errors == errors_before) begin
       passed++;
       $display("tb_dma: %s passed", name);

@@ -19,6 +19,12 @@ module tb_dma_buffer
   logic [7:0] bmem[logic [39:0]];
   bit open_region[logic [39:0]];
   longint unsigned cycle;
+  int unsigned protocol_errors;
+
+  function automatic void fail(input string what);
+    protocol_errors++;
+    $error("%s", what);
+  endfunction
   int unsigned stray_writes;
   logic [1:0] burst_status;
 
@@ -64,8 +70,8 @@ module tb_dma_buffer
       if (req.ar_valid && rsp.ar_ready) begin
         buffer_burst_t b;
         if (req.ar.addr[5:0] != 0 || req.ar.size != 3'd6 || req.ar.burst != AxiBurstIncr)
-          $error("buffer: bad AR");
-        if (int'(req.ar.addr[11:6]) + int'(req.ar.len) > 63) $error("buffer: AR crosses 4 KiB");
+          fail("buffer: bad AR");
+        if (int'(req.ar.addr[11:6]) + int'(req.ar.len) > 63) fail("buffer: AR crosses 4 KiB");
         b.addr  = req.ar.addr;
         b.beats = int'(req.ar.len) + 1;
         b.sent  = 0;
@@ -94,8 +100,8 @@ module tb_dma_buffer
       if (req.aw_valid && rsp.aw_ready) begin
         buffer_burst_t b;
         if (req.aw.addr[5:0] != 0 || req.aw.size != 3'd6 || req.aw.burst != AxiBurstIncr)
-          $error("buffer: bad AW");
-        if (int'(req.aw.addr[11:6]) + int'(req.aw.len) > 63) $error("buffer: AW crosses 4 KiB");
+          fail("buffer: bad AW");
+        if (int'(req.aw.addr[11:6]) + int'(req.aw.len) > 63) fail("buffer: AW crosses 4 KiB");
         b.addr  = req.aw.addr;
         b.beats = int'(req.aw.len) + 1;
         b.sent  = 0;
@@ -105,7 +111,7 @@ module tb_dma_buffer
 
       if (req.w_valid && rsp.w_ready) begin
         if (writes.size() == 0) begin
-          $error("buffer: W without AW");
+          fail("buffer: W without AW");
         end else begin
           logic [39:0] line;
           line = writes[0].addr + 40'(64 * writes[0].sent);
@@ -118,7 +124,7 @@ module tb_dma_buffer
           if (req.w.strb != 0 && buffer_write_resp(line) != AxiRespOkay)
             burst_status = AxiRespDecerr;
           writes[0].sent++;
-          if (req.w.last != (writes[0].sent == writes[0].beats)) $error("buffer: WLAST mismatch");
+          if (req.w.last != (writes[0].sent == writes[0].beats)) fail("buffer: WLAST mismatch");
           if (writes[0].sent == writes[0].beats) begin
             bdue.push_back(cycle + 4 + $urandom % 10);
             bresp.push_back(burst_status);

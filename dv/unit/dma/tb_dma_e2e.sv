@@ -678,6 +678,9 @@ module tb_dma_e2e
   endtask
 
   task automatic finish_test(input string name, input int unsigned errors_before);
+    errors += u_host.protocol_errors + u_buffer.protocol_errors;
+    u_host.protocol_errors   = 0;
+    u_buffer.protocol_errors = 0;
     if (errors == errors_before) begin
       passed++;
       $display("tb_dma: %s passed", name);

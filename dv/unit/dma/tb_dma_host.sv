@@ -18,6 +18,12 @@ module tb_dma_host
   logic [7:0] wmem[logic [63:0]];
   bit busy_id[128];
   longint unsigned cycle;
+  int unsigned protocol_errors;
+
+  function automatic void fail(input string what);
+    protocol_errors++;
+    $error("%s", what);
+  endfunction
   int unsigned ar_count;
   int unsigned aw_count;
   int unsigned r_beats;
@@ -62,11 +68,11 @@ module tb_dma_host
       // AR accept
       if (req.ar_valid && rsp.ar_ready) begin
         read_t r;
-        if (busy_id[req.ar.id]) $error("host: read ID %0d reused while in flight", req.ar.id);
-        if (req.ar.size != 3'd6 || req.ar.burst != AxiBurstIncr)
-          $error("host: bad AR size or burst");
-        if (req.ar.cache != 4'b0011 || req.ar.prot != 3'b010) $error("host: bad AR cache or prot");
-        if ((req.ar.addr[8:6] + req.ar.len) > 7) $error("host: AR crosses 512 bytes");
+        if (busy_id[req.ar.id])
+          fail($sformatf("host: read ID %0d reused while in flight", req.ar.id));
+        if (req.ar.size != 3'd6 || req.ar.burst != AxiBurstIncr) fail("host: bad AR size or burst");
+        if (req.ar.cache != 4'b0011 || req.ar.prot != 3'b010) fail("host: bad AR cache or prot");
+        if ((req.ar.addr[8:6] + req.ar.len) > 7) fail("host: AR crosses 512 bytes");
         busy_id[req.ar.id] = 1'b1;
         id_seen[req.ar.id] = 1'b1;
         r.id = req.ar.id;
@@ -103,15 +109,14 @@ module tb_dma_host
           end
         end
       end
-      if (rsp.r_valid && !req.r_ready) $error("host: rready low");
+      if (rsp.r_valid && !req.r_ready) fail("host: rready low");
 
       // AW and W in order on one ID
       if (req.aw_valid && rsp.aw_ready) begin
         write_t w;
-        if (req.aw.id != 0) $error("host: write ID %0d", req.aw.id);
-        if (req.aw.size != 3'd6 || req.aw.burst != AxiBurstIncr)
-          $error("host: bad AW size or burst");
-        if (int'(req.aw.addr[11:6]) + int'(req.aw.len) > 63) $error("host: AW crosses 4 KiB");
+        if (req.aw.id != 0) fail($sformatf("host: write ID %0d", req.aw.id));
+        if (req.aw.size != 3'd6 || req.aw.burst != AxiBurstIncr) fail("host: bad AW size or burst");
+        if (int'(req.aw.addr[11:6]) + int'(req.aw.len) > 63) fail("host: AW crosses 4 KiB");
         w.addr  = {req.aw.addr[63:6], 6'b0};
         w.beats = int'(req.aw.len) + 1;
         w.taken = 0;
@@ -122,14 +127,14 @@ module tb_dma_host
 
       if (req.w_valid && rsp.w_ready) begin
         if (writes.size() == 0) begin
-          $error("host: W ahead of its AW");
+          fail("host: W ahead of its AW");
         end else begin
           logic [63:0] line;
           line = writes[0].addr + 64'(64 * writes[0].taken);
           for (int i = 0; i < 64; i++) if (req.w.strb[i]) wmem[line+64'(i)] = req.w.data[8*i+:8];
           if (req.w.strb != 0 && write_resp(line) != AxiRespOkay) write_status = write_resp(line);
           writes[0].taken++;
-          if (req.w.last != (writes[0].taken == writes[0].beats)) $error("host: WLAST mismatch");
+          if (req.w.last != (writes[0].taken == writes[0].beats)) fail("host: WLAST mismatch");
           if (writes[0].taken == writes[0].beats) begin
             bresp_t b;
             b.resp = write_status;
