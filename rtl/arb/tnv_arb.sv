@@ -468,11 +468,16 @@ module tnv_arb
 
   // Rewind and removal results name only the SQ, so its CQ comes from the flop copy
   // Reads of the result's own SQ use the decoded hit, since sq may lie past the array
+  logic [QidW-1:0][QPad-1:0] sq_cq_bits;
+
   always_comb begin
-    res_sq_cq = '0;
-    for (int unsigned i = 0; i < QPad; i++) begin
-      if (res_sq_hit[i]) res_sq_cq = res_sq_cq | sq_cq[i];
+    for (int unsigned b = 0; b < QidW; b++) begin
+      for (int unsigned i = 0; i < QPad; i++) sq_cq_bits[b][i] = sq_cq[i][b];
     end
+  end
+
+  for (genvar b = 0; b < QidW; b++) begin : g_res_cq
+    assign res_sq_cq[b] = |(sq_cq_bits[b] & res_sq_hit);
   end
 
   assign res_cq = (res_rewind || res_remove) ? res_sq_cq : qres.cq;
@@ -483,6 +488,11 @@ module tnv_arb
   always_comb begin
     for (int unsigned i = 0; i < QPad; i++) begin
       res_sq_hit[i] = qres_valid && (qres.sq == QidW'(i)) && (i < NumQ);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < QPad; i++) begin
       res_cq_match[i] = (sq_cq[i] == res_cq) && sq_valid[i];
       res_class_match[i] = (sq_fn[i] == qres.fn) && (sq_prio[i] == qres.prio) && !sq_admin[i];
     end
