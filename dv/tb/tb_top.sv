@@ -91,6 +91,7 @@ module tb_top;
     be = new(buf_mem);
     host = new(host_mem, regions, model);
     default_namespaces();
+    host.verbose = $test$plusargs("verbose");
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     trace = $test$plusargs("trace");
     void'($value$plusargs("host_latency=%d", knobs.host_latency));
