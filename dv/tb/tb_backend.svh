@@ -72,6 +72,8 @@ class tb_backend;
   // faults to inject
   int repeat_done;
   int repeat_grant;
+  int grant_on_flush;
+  int misaligned_grant;
 
   function new(tb_sparse_mem bufmem);
     this.bufmem = bufmem;
@@ -202,6 +204,15 @@ class tb_backend;
     if (s.opc == tnv_pkg::OpcFlush) begin
       t.media_bytes = 0;
       schedule(JobDone, t.tag, now() + delay());
+      if (grant_on_flush > 0) begin
+        tnv_pkg::tnv_be_rsp_t r = '0;
+        grant_on_flush--;
+        r.kind = tnv_pkg::BeGrant;
+        r.tag = t.tag;
+        r.payload.grant.buf_addr = t.buf_addr;
+        r.payload.grant.xfer_len = 4096;
+        outq.push_back(r);
+      end
       return;
     end
     if (!be_store.exists(s.nsid)) begin
@@ -286,6 +297,13 @@ class tb_backend;
     r.tag = t.tag;
     r.payload.grant.buf_addr = t.buf_addr;
     r.payload.grant.xfer_len = t.len;
+    if (misaligned_grant > 0) begin
+      // the faulty grant is dropped by the block, so the good one follows it
+      tnv_pkg::tnv_be_rsp_t bad = r;
+      misaligned_grant--;
+      bad.payload.grant.buf_addr = t.buf_addr + 8;
+      outq.push_back(bad);
+    end
     outq.push_back(r);
     t.state = TagGranted;
     if (repeat_grant > 0) begin

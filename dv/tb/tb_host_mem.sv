@@ -127,10 +127,9 @@ module tb_host_mem
     check(regions.write_ok(line, strb),
           $sformatf("host write outside every described buffer: line %h strobes %h", line, strb));
     if (trace) note($sformatf("host W line %h strb %h last %0d", line, strb, wb.last));
-    if (w.resp == AxiRespOkay) begin
-      host_mem.write_line(line, wb.data, strb);
-      host.on_write(line, wb.data, strb);
-    end
+    // data with an error response may still land, as posted writes would
+    host_mem.write_line(line, wb.data, strb);
+    host.on_write(line, wb.data, strb);
     w.taken++;
     if (w.taken == w.beats) begin
       b_due.push_back(now() + knobs.host_bvalid_delay);

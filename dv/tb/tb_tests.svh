@@ -114,6 +114,8 @@ class tb_tests;
       "err_sqe_fetch": t_err_sqe_fetch();
       "bad_doorbells": t_bad_doorbells();
       "be_tag_fault": t_be_tag_fault();
+      "err_cqe_write": t_err_cqe_write();
+      "queue_entry_sizes": t_queue_entry_sizes();
       "media_error": t_media_error();
       "reset_traffic": t_reset_traffic();
       "fused_basic": t_fused_basic();
@@ -879,9 +881,58 @@ class tb_tests;
     be.inject_unknown(tnv_pkg::BeDone, 999);
     be.repeat_grant = 1;
     for (int i = 0; i < 10; i++) host.submit(tb_build::read(2, 10 * i, 2), 1 + i % 2);
+    host.wait_idle();
+    // a GRANT for a Flush, a misaligned GRANT and an unknown kind; each command still completes once
+    be.grant_on_flush = 1;
+    host.submit(tb_build::flush(1), 1);
+    be.misaligned_grant = 1;
+    host.submit(tb_build::read(1, 300, 1), 2);
+    begin
+      tnv_pkg::tnv_be_rsp_t r = '0;
+      r.kind = tnv_pkg::tnv_be_rsp_kind_e'(4'hC);
+      be.outq.push_back(r);
+    end
+    for (int i = 0; i < 6; i++) host.submit(tb_build::write(2, 100 + 10 * i, 2), 1 + i % 2);
     finish_checks();
     host.rd(RegCsts, v);
     check(v == 32'h3, $sformatf("CSTS %08h at the end, expected RDY and CFS", v));
+  endtask
+
+  // An error response to a completion entry write sets CSTS.CFS; the entry counts as written
+  task t_err_cqe_write();
+    bit [31:0] v;
+    tb_cmd c;
+    start();
+    io_queues(2, 16, 16);
+    c = tb_build::read(1, 20, 1);
+    add_error(1, 0, host.cqs[1].base, host.cqs[1].base + 16 * host.cqs[1].size, 1, tnv_pkg::AxiRespSlverr);
+    host.submit(c, 1);
+    host.wait_cmd(c);
+    wait_cycles(200);
+    host.rd(RegCsts, v);
+    check(v == 32'h3, $sformatf("CSTS %08h after an error on a completion entry write, expected RDY and CFS", v));
+    for (int i = 0; i < 8; i++) host.submit(tb_build::read(1, 30 + i, 1), 1 + i % 2);
+    finish_checks();
+  endtask
+
+  // CC.IOCQES and CC.IOSQES are checked when an I/O queue is created
+  task t_queue_entry_sizes();
+    tb_cmd c;
+    start();
+    host.wr(RegCc, 32'h0056_0001);
+    c = tb_build::create_cq(1, 8, 1, 1);
+    c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScInvalidField);
+    admin(c);
+    host.wr(RegCc, 32'h0046_0001);
+    create_cq(1, 8, 1, 1, c);
+    host.wr(RegCc, 32'h0045_0001);
+    c = tb_build::create_sq(1, 8, 1);
+    c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScInvalidField);
+    admin(c);
+    host.wr(RegCc, 32'h0046_0001);
+    create_sq(1, 8, 1, c);
+    for (int i = 0; i < 4; i++) host.submit(tb_build::read(1, 40 + i, 1), 1);
+    finish_checks();
   endtask
 
   task t_media_error();
