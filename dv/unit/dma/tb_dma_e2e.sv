@@ -452,7 +452,7 @@ module tb_dma_e2e
         cursor = {s.addr[63:12] + 52'(1 + $urandom % 3), 12'b0};
       end else begin
         s.addr = cursor + 64'($urandom % 200);
-        s.len = 1 + $urandom % 2500;
+        s.len = ($urandom % 20 == 0) ? 0 : 1 + $urandom % 2500;
         s.bucket = (dir == DirH2B) ? ($urandom % 10 == 0) : ($urandom % 5 == 0);
         cursor = s.addr + 64'(s.len) + 64'($urandom % 300);
       end
