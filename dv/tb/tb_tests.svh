@@ -87,7 +87,7 @@ class tb_tests;
     longint unsigned lba = base_lba + $urandom_range(0, span - nlb);
     int unsigned offset = 4 * $urandom_range(0, 1023);
     if ($urandom_range(0, 3) == 0) offset = 0;
-    if ($urandom_range(0, 1)) return tb_build::read(nsid, lba, nlb, offset);
+    if ($urandom_range(0, 99) < knobs.read_pct) return tb_build::read(nsid, lba, nlb, offset);
     return tb_build::write(nsid, lba, nlb, offset);
   endfunction
 

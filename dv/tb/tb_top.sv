@@ -98,6 +98,8 @@ module tb_top;
     void'($value$plusargs("be_latency=%d", knobs.be_latency));
     void'($value$plusargs("stall_cycles=%d", knobs.stall_cycles));
     void'($value$plusargs("max_cycles=%d", knobs.max_cycles));
+    void'($value$plusargs("read_pct=%d", knobs.read_pct));
+    if ($test$plusargs("quiet")) knobs.quiet();
   end
 
   // Reset at start and on request

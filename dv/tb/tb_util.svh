@@ -54,6 +54,9 @@ class tb_knobs;
   int unsigned be_jitter = 100;
   int unsigned be_ready_pct = 90;
 
+  // share of Reads in random traffic, in percent
+  int unsigned read_pct = 50;
+
   // register port
   int unsigned axil_gap_max = 2;
 
