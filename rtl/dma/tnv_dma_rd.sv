@@ -50,7 +50,7 @@ module tnv_dma_rd
     logic [CtxW-1:0] ctx;
     logic [SrcW-1:0] src;
     logic [OffW-1:0] off;
-    logic [CountW-1:0] bytes;
+    logic [5:0] last_lane;
     logic req_first;
     logic req_last;
   } info_t;
@@ -76,6 +76,7 @@ module tnv_dma_rd
   logic [CountW-1:0] piece_bytes[NumSrc];
   logic [NumSrc-1:0] piece_last;
   logic [BeatW-1:0] piece_last_beat[NumSrc];
+  logic [5:0] piece_last_lane[NumSrc];
 
   logic [NumSrc-1:0] eligible;
   logic [NumSrc-1:0] grant;
@@ -108,9 +109,7 @@ module tnv_dma_rd
   for (genvar s = 0; s < NumSrc; s++) begin : g_split
     logic [OffW-1:0] off;
     logic [CountW-1:0] room;
-    /* verilator lint_off UNUSEDSIGNAL */  // only the line bits of the end offset matter
     logic [OffW-1:0] end_off;
-    /* verilator lint_on UNUSEDSIGNAL */
     logic taken;
 
     assign off = split_addr[s][OffW-1:0];
@@ -119,6 +118,7 @@ module tnv_dma_rd
     assign piece_bytes[s] = piece_last[s] ? split_rem[s][CountW-1:0] : room;
     assign end_off = OffW'(CountW'(off) + piece_bytes[s] - 1'b1);
     assign piece_last_beat[s] = end_off[OffW-1:6] - off[OffW-1:6];
+    assign piece_last_lane[s] = end_off[5:0];
     assign taken = alloc && grant[s];
     assign req_ready[s] = !split_active[s];
     assign idle[s] = !split_active[s];
@@ -174,14 +174,41 @@ module tnv_dma_rd
       .grant_valid(grant_valid)
   );
 
-  // Lowest free ID
+  // Next free ID, picked a cycle ahead
+  // The candidate for the next cycle is found among the IDs free now, leaving
+  // out the one that may be taken this cycle, so the search stays off the
+  // allocation path. An ID freed this cycle is seen one cycle later.
+  logic [NumId-1:0] free_but_taken;
+  logic [IdW-1:0] first_free;
+  logic [IdW-1:0] other_free;
+  logic first_found;
+  logic other_found;
+
+  assign free_but_taken = id_free & ~(NumId'(1) << free_id);
+
   always_comb begin
-    free_id = '0;
+    first_free = '0;
+    other_free = '0;
     for (int i = NumId - 1; i >= 0; i--) begin
-      if (id_free[i]) free_id = IdW'(i);
+      if (id_free[i]) first_free = IdW'(i);
+      if (free_but_taken[i]) other_free = IdW'(i);
     end
   end
-  assign any_free = (id_free != '0);
+  assign first_found = (id_free != '0);
+  assign other_found = (free_but_taken != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_id  <= '0;
+      any_free <= 1'b0;
+    end else if (alloc) begin
+      free_id  <= other_free;
+      any_free <= other_found;
+    end else begin
+      free_id  <= first_free;
+      any_free <= first_found;
+    end
+  end
 
   assign ar_slot_free = !ar_valid_q || host_rsp.ar_ready;
   assign alloc = grant_valid && ar_slot_free && order_in_ready;
@@ -200,7 +227,7 @@ module tnv_dma_rd
           ctx: split_ctx[grant_idx],
           src: grant_idx,
           off: split_addr[grant_idx][OffW-1:0],
-          bytes: piece_bytes[grant_idx],
+          last_lane: piece_last_lane[grant_idx],
           req_first: split_first[grant_idx],
           req_last: piece_last[grant_idx]
       };
@@ -368,37 +395,31 @@ module tnv_dma_rd
 
   // Beat fields from the piece record
   logic [BeatW-1:0] rd_beat_q;
-  logic [BeatW-1:0] rd_last_beat_q;
+  logic rd_first_q;
+  logic rd_last_q;
   logic rd_gated_q;
-  logic [OffW:0] line_start;
-  logic [OffW:0] line_end;
-  logic [OffW:0] piece_end;
-  logic [OffW:0] beat_start;
-  logic [OffW:0] beat_end;
+  logic [6:0] lane_end;
   tnv_hrd_beat_t rd_out;
   tnv_hrd_beat_t spare_out;
   logic [SrcW-1:0] spare_src;
 
   always_ff @(posedge clk) begin
     if (drain_issue) begin
-      rd_beat_q <= drain_beat;
-      rd_last_beat_q <= order_head.last_beat;
+      rd_beat_q  <= drain_beat;
+      rd_first_q <= (drain_beat == '0);
+      rd_last_q  <= (drain_beat == order_head.last_beat);
       rd_gated_q <= order_head.gated;
     end
   end
 
   always_comb begin
-    line_start = {1'b0, info_q.off[OffW-1:6] + rd_beat_q, 6'b0};
-    line_end = line_start + (OffW + 1)'(64);
-    piece_end = (OffW + 1)'(info_q.off) + (OffW + 1)'(info_q.bytes);
-    beat_start = (rd_beat_q == '0) ? (OffW + 1)'(info_q.off) : line_start;
-    beat_end = (piece_end < line_end) ? piece_end : line_end;
+    lane_end = rd_last_q ? 7'(info_q.last_lane) + 1'b1 : 7'd64;
     rd_out.ctx = info_q.ctx;
     rd_out.data = rob_rdata;
-    rd_out.first_byte = beat_start[5:0];
-    rd_out.byte_count = 7'(beat_end - beat_start);
-    rd_out.first = info_q.req_first && (rd_beat_q == '0);
-    rd_out.last = info_q.req_last && (rd_beat_q == rd_last_beat_q);
+    rd_out.first_byte = rd_first_q ? info_q.off[5:0] : 6'd0;
+    rd_out.byte_count = lane_end - 7'(rd_out.first_byte);
+    rd_out.first = info_q.req_first && rd_first_q;
+    rd_out.last = info_q.req_last && rd_last_q;
     rd_out.err = rd_gated_q || err_rdata;
     if (info_q.src == SrcFetch) begin
       rd_out.ctx[QptrW-1:0] = info_q.ctx[QptrW-1:0] + QptrW'(rd_beat_q);
