@@ -106,6 +106,7 @@ class tb_tests;
       "flush_wz_dsm": t_flush_wz_dsm();
       "io_checks": t_io_checks();
       "multi_queue": t_multi_queue();
+      "concurrent_reads": t_concurrent_reads();
       "shared_cq": t_shared_cq();
       "cq_stall": t_cq_stall();
       "small_queues": t_small_queues();
@@ -600,6 +601,14 @@ class tb_tests;
       longint unsigned t;
       if (host.sqs.exists(s)) host.ring(s, t);
     end
+  endtask
+
+  // Many multi-page Reads granted at once, from two SQs, a doorbell for each
+  task t_concurrent_reads();
+    start();
+    io_queues(2, 64, 64);
+    for (int i = 0; i < 60; i++) host.submit(tb_build::read(1, 3000 + 16 * i, 4), 1 + i % 2);
+    finish_checks();
   endtask
 
   task t_multi_queue();
