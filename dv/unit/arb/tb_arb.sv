@@ -661,6 +661,34 @@ module tb_arb;
     finish_test("pair hold", errors_at_start);
   endtask
 
+  // Credit given back by REWIND wakes parked SQs, since no CQ doorbell may follow
+  task automatic test_rewind_wake();
+    int errors_at_start;
+    errors_at_start = errors;
+    reset_all();
+    create_cq(1, 3);
+    create_sq(1, 1, 0, 8);
+    create_sq(2, 1, 0, 8);
+    wait_idle();
+    ring_sq(1, 1);
+    wait_cycles(20);
+    ring_sq(2, 1);
+    wait_cycles(20);
+    ring_sq(1, 1);
+    ring_sq(2, 1);
+    wait_cycles(30);
+    if (!parked_ref[1] || !parked_ref[2]) fail("SQs not parked on the full CQ");
+    rewind(1, 0);
+    rewind(2, 0);
+    wait_cycles(40);
+    if (avail(1) != 0) fail("marked SQ not fetched after the REWIND credit");
+    release_cq(1, cq_model[1].reserved);
+    wait_cycles(40);
+    if (avail(2) != 0) fail("second marked SQ not fetched after the CQ doorbell");
+    drain_all(4000);
+    finish_test("rewind wake", errors_at_start);
+  endtask
+
   // Refetches go ahead of queued reads, with no queue context operation
   task automatic test_refetch();
     int errors_at_start;
@@ -777,6 +805,7 @@ module tb_arb;
     test_latency();
     test_parking();
     test_pair_hold();
+    test_rewind_wake();
     test_refetch();
     test_reset();
     test_random(3000);
