@@ -152,6 +152,8 @@ module tb_dma_e2e
   int unsigned entry_errors_expected;
   int unsigned entry_errors_seen;
   int unsigned xdone_count;
+  int unsigned h2b_ends;
+  int unsigned b2h_ends;
   bit send_entries;
   tnv_hwr_req_t entry_q[$];
   bit entry_err_q[$];
@@ -373,6 +375,8 @@ module tb_dma_e2e
             end
           end
           u_buffer.close_bytes(w.xfer.buf_addr, w.xfer.len);
+          if (w.xfer.dir == DirH2B) h2b_ends++;
+          else b2h_ends++;
           open_walks.delete(int'(xdone.tag));
           if (send_entries) begin
             tnv_hwr_req_t e;
@@ -641,8 +645,10 @@ module tb_dma_e2e
           ));
     check(u_buffer.stray_writes == 0, $sformatf(
           "%s: %0d buffer bytes written outside open transfers", name, u_buffer.stray_writes));
-    $display("tb_dma: %s, %0d SQE and descriptor beats checked beside the movers", name,
-             side_beats);
+    if (side_beats != 0) begin
+      $display("tb_dma: %s, %0d SQE and descriptor beats checked beside the movers", name,
+               side_beats);
+    end
     check(fetches_done == fetches_issued, $sformatf(
           "%s: %0d fetches done, %0d issued", name, fetches_done, fetches_issued));
     check(entry_errors_seen == entry_errors_expected, $sformatf(
@@ -812,6 +818,67 @@ module tb_dma_e2e
     finish_test("4 KiB read rate", e0);
   endtask
 
+  // Both directions at once: 128 KiB writes beside back-to-back 4 KiB reads
+  task automatic test_both_ways();
+    int unsigned e0;
+    int unsigned writes;
+    int unsigned reads;
+    longint unsigned start;
+    longint unsigned stop;
+    int unsigned r_beats;
+    int unsigned reads_done;
+    real share;
+    real per_command;
+    e0 = errors;
+    reset_env();
+    min_delay = 400;
+    max_delay = 400;
+    buffer_latency = 40;
+    backpressure = 0;
+    send_entries = 1;
+    writes = 6;
+    reads = 200;
+    h2b_ends = 0;
+    b2h_ends = 0;
+    for (int i = 0; i < writes; i++) begin
+      Walk w;
+      w = make_walk(DirH2B, 1'b1, 131072, 1'b0, 1'b0, 0);
+      h2b_walks.push_back(w);
+      h2b_done_walks.push_back(w);
+    end
+    for (int i = 0; i < reads; i++) begin
+      Walk w;
+      w = make_walk(DirB2H, 1'b1, 4096, 1'b0, 1'b0, 0, 1'b1);
+      b2h_walks.push_back(w);
+    end
+    start = 0;
+    stop = 0;
+    r_beats = 0;
+    reads_done = 0;
+    // The window closes when either direction has finished all of its transfers
+    fork
+      begin
+        while (h2b_ends < writes && b2h_ends < reads) begin
+          @(posedge clk);
+          if (start == 0 && (host_rsp.r_valid || host_req.w_valid)) start = cycle;
+          if (host_rsp.r_valid && host_req.r_ready) r_beats++;
+        end
+        stop = cycle;
+        reads_done = b2h_ends;
+      end
+    join_none
+    wait_quiet("both directions");
+    while (h2b_done_walks.size() != 0) check_buffer(h2b_done_walks.pop_front());
+    check_host("both directions");
+    share = 100.0 * real'(r_beats) / real'(stop - start + 1);
+    per_command = real'(stop - start + 1) / real'(reads_done);
+    $display("tb_dma: both directions, %0.1f%% payload read beats, %0.1f cycles per 4 KiB read",
+             share, per_command);
+    check(share >= 85.0, $sformatf("payload share %0.1f%% with reads running", share));
+    check(per_command <= 72.0, $sformatf("%0.1f cycles per read with writes running", per_command));
+    finish_test("both directions at once", e0);
+  endtask
+
   // 128 KiB writes from 4 KiB pages: payload share of host read beats
   task automatic test_write_rate();
     int unsigned e0;
@@ -879,6 +946,7 @@ module tb_dma_e2e
     test_reset();
     test_read_rate();
     test_write_rate();
+    test_both_ways();
     finished = 1'b1;
   end
 
