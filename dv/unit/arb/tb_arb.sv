@@ -333,6 +333,9 @@ module tb_arb;
           tags_held += int'(qres.count);
           if (qres.count != 0 && limit_ref[q] >= 0 && marked_ref[q]) pairs_seen++;
           if (qres.wrap_split) splits_seen++;
+          if (qres.count != 0 && q >= Cfg.num_fn)
+            fetched_by_prio[sq_model[q].prio] += int'(qres.count);
+          fetch_order.push_back(q);
           if (qres.err == QerrCqFull) begin
             full_seen++;
             parked_ref[q] = 1;
@@ -392,6 +395,8 @@ module tb_arb;
   int fetch_ready_pct = 100;
   int reads_seen = 0;
   int full_seen = 0;
+  int fetched_by_prio[4];
+  int fetch_order[$];
   int pairs_seen = 0;
   int splits_seen = 0;
 
@@ -446,10 +451,11 @@ module tb_arb;
 
   // Tag returns from the commands
   bit return_tags = 1;
+  int tag_return_pct = 100;
 
   always @(negedge clk) begin
     tag_return <= '0;
-    if (rst_n && return_tags && tags_held > 0) begin
+    if (rst_n && return_tags && tags_held > 0 && $urandom_range(99) < tag_return_pct) begin
       int n;
       n = min2($urandom_range(2), tags_held);
       tag_return <= 2'(n);
@@ -689,6 +695,84 @@ module tb_arb;
     finish_test("rewind wake", errors_at_start);
   endtask
 
+  // The admin SQ goes ahead of I/O SQs that waited longer
+  task automatic test_admin_first();
+    int errors_at_start;
+    errors_at_start = errors;
+    reset_all();
+    create_cq(0, 16);
+    create_cq(1, 64);
+    create_sq(0, 0, 0, 16);
+    create_sq(1, 1, 0, 16);
+    create_sq(2, 1, 0, 16);
+    wait_idle();
+    qop_ready_pct = 0;
+    ring_sq(1, 2);
+    ring_sq(2, 2);
+    ring_sq(0, 1);
+    wait_cycles(20);
+    fetch_order.delete();
+    qop_ready_pct = 100;
+    wait_cycles(30);
+    if (fetch_order.size() < 2 || fetch_order[1] != 0)
+      fail($sformatf(
+           "second FETCH went to SQ %0d, not the admin SQ",
+           (fetch_order.size() > 1) ? fetch_order[1] : -1
+           ));
+    drain_all(4000);
+    finish_test("admin first", errors_at_start);
+  endtask
+
+  // WRR shares follow the weights when every class has work
+  task automatic test_wrr();
+    int errors_at_start;
+    int total;
+    int weight[4];
+    errors_at_start = errors;
+    reset_all();
+    fn_ctl[0].ams = 3'b001;
+    arb_weights[0].hpw = 8'd47;
+    arb_weights[0].mpw = 8'd23;
+    arb_weights[0].lpw = 8'd7;
+    weight[1] = 48;
+    weight[2] = 24;
+    weight[3] = 8;
+    create_cq(1, 1024);
+    for (int p = 1; p <= 3; p++) create_sq(p, 1, p, 1024);
+    wait_idle();
+    // Few tags, so the arbiter and not the context pipeline decides the order
+    tag_return_pct = 20;
+    for (int p = 1; p <= 3; p++) ring_sq(p, 1000);
+    wait_cycles(1500);
+    for (int p = 0; p < 4; p++) fetched_by_prio[p] = 0;
+    for (int i = 0; i < 1000; i++) begin
+      if (cq_model[1].reserved > 0) release_cq(1, cq_model[1].reserved);
+      for (int p = 1; p <= 3; p++) begin
+        if (avail(p) < 500) ring_sq(p, 500);
+      end
+      wait_cycles(10);
+    end
+    total = fetched_by_prio[1] + fetched_by_prio[2] + fetched_by_prio[3];
+    $display("tb_arb: WRR SQEs high %0d, medium %0d, low %0d", fetched_by_prio[1],
+             fetched_by_prio[2], fetched_by_prio[3]);
+    for (int p = 1; p <= 3; p++) begin
+      int expected;
+      expected = total * weight[p] / 80;
+      if (fetched_by_prio[p] * 100 < expected * 85 || fetched_by_prio[p] * 100 > expected * 115)
+        fail($sformatf(
+             "class %0d got %0d of %0d SQEs, expected about %0d",
+             p,
+             fetched_by_prio[p],
+             total,
+             expected
+             ));
+    end
+    if (total < 1000) fail("too few SQEs fetched in the WRR window");
+    tag_return_pct = 100;
+    fn_ctl[0].ams  = 3'b000;
+    finish_test("weighted round robin", errors_at_start);
+  endtask
+
   // Refetches go ahead of queued reads, with no queue context operation
   task automatic test_refetch();
     int errors_at_start;
@@ -806,6 +890,8 @@ module tb_arb;
     test_parking();
     test_pair_hold();
     test_rewind_wake();
+    test_admin_first();
+    test_wrr();
     test_refetch();
     test_reset();
     test_random(3000);
