@@ -332,7 +332,7 @@ class tb_backend;
     r.kind = tnv_pkg::BeDone;
     r.tag = t.tag;
     r.payload.done.status = t.done_status;
-    r.payload.done.dw0 = 0;
+    r.payload.done.dw0 = tb_model::done_dw0(s.cid);
     outq.push_back(r);
     n_done++;
     tags.delete(t.tag);

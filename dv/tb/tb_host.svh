@@ -474,6 +474,13 @@ class tb_host;
             $sformatf("%s: DNR %0d More %0d CRD %0d, expected DNR %0d", c.describe(), c.status.dnr,
                       c.status.more, c.status.crd, dnr));
     end
+    // DW0 is the DONE's for commands that reached the back end, else 0
+    if (!c.check_dw0 && c.status_ok() && !c.exp_cid_ffff && c.sqe.fuse == 0 &&
+        !(c.admin && tb_model::hw_admin(c.sqe.opc))) begin
+      bit [31:0] exp = (!c.admin && tb_model::decode_status(c.status.sct, c.status.sc)) ? 0 :
+                       tb_model::done_dw0(c.sqe.cid);
+      check(c.dw0 == exp, $sformatf("%s: DW0 %08h, expected %08h", c.describe(), c.dw0, exp));
+    end
     if (c.check_dw0)
       check(c.dw0 == c.exp_dw0, $sformatf("%s: DW0 %08h, expected %08h", c.describe(), c.dw0, c.exp_dw0));
     if (c.admin) begin

@@ -352,6 +352,18 @@ class tb_model;
     return 0;
   endfunction
 
+  // DW0 the back-end model returns in every DONE
+  static function bit [31:0] done_dw0(bit [15:0] cid);
+    return {16'hD0E0, cid};
+  endfunction
+
+  // Statuses of checks made before any back-end message
+  static function bit decode_status(bit [2:0] sct, bit [7:0] sc);
+    return sct == tnv_pkg::SctGeneric && sc inside {tnv_pkg::ScInvalidOpcode, tnv_pkg::ScInvalidField,
+                                                    tnv_pkg::ScAbortMissingFused, tnv_pkg::ScInvalidNamespace,
+                                                    tnv_pkg::ScInvalidPrpOffset, tnv_pkg::ScLbaOutOfRange};
+  endfunction
+
   static function bit [31:0] event_dw0(bit [2:0] event_type, bit [7:0] info, bit [7:0] log_page);
     return {8'h0, log_page, info, 5'h0, event_type};
   endfunction
