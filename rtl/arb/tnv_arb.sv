@@ -348,7 +348,10 @@ module tnv_arb
   // ---------------------------------------------------------------------------
 
   logic pick_last;
+  logic pick_go;
+  logic pick_wait;
   logic pick_en;
+  logic [QPad-1:0] pick_fn_match;
   logic [QidW-1:0] pick_sq;
   logic [FnIndexW-1:0] pick_fn_index;
   logic pick_admin;
@@ -389,8 +392,19 @@ module tnv_arb
   assign reads_ok = (ReadsW'(reads_used) + ReadsW'(refetch_take) + ReadsW'(pick_reads)) <=
       ReadsW'(FetchReads);
   assign fifo_ok = (InflightW'(fifo_count) + fetch_inflight) < InflightW'(FifoDepth);
-  assign pick_en = top_found && !pick_last && qop_free && fn_allowed[pick_fn_index] &&
+  assign pick_go = top_found && !pick_last && qop_free && fn_allowed[pick_fn_index] &&
       reads_ok && fifo_ok && !(sync_valid && (sync_fn == pick_data.fn));
+
+  always_comb begin
+    for (int unsigned i = 0; i < QPad; i++) pick_fn_match[i] = (sq_fn[i] == pick_data.fn);
+  end
+
+  // A spent class waits while a class with credit left still has work, even if that
+  // SQ's own FETCH is in flight, so a round keeps its weights. The function is passed
+  // over for this round meanwhile.
+  assign pick_wait = pick_refill &&
+      |(pick_fn_match & sq_credited & sq_valid & sq_work & sq_fn_ok & ~sq_parked & ~sq_held);
+  assign pick_en = pick_go && !pick_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,7 +412,7 @@ module tnv_arb
       qop_valid <= 1'b0;
       qop <= '0;
     end else begin
-      pick_last <= pick_en;
+      pick_last <= pick_go;
       if (pick_en) begin
         qop_valid <= 1'b1;
         qop <= '0;
@@ -520,13 +534,11 @@ module tnv_arb
   // ---------------------------------------------------------------------------
 
   logic [QPad-1:0] pick_hit;
-  logic [QPad-1:0] pick_fn_match;
   logic [QPad-1:0] sync_match;
 
   always_comb begin
     for (int unsigned i = 0; i < QPad; i++) begin
-      pick_hit[i] = pick_en && (pick_sq == QidW'(i));
-      pick_fn_match[i] = (sq_fn[i] == pick_data.fn);
+      pick_hit[i]   = pick_en && (pick_sq == QidW'(i));
       sync_match[i] = sync_valid && (sq_fn[i] == sync_fn);
     end
   end
@@ -603,10 +615,12 @@ module tnv_arb
 
       // Pick
       if (pick_hit[i]) sq_busy_next[i] = 1'b1;
-      if (pick_en) begin
+      if (pick_go) begin
         if (pick_key[KeyW-1]) sq_fn_done_next[i] = 1'b0;
+        if (pick_fn_match[i]) sq_fn_done_next[i] = 1'b1;
+      end
+      if (pick_en) begin
         if (pick_fn_match[i]) begin
-          sq_fn_done_next[i] = 1'b1;
           if (pick_key[0] && (sq_class[i] == pick_data.class_id)) sq_rr_done_next[i] = 1'b0;
           if (pick_refill && !sq_admin[i]) sq_credited_next[i] = 1'b1;
         end

@@ -117,6 +117,11 @@ module tb_arb;
   int present_cycle = 0;
   bit presented = 0;
   int limit_ref[NumQ];
+  int full_seen = 0;
+  int pairs_seen = 0;
+  int splits_seen = 0;
+  int fetched_by_prio[4];
+  int fetch_order[$];
   int holder_ref[NumCq];
   int tags_held = 0;
   int tags_pending = 0;
@@ -394,11 +399,6 @@ module tb_arb;
   // SQE read sink
   int fetch_ready_pct = 100;
   int reads_seen = 0;
-  int full_seen = 0;
-  int fetched_by_prio[4];
-  int fetch_order[$];
-  int pairs_seen = 0;
-  int splits_seen = 0;
 
   always @(posedge clk) begin
     if (rst_n && fetch_valid && fetch_ready) begin
