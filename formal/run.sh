@@ -42,6 +42,39 @@ for entry in "${proofs[@]}"; do
   fi
 done
 
+# The same properties as concurrent assertions, in the simulator beside the units
+checked=(
+  "be tb_be_checked 1"
+  "cmd tb_cmd_checked 1"
+  "top tb_top_checked 1 smoke"
+  "top tb_top_checked 1 queue_create_delete"
+  "top tb_top_checked 1 rw_prp_sizes"
+)
+
+if [ -z "${SIM_RUN:-}" ]; then
+  echo "formal: simulator runs of the checkers FAILED: SIM_RUN not set, run through make"
+  failed=$((failed + 1))
+else
+  for entry in "${checked[@]}"; do
+    read -r list top seed test <<< "$entry"
+    name="sim_${top}${test:+_$test}"
+    plus=${test:++test=$test}
+    start=$(date +%s)
+    # shellcheck disable=SC2086
+    (cd "$here/.." && timeout "$limit" $SIM_RUN -f "formal/sim/$list.f" --top "$top" $SIM_SEED "$seed" \
+      $plus > "$out/$name.log" 2>&1)
+    rc=$?
+    took=$(($(date +%s) - start))
+    if [ "$rc" -eq 0 ] && ! grep -q "u_check\." "$out/$name.log"; then
+      echo "formal: $name checkers held (${took} s)"
+      passed=$((passed + 1))
+    else
+      echo "formal: $name FAILED (rc $rc, ${took} s, see $out/$name.log)"
+      failed=$((failed + 1))
+    fi
+  done
+fi
+
 for entry in "${pending[@]}"; do
   read -r name dir reason <<< "$entry"
   echo "formal: $name FAILED: not provable yet, $reason ($dir/$name.sby)"

@@ -1,9 +1,9 @@
 [options]
 mode prove
-depth 6
+depth 5
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang tnv_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_qctx_pkg.sv tnv_qctx_exec.sv tnv_qctx.sv tnv_qctx_ref.sv tnv_qctx_formal.sv --top tnv_qctx_formal

@@ -164,9 +164,11 @@ module tnv_qctx_formal
     return QcntW'(to) + QcntW'(size_m1) + 1'b1 - QcntW'(from);
   endfunction
 
-  // Requester rules of the unit interface. POST, REWIND and CONSUME spend what
-  // earlier results gave, counting those still in the pipeline, and never share
-  // the pipeline with an operation that creates, deletes or clears a queue.
+  // Requester rules of the unit interface. POST, REWIND and CONSUME go to a live
+  // SQ and spend what earlier results gave, counting those still in the pipeline.
+  // Operations that create, delete or clear a queue go one at a time, as the admin
+  // executor and the reset sequences issue them, and share the pipeline with no
+  // POST, REWIND or CONSUME. An SQ is cleared together with its own CQ or after it.
   logic [QcntW-1:0] pend_consumed[NumQ];
   logic [QcntW-1:0] pend_rewinds[NumQ];
   logic [QcntW-1:0] pend_posts[NumQ];
@@ -211,6 +213,26 @@ module tnv_qctx_formal
     end
   end
 
+  // A CQ is created again only once no SQ points at it
+  logic [NumQ-1:0] cq_referenced;
+  logic [QcntW-1:0] cq_inflight[NumQ];
+  logic [AttachW-1:0] cq_users[NumQ];
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumQ; c++) begin
+      cq_referenced[c] = 1'b0;
+      cq_inflight[c] = '0;
+      cq_users[c] = '0;
+      for (int unsigned q = 0; q < NumQ; q++) begin
+        if (u_ref.sq_state[q].valid && 32'(u_ref.sq_state[q].cq) == c) begin
+          cq_referenced[c] = 1'b1;
+          cq_inflight[c] += QcntW'(u_ref.sq_state[q].inflight);
+          cq_users[c] += 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar i = 0; i < NumSrc; i++) begin : g_rules
     tnv_qop_t r;
     logic [QidW-1:0] r_cq;
@@ -241,8 +263,13 @@ module tnv_qctx_formal
           assume (r.base[PageW-1:0] == '0);
         end
         if (r.op == QopFetch) assume (r.limit != '0);
-        if (is_struct(r.op)) assume (!pend_use);
-        if (is_use(r.op)) assume (!pend_struct);
+        if (r.op == QopCreateCq) assume (!cq_referenced[r.cq]);
+        if (is_struct(r.op)) assume (!pend_use && !pend_struct);
+        if (r.op == QopClear) begin
+          assume (!u_ref.sq_state[r.sq].valid || u_ref.sq_state[r.sq].cq == r.cq ||
+                  !u_ref.cq_state[r_cq].valid);
+        end
+        if (is_use(r.op)) assume (!pend_struct && u_ref.sq_state[r.sq].valid);
         if (r.op == QopConsume) begin
           assume (QcntW'(r.value) + pend_consumed[r.sq] + pend_rewinds[r.sq] <= fetched);
         end
@@ -383,9 +410,34 @@ module tnv_qctx_formal
     end
   end
 
+  // The requester rules hold for the operations already in the pipeline
+  for (genvar q = 0; q < NumQ; q++) begin : g_budget
+    always_comb begin
+      if (rst_n && !u_ref.sq_state[q].valid) begin
+        s_budget_idle : assert (pend_consumed[q] == '0 && pend_rewinds[q] == '0 &&
+                                pend_posts[q] == '0);
+      end
+      if (rst_n && u_ref.sq_state[q].valid) begin
+        s_budget_fetched : assert (pend_consumed[q] + pend_rewinds[q] <=
+                                   used(u_ref.sq_state[q].fetch_head, u_ref.sq_state[q].cons_head,
+                                        u_ref.sq_state[q].size_m1));
+        s_budget_inflight : assert (pend_posts[q] + pend_rewinds[q] <=
+                                    QcntW'(u_ref.sq_state[q].inflight));
+      end
+      if (rst_n) begin
+        s_budget_reserved : assert (pend_cq_uses[q] <= u_ref.cq_state[q].reserved);
+        if (u_ref.cq_state[q].valid) begin
+          s_inflight_reserved : assert (cq_inflight[q] <= u_ref.cq_state[q].reserved);
+          s_attached_users : assert (u_ref.cq_state[q].attached == cq_users[q]);
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       s_s1 : assert (dut.s1_valid == pend_valid[0]);
+      s_pend_exclusive : assert (!(pend_struct && pend_use));
       s_s2 : assert (dut.s2_valid == pend_valid[1]);
       s_s3 : assert (dut.s3_valid == pend_valid[2]);
       s_sweep_empty : assert (!dut.sweep_busy || (!pend_valid[0] && !pend_valid[1] &&
