@@ -2,7 +2,11 @@
 module tb_arb;
   import tnv_pkg::*;
 
+`ifdef TB_ARB_ENTERPRISE
+  localparam tnv_cfg_t Cfg = TNV_ENTERPRISE;
+`else
   localparam tnv_cfg_t Cfg = TNV_CLIENT;
+`endif
   localparam int NumQ = Cfg.num_q;
   localparam int NumTags = Cfg.num_tags;
   localparam int NumCq = 8;
@@ -122,6 +126,9 @@ module tb_arb;
   int splits_seen = 0;
   int fetched_by_prio[4];
   int fetch_order[$];
+  int fetched_by_fn[Cfg.num_fn];
+  bit stopped_ref[Cfg.num_fn];
+  int stop_cycle[Cfg.num_fn];
   int holder_ref[NumCq];
   int tags_held = 0;
   int tags_pending = 0;
@@ -303,6 +310,8 @@ module tb_arb;
     if (!fn_ctl[sq_model[q].fn].rdy || !fn_ctl[sq_model[q].fn].en)
       fail($sformatf("FETCH of SQ %0d while its function is not ready", q));
     if (busy_ref[q]) fail($sformatf("second FETCH of SQ %0d before its result", q));
+    if (stopped_ref[sq_model[q].fn] && present_cycle > stop_cycle[sq_model[q].fn] + 1)
+      fail($sformatf("FETCH of SQ %0d after its function's controller reset", q));
     if (parked_ref[q]) fail($sformatf("FETCH of SQ %0d parked on CQ %0d", q, c));
     // A request already on its way when a REWIND result lands may miss its effect
     if (holder_ref[c] >= 0 && holder_ref[c] != q && hold_cycle[c] < present_cycle - 2)
@@ -341,6 +350,7 @@ module tb_arb;
           if (qres.count != 0 && q >= Cfg.num_fn)
             fetched_by_prio[sq_model[q].prio] += int'(qres.count);
           fetch_order.push_back(q);
+          if (qres.count != 0) fetched_by_fn[sq_model[q].fn]++;
           if (qres.err == QerrCqFull) begin
             full_seen++;
             parked_ref[q] = 1;
@@ -480,13 +490,14 @@ module tb_arb;
     host_op(op);
   endtask
 
-  task automatic create_sq(input int q, input int c, input int prio, input int size);
+  task automatic create_sq(input int q, input int c, input int prio, input int size,
+                           input int fn = 0);
     tnv_qop_t op;
     op = '0;
     op.op = QopCreateSq;
     op.sq = QidW'(q);
     op.cq = QidW'(c);
-    op.fn = '0;
+    op.fn = FnW'(fn);
     op.prio = 2'(prio);
     op.base = 64'h1000_0000 + 64'(q) * 64'h10_0000;
     op.qsize_m1 = QptrW'(size - 1);
@@ -521,6 +532,11 @@ module tb_arb;
     op.value = QptrW'(slot);
     host_op(op);
   endtask
+
+  // Tests name I/O SQs 1, 2 and so on; the admin SQ of function 0 is SQ 0
+  function automatic int sq_num(input int n);
+    return (n == 0) ? 0 : Cfg.num_fn - 1 + n;
+  endfunction
 
   task automatic wait_cycles(input int n);
     repeat (n) @(posedge clk);
@@ -629,19 +645,19 @@ module tb_arb;
     reset_all();
     create_cq(1, 2);
     create_cq(2, 16);
-    create_sq(1, 1, 0, 16);
-    create_sq(2, 2, 0, 16);
-    create_sq(3, 1, 0, 16);
+    create_sq(sq_num(1), 1, 0, 16);
+    create_sq(sq_num(2), 2, 0, 16);
+    create_sq(sq_num(3), 1, 0, 16);
     wait_idle();
-    ring_sq(1, 6);
-    ring_sq(3, 3);
+    ring_sq(sq_num(1), 6);
+    ring_sq(sq_num(3), 3);
     wait_cycles(60);
-    if (!parked_ref[1] && !parked_ref[3]) fail("no SQ of the full CQ was parked");
-    ring_sq(2, 5);
+    if (!parked_ref[sq_num(1)] && !parked_ref[sq_num(3)]) fail("no SQ of the full CQ was parked");
+    ring_sq(sq_num(2), 5);
     release_cq(2, 0);
     wait_cycles(60);
-    if (avail(2) != 0) fail("SQ 2 on a CQ with credit was not fetched");
-    if (avail(1) == 0 || avail(3) == 0) fail("SQs of the full CQ were fetched");
+    if (avail(sq_num(2)) != 0) fail("SQ 2 on a CQ with credit was not fetched");
+    if (avail(sq_num(1)) == 0 || avail(sq_num(3)) == 0) fail("SQs of the full CQ were fetched");
     drain_all(4000);
     finish_test("parking", errors_at_start);
   endtask
@@ -652,14 +668,14 @@ module tb_arb;
     errors_at_start = errors;
     reset_all();
     create_cq(1, 4);
-    create_sq(1, 1, 0, 8);
-    create_sq(2, 1, 0, 8);
+    create_sq(sq_num(1), 1, 0, 8);
+    create_sq(sq_num(2), 1, 0, 8);
     wait_idle();
-    ring_sq(1, 4);
+    ring_sq(sq_num(1), 4);
     wait_cycles(30);
     // Compare dropped at the end of the first fetch
-    rewind(1, sq_model[1].head - 1);
-    ring_sq(2, 4);
+    rewind(sq_num(1), sq_model[sq_num(1)].head - 1);
+    ring_sq(sq_num(2), 4);
     wait_cycles(80);
     release_cq(1, cq_model[1].reserved);
     wait_cycles(80);
@@ -673,24 +689,24 @@ module tb_arb;
     errors_at_start = errors;
     reset_all();
     create_cq(1, 3);
-    create_sq(1, 1, 0, 8);
-    create_sq(2, 1, 0, 8);
+    create_sq(sq_num(1), 1, 0, 8);
+    create_sq(sq_num(2), 1, 0, 8);
     wait_idle();
-    ring_sq(1, 1);
+    ring_sq(sq_num(1), 1);
     wait_cycles(20);
-    ring_sq(2, 1);
+    ring_sq(sq_num(2), 1);
     wait_cycles(20);
-    ring_sq(1, 1);
-    ring_sq(2, 1);
+    ring_sq(sq_num(1), 1);
+    ring_sq(sq_num(2), 1);
     wait_cycles(30);
-    if (!parked_ref[1] || !parked_ref[2]) fail("SQs not parked on the full CQ");
-    rewind(1, 0);
-    rewind(2, 0);
+    if (!parked_ref[sq_num(1)] || !parked_ref[sq_num(2)]) fail("SQs not parked on the full CQ");
+    rewind(sq_num(1), 0);
+    rewind(sq_num(2), 0);
     wait_cycles(40);
-    if (avail(1) != 0) fail("marked SQ not fetched after the REWIND credit");
+    if (avail(sq_num(1)) != 0) fail("marked SQ not fetched after the REWIND credit");
     release_cq(1, cq_model[1].reserved);
     wait_cycles(40);
-    if (avail(2) != 0) fail("second marked SQ not fetched after the CQ doorbell");
+    if (avail(sq_num(2)) != 0) fail("second marked SQ not fetched after the CQ doorbell");
     drain_all(4000);
     finish_test("rewind wake", errors_at_start);
   endtask
@@ -703,12 +719,12 @@ module tb_arb;
     create_cq(0, 16);
     create_cq(1, 64);
     create_sq(0, 0, 0, 16);
-    create_sq(1, 1, 0, 16);
-    create_sq(2, 1, 0, 16);
+    create_sq(sq_num(1), 1, 0, 16);
+    create_sq(sq_num(2), 1, 0, 16);
     wait_idle();
     qop_ready_pct = 0;
-    ring_sq(1, 2);
-    ring_sq(2, 2);
+    ring_sq(sq_num(1), 2);
+    ring_sq(sq_num(2), 2);
     ring_sq(0, 1);
     wait_cycles(20);
     fetch_order.delete();
@@ -738,17 +754,17 @@ module tb_arb;
     weight[2] = 24;
     weight[3] = 8;
     create_cq(1, 1024);
-    for (int p = 1; p <= 3; p++) create_sq(p, 1, p, 1024);
+    for (int p = 1; p <= 3; p++) create_sq(sq_num(p), 1, p, 1024);
     wait_idle();
     // Few tags, so the arbiter and not the context pipeline decides the order
     tag_return_pct = 20;
-    for (int p = 1; p <= 3; p++) ring_sq(p, 1000);
+    for (int p = 1; p <= 3; p++) ring_sq(sq_num(p), 1000);
     wait_cycles(1500);
     for (int p = 0; p < 4; p++) fetched_by_prio[p] = 0;
     for (int i = 0; i < 1000; i++) begin
       if (cq_model[1].reserved > 0) release_cq(1, cq_model[1].reserved);
       for (int p = 1; p <= 3; p++) begin
-        if (avail(p) < 500) ring_sq(p, 500);
+        if (avail(sq_num(p)) < 500) ring_sq(sq_num(p), 500);
       end
       wait_cycles(10);
     end
@@ -773,6 +789,62 @@ module tb_arb;
     finish_test("weighted round robin", errors_at_start);
   endtask
 
+  // Functions take turns, and a controller reset stops only its own function
+  task automatic test_functions();
+    int errors_at_start;
+    int low;
+    int high;
+    errors_at_start = errors;
+    reset_all();
+    // Function 0 has three SQs, and few accepted requests make the pick the bottleneck
+    for (int f = 0; f < 3; f++) begin
+      create_cq(f + 1, 1024);
+      create_sq(sq_num(f + 1), f + 1, 0, 1024, f);
+    end
+    create_sq(sq_num(4), 1, 0, 1024, 0);
+    create_sq(sq_num(5), 1, 0, 1024, 0);
+    wait_idle();
+    for (int k = 1; k <= 5; k++) ring_sq(sq_num(k), 1000);
+    wait_cycles(20);
+    qop_ready_pct = 4;
+    for (int f = 0; f < Cfg.num_fn; f++) fetched_by_fn[f] = 0;
+    for (int i = 0; i < 200; i++) begin
+      for (int f = 1; f <= 3; f++) release_cq(f, cq_model[f].reserved);
+      wait_cycles(10);
+    end
+    low  = fetched_by_fn[0];
+    high = fetched_by_fn[0];
+    for (int f = 1; f < 3; f++) begin
+      low  = min2(low, fetched_by_fn[f]);
+      high = (fetched_by_fn[f] > high) ? fetched_by_fn[f] : high;
+    end
+    $display("tb_arb: fetches by function %0d, %0d, %0d", fetched_by_fn[0], fetched_by_fn[1],
+             fetched_by_fn[2]);
+    if (low < 10 || high - low > 2) fail("functions did not take turns");
+    qop_ready_pct = 100;
+
+    @(negedge clk);
+    ctrl_reset[1]  = 1'b1;
+    stopped_ref[1] = 1;
+    stop_cycle[1]  = cycle;
+    @(negedge clk);
+    ctrl_reset[1] = 1'b0;
+    for (int f = 0; f < Cfg.num_fn; f++) fetched_by_fn[f] = 0;
+    for (int i = 0; i < 20; i++) begin
+      for (int f = 1; f <= 3; f++) release_cq(f, cq_model[f].reserved);
+      wait_cycles(10);
+    end
+    if (fetched_by_fn[0] < 5 || fetched_by_fn[2] < 5)
+      fail("other functions stopped with the controller reset");
+    @(negedge clk);
+    fn_ctl[1].rdy  = 1'b0;
+    stopped_ref[1] = 0;
+    wait_cycles(5);
+    @(negedge clk);
+    fn_ctl[1].rdy = 1'b1;
+    finish_test("functions", errors_at_start);
+  endtask
+
   // Refetches go ahead of queued reads, with no queue context operation
   task automatic test_refetch();
     int errors_at_start;
@@ -780,10 +852,10 @@ module tb_arb;
     errors_at_start = errors;
     reset_all();
     create_cq(0, 64);
-    for (int q = 1; q <= 6; q++) create_sq(q, 0, 0, 64);
+    for (int q = 1; q <= 6; q++) create_sq(sq_num(q), 0, 0, 64);
     wait_idle();
     fetch_ready_pct = 0;
-    for (int q = 1; q <= 6; q++) ring_sq(q, 8);
+    for (int q = 1; q <= 6; q++) ring_sq(sq_num(q), 8);
     wait_cycles(60);
     r = '0;
     r.addr = 64'hABC0_0040;
@@ -812,25 +884,25 @@ module tb_arb;
     reset_all();
     create_cq(0, 64);
     create_sq(0, 0, 0, 16);
-    create_sq(1, 0, 0, 16);
+    create_sq(sq_num(1), 0, 0, 16);
     wait_idle();
     @(negedge clk);
     ctrl_reset[0] = 1'b1;
     @(negedge clk);
     ctrl_reset[0] = 1'b0;
-    ring_sq(1, 4);
+    ring_sq(sq_num(1), 4);
     wait_cycles(50);
-    if (avail(1) != 4) fail("FETCH after the controller reset");
+    if (avail(sq_num(1)) != 4) fail("FETCH after the controller reset");
     @(negedge clk);
     fn_ctl[0].rdy = 1'b0;
     wait_cycles(5);
     @(negedge clk);
     fn_ctl[0].rdy = 1'b1;
-    create_sq(1, 0, 0, 16);
+    create_sq(sq_num(1), 0, 0, 16);
     wait_idle();
-    ring_sq(1, 3);
+    ring_sq(sq_num(1), 3);
     wait_cycles(50);
-    if (avail(1) != 0) fail("SQ created after the reset was not fetched");
+    if (avail(sq_num(1)) != 0) fail("SQ created after the reset was not fetched");
     drain_all(4000);
     finish_test("controller reset", errors_at_start);
   endtask
@@ -843,12 +915,13 @@ module tb_arb;
     qop_ready_pct   = 70;
     fetch_ready_pct = 60;
     for (int c = 0; c < NumCq; c++) create_cq(c, (c == 0) ? 32 : 2 + 3 * c);
-    for (int q = 0; q < 24; q++) create_sq(q, q % NumCq, $urandom_range(3), 8 + 4 * (q % 5));
+    for (int q = 0; q < 24; q++)
+      create_sq(sq_num(q), q % NumCq, $urandom_range(3), 8 + 4 * (q % 5));
     wait_idle();
     for (int i = 0; i < rounds; i++) begin
       int q;
       int c;
-      q = $urandom_range(23);
+      q = sq_num($urandom_range(23));
       c = $urandom_range(NumCq - 1);
       if ((avail(q) + 1) < sq_model[q].size - 1 && $urandom_range(3) != 0)
         ring_sq(q, $urandom_range(min2(5, sq_model[q].size - 2 - avail(q)), 1));
@@ -892,6 +965,7 @@ module tb_arb;
     test_rewind_wake();
     test_admin_first();
     test_wrr();
+    if (Cfg.num_fn >= 3) test_functions();
     test_refetch();
     test_reset();
     test_random(3000);

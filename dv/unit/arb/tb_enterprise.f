@@ -1,0 +1,2 @@
++define+TB_ARB_ENTERPRISE
+-f dv/unit/arb/tb.f
