@@ -17,6 +17,7 @@ rtl/cmd/tnv_cmd_event.sv
 rtl/cmd/tnv_cmd_grant.sv
 rtl/cmd/tnv_cmd.sv
 rtl/be/tnv_be_queue.sv
+rtl/be/tnv_be_fused.sv
 rtl/be/tnv_be.sv
 rtl/dptr/tnv_dptr_chan.sv
 rtl/dptr/tnv_dptr.sv

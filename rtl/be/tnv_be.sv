@@ -4,6 +4,7 @@
 // per-tag state in flops and queued in RAM queues deep enough for every tag,
 // so the response stream is never stalled by tnv_cmd or tnv_cpl. A response
 // that the tag's state does not expect is dropped and sets CFS in every function.
+// A fused Write's transfer end is held in tnv_be_fused until its Compare's result.
 module tnv_be
   import tnv_pkg::*;
 #(
@@ -82,6 +83,13 @@ module tnv_be
     logic [31:0] dw0;
   } cpl_entry_t;
 
+  typedef struct packed {
+    logic [FnW-1:0] fn;
+    logic linked;
+    logic first;
+    logic [TagIdxW-1:0] partner;
+  } tag_info_t;
+
   tag_state_e tag_state_q[NumTags];
   logic [NumTags-1:0] xfer_failed_q;
   logic [NumTags-1:0] admin_q;
@@ -97,14 +105,20 @@ module tnv_be
     end
   end
 
-  // Transfer ends wait one cycle in a stage while the tag's function is read
+  // Transfer ends wait one cycle in a stage while the tag's function and
+  // fused link are read. A held Write leaves the stage without a message.
   logic take_xdone;
   logic xd_valid_q;
   tnv_xdone_t xd_q;
-  logic [FnW-1:0] xd_fn;
+  tag_info_t xd_info;
   logic xd_pick;
+  logic xd_hold;
+  logic xd_wait;
+  logic xd_retire;
+  tnv_status_t xd_status;
 
-  assign xdone_ready = enable_q && (!xd_valid_q || xd_pick);
+  assign xd_retire   = xd_pick || (xd_valid_q && xd_hold && !xd_wait);
+  assign xdone_ready = enable_q && (!xd_valid_q || xd_retire);
   assign take_xdone  = xdone_valid && xdone_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -115,7 +129,7 @@ module tnv_be
       if (take_xdone) begin
         xd_valid_q <= 1'b1;
         xd_q <= xdone;
-      end else if (xd_pick) begin
+      end else if (xd_retire) begin
         xd_valid_q <= 1'b0;
       end
     end
@@ -134,14 +148,28 @@ module tnv_be
   logic send_tagged;
   logic [TagIdxW-1:0] send_tag;
   logic ack_pick;
+  logic release_valid;
+  tnv_xdone_t release_xdone;
+  logic [FnW-1:0] release_fn;
+  logic xd_send;
+  logic td_valid;
+  logic td_pick;
+  logic release_pick;
 
-  assign be_cmd_ready = enable_q && out_in_ready && (pair_lock_q || !xd_valid_q || !prefer_xdone_q);
-  assign xd_pick = xd_valid_q && out_in_ready && !pair_lock_q && (!be_cmd_valid || prefer_xdone_q);
+  // Released Writes go ahead of the stage, both as transfer ends. The command
+  // side looks only at the stage's valid, to keep the link lookup off its ready.
+  assign xd_send = xd_valid_q && !xd_hold && !xd_wait;
+  assign td_valid = release_valid || xd_send;
+  assign be_cmd_ready = enable_q && out_in_ready &&
+      (pair_lock_q || !(release_valid || xd_valid_q) || !prefer_xdone_q);
+  assign td_pick = td_valid && out_in_ready && !pair_lock_q && (!be_cmd_valid || prefer_xdone_q);
+  assign release_pick = td_pick && release_valid;
+  assign xd_pick = td_pick && !release_valid;
   assign take_cmd = be_cmd_valid && be_cmd_ready;
   // Event acknowledgements take the output only when nothing else wants it
-  assign ack_pick = event_ack_valid && enable_q && out_in_ready && !pair_lock_q && !be_cmd_valid && !xd_valid_q;
+  assign ack_pick = event_ack_valid && enable_q && out_in_ready && !pair_lock_q && !be_cmd_valid && !td_valid;
   assign event_ack_ready = ack_pick;
-  assign out_in_valid = take_cmd || xd_pick || ack_pick;
+  assign out_in_valid = take_cmd || td_pick || ack_pick;
 
   always_comb begin
     out_in = '0;
@@ -154,11 +182,16 @@ module tnv_be
       out_in.xfer_len = be_cmd.admin ? '0 : be_cmd.xfer_len;
       out_in.sqe = be_cmd.sqe;
       out_in.xfer = be_cmd.xfer;
+    end else if (release_pick) begin
+      out_in.kind = BeTransferDone;
+      out_in.tag = release_xdone.tag;
+      out_in.fn = release_fn;
+      out_in.status = release_xdone.status;
     end else if (xd_pick) begin
       out_in.kind = BeTransferDone;
       out_in.tag = xd_q.tag;
-      out_in.fn = xd_fn;
-      out_in.status = xd_q.status;
+      out_in.fn = xd_info.fn;
+      out_in.status = xd_status;
     end else begin
       out_in.kind = BeEventAck;
       out_in.fn = event_ack_fn;
@@ -175,7 +208,7 @@ module tnv_be
       if (take_cmd) begin
         pair_lock_q <= be_cmd.linked && (be_cmd.sqe.fuse == FuseFirst);
         prefer_xdone_q <= 1'b1;
-      end else if (xd_pick) begin
+      end else if (td_pick) begin
         prefer_xdone_q <= 1'b0;
       end
     end
@@ -276,26 +309,69 @@ module tnv_be
           admin_q[send_tag] <= (out_msg.kind == BeAdmin);
         end
       end
-      if (take_xdone && (xdone.status.sct != SctGeneric || xdone.status.sc != ScSuccess)) begin
-        xfer_failed_q[xdone.tag[TagIdxW-1:0]] <= 1'b1;
+      // A fused Write's status may differ from what the mover reported, so
+      // the transfer status is recorded as it goes out
+      if (td_pick && (out_in.status.sct != SctGeneric || out_in.status.sc != ScSuccess)) begin
+        xfer_failed_q[out_in.tag[TagIdxW-1:0]] <= 1'b1;
       end
       if (grant_ok) tag_state_q[rsp_tag] <= TagGranted;
       if (done_ok) tag_state_q[rsp_tag] <= TagFree;
     end
   end
 
-  // Function by tag, written with the COMMAND and read for its TRANSFER_DONE
+  // Function and fused link by tag, written with the COMMAND and read for its
+  // transfer end
+  tag_info_t send_info;
+
+  assign send_info.fn = out_msg.fn;
+  assign send_info.linked = out_msg.linked;
+  assign send_info.first = (out_msg.sqe.fuse == FuseFirst);
+  assign send_info.partner = out_msg.link_tag[TagIdxW-1:0];
+
   tnv_ram_1r1w #(
       .Depth(NumTags),
-      .Width(FnW)
-  ) u_tag_fn (
+      .Width($bits(tag_info_t))
+  ) u_tag_info (
       .clk(clk),
       .re(take_xdone),
       .raddr(xdone.tag[TagIdxW-1:0]),
-      .rdata(xd_fn),
+      .rdata(xd_info),
       .we(send_tagged && out_msg.kind != BeTransferDone),
       .waddr(send_tag),
-      .wdata(out_msg.fn)
+      .wdata(send_info)
+  );
+
+  // Fused pairs
+  tnv_be_fused #(
+      .Cfg(Cfg)
+  ) u_fused (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pair_valid(take_cmd && be_cmd.linked && (be_cmd.sqe.fuse == FuseFirst)),
+      .pair_compare_tag(be_cmd.tag[TagIdxW-1:0]),
+      .pair_write_tag(be_cmd.link_tag[TagIdxW-1:0]),
+      .link_we(send_tagged && out_msg.kind != BeTransferDone),
+      .link_tag(send_tag),
+      .link_fn(send_info.fn),
+      .link_linked(send_info.linked),
+      .link_first(send_info.first),
+      .link_partner(send_info.partner),
+      .xd_valid(xd_valid_q),
+      .xd(xd_q),
+      .xd_fn(xd_info.fn),
+      .xd_linked(xd_info.linked),
+      .xd_first(xd_info.first),
+      .xd_partner(xd_info.partner),
+      .xd_retire(xd_retire),
+      .xd_hold(xd_hold),
+      .xd_wait(xd_wait),
+      .xd_status(xd_status),
+      .done_valid(done_ok),
+      .done_tag(rsp_tag),
+      .release_valid(release_valid),
+      .release_ready(release_pick),
+      .release_xdone(release_xdone),
+      .release_fn(release_fn)
   );
 
   // Transfer status by tag, read back at DONE
@@ -309,9 +385,9 @@ module tnv_be
       .re(done_ok),
       .raddr(rsp_tag),
       .rdata(xfer_status_rdata),
-      .we(take_xdone),
-      .waddr(xdone.tag[TagIdxW-1:0]),
-      .wdata(xdone.status)
+      .we(td_pick),
+      .waddr(out_in.tag[TagIdxW-1:0]),
+      .wdata(out_in.status)
   );
 
   // Second stage: queue grants and completions
@@ -457,6 +533,59 @@ module tnv_be
   end
 
 `ifndef SYNTHESIS
+  // Pair shadow for the fused order check. A Compare's clean TRANSFER_DONE
+  // marks its Write, and only while the Write's tag still names it.
+  logic [NumTags-1:0] shadow_compare_q;
+  logic [NumTags-1:0] shadow_write_q;
+  logic [NumTags-1:0] shadow_matched_q;
+  logic [TagIdxW-1:0] shadow_partner_q[NumTags];
+  logic send_clean;
+  logic [TagIdxW-1:0] send_partner;
+
+  assign send_clean   = (out_msg.status.sct == SctGeneric) && (out_msg.status.sc == ScSuccess);
+  assign send_partner = shadow_partner_q[send_tag];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_compare_q <= '0;
+      shadow_write_q   <= '0;
+      shadow_matched_q <= '0;
+      for (int unsigned i = 0; i < NumTags; i++) begin
+        shadow_partner_q[i] <= '0;
+      end
+    end else if (send_tagged) begin
+      if (out_msg.kind != BeTransferDone) begin
+        shadow_compare_q[send_tag] <= out_msg.linked && (out_msg.sqe.fuse == FuseFirst);
+        shadow_write_q[send_tag]   <= out_msg.linked && (out_msg.sqe.fuse != FuseFirst);
+        shadow_matched_q[send_tag] <= 1'b0;
+        shadow_partner_q[send_tag] <= out_msg.link_tag[TagIdxW-1:0];
+      end else if (send_clean && shadow_compare_q[send_tag] && shadow_write_q[send_partner] &&
+                   shadow_partner_q[send_partner] == send_tag) begin
+        shadow_matched_q[send_partner] <= 1'b1;
+      end
+    end
+  end
+
+  // A Write's release carries its Compare's function
+  logic [FnW-1:0] shadow_pair_fn_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_pair_fn_q <= '0;
+    end else if (take_cmd) begin
+      shadow_pair_fn_q <= be_cmd.fn;
+    end
+  end
+
+  a_pair_one_function :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_cmd && pair_lock_q |-> be_cmd.fn == shadow_pair_fn_q);
+
+  a_fused_write_after_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send && out_msg.kind == BeTransferDone && send_clean && shadow_write_q[send_tag] |->
+      shadow_matched_q[send_tag]);
+
   // Message order per tag
   a_command_when_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -471,7 +600,7 @@ module tnv_be
   assert property (@(posedge clk) disable iff (!rst_n)
       (take_cmd |-> 32'(be_cmd.tag) < NumTags) and (take_xdone |-> 32'(xdone.tag) < NumTags));
   a_pair_adjacent :
-  assert property (@(posedge clk) disable iff (!rst_n) pair_lock_q |-> !xd_pick);
+  assert property (@(posedge clk) disable iff (!rst_n) pair_lock_q |-> !td_pick);
   a_one_state_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       send_tagged && (grant_ok || done_ok) |-> send_tag != rsp_tag);

@@ -33,6 +33,28 @@ module tb_be;
     tnv_xdone_t xdone;
   } xdone_item_t;
 
+  // Result of a fused Compare as the Write sees it
+  typedef enum int {
+    VerdictNone,
+    VerdictMatch,
+    VerdictFail
+  } verdict_e;
+
+  localparam tnv_status_t CompareFailure = '{
+      dnr: 1'b1,
+      more: 1'b0,
+      crd: 2'b00,
+      sct: SctMediaIntegrity,
+      sc: ScCompareFailure
+  };
+  localparam tnv_status_t FailedFused = '{
+      dnr: 1'b0,
+      more: 1'b0,
+      crd: 2'b00,
+      sct: SctGeneric,
+      sc: ScAbortFailedFused
+  };
+
   logic clk;
   logic rst_n;
   logic be_req_valid;
@@ -116,6 +138,27 @@ module tb_be;
   logic [31:0] exp_dw0[NumTags];
   tnv_be_grant_t granted[NumTags];
 
+  // Fused pairs, set up when the Compare's COMMAND is seen
+  bit pair_first[NumTags];
+  bit pair_second[NumTags];
+  int pair_link[NumTags];
+  verdict_e verdict[NumTags];
+
+  // Directed cases: fixed GRANT delays and transfer results per tag
+  bit directed;
+  bit force_on[NumTags];
+  bit force_no_grant[NumTags];
+  int force_delay[NumTags];
+  tnv_status_t force_status[NumTags];
+
+  // Event record of the directed cases
+  int xdone_cycle[NumTags];
+  int td_cycle[NumTags];
+  tnv_status_t td_status[NumTags];
+  tnv_status_t cpl_status[NumTags];
+  int cpl_cycle[NumTags];
+  int done_cycle[NumTags];
+
   int cycle;
   int passed;
   int failed;
@@ -154,6 +197,22 @@ module tb_be;
     s.sct = SctGeneric;
     s.sc = ($urandom_range(0, 1) != 0) ? ScDataXferError : ScInternalError;
     return s;
+  endfunction
+
+  // Compares fail on data more often than on the transfer
+  function automatic tnv_status_t random_transfer_result(input int tag);
+    if (pair_first[tag] && $urandom_range(0, 3) == 0) return CompareFailure;
+    return ($urandom_range(0, 5) == 0) ? random_error() : '0;
+  endfunction
+
+  // A Compare's result goes to its Write while the Write's tag still names it
+  function automatic void compare_result(input int tag, input bit matched);
+    int write_tag;
+    write_tag = pair_link[tag];
+    if (pair_first[tag] && pair_second[write_tag] && pair_link[write_tag] == tag &&
+        verdict[write_tag] == VerdictNone) begin
+      verdict[write_tag] = matched ? VerdictMatch : VerdictFail;
+    end
   endfunction
 
   function automatic int free_tag();
@@ -202,6 +261,8 @@ module tb_be;
             life[second] = Queued;
             cmd_next.push_back(make_cmd(first, 1'b1, 1'b0, second));
             cmd_next.push_back(make_cmd(second, 1'b0, 1'b1, first));
+            // Both halves come from one SQ
+            cmd_next[1].fn = cmd_next[0].fn;
             issued += 2;
           end else begin
             life[first] = Queued;
@@ -238,7 +299,7 @@ module tb_be;
       item.payload.grant.xfer_len = ($urandom_range(0, 3) == 0) ? 32'($urandom_range(1, 262144)) :
           32'($urandom_range(1, 64) * 512);
     end else begin
-      item.payload.done.status = ($urandom_range(0, 9) == 0) ? random_error() : '0;
+      item.payload.done.status = (!directed && $urandom_range(0, 9) == 0) ? random_error() : '0;
       item.payload.done.dw0 = $urandom;
     end
     rsp_list.push_back(item);
@@ -341,17 +402,41 @@ module tb_be;
           check((be_req.kind == BeAdmin) == cmd_admin[tag], "COMMAND or ADMIN");
           check(!cmd_admin[tag] || be_req.xfer_len == '0, "ADMIN carries no length");
           life[tag] = AtBackEnd;
-          if (be_req.linked && be_req.sqe.fuse == FuseFirst) begin
+          pair_first[tag] = be_req.linked && be_req.sqe.fuse == FuseFirst;
+          if (!(be_req.linked && be_req.sqe.fuse == FuseSecond)) pair_second[tag] = 1'b0;
+          if (pair_first[tag]) begin
             expect_partner = 1'b1;
             partner_tag = int'(be_req.link_tag);
+            pair_link[tag] = partner_tag;
+            pair_second[partner_tag] = 1'b1;
+            pair_link[partner_tag] = tag;
+            verdict[partner_tag] = VerdictNone;
           end
-          if (cmd_xfer[tag] && $urandom_range(0, 7) != 0)
+          if (force_on[tag]) begin
+            if (cmd_xfer[tag] && !force_no_grant[tag]) schedule(BeGrant, tag, force_delay[tag]);
+            else schedule(BeDone, tag, force_delay[tag]);
+          end else if (cmd_xfer[tag] && $urandom_range(0, 7) != 0) begin
             schedule(BeGrant, tag, $urandom_range(1, 40));
-          else schedule(BeDone, tag, $urandom_range(1, 40));
+          end else begin
+            schedule(BeDone, tag, $urandom_range(1, 40));
+          end
         end else if (be_req.kind == BeTransferDone) begin
+          tnv_status_t want;
           check(life[tag] == Finished, "TRANSFER_DONE for a tag not finished");
-          check(be_req.status == xfer_status[tag], "TRANSFER_DONE status");
+          // A clean Write of a pair goes out after its Compare's result, and
+          // fails when the Compare did
+          want = xfer_status[tag];
+          if (pair_second[tag] && want == '0) begin
+            check(verdict[tag] != VerdictNone,
+                  "fused Write TRANSFER_DONE before its Compare's result");
+            if (verdict[tag] == VerdictFail) want = FailedFused;
+          end
+          check(be_req.status == want, "TRANSFER_DONE status");
           check(be_req.fn == cmd_fn[tag], "TRANSFER_DONE function");
+          xfer_status[tag] = want;
+          td_cycle[tag] = cycle;
+          td_status[tag] = be_req.status;
+          if (pair_first[tag]) compare_result(tag, be_req.status == '0);
           life[tag] = WaitDone;
           schedule(BeDone, tag, $urandom_range(1, 40));
         end else begin
@@ -371,7 +456,12 @@ module tb_be;
         end else if (rsp_now.kind == BeDone) begin
           check(life[rsp_now.tag] == AtBackEnd || life[rsp_now.tag] == WaitDone,
                 "DONE model order");
+          // A Compare ended without a transfer never matched
+          if (life[rsp_now.tag] == AtBackEnd && pair_first[rsp_now.tag]) begin
+            compare_result(rsp_now.tag, 1'b0);
+          end
           life[rsp_now.tag] = DoneSent;
+          done_cycle[rsp_now.tag] = cycle;
           exp_status[rsp_now.tag] = (xfer_status[rsp_now.tag] != '0) ? xfer_status[rsp_now.tag] :
               rsp_now.payload.done.status;
           exp_dw0[rsp_now.tag] = rsp_now.payload.done.dw0;
@@ -395,7 +485,11 @@ module tb_be;
         end
         // A fault goes out only when it will be taken next cycle, so the tag
         // cannot change state while it waits.
-        if (dut.event_count < 2 && $urandom_range(0, 60) == 0 && make_fault(rsp_now)) begin
+        if (!directed && dut.event_count < 2 && $urandom_range(
+                0, 60
+            ) == 0 && make_fault(
+                rsp_now
+            )) begin
           be_rsp_valid <= 1'b1;
         end else if ($urandom_range(0, 200) == 0) begin
           rsp_now.fault = 1'b0;
@@ -438,9 +532,9 @@ module tb_be;
         check(grant.buf_addr == granted[tag].buf_addr && grant.xfer_len == granted[tag].xfer_len,
               "grant payload");
         life[tag] = Moving;
-        item.due = cycle + $urandom_range(1, 60);
+        item.due = cycle + (force_on[tag] ? 1 : $urandom_range(1, 60));
         item.xdone.tag = grant.tag;
-        item.xdone.status = ($urandom_range(0, 5) == 0) ? random_error() : '0;
+        item.xdone.status = force_on[tag] ? force_status[tag] : random_transfer_result(tag);
         xfer_status[tag] = item.xdone.status;
         xdone_list.push_back(item);
       end
@@ -448,6 +542,7 @@ module tb_be;
 
       if (xdone_valid && xdone_ready) begin
         life[int'(xdone.tag)] = Finished;
+        xdone_cycle[int'(xdone.tag)] = cycle;
         void'(xdone_list.pop_front());
       end
       xdone_valid <= (xdone_list.size() != 0) && (xdone_list[0].due <= cycle);
@@ -469,6 +564,8 @@ module tb_be;
         check(life[tag] == DoneSent, "completion for a tag without DONE");
         check(cpl_req.status == exp_status[tag], "completion status");
         check(cpl_req.dw0 == exp_dw0[tag], "completion DW0");
+        cpl_status[tag] = cpl_req.status;
+        cpl_cycle[tag] = cycle;
         xfer_status[tag] = '0;
         life[tag] = Pool;
         completed++;
@@ -482,6 +579,52 @@ module tb_be;
     end
   end
 
+  // Directed fused pair. The GRANT delays set the order of the two transfer
+  // ends, since the transfer model reports them in grant order.
+  task automatic fused_case(input tnv_status_t compare_status, input tnv_status_t write_status,
+                            input int compare_delay, input int write_delay,
+                            input bit compare_no_grant, output int compare_tag,
+                            output int write_tag);
+    tnv_be_cmd_t c;
+    tnv_be_cmd_t w;
+    int start;
+    compare_tag = free_tag();
+    life[compare_tag] = Queued;
+    write_tag = free_tag();
+    life[write_tag] = Queued;
+    c = make_cmd(compare_tag, 1'b1, 1'b0, write_tag);
+    w = make_cmd(write_tag, 1'b0, 1'b1, compare_tag);
+    w.fn = c.fn;
+    cmd_xfer[compare_tag] = c.xfer;
+    cmd_admin[compare_tag] = c.admin;
+    cmd_fn[compare_tag] = c.fn;
+    cmd_xfer[write_tag] = w.xfer;
+    cmd_admin[write_tag] = w.admin;
+    cmd_fn[write_tag] = w.fn;
+    force_on[compare_tag] = 1'b1;
+    force_status[compare_tag] = compare_status;
+    force_delay[compare_tag] = compare_delay;
+    force_no_grant[compare_tag] = compare_no_grant;
+    force_on[write_tag] = 1'b1;
+    force_status[write_tag] = write_status;
+    force_delay[write_tag] = write_delay;
+    force_no_grant[write_tag] = 1'b0;
+    xdone_cycle[compare_tag] = -1;
+    xdone_cycle[write_tag] = -1;
+    td_cycle[compare_tag] = -1;
+    td_cycle[write_tag] = -1;
+    issued += 2;
+    cmd_next.push_back(c);
+    cmd_next.push_back(w);
+    start = cycle;
+    while ((life[compare_tag] != Pool || life[write_tag] != Pool) && cycle - start < 2000) begin
+      @(posedge clk);
+    end
+    check(life[compare_tag] == Pool && life[write_tag] == Pool, "directed pair completed");
+    force_on[compare_tag] = 1'b0;
+    force_on[write_tag]   = 1'b0;
+  endtask
+
   // Response stream must stay open
   always @(posedge clk) begin
     if (rst_n && dut.enable_q && !be_rsp_ready && dut.event_count != 4) begin
@@ -492,9 +635,13 @@ module tb_be;
   initial begin
     rst_n = 1'b0;
     traffic_on = 1'b0;
+    directed = 1'b0;
     for (int i = 0; i < NumTags; i++) begin
       life[i] = Pool;
       xfer_status[i] = '0;
+      pair_first[i] = 1'b0;
+      pair_second[i] = 1'b0;
+      force_on[i] = 1'b0;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -517,6 +664,68 @@ module tb_be;
       check(cycle - start <= 2, $sformatf("idle latency %0d cycles", cycle - start));
     end
 
+    // Directed fused pairs, each with a Write that is held or not
+    begin
+      int ct;
+      int wt;
+      tnv_status_t xfer_error;
+      xfer_error = '0;
+      xfer_error.sct = SctGeneric;
+      xfer_error.sc = ScDataXferError;
+      directed = 1'b1;
+
+      fused_case('0, '0, 2, 30, 1'b0, ct, wt);
+      check(td_cycle[ct] >= 0 && td_cycle[wt] > td_cycle[ct], "match, Compare first: order");
+      check(td_status[wt] == '0 && cpl_status[wt] == '0 && cpl_status[ct] == '0,
+            "match, Compare first: statuses");
+
+      fused_case('0, '0, 40, 2, 1'b0, ct, wt);
+      check(xdone_cycle[wt] >= 0 && xdone_cycle[wt] < td_cycle[ct] && td_cycle[wt] > td_cycle[ct],
+            "match, Write first: Write held until the Compare's TRANSFER_DONE");
+      check(td_status[wt] == '0 && cpl_status[wt] == '0 && cpl_status[ct] == '0,
+            "match, Write first: statuses");
+
+      fused_case(CompareFailure, '0, 40, 2, 1'b0, ct, wt);
+      check(
+          xdone_cycle[wt] >= 0 && xdone_cycle[wt] < xdone_cycle[ct] && td_cycle[wt] > td_cycle[ct],
+          "failed Compare, Write first: order");
+      check(td_status[ct] == CompareFailure && td_status[wt] == FailedFused,
+            "failed Compare, Write first: TRANSFER_DONE statuses");
+      check(cpl_status[ct] == CompareFailure && cpl_status[wt] == FailedFused,
+            "failed Compare, Write first: completion statuses");
+
+      fused_case(CompareFailure, '0, 2, 40, 1'b0, ct, wt);
+      check(
+          xdone_cycle[ct] >= 0 && xdone_cycle[ct] < xdone_cycle[wt] && td_cycle[wt] > td_cycle[ct],
+          "failed Compare, Write last: order");
+      check(td_status[ct] == CompareFailure && td_status[wt] == FailedFused,
+            "failed Compare, Write last: TRANSFER_DONE statuses");
+      check(cpl_status[ct] == CompareFailure && cpl_status[wt] == FailedFused,
+            "failed Compare, Write last: completion statuses");
+
+      fused_case('0, xfer_error, 40, 2, 1'b0, ct, wt);
+      check(td_cycle[wt] >= 0 && td_cycle[wt] < td_cycle[ct],
+            "Write transfer error: failed TRANSFER_DONE not held");
+      check(td_status[wt] == xfer_error && cpl_status[wt] == xfer_error && cpl_status[ct] == '0,
+            "Write transfer error: statuses");
+
+      fused_case(CompareFailure, xfer_error, 40, 2, 1'b0, ct, wt);
+      check(
+          td_status[wt] == xfer_error && cpl_status[wt] == xfer_error &&
+                cpl_status[ct] == CompareFailure,
+          "both fail: the Write keeps its own error");
+
+      fused_case('0, '0, 60, 2, 1'b1, ct, wt);
+      check(
+          td_cycle[ct] < 0 && xdone_cycle[wt] >= 0 && xdone_cycle[wt] < done_cycle[ct] &&
+                td_cycle[wt] > done_cycle[ct],
+          "Compare without GRANT: Write released after the Compare's DONE");
+      check(td_status[wt] == FailedFused && cpl_status[wt] == FailedFused && cpl_status[ct] == '0,
+            "Compare without GRANT: statuses");
+
+      directed = 1'b0;
+    end
+
     traffic_on = 1'b1;
     while (issued < NumCmds / 2) @(posedge clk);
 
@@ -536,6 +745,8 @@ module tb_be;
     for (int i = 0; i < NumTags; i++) begin
       life[i] = Pool;
       xfer_status[i] = '0;
+      pair_first[i] = 1'b0;
+      pair_second[i] = 1'b0;
     end
     repeat (4) begin
       @(posedge clk);
