@@ -73,6 +73,8 @@ class tb_cmd;
   bit exp_dnr;
   bit check_data = 1;
   bit no_completion;
+  bit fixed_cid;
+  bit corrupt;
 
   // result
   bit submitted;

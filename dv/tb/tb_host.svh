@@ -45,6 +45,18 @@ class tb_cq_state;
   int region;
   int unsigned entries;
   int unsigned entries_since_msi;
+  // entries written and not yet released by a head doorbell the host has sent
+  int unsigned held;
+  int unsigned released_head;
+  int unsigned full_seen;
+endclass
+
+// One SQE fetch read as the host memory port saw its address
+class tb_fetch_rec;
+  longint unsigned t;
+  int sqid;
+  int unsigned slot;
+  int unsigned count;
 endclass
 
 class tb_host;
@@ -70,6 +82,19 @@ class tb_host;
   int unsigned msix_count[int];
   int msix_region[int];
   int unsigned vec_pending[int];
+  // what the host has told the block through the mask bits and MSIX_CONTROL
+  bit msix_masked[int];
+  bit msix_fn_mask;
+  bit msix_off;
+  int unsigned masked_entries[int];
+
+  // SQE fetch reads, recorded when a test asks for them
+  bit record_fetches;
+  tb_fetch_rec fetches[$];
+
+  // status of corrupted commands against the model
+  int unsigned corrupt_total;
+  int unsigned corrupt_miss;
 
   // latest entries of interest
   tnv_pkg::tnv_cqe_t last_entry;
@@ -192,7 +217,8 @@ class tb_host;
 
   // Controller enable
 
-  task enable(int unsigned asq_entries = 32, int unsigned acq_entries = 32, bit expect_ready = 1);
+  task enable(int unsigned asq_entries = 32, int unsigned acq_entries = 32, bit expect_ready = 1,
+              bit [2:0] ams = 0);
     longint unsigned asq = alloc_pages((asq_entries * 64 + 4095) / 4096);
     longint unsigned acq = alloc_pages((acq_entries * 16 + 4095) / 4096);
     bit [31:0] csts;
@@ -206,8 +232,8 @@ class tb_host;
     wr(RegAsq + 4, asq[63:32]);
     wr(RegAcq, acq[31:0]);
     wr(RegAcq + 4, acq[63:32]);
-    // IOCQES 4, IOSQES 6, CSS NVM, MPS 4 KiB, round robin
-    wr(RegCc, 32'h0046_0001);
+    // IOCQES 4, IOSQES 6, CSS NVM, MPS 4 KiB, arbitration from ams
+    wr(RegCc, 32'h0046_0001 | (32'(ams) << 11));
     t0 = now();
     do begin
       rd(RegCsts, csts);
@@ -289,7 +315,7 @@ class tb_host;
     end
     c.sqid = sqid;
     c.slot = s.tail;
-    if (!c.exp_cid_ffff || c.sqe.cid == 0) c.sqe.cid = new_cid(s);
+    if (!c.fixed_cid && (!c.exp_cid_ffff || c.sqe.cid == 0)) c.sqe.cid = new_cid(s);
     mem.write_line(s.base + 64 * s.tail, c.sqe, '1);
     s.slot_cmd[s.tail] = c;
     s.returned[s.tail] = 0;
@@ -345,10 +371,36 @@ class tb_host;
           taken++;
           if (taken == c.size - 1) break;
         end
-        if (taken != 0 && !c.hold_doorbell) wr(cq_doorbell(q), c.head);
+        if (taken != 0 && !c.hold_doorbell) begin
+          release_entries(c, c.head);
+          wr(cq_doorbell(q), c.head);
+        end
       end
     end
   endtask
+
+  // Entries up to the new head count as free from the moment the doorbell is sent
+  function void release_entries(tb_cq_state c, int unsigned head);
+    int unsigned n = (head - c.released_head + c.size) % c.size;
+    if (n > c.held) n = c.held;
+    c.held -= n;
+    c.released_head = head;
+  endfunction
+
+  // SQE fetch reads in the order the port took their addresses
+  function void on_fetch_ar(longint unsigned addr, longint unsigned nbytes);
+    tb_region r;
+    tb_fetch_rec f;
+    if (!record_fetches) return;
+    r = regions.find(addr, 0);
+    if (r == null || r.kind != RegionSq || !sqs.exists(r.owner)) return;
+    f = new();
+    f.t = now();
+    f.sqid = r.owner;
+    f.slot = (addr - sqs[r.owner].base) / 64;
+    f.count = (nbytes + 63) / 64;
+    fetches.push_back(f);
+  endfunction
 
   task release_cq(int qid);
     cqs[qid].stalled = 0;
@@ -383,10 +435,20 @@ class tb_host;
                 $sformatf("%s: completion entry written with %0d of its host transactions unanswered",
                           outstanding[key].describe(), open_xfers[outstanding[key].serial]));
         cqs[r.owner].entries++;
+        // no entry goes into a CQ whose size - 1 entries are all held by the host
+        check(cqs[r.owner].held < cqs[r.owner].size - 1,
+              $sformatf("CQ %0d: entry for SQ %0d cid %04h written while the CQ was full (%0d entries held, head %0d)",
+                        r.owner, e.sqid, e.cid, cqs[r.owner].held, cqs[r.owner].released_head));
+        cqs[r.owner].held++;
+        if (cqs[r.owner].held == cqs[r.owner].size - 1) cqs[r.owner].full_seen++;
         // every entry on a programmed, unmasked vector sends its own message
-        if (cqs[r.owner].ien && msix_data.exists(cqs[r.owner].vec)) begin
-          cqs[r.owner].entries_since_msi++;
-          vec_pending[cqs[r.owner].vec]++;
+        if (cqs[r.owner].ien && msix_data.exists(cqs[r.owner].vec) && !msix_off) begin
+          if (msix_fn_mask || (msix_masked.exists(cqs[r.owner].vec) && msix_masked[cqs[r.owner].vec]))
+            masked_entries[cqs[r.owner].vec]++;
+          else begin
+            cqs[r.owner].entries_since_msi++;
+            vec_pending[cqs[r.owner].vec]++;
+          end
         end
       end else if (r.kind == RegionMsix && line_addr + i == r.base) begin
         on_msix(r.index, data[8*i+:32], strb[i+:4]);
@@ -466,8 +528,21 @@ class tb_host;
 
   // Expected outcome from the model
   function void verify(tb_cmd c);
-    check(c.status_ok(), $sformatf("%s: status %0h/%02h, expected %0h/%02h", c.describe(),
-                                   c.status.sct, c.status.sc, c.exp_sct, c.exp_sc));
+    // a random read error on any of the command's host reads fails it with Data Transfer Error
+    if (host_read_error_hit.exists(c.serial) && c.exp_sct == 0 && c.exp_sc == 0 && !c.any_status) begin
+      c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScDataXferError);
+      c.alt_status.delete();
+    end
+    if (c.corrupt) begin
+      corrupt_total++;
+      if (!c.status_ok()) begin
+        corrupt_miss++;
+        note($sformatf("MISS %s: status %0h/%02h, model %0h/%02h", c.describe(), c.status.sct, c.status.sc,
+                       c.exp_sct, c.exp_sc));
+      end
+    end else
+      check(c.status_ok(), $sformatf("%s: status %0h/%02h, expected %0h/%02h", c.describe(),
+                                     c.status.sct, c.status.sc, c.exp_sct, c.exp_sc));
     if (c.status_ok()) begin
       bit dnr = c.done_status ? c.exp_dnr : tb_model::status_dnr(c.status.sct, c.status.sc);
       check(c.status.dnr == dnr && c.status.more == 0 && c.status.crd == 0,
@@ -475,7 +550,9 @@ class tb_host;
                       c.status.more, c.status.crd, dnr));
     end
     // DW0 is the DONE's for commands that reached the back end, else 0
+    // an SQ deletion abort may come before or after the back end, so its DW0 is either
     if (!c.check_dw0 && c.status_ok() && !c.exp_cid_ffff && c.sqe.fuse == 0 &&
+        !(c.status.sct == tnv_pkg::SctGeneric && c.status.sc == tnv_pkg::ScAbortSqDeleted) &&
         !(c.admin && tb_model::hw_admin(c.sqe.opc))) begin
       bit [31:0] exp = (!c.admin && tb_model::decode_status(c.status.sct, c.status.sc)) ? 0 :
                        tb_model::done_dw0(c.sqe.cid);

@@ -85,6 +85,7 @@ module tb_host_mem
     // a rule on a PRP list or SQE fails the whole burst that covers it
     r.burst_resp = take_error(0, 0, ar.addr, ar.addr + bytes);
     r.owner = owner_of(ar.addr, 0);
+    host.on_fetch_ar(ar.addr, bytes);
     if (r.owner != 0) open_xfers[r.owner]++;
     if (reads.exists(r.id)) begin
       // keep the ID's bursts in order even when a later one draws less delay
@@ -128,6 +129,7 @@ module tb_host_mem
           $sformatf("host write outside every described buffer: line %h strobes %h", line, strb));
     if (trace) note($sformatf("host W line %h strb %h last %0d", line, strb, wb.last));
     // data with an error response may still land, as posted writes would
+    host_write_seq++;
     host_mem.write_line(line, wb.data, strb);
     host.on_write(line, wb.data, strb);
     w.taken++;
@@ -183,8 +185,10 @@ module tb_host_mem
           beat_resp = current.burst_resp;
           if (beat_resp == AxiRespOkay) beat_resp = take_error(0, 0, lo, line + 64);
           if (beat_resp == AxiRespOkay && knobs.host_err_per_100k_beats != 0 &&
-              $urandom_range(0, 99_999) < knobs.host_err_per_100k_beats)
+              $urandom_range(0, 99_999) < knobs.host_err_per_100k_beats) begin
             beat_resp = $urandom_range(0, 1) ? AxiRespSlverr : AxiRespDecerr;
+            if (current.owner != 0) host_read_error_hit[current.owner] = 1;
+          end
           rsp.r_valid <= 1'b1;
           rsp.r.id <= current.id;
           rsp.r.data <= beat_resp == AxiRespOkay ? host_mem.read_line(line) : {16{32'hDEAD_BEEF}};

@@ -130,6 +130,15 @@ class tb_tests;
       "random_mix": t_random_mix();
       "perf_idle_latency": t_perf_idle_latency();
       "perf_read_4k": t_perf_read_4k();
+      "corrupt_20k": t_corrupt_20k(20000);
+      "corrupt_20k_ci": t_corrupt_20k(4000);
+      "msix_mask": t_msix_mask();
+      "arb_wrr": t_arb(1);
+      "arb_rr": t_arb(0);
+      "disable_reenable": t_disable_reenable();
+      "axil_first_access": t_axil_first_access();
+      "delete_sq_inflight": t_delete_sq_inflight();
+      "cq2_two_prio": t_cq2_two_prio();
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
@@ -587,11 +596,17 @@ class tb_tests;
     finish_checks();
   endtask
 
-  task traffic(int unsigned count, int nq, int unsigned max_bytes, int unsigned lba_span = 4096);
+  task traffic(int unsigned count, int nq, int unsigned max_bytes);
+    // blocks of max_bytes / 512 LBAs, each held by one command in flight, so commands never overlap
+    int unsigned span = max_bytes / 512;
     for (int unsigned i = 0; i < count; i++) begin
       int q = $urandom_range(1, nq);
-      // each queue owns its LBAs, so commands in flight never overlap
-      host.submit(random_rw(1 + q % 2, 100000 + q * lba_span, lba_span, max_bytes), q, $urandom_range(0, 3) != 0);
+      int k;
+      tb_cmd c;
+      lba_slot(q, k);
+      c = random_rw(1 + q % 2, 100000 + longint'(span) * k, span, max_bytes);
+      lba_holder[k] = c;
+      host.submit(c, q, $urandom_range(0, 3) != 0);
       if ($urandom_range(0, 7) == 0) begin
         longint unsigned t;
         for (int s = 1; s <= nq; s++) if (host.sqs.exists(s)) host.ring(s, t);
@@ -1215,7 +1230,11 @@ class tb_tests;
     io_queues(8, 32, 32, 2);
     for (int i = 0; i < 600; i++) begin
       int q = $urandom_range(1, 8);
-      tb_cmd c = random_rw(1 + q % 2, 500000 + q * 4096, 4096, 65536);
+      int k;
+      tb_cmd c;
+      lba_slot(q, k);
+      c = random_rw(1 + q % 2, 500000 + 128 * longint'(k), 128, 65536);
+      lba_holder[k] = c;
       case ($urandom_range(0, 9))
         0: begin
           c.sqe.opc = $urandom_range(0, 1) ? 8'h7E : 8'h0D;
@@ -1304,4 +1323,6 @@ class tb_tests;
     end
     finish_checks();
   endtask
+
+  `include "tb_tests_more.svh"
 endclass

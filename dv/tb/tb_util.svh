@@ -137,3 +137,7 @@ int unsigned buf_w_beats;
 
 // Host transactions of each command still waiting for their responses
 int unsigned open_xfers[int];
+
+// Commands (by serial) that met a random host read error, and the order of host write beats
+bit host_read_error_hit[int];
+longint unsigned host_write_seq;
