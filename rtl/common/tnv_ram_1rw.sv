@@ -1,7 +1,7 @@
 // One-port RAM wrapper; read data one cycle after the request, write without mask
 module tnv_ram_1rw #(
-    parameter int unsigned Depth = 256,
-    parameter int unsigned Width = 64,
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 64,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk,
@@ -12,12 +12,72 @@ module tnv_ram_1rw #(
     output logic [Width-1:0] rdata
 );
 
-  logic [Width-1:0] mem[Depth];
+`ifdef TNV_ASAP7_MACROS
+  localparam bit UseMacro = (Depth * Width > 4096);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
 
-  always_ff @(posedge clk) begin
-    if (req) begin
-      if (we) mem[addr] <= wdata;
-      else rdata <= mem[addr];
+  if (UseMacro) begin : g_macro
+    // Tiles of 256-word macros, 256 bits wide for wide words and 32 bits otherwise
+    localparam bit Wide = (Width >= 256);
+    localparam int unsigned TileDepth = 256;
+    localparam int unsigned TileWidth = Wide ? 256 : 32;
+    localparam int unsigned TileAddrW = 8;
+    localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
+    localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned PadW = Cols * TileWidth;
+    localparam int unsigned WideAddrW = RowW + TileAddrW;
+
+    logic [WideAddrW-1:0] addr_wide;
+    logic [RowW-1:0] row;
+    logic [RowW-1:0] row_q;
+    logic [PadW-1:0] wdata_pad;
+    logic [PadW-1:0] row_rdata[Rows];
+
+    assign addr_wide = WideAddrW'(addr);
+    assign row = addr_wide[WideAddrW-1:TileAddrW];
+    assign wdata_pad = PadW'(wdata);
+
+    // Read data comes from the row read last; a write leaves it alone
+    always_ff @(posedge clk) begin
+      if (req && !we) row_q <= row;
+    end
+
+    assign rdata = row_rdata[row_q][Width-1:0];
+
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        if (Wide) begin : g_wide
+          fakeram7_256x256 u_tile (
+              .clk(clk),
+              .ce_in(req && (row == RowW'(r))),
+              .we_in(we),
+              .addr_in(addr_wide[TileAddrW-1:0]),
+              .wd_in(wdata_pad[c*TileWidth+:TileWidth]),
+              .rd_out(row_rdata[r][c*TileWidth+:TileWidth])
+          );
+        end else begin : g_narrow
+          fakeram7_256x32 u_tile (
+              .clk(clk),
+              .ce_in(req && (row == RowW'(r))),
+              .we_in(we),
+              .addr_in(addr_wide[TileAddrW-1:0]),
+              .wd_in(wdata_pad[c*TileWidth+:TileWidth]),
+              .rd_out(row_rdata[r][c*TileWidth+:TileWidth])
+          );
+        end
+      end
+    end
+  end else begin : g_flops
+    logic [Width-1:0] mem[Depth];
+
+    always_ff @(posedge clk) begin
+      if (req) begin
+        if (we) mem[addr] <= wdata;
+        else rdata <= mem[addr];
+      end
     end
   end
 
