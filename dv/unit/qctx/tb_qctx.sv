@@ -722,6 +722,15 @@ module tb_qctx;
     run_one(SrcRegs, o);
     o = mk_cq(QopCqDoorbell, 9, 1);
     run_one(SrcRegs, o);
+    // Every other operation on a queue that does not exist
+    run_one(SrcArb, mk_fetch(9, 8, 1'b0));
+    run_one(SrcArb, mk_sq(QopRewind, 9, 0));
+    run_one(SrcCmd, mk_sq(QopConsume, 9, 1));
+    run_one(SrcCpl, mk_sq(QopPost, 9, 0));
+    run_one(SrcCpl, mk_sq(QopReserve, 9, 0));
+    run_one(SrcCmd, mk_sq(QopDeleteSq, 9, 0));
+    run_one(SrcCmd, mk_cq(QopDeleteCq, 9, 0));
+    run_one(SrcCmd, mk_create_sq(9, 9, 4, 1));
     // CQ head past the tail, past the size, wrong function
     run_one(SrcCpl, mk_sq(QopPost, 8, 0));
     run_one(SrcRegs, mk_cq(QopCqDoorbell, 8, 2));
