@@ -92,11 +92,14 @@ package tnv_dma_pkg;
     return StrbW'(below_high & ~below_low);
   endfunction
 
+  // A host or buffer error may pass when the command is sent again, a miscompare will not
   function automatic tnv_status_t dma_status(input logic [2:0] sct, input logic [7:0] sc);
     tnv_status_t s;
     s = '0;
     s.sct = sct;
     s.sc = sc;
+    s.dnr = !((sct == SctGeneric) && (sc == ScSuccess || sc == ScDataXferError ||
+        sc == ScInternalError));
     return s;
   endfunction
 

@@ -34,6 +34,7 @@ module tb_dma_e2e
   longint unsigned cycle;
   longint unsigned last_progress;
   int unsigned errors;
+  int unsigned compare_failures;
 
   // Unit under test
   tnv_host_req_t host_req;
@@ -359,13 +360,18 @@ module tb_dma_e2e
           Walk w;
           w = open_walks[int'(xdone.tag)];
           check(xdone.status == w.expect_status, $sformatf(
-                "tag %0d status %0h/%02h expected %0h/%02h",
+                "tag %0d status %0h/%02h DNR %0d expected %0h/%02h DNR %0d",
                 xdone.tag,
                 xdone.status.sct,
                 xdone.status.sc,
+                xdone.status.dnr,
                 w.expect_status.sct,
-                w.expect_status.sc
+                w.expect_status.sc,
+                w.expect_status.dnr
                 ));
+          if (xdone.status.sct == SctMediaIntegrity && xdone.status.sc == ScCompareFailure) begin
+            compare_failures++;
+          end
           check(!u_buffer.pending_in(w.xfer.buf_addr, w.xfer.buf_addr + 40'(w.xfer.len)), $sformatf(
                 "tag %0d ended with buffer transactions outstanding", xdone.tag));
           foreach (w.segs[i]) begin
@@ -576,11 +582,25 @@ module tb_dma_e2e
     return dma_status_tb(SctGeneric, ScSuccess);
   endfunction
 
+  // DNR from the interface specification's status table
   function automatic tnv_status_t dma_status_tb(input logic [2:0] sct, input logic [7:0] sc);
     tnv_status_t s;
     s = '0;
     s.sct = sct;
     s.sc = sc;
+    case ({
+      sct, sc
+    })
+      {
+        SctGeneric, ScSuccess
+      }, {
+        SctGeneric, ScDataXferError
+      }, {
+        SctGeneric, ScInternalError
+      } :
+      s.dnr = 1'b0;
+      default: s.dnr = 1'b1;
+    endcase
     return s;
   endfunction
 
@@ -740,6 +760,31 @@ module tb_dma_e2e
     buffer_read_errors_on = 0;
     buffer_write_errors_on = 0;
     finish_test(name, e0);
+  endtask
+
+  // Compares that miss by one byte, each reported with its own status and DNR
+  task automatic test_compare_status();
+    int unsigned e0;
+    int unsigned walks;
+    e0 = errors;
+    reset_env();
+    min_delay = 1;
+    max_delay = 40;
+    buffer_latency = 10;
+    backpressure = 1;
+    send_entries = 0;
+    walks = 24;
+    compare_failures = 0;
+    for (int i = 0; i < walks; i++) begin
+      Walk w;
+      w = make_walk(DirCompare, 1'b1, 512 * (1 + $urandom % 64), 1'b0, 1'b1, FnW'(i % 4));
+      b2h_walks.push_back(w);
+    end
+    wait_quiet("compare failure status");
+    check(compare_failures == walks, $sformatf(
+          "%0d of %0d compares reported Compare Failure", compare_failures, walks));
+    check_host("compare failure status");
+    finish_test("compare failure status", e0);
   endtask
 
   // Reset in the middle of traffic on both movers, then a clean run from the first cycle
@@ -943,6 +988,7 @@ module tb_dma_e2e
     fn_gate[GatedFn] = 1'b1;
     test_mix("movers with error responses and gating", 1'b1, mix_walks);
     fn_gate = '0;
+    test_compare_status();
     test_reset();
     test_read_rate();
     test_write_rate();
