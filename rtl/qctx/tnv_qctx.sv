@@ -167,7 +167,7 @@ module tnv_qctx
 
   assign s1_cq_from_sq = (s1_op.op == QopSqDoorbell) || (s1_op.op == QopFetch) ||
       (s1_op.op == QopConsume) || (s1_op.op == QopRewind) || (s1_op.op == QopPost) ||
-      (s1_op.op == QopReserve) || (s1_op.op == QopDeleteSq);
+      (s1_op.op == QopReserve) || (s1_op.op == QopUnreserve) || (s1_op.op == QopDeleteSq);
 
   // Only a CreateSq can change an SQ's CQ number, and the one now in stage 2 has not
   // been written yet, so its CQ number is taken straight from its request.

@@ -26,7 +26,7 @@ module tnv_qctx_exec
 
   assign cq_from_sq = (op.op == QopSqDoorbell) || (op.op == QopFetch) || (op.op == QopConsume) ||
       (op.op == QopRewind) || (op.op == QopPost) || (op.op == QopReserve) ||
-      (op.op == QopDeleteSq);
+      (op.op == QopUnreserve) || (op.op == QopDeleteSq);
   assign cq_from_op = !cq_from_sq;
   assign sq_addressed = cq_from_sq || (op.op == QopCreateSq) || (op.op == QopClear);
 
@@ -236,6 +236,16 @@ module tnv_qctx_exec
           err = QerrCqFull;
         end else begin
           cq_next.credit = cq.credit - 1'b1;
+          cq_write = 1'b1;
+        end
+      end
+
+      // An AER gives back the reservation its fetch took
+      QopUnreserve: begin
+        if (!sq.valid || !cq.valid) begin
+          err = QerrNoQueue;
+        end else begin
+          cq_next.credit = cq.credit + 1'b1;
           cq_write = 1'b1;
         end
       end

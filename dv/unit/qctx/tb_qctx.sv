@@ -771,8 +771,11 @@ module tb_qctx;
     run_one(SrcArb, mk_fetch(11, 8, 1'b1));
     run_one(SrcArb, mk_fetch(11, 8, 1'b0));
     run_one(SrcArb, mk_fetch(11, 8, 1'b0));
-    // Reservations for an event completion on a full CQ
+    // Reservations for an event completion on a full CQ, and one given back
     run_one(SrcCpl, mk_sq(QopReserve, 11, 0));
+    run_one(SrcCmd, mk_sq(QopUnreserve, 11, 0));
+    run_one(SrcCpl, mk_sq(QopReserve, 11, 0));
+    run_one(SrcCmd, mk_sq(QopUnreserve, 9, 0));
   endtask
 
   // Counterexamples of the pipeline model, replayed

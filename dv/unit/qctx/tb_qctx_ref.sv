@@ -80,7 +80,7 @@ package tb_qctx_ref_pkg;
 
     function bit cq_of_sq(tnv_qop_e op);
       return op inside {QopSqDoorbell, QopFetch, QopConsume, QopRewind, QopPost, QopReserve,
-                        QopDeleteSq};
+                        QopUnreserve, QopDeleteSq};
     endfunction
 
     // Apply one operation and return its result
@@ -202,6 +202,11 @@ package tb_qctx_ref_pkg;
           if (!sqs[q].valid || !cqs[c].valid) res.err = QerrNoQueue;
           else if (cqs[c].credit == 0) res.err = QerrCqFull;
           else cqs[c].credit -= 1;
+        end
+
+        QopUnreserve: begin
+          if (!sqs[q].valid || !cqs[c].valid) res.err = QerrNoQueue;
+          else cqs[c].credit += 1;
         end
 
         QopCreateSq: begin
