@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Plants each fault of faults.txt in a copy of its RTL file and expects a bounded
+# Plants each fault of faults.txt (or those of one proof, or a list of numbers) in a copy of its RTL file and expects a bounded
 # check of the proof's properties to fail within the given depth
 set -uo pipefail
 out=${1:-build/formal/faults}
@@ -16,7 +16,7 @@ n=0
 while IFS=$'\t' read -r proof file edit depth; do
   [[ -z "$proof" || "$proof" == \#* ]] && continue
   n=$((n + 1))
-  [[ -n "$only" && "$proof" != "$only" ]] && continue
+  [[ -n "$only" && "$proof" != "$only" && ",$only," != *",$n,"* ]] && continue
   work="$out/$n"
   rm -rf "$work"
   mkdir -p "$work/src"

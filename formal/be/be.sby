@@ -6,7 +6,7 @@ depth 20
 abc pdr
 
 [script]
-read_slang tnv_pkg.sv tnv_ram_1r1w.sv tnv_fifo.sv tnv_skid.sv tnv_be_queue.sv tnv_be.sv tnv_be_formal.sv --top tnv_be_formal
+read_slang tnv_pkg.sv tnv_ram_1r1w.sv tnv_fifo.sv tnv_skid.sv tnv_be_queue.sv tnv_be_fused.sv tnv_be.sv tnv_be_formal.sv --top tnv_be_formal
 prep -top tnv_be_formal
 
 [files]
@@ -15,5 +15,6 @@ prep -top tnv_be_formal
 ../../rtl/common/tnv_fifo.sv
 ../../rtl/common/tnv_skid.sv
 ../../rtl/be/tnv_be_queue.sv
+../../rtl/be/tnv_be_fused.sv
 ../../rtl/be/tnv_be.sv
 tnv_be_formal.sv

@@ -14,7 +14,10 @@ module tnv_be_formal
     input tnv_xdone_t xdone,
     input logic grant_ready,
     input logic cpl_ready,
-    input logic fw_event_ready
+    input logic fw_event_ready,
+    input logic event_ack_valid,
+    input logic [FnW-1:0] event_ack_fn,
+    input logic [31:0] event_ack_dw0
 );
 
   localparam int unsigned NumTags = 4;
@@ -63,6 +66,10 @@ module tnv_be_formal
   logic msix_ctl_valid;
   logic [FnW-1:0] msix_ctl_fn;
   tnv_be_msix_t msix_ctl;
+  logic fn_cfg_valid;
+  logic [FnW-1:0] fn_cfg_fn;
+  tnv_be_fn_t fn_cfg;
+  logic event_ack_ready;
   logic cfs_set_all;
 
   tnv_be #(
@@ -96,6 +103,13 @@ module tnv_be_formal
       .msix_ctl_valid(msix_ctl_valid),
       .msix_ctl_fn(msix_ctl_fn),
       .msix_ctl(msix_ctl),
+      .fn_cfg_valid(fn_cfg_valid),
+      .fn_cfg_fn(fn_cfg_fn),
+      .fn_cfg(fn_cfg),
+      .event_ack_valid(event_ack_valid),
+      .event_ack_ready(event_ack_ready),
+      .event_ack_fn(event_ack_fn),
+      .event_ack_dw0(event_ack_dw0),
       .cfs_set_all(cfs_set_all)
   );
 

@@ -11,7 +11,7 @@ prep -top tnv_tags_formal
 
 [files]
 ../../rtl/common/tnv_pkg.sv
-../../rtl/common/tnv_ram_1r1w.sv
+../common/tnv_ram_1r1w.sv
 ../../rtl/common/tnv_fifo.sv
 ../../rtl/cmd/tnv_cmd_tags.sv
 tnv_tags_formal.sv
