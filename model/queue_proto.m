@@ -1,16 +1,16 @@
 -- Queue protocol between one host driver and the controller, message by message
 --
--- Two SQs share one CQ of three entries. SQ 0 carries plain commands and
--- asynchronous event requests, standing in for the admin SQ, so that an event's
--- RESERVE meets fetch reservations on one CQ. SQ 1 carries plain commands and
--- fused pairs, and can be deleted and created again. Context operations are atomic
--- here, since the pipeline that makes them so has a model of its own.
+-- Two SQs share one CQ of three entries, and both carry fused pairs. SQ 0 also
+-- carries asynchronous event requests, standing in for the admin SQ, so that an
+-- event's RESERVE meets fetch reservations on one CQ. SQ 1 also carries plain
+-- commands and can be deleted and created again. Context operations are atomic here, since the
+-- pipeline that makes them so has a model of its own.
 --
 -- Left out, to keep the run within five minutes:
 --   queues of more than three entries, so the 8-entry block limit never applies;
 --   fetches of more than one SQE other than a pair fetch, so every fused first ends
 --   its fetch and takes the REWIND path or waits for a later fetch;
---   more than one command identifier on SQ 0 and more than two on SQ 1, more than
+--   plain commands on SQ 0, more than two command identifiers per SQ, more than
 --   two fetch reads in flight and more than two writes on the host write channel;
 --   a separate step for doorbells: the host rings the SQ tail doorbell with every
 --   write and the CQ head doorbell with every entry it consumes;
@@ -377,7 +377,7 @@ endruleset;
 -- One command, written at the host's tail
 ruleset q: sq_id; c: cid_t do
   rule "host writes an SQE"
-    !(q = EVENT_SQ & c != 0) &
+    q != EVENT_SQ &
     !resetting & host_sq_valid[q] & !(q = DELETE_SQ & host_deleting) &
     !outstanding[q][c] & next_slot(host_tail[q]) != host_head[q]
   ==>
@@ -393,10 +393,9 @@ ruleset q: sq_id; c: cid_t do
   end;
 endruleset;
 
--- A fused Compare and Write in adjacent slots, on the SQ without events
+-- A fused Compare and Write in adjacent slots
 ruleset q: sq_id do
   rule "host writes a fused pair"
-    q = DELETE_SQ &
     !resetting & host_sq_valid[q] & !(q = DELETE_SQ & host_deleting) &
     !outstanding[q][0] & !outstanding[q][1] &
     slot_plus(host_tail[q], 2) != host_head[q] & next_slot(host_tail[q]) != host_head[q]
@@ -872,10 +871,8 @@ invariant "SQ in-flight count"
 invariant "only a marked SQ holds the CQ"
   forall q: sq_id do holder = q -> marked[q] endforall;
 
--- From every state the host can see all of its commands complete, and a reset in
--- progress can always finish
-liveness "every command can complete"
-  reset_allowed | forall q: sq_id do forall c: cid_t do !outstanding[q][c] endforall endforall;
-
-liveness "reset drain finishes"
-  !resetting;
+-- From every state the host can see all of its commands complete, and in runs with a
+-- reset, a reset in progress can always finish
+liveness "every command can complete and a reset can finish"
+  reset_allowed & !resetting |
+  !reset_allowed & forall q: sq_id do forall c: cid_t do !outstanding[q][c] endforall endforall;
