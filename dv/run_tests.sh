@@ -12,12 +12,12 @@ for tbf in dv/unit/*/tb.f; do
   [ -e "$tbf" ] || continue
   unit=$(basename "$(dirname "$tbf")")
   for seed in 1 2; do
-    echo "unit_$unit $seed $tbf tb_$unit tnv_$unit" >> "$list"
+    echo "unit_$unit $seed $tbf tb_$unit tnv_$unit -" >> "$list"
   done
 done
 if [ -f dv/tests/list.txt ]; then
-  grep -v '^\s*#' dv/tests/list.txt | grep -v '^\s*$' | while read -r name seed; do
-    echo "$name $seed dv/tb/tb.f tb_top tnv_client_top" >> "$list"
+  grep -v '^\s*#' dv/tests/list.txt | grep -v '^\s*$' | while read -r name seed extra; do
+    echo "$name $seed dv/tb/tb.f tb_top tnv_client_top ${extra:--}" >> "$list"
   done
 fi
 total=$(wc -l < "$list")
@@ -28,11 +28,14 @@ fi
 
 run_one() {
   local name=$1 seed=$2 flist=$3 top=$4 module=$5
+  shift 5
+  local extra="$*"
+  [ "$extra" = - ] && extra=""
   local log="$out/${name}_${seed}.log"
   local random=${SIM_RANDOM_STATE//SEED/$seed}
   random=${random//MODULE/$module}
   local plus=""
-  [ "$top" = tb_top ] && plus="+test=$name"
+  [ "$top" = tb_top ] && plus="+test=$name $extra"
   # shellcheck disable=SC2086
   if timeout 600 $SIM_RUN -f "$flist" --top "$top" $SIM_SEED "$seed" $random $plus > "$log" 2>&1; then
     echo "PASS $name $seed"

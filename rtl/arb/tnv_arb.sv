@@ -25,6 +25,7 @@ module tnv_arb
     input logic fetch_ready,
     output tnv_fetch_req_t fetch_req,
     input logic fetch_done,
+    input logic fetch_entry_free,
     input logic [1:0] tag_return,
     input logic refetch_valid,
     output logic refetch_ready,
@@ -362,6 +363,12 @@ module tnv_arb
   logic [1:0] pick_reads;
   logic pick_refill;
   logic [ReadsW-1:0] reads_used;
+
+  // tnv_cmd keeps one table entry per FETCH that returned SQEs until it has
+  // consumed them, which can be long after the reads drained, so entries are
+  // counted apart from reads
+  logic [ReadsW-1:0] entries_used;
+  logic entries_ok;
   logic [InflightW-1:0] fetch_inflight;
   logic refetch_take;
   logic [FifoCountW-1:0] fifo_count;
@@ -392,8 +399,9 @@ module tnv_arb
   assign reads_ok = (ReadsW'(reads_used) + ReadsW'(refetch_take) + ReadsW'(pick_reads)) <=
       ReadsW'(FetchReads);
   assign fifo_ok = (InflightW'(fifo_count) + fetch_inflight) < InflightW'(FifoDepth);
+  assign entries_ok = entries_used < ReadsW'(FetchReads);
   assign pick_go = top_found && !pick_last && qop_free && fn_allowed[pick_fn_index] &&
-      reads_ok && fifo_ok && !(sync_valid && (sync_fn == pick_data.fn));
+      reads_ok && entries_ok && fifo_ok && !(sync_valid && (sync_fn == pick_data.fn));
 
   always_comb begin
     for (int unsigned i = 0; i < QPad; i++) pick_fn_match[i] = (sq_fn[i] == pick_data.fn);
@@ -725,8 +733,11 @@ module tnv_arb
       tag_free <= CreditW'(NumTags);
       tag_pending <= '0;
       reads_used <= '0;
+      entries_used <= '0;
       fetch_inflight <= '0;
     end else begin
+      entries_used <= entries_used + ReadsW'(pick_en) -
+          ReadsW'(res_fetch && qres.count == '0) - ReadsW'(fetch_entry_free);
       tag_free <= tag_free - (pick_en ? CreditW'(pick_limit) : '0) +
           (res_fetch ? CreditW'(res_limit) - CreditW'(qres.count) : '0) + CreditW'(tag_return);
       tag_pending <= tag_pending + (pick_en ? CreditW'(pick_limit) : '0) -
@@ -783,6 +794,10 @@ module tnv_arb
   assert property (@(posedge clk) disable iff (!rst_n) tag_free + tag_pending <= CreditW'(NumTags));
   a_reads_range :
   assert property (@(posedge clk) disable iff (!rst_n) reads_used <= ReadsW'(FetchReads));
+  a_entries_range :
+  assert property (@(posedge clk) disable iff (!rst_n) entries_used <= ReadsW'(FetchReads));
+  a_entry_free_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_entry_free |-> entries_used != '0);
   a_fetch_fn_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_en |-> fn_ctl[pick_fn_index].rdy && fn_ctl[pick_fn_index].en && !fn_stopped[pick_fn_index]);

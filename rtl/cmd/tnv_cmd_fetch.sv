@@ -65,6 +65,9 @@ module tnv_cmd_fetch
     input logic orphan_ready,
     output logic [TagW-1:0] orphan_tag,
 
+    // Table entry released
+    output logic entry_free,
+
     // Queue context operations
     output logic consume_valid,
     input logic consume_ready,
@@ -359,6 +362,7 @@ module tnv_cmd_fetch
   assign close_count = ent_count[head] - CntW'(ent_rewound[head]) - ent_consumed[head];
   assign part_count = first_bad - ent_consumed[head];
   assign close = head_ready && ent_bad[head] == '0;
+  assign entry_free = close;
   assign part = head_ready && ent_bad[head] != '0 && part_count != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin

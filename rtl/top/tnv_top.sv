@@ -80,6 +80,7 @@ module tnv_top
   logic sqe_ready;
   tnv_hrd_beat_t sqe_beat;
   logic [1:0] tag_return;
+  logic fetch_entry_free;
   logic refetch_valid;
   logic refetch_ready;
   tnv_fetch_req_t refetch_req;
@@ -214,6 +215,7 @@ module tnv_top
       .fetch_ready(fetch_ready),
       .fetch_req(fetch_req),
       .fetch_done(fetch_done),
+      .fetch_entry_free(fetch_entry_free),
       .tag_return(tag_return),
       .refetch_valid(refetch_valid),
       .refetch_ready(refetch_ready),
@@ -237,6 +239,7 @@ module tnv_top
       .qres_valid(qres_valid),
       .qres(qres),
       .tag_return(tag_return),
+      .fetch_entry_free(fetch_entry_free),
       .refetch_valid(refetch_valid),
       .refetch_ready(refetch_ready),
       .refetch_req(refetch_req),

@@ -29,6 +29,9 @@ module tb_arb;
   logic fetch_ready;
   tnv_fetch_req_t fetch_req;
   logic fetch_done;
+  logic fetch_entry_free;
+  int entries_open;
+  longint entry_due[$];
   logic [1:0] tag_return;
   logic refetch_valid;
   logic refetch_ready;
@@ -51,6 +54,7 @@ module tb_arb;
       .fetch_ready(fetch_ready),
       .fetch_req(fetch_req),
       .fetch_done(fetch_done),
+      .fetch_entry_free(fetch_entry_free),
       .tag_return(tag_return),
       .refetch_valid(refetch_valid),
       .refetch_ready(refetch_ready),
@@ -440,6 +444,27 @@ module tb_arb;
     end
   end
 
+  // Fetch table entries of tnv_cmd, released some time after their FETCH result
+  always @(posedge clk) begin
+    if (rst_n && qres_valid && qres.op == QopFetch && qres.count != '0) begin
+      entries_open++;
+      if (entries_open > Cfg.fetch_reads) fail($sformatf("%0d fetch entries open", entries_open));
+      entry_due.push_back(cycle + $urandom_range(80, 4));
+    end
+  end
+
+  always @(negedge clk) begin
+    fetch_entry_free <= 1'b0;
+    for (int i = 0; i < entry_due.size(); i++) begin
+      if (entry_due[i] <= cycle) begin
+        entry_due.delete(i);
+        fetch_entry_free <= 1'b1;
+        entries_open--;
+        break;
+      end
+    end
+  end
+
   always @(negedge clk) begin
     fetch_done  <= 1'b0;
     fetch_ready <= ($urandom_range(99) < fetch_ready_pct);
@@ -585,6 +610,8 @@ module tb_arb;
     expect_reads.delete();
     refetch_expect.delete();
     done_due.delete();
+    entry_due.delete();
+    entries_open = 0;
     reads_held = 0;
     tags_held = 0;
     tags_pending = 0;
