@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Plants each fault of faults.txt (or those of one proof, or a list of numbers) in a copy of its RTL file and expects a bounded
-# check of the proof's properties to fail within the given depth
+# Plants each fault of faults.txt in a copy of its RTL file and expects a bounded
+# check of the proof's properties to fail within the given depth. The second
+# argument picks the faults of one proof, or a list of fault numbers.
 set -uo pipefail
 out=${1:-build/formal/faults}
 only=${2:-}
@@ -20,7 +21,8 @@ while IFS=$'\t' read -r proof file edit depth; do
   work="$out/$n"
   rm -rf "$work"
   mkdir -p "$work/src"
-  cp "$here/$proof/"*.sv "$here/$proof/$proof.sby" "$work/src/"
+  cp "$here/$proof/$proof.sby" "$work/src/"
+  cp "$here/$proof/"*.sv "$work/src/" 2> /dev/null
 
   # The planted copy replaces the original in the file list
   name=$(basename "$file")
