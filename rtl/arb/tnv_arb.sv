@@ -446,6 +446,7 @@ module tnv_arb
   logic res_sq_doorbell;
   logic res_cq_doorbell;
   logic res_rewind;
+  logic res_unreserve;
   logic res_full;
   logic res_got;
   logic res_pair_miss;
@@ -478,6 +479,7 @@ module tnv_arb
   assign res_sq_doorbell = qres_valid && (qres.op == QopSqDoorbell) && (qres.err == QerrNone);
   assign res_cq_doorbell = qres_valid && (qres.op == QopCqDoorbell) && (qres.err == QerrNone);
   assign res_rewind = qres_valid && (qres.op == QopRewind) && (qres.err == QerrNone);
+  assign res_unreserve = qres_valid && (qres.op == QopUnreserve) && (qres.err == QerrNone);
   assign res_full = res_fetch && (qres.err == QerrCqFull);
   assign res_got = res_fetch && (qres.count != '0);
   assign res_pair = qres.tag[PairBit];
@@ -486,7 +488,7 @@ module tnv_arb
   assign res_reads_reserved = res_pair ? 2'd2 : 2'd1;
   assign res_reads = !res_got ? 2'd0 : (qres.wrap_split ? 2'd2 : 2'd1);
   assign res_credit_two = (qres.cq_credit >= QcntW'(2));
-  assign res_wake = (res_cq_doorbell || res_rewind) && (qres.cq_credit != '0);
+  assign res_wake = (res_cq_doorbell || res_rewind || res_unreserve) && (qres.cq_credit != '0);
 
   // Rewind and removal results name only the SQ, so its CQ comes from the flop copy
   // Reads of the result's own SQ use the decoded hit, since sq may lie past the array
@@ -502,7 +504,7 @@ module tnv_arb
     assign res_sq_cq[b] = |(sq_cq_bits[b] & res_sq_hit);
   end
 
-  assign res_cq = (res_rewind || res_remove) ? res_sq_cq : qres.cq;
+  assign res_cq = (res_rewind || res_unreserve || res_remove) ? res_sq_cq : qres.cq;
   assign res_holder = |(sq_holder & res_sq_hit);
   assign res_marked = |(sq_marked & res_sq_hit);
   assign res_sq_valid = |(sq_valid & res_sq_hit);
