@@ -588,19 +588,7 @@ module tb_dma_e2e
     s = '0;
     s.sct = sct;
     s.sc = sc;
-    case ({
-      sct, sc
-    })
-      {
-        SctGeneric, ScSuccess
-      }, {
-        SctGeneric, ScDataXferError
-      }, {
-        SctGeneric, ScInternalError
-      } :
-      s.dnr = 1'b0;
-      default: s.dnr = 1'b1;
-    endcase
+    s.dnr = !(sct == SctGeneric && sc inside {ScSuccess, ScDataXferError, ScInternalError});
     return s;
   endfunction
 
