@@ -50,9 +50,12 @@ module tnv_cmd_grant
   logic xfer_in_ready;
   logic [OutCountW-1:0] xfer_count;
 
-  // Wait for the port, with room kept for the word in flight
+  // Wait for the port, with room kept for the word in flight. A grant held back
+  // only by a full transfer queue must not stop decode, because the walks that
+  // free the queue wait on descriptor beats queued behind the SQE beats.
   assign grant_ready = !g1_valid;
-  assign urgent = g1_wait == 2'(Patience);
+  assign urgent = g1_valid && g1_wait == 2'(Patience) &&
+      (32'(xfer_count) + 32'(g2_valid) < OutDepth);
   assign read_req = g1_valid && !port_busy && (32'(xfer_count) + 32'(g2_valid) < OutDepth);
   assign read_addr = TagIdxW'(g1.tag);
 
