@@ -415,6 +415,39 @@ module tb_cmd;
     qop_seen.delete();
     free_all_tags();
 
+    // A grant that waited for transfer room holds off later commands only while it waits. We fill
+    // the transfer queue so that the fifth grant waits, drain it, then send one more Read with no
+    // grant left to come.
+    xfer_ready = 1'b0;
+    for (int k = 0; k < 5; k++) begin
+      run_one(io_sqe(OpcRead, 16'h81 + 16'(k), 32'd1, 64'(8 * k), 16'd7), slot++);
+    end
+    check(be_seen.size() == 5, $sformatf("waited grant: %0d commands of 5", be_seen.size()));
+    foreach (be_seen[k]) begin
+      @(negedge clk);
+      grant_valid = 1'b1;
+      grant.tag = be_seen[k].tag;
+      grant.buf_addr = 40'h20_0000 + 40'(k * 4096);
+      grant.xfer_len = 32'd4096;
+      do @(posedge clk); while (!grant_ready);
+      @(negedge clk);
+      grant_valid = 1'b0;
+    end
+    idle(10);
+    check(xfer_seen.size() == 0, "waited grant: transfer taken while not ready");
+    @(negedge clk);
+    xfer_ready = 1'b1;
+    idle(10);
+    check(xfer_seen.size() == 5, $sformatf("waited grant: %0d transfers of 5", xfer_seen.size()));
+    be_seen.delete();
+    xfer_seen.delete();
+    run_one(io_sqe(OpcRead, 16'h86, 32'd1, 64'd40, 16'd7), slot++);
+    check(be_seen.size() == 1 && cpl_seen.size() == 0,
+          "waited grant: next command held after the grant was read");
+    be_seen.delete();
+    qop_seen.delete();
+    free_all_tags();
+
     // Fused pair inside one fetch
     sqe = io_sqe(OpcCompare, 16'h21, 32'd1, 64'd10, 16'd0);
     sqe.fuse = FuseFirst;
