@@ -19,14 +19,17 @@ run_mutant() {
   local dir="$out/$id"
   rm -rf "$dir"; mkdir -p "$dir"
   cp -r rtl dv "$dir/"
-  if ! python3 - "$dir/$file" "$old" "$new" <<'PY'
+  if ! python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
 import sys
-path, old, new = sys.argv[1:]
+path, number, old, new = sys.argv[1:]
 lines = open(path).read().split("\n")
-hits = [i for i, l in enumerate(lines) if l.strip() == old]
-if len(hits) != 1:
-    sys.exit(1)
-i = hits[0]
+# The recorded line first, else the one line elsewhere with the same text
+i = int(number) - 1
+if i >= len(lines) or lines[i].strip() != old:
+    hits = [k for k, l in enumerate(lines) if l.strip() == old]
+    if len(hits) != 1:
+        sys.exit(1)
+    i = hits[0]
 indent = lines[i][: len(lines[i]) - len(lines[i].lstrip())]
 lines[i] = indent + new
 open(path, "w").write("\n".join(lines))
