@@ -73,7 +73,7 @@ module tnv_cmd_grant
         g1_wait <= '0;
       end else if (read_req) begin
         g1_valid <= 1'b0;
-      end else if (g1_valid && !urgent) begin
+      end else if (g1_valid && g1_wait != 2'(Patience)) begin
         g1_wait <= g1_wait + 1'b1;
       end
       g2_valid <= read_req;
