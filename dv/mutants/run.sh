@@ -19,22 +19,7 @@ run_mutant() {
   local dir="$out/$id"
   rm -rf "$dir"; mkdir -p "$dir"
   cp -r rtl dv "$dir/"
-  if ! python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1:]
-lines = open(path).read().split("\n")
-# The recorded line first, else the one line elsewhere with the same text
-i = int(number) - 1
-if i >= len(lines) or lines[i].strip() != old:
-    hits = [k for k, l in enumerate(lines) if l.strip() == old]
-    if len(hits) != 1:
-        sys.exit(1)
-    i = hits[0]
-indent = lines[i][: len(lines[i]) - len(lines[i].lstrip())]
-lines[i] = indent + new
-open(path, "w").write("\n".join(lines))
-PY
-  then
+  if ! python3 dv/mutants/apply.py "$dir/$file" "$line" "$old" "$new"; then
     echo "GONE $id"
     return
   fi
@@ -63,7 +48,13 @@ tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line class old new te
   grep -qx "$unit" "$active" && printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 7 -P "$jobs" bash -c 'run_mutant "$@"' _ | sort > "$out/results.txt"
 
+expected=$(tail -n +2 "$table" | cut -f2 | grep -cxFf "$active")
+ran=$(wc -l < "$out/results.txt")
 killed=0; bad=0
+if [ "$ran" -ne "$expected" ]; then
+  echo "mutants: $ran results for $expected rows"
+  bad=$((bad + expected - ran))
+fi
 while read -r verdict id; do
   if [ "$verdict" = KILLED ]; then
     killed=$((killed + 1))
