@@ -1135,8 +1135,10 @@ on ``be_req``, Compare first. Each has ``linked`` 1 and ``link_tag`` set to
 the other's tag. The back end must hold every other command whose LBA range
 overlaps the pair's, from the Compare's media read until the Write is
 committed or has failed, and must grant the Compare without waiting for
-anything of the Write. The block sends the Write's TRANSFER_DONE with success
-only after the Compare's data has matched. If the Compare fails, the Write's
+anything of the Write. The block sends the Write's TRANSFER_DONE only after
+the Compare's TRANSFER_DONE (or the Compare's DONE, when the Compare was never
+granted), so the order can be checked at the port. The Write's TRANSFER_DONE
+has success only when the Compare's data matched. If the Compare fails, the Write's
 TRANSFER_DONE carries Command Aborted due to Failed Fused Command and the
 back end must not commit it. The block does not compare the two commands'
 LBA ranges.

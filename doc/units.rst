@@ -105,6 +105,36 @@ SQ and CQ.
 CQ credit is the number of entries a CQ can still take: size minus one, minus
 posted entries not yet released by a CQ head doorbell, minus reservations.
 
+``QopUnreserve`` (request ``sq``) gives one reservation of the SQ's CQ back
+without a completion. ``tnv_cmd`` issues it when it decodes an AER, whose
+completion later takes an entry again with ``QopReserve``.
+
+A few rules were settled while the pipeline and its model were built:
+
+- An SQ tail doorbell is accepted only when the new tail lies from the old tail
+  up to the consumed head minus one. This is stricter than refusing a tail
+  that moves back over entries not yet fetched, and a correct host never
+  writes a value that it refuses.
+- The state fields of a result (``sq_avail``, ``prio``, ``cq``, ``cq_credit``)
+  are given only when the context is valid after the operation, and for a
+  doorbell only when it belongs to the function and, for an SQ, is not being
+  deleted. A refused doorbell therefore reports zeros.
+- FETCH reports ``QerrNoQueue`` when the SQ or its CQ is invalid, and
+  ``QerrNoEffect`` when the SQ is being deleted or has too few entries, which
+  goes before ``QerrCqFull``. A pair FETCH takes
+  max(2, min(available, credit, limit, room)) entries, so it may go past the
+  arbiter's limit, and sets ``wrap_split`` only when the head is at size - 1.
+- REWIND, POST, RESERVE, UNRESERVE and CONSUME report ``QerrNoQueue`` on an
+  invalid queue. REWIND may be issued only while the dropped command is
+  neither consumed nor completed.
+- CLEAR leaves the CQ's count of attached SQs alone, so every SQ of a CQ is
+  cleared together with the CQ, as a controller reset does. ``tnv_arb`` drops
+  the SQ named in every CLEAR result.
+- Queue bases are 4 KiB aligned, and an SQ never has more commands in flight
+  than there are tags.
+- After ``rst_n`` both context RAMs are swept to zero, and ``qop_ready`` stays
+  low for ``num_q`` cycles meanwhile.
+
 Fetch
 -----
 
@@ -122,6 +152,17 @@ An SQE whose beat came back with an error is read again. ``tnv_cmd`` asks
 new fetches without any queue context operation, since the slot's CQ
 reservation and tag credit are still held. ``tnv_cmd`` moves the consumed head
 with ``QopConsume`` only over slots whose SQEs it has taken, in fetch order.
+
+``tnv_arb`` issues one FETCH per pick with a limit of min(2^AB, 8, tags
+available), so a burst above 8 is spread over later picks. Tags and read
+slots are reserved when the FETCH is issued, and the unused part comes back
+with its result (the FETCH's ``tag`` field echoes the pair bit and the limit
+for this). ``tnv_cmd`` keeps one fetch table entry per FETCH that returned
+SQEs until it has consumed them, and pulses ``fetch_entry_free`` when it lets
+one go. ``tnv_arb`` never has more than ``fetch_reads`` such entries open,
+since an entry can outlive its reads by the time its CONSUME waits in the
+context pipeline. Every result that gives CQ credit back (CQ doorbell, REWIND,
+UNRESERVE) wakes the parked SQs of that CQ whose need it covers.
 
 Tag credits are owned by ``tnv_arb``. It starts with ``num_tags``, takes away
 the ``count`` of every fetch result and adds ``tag_return`` (0 to 2 a cycle),
