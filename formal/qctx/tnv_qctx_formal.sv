@@ -182,7 +182,7 @@ module tnv_qctx_formal
   endfunction
 
   function automatic logic is_use(input tnv_qop_e kind);
-    return kind == QopPost || kind == QopRewind || kind == QopConsume;
+    return kind == QopPost || kind == QopRewind || kind == QopConsume || kind == QopUnreserve;
   endfunction
 
   always_comb begin
@@ -204,7 +204,8 @@ module tnv_qctx_formal
             if (pend_op[d].op == QopRewind) pend_rewinds[q] += 1'b1;
             if (pend_op[d].op == QopPost) pend_posts[q] += 1'b1;
           end
-          if ((pend_op[d].op == QopPost || pend_op[d].op == QopRewind) &&
+          if ((pend_op[d].op == QopPost || pend_op[d].op == QopRewind ||
+               pend_op[d].op == QopUnreserve) &&
               32'(u_ref.sq_state[pend_op[d].sq].cq) == q) begin
             pend_cq_uses[q] += 1'b1;
           end
@@ -242,6 +243,7 @@ module tnv_qctx_formal
     logic fetched_left;
     logic inflight_left;
     logic reserved_left;
+    logic cq_spare_left;
 
     assign r = req[i];
     assign r_cq = u_ref.sq_state[r.sq].cq;
@@ -252,12 +254,14 @@ module tnv_qctx_formal
     assign fetched_left = fetched > pend_consumed[r.sq] + pend_rewinds[r.sq];
     assign inflight_left = inflight > pend_posts[r.sq] + pend_rewinds[r.sq];
     assign reserved_left = reserved > pend_cq_uses[r_cq];
+    // UNRESERVE gives back only a reservation that no command in flight holds
+    assign cq_spare_left = reserved > pend_cq_uses[r_cq] + cq_inflight[r_cq];
 
     always_comb begin
       if (req_valid[i]) begin
         assume (32'(r.sq) < NumQ && 32'(r.cq) < NumQ);
         assume (32'(r.fn) < 2);
-        assume (r.op <= QopClear);
+        assume (r.op <= QopUnreserve);
         if (r.op == QopCreateSq || r.op == QopCreateCq) begin
           assume (r.qsize_m1 >= SizeM1Min && r.qsize_m1 <= SizeM1Max);
           assume (r.base[PageW-1:0] == '0);
@@ -278,6 +282,7 @@ module tnv_qctx_formal
           assume (fetched_left && inflight_left && reserved_left);
         end
         if (r.op == QopPost) assume (inflight_left && reserved_left);
+        if (r.op == QopUnreserve) assume (reserved_left && cq_spare_left);
       end
     end
   end

@@ -109,7 +109,7 @@ module tnv_qctx_ref
 
   assign sq_op = (op.op == QopSqDoorbell) || (op.op == QopFetch) || (op.op == QopConsume) ||
       (op.op == QopRewind) || (op.op == QopPost) || (op.op == QopReserve) ||
-      (op.op == QopDeleteSq);
+      (op.op == QopUnreserve) || (op.op == QopDeleteSq);
 
   sq_t sq_now;
   cq_t cq_now;
@@ -297,6 +297,18 @@ module tnv_qctx_ref
           expect_err = QerrCqFull;
         end else begin
           cq_new.reserved = cq_now.reserved + 1'b1;
+        end
+        sq_shown = sq_now.valid;
+        cq_shown = sq_now.valid && cq_now.valid;
+      end
+
+      QopUnreserve: begin
+        if (!sq_now.valid || !cq_now.valid) begin
+          err_open = 1'b1;
+          expect_err = seen_err;
+          expect_ok = (seen_err != QerrNone);
+        end else begin
+          cq_new.reserved = cq_now.reserved - 1'b1;
         end
         sq_shown = sq_now.valid;
         cq_shown = sq_now.valid && cq_now.valid;
