@@ -200,6 +200,29 @@ module tb_qctx;
     end
   end
 
+  // Wait after each reset, with a request held from the first cycle on. The
+  // interface keeps qop_ready low for exactly num_q cycles while the RAMs are swept.
+  int sweep_wait;
+  bit sweep_open;
+  int sweeps_checked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_wait = 0;
+      sweep_open = 1'b1;
+    end else if (sweep_open) begin
+      if (qop_ready != '0) begin
+        if (sweep_wait != NumQ)
+          fail($sformatf("qop_ready rose %0d cycles after reset, want %0d", sweep_wait, NumQ));
+        sweeps_checked++;
+        sweep_open = 1'b0;
+      end else if (qop_valid == '0) begin
+        sweep_open = 1'b0;
+      end
+      sweep_wait++;
+    end
+  end
+
   always @(negedge clk) begin
     for (int s = 0; s < NumSrc; s++) begin
       if (pend[s].size() != 0 && pend[s][0].not_before <= cycle && !in_reset) begin
@@ -895,6 +918,7 @@ module tb_qctx;
     if (tail_wrap_seen == 0) fail("no SQ tail wrap");
     if (head_wrap_seen == 0) fail("no CQ head wrap");
     if (block_cross_seen == 0) fail("no pair fetch across a block end");
+    if (sweeps_checked != 2) fail($sformatf("reset sweep timed %0d times, want 2", sweeps_checked));
     for (int d = 1; d <= 4; d++) begin
       if (pair_dist_seen[QopSqDoorbell][QopFetch][d] == 0) fail($sformatf("doorbell/fetch %0d", d));
       if (pair_dist_seen[QopFetch][QopSqDoorbell][d] == 0) fail($sformatf("fetch/doorbell %0d", d));
