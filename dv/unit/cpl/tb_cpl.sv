@@ -521,6 +521,25 @@ module tb_cpl;
     end
   endtask
 
+  // Every owned entry at its reset value: address and data 0, vector masked
+  task automatic check_table_reset();
+    logic [31:0] rd;
+    for (int v = 0; v < Cfg.num_vec / Cfg.num_fn; v++) begin
+      mmio_read(16'h4000 + 16'(v * 16), rd);
+      check(rd == 32'h0, $sformatf("vector %0d address low %h after reset", v, rd));
+      mmio_read(16'h4004 + 16'(v * 16), rd);
+      check(rd == 32'h0, $sformatf("vector %0d address high %h after reset", v, rd));
+      mmio_read(16'h4008 + 16'(v * 16), rd);
+      check(rd == 32'h0, $sformatf("vector %0d data %h after reset", v, rd));
+      mmio_read(16'h400C + 16'(v * 16), rd);
+      check(rd == 32'h1, $sformatf("vector %0d control %h after reset", v, rd));
+    end
+    mmio_read(16'h6000, rd);
+    check(rd == 32'h0, "PBA low after reset");
+    mmio_read(16'h6004, rd);
+    check(rd == 32'h0, "PBA high after reset");
+  endtask
+
   // Tests
   initial begin
     int fails_at_start;
@@ -558,6 +577,10 @@ module tb_cpl;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+
+    fails_at_start = checks_failed;
+    check_table_reset();
+    finish_test("msix_reset_values", fails_at_start);
 
     // MSI-X table set-up; the first access waits for the reset sweep
     fails_at_start = checks_failed;
@@ -741,6 +764,30 @@ module tb_cpl;
     check(by_tag.num() == 0, "throughput completions missing");
     check(all_messages_done(), "throughput messages missing");
     finish_test("throughput", fails_at_start);
+
+    // A second reset clears an entry written with other values
+    fails_at_start = checks_failed;
+    for (int v = 0; v < Cfg.num_vec / Cfg.num_fn; v++) begin
+      mmio_write(16'h4000 + 16'(v * 16), 32'hFEE0_0004 + 32'(v * 16));
+      mmio_write(16'h4004 + 16'(v * 16), 32'h0000_0003);
+      mmio_write(16'h4008 + 16'(v * 16), 32'h0000_A000 + 32'(v));
+      mmio_write(16'h400C + 16'(v * 16), 32'h0);
+    end
+    for (int v = 0; v < Cfg.num_vec / Cfg.num_fn; v += 16) begin
+      mmio_read(16'h4008 + 16'(v * 16), rd);
+      check(rd == 32'h0000_A000 + 32'(v), $sformatf("vector %0d data before the reset", v));
+      mmio_read(16'h400C + 16'(v * 16), rd);
+      check(rd == 32'h0, $sformatf("vector %0d unmasked before the reset", v));
+    end
+    wait_idle();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    msix_on = 1'b0;
+    for (int c = 0; c < NumCq; c++) vec_masked[c] = 1'b1;
+    check_table_reset();
+    finish_test("msix_reset_clears_table", fails_at_start);
 
     check(posted.num() == 0, "posted entries never written");
     $display("tb_cpl: %0d passed, %0d failed", tests_passed, tests_failed);
