@@ -29,7 +29,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - high
      - SQHD is a consumed head, which moves only over slots whose SQEs have
        returned and been accepted.
-     - not yet covered
+     - every top-level test checks that SQHD never passes a slot whose SQE has not returned (read_reorder, err_sqe_fetch, multi_queue); tnv_qctx unit testbench
    * - DR-2
      - A fused Compare at the end of a fetch (block end, burst end or credit
        limit) waited for its Write, which needed a CQ credit that only the
@@ -40,7 +40,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - The Compare is dropped and the fetch head rewound if no later fetch is
        in flight. The SQ's next fetch takes both SQEs with two credits. Pairs
        on a 2-entry CQ complete with Missing Fused Command.
-     - not yet covered
+     - fused_block_boundary, fused_wrap, fused_eight_sq, fused_missing, fused_cq2; queue protocol model. Reset, shutdown and deletion while a pair is split: not yet covered, since the reset sequencer is not built
    * - DR-3
      - A Compare read its host data through the reorder buffer while the
        read-direction PI path belonged to a Read waiting for a PRP list beat
@@ -50,7 +50,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - Compare is moved by the buffer-to-host mover, which issues its host
        reads only after taking the command, so the comparator waits only on
        buffer reads.
-     - not yet covered
+     - tnv_dma unit testbench (Compare with reads of other walks alongside). The top-level case with a 128 KiB Read: not yet covered
    * - DR-4
      - An AER held its admin CQ reservation until an event came. With a
        2-entry admin CQ, an AER followed by Create I/O CQ hung the admin
@@ -59,7 +59,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - The AER gives its reservation back at decode. Its completion reserves
        an entry just before it is written and waits in the per-CQ stall
        while the CQ is full.
-     - not yet covered
+     - aer_admin_cq2
    * - DR-5
      - An AER outstanding across a controller reset or FLR completed after
        the next enable, with a CID the host had reused, and was written
@@ -67,7 +67,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - high
      - Controller reset and FLR discard the function's outstanding AERs and
        pending events.
-     - not yet covered
+     - disable_reenable (AER discarded, CID reused); tnv_cmd unit testbench
    * - DR-6
      - Abort freed a tag whose COMMAND the back end still held. The tag was
        reused, the old GRANT landed on the new command's data, and the real
@@ -76,7 +76,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - A tag is freed only after its DONE or before its COMMAND. A marked tag
        skips its walk at the GRANT, sends a failed TRANSFER_DONE and
        completes at its DONE.
-     - not yet covered
+     - be_tag_fault; tnv_be unit testbench (message order, injected faults). Abort at each stage: not yet covered, since Abort is not built
    * - DR-7
      - A controller reset freed a tag while its mover still had payload reads
        draining into a buffer that the back end had given to another
@@ -86,7 +86,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - Gated host requests complete locally with an error. TRANSFER_DONE
        waits until the walk and mover have released the tag and every
        transaction of the tag has its response.
-     - not yet covered
+     - tnv_dma unit testbench (gated function). The top-level case with 500 commands in flight: not yet covered, since the reset sequencer is not built
    * - DR-8
      - The queue context pipeline forwarded only from its compute and write
        stages, but with the RAM read two or three stages ahead of the write
@@ -96,7 +96,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - high
      - Every operation written after a read was issued is forwarded to it,
        with a register holding the last word written.
-     - not yet covered
+     - tnv_qctx unit testbench (every operation pair at distances 1 to 4); context pipeline model
    * - DR-9
      - Each SGL segment hop costs a host round trip, so a looping SGL held a
        walk for about 26,000 cycles. One VM with 16 such commands held all
@@ -104,21 +104,21 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - high
      - At most 8 walks per function, and at most 4 walks chasing segments
        with no data segment ready.
-     - not yet covered
+     - not yet covered, since SGL is not built
    * - DR-10
      - With two descriptor beats per walk, 128 KiB writes built from 4 KiB
        SGL data blocks kept only 82% of host read beats carrying payload,
        because a descriptor read returns behind about 400 cycles of payload.
      - medium
      - Four descriptor beats per walk, refilled while two are free.
-     - not yet covered
+     - tnv_dma unit testbench (128 KiB writes, 90 % payload, PRP without list reads). The top-level measurement with lists and SGLs: not yet covered
    * - DR-11
      - The fetch sizing loop (a five-input minimum, the head add, then the
        bypass) came to about 4.2 ns against a 3.0 ns cycle.
      - medium
      - Operands that no bypassed value changes are reduced a stage early, so
        the loop is a three-value minimum and one add.
-     - not yet covered
+     - make synth on tnv_qctx (met by the layout estimate, missed by the ideal-clock timing, see the known issues)
    * - DR-12
      - An Abort scanning a one-port tag table of 1,024 entries blocked
        completions for over 1,024 cycles, and reading several entries a cycle
@@ -127,7 +127,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - A hash of SQ number and CID per tag, kept in flops, is compared in one
        cycle, and each candidate is confirmed by one read. The tag table is
        1R1W.
-     - not yet covered
+     - not yet covered, since Abort is not built. The per-tag hash is kept in tnv_cpl
    * - DR-13
      - Two fused pairs on the same LBAs. Their COMMAND messages reached the
        back end separately, so the second Compare could read the media
@@ -139,7 +139,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
        linked to the other's tag. The back end holds every other command
        overlapping the pair's LBAs from the Compare's media read until the
        Write is committed or has failed.
-     - not yet covered
+     - fused_race (two pairs on one LBA, exactly one succeeds)
    * - DR-14
      - A chained SGL of many zero-length data blocks, or with segments slow
        to arrive, held the shared mover. The 64-segment limit did not bound
@@ -149,7 +149,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - A command may use 256 descriptors in all, zero-length data blocks
        included, and the next one ends the walk with an SGL error. A mover
        whose next segment is not ready parks the command and serves another.
-     - not yet covered
+     - not yet covered, since SGL is not built
    * - DR-15
      - One bad beat in an SQE fetch read failed all of its up to eight SQEs
        with Data Transfer Error and CID FFFFh. Good commands never ran and the
@@ -159,7 +159,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
        is read again, up to two more times, with the consumed head held at
        its slot. Only after the third failed read does it complete with Data
        Transfer Error and CID FFFFh.
-     - not yet covered
+     - err_sqe_fetch; tnv_cmd unit testbench (refetch, three failed reads)
    * - DR-16
      - A rewind racing a fetch. The Compare was dropped and its tag freed when
        the rewind was asked for, but a fetch of the same SQ issued in between
@@ -169,7 +169,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - The dropped Compare keeps its tag until the rewind's result is known.
        If the head had moved, the Compare is kept and paired with the first
        SQE of the later fetch.
-     - not yet covered
+     - fused_race; tnv_cmd unit testbench (REWIND passed by a FETCH)
    * - DR-17
      - A fused pair on a busy shared CQ. The SQ marked for the pair needs two
        credits at once, while the other SQs on the CQ take each credit as it
@@ -179,7 +179,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - While a marked SQ waits for two credits, fetches of the other SQs on
        its CQ are held until the pair is fetched. One marked SQ per CQ is
        served at a time.
-     - not yet covered
+     - fused_eight_sq; tnv_arb unit testbench (pair hold)
    * - DR-18
      - A reset after a back-end tag fault. A tag whose DONE was dropped as a
        fault, or never came, stayed in use, so the drain of a controller
@@ -189,4 +189,4 @@ reorder buffer size, or the depth of the CRC and byte rotator.
        answers FLUSH_DONE once it will send no further message and use no
        buffer for that function's old tags, and the block then frees every
        tag still held.
-     - not yet covered
+     - not yet covered, since the reset sequencer is not built

@@ -1,0 +1,134 @@
+Known issues
+============
+
+This list holds every feature not yet built, every target not yet met or
+measured, every failing test and every weakness found by a test, a model, a
+proof attempt or by reasoning. A test named here runs in ``make test`` and its
+failure does not fail CI while it is listed in dv/tests/known_failures.txt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - failing test
+     - reason
+   * - ``corrupt_20k`` seed 1
+     - the full run of 20,000 commands hangs near cycle 220,000: a GRANT of
+       an admin command through the mailbox gets no transfer, and later
+       transfers stop too. The same test with 4,000 commands
+       (``corrupt_20k_ci``) passes with every corrupted status matched. The
+       cause is not yet found, so the requirement's random-run target is not
+       met.
+
+Features not yet built
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - feature
+     - state
+   * - ``tnv_pi`` (protection information)
+     - absent, so the enterprise build has no PI and no metadata path. The
+       movers keep a pass-through stage where it goes.
+   * - ``tnv_fn`` (function manager)
+     - absent. The enterprise build uses a static split of queues and vectors
+       per function in ``tnv_cpl`` and ``tnv_cmd``, FN_CONFIG is applied only
+       by ``tnv_cmd``, and an FN_CONFIG for a ready function is not detected
+       as a protocol fault.
+   * - ``tnv_rst`` (Abort, controller reset and FLR under traffic, shutdown)
+     - absent. Abort completes with DW0 bit 0 set (not aborted). CC.EN may
+       only be cleared with no command in flight. CSTS.SHST reaches 10b one
+       cycle after the CC.SHN write instead of after SHUTDOWN_DONE. FLR,
+       FLUSH, SHUTDOWN and FLR_DONE are never sent, so every FLUSH_DONE and
+       SHUTDOWN_DONE is taken as a protocol fault, and FLR_REQUEST is ignored.
+       The reset sequence after a back-end tag fault (design review DR-18)
+       therefore does not exist yet.
+   * - SGL walks
+     - a command with PSDT 01b or 10b ends its walk at once with Invalid
+       Field in Command. The limits of four walks chasing segments (DR-9) and
+       256 descriptors per command, and the parking of a mover whose next
+       segment is not ready (DR-14), come with SGL.
+   * - separate metadata
+     - MPTR is ignored and no metadata segment is produced.
+   * - interrupt coalescing
+     - Set Features Interrupt Coalescing and Interrupt Vector Configuration
+       are stored in ``tnv_cmd`` but reach no vector, and every completion
+       sends its message at once.
+   * - per-function command quota
+     - ``tnv_arb`` has no port for the quotas, and the admin tag reserve of
+       ``num_fn`` tags is shared by all functions rather than held per
+       function.
+
+Targets and checks not yet met or run
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - state
+   * - performance targets in the enterprise build
+     - the targets are stated for the enterprise build with 32 queues at
+       depth 32. The top-level testbench runs the client build only, so the
+       figures in the README are client figures with fewer queues.
+   * - 128 KiB write payload share
+     - measured at unit level only (90 % in the ``tnv_dma`` testbench, whose
+       writes make no PRP list reads). No top-level test measures it yet.
+   * - enterprise build tests
+     - lint and elaboration run on it, and the ``tnv_arb`` unit testbench
+       has an enterprise variant. No top-level test runs it.
+   * - coverage, formal in CI, layout
+     - ``make coverage`` does not exist yet. ``make formal`` runs outside CI.
+       ``make pnr``, equivalence of routed netlists and the gate-level test
+       from X have not been run.
+   * - timing
+     - synthesis at the slow corner meets 3000 ps only by the layout
+       estimate, with little margin (4 to 64 ps on qctx, arb, cmd, dma and
+       the client top). The ideal-clock timing of the same netlists misses by
+       up to 118 ps in the enterprise top, on the ``tnv_arb`` tag credit loop,
+       the ``tnv_qctx`` compute stage, the ``tnv_cmd`` fetch table searches and
+       the ``tnv_dma`` request splitter. RAM wrappers are synthesized as
+       flops cut to one word rather than macros, so RAM timing is not in
+       these figures.
+   * - RAM macros
+     - the ``TNV_ASAP7_MACROS`` branch of the RAM wrappers has no committed
+       test of the one-port wrapper, and assumes that a macro's read data
+       holds during a write and while not read.
+
+Weaknesses
+----------
+
+- The Murphi model of the context pipeline has one CQ, because a second CQ
+  did not finish. A CQ number changed by a CreateSq ahead is checked only by
+  directed cases in the ``tnv_qctx`` testbench. The model takes about 220 s on
+  8 cores and may pass five minutes on a smaller machine.
+- The Murphi model of the queue protocol is too small to reach the DR-1 case
+  (SQHD given as the fetch head). The top-level tests cover DR-1.
+- The queue protocol model found two rules that ``tnv_cmd`` does not enforce
+  yet: no SQE of an SQ should be taken while that SQ's REWIND result is
+  outstanding, since a stale REWIND can otherwise succeed after the host has
+  refilled the slot; and no command of an SQ being deleted should complete
+  before its CONSUME is accepted. Neither case has a top-level test yet.
+- In ``tnv_cmd`` a slot waiting for a refetch holds back the CONSUME of every
+  later fetch of every SQ until it resolves (SQHD lags, never leads). A fused
+  SQE that needed a refetch completes with Missing Fused Command, with its
+  partner. Only 8 Delete I/O SQ commands can wait at once. ``tnv_cmd.sv`` is
+  776 lines, about 280 of them ports and instances.
+- ``tnv_cpl`` lets reserve requests (AER completions) hold at most 4 of its 8
+  slots, so a fifth parked one blocks ``tnv_cmd``'s completion channel. MSI-X
+  table accesses wait out the table clearing sweep after reset (65 cycles in
+  the client build, 544 in the enterprise build).
+- ``tnv_dptr`` caps every function at 8 walks in every build, so the
+  one-function client build uses only 8 of its 16 walks.
+- ``tnv_dma`` writes a bit bucket of a host-to-buffer walk to the buffer as
+  zeros, and an AR or AW already in its output register when the function
+  gate rises still goes out.
+- ``tnv_be`` has a combinational path from the tag information RAM through a
+  ``num_tags``-wide select into ``xdone_ready``. A Compare that gets DONE
+  without a GRANT fails its fused Write even when the DONE status is success.
+- The synthesis lint warns of reads that can pass the end of arrays whose
+  depth is not a power of two (RAM wrappers of 65 and 544 words, the ``qop``
+  array of ``tnv_qctx``, per-function arrays of ``tnv_arb``).
