@@ -100,6 +100,7 @@ module tb_regs;
   int sq_size[NumQueues];
   int cq_size[NumQueues];
   int qop_ready_pct;
+  int result_latency;
   int clears[NumQueues];
   bit create_fail;
 
@@ -161,7 +162,7 @@ module tb_regs;
       if (qop_valid && qop_ready) begin
         ops.push_back(qop);
         op_cycle.push_back(cycle);
-        results.push_back('{res: apply_op(qop), due: cycle + 64'(ResultLatency)});
+        results.push_back('{res: apply_op(qop), due: cycle + 64'(result_latency)});
       end
       qop_ready <= ($urandom_range(99) < qop_ready_pct);
       if (results.size() > 0 && results[0].due <= cycle) begin
@@ -338,6 +339,7 @@ module tb_regs;
     cfs_set_valid = 1'b0;
     cfs_set_fn = '0;
     qop_ready_pct = 80;
+    result_latency = ResultLatency;
     event_ready_pct = 80;
     create_fail = 1'b0;
     ctrl_resets = 0;
@@ -488,6 +490,34 @@ module tb_regs;
     qop_ready_pct   = 80;
     event_ready_pct = 80;
     finish_test("backpressure", failed_at_start);
+
+    // Slow results with the event channel held: every bad doorbell raises its
+    // own event even once more of them are in flight than events fit
+    failed_at_start = checks_failed;
+    qop_ready_pct = 100;
+    event_ready_pct = 0;
+    result_latency = 60;
+    n = ops.size();
+    fork
+      for (int i = 0; i < 16; i++) wr(16'h1000, 32'd16 + 32'(i));
+      begin
+        repeat (800) @(posedge clk);
+        event_ready_pct = 100;
+      end
+    join
+    settle();
+    repeat (50) @(posedge clk);
+    check(ops.size() == n + 16, $sformatf("%0d of 16 doorbells arrived", ops.size() - n));
+    check(events.size() == 16, $sformatf("%0d of 16 events arrived", events.size()));
+    foreach (events[i]) begin
+      check(events[i].event_info == AerInfoInvalidDoorbellValue && events[i].fn == '0,
+            $sformatf("event %0d is Invalid Doorbell Write Value", i));
+    end
+    events.delete();
+    result_latency = ResultLatency;
+    qop_ready_pct = 80;
+    event_ready_pct = 80;
+    finish_test("slow_results_held_events", failed_at_start);
 
     // MSI-X table accesses go to the completion unit
     failed_at_start = checks_failed;
