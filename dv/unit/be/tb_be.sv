@@ -625,6 +625,61 @@ module tb_be;
     force_on[write_tag]   = 1'b0;
   endtask
 
+  // A GRANT or DONE naming tag num_tags, one past the last tag, while tag 0
+  // (the same low bits) waits for exactly that response. It must be taken as a
+  // protocol fault and leave tag 0 alone, which then ends normally.
+  task automatic tag_limit_case(input tnv_be_rsp_kind_e kind);
+    tnv_be_cmd_t c;
+    rsp_item_t bad;
+    int start;
+    int cfs_before;
+    int faults_before;
+    start = cycle;
+    while (life[0] != Pool && cycle - start < 2000) @(posedge clk);
+    check(life[0] == Pool, "tag 0 free for the tag limit case");
+    c = make_cmd(0, 1'b0, 1'b0, 0);
+    c.admin = 1'b0;
+    c.xfer = 1'b1;
+    cmd_xfer[0] = 1'b1;
+    cmd_admin[0] = 1'b0;
+    cmd_fn[0] = c.fn;
+    force_on[0] = 1'b1;
+    force_status[0] = '0;
+    force_delay[0] = 80;
+    force_no_grant[0] = (kind == BeDone);
+    life[0] = Queued;
+    issued++;
+    cmd_next.push_back(c);
+    while (life[0] != AtBackEnd && cycle - start < 2000) @(posedge clk);
+
+    bad.due = cycle;
+    bad.kind = kind;
+    bad.tag = NumTags;
+    bad.fn = '0;
+    bad.payload = '0;
+    if (kind == BeGrant) begin
+      bad.payload.grant.buf_addr = '0;
+      bad.payload.grant.xfer_len = 32'(4096);
+    end else begin
+      bad.payload.done.dw0 = $urandom;
+    end
+    bad.fault = 1'b1;
+    cfs_before = cfs_seen;
+    faults_before = faults_sent;
+    rsp_list.push_front(bad);
+    while (faults_sent == faults_before && cycle - start < 2000) @(posedge clk);
+    repeat (20) begin
+      @(posedge clk);
+      check(!grant_valid && !cpl_valid, $sformatf("%s for tag %0d passed on", kind.name(), NumTags));
+    end
+    check(cfs_seen == cfs_before + 1, $sformatf("%s for tag %0d not a protocol fault", kind.name(),
+                                                NumTags));
+    check(life[0] == AtBackEnd, "tag 0 still waits after the fault");
+    while (life[0] != Pool && cycle - start < 2000) @(posedge clk);
+    check(life[0] == Pool, "tag 0 completed after the tag limit case");
+    force_on[0] = 1'b0;
+  endtask
+
   // Response stream must stay open
   always @(posedge clk) begin
     if (rst_n && dut.enable_q && !be_rsp_ready && dut.event_count != 4) begin
@@ -722,6 +777,9 @@ module tb_be;
           "Compare without GRANT: Write released after the Compare's DONE");
       check(td_status[wt] == FailedFused && cpl_status[wt] == FailedFused && cpl_status[ct] == '0,
             "Compare without GRANT: statuses");
+
+      tag_limit_case(BeGrant);
+      tag_limit_case(BeDone);
 
       directed = 1'b0;
     end
