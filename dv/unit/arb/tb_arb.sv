@@ -816,6 +816,34 @@ module tb_arb;
     finish_test("weighted round robin", errors_at_start);
   endtask
 
+  // An urgent SQ of a WRR function is an I/O queue, so it stops at the admin
+  // tag reserve like any other, with tag returns held back
+  task automatic test_urgent_tags();
+    int errors_at_start;
+    errors_at_start = errors;
+    reset_all();
+    fn_ctl[0].ams = 3'b001;
+    create_cq(1, 1024);
+    create_sq(sq_num(1), 1, 0, 1024);
+    wait_idle();
+    return_tags = 0;
+    for (int p = 0; p < 4; p++) fetched_by_prio[p] = 0;
+    ring_sq(sq_num(1), 1020);
+    wait_cycles(3000);
+    wait_idle();
+    if (fetched_by_prio[0] != NumTags - Cfg.num_fn)
+      fail($sformatf(
+           "urgent SQ fetched %0d SQEs on %0d tags, expected %0d",
+           fetched_by_prio[0],
+           NumTags,
+           NumTags - Cfg.num_fn
+           ));
+    return_tags = 1;
+    drain_all(8000);
+    fn_ctl[0].ams = 3'b000;
+    finish_test("urgent tags", errors_at_start);
+  endtask
+
   // Functions take turns, and a controller reset stops only its own function
   task automatic test_functions();
     int errors_at_start;
@@ -992,6 +1020,7 @@ module tb_arb;
     test_rewind_wake();
     test_admin_first();
     test_wrr();
+    test_urgent_tags();
     if (Cfg.num_fn >= 3) test_functions();
     test_refetch();
     test_reset();
