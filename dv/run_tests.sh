@@ -14,6 +14,10 @@ for tbf in dv/unit/*/tb.f; do
   for seed in 1 2; do
     echo "unit_$unit $seed $tbf tb_$unit tnv_$unit -" >> "$list"
   done
+  # Enterprise variant of a unit testbench
+  if [ -f "dv/unit/$unit/tb_enterprise.f" ]; then
+    echo "unit_${unit}_enterprise 1 dv/unit/$unit/tb_enterprise.f tb_$unit tnv_$unit -" >> "$list"
+  fi
 done
 if [ -f dv/tests/list.txt ]; then
   grep -v '^\s*#' dv/tests/list.txt | grep -v '^\s*$' | while read -r name seed extra; do
