@@ -1264,14 +1264,23 @@ class tb_tests;
     longint unsigned best = 0;
     longint unsigned sum = 0;
     int unsigned n = 0;
+    longint unsigned ar_sum = 0;
+    int unsigned ar_n = 0;
     knobs.quiet();
     start();
     io_queues(2, 16, 16);
+    host.record_fetches = 1;
     for (int i = 0; i < 8; i++) begin
       tb_cmd c = tb_build::read(1, 60 + i, 1);
       int unsigned seen = be.n_command;
+      host.fetches.delete();
       host.submit(c, 1 + i % 2);
       while (be.n_command == seen && now() - c.t_doorbell < 5000) @(posedge vif.clk);
+      // Doorbell to the AR of its SQE read, the front end's share of the budget
+      if (host.fetches.size() != 0 && host.fetches[0].t >= c.t_doorbell) begin
+        ar_sum += host.fetches[0].t - c.t_doorbell;
+        ar_n++;
+      end
       if (be.n_command != seen) begin
         longint unsigned lat = be.t_last_command - c.t_doorbell - knobs.host_latency;
         sum += lat;
@@ -1281,6 +1290,8 @@ class tb_tests;
       host.wait_cmd(c);
       wait_cycles(500);
     end
+    if (ar_n != 0) $display("MEASURE idle_doorbell_to_fetch_ar_cycles %0d 17", ar_sum / ar_n);
+    else $display("MEASURE idle_doorbell_to_fetch_ar_cycles none 17");
     if (n != 0) $display("MEASURE idle_doorbell_latency_cycles %0d 30", sum / n);
     else $display("MEASURE idle_doorbell_latency_cycles none 30");
     finish_checks();
