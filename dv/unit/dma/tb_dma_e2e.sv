@@ -156,6 +156,8 @@ module tb_dma_e2e
   int unsigned h2b_ends;
   int unsigned b2h_ends;
   bit send_entries;
+  bit sqe_after_entries;
+  int unsigned sqe_entries_needed;
   tnv_hwr_req_t entry_q[$];
   bit entry_err_q[$];
 
@@ -264,7 +266,14 @@ module tb_dma_e2e
           drd_req <= desc_q.pop_front();
         end
       end
-      sqe_ready <= !backpressure || ($urandom % 5 != 0);
+      // Like the command unit with its completion queue full: SQE beats wait
+      // until the entries queued so far are written
+      if (sqe_after_entries) begin
+        sqe_ready <= entries_sent >= sqe_entries_needed && entry_q.size() == 0 && !hwr_valid &&
+            entries_answered == 2 * entries_sent;
+      end else begin
+        sqe_ready <= !backpressure || ($urandom % 5 != 0);
+      end
       drd_beat_ready <= !backpressure || ($urandom % 5 != 0);
       if (sqe_valid && sqe_ready) begin
         if (sqe_expect.size() == 0) check(0, "SQE beat without a fetch");
@@ -344,6 +353,23 @@ module tb_dma_e2e
     end
   end
 
+  // A completion entry and its message, like the completion unit's
+  function automatic void queue_entry(input logic [TagW-1:0] tag, input logic [FnW-1:0] fn);
+    tnv_hwr_req_t e;
+    e.addr = EntryBase + 64'(16 * entries_sent);
+    e.data = {32'(tag), 32'hc0de0000 | 32'(entries_sent), 64'(cycle)};
+    e.msi  = 1'b0;
+    e.fn   = fn;
+    entry_q.push_back(e);
+    entry_err_q.push_back(fn_gate[fn] || write_resp(e.addr) != AxiRespOkay);
+    e.addr = EntryBase + 64'h10_0000 + 64'(4 * entries_sent);
+    e.data = 128'(32'h4d000000 | 32'(entries_sent));
+    e.msi  = 1'b1;
+    entry_q.push_back(e);
+    entry_err_q.push_back(fn_gate[fn] || write_resp(e.addr) != AxiRespOkay);
+    entries_sent++;
+  endfunction
+
   // Transfer ends, each followed by a completion entry and a message like the completion unit's
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -384,21 +410,7 @@ module tb_dma_e2e
           if (w.xfer.dir == DirH2B) h2b_ends++;
           else b2h_ends++;
           open_walks.delete(int'(xdone.tag));
-          if (send_entries) begin
-            tnv_hwr_req_t e;
-            e.addr = EntryBase + 64'(16 * entries_sent);
-            e.data = {32'(xdone.tag), 32'hc0de0000 | 32'(entries_sent), 64'(cycle)};
-            e.msi  = 1'b0;
-            e.fn   = w.xfer.fn;
-            entry_q.push_back(e);
-            entry_err_q.push_back(fn_gate[w.xfer.fn] || write_resp(e.addr) != AxiRespOkay);
-            e.addr = EntryBase + 64'h10_0000 + 64'(4 * entries_sent);
-            e.data = 128'(32'h4d000000 | 32'(entries_sent));
-            e.msi  = 1'b1;
-            entry_q.push_back(e);
-            entry_err_q.push_back(fn_gate[w.xfer.fn] || write_resp(e.addr) != AxiRespOkay);
-            entries_sent++;
-          end
+          if (send_entries) queue_entry(xdone.tag, w.xfer.fn);
         end
       end
       if (!hwr_valid || hwr_ready) begin
@@ -775,6 +787,71 @@ module tb_dma_e2e
     finish_test("compare failure status", e0);
   endtask
 
+  // Host-to-buffer walk of fixed segments, clean responses
+  function automatic Walk fixed_walk(input int unsigned lens[$], input bit buckets[$]);
+    Walk w;
+    logic [63:0] cursor;
+    int unsigned total;
+    total = 0;
+    foreach (lens[i]) total += lens[i];
+    w = new();
+    w.xfer = '0;
+    w.xfer.tag = TagW'(walk_id);
+    w.xfer.fn = '0;
+    w.xfer.dir = DirH2B;
+    w.xfer.len = LenW'(total);
+    w.xfer.buf_addr = BaddrW'(64'h40_0000 * (walk_id % 1024 + 1)) + BaddrW'(64 * ($urandom % 256));
+    cursor = HostBase + 64'(walk_id) * 64'h100_0000 + 64'($urandom % 64);
+    walk_id++;
+    foreach (lens[i]) begin
+      tseg_t s;
+      s.addr = cursor;
+      s.len = lens[i];
+      s.bucket = buckets[i];
+      s.err = 1'b0;
+      w.segs.push_back(s);
+      cursor += 64'(lens[i]) + 64'($urandom % 300);
+    end
+    w.used = total;
+    w.expect_status = '0;
+    u_buffer.open_bytes(w.xfer.buf_addr, total);
+    open_walks[int'(w.xfer.tag)] = w;
+    return w;
+  endfunction
+
+  // A long bit bucket, then seven host segments, so that the bucket's order
+  // queue slot is the one read while the queue stands empty. After a pause, a
+  // walk that starts with a bit bucket must still land whole in the buffer.
+  task automatic test_bucket_after_pause();
+    int unsigned e0;
+    Walk w;
+    e0 = errors;
+    reset_env();
+    min_delay = 1;
+    max_delay = 40;
+    buffer_latency = 5;
+    backpressure = 0;
+    send_entries = 0;
+    for (int round = 0; round < 4; round++) begin
+      w = fixed_walk('{2000}, '{1'b1});
+      h2b_walks.push_back(w);
+      h2b_done_walks.push_back(w);
+      for (int i = 0; i < 7; i++) begin
+        w = fixed_walk('{100 + 13 * i}, '{1'b0});
+        h2b_walks.push_back(w);
+        h2b_done_walks.push_back(w);
+      end
+      wait_quiet("bit bucket after a pause");
+      repeat (20 + 7 * round) @(posedge clk);
+      w = fixed_walk('{300, 500}, '{1'b1, 1'b0});
+      h2b_walks.push_back(w);
+      h2b_done_walks.push_back(w);
+      wait_quiet("bit bucket after a pause");
+    end
+    while (h2b_done_walks.size() != 0) check_buffer(h2b_done_walks.pop_front());
+    finish_test("bit bucket after a pause", e0);
+  endtask
+
   // Reset in the middle of traffic on both movers, then a clean run from the first cycle
   task automatic test_reset();
     int unsigned e0;
@@ -795,6 +872,51 @@ module tb_dma_e2e
     check(open_walks.size() != 0, "reset test: traffic ended before the reset");
     test_mix("mid-traffic reset, then traffic", 1'b0, 40);
     if (errors != e0) failed++;
+  endtask
+
+  // A Compare whose host beats queue behind an SQE fetch, then a Read. The SQE
+  // beats are taken only once a completion entry queued after the Read's first
+  // segment is written, so the entry must not wait behind the Read's bursts,
+  // whose data follows the Compare's.
+  task automatic test_compare_behind_fetch();
+    int unsigned e0;
+    tnv_fetch_req_t f;
+    tnv_fetch_ctx_t c;
+    Walk cmp;
+    Walk rd;
+    e0 = errors;
+    reset_env();
+    min_delay = 1;
+    max_delay = 40;
+    buffer_latency = 10;
+    backpressure = 0;
+    send_entries = 0;
+    for (int round = 0; round < 4; round++) begin
+      sqe_after_entries = 1'b1;
+      sqe_entries_needed = entries_sent + 1;
+      f.count = 4'd4;
+      f.addr = FetchBase + 64'(64 * 8 * round);
+      f.sq = QidW'(round + 1);
+      f.slot = QptrW'(8 * round);
+      f.fn = '0;
+      fetch_q.push_back(f);
+      c = '{fn: f.fn, rsvd: 1'b0, sq: f.sq, slot: f.slot};
+      expect_beats(1'b1, f.addr, 64 * int'(f.count), CtxW'(c), 1'b0);
+      wait (sqe_valid);
+      @(posedge clk);
+      cmp = make_walk(DirCompare, 1'b1, 8192, 1'b0, 1'b0, '0, round[0]);
+      rd  = make_walk(DirB2H, 1'b1, 4096 * (1 + round), 1'b0, 1'b0, '0, round[1]);
+      b2h_walks.push_back(cmp);
+      b2h_walks.push_back(rd);
+      do @(posedge clk); while (!(b2h_seg_valid && b2h_seg_ready && b2h_seg.tag == rd.xfer.tag));
+      repeat (4 + round) @(posedge clk);
+      queue_entry(rd.xfer.tag, '0);
+      wait_quiet("Compare behind an SQE fetch");
+      sqe_after_entries = 1'b0;
+      if (errors != e0) break;
+    end
+    check_host("Compare behind an SQE fetch");
+    finish_test("Compare behind an SQE fetch", e0);
   endtask
 
   // Every valid and ready output toward the AXI ports is low in reset
@@ -969,6 +1091,7 @@ module tb_dma_e2e
     backpressure = 0;
     buffer_latency = 1;
     send_entries = 0;
+    sqe_after_entries = 0;
     if (!$value$plusargs("dma_dir=%d", only_dir)) only_dir = 0;
     if (!$value$plusargs("dma_walks=%d", mix_walks)) mix_walks = 120;
     wait (go);
@@ -977,10 +1100,12 @@ module tb_dma_e2e
     test_mix("movers with error responses and gating", 1'b1, mix_walks);
     fn_gate = '0;
     test_compare_status();
+    test_bucket_after_pause();
     test_reset();
     test_read_rate();
     test_write_rate();
     test_both_ways();
+    test_compare_behind_fetch();
     finished = 1'b1;
   end
 
