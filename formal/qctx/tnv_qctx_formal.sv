@@ -173,6 +173,7 @@ module tnv_qctx_formal
   logic [QcntW-1:0] pend_rewinds[NumQ];
   logic [QcntW-1:0] pend_posts[NumQ];
   logic [QcntW-1:0] pend_cq_uses[NumQ];
+  logic [QcntW-1:0] pend_unreserves[NumQ];
   logic pend_struct;
   logic pend_use;
 
@@ -193,6 +194,7 @@ module tnv_qctx_formal
       pend_rewinds[q] = '0;
       pend_posts[q] = '0;
       pend_cq_uses[q] = '0;
+      pend_unreserves[q] = '0;
     end
     for (int unsigned d = 0; d < Depth; d++) begin
       if (pend_valid[d]) begin
@@ -208,6 +210,9 @@ module tnv_qctx_formal
                pend_op[d].op == QopUnreserve) &&
               32'(u_ref.sq_state[pend_op[d].sq].cq) == q) begin
             pend_cq_uses[q] += 1'b1;
+          end
+          if (pend_op[d].op == QopUnreserve && 32'(u_ref.sq_state[pend_op[d].sq].cq) == q) begin
+            pend_unreserves[q] += 1'b1;
           end
         end
       end
@@ -432,7 +437,8 @@ module tnv_qctx_formal
       if (rst_n) begin
         s_budget_reserved : assert (pend_cq_uses[q] <= u_ref.cq_state[q].reserved);
         if (u_ref.cq_state[q].valid) begin
-          s_inflight_reserved : assert (cq_inflight[q] <= u_ref.cq_state[q].reserved);
+          s_inflight_reserved : assert (cq_inflight[q] + pend_unreserves[q] <=
+                                        u_ref.cq_state[q].reserved);
           s_attached_users : assert (u_ref.cq_state[q].attached == cq_users[q]);
         end
       end
