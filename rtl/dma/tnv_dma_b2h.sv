@@ -2,9 +2,10 @@
 // The first segment of a walk starts the buffer read of the whole transfer, so
 // the next command's data is on its way while the current one is written. Host
 // segments are cut into write bursts ahead of their data, at most one transfer
-// ahead of the transfer end tokens. For Compare the mover issues the command's
-// host reads itself and checks each rotated buffer beat against the matching
-// host beat, taking a host beat only once its buffer beat is there.
+// ahead of the transfer end tokens and never while a Compare is ahead. For
+// Compare the mover issues the command's host reads itself and checks each
+// rotated buffer beat against the matching host beat, taking a host beat only
+// once its buffer beat is there.
 module tnv_dma_b2h
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -172,12 +173,29 @@ module tnv_dma_b2h
   /* verilator lint_on UNUSEDSIGNAL */
   logic burst_push;
   logic token_push;
+  logic burst_hold;
+  logic [$clog2(XferDepth+1)-1:0] compare_count;
+
+  // A Compare ahead in the data stream waits on host read beats, which may
+  // queue in the reorder buffer behind beats that need a completion entry
+  // written first. Entries follow the bursts on the write ID, so no burst goes
+  // out while a Compare is still ahead of its data.
+  assign burst_hold = (compare_count != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compare_count <= '0;
+    end else begin
+      compare_count <= compare_count + $bits(compare_count)'(take_seg && seg.first && compare_dir) -
+          $bits(compare_count)'(xrec_pop && xrec_head.compare);
+    end
+  end
 
   assign split_room  = 13'h1000 - 13'(split_addr[11:0]);
   assign split_last  = (split_rem <= LenW'(split_room));
   assign split_bytes = split_last ? 13'(split_rem) : split_room;
   assign split_end   = 13'(split_addr[5:0]) + split_bytes - 1'b1;
-  assign burst_push  = split_active && !token_push && aw_ready;
+  assign burst_push  = split_active && !burst_hold && !token_push && aw_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -336,7 +354,7 @@ module tnv_dma_b2h
     if (token_valid) begin
       aw_valid = 1'b1;
       aw = token_q;
-    end else if (split_active) begin
+    end else if (split_active && !burst_hold) begin
       aw_valid = 1'b1;
       aw.parity = parity_split[0];
       aw.addr = split_addr;
@@ -363,6 +381,11 @@ module tnv_dma_b2h
   assert property (@(posedge clk) disable iff (!rst_n) xrec_pop |-> token_room);
   a_ahead_bound :
   assert property (@(posedge clk) disable iff (!rst_n) ahead <= 2'd2);
+  a_compare_count :
+  assert property (@(posedge clk) disable iff (!rst_n) compare_count <= xrec_count);
+  a_no_burst_past_compare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_valid && !aw.token |-> !(xrec_valid && xrec_head.compare));
 `endif
 
 endmodule
