@@ -670,8 +670,8 @@ Doorbell Register and Invalid Doorbell Write Value).
      - ignored, no event
    * - SQ or CQ y that the function has not created (or an SQ being deleted)
      - ignored, Error event with info 00h (Invalid Doorbell Register)
-   * - SQ tail value not below the SQ size, or moving the tail back over
-       entries not yet fetched
+   * - SQ tail value not below the SQ size, or not between the old tail and
+       the slot before the consumed head
      - ignored, Error event with info 01h (Invalid Doorbell Write Value)
    * - CQ head value not below the CQ size, or not between the old head and
        the tail
@@ -686,23 +686,25 @@ ignored leaves the queue context exactly as it was.
 The two value rules, with every count taken modulo the queue size:
 
 SQ tail
-   Let T be the tail before the write, F the fetch head (the next slot to be
-   fetched) and T' the value written. T' is accepted when T' is below the
-   size and (T' - F) >= (T - F). In other words T' may not point into the
-   slots F to T - 1, which are written by the host and not yet fetched.
-   Writing T' = T is accepted and adds nothing.
+   Let T be the tail before the write, C the consumed head (the SQHD the
+   block reports next) and T' the value written. T' is accepted when T' is
+   below the size and (T' - T) <= (C - 1 - T). In other words the tail may
+   move forward only over slots that the block has released, and never back.
+   This also refuses a tail moved back over entries not yet fetched, and a
+   tail that would fill the SQ past SQHD. Writing T' = T is accepted and adds
+   nothing.
 
 CQ head
    Let H be the head before the write, P the tail (the next slot the block
    posts into) and H' the value written. H' is accepted when H' is below the
    size and (H' - H) <= (P - H). H' = H is accepted and releases nothing.
 
-Note that F and P move with the block's own fetches and posts, which the
+Note that C and P move with the block's own consumption and posts, which the
 ports do not show exactly. A doorbell that points into the window between
 what the host has seen and what the block has done (for example a tail moved
-back by one after every entry was fetched, which reads as size - 1 new
-entries) can go either way. A value not below the size, or a doorbell to an
-absent queue, is rejected whatever the timing. A tail that moves forward by no
+forward past the last SQHD that the host has read) can go either way. A
+value not below the size, or a doorbell to an absent queue, is rejected
+whatever the timing. A tail that moves forward by no
 more than the free entries (size - 1 minus the entries between the last
 reported SQHD and T), and a head that does not pass the last CQE the host has
 read, are accepted whatever the timing. Random tests that corrupt doorbells

@@ -80,10 +80,22 @@ Targets and checks not yet met or run
    * - enterprise build tests
      - lint and elaboration run on it, and the ``tnv_arb`` unit testbench
        has an enterprise variant. No top-level test runs it.
-   * - coverage, formal in CI, layout
-     - ``make coverage`` does not exist yet. ``make formal`` runs outside CI.
-       ``make pnr``, equivalence of routed netlists and the gate-level test
-       from X have not been run.
+   * - formal proofs
+     - ``make formal`` runs outside CI and fails. The queue context proof
+       (three queues of four entries, k-induction at depth 5), the tag pool
+       proof (four tags, depth 6) and the queue context half of "one entry
+       per command, never into a full CQ" (depth 5) close. The back-end tag
+       order proof closed on ``tnv_be`` before its fused-pair hold was added
+       and is undecided on the present RTL after 33 minutes. The ``tnv_cpl``
+       half of the completion proof is not written, and "no host request
+       after enable falls" (bounded, depth 48) cannot be proved before the
+       reset sequencer exists. The queue context proof assumes that UNRESERVE
+       gives back only a reservation no command holds, so the real AER flow
+       is outside it. Three planted faults of the proof set were not rerun at
+       the depth they need.
+   * - coverage, layout
+     - ``make coverage`` does not exist yet. ``make pnr``, equivalence of
+       routed netlists and the gate-level test from X have not been run.
    * - timing
      - synthesis at the slow corner meets 3000 ps only by the layout
        estimate, with little margin (4 to 64 ps on qctx, arb, cmd, dma and
@@ -126,6 +138,10 @@ Weaknesses
 - ``tnv_dma`` writes a bit bucket of a host-to-buffer walk to the buffer as
   zeros, and an AR or AW already in its output register when the function
   gate rises still goes out.
+- CLEAR of an SQ leaves its CQ's count of attached SQs alone, so a CQ can be
+  deleted only after it is cleared too. ``tnv_qctx`` trusts its requesters:
+  a POST without a reservation, or a REWIND after its slot's POST, is caught
+  only by simulation assertions.
 - ``tnv_be`` has a combinational path from the tag information RAM through a
   ``num_tags``-wide select into ``xdone_ready``. A Compare that gets DONE
   without a GRANT fails its fused Write even when the DONE status is success.
