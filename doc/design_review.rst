@@ -7,7 +7,8 @@ meeting on the same state, full queues, errors and resets in mid-operation)
 and recomputed its budgets. Every fault below was shown with its failing case
 and fixed in the architecture before any RTL was written. Rows DR-13 to DR-18
 come from a second review of the fixed plan, and their rules are part of the
-interface specification. No requirement was eased. The review found no fault
+interface specification. Row DR-19 was found later by a random test and
+fixed in the RTL. No requirement was eased. The review found no fault
 in the idle doorbell budget (28 of 30 cycles), the 66 host write beats of a
 4 KiB read against 72 cycles, the number of tags and read IDs needed, the
 reorder buffer size, or the depth of the CRC and byte rotator.
@@ -190,3 +191,14 @@ reorder buffer size, or the depth of the CRC and byte rotator.
        buffer for that function's old tags, and the block then frees every
        tag still held.
      - not yet covered, since the reset sequencer is not built
+   * - DR-19
+     - Found by the 20,000-command random run, after the plan reviews. A
+       Compare still takes its host data through the in-order reorder
+       buffer. Its beats sat behind an SQE beat that tnv_cmd could not take
+       while its completion queue was full, the completions waited on the
+       host write ID, and the head of that ID was a burst of the next Read
+       whose data came only after the Compare finished. Nothing moved.
+     - high
+     - The buffer-to-host mover issues no write burst while a Compare it
+       has taken is unfinished, so the write ID never waits on a Compare.
+     - corrupt_20k; tnv_dma unit testbench (Compare behind an SQE fetch)

@@ -5,20 +5,7 @@ This list holds every feature not yet built, every target not yet met or
 measured, every failing test and every weakness found by a test, a model, a
 proof attempt or by reasoning. A test named here runs in ``make test`` and its
 failure does not fail CI while it is listed in dv/tests/known_failures.txt.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - failing test
-     - reason
-   * - ``corrupt_20k`` seed 1
-     - the full run of 20,000 commands hangs near cycle 220,000: a GRANT of
-       an admin command through the mailbox gets no transfer, and later
-       transfers stop too. The same test with 4,000 commands
-       (``corrupt_20k_ci``) passes with every corrupted status matched. The
-       cause is not yet found, so the requirement's random-run target is not
-       met.
+No test fails at present.
 
 Features not yet built
 ----------------------
