@@ -1,0 +1,132 @@
+Verification
+============
+
+We check the block at three levels. The hardest units have testbenches of
+their own, each with a behavioral model of its neighbours and of the rules in
+the unit interfaces. The whole client build runs in the top-level testbench,
+whose reference model, host memory, back end and data buffer models were
+written from the interface specification alone, without reading RTL. Around
+both sit the Murphi models of the queue protocol and context pipeline, the
+SymbiYosys proofs, and the mutants, one-line faults that each test must catch.
+
+Every test starts the design from a random initial state, runs with
+assertions on, back-pressures every port at random unless it measures
+performance, and ends on a cycle watchdog if it hangs. Expected values come
+from the testbench's own models. ``make test`` runs everything below in the
+simulator, each unit testbench on seeds 1 and 2. Every testbench also builds
+under Verilator, which will measure coverage.
+
+Unit testbenches
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - unit
+     - what its testbench drives
+   * - ``tnv_regs``
+     - BAR0 reset values and access rules, the enable sequence, doorbell
+       decode and timing, bad doorbells with slow results and held events
+   * - ``tnv_qctx``
+     - every pair of operations on one queue at distances 1 to 4, every wrap,
+       rings of 2, 5 and 65,536 entries, bad doorbells, UNRESERVE, the reset
+       sweep, random traffic from all five sources against a sequential model
+   * - ``tnv_arb``
+     - latency, parking and wake-up, the pair hold, admin first, WRR shares,
+       the admin tag reserve, refetch priority, controller reset, and in the
+       enterprise variant function round robin
+   * - ``tnv_cmd``
+     - every I/O check and its precedence, fused pairing (inside a fetch,
+       across fetches, REWIND passed by a FETCH), refetch of failed SQEs,
+       admin commands, AERs and events, a grant that waits on the transfer
+       queue, credit balance
+   * - ``tnv_be``
+     - 3,000 commands with injected protocol faults of every kind, tags at
+       the limit, fused pairs in every order, reset in traffic
+   * - ``tnv_dptr``
+     - PRP1 at every dword offset, lists of 2 to 1,030 entries, chaining on a
+       page's last entry, every offset error, 16 walks at once
+   * - ``tnv_dma``
+     - every line offset and split, reordered and failing responses, gated
+       functions, both movers end to end with Compare and bit buckets, a
+       Compare behind an SQE fetch, rate of 4 KiB reads and 128 KiB writes
+   * - ``tnv_cpl``
+     - posts, reservations and the per-CQ stall, the MSI-X table and PBA,
+       table reset values
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - tests
+     - what they cover
+   * - smoke, reg_reset, enable_refused, axil_first_access
+     - register reset values, enable and its refusal, an access in the first
+       cycle after ``rst_n`` and after CC.EN changes
+   * - queue_create_delete, queue_entry_sizes, delete_sq_inflight,
+       disable_reenable
+     - admin queue management with every failing check, deletion with
+       commands in flight, disable and re-enable with an AER outstanding
+   * - rw_prp_sizes, prp1_offsets, prp_list_edges, concurrent_reads
+     - Reads and Writes from 512 bytes to 256 KiB with PRP1, PRP2 and lists,
+       chaining on a page's last entry, PRP1 at every dword offset
+   * - flush_wz_dsm, io_checks, admin_mailbox, admin_features
+     - commands without data, every I/O check, firmware admin commands,
+       Get and Set Features
+   * - multi_queue, shared_cq, cq_stall, small_queues, cq2_two_prio
+     - several queues, SQs sharing a CQ, a stalled CQ, queues of 2 entries
+   * - read_reorder, err_payload, err_sqe_fetch, err_cqe_write, media_error,
+       be_tag_fault, bad_doorbells
+     - reordered and failing host responses, SQE refetch, back-end errors and
+       protocol faults, doorbell checks and their events
+   * - fused_basic, fused_block_boundary, fused_wrap, fused_missing,
+       fused_cq2, fused_eight_sq, fused_race, aer_admin_cq2
+     - the cases of the plan reviews on fused pairs and AERs
+   * - msix_mask, arb_wrr, arb_rr
+     - masking and pending bits, arbitration shares
+   * - random_mix, corrupt_20k_ci, corrupt_20k
+     - random traffic, and the 20,000-command run with one command in five
+       corrupted, bad doorbells and host read errors
+   * - reset_traffic
+     - ``rst_n`` in mid-traffic
+   * - perf_idle_latency, perf_read_4k
+     - the latency and throughput figures of the README
+
+Every top-level test also checks that no host access falls outside the
+buffers, lists, queues and MSI-X addresses of live commands and queues, that
+SQHD never passes a slot whose SQE has not returned, that every command gets
+exactly one completion entry and never into a full CQ, that each MSI-X
+message follows its entry, and that data is exact.
+
+Planned cases
+-------------
+
+These cases belong to units that are not built yet. Their rules are in the
+interface specification and their tests will come with the units.
+
+- SGL: a segment pointing to itself, 64 chained segments of one small data
+  block each while another function runs 4 KiB reads (the mover must park the
+  command and serve the other function), zero-length data blocks past the
+  descriptor limit, 16 looping SGLs from one function.
+- Reset sequencer: CC.EN cleared with 500 commands in flight while another
+  function runs, FLR and shutdown under traffic, controller reset after a
+  back-end tag fault (the FLUSH and FLUSH_DONE exchange), Abort at every stage
+  of a command, a CQ shared by eight SQs filling while an Abort targets one of
+  its commands, reset and deletion while a fused pair is split.
+- Protection information: a reference tag miss on the last block of a
+  128 KiB transfer, every PI type with extended and separate metadata.
+- Enterprise build: the performance targets with 32 queues at depth 32, and
+  no function reaching another's queues or vectors.
+
+Mutants and proofs
+------------------
+
+``make mutants`` applies the rows of dv/mutants/table.tsv, which are deliberate
+test bugs, to copies of the tree and runs each against its test. All 24 rows
+of the eight built units are caught. ``make model`` runs the two Murphi
+models, and ``make formal`` the SymbiYosys proofs, whose state is in the known
+issues.
