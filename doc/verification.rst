@@ -13,8 +13,9 @@ Every test starts the design from a random initial state, runs with
 assertions on, back-pressures every port at random unless it measures
 performance, and ends on a cycle watchdog if it hangs. Expected values come
 from the testbench's own models. ``make test`` runs everything below in the
-simulator, each unit testbench on seeds 1 and 2. Every testbench also builds
-under Verilator, which will measure coverage.
+simulator, each unit testbench on seeds 1 and 2. The testbenches are kept
+buildable under Verilator, which will measure coverage, though the enterprise
+variant of the ``tnv_arb`` testbench has not been built there.
 
 Unit testbenches
 ----------------
