@@ -5,3 +5,4 @@ rtl/common/tnv_rr_arb.sv
 rtl/common/tnv_rst_sync.sv
 rtl/common/tnv_ram_1rw.sv
 rtl/common/tnv_ram_1r1w.sv
+rtl/common/tnv_wlast_check.sv

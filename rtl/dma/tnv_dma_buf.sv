@@ -334,37 +334,15 @@ module tnv_dma_buf
   end
 
 `ifndef SYNTHESIS
-  // Burst lengths as the bus saw them, to check WLAST
-  int unsigned bus_aw_beats[$];
-  int unsigned bus_w_count;
-  logic bus_w_last;
-  logic bus_aw_open;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bus_aw_beats.delete();
-      bus_w_count <= 0;
-    end else begin
-      if (buf_req.aw_valid && buf_rsp.aw_ready) bus_aw_beats.push_back(int'(buf_req.aw.len) + 1);
-      if (buf_req.w_valid && buf_rsp.w_ready && bus_aw_beats.size() != 0) begin
-        if (bus_w_count + 1 == bus_aw_beats[0]) begin
-          void'(bus_aw_beats.pop_front());
-          bus_w_count <= 0;
-        end else begin
-          bus_w_count <= bus_w_count + 1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    bus_aw_open = (bus_aw_beats.size() != 0);
-    bus_w_last  = bus_aw_open && (bus_w_count + 1 == bus_aw_beats[0]);
-  end
-
-  a_wlast_matches_len :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      buf_req.w_valid |-> bus_aw_open && (buf_req.w.last == bus_w_last));
+  tnv_wlast_check u_wlast_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aw_take(buf_req.aw_valid && buf_rsp.aw_ready),
+      .aw_len(buf_req.aw.len),
+      .w_valid(buf_req.w_valid),
+      .w_take(buf_req.w_valid && buf_rsp.w_ready),
+      .w_last(buf_req.w.last)
+  );
 
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
