@@ -123,6 +123,11 @@ module tnv_cmd_event
     end
   end
 
+  // AER completion DW0: log page, event information, event type
+  logic [31:0] pick_dw0;
+
+  assign pick_dw0 = {8'h00, pick_log, pick_info, 5'h00, pick_type};
+
   // Completion register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,7 +141,7 @@ module tnv_cmd_event
       cpl_req.fn <= FnW'(pick_fn);
       cpl_req.cid <= pick_cid;
       cpl_req.reserve <= 1'b1;
-      cpl_req.dw0 <= {8'h00, pick_log, pick_info, 5'h00, pick_type};
+      cpl_req.dw0 <= pick_dw0;
     end else if (cpl_ready) begin
       cpl_valid <= 1'b0;
     end
@@ -224,7 +229,7 @@ module tnv_cmd_event
       .clear(1'b0),
       .in_valid(load),
       .in_ready(ack_room),
-      .in_data({FnW'(pick_fn), 8'h00, pick_log, pick_info, 5'h00, pick_type}),
+      .in_data({FnW'(pick_fn), pick_dw0}),
       .out_valid(ack_valid),
       .out_ready(ack_ready),
       .out_data({ack_fn, ack_dw0}),

@@ -54,9 +54,11 @@ module tnv_cmd_grant
   // only by a full transfer queue must not stop decode, because the walks that
   // free the queue wait on descriptor beats queued behind the SQE beats.
   assign grant_ready = !g1_valid;
-  assign urgent = g1_valid && g1_wait == 2'(Patience) &&
-      (32'(xfer_count) + 32'(g2_valid) < OutDepth);
-  assign read_req = g1_valid && !port_busy && (32'(xfer_count) + 32'(g2_valid) < OutDepth);
+  logic out_room;
+
+  assign out_room = (32'(xfer_count) + 32'(g2_valid) < OutDepth);
+  assign urgent = g1_valid && g1_wait == 2'(Patience) && out_room;
+  assign read_req = g1_valid && !port_busy && out_room;
   assign read_addr = TagIdxW'(g1.tag);
 
   always_ff @(posedge clk or negedge rst_n) begin
