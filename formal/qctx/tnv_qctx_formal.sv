@@ -26,6 +26,8 @@ module tnv_qctx_formal
       num_vec: 65,
       num_ns: 8,
       num_walks: 16,
+      fn_walks: 16,
+      chase_walks: 4,
       num_rid: 128,
       rob_beats: 1024,
       fetch_max: 8,

@@ -23,6 +23,8 @@ module tnv_rst_formal
       num_vec: 3,
       num_ns: 2,
       num_walks: 2,
+      fn_walks: 2,
+      chase_walks: 4,
       num_rid: 8,
       rob_beats: 64,
       fetch_max: 8,

@@ -9,6 +9,8 @@ package tnv_pkg;
     int unsigned num_vec;
     int unsigned num_ns;
     int unsigned num_walks;
+    int unsigned fn_walks;
+    int unsigned chase_walks;
     int unsigned num_rid;
     int unsigned rob_beats;
     int unsigned fetch_max;
@@ -27,6 +29,8 @@ package tnv_pkg;
       num_vec: 65,
       num_ns: 8,
       num_walks: 16,
+      fn_walks: 16,
+      chase_walks: 4,
       num_rid: 128,
       rob_beats: 1024,
       fetch_max: 8,
@@ -45,6 +49,8 @@ package tnv_pkg;
       num_vec: 544,
       num_ns: 32,
       num_walks: 16,
+      fn_walks: 8,
+      chase_walks: 4,
       num_rid: 128,
       rob_beats: 1024,
       fetch_max: 8,
@@ -688,6 +694,68 @@ package tnv_pkg;
     logic [3:0] iocqes;
     logic [1:0] shn;
   } tnv_fn_ctl_t;
+
+  // Function sequences of tnv_rst. Disable and Shutdown start at a CC write,
+  // Flr at FLR_REQUEST from firmware.
+  typedef enum logic [1:0] {
+    SeqDisable = 2'd0,
+    SeqShutdown = 2'd1,
+    SeqFlr = 2'd2
+  } tnv_seq_e;
+
+  typedef struct packed {
+    tnv_seq_e kind;
+    logic [FnW-1:0] fn;
+  } tnv_seq_t;
+
+  // Sequence messages between tnv_rst and tnv_be. Requests use the be_req
+  // kinds FLUSH, SHUTDOWN and FLR_DONE; events use the be_rsp kinds
+  // FLUSH_DONE, SHUTDOWN_DONE and FLR_REQUEST.
+  typedef struct packed {
+    tnv_be_req_kind_e kind;
+    logic [FnW-1:0] fn;
+  } tnv_seq_msg_t;
+
+  typedef struct packed {
+    tnv_be_rsp_kind_e kind;
+    logic [FnW-1:0] fn;
+  } tnv_seq_evt_t;
+
+  // Abort and SQ deletion, from tnv_cmd to tnv_rst
+  typedef enum logic {
+    KillAbort = 1'b0,
+    KillSqDelete = 1'b1
+  } tnv_kill_e;
+
+  typedef struct packed {
+    tnv_kill_e kind;
+    logic [FnW-1:0] fn;
+    logic [QidW-1:0] sq;
+    logic [CidW-1:0] cid;
+  } tnv_kill_req_t;
+
+  typedef struct packed {
+    tnv_kill_e kind;
+    logic hit;
+  } tnv_kill_rsp_t;
+
+  // One live tag to abort, from tnv_rst to tnv_be, and the back end state
+  // that decided it
+  typedef struct packed {
+    logic [TagW-1:0] tag;
+    tnv_status_t status;
+  } tnv_kill_tag_t;
+
+  typedef enum logic [1:0] {
+    KillMarked = 2'd0,
+    KillLate = 2'd1,
+    KillUnknown = 2'd2
+  } tnv_kill_res_e;
+
+  typedef struct packed {
+    logic [TagW-1:0] tag;
+    tnv_kill_res_e res;
+  } tnv_kill_tag_rsp_t;
 
   // Arbitration settings from Set Features
   typedef struct packed {
