@@ -1,7 +1,8 @@
 # Synthesis at the ASAP7 slow corner, included by the Makefile
 
-SYNTH_UNITS ?= regs qctx arb cmd be dptr dma cpl
-SYNTH_TOPS ?= $(addprefix tnv_,$(SYNTH_UNITS)) tnv_client_top
+# Every unit whose folder holds a module of its own name, and both tops
+SYNTH_UNITS ?= $(filter-out top,$(sort $(foreach file,$(wildcard rtl/*/tnv_*.sv),$(if $(filter tnv_$(notdir $(patsubst %/,%,$(dir $(file)))).sv,$(notdir $(file))),$(notdir $(patsubst %/,%,$(dir $(file))))))))
+SYNTH_TOPS ?= $(addprefix tnv_,$(SYNTH_UNITS)) tnv_client_top tnv_enterprise_top
 SYNTH_DIR ?= $(BUILD)/synth
 SYNTH_THREADS ?= 4
 SYNTH_SDC ?= syn/constraints.sdc
@@ -19,19 +20,28 @@ SYNTH_LIBS ?= \
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Liberty of the fakeram and fakeregfile macros that the RAM wrappers
-# instantiate. Empty while the wrappers hold plain arrays.
-SYNTH_MACRO_LIBS ?=
+# instantiate under TNV_ASAP7_MACROS
+SYNTH_MACRO_DIR ?= $(SYNTH_LIB_DIR)
+SYNTH_MACRO_LIBS ?= \
+  $(SYNTH_MACRO_DIR)/fakeram7_256x256.lib \
+  $(SYNTH_MACRO_DIR)/fakeram7_256x32.lib \
+  $(SYNTH_MACRO_DIR)/fakeregfile_128x64.lib
+SYNTH_DEFINES ?= TNV_ASAP7_MACROS
 
-# Units are built in the client configuration, their default
-synth_file_list = $(if $(findstring enterprise,$(1)),rtl/tnv_enterprise.f,rtl/tnv_client.f)
+# Units are built in the enterprise configuration, each top in its own
+SYNTH_UNIT_CFG ?= tnv_pkg::TNV_ENTERPRISE
+synth_file_list = $(if $(findstring client_top,$(1)),rtl/tnv_client.f,rtl/tnv_enterprise.f)
+synth_parameters = $(if $(findstring _top,$(1)),,Cfg=$(SYNTH_UNIT_CFG))
 
 SYNTH_TARGETS := $(addprefix synth-,$(SYNTH_TOPS))
 
-.PHONY: synth $(sort $(SYNTH_TARGETS) synth-tnv_enterprise_top)
+SYNTH_TOOL_TARGETS := $(sort $(SYNTH_TARGETS) synth-tnv_client_top synth-tnv_enterprise_top)
+
+.PHONY: synth $(SYNTH_TOOL_TARGETS)
 
 synth: $(SYNTH_TARGETS)
 
-$(sort $(SYNTH_TARGETS) synth-tnv_enterprise_top): synth-%:
+$(SYNTH_TOOL_TARGETS): synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@command -v gatesyn > /dev/null || { echo "synth: gatesyn not found"; exit 1; }
 	@for lib in $(SYNTH_LIBS) $(SYNTH_MACRO_LIBS); do \
@@ -47,6 +57,8 @@ $(sort $(SYNTH_TARGETS) synth-tnv_enterprise_top): synth-%:
 	  out=$(SYNTH_DIR)/$* \
 	  threads=$(SYNTH_THREADS) \
 	  reset=$(SYNTH_RESET) \
+	  $(addprefix define=,$(SYNTH_DEFINES)) \
+	  $(addprefix parameter=,$(call synth_parameters,$*)) \
 	  $(addprefix lib=,$(SYNTH_LIBS)) \
 	  $(addprefix macro_lib=,$(SYNTH_MACRO_LIBS)) \
 	  $(foreach pattern,$(SYNTH_DONT_USE),'dont_use=$(pattern)') \

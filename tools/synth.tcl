@@ -10,6 +10,8 @@ array set opt {threads 1 reset {}}
 set libs {}
 set macro_libs {}
 set dont_use {}
+set extra_defines {}
+set parameters {}
 foreach word $argv {
   if {![regexp {^([a-z_]+)=(.*)$} $word -> key value]} {
     fail "argument not of the form key=value: $word"
@@ -18,6 +20,8 @@ foreach word $argv {
     lib {lappend libs $value}
     macro_lib {lappend macro_libs $value}
     dont_use {lappend dont_use $value}
+    define {lappend extra_defines $value}
+    parameter {lappend parameters $value}
     default {set opt($key) $value}
   }
 }
@@ -68,7 +72,7 @@ proc read_file_list {path defines_var includes_var files_var} {
   }
 }
 
-set defines {}
+set defines $extra_defines
 set includes {}
 set files {}
 read_file_list $opt(flist) defines includes files
@@ -99,10 +103,13 @@ foreach item $defines {
 foreach item $includes {
   lappend read_args -include $item
 }
+foreach item $parameters {
+  lappend read_args -parameter $item
+}
 read_rtl {*}$read_args {*}$files
 
-# Arrays over the flop limit belong in macros. The RAM wrappers do not map to
-# them yet, so such an array is cut to one word and listed in the summary.
+# Arrays over the flop limit belong in the RAM wrappers' macros. One that is
+# left is cut to one word and listed in the summary.
 set_memory_limit -mock 4096
 set_design_rules -same_polarity
 if {$opt(reset) ne ""} {
@@ -218,6 +225,14 @@ foreach line [split [slurp [file join $out memories.txt]] "\n"] {
   }
 }
 
+# Macro instances of the netlist
+set macro_count 0
+foreach line [split [slurp [file join $out cells.txt]] "\n"] {
+  if {[regexp {^\s*([0-9]+)\s+[0-9.]+\s+(fake\S+)\s*$} $line -> count cell]} {
+    incr macro_count $count
+  }
+}
+
 proc path_line {path} {
   lassign $path from to slack rows
   return [format "%.1f ps, %s -> %s, %d cells deep" $slack $from $to [expr {$rows - 1}]]
@@ -227,6 +242,9 @@ set lines {}
 lappend lines "top: $top"
 lappend lines "sources: $opt(flist)"
 lappend lines "constraints: $opt(sdc)"
+lappend lines "defines: [join $extra_defines { }]"
+lappend lines "parameters: [join $parameters { }]"
+lappend lines "macros: $macro_count"
 lappend lines "cells: $figure(cells)"
 lappend lines "registers: $figure(registers)"
 lappend lines "area: $figure(area) um2"
