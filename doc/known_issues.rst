@@ -125,8 +125,7 @@ Weaknesses
 - ``tnv_dma`` writes a bit bucket of a host-to-buffer walk to the buffer as
   zeros, and an AR or AW already in its output register when the function
   gate rises still goes out.
-- CLEAR of an SQ leaves its CQ's count of attached SQs alone, so a CQ can be
-  deleted only after it is cleared too. ``tnv_qctx`` trusts its requesters:
+- ``tnv_qctx`` trusts its requesters:
   a POST without a reservation, or a REWIND after its slot's POST, is caught
   only by simulation assertions.
 - ``tnv_be`` has a combinational path from the tag information RAM through a

@@ -100,7 +100,9 @@ SQ and CQ.
      - ``QerrInUse`` when SQs are attached, else invalid.
    * - ``QopClear``
      - ``sq``, ``cq``
-     - both contexts at these numbers made invalid, whatever their state.
+     - the SQ made invalid, whatever its state. A live SQ is taken off its
+       own CQ, and the CQ at ``cq`` is made invalid only when it is that CQ
+       or the SQ was not live.
 
 CQ credit is the number of entries a CQ can still take: size minus one, minus
 posted entries not yet released by a CQ head doorbell, minus reservations.
@@ -127,9 +129,14 @@ A few rules were settled while the pipeline and its model were built:
 - REWIND, POST, RESERVE, UNRESERVE and CONSUME report ``QerrNoQueue`` on an
   invalid queue. REWIND may be issued only while the dropped command is
   neither consumed nor completed.
-- CLEAR leaves the CQ's count of attached SQs alone, so every SQ of a CQ is
-  cleared together with the CQ, as a controller reset does. ``tnv_arb`` drops
-  the SQ named in every CLEAR result.
+- CLEAR of a live SQ reads the SQ's own CQ, as DELETE SQ does, and lowers
+  that CQ's count of attached SQs, or makes it invalid when it is the CQ
+  named. The result's ``cq`` is the CQ read. A requester that clears every
+  queue of a function therefore sends two rounds of CLEAR with ``sq`` and
+  ``cq`` both set to each queue number, since the first round can leave a CQ
+  whose number had a live SQ on another CQ. For example, with SQ 3 on CQ 1,
+  CLEAR 3 first takes SQ 3 off CQ 1, and CLEAR 3 in the second round makes
+  CQ 3 invalid. ``tnv_arb`` drops the SQ named in every CLEAR result.
 - Queue bases are 4 KiB aligned, and an SQ never has more commands in flight
   than there are tags.
 - After ``rst_n`` both context RAMs are swept to zero, and ``qop_ready`` stays

@@ -173,12 +173,22 @@ module tnv_qctx
   // been written yet, so its CQ number is taken straight from its request.
   tnv_sq_ctx_t s2_sq_fwd;
   tnv_cq_ctx_t s2_cq_fwd;
+  logic s2_same_sq;
+  logic s2_removes_sq;
+  logic s1_sq_live;
 
-  assign s2_creates_sq = s2_valid && (s2_op.op == QopCreateSq) && (s2_op.sq == s1_op.sq) &&
-      !s2_sq_fwd.valid && s2_cq_fwd.valid;
+  assign s2_same_sq = s2_valid && (s2_op.sq == s1_op.sq);
+  assign s2_creates_sq = s2_same_sq && (s2_op.op == QopCreateSq) && !s2_sq_fwd.valid &&
+      s2_cq_fwd.valid;
+
+  // A CLEAR reads the CQ of a live SQ, so it must know whether stage 2 kills the SQ
+  assign s2_removes_sq = s2_same_sq && ((s2_op.op == QopClear) ||
+      ((s2_op.op == QopDeleteSq) && s2_sq_fwd.valid && (s2_sq_fwd.inflight == '0)));
+  assign s1_sq_live = s2_creates_sq || (s1_sq.valid && !s2_removes_sq);
 
   always_comb begin
-    if (!s1_cq_from_sq) cq_raddr = s1_op.cq;
+    if (s1_op.op == QopClear && s1_sq_live) cq_raddr = s2_creates_sq ? s2_op.cq : s1_sq.cq;
+    else if (!s1_cq_from_sq) cq_raddr = s1_op.cq;
     else if (s2_creates_sq) cq_raddr = s2_op.cq;
     else cq_raddr = s1_sq.cq;
   end

@@ -302,12 +302,18 @@ module tnv_qctx_exec
         end
       end
 
+      // A live SQ was read with its own CQ, which it leaves
       QopClear: begin
         sq_next.valid = 1'b0;
         sq_next.deleting = 1'b0;
-        cq_next.valid = 1'b0;
         sq_write = 1'b1;
-        cq_write = 1'b1;
+        if (!sq.valid || (cq_num == op.cq)) begin
+          cq_next.valid = 1'b0;
+          cq_write = 1'b1;
+        end else if (cq.valid) begin
+          cq_next.attached = cq.attached - 1'b1;
+          cq_write = 1'b1;
+        end
       end
 
       default: begin

@@ -60,6 +60,7 @@ module tb_qctx;
   int op_seen[16];
   int err_seen[8];
   int wrap_split_seen;
+  int clear_detach_seen;
   int phase_flip_seen;
   int fetch_wrap_seen;
   int tail_wrap_seen;
@@ -345,7 +346,9 @@ module tb_qctx;
   endfunction
 
   // Set up one queue pair with fetched, consumed and reserved entries
+  // The second CLEAR takes the CQ when the first only took a live SQ off another CQ
   task automatic setup_pair(int q, int c, int sq_size, int cq_size);
+    run_one(SrcRst, mk_clear(q, c));
     run_one(SrcRst, mk_clear(q, c));
     run_one(SrcCmd, mk_create_cq(c, cq_size, 1));
     run_one(SrcCmd, mk_create_sq(q, c, sq_size, 1));
@@ -468,7 +471,9 @@ module tb_qctx;
     issued = 0;
     random_on = 1'b0;
     // Fresh queues
-    for (int q = 0; q < RandQ; q++) run_one(SrcRst, mk_clear(q, q));
+    for (int round = 0; round < 2; round++) begin
+      for (int q = 0; q < RandQ; q++) run_one(SrcRst, mk_clear(q, q));
+    end
     for (int c = 0; c < RandQ; c++) begin
       int size;
       size = (size_pick >= 0) ? sizes[size_pick] : sizes[$urandom_range(0, 7)];
@@ -607,15 +612,17 @@ module tb_qctx;
           end
 
           default: begin
-            // Clear only a queue pair that no other SQ uses
+            // Clear a live SQ off another CQ, or a queue pair that no other SQ uses
             bit alone;
+            bit detach;
             alone = 1'b1;
             for (int other = 0; other < RandQ; other++)
             if (other != q && model.sqs[other].valid && model.sqs[other].cq == q) alone = 1'b0;
+            detach = model.sqs[q].valid && model.sqs[q].cq != q;
             if ($urandom_range(
                     0, 30
-                ) == 0 && alone && pending_special == 0 && pending_admin == 0 &&
-                    (!model.sqs[q].valid || model.sqs[q].cq == q)) begin
+                ) == 0 && (alone || detach) && pending_special == 0 && pending_admin == 0) begin
+              if (detach) clear_detach_seen++;
               o = mk_clear(q, q);
               pending_admin++;
             end else ok = 1'b0;
@@ -801,6 +808,38 @@ module tb_qctx;
     run_one(SrcCmd, mk_sq(QopUnreserve, 9, 0));
   endtask
 
+  // CLEAR of a live SQ on another CQ takes it off that CQ, also right behind an
+  // operation that creates or removes the SQ
+  task automatic clear_detach();
+    setup_pair(14, 15, 4, 4);
+    setup_pair(16, 14, 4, 4);
+    run_one(SrcRst, mk_clear(14, 14));
+    run_one(SrcCmd, mk_cq(QopDeleteCq, 15, 0));
+    run_one(SrcCmd, mk_cq(QopDeleteCq, 14, 0));
+    run_one(SrcRst, mk_clear(14, 14));
+    run_one(SrcRst, mk_clear(16, 16));
+    for (int d = 1; d <= 3; d++) begin
+      longint start;
+      setup_pair(14, 15, 4, 4);
+      start = cycle + 2;
+      push(SrcCmd, mk_sq(QopDeleteSq, 14, 0), start);
+      push(SrcRst, mk_clear(14, 14), start + d);
+      drain();
+      setup_pair(14, 15, 4, 4);
+      start = cycle + 2;
+      push(SrcRst, mk_clear(14, 14), start);
+      push(SrcRst, mk_clear(14, 14), start + d);
+      drain();
+      setup_pair(14, 15, 4, 4);
+      run_one(SrcCmd, mk_sq(QopDeleteSq, 14, 0));
+      start = cycle + 2;
+      push(SrcCmd, mk_create_sq(14, 15, 4, 1), start);
+      push(SrcRst, mk_clear(14, 14), start + d);
+      drain();
+      run_one(SrcCmd, mk_cq(QopDeleteCq, 15, 0));
+    end
+  endtask
+
   // Counterexamples of the pipeline model, replayed
   task automatic model_cases();
     // A cleared SQ is gone with its own CQ, and both can be created again
@@ -897,6 +936,7 @@ module tb_qctx;
     bad_doorbells();
     pair_fetches();
     model_cases();
+    clear_detach();
     full_ring(2, 6);
     full_ring(5, 4);
     big_ring();
@@ -913,6 +953,7 @@ module tb_qctx;
     for (int e = 0; e <= int'(QerrNoEffect); e++)
     if (err_seen[e] == 0) fail($sformatf("status %s never seen", tnv_qerr_e'(e)));
     if (wrap_split_seen == 0) fail("no pair fetch split at the wrap");
+    if (clear_detach_seen == 0) fail("no random CLEAR of an SQ on another CQ");
     if (phase_flip_seen == 0) fail("no CQ phase flip");
     if (fetch_wrap_seen == 0) fail("no fetch up to the wrap");
     if (tail_wrap_seen == 0) fail("no SQ tail wrap");

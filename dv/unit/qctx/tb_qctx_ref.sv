@@ -99,6 +99,7 @@ package tb_qctx_ref_pkg;
       res.err = QerrNone;
       q = int'(op.sq);
       c = cq_of_sq(op.op) ? sqs[q].cq : int'(op.cq);
+      if (op.op == QopClear && sqs[q].valid) c = sqs[q].cq;
 
       sq_seen = sqs[q].valid;
       if (op.op == QopSqDoorbell)
@@ -266,10 +267,15 @@ package tb_qctx_ref_pkg;
           else cqs[c].valid = 0;
         end
 
+        // A live SQ leaves its own CQ, and the CQ named goes only if it is that one
         QopClear: begin
+          if (sqs[q].valid && c != int'(op.cq)) begin
+            if (cqs[c].valid) cqs[c].attached -= 1;
+          end else begin
+            cqs[c].valid = 0;
+          end
           sqs[q].valid = 0;
           sqs[q].deleting = 0;
-          cqs[c].valid = 0;
         end
 
         default: res.err = QerrNoEffect;
