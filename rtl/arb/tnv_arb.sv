@@ -14,6 +14,7 @@ module tnv_arb
     input tnv_fn_ctl_t fn_ctl[Cfg.num_fn],
     input tnv_arb_weights_t arb_weights[Cfg.num_fn],
     input logic [Cfg.num_fn-1:0] ctrl_reset,
+    input logic [Cfg.num_fn-1:0] fn_quiesce,
     output logic qop_valid,
     input logic qop_ready,
     output tnv_qop_t qop,
@@ -144,7 +145,7 @@ module tnv_arb
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
       fn_allowed[f] = fn_ctl[f].en && fn_ctl[f].rdy && (fn_ctl[f].shn == 2'b00) &&
-          !fn_stopped[f] && !ctrl_reset[f];
+          !fn_stopped[f] && !ctrl_reset[f] && !fn_quiesce[f];
       fn_wrr[f] = (fn_ctl[f].ams == AmsWrr);
       fn_drop_now[f] = ctrl_reset[f] || (fn_rdy_q[f] && !fn_ctl[f].rdy);
       fn_sync_req[f] = fn_drop_req[f] || fn_drop_now[f] ||
@@ -803,6 +804,8 @@ module tnv_arb
   a_fetch_fn_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_en |-> fn_ctl[pick_fn_index].rdy && fn_ctl[pick_fn_index].en && !fn_stopped[pick_fn_index]);
+  a_fetch_not_quiesced :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_en |-> !fn_quiesce[pick_fn_index]);
   a_pick_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_hit));
   a_pick_eligible :

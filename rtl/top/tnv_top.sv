@@ -206,6 +206,8 @@ module tnv_top
       .fn_ctl(fn_ctl),
       .arb_weights(arb_weights),
       .ctrl_reset(ctrl_reset),
+      // Driven by the reset sequencer once it is in the design
+      .fn_quiesce('0),
       .qop_valid(qop_valid[QsrcArb]),
       .qop_ready(qop_ready[QsrcArb]),
       .qop(qop[QsrcArb]),

@@ -20,6 +20,7 @@ module tb_arb;
   tnv_fn_ctl_t fn_ctl[Cfg.num_fn];
   tnv_arb_weights_t arb_weights[Cfg.num_fn];
   logic [Cfg.num_fn-1:0] ctrl_reset;
+  logic [Cfg.num_fn-1:0] fn_quiesce;
   logic qop_valid;
   logic qop_ready;
   tnv_qop_t qop;
@@ -45,6 +46,7 @@ module tb_arb;
       .fn_ctl(fn_ctl),
       .arb_weights(arb_weights),
       .ctrl_reset(ctrl_reset),
+      .fn_quiesce(fn_quiesce),
       .qop_valid(qop_valid),
       .qop_ready(qop_ready),
       .qop(qop),
@@ -133,6 +135,7 @@ module tb_arb;
   int fetched_by_fn[Cfg.num_fn];
   bit stopped_ref[Cfg.num_fn];
   int stop_cycle[Cfg.num_fn];
+  int quiesce_cycle[Cfg.num_fn];
   int holder_ref[NumCq];
   int tags_held = 0;
   int tags_pending = 0;
@@ -316,6 +319,8 @@ module tb_arb;
     if (busy_ref[q]) fail($sformatf("second FETCH of SQ %0d before its result", q));
     if (stopped_ref[sq_model[q].fn] && present_cycle > stop_cycle[sq_model[q].fn] + 1)
       fail($sformatf("FETCH of SQ %0d after its function's controller reset", q));
+    if (fn_quiesce[sq_model[q].fn] && present_cycle > quiesce_cycle[sq_model[q].fn] + 1)
+      fail($sformatf("FETCH of SQ %0d while its function is quiesced", q));
     if (parked_ref[q]) fail($sformatf("FETCH of SQ %0d parked on CQ %0d", q, c));
     // A request already on its way when a REWIND result lands may miss its effect
     if (holder_ref[c] >= 0 && holder_ref[c] != q && hold_cycle[c] < present_cycle - 2)
@@ -962,6 +967,36 @@ module tb_arb;
     finish_test("controller reset", errors_at_start);
   endtask
 
+  // A quiesced function fetches nothing and keeps its SQs, and other functions go on
+  task automatic test_quiesce();
+    int errors_at_start;
+    int other;
+    errors_at_start = errors;
+    other = (Cfg.num_fn > 1) ? 1 : 0;
+    reset_all();
+    create_cq(0, 64);
+    create_cq(1, 64);
+    create_sq(sq_num(1), 0, 0, 16);
+    if (other != 0) create_sq(sq_num(2), 1, 0, 16, other);
+    wait_idle();
+    ring_sq(sq_num(1), 2);
+    wait_cycles(40);
+    @(negedge clk);
+    fn_quiesce[0] = 1'b1;
+    quiesce_cycle[0] = cycle;
+    ring_sq(sq_num(1), 4);
+    if (other != 0) ring_sq(sq_num(2), 3);
+    wait_cycles(60);
+    if (avail(sq_num(1)) != 4) fail("FETCH of a quiesced function");
+    if (other != 0 && avail(sq_num(2)) != 0) fail("another function stopped with the quiesce");
+    @(negedge clk);
+    fn_quiesce[0] = 1'b0;
+    wait_cycles(60);
+    if (avail(sq_num(1)) != 0) fail("SQ not fetched after the quiesce fell");
+    drain_all(4000);
+    finish_test("quiesce", errors_at_start);
+  endtask
+
   // Random traffic over many SQs and CQs with backpressure
   task automatic test_random(input int rounds);
     int errors_at_start;
@@ -1005,6 +1040,7 @@ module tb_arb;
 
   initial begin
     ctrl_reset = '0;
+    fn_quiesce = '0;
     refetch_valid = 1'b0;
     refetch_req = '0;
     for (int f = 0; f < Cfg.num_fn; f++) begin
@@ -1024,6 +1060,7 @@ module tb_arb;
     if (Cfg.num_fn >= 3) test_functions();
     test_refetch();
     test_reset();
+    test_quiesce();
     test_random(3000);
     $display("tb_arb: %0d passed, %0d failed", passed, failed);
     if (failed != 0 || errors != 0) $fatal(1, "tb_arb: failures");
