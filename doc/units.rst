@@ -171,6 +171,11 @@ since an entry can outlive its reads by the time its CONSUME waits in the
 context pipeline. Every result that gives CQ credit back (CQ doorbell, REWIND,
 UNRESERVE) wakes the parked SQs of that CQ whose need it covers.
 
+While ``fn_quiesce`` of a function is set, ``tnv_arb`` picks none of its SQs
+from that cycle on. A FETCH picked before it rose still goes to the context
+pipeline and its reads to ``tnv_dma``, and the SQs keep their state, so
+fetching resumes where it stopped once the level falls.
+
 Tag credits are owned by ``tnv_arb``. It starts with ``num_tags``, takes away
 the ``count`` of every fetch result and adds ``tag_return`` (0 to 2 a cycle),
 on which ``tnv_cmd`` returns one credit for each fetched SQE once the SQE's
