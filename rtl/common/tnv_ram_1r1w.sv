@@ -36,8 +36,11 @@ module tnv_ram_1r1w #(
     logic [RowW-1:0] rrow;
     logic [RowW-1:0] wrow;
     logic [RowW-1:0] rrow_q;
+    logic read_q;
     logic [PadW-1:0] wdata_pad;
     logic [PadW-1:0] row_rdata[Rows];
+    logic [Width-1:0] fresh;
+    logic [Width-1:0] held;
 
     assign raddr_wide = WideAddrW'(raddr);
     assign waddr_wide = WideAddrW'(waddr);
@@ -45,12 +48,21 @@ module tnv_ram_1r1w #(
     assign wrow = waddr_wide[WideAddrW-1:TileAddrW];
     assign wdata_pad = PadW'(wdata);
 
-    // Read data comes from the row read last
+    // No reset: before the first read both words are undefined anyway
     always_ff @(posedge clk) begin
+      read_q <= re;
       if (re) rrow_q <= rrow;
     end
 
-    assign rdata = row_rdata[rrow_q][Width-1:0];
+    // The macro drives unknown data while not read, so the word read last is
+    // kept here for the cycles after it
+    assign fresh = (32'(rrow_q) < Rows) ? row_rdata[rrow_q][Width-1:0] : '0;
+
+    always_ff @(posedge clk) begin
+      if (read_q) held <= fresh;
+    end
+
+    assign rdata = read_q ? fresh : held;
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Cols; c++) begin : g_col
@@ -71,7 +83,7 @@ module tnv_ram_1r1w #(
     logic [Width-1:0] mem[Depth];
 
     always_ff @(posedge clk) begin
-      if (re) rdata <= mem[raddr];
+      if (re) rdata <= (32'(raddr) < Depth) ? mem[raddr] : '0;
       if (we) mem[waddr] <= wdata;
     end
   end

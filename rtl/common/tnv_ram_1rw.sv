@@ -33,19 +33,31 @@ module tnv_ram_1rw #(
     logic [WideAddrW-1:0] addr_wide;
     logic [RowW-1:0] row;
     logic [RowW-1:0] row_q;
+    logic read_q;
     logic [PadW-1:0] wdata_pad;
     logic [PadW-1:0] row_rdata[Rows];
+    logic [Width-1:0] fresh;
+    logic [Width-1:0] held;
 
     assign addr_wide = WideAddrW'(addr);
     assign row = addr_wide[WideAddrW-1:TileAddrW];
     assign wdata_pad = PadW'(wdata);
 
-    // Read data comes from the row read last; a write leaves it alone
+    // No reset: before the first read both words are undefined anyway
     always_ff @(posedge clk) begin
+      read_q <= req && !we;
       if (req && !we) row_q <= row;
     end
 
-    assign rdata = row_rdata[row_q][Width-1:0];
+    // The macro drives the old word of a written address and unknown data while
+    // not enabled, so the word read last is kept here for the cycles after it
+    assign fresh = (32'(row_q) < Rows) ? row_rdata[row_q][Width-1:0] : '0;
+
+    always_ff @(posedge clk) begin
+      if (read_q) held <= fresh;
+    end
+
+    assign rdata = read_q ? fresh : held;
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Cols; c++) begin : g_col
@@ -76,7 +88,7 @@ module tnv_ram_1rw #(
     always_ff @(posedge clk) begin
       if (req) begin
         if (we) mem[addr] <= wdata;
-        else rdata <= mem[addr];
+        else rdata <= (32'(addr) < Depth) ? mem[addr] : '0;
       end
     end
   end

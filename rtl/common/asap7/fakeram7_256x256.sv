@@ -10,11 +10,14 @@ module fakeram7_256x256 (
 
   logic [255:0] mem[256];
 
-  // The read data holds through a write
+  // As the platform's own view: a write also reads the old word, and the
+  // output is unknown after a cycle without ce_in
   always_ff @(posedge clk) begin
     if (ce_in) begin
       if (we_in) mem[addr_in] <= wd_in;
-      else rd_out <= mem[addr_in];
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 

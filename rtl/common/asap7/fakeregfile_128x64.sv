@@ -13,9 +13,11 @@ module fakeregfile_128x64 (
 
   logic [63:0] mem[128];
 
-  // A read of the word being written returns the old word
+  // A read of the word being written returns the old word, and the output is
+  // unknown after a cycle without ren_in
   always_ff @(posedge rclk) begin
     if (ren_in) rdata_out <= mem[raddr_in];
+    else rdata_out <= 'x;
   end
 
   always_ff @(posedge wclk) begin
