@@ -58,7 +58,13 @@ module tnv_qctx
 
   assign qop_ready = grant;
   assign accept = grant_valid;
-  assign pick = qop[grant_idx];
+
+  always_comb begin
+    pick = '0;
+    for (int unsigned i = 0; i < NumSrc; i++) begin
+      if (grant[i]) pick = pick | qop[i];
+    end
+  end
 
   // Pipeline registers
   logic s1_valid;
@@ -203,6 +209,23 @@ module tnv_qctx
     end
   end
 
+  // Queue numbers of the forwards in stage 2, compared here to keep them off the
+  // compute stage. The operation now in stage 2 is the write stage then, and the
+  // last CQ word then is the one the write stage holds now, if it writes one. The
+  // write stage's word is forwarded even when it is not written, since it is then
+  // the word that stage read, which nothing has changed since.
+  logic s1_sq_after_s2;
+  logic s1_cq_after_s2;
+  logic s1_cq_after_last;
+  logic s2_sq_from_s3;
+  logic s2_cq_from_s3;
+  logic s2_cq_from_last;
+
+  assign s1_sq_after_s2 = s2_valid && (s2_op.sq == s1_op.sq);
+  assign s1_cq_after_s2 = s2_valid && (s2_cq_num == cq_raddr);
+  assign s1_cq_after_last = (s3_valid && s3_cq_write) ? (s3_cq_num == cq_raddr) :
+      (lw_cq_valid && (lw_cq_num == cq_raddr));
+
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       s2_src <= s1_src;
@@ -210,6 +233,9 @@ module tnv_qctx
       s2_sq <= s1_sq;
       s2_cq_num <= cq_raddr;
       s2_limit_cap <= fetch_cap(s1_op.limit);
+      s2_sq_from_s3 <= s1_sq_after_s2;
+      s2_cq_from_s3 <= s1_cq_after_s2;
+      s2_cq_from_last <= s1_cq_after_last;
     end
   end
 
@@ -218,11 +244,11 @@ module tnv_qctx
   // writes of the two cycles after its read.
   always_comb begin
     s2_sq_fwd = s2_sq;
-    if (s3_valid && s3_sq_write && (s3_sq_num == s2_op.sq)) s2_sq_fwd = s3_sq;
+    if (s2_sq_from_s3) s2_sq_fwd = s3_sq;
 
     s2_cq_fwd = tnv_cq_ctx_t'(cq_rdata);
-    if (s3_valid && s3_cq_write && (s3_cq_num == s2_cq_num)) s2_cq_fwd = s3_cq;
-    else if (lw_cq_valid && (lw_cq_num == s2_cq_num)) s2_cq_fwd = lw_cq;
+    if (s2_cq_from_s3) s2_cq_fwd = s3_cq;
+    else if (s2_cq_from_last) s2_cq_fwd = lw_cq;
   end
 
   tnv_sq_ctx_t s2_sq_next;
@@ -448,6 +474,19 @@ module tnv_qctx
       s2_res.err == QerrNone |->
       s2_sq_fwd.fetch_head != s2_sq_fwd.cons_head && s2_sq_fwd.inflight != '0 &&
       s2_cq_fwd.credit < s2_cq_fwd.size_m1);
+  a_sq_forward_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid |-> s2_sq_from_s3 == (s3_valid && s3_sq_num == s2_op.sq));
+  a_cq_forward_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid |-> s2_cq_from_s3 == (s3_valid && s3_cq_num == s2_cq_num));
+  a_last_forward_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid |-> s2_cq_from_last == (lw_cq_valid && lw_cq_num == s2_cq_num));
+  a_unwritten_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_cq_from_s3 && !s3_cq_write && s3_cq.valid |->
+      s3_cq == (s2_cq_from_last ? lw_cq : tnv_cq_ctx_t'(cq_rdata)));
   a_detach_attached :
   assert property (@(posedge clk) disable iff (!rst_n)
       s2_valid && s2_op.op == QopDeleteSq && s2_cq_write |-> s2_cq_fwd.attached != '0);

@@ -30,33 +30,29 @@ module tnv_qctx_exec
   assign cq_from_op = !cq_from_sq;
   assign sq_addressed = cq_from_sq || (op.op == QopCreateSq) || (op.op == QopClear);
 
-  // SQ tail doorbell
+  // SQ tail doorbell. The new tail may not move back towards the consumed head,
+  // which is a comparison of positions seen from that head, and the new count is
+  // one sum. Both keep ring distances out of series with the checks.
   logic sdb_visible;
   logic sdb_in_range;
-  logic [QptrW-1:0] sdb_used_old;
-  logic [QptrW-1:0] sdb_used_new;
-  logic [QptrW-1:0] sdb_step;
+  logic [QptrW-1:0] sdb_avail;
   logic sdb_ok;
 
   assign sdb_visible = sq.valid && !sq.deleting && (sq.fn == op.fn);
   assign sdb_in_range = (op.value <= sq.size_m1);
-  assign sdb_used_old = ring_diff(sq.tail, sq.cons_head, sq.size_m1);
-  assign sdb_used_new = ring_diff(op.value, sq.cons_head, sq.size_m1);
-  assign sdb_step = ring_diff(op.value, sq.tail, sq.size_m1);
-  assign sdb_ok = sdb_in_range && (sdb_used_new >= sdb_used_old);
+  assign sdb_avail = ring_count_add(sq.avail, op.value, sq.tail, sq.size_m1);
+  assign sdb_ok = sdb_in_range && ring_at_or_past(op.value, sq.tail, sq.cons_head);
 
-  // CQ head doorbell
+  // CQ head doorbell: the new head may not pass the tail
   logic cdb_visible;
   logic cdb_in_range;
-  logic [QptrW-1:0] cdb_posted;
-  logic [QptrW-1:0] cdb_step;
+  logic [QptrW-1:0] cdb_credit;
   logic cdb_ok;
 
   assign cdb_visible = cq.valid && (cq.fn == op.fn);
   assign cdb_in_range = (op.value <= cq.size_m1);
-  assign cdb_posted = ring_diff(cq.tail, cq.head, cq.size_m1);
-  assign cdb_step = ring_diff(op.value, cq.head, cq.size_m1);
-  assign cdb_ok = cdb_in_range && (cdb_step <= cdb_posted);
+  assign cdb_credit = ring_count_add(cq.credit, op.value, cq.head, cq.size_m1);
+  assign cdb_ok = cdb_in_range && ring_at_or_past(cq.tail, op.value, cq.head);
 
   // Fetch sizing: room in the head's block or before the wrap, then the three-way minimum
   logic [FetchW-1:0] fetch_need;
@@ -148,7 +144,7 @@ module tnv_qctx_exec
           err = QerrInvalidValue;
         end else begin
           sq_next.tail = op.value;
-          sq_next.avail = sq.avail + sdb_step;
+          sq_next.avail = sdb_avail;
           sq_write = 1'b1;
         end
       end
@@ -160,7 +156,7 @@ module tnv_qctx_exec
           err = QerrInvalidValue;
         end else begin
           cq_next.head = op.value;
-          cq_next.credit = cq.credit + cdb_step;
+          cq_next.credit = cdb_credit;
           cq_write = 1'b1;
         end
       end
@@ -178,10 +174,10 @@ module tnv_qctx_exec
           addr_en = 1'b1;
           addr_sqe = 1'b1;
           wrap_split = fetch_split;
-          sq_next.fetch_head = ring_add(sq.fetch_head, QptrW'(fetch_count), sq.size_m1);
-          sq_next.avail = sq.avail - QptrW'(fetch_count);
-          sq_next.inflight = sq.inflight + FlightW'(fetch_count);
-          cq_next.credit = cq.credit - QptrW'(fetch_count);
+          sq_next.fetch_head = ring_add_small(sq.fetch_head, fetch_count, sq.size_m1);
+          sq_next.avail = sub_small(sq.avail, fetch_count);
+          sq_next.inflight = FlightW'(add_small(QptrW'(sq.inflight), fetch_count));
+          cq_next.credit = sub_small(cq.credit, fetch_count);
           sq_write = 1'b1;
           cq_write = 1'b1;
         end
@@ -222,7 +218,7 @@ module tnv_qctx_exec
           post_fields = 1'b1;
           sq_next.inflight = sq.inflight - 1'b1;
           count = QcntW'(sq_next.inflight);
-          cq_next.tail = ring_add(cq.tail, QptrW'(1), cq.size_m1);
+          cq_next.tail = ring_add_small(cq.tail, FetchW'(1), cq.size_m1);
           if (cq.tail == cq.size_m1) cq_next.phase = !cq.phase;
           sq_write = 1'b1;
           cq_write = 1'b1;

@@ -67,29 +67,87 @@ package tnv_qctx_pkg;
   localparam int unsigned SqCtxW = $bits(tnv_sq_ctx_t);
   localparam int unsigned CqCtxW = $bits(tnv_cq_ctx_t);
 
-  // Distance from b forward to a on a ring of size_m1 + 1 entries
+  // Distance from b forward to a on a ring of size_m1 + 1 entries. Both sums are
+  // formed side by side and the borrow picks one.
   function automatic logic [QptrW-1:0] ring_diff(
       input logic [QptrW-1:0] a, input logic [QptrW-1:0] b, input logic [QptrW-1:0] size_m1);
-    logic [QptrW:0] size;
-    logic [QptrW:0] diff;
-    size = {1'b0, size_m1} + 1'b1;
-    diff = {1'b0, a} - {1'b0, b};
-    if (a < b) diff = diff + size;
-    return diff[QptrW-1:0];
+    logic [QptrW:0] plain;
+    logic [QptrW-1:0] wrapped;
+    plain = {1'b0, a} - {1'b0, b};
+    wrapped = a - b + size_m1 + QptrW'(1);
+    return plain[QptrW] ? wrapped : plain[QptrW-1:0];
   endfunction
 
-  // Pointer a moved forward by n entries on the same ring
+  // Pointer a moved forward by n entries on the same ring, at most once round it
   function automatic logic [QptrW-1:0] ring_add(
       input logic [QptrW-1:0] a, input logic [QptrW-1:0] n, input logic [QptrW-1:0] size_m1);
-    logic [QptrW:0] sum;
-    sum = {1'b0, a} + {1'b0, n};
-    if (sum > {1'b0, size_m1}) sum = sum - {1'b0, size_m1} - 1'b1;
-    return sum[QptrW-1:0];
+    logic [QptrW-1:0] sum;
+    logic [QptrW+1:0] over;
+    sum = a + n;
+    over = {2'b00, a} + {2'b00, n} - {2'b00, size_m1} - 1'b1;
+    return over[QptrW+1] ? sum : over[QptrW-1:0];
+  endfunction
+
+  // Whether x lies at or past y going forward from base, for x and y on the ring
+  function automatic logic ring_at_or_past(
+      input logic [QptrW-1:0] x, input logic [QptrW-1:0] y, input logic [QptrW-1:0] base);
+    logic x_wrapped;
+    logic y_wrapped;
+    x_wrapped = (x < base);
+    y_wrapped = (y < base);
+    if (x_wrapped == y_wrapped) return x >= y;
+    return x_wrapped;
+  endfunction
+
+  // Counter c plus the distance from b forward to a, as one sum each way round
+  function automatic logic [QptrW-1:0] ring_count_add(
+      input logic [QptrW-1:0] c, input logic [QptrW-1:0] a, input logic [QptrW-1:0] b,
+      input logic [QptrW-1:0] size_m1);
+    logic [QptrW-1:0] plain;
+    logic [QptrW-1:0] wrapped;
+    plain = c + a - b;
+    wrapped = c + a - b + size_m1 + QptrW'(1);
+    return (a < b) ? wrapped : plain;
   endfunction
 
   // Counts above one fetch are all the same to the fetch minimum
   function automatic logic [FetchW-1:0] fetch_cap(input logic [QcntW-1:0] n);
-    return (n > QcntW'(FetchMax)) ? FetchMax : n[FetchW-1:0];
+    logic above;
+    above = (|n[QcntW-1:FetchW]) || (n[FetchW-1] && (|n[FetchW-2:0]));
+    return above ? FetchMax : n[FetchW-1:0];
+  endfunction
+
+  // Sums with a fetch count, which arrives late: the upper bits are stepped
+  // beside the count and a carry from the low bits picks them
+  function automatic logic [QptrW-1:0] add_small(input logic [QptrW-1:0] x,
+                                                 input logic [FetchW-1:0] n);
+    logic [FetchW:0] low;
+    logic [QptrW-FetchW-1:0] high;
+    low = {1'b0, x[FetchW-1:0]} + {1'b0, n};
+    high = x[QptrW-1:FetchW] + 1'b1;
+    return low[FetchW] ? {high, low[FetchW-1:0]} : {x[QptrW-1:FetchW], low[FetchW-1:0]};
+  endfunction
+
+  function automatic logic [QptrW-1:0] sub_small(input logic [QptrW-1:0] x,
+                                                 input logic [FetchW-1:0] n);
+    logic [FetchW:0] low;
+    logic [QptrW-FetchW-1:0] high;
+    low = {1'b0, x[FetchW-1:0]} - {1'b0, n};
+    high = x[QptrW-1:FetchW] - 1'b1;
+    return low[FetchW] ? {high, low[FetchW-1:0]} : {x[QptrW-1:FetchW], low[FetchW-1:0]};
+  endfunction
+
+  // Pointer a moved forward by a fetch count, with the room before the wrap
+  // worked out beside the count
+  function automatic logic [QptrW-1:0] ring_add_small(
+      input logic [QptrW-1:0] a, input logic [FetchW-1:0] n, input logic [QptrW-1:0] size_m1);
+    logic [QptrW-1:0] to_end;
+    logic [FetchW-1:0] past_end;
+    logic wrap;
+    to_end = size_m1 - a;
+    past_end = n - to_end[FetchW-1:0] - FetchW'(1);
+    wrap = (to_end[QptrW-1:FetchW] == '0) && (to_end[FetchW-1:0] < n);
+    return wrap ? QptrW'(past_end) : add_small(a, n);
   endfunction
 
   function automatic logic [FetchW-1:0] fetch_min(input logic [FetchW-1:0] a,
