@@ -5,8 +5,11 @@ rtl/regs/tnv_regs.sv
 rtl/qctx/tnv_qctx_pkg.sv
 rtl/qctx/tnv_qctx_exec.sv
 rtl/qctx/tnv_qctx.sv
+rtl/arb/tnv_arb_pkg.sv
 rtl/arb/tnv_arb_min.sv
 rtl/arb/tnv_arb_reads.sv
+rtl/arb/tnv_arb_pick.sv
+rtl/arb/tnv_arb_sq.sv
 rtl/arb/tnv_arb.sv
 rtl/cmd/tnv_cmd_pkg.sv
 rtl/cmd/tnv_cmd_tags.sv

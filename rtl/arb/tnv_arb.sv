@@ -6,6 +6,7 @@
 // kept here.
 module tnv_arb
   import tnv_pkg::*;
+  import tnv_arb_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT
 ) (
@@ -38,14 +39,10 @@ module tnv_arb
   localparam int unsigned NumTags = Cfg.num_tags;
   localparam int unsigned FetchReads = Cfg.fetch_reads;
   localparam int unsigned FetchMax = Cfg.fetch_max;
-  localparam int unsigned MaxBurst = Cfg.max_burst;
-  localparam int unsigned GroupSize = 32;
-  localparam int unsigned LocalW = 5;
   localparam int unsigned NumGroups = (NumQ + GroupSize - 1) / GroupSize;
-  localparam int unsigned GroupW = (NumGroups > 1) ? $clog2(NumGroups) : 1;
   localparam int unsigned QPad = NumGroups * GroupSize;
-  localparam int unsigned SqIndexW = $clog2(QPad);
   localparam int unsigned FnIndexW = (NumFn > 1) ? $clog2(NumFn) : 1;
+  localparam int unsigned FnSlots = 1 << FnIndexW;
   localparam int unsigned CreditW = TagW + 2;
   localparam int unsigned ReadsW = 7;
   localparam int unsigned FifoDepth = 8;
@@ -54,78 +51,13 @@ module tnv_arb
   localparam int unsigned LimitW = 8;
   localparam int unsigned PairBit = 8;
   localparam int unsigned WeightW = 9;
-  localparam int unsigned RankW = 3;
-  localparam int unsigned KeyW = RankW + 2;
-  localparam int unsigned ClassW = 3;
-  localparam int unsigned PickDataW = LocalW + FnW + 1 + ClassW;
   localparam logic [2:0] AmsWrr = 3'b001;
-
-  // Class of an SQ for the round robin inside a function
-  localparam logic [ClassW-1:0] ClassAdmin = 3'd4;
-  localparam logic [ClassW-1:0] ClassPlain = 3'd0;
-
-  // Rank inside a function, lower goes first
-  localparam logic [RankW-1:0] RankAdmin = 3'd0;
-  localparam logic [RankW-1:0] RankUrgent = 3'd1;
-  localparam logic [RankW-1:0] RankPlain = 3'd2;
-  localparam logic [RankW-1:0] RankCredited = 3'd1;
-  localparam logic [RankW-1:0] RankSpent = 3'd4;
-
-  localparam logic [1:0] PrioUrgent = 2'd0;
-
-  typedef struct packed {
-    logic [LocalW-1:0] local_index;
-    logic [FnW-1:0] fn;
-    logic marked;
-    logic [ClassW-1:0] class_id;
-  } pick_data_t;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the client build has one function and reads no bit
   function automatic logic [FnIndexW-1:0] fn_index(input logic [FnW-1:0] fn);
     return (NumFn > 1) ? fn[FnIndexW-1:0] : '0;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // ---------------------------------------------------------------------------
-  // Per-SQ state
-  // ---------------------------------------------------------------------------
-
-  logic [QPad-1:0] sq_valid;
-  logic [QPad-1:0] sq_work;
-  logic [QPad-1:0] sq_parked;
-  logic [QPad-1:0] sq_busy;
-  logic [QPad-1:0] sq_marked;
-  logic [QPad-1:0] sq_holder;
-  logic [QPad-1:0] sq_held;
-  logic [QPad-1:0] sq_fn_ok;
-  logic [QPad-1:0] sq_wrr;
-  logic [QPad-1:0] sq_credited;
-  logic [QPad-1:0] sq_fn_done;
-  logic [QPad-1:0] sq_rr_done;
-  logic [QidW-1:0] sq_cq[QPad];
-  logic [FnW-1:0] sq_fn[QPad];
-  logic [1:0] sq_prio[QPad];
-
-  logic [QPad-1:0] sq_valid_next;
-  logic [QPad-1:0] sq_work_next;
-  logic [QPad-1:0] sq_parked_next;
-  logic [QPad-1:0] sq_busy_next;
-  logic [QPad-1:0] sq_marked_next;
-  logic [QPad-1:0] sq_holder_next;
-  logic [QPad-1:0] sq_held_next;
-  logic [QPad-1:0] sq_fn_ok_next;
-  logic [QPad-1:0] sq_wrr_next;
-  logic [QPad-1:0] sq_credited_next;
-  logic [QPad-1:0] sq_fn_done_next;
-  logic [QPad-1:0] sq_rr_done_next;
-  logic [QidW-1:0] sq_cq_next[QPad];
-  logic [FnW-1:0] sq_fn_next[QPad];
-  logic [1:0] sq_prio_next[QPad];
-
-  logic [QPad-1:0] sq_admin;
-  logic [QPad-1:0] elig;
-  logic [ClassW-1:0] sq_class[QPad];
-  logic [KeyW-1:0] sq_key[QPad];
 
   // ---------------------------------------------------------------------------
   // Function state
@@ -140,7 +72,24 @@ module tnv_arb
   logic [NumFn-1:0] fn_synced_allowed;
   logic [NumFn-1:0] fn_synced_wrr;
   logic [NumFn-1:0] fn_sync_req;
-  logic [WeightW-1:0] wrr_credit[NumFn][4];
+  logic [WeightW-1:0] wrr_credit[FnSlots][4];
+
+  // Per-function values read by a function number, padded to a power of two so
+  // that every index is in range
+  logic [FnSlots-1:0] fn_allowed_at;
+  logic [FnSlots-1:0] fn_wrr_at;
+  tnv_arb_weights_t weights_at[FnSlots];
+
+  assign fn_allowed_at = FnSlots'(fn_allowed);
+  assign fn_wrr_at = FnSlots'(fn_wrr);
+
+  for (genvar f = 0; f < FnSlots; f++) begin : g_weights_at
+    if (f < NumFn) begin : g_used
+      assign weights_at[f] = arb_weights[f];
+    end else begin : g_pad
+      assign weights_at[f] = '0;
+    end
+  end
 
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
@@ -180,15 +129,16 @@ module tnv_arb
   always_comb begin
     sync_valid = 1'b0;
     sync_fn = '0;
+    sync_onehot = '0;
     for (int f = int'(NumFn) - 1; f >= 0; f--) begin
       if (fn_sync_req[f]) begin
         sync_valid = 1'b1;
         sync_fn = FnW'(f);
+        sync_onehot = '0;
+        sync_onehot[f] = 1'b1;
       end
     end
-    sync_onehot = '0;
-    if (sync_valid) sync_onehot[fn_index(sync_fn)] = 1'b1;
-    sync_drop = sync_valid && (fn_drop_req[fn_index(sync_fn)] || fn_drop_now[fn_index(sync_fn)]);
+    sync_drop = |(sync_onehot & (fn_drop_req | fn_drop_now));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -216,133 +166,81 @@ module tnv_arb
   logic io_tags_one;
   logic io_tags_two;
   logic admin_tags_one;
+  logic [LimitW-1:0] io_tags_cap;
+  logic [LimitW-1:0] admin_tags_cap;
 
-  assign admin_tags_one = (tag_free >= CreditW'(1));
-  assign io_tags_one = (tag_free >= CreditW'(NumFn + 1));
-  assign io_tags_two = (tag_free >= CreditW'(NumFn + 2));
-
-  always_comb begin
-    for (int unsigned i = 0; i < QPad; i++) begin
-      logic tags_ok;
-      logic [RankW-1:0] rank;
-      sq_admin[i] = (i < NumFn);
-      if (sq_admin[i]) tags_ok = admin_tags_one;
-      else if (sq_marked[i]) tags_ok = io_tags_two;
-      else tags_ok = io_tags_one;
-      elig[i] = (i < NumQ) && sq_valid[i] && sq_work[i] && !sq_parked[i] && !sq_busy[i] &&
-          !sq_held[i] && sq_fn_ok[i] && tags_ok;
-
-      if (sq_admin[i]) begin
-        sq_class[i] = ClassAdmin;
-        rank = RankAdmin;
-      end else if (!sq_wrr[i]) begin
-        sq_class[i] = ClassPlain;
-        rank = RankPlain;
-      end else begin
-        sq_class[i] = {1'b0, sq_prio[i]};
-        if (sq_prio[i] == PrioUrgent) rank = RankUrgent;
-        else if (sq_credited[i]) rank = RankCredited + RankW'(sq_prio[i]);
-        else rank = RankSpent + RankW'(sq_prio[i]);
-      end
-      sq_key[i] = {sq_fn_done[i], rank, sq_rr_done[i]};
+  // The pick sees the tag credits of the cycle before, compared and capped in
+  // flops to keep the credit loop short. No pick follows a pick directly, and
+  // between picks credits only come back, so these never exceed the credits held.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admin_tags_one <= 1'b0;
+      io_tags_one <= 1'b0;
+      io_tags_two <= 1'b0;
+      admin_tags_cap <= '0;
+      io_tags_cap <= '0;
+    end else begin
+      admin_tags_one <= (tag_free >= CreditW'(1));
+      io_tags_one <= (tag_free >= CreditW'(NumFn + 1));
+      io_tags_two <= (tag_free >= CreditW'(NumFn + 2));
+      admin_tags_cap <= (tag_free >= CreditW'(FetchMax)) ? LimitW'(FetchMax) : LimitW'(tag_free);
+      if (tag_free >= CreditW'(NumFn + FetchMax)) io_tags_cap <= LimitW'(FetchMax);
+      else if (tag_free > CreditW'(NumFn)) io_tags_cap <= LimitW'(tag_free - CreditW'(NumFn));
+      else io_tags_cap <= '0;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Level one: best SQ of each group of 32
+  // Per-SQ state and the pick tree
   // ---------------------------------------------------------------------------
 
-  logic [NumGroups-1:0] l1_found;
-  logic [KeyW-1:0] l1_key[NumGroups];
-  logic [LocalW-1:0] l1_local[NumGroups];
-  logic [FnW-1:0] l1_fn[NumGroups];
-  logic [NumGroups-1:0] l1_marked;
-  logic [ClassW-1:0] l1_class[NumGroups];
-
-  for (genvar g = 0; g < NumGroups; g++) begin : g_group
-    logic [GroupSize-1:0] group_valid;
-    logic [GroupSize-1:0][KeyW-1:0] group_key;
-    logic [GroupSize-1:0][FnW+1+ClassW-1:0] group_data;
-    logic found;
-    logic [KeyW-1:0] min_key;
-    logic [FnW+1+ClassW-1:0] min_data;
-    logic [LocalW-1:0] min_index;
-
-    for (genvar k = 0; k < GroupSize; k++) begin : g_leaf
-      assign group_valid[k] = elig[g*GroupSize+k];
-      assign group_key[k] = sq_key[g*GroupSize+k];
-      assign group_data[k] = {
-        sq_fn[g*GroupSize+k], sq_marked[g*GroupSize+k], sq_class[g*GroupSize+k]
-      };
-    end
-
-    tnv_arb_min #(
-        .N(GroupSize),
-        .KeyW(KeyW),
-        .DataW(FnW + 1 + ClassW)
-    ) u_min (
-        .valid(group_valid),
-        .key(group_key),
-        .data(group_data),
-        .found(found),
-        .min_key(min_key),
-        .min_data(min_data),
-        .min_index(min_index)
-    );
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        l1_found[g] <= 1'b0;
-        l1_key[g] <= '0;
-        l1_local[g] <= '0;
-        l1_fn[g] <= '0;
-        l1_marked[g] <= 1'b0;
-        l1_class[g] <= '0;
-      end else begin
-        l1_found[g] <= found;
-        l1_key[g] <= min_key;
-        l1_local[g] <= min_index;
-        {l1_fn[g], l1_marked[g], l1_class[g]} <= min_data;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Level two: best group winner that is still eligible
-  // ---------------------------------------------------------------------------
-
-  logic [NumGroups-1:0] top_valid;
-  logic [NumGroups-1:0][KeyW-1:0] top_key;
-  logic [NumGroups-1:0][PickDataW-1:0] top_data;
+  logic [QPad-1:0] sq_valid;
+  logic [QPad-1:0] sq_work;
+  logic [QPad-1:0] sq_parked;
+  logic [QPad-1:0] sq_busy;
+  logic [QPad-1:0] sq_marked;
+  logic [QPad-1:0] sq_held;
+  logic [QPad-1:0] sq_fn_ok;
+  logic [QPad-1:0] sq_wrr;
+  logic [QPad-1:0] sq_credited;
+  logic [QPad-1:0] sq_fn_done;
+  logic [QPad-1:0] sq_rr_done;
+  logic [FnW-1:0] sq_fn[QPad];
+  logic [1:0] sq_prio[QPad];
+  logic [ClassW-1:0] sq_class[QPad];
   logic top_found;
   logic [KeyW-1:0] pick_key;
-  pick_data_t pick_data;
-  logic [GroupW-1:0] pick_group;
+  tnv_arb_pick_t pick_data;
 
-  for (genvar g = 0; g < NumGroups; g++) begin : g_top
-    logic [GroupSize-1:0] group_elig;
-    logic [GroupSize-1:0] group_marked;
-    assign group_elig = elig[g*GroupSize+:GroupSize];
-    assign group_marked = sq_marked[g*GroupSize+:GroupSize];
-    // A REWIND result since level one changes the pair bit, so that winner waits a cycle
-    assign top_valid[g] = l1_found[g] && group_elig[l1_local[g]] &&
-        (group_marked[l1_local[g]] == l1_marked[g]);
-    assign top_key[g] = l1_key[g];
-    assign top_data[g] = {l1_local[g], l1_fn[g], l1_marked[g], l1_class[g]};
-  end
-
-  tnv_arb_min #(
-      .N(NumGroups),
-      .KeyW(KeyW),
-      .DataW(PickDataW)
-  ) u_top (
-      .valid(top_valid),
-      .key(top_key),
-      .data(top_data),
-      .found(top_found),
-      .min_key(pick_key),
-      .min_data(pick_data),
-      .min_index(pick_group)
+  tnv_arb_pick #(
+      .Cfg(Cfg)
+  ) u_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sq_valid(sq_valid),
+      .sq_work(sq_work),
+      .sq_parked(sq_parked),
+      .sq_busy(sq_busy),
+      .sq_held(sq_held),
+      .sq_fn_ok(sq_fn_ok),
+      .sq_marked(sq_marked),
+      .sq_wrr(sq_wrr),
+      .sq_credited(sq_credited),
+      .sq_fn_done(sq_fn_done),
+      .sq_rr_done(sq_rr_done),
+      .sq_fn(sq_fn),
+      .sq_prio(sq_prio),
+      .admin_tags_one(admin_tags_one),
+      .io_tags_one(io_tags_one),
+      .io_tags_two(io_tags_two),
+      .fn_allowed_at(fn_allowed_at),
+      .weights_at(weights_at),
+      .sync_valid(sync_valid),
+      .sync_fn(sync_fn),
+      .sq_class(sq_class),
+      .pick_found(top_found),
+      .pick_key(pick_key),
+      .pick(pick_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -351,15 +249,12 @@ module tnv_arb
 
   logic pick_last;
   logic pick_go;
-  logic pick_wait;
   logic pick_en;
-  logic [QPad-1:0] pick_fn_match;
   logic [QidW-1:0] pick_sq;
   logic [FnIndexW-1:0] pick_fn_index;
   logic pick_admin;
   logic [RankW-1:0] pick_rank;
-  logic [LimitW-1:0] pick_burst;
-  logic [CreditW-1:0] pick_tags;
+  logic [LimitW-1:0] pick_tags;
   logic [LimitW-1:0] pick_limit;
   logic [1:0] pick_reads;
   logic pick_refill;
@@ -377,7 +272,7 @@ module tnv_arb
   logic fifo_ok;
   logic qop_free;
 
-  assign pick_sq = QidW'({pick_group, pick_data.local_index});
+  assign pick_sq = {pick_data.group, pick_data.local_index};
   assign pick_fn_index = fn_index(pick_data.fn);
   assign pick_admin = (pick_data.class_id == ClassAdmin);
   assign pick_rank = pick_key[KeyW-2-:RankW];
@@ -386,34 +281,29 @@ module tnv_arb
 
   always_comb begin
     logic [LimitW-1:0] limit;
-    pick_burst = LimitW'(1) << arb_weights[pick_fn_index].ab;
-    if (pick_burst > LimitW'(MaxBurst)) pick_burst = LimitW'(MaxBurst);
-    pick_tags = pick_admin ? tag_free : tag_free - CreditW'(NumFn);
-    limit = (pick_burst < LimitW'(FetchMax)) ? pick_burst : LimitW'(FetchMax);
-    if (pick_tags < CreditW'(limit)) limit = LimitW'(pick_tags);
+    pick_tags = pick_admin ? admin_tags_cap : io_tags_cap;
+    limit = LimitW'(pick_data.burst);
+    if (pick_tags < limit) limit = pick_tags;
     // A pair takes both entries even with a burst of one
     if (pick_data.marked && limit < LimitW'(2)) limit = LimitW'(2);
     pick_limit = limit;
   end
 
   assign qop_free = !qop_valid || qop_ready;
-  assign reads_ok = (ReadsW'(reads_used) + ReadsW'(refetch_take) + ReadsW'(pick_reads)) <=
-      ReadsW'(FetchReads);
+  // Both read counts are checked ahead of the pick
+  logic reads_ok_one;
+  logic reads_ok_two;
+
+  assign reads_ok_one = (reads_used + ReadsW'(refetch_take) + ReadsW'(1)) <= ReadsW'(FetchReads);
+  assign reads_ok_two = (reads_used + ReadsW'(refetch_take) + ReadsW'(2)) <= ReadsW'(FetchReads);
+  assign reads_ok = pick_data.marked ? reads_ok_two : reads_ok_one;
   assign fifo_ok = (InflightW'(fifo_count) + fetch_inflight) < InflightW'(FifoDepth);
   assign entries_ok = entries_used < ReadsW'(FetchReads);
-  assign pick_go = top_found && !pick_last && qop_free && fn_allowed[pick_fn_index] &&
-      reads_ok && entries_ok && fifo_ok && !(sync_valid && (sync_fn == pick_data.fn));
+  assign pick_go = top_found && !pick_last && qop_free && pick_data.allowed && reads_ok &&
+      entries_ok && fifo_ok;
 
-  always_comb begin
-    for (int unsigned i = 0; i < QPad; i++) pick_fn_match[i] = (sq_fn[i] == pick_data.fn);
-  end
-
-  // A spent class waits while a class with credit left still has work, even if that
-  // SQ's own FETCH is in flight, so a round keeps its weights. The function is passed
-  // over for this round meanwhile.
-  assign pick_wait = pick_refill &&
-      |(pick_fn_match & sq_credited & sq_valid & sq_work & sq_fn_ok & ~sq_parked & ~sq_held);
-  assign pick_en = pick_go && !pick_wait;
+  // A spent class that must wait passes its function over for this round
+  assign pick_en = pick_go && !pick_data.wait_round;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -455,23 +345,13 @@ module tnv_arb
   logic [LimitW-1:0] res_limit;
   logic [1:0] res_reads_reserved;
   logic [1:0] res_reads;
-  logic [QidW-1:0] res_cq;
-  logic [QPad-1:0] res_sq_hit;
-  logic [QPad-1:0] res_cq_match;
-  logic [QPad-1:0] res_class_match;
-  logic res_cq_held;
-  logic res_holder;
-  logic res_marked;
-  logic res_claim;
-  logic res_release;
   logic res_wake;
   logic res_credit_two;
   logic res_wrr_charge;
   logic res_spent;
   logic [WeightW-1:0] res_credit_before;
   logic [FnW-1:0] res_fn;
-  logic res_sq_valid;
-  logic [QidW-1:0] res_sq_cq;
+  logic res_sq_busy;
 
   assign res_fetch = qres_valid && (qres.src == QsrcArb) && (qres.op == QopFetch);
   assign res_create = qres_valid && (qres.op == QopCreateSq) && (qres.err == QerrNone);
@@ -491,214 +371,67 @@ module tnv_arb
   assign res_credit_two = (qres.cq_credit >= QcntW'(2));
   assign res_wake = (res_cq_doorbell || res_rewind || res_unreserve) && (qres.cq_credit != '0);
 
-  // Rewind and removal results name only the SQ, so its CQ comes from the flop copy
-  // Reads of the result's own SQ use the decoded hit, since sq may lie past the array
-  logic [QidW-1:0][QPad-1:0] sq_cq_bits;
-
-  always_comb begin
-    for (int unsigned b = 0; b < QidW; b++) begin
-      for (int unsigned i = 0; i < QPad; i++) sq_cq_bits[b][i] = sq_cq[i][b];
-    end
-  end
-
-  for (genvar b = 0; b < QidW; b++) begin : g_res_cq
-    assign res_sq_cq[b] = |(sq_cq_bits[b] & res_sq_hit);
-  end
-
-  assign res_cq = (res_rewind || res_unreserve || res_remove) ? res_sq_cq : qres.cq;
-  assign res_holder = |(sq_holder & res_sq_hit);
-  assign res_marked = |(sq_marked & res_sq_hit);
-  assign res_sq_valid = |(sq_valid & res_sq_hit);
-
-  always_comb begin
-    for (int unsigned i = 0; i < QPad; i++) begin
-      res_sq_hit[i] = qres_valid && (qres.sq == QidW'(i)) && (i < NumQ);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < QPad; i++) begin
-      res_cq_match[i] = (sq_cq[i] == res_cq) && sq_valid[i];
-      res_class_match[i] = (sq_fn[i] == qres.fn) && (sq_prio[i] == qres.prio) && !sq_admin[i];
-    end
-  end
-
-  assign res_cq_held = |(sq_holder & res_cq_match);
-
-  // A marked SQ takes the CQ when its REWIND lands or its pair fetch finds the CQ
-  // short, unless another marked SQ already holds it
-  assign res_claim = !res_cq_held && res_sq_valid && (res_rewind || (res_full && res_marked));
-  assign res_release = res_holder && (res_remove || res_got || res_pair_miss);
-
   // Admin SQs belong to the function of the same number
   assign res_fn = (qres.sq < QidW'(NumFn)) ? FnW'(qres.sq) : qres.fn;
 
   // WRR credit charge of a fetch
   assign res_credit_before = wrr_credit[fn_index(qres.fn)][qres.prio];
-  assign res_wrr_charge = res_got && fn_wrr[fn_index(
-      qres.fn
-  )] && !(qres.sq < QidW'(NumFn)) && (qres.prio != PrioUrgent);
+  assign res_wrr_charge = res_got && fn_wrr_at[fn_index(qres.fn)] && !(qres.sq < QidW'(NumFn)) &&
+      (qres.prio != PrioUrgent);
   assign res_spent = res_wrr_charge && (res_credit_before <= WeightW'(qres.count));
 
-  // ---------------------------------------------------------------------------
-  // Per-SQ next state
-  // ---------------------------------------------------------------------------
-
-  logic [QPad-1:0] pick_hit;
-  logic [QPad-1:0] sync_match;
-
-  always_comb begin
-    for (int unsigned i = 0; i < QPad; i++) begin
-      pick_hit[i]   = pick_en && (pick_sq == QidW'(i));
-      sync_match[i] = sync_valid && (sq_fn[i] == sync_fn);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < QPad; i++) begin
-      sq_valid_next[i] = sq_valid[i];
-      sq_work_next[i] = sq_work[i];
-      sq_parked_next[i] = sq_parked[i];
-      sq_busy_next[i] = sq_busy[i];
-      sq_marked_next[i] = sq_marked[i];
-      sq_holder_next[i] = sq_holder[i];
-      sq_held_next[i] = sq_held[i];
-      sq_fn_ok_next[i] = sq_fn_ok[i];
-      sq_wrr_next[i] = sq_wrr[i];
-      sq_credited_next[i] = sq_credited[i];
-      sq_fn_done_next[i] = sq_fn_done[i];
-      sq_rr_done_next[i] = sq_rr_done[i];
-      sq_cq_next[i] = sq_cq[i];
-      sq_fn_next[i] = sq_fn[i];
-      sq_prio_next[i] = sq_prio[i];
-
-      // Results for this SQ
-      if (res_sq_hit[i]) begin
-        if (res_create) begin
-          sq_valid_next[i] = 1'b1;
-          sq_work_next[i] = 1'b0;
-          sq_parked_next[i] = 1'b0;
-          sq_marked_next[i] = 1'b0;
-          sq_holder_next[i] = 1'b0;
-          sq_held_next[i] = 1'b0;
-          sq_cq_next[i] = qres.cq;
-          sq_fn_next[i] = res_fn;
-          sq_prio_next[i] = qres.prio;
-          sq_fn_ok_next[i] = fn_allowed[fn_index(res_fn)];
-          sq_wrr_next[i] = fn_wrr[fn_index(res_fn)];
-          sq_credited_next[i] = (wrr_credit[fn_index(res_fn)][qres.prio] != '0);
-          sq_fn_done_next[i] = 1'b0;
-          sq_rr_done_next[i] = 1'b0;
-        end
-        if (res_remove) begin
-          sq_valid_next[i]  = 1'b0;
-          sq_work_next[i]   = 1'b0;
-          sq_parked_next[i] = 1'b0;
-          sq_marked_next[i] = 1'b0;
-          sq_holder_next[i] = 1'b0;
-          sq_held_next[i]   = 1'b0;
-        end
-        if (res_sq_doorbell) begin
-          sq_work_next[i] = (qres.sq_avail != '0);
-          sq_cq_next[i]   = qres.cq;
-          sq_prio_next[i] = qres.prio;
-        end
-        if (res_fetch) begin
-          sq_busy_next[i] = 1'b0;
-          sq_work_next[i] = (qres.sq_avail != '0);
-          if (res_full) sq_parked_next[i] = 1'b1;
-          if (res_got || res_pair_miss) sq_marked_next[i] = 1'b0;
-        end
-        if (res_rewind) sq_marked_next[i] = 1'b1;
-        if (res_claim) sq_holder_next[i] = 1'b1;
-        if (res_release) sq_holder_next[i] = 1'b0;
-      end
-
-      // Other SQs on the same CQ
-      if (res_cq_match[i]) begin
-        if (res_claim && !res_sq_hit[i]) sq_held_next[i] = 1'b1;
-        if (res_release) sq_held_next[i] = 1'b0;
-        if (res_wake && (res_credit_two || !sq_marked_next[i])) sq_parked_next[i] = 1'b0;
-      end
-
-      // WRR class spent by this fetch
-      if (res_spent && res_class_match[i]) sq_credited_next[i] = 1'b0;
-
-      // Pick
-      if (pick_hit[i]) sq_busy_next[i] = 1'b1;
-      if (pick_go) begin
-        if (pick_key[KeyW-1]) sq_fn_done_next[i] = 1'b0;
-        if (pick_fn_match[i]) sq_fn_done_next[i] = 1'b1;
-      end
-      if (pick_en) begin
-        if (pick_fn_match[i]) begin
-          if (pick_key[0] && (sq_class[i] == pick_data.class_id)) sq_rr_done_next[i] = 1'b0;
-          if (pick_refill && !sq_admin[i]) sq_credited_next[i] = 1'b1;
-        end
-        if (pick_hit[i]) sq_rr_done_next[i] = 1'b1;
-      end
-
-      // Function sync and drop
-      if (sync_match[i]) begin
-        sq_fn_ok_next[i] = fn_allowed[fn_index(sync_fn)];
-        sq_wrr_next[i]   = fn_wrr[fn_index(sync_fn)];
-        if (sync_drop) begin
-          sq_valid_next[i] = 1'b0;
-          sq_work_next[i] = 1'b0;
-          sq_parked_next[i] = 1'b0;
-          sq_marked_next[i] = 1'b0;
-          sq_holder_next[i] = 1'b0;
-          sq_held_next[i] = 1'b0;
-          sq_credited_next[i] = 1'b0;
-          sq_fn_done_next[i] = 1'b0;
-          sq_rr_done_next[i] = 1'b0;
-        end
-      end
-
-      if (i >= NumQ) begin
-        sq_valid_next[i] = 1'b0;
-        sq_busy_next[i]  = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sq_valid <= '0;
-      sq_work <= '0;
-      sq_parked <= '0;
-      sq_busy <= '0;
-      sq_marked <= '0;
-      sq_holder <= '0;
-      sq_held <= '0;
-      sq_fn_ok <= '0;
-      sq_wrr <= '0;
-      sq_credited <= '0;
-      sq_fn_done <= '0;
-      sq_rr_done <= '0;
-      for (int unsigned i = 0; i < QPad; i++) begin
-        sq_cq[i]   <= '0;
-        sq_fn[i]   <= '0;
-        sq_prio[i] <= '0;
-      end
-    end else begin
-      sq_valid <= sq_valid_next;
-      sq_work <= sq_work_next;
-      sq_parked <= sq_parked_next;
-      sq_busy <= sq_busy_next;
-      sq_marked <= sq_marked_next;
-      sq_holder <= sq_holder_next;
-      sq_held <= sq_held_next;
-      sq_fn_ok <= sq_fn_ok_next;
-      sq_wrr <= sq_wrr_next;
-      sq_credited <= sq_credited_next;
-      sq_fn_done <= sq_fn_done_next;
-      sq_rr_done <= sq_rr_done_next;
-      sq_cq <= sq_cq_next;
-      sq_fn <= sq_fn_next;
-      sq_prio <= sq_prio_next;
-    end
-  end
+  tnv_arb_sq #(
+      .Cfg(Cfg)
+  ) u_sq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .qres_valid(qres_valid),
+      .qres(qres),
+      .res_create(res_create),
+      .res_remove(res_remove),
+      .res_sq_doorbell(res_sq_doorbell),
+      .res_fetch(res_fetch),
+      .res_full(res_full),
+      .res_got(res_got),
+      .res_pair_miss(res_pair_miss),
+      .res_rewind(res_rewind),
+      .res_unreserve(res_unreserve),
+      .res_wake(res_wake),
+      .res_credit_two(res_credit_two),
+      .res_spent(res_spent),
+      .res_fn(res_fn),
+      .res_fn_allowed(fn_allowed_at[fn_index(res_fn)]),
+      .res_fn_wrr(fn_wrr_at[fn_index(res_fn)]),
+      .res_credited(wrr_credit[fn_index(res_fn)][qres.prio] != '0),
+      .pick_go(pick_go),
+      .pick_en(pick_en),
+      .pick_sq(pick_sq),
+      .pick_fn(pick_data.fn),
+      .pick_fn_round(pick_key[KeyW-1]),
+      .pick_class_round(pick_key[0]),
+      .pick_class(pick_data.class_id),
+      .pick_refill(pick_refill),
+      .sync_valid(sync_valid),
+      .sync_fn(sync_fn),
+      .sync_drop(sync_drop),
+      .sync_allowed(fn_allowed_at[fn_index(sync_fn)]),
+      .sync_wrr(fn_wrr_at[fn_index(sync_fn)]),
+      .sq_class(sq_class),
+      .sq_valid(sq_valid),
+      .sq_work(sq_work),
+      .sq_parked(sq_parked),
+      .sq_busy(sq_busy),
+      .sq_marked(sq_marked),
+      .sq_held(sq_held),
+      .sq_fn_ok(sq_fn_ok),
+      .sq_wrr(sq_wrr),
+      .sq_credited(sq_credited),
+      .sq_fn_done(sq_fn_done),
+      .sq_rr_done(sq_rr_done),
+      .sq_fn(sq_fn),
+      .sq_prio(sq_prio),
+      .res_sq_busy(res_sq_busy)
+  );
 
   // ---------------------------------------------------------------------------
   // WRR credits per function, indexed by priority (high, medium, low)
@@ -706,7 +439,7 @@ module tnv_arb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned f = 0; f < NumFn; f++) begin
+      for (int unsigned f = 0; f < FnSlots; f++) begin
         for (int unsigned c = 0; c < 4; c++) wrr_credit[f][c] <= '0;
       end
     end else begin
@@ -715,9 +448,9 @@ module tnv_arb
         else wrr_credit[fn_index(qres.fn)][qres.prio] <= res_credit_before - WeightW'(qres.count);
       end
       if (pick_en && pick_refill) begin
-        wrr_credit[pick_fn_index][1] <= WeightW'(arb_weights[pick_fn_index].hpw) + WeightW'(1);
-        wrr_credit[pick_fn_index][2] <= WeightW'(arb_weights[pick_fn_index].mpw) + WeightW'(1);
-        wrr_credit[pick_fn_index][3] <= WeightW'(arb_weights[pick_fn_index].lpw) + WeightW'(1);
+        wrr_credit[pick_fn_index][1] <= WeightW'(weights_at[pick_fn_index].hpw) + WeightW'(1);
+        wrr_credit[pick_fn_index][2] <= WeightW'(weights_at[pick_fn_index].mpw) + WeightW'(1);
+        wrr_credit[pick_fn_index][3] <= WeightW'(weights_at[pick_fn_index].lpw) + WeightW'(1);
       end
       if (sync_drop) begin
         for (int unsigned c = 1; c < 4; c++) wrr_credit[fn_index(sync_fn)][c] <= '0;
@@ -730,7 +463,23 @@ module tnv_arb
   // ---------------------------------------------------------------------------
 
   // tag_free excludes the limits of FETCHes still in the context pipeline, and
-  // tag_free + tag_pending is the credit count that tnv_cmd sees
+  // tag_free + tag_pending is the credit count that tnv_cmd sees. Each count is
+  // summed without the pick first, so the pick only selects.
+  logic [ReadsW-1:0] entries_base;
+  logic [CreditW-1:0] tag_free_base;
+  logic [CreditW-1:0] tag_pending_base;
+  logic [ReadsW-1:0] reads_base;
+  logic [InflightW-1:0] inflight_base;
+
+  assign entries_base = entries_used - ReadsW'(res_fetch && qres.count == '0) -
+      ReadsW'(fetch_entry_free);
+  assign tag_free_base = tag_free + (res_fetch ? CreditW'(res_limit) - CreditW'(qres.count) : '0) +
+      CreditW'(tag_return);
+  assign tag_pending_base = tag_pending - (res_fetch ? CreditW'(res_limit) : '0);
+  assign reads_base = reads_used + ReadsW'(refetch_take) -
+      (res_fetch ? ReadsW'(res_reads_reserved) - ReadsW'(res_reads) : '0) - ReadsW'(fetch_done);
+  assign inflight_base = fetch_inflight - InflightW'(res_fetch);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_free <= CreditW'(NumTags);
@@ -739,16 +488,11 @@ module tnv_arb
       entries_used <= '0;
       fetch_inflight <= '0;
     end else begin
-      entries_used <= entries_used + ReadsW'(pick_en) -
-          ReadsW'(res_fetch && qres.count == '0) - ReadsW'(fetch_entry_free);
-      tag_free <= tag_free - (pick_en ? CreditW'(pick_limit) : '0) +
-          (res_fetch ? CreditW'(res_limit) - CreditW'(qres.count) : '0) + CreditW'(tag_return);
-      tag_pending <= tag_pending + (pick_en ? CreditW'(pick_limit) : '0) -
-          (res_fetch ? CreditW'(res_limit) : '0);
-      reads_used <= reads_used + (pick_en ? ReadsW'(pick_reads) : '0) + ReadsW'(refetch_take) -
-          (res_fetch ? ReadsW'(res_reads_reserved) - ReadsW'(res_reads) : '0) -
-          ReadsW'(fetch_done);
-      fetch_inflight <= fetch_inflight + InflightW'(pick_en) - InflightW'(res_fetch);
+      entries_used <= pick_en ? entries_base + ReadsW'(1) : entries_base;
+      tag_free <= pick_en ? tag_free_base - CreditW'(pick_limit) : tag_free_base;
+      tag_pending <= pick_en ? tag_pending_base + CreditW'(pick_limit) : tag_pending_base;
+      reads_used <= pick_en ? reads_base + ReadsW'(pick_reads) : reads_base;
+      fetch_inflight <= pick_en ? inflight_base + InflightW'(1) : inflight_base;
     end
   end
 
@@ -801,20 +545,27 @@ module tnv_arb
   assert property (@(posedge clk) disable iff (!rst_n) entries_used <= ReadsW'(FetchReads));
   a_entry_free_owned :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_entry_free |-> entries_used != '0);
+  logic [FnSlots-1:0] fn_ready_at;
+  logic [FnSlots-1:0] fn_quiesce_at;
+
+  always_comb begin
+    fn_ready_at = '0;
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      fn_ready_at[f] = fn_ctl[f].rdy && fn_ctl[f].en && !fn_stopped[f];
+    end
+  end
+
+  assign fn_quiesce_at = FnSlots'(fn_quiesce);
+
   a_fetch_fn_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pick_en |-> fn_ctl[pick_fn_index].rdy && fn_ctl[pick_fn_index].en && !fn_stopped[pick_fn_index]);
+  assert property (@(posedge clk) disable iff (!rst_n) pick_en |-> fn_ready_at[pick_fn_index]);
   a_fetch_not_quiesced :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_en |-> !fn_quiesce[pick_fn_index]);
-  a_pick_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_hit));
-  a_pick_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_en |-> elig[pick_sq[SqIndexW-1:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n) pick_en |-> !fn_quiesce_at[pick_fn_index]);
   a_sync_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sync_onehot));
   a_fetch_result_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_fetch |-> fetch_inflight != '0 && |(sq_busy & res_sq_hit));
+      res_fetch |-> fetch_inflight != '0 && res_sq_busy);
   a_fetch_result_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
       res_fetch |-> qres.count <= QcntW'(res_limit) && qres.count <= QcntW'(FetchMax));
@@ -826,8 +577,6 @@ module tnv_arb
   a_fetch_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_valid |-> fetch_req.count >= 4'd1 && fetch_req.count <= 4'(FetchMax));
-  a_one_holder :
-  assert property (@(posedge clk) disable iff (!rst_n) res_claim |-> !res_cq_held);
 `endif
 
 endmodule

@@ -36,9 +36,10 @@ module tnv_arb_reads
   logic   out_free;
   logic   refetch_take;
   logic   bypass;
+  logic   split_wait;
 
   assign result_entry = '{read: result_read, split: result_split};
-  assign out_free = !fetch_valid || (fetch_ready && !second);
+  assign out_free = !split_wait && (!fetch_valid || (fetch_ready && !second));
   assign refetch_ready = out_free && room;
   assign refetch_take = refetch_valid && refetch_ready;
   assign fifo_pop = out_free && !refetch_take && fifo_out_valid;
@@ -62,14 +63,30 @@ module tnv_arb_reads
       .count(queued)
   );
 
-  // A wrap split goes out as slot size-1, then slot 0 at the queue base
+  // A wrap split goes out as slot size-1, then slot 0 at the queue base. The
+  // first read waits a cycle in the output register while the base is worked
+  // out, so that the ready of the first read only selects it.
+  logic [HaddrW-1:0] base_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_addr <= '0;
+    end else if (split_wait) begin
+      base_addr <= fetch_req.addr - HaddrW'({fetch_req.slot, 6'b0});
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_valid <= 1'b0;
       fetch_req <= '0;
       second <= 1'b0;
+      split_wait <= 1'b0;
+    end else if (split_wait) begin
+      fetch_valid <= 1'b1;
+      split_wait <= 1'b0;
     end else if (fetch_valid && fetch_ready && second) begin
-      fetch_req.addr <= fetch_req.addr - HaddrW'({fetch_req.slot, 6'b0});
+      fetch_req.addr <= base_addr;
       fetch_req.slot <= '0;
       second <= 1'b0;
     end else if (out_free) begin
@@ -78,10 +95,11 @@ module tnv_arb_reads
         fetch_req <= refetch_req;
         second <= 1'b0;
       end else if (fifo_out_valid || result_valid) begin
-        fetch_valid <= 1'b1;
+        fetch_valid <= !next.split;
         fetch_req   <= next.read;
         if (next.split) fetch_req.count <= 4'd1;
         second <= next.split;
+        split_wait <= next.split;
       end else begin
         fetch_valid <= 1'b0;
       end
@@ -96,6 +114,8 @@ module tnv_arb_reads
       fetch_valid && !fetch_ready |=> fetch_valid && $stable(
       fetch_req
   ));
+  a_split_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) split_wait |-> !fetch_valid && second);
   a_split_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid && result_split |-> result_read.count == 4'd2);

@@ -1,0 +1,310 @@
+// Per-SQ state of the SQ arbiter: flop bitmaps over every SQ that follow the queue
+// context results, the picks and the function syncs. Results that name only an SQ
+// find its CQ in the flop copy kept here, and marked SQs claim and release their CQ.
+module tnv_arb_sq
+  import tnv_pkg::*;
+  import tnv_arb_pkg::*;
+#(
+    parameter tnv_cfg_t Cfg = TNV_CLIENT,
+    localparam int unsigned NumGroups = (Cfg.num_q + GroupSize - 1) / GroupSize,
+    localparam int unsigned QPad = NumGroups * GroupSize
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic qres_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // most result fields belong to other units
+    input tnv_qres_t qres,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic res_create,
+    input logic res_remove,
+    input logic res_sq_doorbell,
+    input logic res_fetch,
+    input logic res_full,
+    input logic res_got,
+    input logic res_pair_miss,
+    input logic res_rewind,
+    input logic res_unreserve,
+    input logic res_wake,
+    input logic res_credit_two,
+    input logic res_spent,
+    input logic [FnW-1:0] res_fn,
+    input logic res_fn_allowed,
+    input logic res_fn_wrr,
+    input logic res_credited,
+    input logic pick_go,
+    input logic pick_en,
+    input logic [QidW-1:0] pick_sq,
+    input logic [FnW-1:0] pick_fn,
+    input logic pick_fn_round,
+    input logic pick_class_round,
+    input logic [ClassW-1:0] pick_class,
+    input logic pick_refill,
+    input logic sync_valid,
+    input logic [FnW-1:0] sync_fn,
+    input logic sync_drop,
+    input logic sync_allowed,
+    input logic sync_wrr,
+    input logic [ClassW-1:0] sq_class[QPad],
+    output logic [QPad-1:0] sq_valid,
+    output logic [QPad-1:0] sq_work,
+    output logic [QPad-1:0] sq_parked,
+    output logic [QPad-1:0] sq_busy,
+    output logic [QPad-1:0] sq_marked,
+    output logic [QPad-1:0] sq_held,
+    output logic [QPad-1:0] sq_fn_ok,
+    output logic [QPad-1:0] sq_wrr,
+    output logic [QPad-1:0] sq_credited,
+    output logic [QPad-1:0] sq_fn_done,
+    output logic [QPad-1:0] sq_rr_done,
+    output logic [FnW-1:0] sq_fn[QPad],
+    output logic [1:0] sq_prio[QPad],
+    output logic res_sq_busy
+);
+
+  localparam int unsigned NumQ = Cfg.num_q;
+  localparam int unsigned NumFn = Cfg.num_fn;
+
+  logic [QPad-1:0] sq_holder;
+  logic [QidW-1:0] sq_cq[QPad];
+
+  logic [QPad-1:0] sq_valid_next;
+  logic [QPad-1:0] sq_work_next;
+  logic [QPad-1:0] sq_parked_next;
+  logic [QPad-1:0] sq_busy_next;
+  logic [QPad-1:0] sq_marked_next;
+  logic [QPad-1:0] sq_holder_next;
+  logic [QPad-1:0] sq_held_next;
+  logic [QPad-1:0] sq_fn_ok_next;
+  logic [QPad-1:0] sq_wrr_next;
+  logic [QPad-1:0] sq_credited_next;
+  logic [QPad-1:0] sq_fn_done_next;
+  logic [QPad-1:0] sq_rr_done_next;
+  logic [QidW-1:0] sq_cq_next[QPad];
+  logic [FnW-1:0] sq_fn_next[QPad];
+  logic [1:0] sq_prio_next[QPad];
+  logic [QPad-1:0] sq_admin;
+
+  always_comb begin
+    for (int unsigned i = 0; i < QPad; i++) sq_admin[i] = (i < NumFn);
+  end
+
+  // Results against the SQs
+  logic [QPad-1:0] res_sq_hit;
+  logic [QPad-1:0] res_cq_match;
+  logic [QPad-1:0] res_class_match;
+  logic [QidW-1:0] res_cq;
+  logic [QidW-1:0] res_sq_cq;
+  logic res_cq_held;
+  logic res_holder;
+  logic res_marked;
+  logic res_sq_valid;
+  logic res_claim;
+  logic res_release;
+
+  always_comb begin
+    for (int unsigned i = 0; i < QPad; i++) begin
+      res_sq_hit[i] = qres_valid && (qres.sq == QidW'(i)) && (i < NumQ);
+    end
+  end
+
+  // Rewind and removal results name only the SQ, so its CQ comes from the flop copy
+  // Reads of the result's own SQ use the decoded hit, since sq may lie past the array
+  logic [QidW-1:0][QPad-1:0] sq_cq_bits;
+
+  always_comb begin
+    for (int unsigned b = 0; b < QidW; b++) begin
+      for (int unsigned i = 0; i < QPad; i++) sq_cq_bits[b][i] = sq_cq[i][b];
+    end
+  end
+
+  for (genvar b = 0; b < QidW; b++) begin : g_res_cq
+    assign res_sq_cq[b] = |(sq_cq_bits[b] & res_sq_hit);
+  end
+
+  assign res_cq = (res_rewind || res_unreserve || res_remove) ? res_sq_cq : qres.cq;
+  assign res_holder = |(sq_holder & res_sq_hit);
+  assign res_marked = |(sq_marked & res_sq_hit);
+  assign res_sq_valid = |(sq_valid & res_sq_hit);
+  assign res_sq_busy = |(sq_busy & res_sq_hit);
+
+  always_comb begin
+    for (int unsigned i = 0; i < QPad; i++) begin
+      res_cq_match[i] = (sq_cq[i] == res_cq) && sq_valid[i];
+      res_class_match[i] = (sq_fn[i] == qres.fn) && (sq_prio[i] == qres.prio) && !sq_admin[i];
+    end
+  end
+
+  assign res_cq_held = |(sq_holder & res_cq_match);
+
+  // A marked SQ takes the CQ when its REWIND lands or its pair fetch finds the CQ
+  // short, unless another marked SQ already holds it
+  assign res_claim = !res_cq_held && res_sq_valid && (res_rewind || (res_full && res_marked));
+  assign res_release = res_holder && (res_remove || res_got || res_pair_miss);
+
+  // Picks and syncs against the SQs
+  logic [QPad-1:0] pick_hit;
+  logic [QPad-1:0] pick_fn_match;
+  logic [QPad-1:0] sync_match;
+
+  always_comb begin
+    for (int unsigned i = 0; i < QPad; i++) begin
+      pick_hit[i] = pick_en && (pick_sq == QidW'(i));
+      pick_fn_match[i] = (sq_fn[i] == pick_fn);
+      sync_match[i] = sync_valid && (sq_fn[i] == sync_fn);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < QPad; i++) begin
+      sq_valid_next[i] = sq_valid[i];
+      sq_work_next[i] = sq_work[i];
+      sq_parked_next[i] = sq_parked[i];
+      sq_busy_next[i] = sq_busy[i];
+      sq_marked_next[i] = sq_marked[i];
+      sq_holder_next[i] = sq_holder[i];
+      sq_held_next[i] = sq_held[i];
+      sq_fn_ok_next[i] = sq_fn_ok[i];
+      sq_wrr_next[i] = sq_wrr[i];
+      sq_credited_next[i] = sq_credited[i];
+      sq_fn_done_next[i] = sq_fn_done[i];
+      sq_rr_done_next[i] = sq_rr_done[i];
+      sq_cq_next[i] = sq_cq[i];
+      sq_fn_next[i] = sq_fn[i];
+      sq_prio_next[i] = sq_prio[i];
+
+      // Results for this SQ
+      if (res_sq_hit[i]) begin
+        if (res_create) begin
+          sq_valid_next[i] = 1'b1;
+          sq_work_next[i] = 1'b0;
+          sq_parked_next[i] = 1'b0;
+          sq_marked_next[i] = 1'b0;
+          sq_holder_next[i] = 1'b0;
+          sq_held_next[i] = 1'b0;
+          sq_cq_next[i] = qres.cq;
+          sq_fn_next[i] = res_fn;
+          sq_prio_next[i] = qres.prio;
+          sq_fn_ok_next[i] = res_fn_allowed;
+          sq_wrr_next[i] = res_fn_wrr;
+          sq_credited_next[i] = res_credited;
+          sq_fn_done_next[i] = 1'b0;
+          sq_rr_done_next[i] = 1'b0;
+        end
+        if (res_remove) begin
+          sq_valid_next[i]  = 1'b0;
+          sq_work_next[i]   = 1'b0;
+          sq_parked_next[i] = 1'b0;
+          sq_marked_next[i] = 1'b0;
+          sq_holder_next[i] = 1'b0;
+          sq_held_next[i]   = 1'b0;
+        end
+        if (res_sq_doorbell) begin
+          sq_work_next[i] = (qres.sq_avail != '0);
+          sq_cq_next[i]   = qres.cq;
+          sq_prio_next[i] = qres.prio;
+        end
+        if (res_fetch) begin
+          sq_busy_next[i] = 1'b0;
+          sq_work_next[i] = (qres.sq_avail != '0);
+          if (res_full) sq_parked_next[i] = 1'b1;
+          if (res_got || res_pair_miss) sq_marked_next[i] = 1'b0;
+        end
+        if (res_rewind) sq_marked_next[i] = 1'b1;
+        if (res_claim) sq_holder_next[i] = 1'b1;
+        if (res_release) sq_holder_next[i] = 1'b0;
+      end
+
+      // Other SQs on the same CQ
+      if (res_cq_match[i]) begin
+        if (res_claim && !res_sq_hit[i]) sq_held_next[i] = 1'b1;
+        if (res_release) sq_held_next[i] = 1'b0;
+        if (res_wake && (res_credit_two || !sq_marked_next[i])) sq_parked_next[i] = 1'b0;
+      end
+
+      // WRR class spent by this fetch
+      if (res_spent && res_class_match[i]) sq_credited_next[i] = 1'b0;
+
+      // Pick
+      if (pick_hit[i]) sq_busy_next[i] = 1'b1;
+      if (pick_go) begin
+        if (pick_fn_round) sq_fn_done_next[i] = 1'b0;
+        if (pick_fn_match[i]) sq_fn_done_next[i] = 1'b1;
+      end
+      if (pick_en) begin
+        if (pick_fn_match[i]) begin
+          if (pick_class_round && (sq_class[i] == pick_class)) sq_rr_done_next[i] = 1'b0;
+          if (pick_refill && !sq_admin[i]) sq_credited_next[i] = 1'b1;
+        end
+        if (pick_hit[i]) sq_rr_done_next[i] = 1'b1;
+      end
+
+      // Function sync and drop
+      if (sync_match[i]) begin
+        sq_fn_ok_next[i] = sync_allowed;
+        sq_wrr_next[i]   = sync_wrr;
+        if (sync_drop) begin
+          sq_valid_next[i] = 1'b0;
+          sq_work_next[i] = 1'b0;
+          sq_parked_next[i] = 1'b0;
+          sq_marked_next[i] = 1'b0;
+          sq_holder_next[i] = 1'b0;
+          sq_held_next[i] = 1'b0;
+          sq_credited_next[i] = 1'b0;
+          sq_fn_done_next[i] = 1'b0;
+          sq_rr_done_next[i] = 1'b0;
+        end
+      end
+
+      if (i >= NumQ) begin
+        sq_valid_next[i] = 1'b0;
+        sq_busy_next[i]  = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_valid <= '0;
+      sq_work <= '0;
+      sq_parked <= '0;
+      sq_busy <= '0;
+      sq_marked <= '0;
+      sq_holder <= '0;
+      sq_held <= '0;
+      sq_fn_ok <= '0;
+      sq_wrr <= '0;
+      sq_credited <= '0;
+      sq_fn_done <= '0;
+      sq_rr_done <= '0;
+      for (int unsigned i = 0; i < QPad; i++) begin
+        sq_cq[i]   <= '0;
+        sq_fn[i]   <= '0;
+        sq_prio[i] <= '0;
+      end
+    end else begin
+      sq_valid <= sq_valid_next;
+      sq_work <= sq_work_next;
+      sq_parked <= sq_parked_next;
+      sq_busy <= sq_busy_next;
+      sq_marked <= sq_marked_next;
+      sq_holder <= sq_holder_next;
+      sq_held <= sq_held_next;
+      sq_fn_ok <= sq_fn_ok_next;
+      sq_wrr <= sq_wrr_next;
+      sq_credited <= sq_credited_next;
+      sq_fn_done <= sq_fn_done_next;
+      sq_rr_done <= sq_rr_done_next;
+      sq_cq <= sq_cq_next;
+      sq_fn <= sq_fn_next;
+      sq_prio <= sq_prio_next;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_hit));
+  a_one_holder :
+  assert property (@(posedge clk) disable iff (!rst_n) res_claim |-> !res_cq_held);
+`endif
+
+endmodule
