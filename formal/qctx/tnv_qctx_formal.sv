@@ -276,10 +276,6 @@ module tnv_qctx_formal
         if (r.op == QopFetch) assume (r.limit != '0);
         if (r.op == QopCreateCq) assume (!cq_referenced[r.cq]);
         if (is_struct(r.op)) assume (!pend_use && !pend_struct);
-        if (r.op == QopClear) begin
-          assume (!u_ref.sq_state[r.sq].valid || u_ref.sq_state[r.sq].cq == r.cq ||
-                  !u_ref.cq_state[r_cq].valid);
-        end
         if (is_use(r.op)) assume (!pend_struct && u_ref.sq_state[r.sq].valid);
         if (r.op == QopConsume) begin
           assume (QcntW'(r.value) + pend_consumed[r.sq] + pend_rewinds[r.sq] <= fetched);

@@ -120,6 +120,7 @@ module tnv_qctx_ref
     for (int unsigned q = 0; q < NumQ; q++) if (32'(op.sq) == q) sq_now = sq_state[q];
     cq_index = sq_op ? sq_now.cq : op.cq;
     if (op.op == QopCreateSq) cq_index = op.cq;
+    if (op.op == QopClear && sq_now.valid) cq_index = sq_now.cq;
     cq_now = cq_state[0];
     for (int unsigned q = 0; q < NumQ; q++) if (32'(cq_index) == q) cq_now = cq_state[q];
   end
@@ -380,7 +381,11 @@ module tnv_qctx_ref
       QopClear: begin
         sq_new.valid = 1'b0;
         sq_new.deleting = 1'b0;
-        cq_new.valid = 1'b0;
+        if (sq_now.valid && cq_index != op.cq) begin
+          if (cq_now.valid) cq_new.attached = cq_now.attached - 1'b1;
+        end else begin
+          cq_new.valid = 1'b0;
+        end
       end
 
       default: begin
