@@ -126,6 +126,10 @@ A few rules were settled while the pipeline and its model were built:
   goes before ``QerrCqFull``. A pair FETCH takes
   max(2, min(available, credit, limit, room)) entries, so it may go past the
   arbiter's limit, and sets ``wrap_split`` only when the head is at size - 1.
+- Every operation that reads an SQ's CQ (SQ doorbell, FETCH, CONSUME,
+  REWIND, POST, RESERVE, UNRESERVE, DELETE SQ and CLEAR of a live SQ) gives
+  that CQ's number in ``cq`` while the SQ is valid. ``tnv_arb`` takes the CQ
+  of REWIND, UNRESERVE and removal results from there.
 - REWIND, POST, RESERVE, UNRESERVE and CONSUME report ``QerrNoQueue`` on an
   invalid queue. REWIND may be issued only while the dropped command is
   neither consumed nor completed.
@@ -141,6 +145,27 @@ A few rules were settled while the pipeline and its model were built:
   than there are tags.
 - After ``rst_n`` both context RAMs are swept to zero, and ``qop_ready`` stays
   low for ``num_q`` cycles meanwhile.
+
+RAM wrappers
+------------
+
+Every RAM sits behind ``tnv_ram_1rw`` (one port, read or write) or
+``tnv_ram_1r1w`` (one read and one write port). A read gives its word one
+cycle after the request, and the word stays on ``rdata`` until the next read.
+A read of the word being written in the same cycle gives the old word.
+
+With ``TNV_ASAP7_MACROS`` defined, an array of more than 4,096 bits is built
+from the ASAP7 platform's macros: ``fakeram7_256x256`` for one-port words of
+256 bits and more, ``fakeram7_256x32`` for narrower ones and
+``fakeregfile_128x64`` for two-port arrays, in rows by address and columns by
+bit. The platform's Verilog views of these macros drive unknown data after a
+cycle without an enable, and the one-port view also drives the old word of a
+written address. The wrappers therefore keep the last word read in flops and
+show it on the cycles after the read. The platform's Verilog view of
+``fakeregfile_128x64`` has one port while its Liberty has a read and a write
+clock and a write mask, so our simulation model of it follows the Liberty's
+pins. Smaller arrays stay as flops, and a read past the depth of an array
+whose depth is not a power of two returns zero.
 
 Fetch
 -----

@@ -32,11 +32,18 @@ Unit testbenches
    * - ``tnv_qctx``
      - every pair of operations on one queue at distances 1 to 4, every wrap,
        rings of 2, 5 and 65,536 entries, bad doorbells, UNRESERVE, the reset
-       sweep, random traffic from all five sources against a sequential model
+       sweep, CLEAR of a live SQ on another CQ right behind its creation or
+       removal, random traffic from all five sources against a sequential
+       model
    * - ``tnv_arb``
      - latency, parking and wake-up, the pair hold, admin first, WRR shares,
-       the admin tag reserve, refetch priority, controller reset, and in the
-       enterprise variant function round robin
+       the admin tag reserve, refetch priority, controller reset, the
+       function quiesce, and in the enterprise variant function round robin
+   * - RAM wrappers
+     - the macro branch of ``tnv_ram_1rw`` (544 x 64, 300 x 260 and 65 x 100)
+       and ``tnv_ram_1r1w`` (544 x 70 and 65 x 100) on the ASAP7 macro
+       models, at random against an array, with the read word checked on
+       every cycle until the next read and reads of the word being written
    * - ``tnv_cmd``
      - every I/O check and its precedence, fused pairing (inside a fetch,
        across fetches, REWIND passed by a FETCH), refetch of failed SQEs,

@@ -116,6 +116,42 @@ module tnv_arb
     end
   end
 
+  // The pick reads the function controls of the cycle before, so that they stay
+  // off the tree. A cycle in which any of them changes picks nothing, so the
+  // pick never uses a value that differs from the present one.
+  logic [NumFn-1:0] fn_allowed_q;
+  logic [NumFn-1:0] fn_wrr_q;
+  logic [NumFn-1:0] fn_quiesce_q;
+  tnv_fn_ctl_t fn_ctl_q[NumFn];
+  logic fn_changed;
+  logic [FnSlots-1:0] pick_allowed_at;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fn_allowed_q <= '0;
+      fn_wrr_q <= '0;
+      fn_quiesce_q <= '0;
+      for (int unsigned f = 0; f < NumFn; f++) fn_ctl_q[f] <= '0;
+    end else begin
+      fn_allowed_q <= fn_allowed;
+      fn_wrr_q <= fn_wrr;
+      fn_quiesce_q <= fn_quiesce;
+      fn_ctl_q <= fn_ctl;
+    end
+  end
+
+  always_comb begin
+    fn_changed = (|ctrl_reset) || (fn_quiesce != fn_quiesce_q);
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      if ((fn_ctl[f].en != fn_ctl_q[f].en) || (fn_ctl[f].rdy != fn_ctl_q[f].rdy) ||
+          (fn_ctl[f].shn != fn_ctl_q[f].shn) || (fn_ctl[f].ams != fn_ctl_q[f].ams)) begin
+        fn_changed = 1'b1;
+      end
+    end
+  end
+
+  assign pick_allowed_at = FnSlots'(fn_allowed_q);
+
   // ---------------------------------------------------------------------------
   // Function sync: one function a cycle copies its fetch permission and
   // arbitration mode into its SQs, and drops their state after a reset
@@ -139,6 +175,23 @@ module tnv_arb
       end
     end
     sync_drop = |(sync_onehot & (fn_drop_req | fn_drop_now));
+  end
+
+  // The sync as it stands while no control changes, for the pick
+  logic [NumFn-1:0] stable_sync_req;
+  logic stable_sync_valid;
+  logic [FnW-1:0] stable_sync_fn;
+
+  always_comb begin
+    stable_sync_req = fn_drop_req | (fn_allowed_q ^ fn_synced_allowed) | (fn_wrr_q ^ fn_synced_wrr);
+    stable_sync_valid = 1'b0;
+    stable_sync_fn = '0;
+    for (int f = int'(NumFn) - 1; f >= 0; f--) begin
+      if (stable_sync_req[f]) begin
+        stable_sync_valid = 1'b1;
+        stable_sync_fn = FnW'(f);
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -233,10 +286,10 @@ module tnv_arb
       .admin_tags_one(admin_tags_one),
       .io_tags_one(io_tags_one),
       .io_tags_two(io_tags_two),
-      .fn_allowed_at(fn_allowed_at),
+      .fn_allowed_at(pick_allowed_at),
       .weights_at(weights_at),
-      .sync_valid(sync_valid),
-      .sync_fn(sync_fn),
+      .sync_valid(stable_sync_valid),
+      .sync_fn(stable_sync_fn),
       .sq_class(sq_class),
       .pick_found(top_found),
       .pick_key(pick_key),
@@ -299,8 +352,8 @@ module tnv_arb
   assign reads_ok = pick_data.marked ? reads_ok_two : reads_ok_one;
   assign fifo_ok = (InflightW'(fifo_count) + fetch_inflight) < InflightW'(FifoDepth);
   assign entries_ok = entries_used < ReadsW'(FetchReads);
-  assign pick_go = top_found && !pick_last && qop_free && pick_data.allowed && reads_ok &&
-      entries_ok && fifo_ok;
+  assign pick_go = top_found && !pick_last && qop_free && pick_data.allowed && !fn_changed &&
+      reads_ok && entries_ok && fifo_ok;
 
   // A spent class that must wait passes its function over for this round
   assign pick_en = pick_go && !pick_data.wait_round;
@@ -561,6 +614,11 @@ module tnv_arb
   assert property (@(posedge clk) disable iff (!rst_n) pick_en |-> fn_ready_at[pick_fn_index]);
   a_fetch_not_quiesced :
   assert property (@(posedge clk) disable iff (!rst_n) pick_en |-> !fn_quiesce_at[pick_fn_index]);
+  a_stable_sync :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !fn_changed |-> sync_valid == stable_sync_valid && sync_fn == stable_sync_fn);
+  a_stable_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) !fn_changed |-> fn_allowed == fn_allowed_q);
   a_sync_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sync_onehot));
   a_fetch_result_expected :

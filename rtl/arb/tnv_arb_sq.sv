@@ -93,7 +93,6 @@ module tnv_arb_sq
   logic [QPad-1:0] res_cq_match;
   logic [QPad-1:0] res_class_match;
   logic [QidW-1:0] res_cq;
-  logic [QidW-1:0] res_sq_cq;
   logic res_cq_held;
   logic res_holder;
   logic res_marked;
@@ -107,21 +106,9 @@ module tnv_arb_sq
     end
   end
 
-  // Rewind and removal results name only the SQ, so its CQ comes from the flop copy
-  // Reads of the result's own SQ use the decoded hit, since sq may lie past the array
-  logic [QidW-1:0][QPad-1:0] sq_cq_bits;
-
-  always_comb begin
-    for (int unsigned b = 0; b < QidW; b++) begin
-      for (int unsigned i = 0; i < QPad; i++) sq_cq_bits[b][i] = sq_cq[i][b];
-    end
-  end
-
-  for (genvar b = 0; b < QidW; b++) begin : g_res_cq
-    assign res_sq_cq[b] = |(sq_cq_bits[b] & res_sq_hit);
-  end
-
-  assign res_cq = (res_rewind || res_unreserve || res_remove) ? res_sq_cq : qres.cq;
+  // Every result that reads an SQ's CQ names it, and a live SQ's CQ is the one
+  // in the flop copy here
+  assign res_cq = qres.cq;
   assign res_holder = |(sq_holder & res_sq_hit);
   assign res_marked = |(sq_marked & res_sq_hit);
   assign res_sq_valid = |(sq_valid & res_sq_hit);
@@ -303,6 +290,10 @@ module tnv_arb_sq
 `ifndef SYNTHESIS
   a_pick_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_hit));
+  a_result_cq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (res_rewind || res_unreserve || res_remove) && res_sq_valid |->
+      |(res_sq_hit & res_cq_match));
   a_one_holder :
   assert property (@(posedge clk) disable iff (!rst_n) res_claim |-> !res_cq_held);
 `endif

@@ -221,6 +221,14 @@ module tnv_qctx
   logic s2_cq_from_s3;
   logic s2_cq_from_last;
 
+  // Each select drives a whole context word, so it is kept in several copies
+  // that synthesis must not join, each driving a slice of the word
+  localparam int unsigned SelCopies = 4;
+  localparam int unsigned SelW = $clog2(SelCopies);
+  (* keep *) logic [SelCopies-1:0] s2_sq_sel_s3;
+  (* keep *) logic [SelCopies-1:0] s2_cq_sel_s3;
+  (* keep *) logic [SelCopies-1:0] s2_cq_sel_last;
+
   assign s1_sq_after_s2 = s2_valid && (s2_op.sq == s1_op.sq);
   assign s1_cq_after_s2 = s2_valid && (s2_cq_num == cq_raddr);
   assign s1_cq_after_last = (s3_valid && s3_cq_write) ? (s3_cq_num == cq_raddr) :
@@ -236,20 +244,35 @@ module tnv_qctx
       s2_sq_from_s3 <= s1_sq_after_s2;
       s2_cq_from_s3 <= s1_cq_after_s2;
       s2_cq_from_last <= s1_cq_after_last;
+      s2_sq_sel_s3 <= {SelCopies{s1_sq_after_s2}};
+      s2_cq_sel_s3 <= {SelCopies{s1_cq_after_s2}};
+      s2_cq_sel_last <= {SelCopies{s1_cq_after_last}};
     end
   end
 
   // Stage 2: forward from the write stage, and for the CQ also from the last word.
   // The SQ word needs no last-word forward here because stage 1 already merged the
   // writes of the two cycles after its read.
-  always_comb begin
-    s2_sq_fwd = s2_sq;
-    if (s2_sq_from_s3) s2_sq_fwd = s3_sq;
+  logic [SqCtxW-1:0] s2_sq_bits;
+  logic [CqCtxW-1:0] s2_cq_bits;
 
-    s2_cq_fwd = tnv_cq_ctx_t'(cq_rdata);
-    if (s2_cq_from_s3) s2_cq_fwd = s3_cq;
-    else if (s2_cq_from_last) s2_cq_fwd = lw_cq;
+  always_comb begin
+    for (int unsigned b = 0; b < SqCtxW; b++) begin
+      logic [SelW-1:0] copy;
+      copy = SelW'(b * SelCopies / SqCtxW);
+      s2_sq_bits[b] = s2_sq_sel_s3[copy] ? s3_sq[b] : s2_sq[b];
+    end
+    for (int unsigned b = 0; b < CqCtxW; b++) begin
+      logic [SelW-1:0] copy;
+      copy = SelW'(b * SelCopies / CqCtxW);
+      if (s2_cq_sel_s3[copy]) s2_cq_bits[b] = s3_cq[b];
+      else if (s2_cq_sel_last[copy]) s2_cq_bits[b] = lw_cq[b];
+      else s2_cq_bits[b] = cq_rdata[b];
+    end
   end
+
+  assign s2_sq_fwd = tnv_sq_ctx_t'(s2_sq_bits);
+  assign s2_cq_fwd = tnv_cq_ctx_t'(s2_cq_bits);
 
   tnv_sq_ctx_t s2_sq_next;
   tnv_cq_ctx_t s2_cq_next;
@@ -487,6 +510,10 @@ module tnv_qctx
   assert property (@(posedge clk) disable iff (!rst_n)
       s2_valid && s2_cq_from_s3 && !s3_cq_write && s3_cq.valid |->
       s3_cq == (s2_cq_from_last ? lw_cq : tnv_cq_ctx_t'(cq_rdata)));
+  a_select_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid |-> s2_sq_sel_s3 == {SelCopies{s2_sq_from_s3}} &&
+      s2_cq_sel_s3 == {SelCopies{s2_cq_from_s3}} && s2_cq_sel_last == {SelCopies{s2_cq_from_last}});
   a_detach_attached :
   assert property (@(posedge clk) disable iff (!rst_n)
       s2_valid && s2_op.op == QopDeleteSq && s2_cq_write |-> s2_cq_fwd.attached != '0);

@@ -208,10 +208,12 @@ module tb_arb;
         end else begin
           r.err = QerrNoEffect;
         end
+        if (sq_model[q].valid) r.cq = QidW'(c);
         r.cq_credit = QcntW'(cq_model[c].credit);
         r.sq_avail  = QcntW'(avail(q));
       end
       QopDeleteSq: begin
+        if (sq_model[q].valid) r.cq = QidW'(sq_model[q].cq);
         sq_model[q].valid = 0;
       end
       QopFetch: begin
