@@ -123,6 +123,7 @@ synthesize
 write_netlist [file join $out $top.v]
 report_results > [file join $out results.txt]
 report_checks -as_given > [file join $out timing.txt]
+report_checks -as_given -path_count 200 -format end > [file join $out endpoints.txt]
 report_estimate -path_count 1 > [file join $out estimate.txt]
 report_memories > [file join $out memories.txt]
 report_cell_usage > [file join $out cells.txt]
