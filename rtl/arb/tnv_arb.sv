@@ -309,7 +309,6 @@ module tnv_arb
   logic [RankW-1:0] pick_rank;
   logic [LimitW-1:0] pick_tags;
   logic [LimitW-1:0] pick_limit;
-  logic [1:0] pick_reads;
   logic pick_refill;
   logic [ReadsW-1:0] reads_used;
 
@@ -330,7 +329,6 @@ module tnv_arb
   assign pick_admin = (pick_data.class_id == ClassAdmin);
   assign pick_rank = pick_key[KeyW-2-:RankW];
   assign pick_refill = (pick_rank >= RankSpent + RankW'(1));
-  assign pick_reads = pick_data.marked ? 2'd2 : 2'd1;
 
   always_comb begin
     logic [LimitW-1:0] limit;
@@ -533,6 +531,25 @@ module tnv_arb
       (res_fetch ? ReadsW'(res_reads_reserved) - ReadsW'(res_reads) : '0) - ReadsW'(fetch_done);
   assign inflight_base = fetch_inflight - InflightW'(res_fetch);
 
+  // Every limit a pick can take is applied ahead of it, so the pick only selects
+  localparam int unsigned LimitIndexW = $clog2(FetchMax);
+  logic [CreditW-1:0] tag_free_less[FetchMax];
+  logic [CreditW-1:0] tag_pending_more[FetchMax];
+  logic [ReadsW-1:0] reads_base_one;
+  logic [ReadsW-1:0] reads_base_two;
+  logic [LimitIndexW-1:0] pick_limit_index;
+
+  always_comb begin
+    for (int unsigned k = 0; k < FetchMax; k++) begin
+      tag_free_less[k] = tag_free_base - CreditW'(k + 1);
+      tag_pending_more[k] = tag_pending_base + CreditW'(k + 1);
+    end
+  end
+
+  assign reads_base_one = reads_base + ReadsW'(1);
+  assign reads_base_two = reads_base + ReadsW'(2);
+  assign pick_limit_index = LimitIndexW'(pick_limit - LimitW'(1));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_free <= CreditW'(NumTags);
@@ -542,9 +559,9 @@ module tnv_arb
       fetch_inflight <= '0;
     end else begin
       entries_used <= pick_en ? entries_base + ReadsW'(1) : entries_base;
-      tag_free <= pick_en ? tag_free_base - CreditW'(pick_limit) : tag_free_base;
-      tag_pending <= pick_en ? tag_pending_base + CreditW'(pick_limit) : tag_pending_base;
-      reads_used <= pick_en ? reads_base + ReadsW'(pick_reads) : reads_base;
+      tag_free <= pick_en ? tag_free_less[pick_limit_index] : tag_free_base;
+      tag_pending <= pick_en ? tag_pending_more[pick_limit_index] : tag_pending_base;
+      reads_used <= pick_en ? (pick_data.marked ? reads_base_two : reads_base_one) : reads_base;
       fetch_inflight <= pick_en ? inflight_base + InflightW'(1) : inflight_base;
     end
   end
@@ -632,6 +649,9 @@ module tnv_arb
       qop_valid && !qop_ready |=> qop_valid && $stable(
       qop
   ));
+  a_limit_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_en |-> pick_limit >= LimitW'(1) && pick_limit <= LimitW'(FetchMax));
   a_fetch_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_valid |-> fetch_req.count >= 4'd1 && fetch_req.count <= 4'(FetchMax));

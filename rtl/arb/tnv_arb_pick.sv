@@ -117,10 +117,10 @@ module tnv_arb_pick
   logic [NumGroups-1:0] l1_found;
   logic [KeyW-1:0] l1_key[NumGroups];
   logic [LocalW-1:0] l1_local[NumGroups];
+  logic [GroupSize-1:0] l1_onehot[NumGroups];
   logic [FnW-1:0] l1_fn[NumGroups];
   logic [NumGroups-1:0] l1_marked;
   logic [ClassW-1:0] l1_class[NumGroups];
-  logic [BurstW-1:0] l1_burst[NumGroups];
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_group
     logic [GroupSize-1:0] group_valid;
@@ -130,7 +130,6 @@ module tnv_arb_pick
     logic [KeyW-1:0] min_key;
     logic [LeafW-1:0] min_data;
     logic [LocalW-1:0] min_index;
-    logic [FnW-1:0] min_fn;
 
     for (genvar k = 0; k < GroupSize; k++) begin : g_leaf
       assign group_valid[k] = elig[g*GroupSize+k];
@@ -154,23 +153,21 @@ module tnv_arb_pick
         .min_index(min_index)
     );
 
-    assign min_fn = min_data[LeafW-1-:FnW];
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         l1_found[g] <= 1'b0;
         l1_key[g] <= '0;
         l1_local[g] <= '0;
+        l1_onehot[g] <= '0;
         l1_fn[g] <= '0;
         l1_marked[g] <= 1'b0;
         l1_class[g] <= '0;
-        l1_burst[g] <= '0;
       end else begin
         l1_found[g] <= found;
         l1_key[g] <= min_key;
         l1_local[g] <= min_index;
+        l1_onehot[g] <= GroupSize'(1) << min_index;
         {l1_fn[g], l1_marked[g], l1_class[g]} <= min_data;
-        l1_burst[g] <= fn_burst[fn_index(min_fn)];
       end
     end
   end
@@ -194,16 +191,16 @@ module tnv_arb_pick
     assign group_marked = sq_marked[g*GroupSize+:GroupSize];
 
     // The winner's tag need follows from its class and pair bit, so only its
-    // ready bit is selected. A REWIND result since level one changes the pair
-    // bit, so that winner waits a cycle.
+    // ready bit is looked up, by a one-hot copy of its index. A REWIND result
+    // since level one changes the pair bit, so that winner waits a cycle.
     always_comb begin
       if (l1_class[g] == ClassAdmin) tags_ok = admin_tags_one;
       else if (l1_marked[g]) tags_ok = io_tags_two;
       else tags_ok = io_tags_one;
     end
 
-    assign top_valid[g] = l1_found[g] && group_ready[l1_local[g]] && tags_ok &&
-        (group_marked[l1_local[g]] == l1_marked[g]);
+    assign top_valid[g] = l1_found[g] && (|(l1_onehot[g] & group_ready)) && tags_ok &&
+        ((|(l1_onehot[g] & group_marked)) == l1_marked[g]);
 
     assign allowed = fn_allowed_at[fn_index(l1_fn[g])] && !(sync_valid && (sync_fn == l1_fn[g]));
     assign refill = (l1_key[g][KeyW-2-:RankW] >= RankSpent + RankW'(1));
@@ -211,7 +208,8 @@ module tnv_arb_pick
 
     assign top_key[g] = l1_key[g];
     assign top_data[g] = {
-      l1_local[g], l1_fn[g], l1_marked[g], l1_class[g], allowed, wait_round, l1_burst[g]
+      l1_local[g], l1_fn[g], l1_marked[g], l1_class[g], allowed, wait_round,
+      fn_burst[fn_index(l1_fn[g])]
     };
   end
 
@@ -244,6 +242,11 @@ module tnv_arb_pick
   a_pick_eligible :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_found |-> 32'(pick_sq) < QPad && elig[pick_sq[$clog2(QPad)-1:0]]);
+  for (genvar g = 0; g < NumGroups; g++) begin : g_onehot_check
+    a_onehot_index :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        l1_found[g] |-> l1_onehot[g] == (GroupSize'(1) << l1_local[g]));
+  end
   a_burst_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_found |-> pick.burst >= BurstW'(1) && 32'(pick.burst) <= Cfg.fetch_max);

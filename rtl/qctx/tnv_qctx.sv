@@ -223,7 +223,7 @@ module tnv_qctx
 
   // Each select drives a whole context word, so it is kept in several copies
   // that synthesis must not join, each driving a slice of the word
-  localparam int unsigned SelCopies = 4;
+  localparam int unsigned SelCopies = 8;
   localparam int unsigned SelW = $clog2(SelCopies);
   (* keep *) logic [SelCopies-1:0] s2_sq_sel_s3;
   (* keep *) logic [SelCopies-1:0] s2_cq_sel_s3;
