@@ -401,6 +401,7 @@ module tnv_arb
   logic res_wrr_charge;
   logic res_spent;
   logic [WeightW-1:0] res_credit_before;
+  logic [WeightW-1:0] res_create_credit;
   logic [FnW-1:0] res_fn;
   logic res_sq_busy;
 
@@ -426,7 +427,6 @@ module tnv_arb
   assign res_fn = (qres.sq < QidW'(NumFn)) ? FnW'(qres.sq) : qres.fn;
 
   // WRR credit charge of a fetch
-  assign res_credit_before = wrr_credit[fn_index(qres.fn)][qres.prio];
   assign res_wrr_charge = res_got && fn_wrr_at[fn_index(qres.fn)] && !(qres.sq < QidW'(NumFn)) &&
       (qres.prio != PrioUrgent);
   assign res_spent = res_wrr_charge && (res_credit_before <= WeightW'(qres.count));
@@ -453,7 +453,7 @@ module tnv_arb
       .res_fn(res_fn),
       .res_fn_allowed(fn_allowed_at[fn_index(res_fn)]),
       .res_fn_wrr(fn_wrr_at[fn_index(res_fn)]),
-      .res_credited(wrr_credit[fn_index(res_fn)][qres.prio] != '0),
+      .res_credited(res_create_credit != '0),
       .pick_go(pick_go),
       .pick_en(pick_en),
       .pick_sq(pick_sq),
@@ -488,20 +488,52 @@ module tnv_arb
   // WRR credits per function, indexed by priority (high, medium, low)
   // ---------------------------------------------------------------------------
 
+  // A refill is written the cycle after its pick, to keep the credit array off
+  // the pick path. Reads in that cycle see the refill through a bypass, and no
+  // pick comes in that cycle, so every reader sees what it would have seen.
+  logic refill_q;
+  logic [FnIndexW-1:0] refill_fn_q;
+  logic [WeightW-1:0] refill_value[4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refill_q <= 1'b0;
+      refill_fn_q <= '0;
+    end else begin
+      refill_q <= pick_en && pick_refill;
+      refill_fn_q <= pick_fn_index;
+    end
+  end
+
+  assign refill_value[0] = '0;
+  assign refill_value[1] = WeightW'(weights_at[refill_fn_q].hpw) + WeightW'(1);
+  assign refill_value[2] = WeightW'(weights_at[refill_fn_q].mpw) + WeightW'(1);
+  assign refill_value[3] = WeightW'(weights_at[refill_fn_q].lpw) + WeightW'(1);
+
+  // Credits of the result's class, and of the class of an SQ being created
+  always_comb begin
+    res_credit_before = wrr_credit[fn_index(qres.fn)][qres.prio];
+    if (refill_q && (fn_index(qres.fn) == refill_fn_q) && (qres.prio != PrioUrgent)) begin
+      res_credit_before = refill_value[qres.prio];
+    end
+    res_create_credit = wrr_credit[fn_index(res_fn)][qres.prio];
+    if (refill_q && (fn_index(res_fn) == refill_fn_q) && (qres.prio != PrioUrgent)) begin
+      res_create_credit = refill_value[qres.prio];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned f = 0; f < FnSlots; f++) begin
         for (int unsigned c = 0; c < 4; c++) wrr_credit[f][c] <= '0;
       end
     end else begin
+      if (refill_q) begin
+        for (int unsigned c = 1; c < 4; c++) wrr_credit[refill_fn_q][c] <= refill_value[c];
+      end
       if (res_wrr_charge) begin
         if (res_spent) wrr_credit[fn_index(qres.fn)][qres.prio] <= '0;
         else wrr_credit[fn_index(qres.fn)][qres.prio] <= res_credit_before - WeightW'(qres.count);
-      end
-      if (pick_en && pick_refill) begin
-        wrr_credit[pick_fn_index][1] <= WeightW'(weights_at[pick_fn_index].hpw) + WeightW'(1);
-        wrr_credit[pick_fn_index][2] <= WeightW'(weights_at[pick_fn_index].mpw) + WeightW'(1);
-        wrr_credit[pick_fn_index][3] <= WeightW'(weights_at[pick_fn_index].lpw) + WeightW'(1);
       end
       if (sync_drop) begin
         for (int unsigned c = 1; c < 4; c++) wrr_credit[fn_index(sync_fn)][c] <= '0;
@@ -649,6 +681,8 @@ module tnv_arb
       qop_valid && !qop_ready |=> qop_valid && $stable(
       qop
   ));
+  a_no_pick_after_refill :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_q |-> !pick_en);
   a_limit_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_en |-> pick_limit >= LimitW'(1) && pick_limit <= LimitW'(FetchMax));
