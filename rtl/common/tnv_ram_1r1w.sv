@@ -36,7 +36,9 @@ module tnv_ram_1r1w #(
     logic [RowW-1:0] rrow;
     logic [RowW-1:0] wrow;
     logic [RowW-1:0] rrow_q;
-    logic read_q;
+    // One copy of the read flag per 32 bits of the word, since it selects them all
+    localparam int unsigned Copies = (Width + 31) / 32;
+    (* keep *) logic [Copies-1:0] read_q;
     logic [PadW-1:0] wdata_pad;
     logic [PadW-1:0] row_rdata[Rows];
     logic [Width-1:0] fresh;
@@ -50,7 +52,7 @@ module tnv_ram_1r1w #(
 
     // No reset: before the first read both words are undefined anyway
     always_ff @(posedge clk) begin
-      read_q <= re;
+      read_q <= {Copies{re}};
       if (re) rrow_q <= rrow;
     end
 
@@ -59,10 +61,14 @@ module tnv_ram_1r1w #(
     assign fresh = (32'(rrow_q) < Rows) ? row_rdata[rrow_q][Width-1:0] : '0;
 
     always_ff @(posedge clk) begin
-      if (read_q) held <= fresh;
+      for (int unsigned b = 0; b < Width; b++) begin
+        if (read_q[b/32]) held[b] <= fresh[b];
+      end
     end
 
-    assign rdata = read_q ? fresh : held;
+    always_comb begin
+      for (int unsigned b = 0; b < Width; b++) rdata[b] = read_q[b/32] ? fresh[b] : held[b];
+    end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Cols; c++) begin : g_col

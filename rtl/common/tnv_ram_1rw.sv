@@ -33,7 +33,9 @@ module tnv_ram_1rw #(
     logic [WideAddrW-1:0] addr_wide;
     logic [RowW-1:0] row;
     logic [RowW-1:0] row_q;
-    logic read_q;
+    // One copy of the read flag per 32 bits of the word, since it selects them all
+    localparam int unsigned Copies = (Width + 31) / 32;
+    (* keep *) logic [Copies-1:0] read_q;
     logic [PadW-1:0] wdata_pad;
     logic [PadW-1:0] row_rdata[Rows];
     logic [Width-1:0] fresh;
@@ -45,7 +47,7 @@ module tnv_ram_1rw #(
 
     // No reset: before the first read both words are undefined anyway
     always_ff @(posedge clk) begin
-      read_q <= req && !we;
+      read_q <= {Copies{req && !we}};
       if (req && !we) row_q <= row;
     end
 
@@ -54,10 +56,14 @@ module tnv_ram_1rw #(
     assign fresh = (32'(row_q) < Rows) ? row_rdata[row_q][Width-1:0] : '0;
 
     always_ff @(posedge clk) begin
-      if (read_q) held <= fresh;
+      for (int unsigned b = 0; b < Width; b++) begin
+        if (read_q[b/32]) held[b] <= fresh[b];
+      end
     end
 
-    assign rdata = read_q ? fresh : held;
+    always_comb begin
+      for (int unsigned b = 0; b < Width; b++) rdata[b] = read_q[b/32] ? fresh[b] : held[b];
+    end
 
     for (genvar r = 0; r < Rows; r++) begin : g_row
       for (genvar c = 0; c < Cols; c++) begin : g_col
