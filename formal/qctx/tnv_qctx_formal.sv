@@ -16,6 +16,8 @@ module tnv_qctx_formal
   localparam int unsigned NumSrc = 5;
   localparam int unsigned Depth = 4;
   localparam int unsigned AddrW = $clog2(NumQ);
+  // Copies of each forward select in tnv_qctx
+  localparam int unsigned SelCopies = 8;
   localparam logic [QptrW-1:0] SizeM1Min = QptrW'(SizeMin - 1);
   localparam logic [QptrW-1:0] SizeM1Max = QptrW'(SizeMax - 1);
 
@@ -465,6 +467,25 @@ module tnv_qctx_formal
       if (dut.lw_cq_valid) begin
         s_lw_cq : assert (32'(dut.lw_cq_num) < NumQ &&
                           dut.lw_cq == ram_cq[dut.lw_cq_num[AddrW-1:0]]);
+      end
+      // Forward selects compared a stage early, and a word the write stage
+      // leaves unwritten is the word in RAM
+      if (dut.s2_valid) begin
+        s_s2_sq_from_s3 : assert (dut.s2_sq_from_s3 ==
+                                  (dut.s3_valid && dut.s3_sq_num == dut.s2_op.sq));
+        s_s2_cq_from_s3 : assert (dut.s2_cq_from_s3 ==
+                                  (dut.s3_valid && dut.s3_cq_num == dut.s2_cq_num));
+        s_s2_cq_from_last : assert (dut.s2_cq_from_last ==
+                                    (dut.lw_cq_valid && dut.lw_cq_num == dut.s2_cq_num));
+        s_s2_copies : assert (dut.s2_sq_sel_s3 == {SelCopies{dut.s2_sq_from_s3}} &&
+                              dut.s2_cq_sel_s3 == {SelCopies{dut.s2_cq_from_s3}} &&
+                              dut.s2_cq_sel_last == {SelCopies{dut.s2_cq_from_last}});
+      end
+      if (dut.s3_valid && !dut.s3_sq_write && 32'(dut.s3_sq_num) < NumQ) begin
+        s_s3_sq_unwritten : assert (dut.s3_sq == ram_sq[dut.s3_sq_num[AddrW-1:0]]);
+      end
+      if (dut.s3_valid && !dut.s3_cq_write && 32'(dut.s3_cq_num) < NumQ) begin
+        s_s3_cq_unwritten : assert (dut.s3_cq == ram_cq[dut.s3_cq_num[AddrW-1:0]]);
       end
     end
   end
