@@ -117,7 +117,8 @@ module tnv_arb_pick
   logic [NumGroups-1:0] l1_found;
   logic [KeyW-1:0] l1_key[NumGroups];
   logic [LocalW-1:0] l1_local[NumGroups];
-  logic [GroupSize-1:0] l1_onehot[NumGroups];
+  logic [3:0] l1_upper[NumGroups];
+  logic [7:0] l1_lower[NumGroups];
   logic [FnW-1:0] l1_fn[NumGroups];
   logic [NumGroups-1:0] l1_marked;
   logic [ClassW-1:0] l1_class[NumGroups];
@@ -158,7 +159,8 @@ module tnv_arb_pick
         l1_found[g] <= 1'b0;
         l1_key[g] <= '0;
         l1_local[g] <= '0;
-        l1_onehot[g] <= '0;
+        l1_upper[g] <= '0;
+        l1_lower[g] <= '0;
         l1_fn[g] <= '0;
         l1_marked[g] <= 1'b0;
         l1_class[g] <= '0;
@@ -166,7 +168,8 @@ module tnv_arb_pick
         l1_found[g] <= found;
         l1_key[g] <= min_key;
         l1_local[g] <= min_index;
-        l1_onehot[g] <= GroupSize'(1) << min_index;
+        l1_upper[g] <= 4'd1 << min_index[4:3];
+        l1_lower[g] <= 8'd1 << min_index[2:0];
         {l1_fn[g], l1_marked[g], l1_class[g]} <= min_data;
       end
     end
@@ -191,16 +194,23 @@ module tnv_arb_pick
     assign group_marked = sq_marked[g*GroupSize+:GroupSize];
 
     // The winner's tag need follows from its class and pair bit, so only its
-    // ready bit is looked up, by a one-hot copy of its index. A REWIND result
-    // since level one changes the pair bit, so that winner waits a cycle.
+    // ready bit is looked up, by its index decoded in two parts at level one.
+    // A REWIND result since level one changes the pair bit, so that winner
+    // waits a cycle.
+    logic [GroupSize-1:0] winner;
+
+    for (genvar k = 0; k < GroupSize; k++) begin : g_winner
+      assign winner[k] = l1_upper[g][k/8] && l1_lower[g][k%8];
+    end
+
     always_comb begin
       if (l1_class[g] == ClassAdmin) tags_ok = admin_tags_one;
       else if (l1_marked[g]) tags_ok = io_tags_two;
       else tags_ok = io_tags_one;
     end
 
-    assign top_valid[g] = l1_found[g] && (|(l1_onehot[g] & group_ready)) && tags_ok &&
-        ((|(l1_onehot[g] & group_marked)) == l1_marked[g]);
+    assign top_valid[g] = l1_found[g] && (|(winner & group_ready)) && tags_ok &&
+        ((|(winner & group_marked)) == l1_marked[g]);
 
     assign allowed = fn_allowed_at[fn_index(l1_fn[g])] && !(sync_valid && (sync_fn == l1_fn[g]));
     assign refill = (l1_key[g][KeyW-2-:RankW] >= RankSpent + RankW'(1));
@@ -243,9 +253,9 @@ module tnv_arb_pick
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_found |-> 32'(pick_sq) < QPad && elig[pick_sq[$clog2(QPad)-1:0]]);
   for (genvar g = 0; g < NumGroups; g++) begin : g_onehot_check
-    a_onehot_index :
+    a_winner_index :
     assert property (@(posedge clk) disable iff (!rst_n)
-        l1_found[g] |-> l1_onehot[g] == (GroupSize'(1) << l1_local[g]));
+        l1_found[g] |-> g_top[g].winner == (GroupSize'(1) << l1_local[g]));
   end
   a_burst_range :
   assert property (@(posedge clk) disable iff (!rst_n)
