@@ -84,18 +84,22 @@ Targets and checks not yet met or run
      - ``make coverage`` does not exist yet. ``make pnr``, equivalence of
        routed netlists and the gate-level test from X have not been run.
    * - timing
-     - synthesis at the slow corner meets 3000 ps only by the layout
-       estimate, with little margin (4 to 64 ps on qctx, arb, cmd, dma and
-       the client top). The ideal-clock timing of the same netlists misses by
-       up to 118 ps in the enterprise top, on the ``tnv_arb`` tag credit loop,
-       the ``tnv_qctx`` compute stage, the ``tnv_cmd`` fetch table searches and
-       the ``tnv_dma`` request splitter. RAM wrappers are synthesized as
-       flops cut to one word rather than macros, so RAM timing is not in
-       these figures.
+     - synthesis (``make synth``, the Synthesis section of the README) meets
+       3000 ps by the layout estimate on every unit and top. With an ideal
+       clock and wires by fan-out, ``tnv_regs``, ``tnv_qctx``, ``tnv_arb`` and
+       ``tnv_be`` meet it, and ``tnv_cmd`` (-100.6 ps), ``tnv_dptr``
+       (-893.6 ps), ``tnv_dma`` (-128.1 ps), ``tnv_cpl`` (-55.9 ps) and both
+       tops miss. In both tops the 200 worst endpoints lie in ``tnv_dptr``
+       (-2575.7 ps in the enterprise top), on a path from a ``tnv_dma``
+       RAM read. Synthesis sizes gates and builds adders for its layout
+       estimate, so a path that it rates as just met can miss by 100 to
+       200 ps with an ideal clock. The layout has not been run.
    * - RAM macros
-     - the ``TNV_ASAP7_MACROS`` branch of the RAM wrappers has no committed
-       test of the one-port wrapper, and assumes that a macro's read data
-       holds during a write and while not read.
+     - the platform's Verilog views of ``fakeram7_256x256`` and
+       ``fakeram7_256x32`` OR the write data into the stored word, and its
+       view of ``fakeregfile_128x64`` has one port against the two of its
+       Liberty. A gate-level simulation must therefore use our models of
+       the macros. None has been run.
 
 Weaknesses
 ----------
@@ -128,9 +132,12 @@ Weaknesses
 - ``tnv_qctx`` trusts its requesters:
   a POST without a reservation, or a REWIND after its slot's POST, is caught
   only by simulation assertions.
+- ``tnv_arb`` picks nothing in a cycle in which any function's CC.EN,
+  CSTS.RDY, CC.SHN, CC.AMS, ``fn_quiesce`` or ``ctrl_reset`` changes, and its
+  pick sees the tag credits of the cycle before, so a FETCH limit can fall
+  short of the free tags by those returned in the last cycle. A pair fetch
+  split at the wrap sends its first read a cycle late. ``fn_quiesce`` is
+  tied low in ``tnv_top`` until the reset sequencer drives it.
 - ``tnv_be`` has a combinational path from the tag information RAM through a
   ``num_tags``-wide select into ``xdone_ready``. A Compare that gets DONE
   without a GRANT fails its fused Write even when the DONE status is success.
-- The synthesis lint warns of reads that can pass the end of arrays whose
-  depth is not a power of two (RAM wrappers of 65 and 544 words, the ``qop``
-  array of ``tnv_qctx``, per-function arrays of ``tnv_arb``).
