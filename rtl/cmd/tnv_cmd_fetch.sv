@@ -1,9 +1,9 @@
-// Ordered table of the SQE fetches in flight. An entry is opened by every FETCH
-// result that returned SQEs, receives that fetch's beats in order, tracks
-// slots whose read failed until a refetch brings them back, and holds the
-// fused Compare of a REWIND until its result. CONSUME moves the consumed head
-// over the oldest entry's slots in order, stopping at a slot that is being
-// read again, so the consumed head never passes a slot still being read.
+// Table of the SQE fetches in flight. An entry is opened by every FETCH result
+// that returned SQEs, receives that fetch's beats in order, tracks slots whose
+// read failed until a refetch brings them back, and holds the fused Compare of
+// a REWIND until its result. Entries of one SQ are chained in fetch order, and
+// CONSUME moves an SQ's consumed head over the oldest entry of that SQ only,
+// stopping at a slot that is being read again. Other SQs are not held up.
 module tnv_cmd_fetch
   import tnv_pkg::*;
 #(
@@ -121,9 +121,12 @@ module tnv_cmd_fetch
   logic [NumEnt-1:0] ent_link;
   logic [TagW-1:0] ent_link_tag[NumEnt];
 
-  logic [EntW-1:0] head;
-  logic [EntW-1:0] tail;
+  logic [NumEnt-1:0] ent_first;
+  logic [NumEnt-1:0] ent_has_next;
+  logic [EntW-1:0] ent_next[NumEnt];
+
   logic [EntW-1:0] rx_ptr;
+  logic rx_valid;
   logic [OffW-1:0] rx_off;
 
   // Open
@@ -134,6 +137,52 @@ module tnv_cmd_fetch
 
   assign open = qres_valid && qres.op == QopFetch && qres.count != '0;
   assign open_base = qres.addr - HaddrW'({qres.slot, 6'b0});
+
+  // Lowest free entry
+  logic [NumEnt-1:0] free_onehot;
+  logic [EntW-1:0] free_entry;
+
+  assign free_onehot = ~ent_valid & (ent_valid + 1'b1);
+  always_comb begin
+    free_entry = '0;
+    for (int unsigned j = 0; j < NumEnt; j++) begin
+      if (free_onehot[j]) free_entry |= EntW'(j);
+    end
+  end
+
+  // The youngest entry of the same SQ gets the new one as its successor. An
+  // entry that closes in the same cycle is left out, so the new one is first.
+  logic [NumEnt-1:0] open_link;
+  logic [NumEnt-1:0] cons_onehot;
+  logic close;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumEnt; j++) begin
+      open_link[j] = ent_valid[j] && !ent_has_next[j] && ent_sq[j] == qres.sq
+          && !(close && cons_onehot[j]);
+    end
+  end
+
+  // Entries in fetch order, for the beats
+  logic rx_push_ready;
+  logic [$clog2(NumEnt+1)-1:0] rx_count_unused;
+  logic rx_pop;
+
+  tnv_fifo #(
+      .data_t(logic [EntW-1:0]),
+      .Depth (NumEnt)
+  ) u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(open),
+      .in_ready(rx_push_ready),
+      .in_data(free_entry),
+      .out_valid(rx_valid),
+      .out_ready(rx_pop),
+      .out_data(rx_ptr),
+      .count(rx_count_unused)
+  );
 
   // Classify the beat
   logic [QptrW-1:0] rx_expect_slot;
@@ -150,7 +199,7 @@ module tnv_cmd_fetch
 
   assign rx_expect_slot = (ent_wrap[rx_ptr] && rx_off != '0) ? '0
       : ent_slot[rx_ptr] + QptrW'(rx_off);
-  assign rx_match = ent_valid[rx_ptr] && !ent_received[rx_ptr]
+  assign rx_match = rx_valid && ent_valid[rx_ptr] && !ent_received[rx_ptr]
       && beat_ctx.sq == ent_sq[rx_ptr] && beat_ctx.slot == rx_expect_slot;
 
   assign beat_normal = rx_match;
@@ -162,21 +211,11 @@ module tnv_cmd_fetch
   assign beat_small_cq = ent_small_cq[beat_entry];
 
   assign pend_pop = beat_take && !rx_match;
+  assign rx_pop = beat_take && rx_match && beat_last;
 
   // Queries from the decode stage
-  logic [EntW-1:0] query_rank;
-  always_comb begin
-    query_later = 1'b0;
-    query_later_entry = '0;
-    query_rank = query_entry - head;
-    for (int k = NumEnt - 1; k >= 0; k--) begin
-      if (EntW'(k) > query_rank && ent_valid[head+EntW'(k)]
-          && ent_sq[head+EntW'(k)] == query_sq) begin
-        query_later = 1'b1;
-        query_later_entry = head + EntW'(k);
-      end
-    end
-  end
+  assign query_later = ent_has_next[query_entry];
+  assign query_later_entry = ent_next[query_entry];
 
   always_comb begin
     query_rewind_busy = 1'b0;
@@ -195,23 +234,11 @@ module tnv_cmd_fetch
   logic [EntW-1:0] rw_entry;
   logic rw_later;
   logic [EntW-1:0] rw_later_entry;
-  logic [EntW-1:0] rw_rank;
 
   assign rw_result = qres_valid && qres.src == QsrcCmd && qres.op == QopRewind;
-  assign rw_entry  = qres.tag[EntW-1:0];
-
-  always_comb begin
-    rw_later = 1'b0;
-    rw_later_entry = '0;
-    rw_rank = rw_entry - head;
-    for (int k = NumEnt - 1; k >= 0; k--) begin
-      if (EntW'(k) > rw_rank && ent_valid[head+EntW'(k)]
-          && ent_sq[head+EntW'(k)] == ent_sq[rw_entry]) begin
-        rw_later = 1'b1;
-        rw_later_entry = head + EntW'(k);
-      end
-    end
-  end
+  assign rw_entry = qres.tag[EntW-1:0];
+  assign rw_later = ent_has_next[rw_entry];
+  assign rw_later_entry = ent_next[rw_entry];
 
   // Drop and orphan actions, lowest entry first
   logic [EntW-1:0] drop_entry;
@@ -341,53 +368,83 @@ module tnv_cmd_fetch
       .count(pend_count_unused)
   );
 
-  // Consume the oldest entry up to its first slot still being read, and close
-  // it once every slot is taken
-  logic head_ready;
+  // CONSUME candidates: the oldest entry of its SQ, received and decided,
+  // with slots to consume before its first slot still being read
+  logic [NumEnt-1:0] cons_can;
+  logic [NumEnt-1:0] cons_above;
+  logic [NumEnt-1:0] cons_pick_hi;
+  logic [NumEnt-1:0] cons_pick;
+  logic [NumEnt-1:0] rr_mask;
+  logic cons_any;
+  logic [EntW-1:0] cons_entry;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumEnt; j++) begin
+      cons_can[j] = ent_valid[j] && ent_first[j] && ent_received[j] && ent_settled[j]
+          && ent_rw[j] == RwIdle && !ent_link[j]
+          && (ent_bad[j] == '0 || !ent_bad[j][OffW'(ent_consumed[j])]);
+    end
+  end
+
+  // Round robin from the entry after the last one taken
+  assign cons_above = cons_can & rr_mask;
+  assign cons_pick_hi = cons_above & (~cons_above + 1'b1);
+  assign cons_pick = (cons_above != '0) ? cons_pick_hi : cons_can & (~cons_can + 1'b1);
+  assign cons_any = cons_can != '0 && (!consume_valid || consume_ready);
+  assign cons_onehot = cons_any ? cons_pick : '0;
+
+  always_comb begin
+    cons_entry = '0;
+    for (int unsigned j = 0; j < NumEnt; j++) begin
+      if (cons_pick[j]) cons_entry |= EntW'(j);
+    end
+  end
+
   logic [CntW-1:0] first_bad;
-  logic close;
   logic part;
   logic [CntW-1:0] close_count;
   logic [CntW-1:0] part_count;
 
   always_comb begin
-    first_bad = ent_count[head];
+    first_bad = ent_count[cons_entry];
     for (int k = SlotsW - 1; k >= 0; k--) begin
-      if (ent_bad[head][k]) first_bad = CntW'(k);
+      if (ent_bad[cons_entry][k]) first_bad = CntW'(k);
     end
   end
 
-  assign head_ready = ent_valid[head] && ent_received[head] && ent_settled[head]
-      && ent_rw[head] == RwIdle && !ent_link[head] && (!consume_valid || consume_ready);
-  assign close_count = ent_count[head] - CntW'(ent_rewound[head]) - ent_consumed[head];
-  assign part_count = first_bad - ent_consumed[head];
-  assign close = head_ready && ent_bad[head] == '0;
+  assign close_count = ent_count[cons_entry] - CntW'(ent_rewound[cons_entry])
+      - ent_consumed[cons_entry];
+  assign part_count = first_bad - ent_consumed[cons_entry];
+  assign close = cons_any && ent_bad[cons_entry] == '0;
   assign entry_free = close;
-  assign part = head_ready && ent_bad[head] != '0 && part_count != '0;
+  assign part = cons_any && ent_bad[cons_entry] != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       consume_valid <= 1'b0;
-      consume_qop   <= '0;
-    end else if ((close && close_count != '0) || part) begin
-      consume_valid <= 1'b1;
       consume_qop <= '0;
-      consume_qop.op <= QopConsume;
-      consume_qop.sq <= ent_sq[head];
-      consume_qop.fn <= ent_fn[head];
-      consume_qop.value <= QptrW'(close ? close_count : part_count);
-    end else if (consume_ready) begin
-      consume_valid <= 1'b0;
+      rr_mask <= '0;
+    end else begin
+      if ((close && close_count != '0) || part) begin
+        consume_valid <= 1'b1;
+        consume_qop <= '0;
+        consume_qop.op <= QopConsume;
+        consume_qop.sq <= ent_sq[cons_entry];
+        consume_qop.fn <= ent_fn[cons_entry];
+        consume_qop.value <= QptrW'(close ? close_count : part_count);
+      end else if (consume_ready) begin
+        consume_valid <= 1'b0;
+      end
+      if (cons_any) rr_mask <= ~((cons_pick << 1) - 1'b1);
     end
   end
 
   // Entry state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head <= '0;
-      tail <= '0;
-      rx_ptr <= '0;
       rx_off <= '0;
+      ent_first <= '0;
+      ent_has_next <= '0;
       ent_valid <= '0;
       ent_received <= '0;
       ent_settled <= '0;
@@ -410,37 +467,44 @@ module tnv_cmd_fetch
         ent_rw[j] <= RwIdle;
         ent_rw_tag[j] <= '0;
         ent_link_tag[j] <= '0;
+        ent_next[j] <= '0;
       end
     end else begin
-      // Open at the tail
+      // Open at the lowest free entry, chained behind the SQ's youngest
       if (open) begin
-        tail <= tail + 1'b1;
-        ent_valid[tail] <= 1'b1;
-        ent_sq[tail] <= qres.sq;
-        ent_fn[tail] <= qres.fn;
-        ent_slot[tail] <= qres.slot;
-        ent_count[tail] <= CntW'(qres.count);
-        ent_wrap[tail] <= qres.wrap_split;
-        ent_base[tail] <= open_base[HaddrW-1:6];
-        ent_at_tail[tail] <= qres.sq_avail == '0;
-        ent_small_cq[tail] <= 32'(qres.cq) < Cfg.num_q && cq_small[QIdxW'(qres.cq)];
-        ent_received[tail] <= 1'b0;
-        ent_settled[tail] <= 1'b0;
-        ent_bad[tail] <= '0;
-        ent_consumed[tail] <= '0;
-        ent_need[tail] <= '0;
-        ent_tried[tail] <= '0;
-        ent_rw[tail] <= RwIdle;
-        ent_rewound[tail] <= 1'b0;
-        ent_link[tail] <= 1'b0;
-        rw_issued[tail] <= 1'b0;
+        ent_valid[free_entry] <= 1'b1;
+        ent_sq[free_entry] <= qres.sq;
+        ent_fn[free_entry] <= qres.fn;
+        ent_slot[free_entry] <= qres.slot;
+        ent_count[free_entry] <= CntW'(qres.count);
+        ent_wrap[free_entry] <= qres.wrap_split;
+        ent_base[free_entry] <= open_base[HaddrW-1:6];
+        ent_at_tail[free_entry] <= qres.sq_avail == '0;
+        ent_small_cq[free_entry] <= 32'(qres.cq) < Cfg.num_q && cq_small[QIdxW'(qres.cq)];
+        ent_received[free_entry] <= 1'b0;
+        ent_settled[free_entry] <= 1'b0;
+        ent_bad[free_entry] <= '0;
+        ent_consumed[free_entry] <= '0;
+        ent_need[free_entry] <= '0;
+        ent_tried[free_entry] <= '0;
+        ent_rw[free_entry] <= RwIdle;
+        ent_rewound[free_entry] <= 1'b0;
+        ent_link[free_entry] <= 1'b0;
+        rw_issued[free_entry] <= 1'b0;
+        ent_has_next[free_entry] <= 1'b0;
+        ent_first[free_entry] <= open_link == '0;
+        for (int unsigned j = 0; j < NumEnt; j++) begin
+          if (open_link[j]) begin
+            ent_has_next[j] <= 1'b1;
+            ent_next[j] <= free_entry;
+          end
+        end
       end
 
       // Beats in fetch order
       if (beat_take && rx_match) begin
         if (beat_last) begin
           ent_received[rx_ptr] <= 1'b1;
-          rx_ptr <= rx_ptr + 1'b1;
           rx_off <= '0;
         end else begin
           rx_off <= rx_off + 1'b1;
@@ -494,18 +558,22 @@ module tnv_cmd_fetch
       if (drop_take) ent_rw[drop_entry] <= RwIdle;
       if (orphan_take) ent_rw[orphan_entry] <= RwIdle;
 
-      // Close at the head
-      if (part) ent_consumed[head] <= first_bad;
+      // Close, and the SQ's next entry becomes its oldest
+      if (part) ent_consumed[cons_entry] <= first_bad;
       if (close) begin
-        ent_valid[head] <= 1'b0;
-        head <= head + 1'b1;
+        ent_valid[cons_entry] <= 1'b0;
+        if (ent_has_next[cons_entry]) ent_first[ent_next[cons_entry]] <= 1'b1;
       end
     end
   end
 
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) open |-> !ent_valid[tail]);
+  assert property (@(posedge clk) disable iff (!rst_n) open |-> ent_valid != '1 && rx_push_ready);
+  a_open_link_single :
+  assert property (@(posedge clk) disable iff (!rst_n) open |-> $onehot0(open_link));
+  a_consume_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) close |-> ent_first[cons_entry]);
   a_beat_known :
   assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> rx_match || pend_valid);
   a_refetch_matches :

@@ -622,6 +622,48 @@ module tb_cmd;
     qop_seen.delete();
     refetch_seen.delete();
 
+    // An SQ whose refetch does not come back holds up only its own CONSUMEs, even past the 32
+    // table entries
+    fetch_result(3, 0, 1, 4);
+    send_beat(3, 0, io_sqe(OpcRead, 16'h91, 32'd1, 64'd0, 16'd0), 1'b1);
+    idle(6);
+    check(refetch_seen.size() == 1 && refetch_seen[0].sq == QidW'(3), "stuck SQ: refetch");
+    for (int k = 0; k < 40; k++) begin
+      fetch_result(1, slot, 1, 5);
+      send_sqe(1, slot++, io_sqe(OpcRead, 16'h200 + 16'(k), 32'd1, 64'd0, 16'd0));
+    end
+    fetch_result(3, 1, 1, 3);
+    send_sqe(3, 1, io_sqe(OpcRead, 16'h92, 32'd1, 64'd0, 16'd0));
+    idle(10);
+    begin
+      int sq1_consumed;
+      int sq3_consumes;
+      sq1_consumed = 0;
+      sq3_consumes = 0;
+      foreach (qop_seen[i]) begin
+        if (qop_seen[i].op == QopConsume && qop_seen[i].sq == QidW'(1)) begin
+          sq1_consumed += int'(qop_seen[i].value);
+        end
+        if (qop_seen[i].op == QopConsume && qop_seen[i].sq == QidW'(3)) sq3_consumes++;
+      end
+      check(sq1_consumed == 40, $sformatf("stuck SQ: %0d of 40 SQEs of another SQ consumed",
+                                          sq1_consumed));
+      check(sq3_consumes == 0, "stuck SQ: consumed over the slot being read");
+    end
+    check(be_seen.size() == 41 && be_seen[40].sqe.cid == 16'h92, "stuck SQ: later fetch runs");
+    qop_seen.delete();
+    send_sqe(3, 0, io_sqe(OpcRead, 16'h91, 32'd1, 64'd0, 16'd0));
+    idle(10);
+    check(
+        qop_seen.size() == 2 && qop_seen[0].op == QopConsume && qop_seen[0].sq == QidW'(3)
+          && qop_seen[0].value == 16'd1 && qop_seen[1].op == QopConsume
+          && qop_seen[1].sq == QidW'(3) && qop_seen[1].value == 16'd1,
+        "stuck SQ: both fetches consumed once the refetch is back");
+    be_seen.delete();
+    qop_seen.delete();
+    refetch_seen.delete();
+    free_all_tags();
+
     // Admin: create a CQ and an SQ
     ctl_seen.delete();
     run_admin(admin_sqe(OpcCreateIoCq, 16'h51, {16'd15, 16'd1}, {16'd1, 14'h0, 1'b1, 1'b1}), 0);
