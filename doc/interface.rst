@@ -1714,14 +1714,27 @@ Pair on a busy shared CQ
 Rewind racing a fetch
    The dropped Compare keeps its tag until the rewind's result is known. If
    the head had moved, the Compare is kept and paired with the first SQE of
-   the later fetch, and it is not read again.
+   the later fetch, and it is not read again. No SQE of the SQ is taken
+   while its rewind's result is outstanding, SQEs read again included,
+   because a stale rewind could otherwise succeed after the host has
+   refilled the slot.
 
 SQE read errors
    Every beat of a fetch read carries its own error flag. SQEs of good beats
    are decoded and run. An SQE whose beat failed is read again as a
    one-SQE read of its slot, up to two more times, while the consumed head
    waits at that slot. After the third failed read it completes with Data
-   Transfer Error and CID FFFFh, and the consumed head moves past it.
+   Transfer Error and CID FFFFh, and the consumed head moves past it. The
+   wait holds up the consumed head of that SQ only. When either SQE of a
+   fused pair is read again, its partner waits for it and the pair runs as
+   usual.
+
+Completions of a deleting SQ
+   A command of an SQ being deleted that the block completes itself (a
+   failed check, a missing partner or a fetch error) has its CQE written only
+   after the consumed head has moved past its slot. The Delete, which
+   completes after the SQ's last CQE, then never leaves a consumed head
+   update behind it.
 
 Per-CQ stall
    A completion that finds its CQ without room waits in a stall of that CQ

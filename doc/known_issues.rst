@@ -106,16 +106,18 @@ Weaknesses
   8 cores and may pass five minutes on a smaller machine.
 - The Murphi model of the queue protocol is too small to reach the DR-1 case
   (SQHD given as the fetch head). The top-level tests cover DR-1.
-- The queue protocol model found two rules that ``tnv_cmd`` does not enforce
-  yet: no SQE of an SQ should be taken while that SQ's REWIND result is
-  outstanding, since a stale REWIND can otherwise succeed after the host has
-  refilled the slot; and no command of an SQ being deleted should complete
-  before its CONSUME is accepted. Neither case has a top-level test yet.
-- In ``tnv_cmd`` a slot waiting for a refetch holds back the CONSUME of every
-  later fetch of every SQ until it resolves (SQHD lags, never leads). A fused
-  SQE that needed a refetch completes with Missing Fused Command, with its
-  partner. Only 8 Delete I/O SQ commands can wait at once. ``tnv_cmd.sv`` is
-  776 lines, about 280 of them ports and instances.
+- The two rules that the queue protocol model found (no SQE of an SQ is taken
+  while its REWIND result is outstanding, and no completion of a deleting
+  SQ's command goes out before its CONSUME) are enforced in ``tnv_cmd`` and
+  shown by its unit testbench only. Neither has a top-level test, and the
+  model has not been rerun against the RTL.
+- ``tnv_cmd`` holds the completions of deleting SQs in a buffer of 8. When it
+  is full and another one comes, the oldest leaves without waiting for its
+  CONSUME, since stalling the last stage could hold back the refetched SQE
+  that the CONSUME needs. Up to 4 fused commands can wait for a refetched
+  partner, and a fifth completes with Missing Fused Command. Only 8 Delete
+  I/O SQ commands can wait at once. ``tnv_cmd.sv`` is 880 lines, about 320 of
+  them ports and instances.
 - ``tnv_cpl`` lets reserve requests (AER completions) hold at most 4 of its 8
   slots, so a fifth parked one blocks ``tnv_cmd``'s completion channel. MSI-X
   table accesses wait out the table clearing sweep after reset (65 cycles in

@@ -152,6 +152,17 @@ An SQE whose beat came back with an error is read again. ``tnv_cmd`` asks
 new fetches without any queue context operation, since the slot's CQ
 reservation and tag credit are still held. ``tnv_cmd`` moves the consumed head
 with ``QopConsume`` only over slots whose SQEs it has taken, in fetch order.
+The order is kept per SQ: a fetch table entry waits only for older entries of
+its own SQ, so an SQ whose reads keep failing holds back no other SQ.
+
+A slot being read again stays unconsumed until its SQE has been decoded. A
+fused command whose partner slot is being read again waits for that refetch
+with its tag held, and the two are paired when it comes back. This holds in
+either order and across two fetches, for example a Write decoded before the
+refetched Compare of the slot ahead of it. The pair still goes to ``tnv_be``
+Compare first. Up to four such commands can wait at once, and a fifth
+completes with Command Aborted due to Missing Fused Command as its partner
+will too.
 
 ``tnv_arb`` issues one FETCH per pick with a limit of min(2^AB, 8, tags
 available), so a burst above 8 is spread over later picks. Tags and read

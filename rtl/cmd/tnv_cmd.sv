@@ -64,6 +64,7 @@ module tnv_cmd
   localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned QIdxW = $clog2(Cfg.num_q);
 
   // Input register
   logic a_valid;
@@ -92,6 +93,7 @@ module tnv_cmd
   logic [Cfg.num_q-1:0] cq_small;
   logic a_normal;
   logic [EntW-1:0] a_entry;
+  logic [SlotOffW-1:0] a_off;
   logic a_first;
   logic a_last;
   logic a_retry;
@@ -99,6 +101,22 @@ module tnv_cmd
   logic a_small_cq;
 
   logic settle_valid;
+  logic start_valid;
+  logic fix_valid;
+  logic query_next_bad;
+  logic query_next_done;
+  logic [EntW-1:0] query_next_entry;
+  logic [SlotOffW-1:0] query_next_off;
+  logic query_prev_bad;
+  logic [EntW-1:0] query_prev_entry;
+  logic [SlotOffW-1:0] query_prev_off;
+  logic query_consumed;
+  logic cover_valid;
+  logic [EntW-1:0] cover_entry;
+  logic [SlotOffW:0] cover_upto;
+  logic consume_issue;
+  logic late_in_ready;
+  logic [Cfg.num_q-1:0] sq_deleting;
   logic rewind_start;
   logic link_set;
   logic link_take;
@@ -139,6 +157,7 @@ module tnv_cmd
       .beat_err(a_beat.err),
       .beat_normal(a_normal),
       .beat_entry(a_entry),
+      .beat_off(a_off),
       .beat_first(a_first),
       .beat_last(a_last),
       .beat_retry(a_retry),
@@ -146,6 +165,11 @@ module tnv_cmd
       .beat_small_cq(a_small_cq),
       .settle_valid(settle_valid),
       .settle_entry(c.entry),
+      .start_valid(start_valid),
+      .start_entry(c.entry),
+      .fix_valid(fix_valid),
+      .fix_entry(c.entry),
+      .fix_off(c.off),
       .rewind_start(rewind_start),
       .rewind_entry(c.entry),
       .rewind_tag(c_tag),
@@ -156,11 +180,20 @@ module tnv_cmd
       .link_take_entry(c.entry),
       .query_sq(c.sq),
       .query_entry(c.entry),
+      .query_off(c.off),
       .query_later(query_later),
       .query_later_entry(query_later_entry),
       .query_rewind_busy(query_rewind_busy),
       .query_link_valid(query_link_valid),
       .query_link_tag(query_link_tag),
+      .query_next_bad(query_next_bad),
+      .query_next_done(query_next_done),
+      .query_next_entry(query_next_entry),
+      .query_next_off(query_next_off),
+      .query_prev_bad(query_prev_bad),
+      .query_prev_entry(query_prev_entry),
+      .query_prev_off(query_prev_off),
+      .query_consumed(query_consumed),
       .drop_valid(drop_valid),
       .drop_ready(drop_ready),
       .drop_tag(drop_tag),
@@ -171,6 +204,10 @@ module tnv_cmd
       .consume_valid(consume_valid),
       .consume_ready(consume_ready),
       .consume_qop(consume_qop),
+      .consume_load(cover_valid),
+      .consume_load_entry(cover_entry),
+      .consume_load_upto(cover_upto),
+      .consume_issue(consume_issue),
       .rewind_valid(rewind_valid),
       .rewind_ready(rewind_ready),
       .rewind_qop(rewind_qop),
@@ -192,6 +229,7 @@ module tnv_cmd
       .a_beat(a_beat),
       .a_normal(a_normal),
       .a_entry(a_entry),
+      .a_off(a_off),
       .a_first(a_first),
       .a_last(a_last),
       .a_retry(a_retry),
@@ -324,7 +362,8 @@ module tnv_cmd
       .cpl_ready(admin_cpl_ready),
       .cpl_req(admin_cpl),
       .arb_weights(arb_weights),
-      .cq_small(cq_small)
+      .cq_small(cq_small),
+      .sq_deleting(sq_deleting)
   );
 
   logic [Cfg.num_fn-1:0] aer_full;
@@ -397,8 +436,13 @@ module tnv_cmd
   );
 
   // Last stage: pairing and hand-off
+  localparam int unsigned WaitDepth = 4;
+
   logic c_cpl;
+  logic c_cpl_direct;
   tnv_cpl_req_t c_cpl_data;
+  logic late_valid;
+  tnv_cpl_req_t late_req;
 
   typedef enum logic [1:0] {
     CsMain,
@@ -413,6 +457,7 @@ module tnv_cmd
     ActAer,
     ActCpl,
     ActHold,
+    ActWait,
     ActLink,
     ActRewind,
     ActBe,
@@ -424,27 +469,82 @@ module tnv_cmd
   logic [TagW-1:0] h_tag;
   logic partner_done;
   logic [TagW-1:0] p_tag;
+  logic p_write;
+  logic [WaitDepth-1:0] p_wait;
   logic [TagW-1:0] x_tag;
   logic fin_be;
   tnv_status_t fin_status;
 
+  // Fused commands waiting for a partner that is being read again, by the
+  // fetch table slot of that partner
+  logic [WaitDepth-1:0] wait_valid;
+  logic [EntW-1:0] wait_entry[WaitDepth];
+  logic [SlotOffW-1:0] wait_off[WaitDepth];
+  logic [TagW-1:0] wait_tag[WaitDepth];
+  logic [WaitDepth-1:0] wait_second;
+
+  logic [WaitDepth-1:0] wait_hit_vec;
+  logic wait_hit;
+  logic [TagW-1:0] wait_hit_tag;
+  logic wait_hit_second;
+  logic [WaitDepth-1:0] wait_free_vec;
+  logic wait_free;
+
+  always_comb begin
+    wait_hit_tag = '0;
+    wait_hit_second = 1'b0;
+    for (int unsigned w = 0; w < WaitDepth; w++) begin
+      wait_hit_vec[w] = wait_valid[w] && !c.normal && wait_entry[w] == c.entry
+          && wait_off[w] == c.off;
+      if (wait_hit_vec[w]) begin
+        wait_hit_tag |= wait_tag[w];
+        wait_hit_second |= wait_second[w];
+      end
+    end
+  end
+
+  assign wait_hit = wait_hit_vec != '0;
+  assign wait_free_vec = ~wait_valid & (wait_valid + 1'b1);
+  assign wait_free = wait_valid != '1;
+
   logic c_good;
   logic c_second;
   logic c_first;
+  logic c_deleting;
   logic partner_h;
   logic partner_l;
+  logic partner_w;
+  logic partner_write;
   logic partner;
   logic [TagW-1:0] partner_tag;
+  logic wait_convert;
+  logic wait_keep;
   logic rewind_wait;
+  logic cpl_room;
 
   assign c_good = c.kind != KindRetry && c.kind != KindFetchError;
   assign c_second = c.kind == KindIo && c.fuse_second;
   assign c_first = c.kind == KindIo && c.fuse_first;
+  assign c_deleting = 32'(c.sq) < Cfg.num_q && sq_deleting[QIdxW'(c.sq)];
   assign partner_h = h_valid && c.normal;
   assign partner_l = c.normal && c.first && query_link_valid;
-  assign partner = (partner_h || partner_l) && !partner_done;
-  assign partner_tag = partner_h ? h_tag : query_link_tag;
-  assign rewind_wait = c.normal && c.first && query_rewind_busy;
+  assign partner_w = wait_hit;
+  assign partner_write = partner_w && wait_hit_second;
+  assign partner_tag = partner_h ? h_tag : partner_l ? query_link_tag : wait_hit_tag;
+
+  // A failed read of the held Compare's partner turns the hold into a wait
+  // for the refetch, and a refetch that fails again keeps it
+  assign wait_convert = c.kind == KindRetry && (partner_h || partner_l) && !partner_done
+      && wait_free;
+  assign wait_keep = c.kind == KindRetry && partner_w;
+  assign partner = (partner_h || partner_l || partner_w) && !partner_done && !wait_convert
+      && !wait_keep;
+
+  // Nothing of an SQ is taken while its REWIND is out
+  assign rewind_wait = query_rewind_busy;
+
+  // A deleting SQ's completions go through the late buffer
+  assign cpl_room = c_deleting ? late_in_ready : cpl_in_ready;
 
   // Standalone action of the command in the last stage
   act_e act;
@@ -469,11 +569,13 @@ module tnv_cmd
       act = ActCpl;
       act_status = c.early_fail ? c.status : status_of(SctGeneric, ScAbortMissingFused);
       if (c.normal && !c.last) act = ActHold;
-      else if (!c.normal || c.small_cq) act = ActCpl;
+      else if (c.small_cq) act = ActCpl;
+      else if (!c.normal && query_next_bad) act = wait_free ? ActWait : ActCpl;
+      else if (!c.normal && query_next_done) act = ActCpl;
       else if (query_later) act = ActLink;
       else if (!c.at_tail) act = ActRewind;
     end else if (c_second) begin
-      act = ActCpl;
+      act = (query_prev_bad && wait_free) ? ActWait : ActCpl;
       act_status = c.early_fail ? c.status : status_of(SctGeneric, ScAbortMissingFused);
     end else if (c.fail) begin
       act = ActCpl;
@@ -490,17 +592,19 @@ module tnv_cmd
   logic act_cpl;
   logic act_ok;
 
-  assign act_tagged = act inside {ActCpl, ActHold, ActLink, ActRewind, ActBe, ActAdmin};
-  assign act_writes = act inside {ActHold, ActLink, ActRewind, ActBe};
+  assign act_tagged = act inside {ActCpl, ActHold, ActWait, ActLink, ActRewind, ActBe, ActAdmin};
+  assign act_writes = act inside {ActHold, ActWait, ActLink, ActRewind, ActBe};
   assign act_cpl = act inside {ActCplUntagged, ActCpl};
-  assign act_ok = (!act_tagged || alloc_ready) && (!act_cpl || cpl_in_ready)
+  assign act_ok = (!act_tagged || alloc_ready) && (!act_cpl || cpl_room)
       && (act != ActBe || be_in_ready) && (act != ActAdmin || admin_ready)
       && (act != ActAer || aer_room) && (!act_writes || !g1_urgent);
 
   // Step decisions. A partner is always read back first: a pair needs its
-  // SQE, and a partner left alone needs its own status.
+  // SQE, and a partner left alone needs its own status. The held partner is
+  // the Compare, except after a refetch of the Compare, when the Write waits.
   logic main_step;
   logic pairing;
+  logic pair_write;
   logic main_read;
   logic main_pair;
   logic main_done;
@@ -508,19 +612,22 @@ module tnv_cmd
   logic decide_step;
   logic missing_step;
   logic finish_step;
+  logic c_leave;
 
+  assign pair_write = (cstate == CsMain) ? partner_write : p_write;
   assign main_step = cstate == CsMain && c_valid && !rewind_wait;
-  assign pairing = c_second && c_good;
+  assign pairing = c_good && (pair_write ? c_first : c_second);
   assign main_read = main_step && partner
       && (!pairing || (alloc_ready && be_count <= OutCountW'(OutDepth - 2)));
   assign main_pair = main_read && pairing;
   assign main_done = main_step && !partner && act_ok;
   assign pair_ok = !c.fail && !table_rdata.fail;
-  assign decide_step = cstate == CsPairDecide && pairing && (pair_ok || cpl_in_ready);
-  assign missing_step = cstate == CsPairDecide && !pairing && cpl_in_ready;
-  assign finish_step = cstate == CsPairFinish && (fin_be || cpl_in_ready) && !g1_urgent;
+  assign decide_step = cstate == CsPairDecide && pairing && (pair_ok || cpl_room);
+  assign missing_step = cstate == CsPairDecide && !pairing && cpl_room;
+  assign finish_step = cstate == CsPairFinish && (fin_be || cpl_room) && (p_write || !g1_urgent);
+  assign c_leave = main_done || finish_step;
 
-  assign advance = !c_valid || main_done || finish_step;
+  assign advance = !c_valid || c_leave;
   assign c_tag = alloc_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -530,6 +637,8 @@ module tnv_cmd
       h_tag <= '0;
       partner_done <= 1'b0;
       p_tag <= '0;
+      p_write <= 1'b0;
+      p_wait <= '0;
       x_tag <= '0;
       fin_be <= 1'b0;
       fin_status <= '0;
@@ -537,7 +646,9 @@ module tnv_cmd
       unique case (cstate)
         CsMain: begin
           if (main_read) begin
-            p_tag  <= partner_tag;
+            p_tag <= partner_tag;
+            p_write <= partner_write;
+            p_wait <= partner_w ? wait_hit_vec : '0;
             cstate <= CsPairRead;
           end
           if (main_pair) x_tag <= alloc_tag;
@@ -547,6 +658,7 @@ module tnv_cmd
               h_valid <= 1'b1;
               h_tag   <= alloc_tag;
             end
+            if (wait_convert && partner_h) h_valid <= 1'b0;
           end
         end
         CsPairRead: begin
@@ -575,15 +687,65 @@ module tnv_cmd
     end
   end
 
+  // Waits open for a fused command whose partner slot is being read again,
+  // and close when that partner has been read back
+  logic wait_open;
+  logic [EntW-1:0] wait_open_entry;
+  logic [SlotOffW-1:0] wait_open_off;
+  logic [TagW-1:0] wait_open_tag;
+
+  assign wait_open = main_done && (act == ActWait || wait_convert);
+  always_comb begin
+    if (wait_convert) begin
+      wait_open_entry = c.entry;
+      wait_open_off = c.off;
+      wait_open_tag = partner_tag;
+    end else if (c_first) begin
+      wait_open_entry = query_next_entry;
+      wait_open_off = query_next_off;
+      wait_open_tag = alloc_tag;
+    end else begin
+      wait_open_entry = query_prev_entry;
+      wait_open_off = query_prev_off;
+      wait_open_tag = alloc_tag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_valid <= '0;
+      wait_second <= '0;
+      for (int unsigned w = 0; w < WaitDepth; w++) begin
+        wait_entry[w] <= '0;
+        wait_off[w] <= '0;
+        wait_tag[w] <= '0;
+      end
+    end else begin
+      if (missing_step || decide_step) wait_valid <= wait_valid & ~p_wait;
+      for (int unsigned w = 0; w < WaitDepth; w++) begin
+        if (wait_open && wait_free_vec[w]) begin
+          wait_valid[w] <= 1'b1;
+          wait_entry[w] <= wait_open_entry;
+          wait_off[w] <= wait_open_off;
+          wait_tag[w] <= wait_open_tag;
+          wait_second[w] <= !wait_convert && c_second;
+        end
+      end
+    end
+  end
+
   // Tags, credits and fetch table reports
   assign alloc = main_pair || (main_done && act_tagged);
   assign untagged = main_done && (act == ActCplUntagged || act == ActAer);
-  assign settle_valid = (main_done || finish_step) && c.normal && c.last;
+  assign settle_valid = c_leave && c.normal && c.last;
+  assign start_valid = c_leave && c.normal && c.first;
+  assign fix_valid = c_leave && !c.normal && c.kind != KindRetry;
   assign rewind_start = main_done && act == ActRewind;
   assign link_set = main_done && act == ActLink;
-  assign link_take = partner_l && (missing_step || decide_step);
+  assign link_take = partner_l && (missing_step || decide_step || (main_done && wait_convert));
   assign aer_push = main_done && act == ActAer;
-  assign orphan_ready = cpl_in_ready && !c_cpl && !admin_cpl_valid && !event_cpl_valid;
+  assign orphan_ready = cpl_in_ready && !c_cpl_direct && !late_valid && !admin_cpl_valid
+      && !event_cpl_valid;
 
   // Tag table entry, written when the tag is given
   always_comb begin
@@ -594,15 +756,22 @@ module tnv_cmd
     tagtab.fn = c.fn;
   end
 
-  // Command table port
-  // The partner's word must stay on the read port until it is used
+  // Command table port. The partner's word must stay on the read port until
+  // it is used; a write leaves it there, so a Compare decoded after its Write
+  // is written while the Write's word is still to be sent.
+  logic pair_write_now;
+  logic table_from_rdata;
+  logic table_pair_c;
+
+  assign pair_write_now = cstate == CsPairDecide && decide_step && pair_ok && p_write;
   assign c_port = (main_done && act_writes) || cstate == CsPairRead || cstate == CsPairDecide
-      || (finish_step && fin_be);
+      || (finish_step && fin_be && !p_write);
   assign table_req = c_port || g1_go;
-  assign table_we = (main_done && act_writes) || (finish_step && fin_be);
+  assign table_we = (main_done && act_writes) || (finish_step && fin_be && !p_write)
+      || pair_write_now;
   always_comb begin
-    if (cstate == CsPairRead || cstate == CsPairDecide) table_addr = TagIdxW'(p_tag);
-    else if (finish_step) table_addr = TagIdxW'(x_tag);
+    if (pair_write_now || cstate == CsPairFinish) table_addr = TagIdxW'(x_tag);
+    else if (cstate == CsPairRead || cstate == CsPairDecide) table_addr = TagIdxW'(p_tag);
     else if (c_port) table_addr = TagIdxW'(alloc_tag);
     else table_addr = g1_addr;
     table_wdata.early_fail = c.early_fail;
@@ -615,12 +784,17 @@ module tnv_cmd
     table_wdata.sqe = c.sqe;
   end
 
-  // Back-end commands
+  // Back-end commands. A pair goes out Compare first: the held word first
+  // when it is the Compare, the decoded command first when it is.
+  assign table_from_rdata = (cstate == CsPairDecide && !p_write)
+      || (cstate == CsPairFinish && p_write);
+  assign table_pair_c = (cstate == CsPairDecide && p_write)
+      || (cstate == CsPairFinish && !p_write);
   assign be_push = (main_done && act == ActBe) || (decide_step && pair_ok)
       || (finish_step && fin_be);
   always_comb begin
     be_push_data = '0;
-    if (cstate == CsPairDecide) begin
+    if (table_from_rdata) begin
       be_push_data.tag = p_tag;
       be_push_data.fn = table_rdata.fn;
       be_push_data.xfer = table_rdata.len != '0;
@@ -629,12 +803,12 @@ module tnv_cmd
       be_push_data.xfer_len = table_rdata.len;
       be_push_data.sqe = table_rdata.sqe;
     end else begin
-      be_push_data.tag = (cstate == CsPairFinish) ? x_tag : alloc_tag;
+      be_push_data.tag = table_pair_c ? x_tag : alloc_tag;
       be_push_data.fn = c.fn;
       be_push_data.admin = c.kind == KindAdminFw;
       be_push_data.xfer = (c.kind == KindAdminFw) ? c.dir != DirNone : c.len != '0;
-      be_push_data.linked = cstate == CsPairFinish;
-      be_push_data.link_tag = (cstate == CsPairFinish) ? p_tag : '0;
+      be_push_data.linked = table_pair_c;
+      be_push_data.link_tag = table_pair_c ? p_tag : '0;
       be_push_data.xfer_len = c.len;
       be_push_data.sqe = c.sqe;
     end
@@ -651,10 +825,11 @@ module tnv_cmd
     admin_cmd.dptr1 = c.sqe.dptr1;
   end
 
-  // Completions: the last stage first, then the executor, events and orphans
-
+  // Completions: the last stage first, then the late buffer, the executor,
+  // events and orphans
   assign c_cpl = missing_step || (main_done && act_cpl) || (decide_step && !pair_ok)
       || (finish_step && !fin_be);
+  assign c_cpl_direct = c_cpl && !c_deleting;
   always_comb begin
     c_cpl_data = '0;
     c_cpl_data.has_tag = 1'b1;
@@ -679,12 +854,44 @@ module tnv_cmd
     end
   end
 
-  assign admin_cpl_ready = cpl_in_ready && !c_cpl;
-  assign event_cpl_ready = cpl_in_ready && !c_cpl && !admin_cpl_valid;
-  assign cpl_push = cpl_in_ready && (c_cpl || admin_cpl_valid || event_cpl_valid || orphan_valid);
+  // The slot of the decoded command stands for its partner's too, which is
+  // never later
+  logic late_ready;
+  logic consume_sent;
+
+  assign consume_sent = qop_valid && qop_ready && qop.op == QopConsume;
+  assign late_ready = cpl_in_ready && !c_cpl_direct;
+
+  tnv_cmd_late #(
+      .Depth(8)
+  ) u_late (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(c_cpl && c_deleting),
+      .push_ready(late_in_ready),
+      .push_req(c_cpl_data),
+      .push_entry(c.entry),
+      .push_off(c.off),
+      .push_consumed(query_consumed),
+      .cover_valid(cover_valid),
+      .cover_entry(cover_entry),
+      .cover_upto(cover_upto),
+      .consume_issue(consume_issue),
+      .consume_sent(consume_sent),
+      .out_valid(late_valid),
+      .out_ready(late_ready),
+      .out_req(late_req)
+  );
+
+  assign admin_cpl_ready = cpl_in_ready && !c_cpl_direct && !late_valid;
+  assign event_cpl_ready = cpl_in_ready && !c_cpl_direct && !late_valid && !admin_cpl_valid;
+  assign cpl_push = cpl_in_ready
+      && (c_cpl_direct || late_valid || admin_cpl_valid || event_cpl_valid || orphan_valid);
   always_comb begin
-    if (c_cpl) begin
+    if (c_cpl_direct) begin
       cpl_push_data = c_cpl_data;
+    end else if (late_valid) begin
+      cpl_push_data = late_req;
     end else if (admin_cpl_valid) begin
       cpl_push_data = admin_cpl;
     end else if (event_cpl_valid) begin
@@ -751,7 +958,13 @@ module tnv_cmd
   a_credits_bound :
   assert property (@(posedge clk) disable iff (!rst_n) credits_out <= (TagW + 2)'(Cfg.num_tags));
   a_cpl_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) c_cpl |-> cpl_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) c_cpl_direct |-> cpl_in_ready);
+  a_late_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) c_cpl && c_deleting |-> late_in_ready);
+  a_wait_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wait_hit_vec));
+  a_wait_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_open |-> wait_free);
   a_be_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) be_push |-> be_in_ready);
   a_port_single :

@@ -42,7 +42,8 @@ module tnv_cmd_admin
 
     // Settings kept here
     output tnv_arb_weights_t arb_weights[Cfg.num_fn],
-    output logic [Cfg.num_q-1:0] cq_small
+    output logic [Cfg.num_q-1:0] cq_small,
+    output logic [Cfg.num_q-1:0] sq_deleting
 );
 
   localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
@@ -489,6 +490,7 @@ module tnv_cmd_admin
       park_valid <= '0;
       park_ready <= '0;
       park_reset <= '0;
+      sq_deleting <= '0;
       for (int unsigned j = 0; j < ParkDepth; j++) begin
         park_sq[j]  <= '0;
         park_cmd[j] <= '0;
@@ -513,6 +515,12 @@ module tnv_cmd_admin
         park_cmd[park_slot] <= cur;
       end
       if (park_leave) park_valid[cur_park] <= 1'b0;
+
+      // SQs marked deleting in the queue context
+      if (park_enter && 32'(qop.sq) < Cfg.num_q) sq_deleting[QIdxW'(qop.sq)] <= 1'b1;
+      if (park_leave && 32'(park_sq[cur_park]) < Cfg.num_q) begin
+        sq_deleting[QIdxW'(park_sq[cur_park])] <= 1'b0;
+      end
     end
   end
 

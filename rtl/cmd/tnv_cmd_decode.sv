@@ -18,6 +18,7 @@ module tnv_cmd_decode
     /* verilator lint_on UNUSEDSIGNAL */
     input logic a_normal,
     input logic [EntW-1:0] a_entry,
+    input logic [SlotOffW-1:0] a_off,
     input logic a_first,
     input logic a_last,
     input logic a_retry,
@@ -204,6 +205,7 @@ module tnv_cmd_decode
       b.fn <= ctx.fn;
       b.sq <= ctx.sq;
       b.entry <= a_entry;
+      b.off <= a_off;
       b.normal <= a_normal;
       b.first <= a_first;
       b.last <= a_last;

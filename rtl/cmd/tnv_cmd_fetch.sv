@@ -32,6 +32,7 @@ module tnv_cmd_fetch
     // Classification of the beat being accepted
     output logic beat_normal,
     output logic [EntW-1:0] beat_entry,
+    output logic [OffW-1:0] beat_off,
     output logic beat_first,
     output logic beat_last,
     output logic beat_retry,
@@ -41,6 +42,11 @@ module tnv_cmd_fetch
     // Decode stage reports and queries
     input logic settle_valid,
     input logic [EntW-1:0] settle_entry,
+    input logic start_valid,
+    input logic [EntW-1:0] start_entry,
+    input logic fix_valid,
+    input logic [EntW-1:0] fix_entry,
+    input logic [OffW-1:0] fix_off,
     input logic rewind_start,
     input logic [EntW-1:0] rewind_entry,
     input logic [TagW-1:0] rewind_tag,
@@ -51,11 +57,20 @@ module tnv_cmd_fetch
     input logic [EntW-1:0] link_take_entry,
     input logic [QidW-1:0] query_sq,
     input logic [EntW-1:0] query_entry,
+    input logic [OffW-1:0] query_off,
     output logic query_later,
     output logic [EntW-1:0] query_later_entry,
     output logic query_rewind_busy,
     output logic query_link_valid,
     output logic [TagW-1:0] query_link_tag,
+    output logic query_next_bad,
+    output logic query_next_done,
+    output logic [EntW-1:0] query_next_entry,
+    output logic [OffW-1:0] query_next_off,
+    output logic query_prev_bad,
+    output logic [EntW-1:0] query_prev_entry,
+    output logic [OffW-1:0] query_prev_off,
+    output logic query_consumed,
 
     // Fused Compare dropped after a REWIND, or left without any partner
     output logic drop_valid,
@@ -72,6 +87,10 @@ module tnv_cmd_fetch
     output logic consume_valid,
     input logic consume_ready,
     output tnv_qop_t consume_qop,
+    output logic consume_load,
+    output logic [EntW-1:0] consume_load_entry,
+    output logic [OffW:0] consume_load_upto,
+    output logic consume_issue,
     output logic rewind_valid,
     input logic rewind_ready,
     output tnv_qop_t rewind_qop,
@@ -124,6 +143,8 @@ module tnv_cmd_fetch
   logic [NumEnt-1:0] ent_first;
   logic [NumEnt-1:0] ent_has_next;
   logic [EntW-1:0] ent_next[NumEnt];
+  logic [EntW-1:0] ent_prev[NumEnt];
+  logic [NumEnt-1:0] ent_started;
 
   logic [EntW-1:0] rx_ptr;
   logic rx_valid;
@@ -204,6 +225,7 @@ module tnv_cmd_fetch
 
   assign beat_normal = rx_match;
   assign beat_entry = rx_match ? rx_ptr : pend_head.entry;
+  assign beat_off = rx_match ? rx_off : pend_head.off;
   assign beat_first = rx_match && rx_off == '0;
   assign beat_last = rx_match && CntW'(rx_off) == ent_count[rx_ptr] - 1'b1;
   assign beat_retry = beat_err && (rx_match || !ent_tried[pend_head.entry][pend_head.off]);
@@ -217,6 +239,39 @@ module tnv_cmd_fetch
   assign query_later = ent_has_next[query_entry];
   assign query_later_entry = ent_next[query_entry];
 
+  // Neighbour slots of the decoded SQE, for fused partners around a refetch.
+  // The next slot is done when its SQE has been decoded already.
+  logic query_is_last;
+
+  assign query_is_last = CntW'(query_off) == ent_count[query_entry] - 1'b1;
+  always_comb begin
+    if (!query_is_last) begin
+      query_next_entry = query_entry;
+      query_next_off = query_off + 1'b1;
+      query_next_done = 1'b1;
+      query_next_bad = ent_bad[query_entry][query_off+1'b1];
+    end else begin
+      query_next_entry = ent_next[query_entry];
+      query_next_off = '0;
+      query_next_done = ent_has_next[query_entry] && ent_started[ent_next[query_entry]];
+      query_next_bad = ent_has_next[query_entry] && ent_bad[ent_next[query_entry]][0];
+    end
+    if (query_off != '0) begin
+      query_prev_entry = query_entry;
+      query_prev_off = query_off - 1'b1;
+      query_prev_bad = ent_bad[query_entry][query_off-1'b1];
+    end else begin
+      query_prev_entry = ent_prev[query_entry];
+      query_prev_off = OffW'(ent_count[ent_prev[query_entry]] - 1'b1);
+      query_prev_bad = !ent_first[query_entry]
+          && ent_bad[ent_prev[query_entry]][OffW'(ent_count[ent_prev[query_entry]] - 1'b1)];
+    end
+  end
+
+  assign query_consumed = !ent_valid[query_entry] || ent_sq[query_entry] != query_sq
+      || CntW'(query_off) < ent_consumed[query_entry];
+
+  // Any REWIND of the SQ still without its result
   always_comb begin
     query_rewind_busy = 1'b0;
     for (int unsigned j = 0; j < NumEnt; j++) begin
@@ -418,6 +473,10 @@ module tnv_cmd_fetch
   assign close = cons_any && ent_bad[cons_entry] == '0;
   assign entry_free = close;
   assign part = cons_any && ent_bad[cons_entry] != '0;
+  assign consume_load = close || part;
+  assign consume_issue = (close && close_count != '0) || part;
+  assign consume_load_entry = cons_entry;
+  assign consume_load_upto = close ? CntW'(SlotsW) : first_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -425,7 +484,7 @@ module tnv_cmd_fetch
       consume_qop <= '0;
       rr_mask <= '0;
     end else begin
-      if ((close && close_count != '0) || part) begin
+      if (consume_issue) begin
         consume_valid <= 1'b1;
         consume_qop <= '0;
         consume_qop.op <= QopConsume;
@@ -445,6 +504,7 @@ module tnv_cmd_fetch
       rx_off <= '0;
       ent_first <= '0;
       ent_has_next <= '0;
+      ent_started <= '0;
       ent_valid <= '0;
       ent_received <= '0;
       ent_settled <= '0;
@@ -468,6 +528,7 @@ module tnv_cmd_fetch
         ent_rw_tag[j] <= '0;
         ent_link_tag[j] <= '0;
         ent_next[j] <= '0;
+        ent_prev[j] <= '0;
       end
     end else begin
       // Open at the lowest free entry, chained behind the SQ's youngest
@@ -493,10 +554,13 @@ module tnv_cmd_fetch
         rw_issued[free_entry] <= 1'b0;
         ent_has_next[free_entry] <= 1'b0;
         ent_first[free_entry] <= open_link == '0;
+        ent_started[free_entry] <= 1'b0;
+        ent_prev[free_entry] <= '0;
         for (int unsigned j = 0; j < NumEnt; j++) begin
           if (open_link[j]) begin
             ent_has_next[j] <= 1'b1;
             ent_next[j] <= free_entry;
+            ent_prev[free_entry] <= EntW'(j);
           end
         end
       end
@@ -515,20 +579,19 @@ module tnv_cmd_fetch
         end
       end
 
-      // Refetched beats
-      if (beat_take && !rx_match) begin
-        if (beat_retry) begin
-          ent_need[pend_head.entry][pend_head.off]  <= 1'b1;
-          ent_tried[pend_head.entry][pend_head.off] <= 1'b1;
-        end else begin
-          ent_bad[pend_head.entry][pend_head.off] <= 1'b0;
-        end
+      // Refetched beats. The slot stays bad until its SQE has been decoded, so
+      // that the entry cannot close under a fused Compare still being decided.
+      if (beat_take && !rx_match && beat_retry) begin
+        ent_need[pend_head.entry][pend_head.off]  <= 1'b1;
+        ent_tried[pend_head.entry][pend_head.off] <= 1'b1;
       end
+      if (fix_valid) ent_bad[fix_entry][fix_off] <= 1'b0;
 
       if (refetch_load) ent_need[pick_entry][pick_off] <= 1'b0;
 
       // Decode stage reports
       if (settle_valid) ent_settled[settle_entry] <= 1'b1;
+      if (start_valid) ent_started[start_entry] <= 1'b1;
       if (rewind_start) begin
         ent_rw[rewind_entry] <= RwPending;
         ent_rw_tag[rewind_entry] <= rewind_tag;

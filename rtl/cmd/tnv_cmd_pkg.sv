@@ -3,8 +3,9 @@ package tnv_cmd_pkg;
 
   import tnv_pkg::*;
 
-  // Both builds keep 32 fetch reads in flight
+  // Both builds keep 32 fetch reads in flight of up to 8 SQEs
   localparam int unsigned EntW = 5;
+  localparam int unsigned SlotOffW = 3;
 
   typedef enum logic [2:0] {
     KindIo,
@@ -21,6 +22,7 @@ package tnv_cmd_pkg;
     logic [FnW-1:0] fn;
     logic [QidW-1:0] sq;
     logic [EntW-1:0] entry;
+    logic [SlotOffW-1:0] off;
     logic normal;
     logic first;
     logic last;

@@ -116,6 +116,8 @@ module tb_cmd;
   tnv_tagtab_t tagtab_seen[$];
   int credits = 0;
   int fetched = 0;
+  int consumes_seen = 0;
+  int consumes_at_cpl[$];
 
   tnv_xfer_t xfer_seen[$];
   tnv_fetch_req_t refetch_seen[$];
@@ -133,7 +135,11 @@ module tb_cmd;
       if (xfer_valid && xfer_ready) xfer_seen.push_back(xfer);
       if (refetch_valid && refetch_ready) refetch_seen.push_back(refetch_req);
       if (be_cmd_valid && be_cmd_ready) be_seen.push_back(be_cmd);
-      if (cpl_valid && cpl_ready) cpl_seen.push_back(cpl_req);
+      if (cpl_valid && cpl_ready) begin
+        cpl_seen.push_back(cpl_req);
+        consumes_at_cpl.push_back(consumes_seen);
+      end
+      if (qop_valid && qop_ready && qop.op == QopConsume) consumes_seen++;
       if (event_ack_valid) ack_seen.push_back(event_ack_dw0);
       if (qop_valid && qop_ready) qop_seen.push_back(qop);
       if (qop_valid && qop_ready && !(qop.op inside {QopConsume, QopRewind}))
@@ -271,6 +277,33 @@ module tb_cmd;
     be_seen.delete();
     cpl_seen.delete();
   endtask
+
+  task automatic expect_pair(input string name, input logic [15:0] cid_first,
+                             input logic [15:0] cid_second);
+    check(be_seen.size() == 2 && cpl_seen.size() == 0, $sformatf(
+          "%s: %0d commands and %0d completions", name, be_seen.size(), cpl_seen.size()));
+    if (be_seen.size() == 2) begin
+      check(
+          be_seen[0].sqe.cid == cid_first && be_seen[1].sqe.cid == cid_second
+            && be_seen[0].sqe.opc == OpcCompare && be_seen[1].sqe.opc == OpcWrite,
+          $sformatf("%s: Compare first", name));
+      check(
+          be_seen[0].linked && be_seen[1].linked && be_seen[0].link_tag == be_seen[1].tag
+            && be_seen[1].link_tag == be_seen[0].tag,
+          $sformatf("%s: links", name));
+    end
+    be_seen.delete();
+    cpl_seen.delete();
+  endtask
+
+  function automatic int consumed_of(input int sq);
+    int n;
+    n = 0;
+    foreach (qop_seen[i]) begin
+      if (qop_seen[i].op == QopConsume && qop_seen[i].sq == QidW'(sq)) n += int'(qop_seen[i].value);
+    end
+    return n;
+  endfunction
 
   task automatic free_all_tags();
     foreach (tagtab_seen[i]) begin
@@ -622,6 +655,134 @@ module tb_cmd;
     qop_seen.delete();
     refetch_seen.delete();
 
+    // Fused pairs whose reads failed are paired once the refetch is back
+    sqe = io_sqe(OpcCompare, 16'hA1, 32'd1, 64'd30, 16'd0);
+    sqe.fuse = FuseFirst;
+    second = io_sqe(OpcWrite, 16'hA2, 32'd1, 64'd30, 16'd0);
+    second.fuse = FuseSecond;
+    qop_seen.delete();
+    refetch_seen.delete();
+    fetch_result(1, slot, 2, 3);
+    send_sqe(1, slot, sqe);
+    send_beat(1, slot + 1, second, 1'b1);
+    idle(8);
+    check(refetch_seen.size() == 1 && refetch_seen[0].slot == QptrW'(slot + 1),
+          "refetched Write: request");
+    check(be_seen.size() == 0 && cpl_seen.size() == 0, "refetched Write: Compare held");
+    send_sqe(1, slot + 1, second);
+    idle(12);
+    expect_pair("refetched Write", 16'hA1, 16'hA2);
+    check(consumed_of(1) == 2, "refetched Write: both slots consumed");
+    slot += 2;
+    qop_seen.delete();
+    refetch_seen.delete();
+
+    sqe.cid = 16'hA3;
+    second.cid = 16'hA4;
+    fetch_result(1, slot, 2, 3);
+    send_beat(1, slot, sqe, 1'b1);
+    send_sqe(1, slot + 1, second);
+    idle(8);
+    check(be_seen.size() == 0 && cpl_seen.size() == 0, "refetched Compare: Write held");
+    send_sqe(1, slot, sqe);
+    idle(12);
+    expect_pair("refetched Compare", 16'hA3, 16'hA4);
+    check(consumed_of(1) == 2, "refetched Compare: both slots consumed");
+    slot += 2;
+    qop_seen.delete();
+    refetch_seen.delete();
+
+    sqe.cid = 16'hA5;
+    second.cid = 16'hA6;
+    fetch_result(1, slot, 2, 3);
+    send_beat(1, slot, sqe, 1'b1);
+    send_beat(1, slot + 1, second, 1'b1);
+    idle(8);
+    check(refetch_seen.size() == 2, "both refetched: two requests");
+    send_beat(1, slot, sqe, 1'b1);
+    send_sqe(1, slot + 1, second);
+    idle(8);
+    check(be_seen.size() == 0 && cpl_seen.size() == 0, "both refetched: Write waits");
+    send_sqe(1, slot, sqe);
+    idle(12);
+    expect_pair("both refetched", 16'hA5, 16'hA6);
+    check(consumed_of(1) == 2, "both refetched: both slots consumed");
+    slot += 2;
+    qop_seen.delete();
+    refetch_seen.delete();
+
+    // Across two fetches: the Write of the later one fails, then the Compare of the earlier
+    sqe.cid = 16'hA7;
+    second.cid = 16'hA8;
+    fetch_result(1, slot, 1, 3);
+    fetch_result(1, slot + 1, 1, 2);
+    send_sqe(1, slot, sqe);
+    send_beat(1, slot + 1, second, 1'b1);
+    idle(8);
+    send_sqe(1, slot + 1, second);
+    idle(12);
+    expect_pair("linked Write refetched", 16'hA7, 16'hA8);
+    slot += 2;
+    sqe.cid = 16'hA9;
+    second.cid = 16'hAA;
+    fetch_result(1, slot, 1, 3);
+    fetch_result(1, slot + 1, 1, 2);
+    send_beat(1, slot, sqe, 1'b1);
+    send_sqe(1, slot + 1, second);
+    idle(8);
+    send_sqe(1, slot, sqe);
+    idle(12);
+    expect_pair("linked Compare refetched", 16'hA9, 16'hAA);
+    check(consumed_of(1) == 4, "linked refetches: all slots consumed");
+    slot += 2;
+    qop_seen.delete();
+    refetch_seen.delete();
+
+    // A refetched partner that is no Write leaves the Compare with Missing Fused
+    sqe.cid = 16'hAB;
+    fetch_result(1, slot, 2, 3);
+    send_sqe(1, slot, sqe);
+    send_beat(1, slot + 1, io_sqe(OpcRead, 16'hAC, 32'd1, 64'd0, 16'd0), 1'b1);
+    idle(8);
+    send_sqe(1, slot + 1, io_sqe(OpcRead, 16'hAC, 32'd1, 64'd0, 16'd0));
+    idle(12);
+    check(
+        cpl_seen.size() == 1 && cpl_seen[0].status.sc == ScAbortMissingFused
+          && be_seen.size() == 1 && be_seen[0].sqe.cid == 16'hAC,
+        "refetched non-Write: Compare alone");
+    be_seen.delete();
+    cpl_seen.delete();
+    slot += 2;
+    qop_seen.delete();
+    refetch_seen.delete();
+    free_all_tags();
+
+    // Nothing of an SQ is taken while its REWIND is out, refetched SQEs included
+    fetch_result(1, slot, 1, 5);
+    send_beat(1, slot, io_sqe(OpcRead, 16'hB1, 32'd1, 64'd0, 16'd0), 1'b1);
+    sqe.cid = 16'hB2;
+    fetch_result(1, slot + 1, 1, 4);
+    send_sqe(1, slot + 1, sqe);
+    idle(8);
+    check(qop_seen.size() == 1 && qop_seen[0].op == QopRewind, "rewind hold: REWIND requested");
+    send_sqe(1, slot, io_sqe(OpcRead, 16'hB1, 32'd1, 64'd0, 16'd0));
+    idle(10);
+    check(be_seen.size() == 0, "rewind hold: refetched SQE taken while the REWIND is out");
+    if (qop_seen.size() == 1) qres_pulse(QopRewind, QerrNone, 1, qop_seen[0].tag);
+    idle(10);
+    check(be_seen.size() == 1 && be_seen[0].sqe.cid == 16'hB1, "rewind hold: taken after the result");
+    check(consumed_of(1) == 1, "rewind hold: only the refetched slot consumed");
+    if (tagtab_seen.size() > 0) begin
+      foreach (tagtab_seen[i]) begin
+        if (tagtab_seen[i].cid == 16'hB2) tagtab_seen.delete(i);
+      end
+    end
+    be_seen.delete();
+    slot += 2;
+    qop_seen.delete();
+    refetch_seen.delete();
+    free_all_tags();
+
     // An SQ whose refetch does not come back holds up only its own CONSUMEs, even past the 32
     // table entries
     fetch_result(3, 0, 1, 4);
@@ -703,6 +864,50 @@ module tb_cmd;
     idle(6);
     ctl_seen.delete();
     expect_cpl("delete cq: SQ attached", SctCmdSpecific, ScInvalidQueueDeletion);
+
+    // A deleting SQ's completion waits until the CONSUME of its slot has left
+    run_admin(admin_sqe(OpcDeleteIoSq, 16'h59, {16'd0, 16'd1}, 32'h0), 8);
+    check(ctl_seen.size() == 1 && ctl_seen[0].op == QopDeleteSq, "deleting: DELETE_SQ");
+    if (ctl_seen.size() == 1) qres_pulse(QopDeleteSq, QerrInUse, 1, ctl_seen[0].tag);
+    idle(6);
+    check(cpl_seen.size() == 0, "deleting: Delete parked");
+    ctl_seen.delete();
+    qop_seen.delete();
+    @(negedge clk);
+    qop_ready = 1'b0;
+    fetch_result(1, slot, 1, 0);
+    send_sqe(1, slot, io_sqe(8'h7F, 16'h5A, 32'd1, 64'd0, 16'd0));
+    slot++;
+    idle(10);
+    check(cpl_seen.size() == 0, "deleting: completed before its CONSUME left");
+    @(negedge clk);
+    qop_ready = 1'b1;
+    idle(10);
+    check(cpl_seen.size() == 1 && cpl_seen[0].status.sc == ScInvalidOpcode,
+          "deleting: completed after its CONSUME");
+    if (cpl_seen.size() == 1) begin
+      check(consumes_at_cpl[consumes_at_cpl.size()-1] == consumes_seen && consumed_of(1) == 1,
+            "deleting: CONSUME ahead of the completion");
+    end
+    cpl_seen.delete();
+    qop_seen.delete();
+    @(negedge clk);
+    qres_valid = 1'b1;
+    qres = '0;
+    qres.src = QsrcCpl;
+    qres.op = QopPost;
+    qres.sq = QidW'(1);
+    qres.count = '0;
+    @(negedge clk);
+    qres_valid = 1'b0;
+    idle(6);
+    check(ctl_seen.size() == 1 && ctl_seen[0].op == QopDeleteSq, "deleting: DELETE_SQ again");
+    if (ctl_seen.size() == 1) qres_pulse(QopDeleteSq, QerrNone, 1, ctl_seen[0].tag);
+    idle(6);
+    check(cpl_seen.size() == 1 && cpl_seen[0].status == '0 && cpl_seen[0].cid == 16'h0,
+          "deleting: Delete completes");
+    cpl_seen.delete();
+    ctl_seen.delete();
 
     // Admin: features
     run_admin(admin_sqe(OpcGetFeatures, 16'h61, {21'h0, 3'd0, FidNumQueues}, 32'h0), 8);
