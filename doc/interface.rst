@@ -949,9 +949,10 @@ and ``r_ready`` is always high. The host model may return them as it
 likes.
 
 Every 64-byte line a read touches overlaps the bytes the command or queue
-describes: the SQ slots being fetched, the PRP list entries the transfer
-needs, or the data bytes of the transfer. A walk never reads list entries
-past the last one the transfer needs.
+describes: the SQ slots being fetched, the PRP list entries or SGL
+descriptors the transfer needs, or the data and metadata bytes of the
+transfer. A walk never reads PRP list entries past the last one the transfer
+needs, and never reads SGL descriptors outside the segment it walks.
 
 SQE fetch reads are 64 bytes times 1 to 8 SQEs from the SQ base plus 64 times
 the first slot. A fetch read never crosses the end of the queue and never
@@ -1243,16 +1244,100 @@ order of the two CQEs is free.
 SGL data pointers
 ~~~~~~~~~~~~~~~~~
 
-SGL walks are not yet built, and until they are, tests send no command with
-PSDT 01b or 10b. The rules they will meet are these. A walk handles data
-block, bit bucket (reads only), segment and last segment descriptors, as the
-NVM Express Base Specification, Revision 2.0, section Scatter Gather List
-describes. A command may use at most 64 segments and 256 descriptors in all,
-zero-length data blocks included. The 65th segment or the 257th descriptor
-ends the walk with Invalid Number of SGL Descriptors, which is how a segment
-that points to itself ends. One function holds at most 8 of the 16 walks, and
-at most 4 walks may be chasing segments with no data segment ready. A mover
-whose next segment is not ready parks that command and serves another.
+PSDT 01b and 10b select an SGL for the data, as the NVM Express Base
+Specification, Revision 2.0, section Scatter Gather List describes. SGL1 is
+the SQE's DPTR: address in PRP1, length in PRP2 bits 31:0 and the descriptor
+identifier in PRP2 bits 63:56. The block reports SGL support with dword
+alignment and granularity for data blocks, bit buckets, and no SGL longer
+than the data. Admin commands move their data with PRP1 and PRP2 whatever
+PSDT holds.
+
+A walk takes the descriptors in order and sends each data block's bytes to
+the next bytes of the transfer. The descriptors it handles are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - descriptor
+     - type
+     - use
+   * - Data Block
+     - 0h
+     - the next ``length`` bytes of the transfer at ``address``. Zero length
+       is allowed and moves nothing.
+   * - Bit Bucket
+     - 1h
+     - Read only. The next ``length`` bytes of the transfer are read from
+       the buffer and discarded, and no host byte is written for them.
+   * - Segment
+     - 2h
+     - the next segment: ``length`` / 16 descriptors at ``address``
+   * - Last Segment
+     - 3h
+     - as Segment, and the segment it names is the last one
+
+The descriptor subtype must be 0h (Address). A segment's address must be
+16-byte aligned and its length a nonzero multiple of 16. A Segment or Last
+Segment descriptor must be the last descriptor of the segment that holds it
+(SGL1 counts as a segment of one), and the last descriptor of a segment named
+by a Segment descriptor must be a Segment or Last Segment descriptor. SGL1
+and the last descriptor of a last segment are the SGL's final descriptor.
+
+The transfer is complete when a data block or bit bucket brings the byte
+count to the data length, and that descriptor must be the final one. The
+walk checks each descriptor in this order, and the first rule that fails
+ends the transfer with TRANSFER_DONE carrying the status below (SCT 0, DNR
+1). Bytes of earlier descriptors may already have been moved, but the failing
+descriptor moves nothing.
+
+1. Invalid Number of SGL Descriptors (0Eh): the descriptor is the command's
+   257th, counting SGL1 and zero-length data blocks.
+2. SGL Offset Invalid (16h): subtype 1h (Offset) on any type.
+3. SGL Descriptor Type Invalid (11h): a type other than 0h to 3h, another
+   nonzero subtype, or a bit bucket in a command that moves data from the
+   host (Write, Compare, Dataset Management) or in the metadata SGL.
+4. Invalid SGL Segment Descriptor (0Dh): a Segment or Last Segment descriptor
+   that is not the last of its segment, or is in a last segment, or whose
+   length or address breaks the rule above. Also a data block or bit bucket
+   that is the last descriptor of a segment named by a Segment descriptor.
+5. Invalid Number of SGL Descriptors (0Eh): a Segment or Last Segment
+   descriptor that would fetch the command's 65th segment. A segment that
+   points to itself ends this way.
+6. SGL Data Block Granularity Invalid (1Eh): a data block whose address or
+   length is not a multiple of 4.
+7. Data SGL Length Invalid (0Fh): a data block or bit bucket that goes past
+   the data length, or reaches it without being the final descriptor, or a
+   final descriptor that leaves the data short.
+
+A host error response on a descriptor read ends the transfer with Data
+Transfer Error. A walk reads only descriptors inside the segment being
+walked and stops reading once it has ended. A walk that has found its error
+sends nothing more for the command, and Compare and fused pairs walk their
+SGLs like any other command.
+
+Separate metadata (a namespace with metadata that is not extended) is walked
+after the data. With PSDT 00b or 01b, MPTR is the address of ``meta_len``
+contiguous bytes and must be dword aligned. With PSDT 10b, MPTR is the
+16-byte aligned address of one SGL descriptor, a data block, a Segment or a
+Last Segment, and the metadata SGL is walked by the rules above with these
+changes: its descriptors count towards the same limits, its length error is
+Metadata SGL Length Invalid (10h), and a bad MPTR alignment gives Invalid
+Field in Command for PSDT 00b and 01b and Invalid SGL Segment Descriptor for
+PSDT 10b. The metadata bytes go to the buffer's metadata region (see `Data
+buffer`_).
+
+A function holds at most ``fn_walks`` of the ``num_walks`` walks (16 in the
+client build, 8 in the enterprise build), and at most ``chase_walks`` (4)
+walks may be chasing segments with no data segment ready. Others wait before
+reading their next segment. A mover whose next segment is not ready parks
+that command and serves another.
+
+For example, a 4 KiB Read with SGL1 a Last Segment descriptor of 48 bytes
+naming a 1 KiB data block, a 1 KiB bit bucket and a 2 KiB data block reads
+those 48 bytes in one piece and writes 1 KiB and 2 KiB of host memory. The
+same SGL on a Write ends with SGL Descriptor Type Invalid after the first
+1 KiB has moved.
 
 Admin commands
 --------------
