@@ -198,10 +198,27 @@ and admin data in. ``h2b_xfer`` and ``b2h_xfer`` carry the transfer record of
 the walk that owns the segment shown, valid with it. Once the first segment of
 a walk is taken, the channel shows only that walk's segments until its last.
 A segment gives ``addr`` and ``len`` in bytes. ``bucket`` marks an SGL bit
-bucket: the bytes are skipped on the host side. ``meta`` marks a separate
-metadata segment. A walk error is shown as a last segment with ``err`` set,
-``len`` zero and the status in ``status``. The lengths of a walk's data
-segments add up to ``len`` of its transfer.
+bucket, which comes only on the buffer-to-host channel: its buffer bytes are
+read and dropped, and nothing is written to the host. ``meta`` marks a
+separate metadata segment. A walk error is shown as a last segment with
+``err`` set, ``len`` zero and the status in ``status``.
+
+The data segments of a walk come first and their lengths add up to ``len`` of
+the transfer. When ``meta_len`` is not zero and the namespace is not
+extended, the metadata segments follow, with ``meta`` set, adding up to
+``meta_len``, and the last of them is the walk's last segment. A PRP segment
+never crosses a 4 KiB page, while an SGL data block may. An SGL walk shows no
+segment for a zero-length data block unless it ends the walk, in which case
+the last segment has ``len`` zero.
+
+A walk takes a walk context when ``tnv_cmd`` hands it the transfer and frees
+it once its last segment is taken and its descriptor reads have returned.
+At most ``Cfg.fn_walks`` contexts hold walks of one function. An SGL walk
+that follows a Segment or Last Segment descriptor is chasing until it next
+shows a data segment, and a chasing walk issues its descriptor reads only
+while it holds one of ``Cfg.chase_walks`` chase tokens. Descriptor reads
+(``drd_req``) carry the walk and its first beat slot in ``ctx``, ask for
+whole 8-byte entries, and never cross a 4 KiB page.
 
 ``tnv_dma`` reports the end of each transfer to ``tnv_be`` as ``tnv_xdone_t``
 once the walk and mover have released the tag and every host and buffer

@@ -19,6 +19,8 @@ rtl/cmd/tnv_cmd.sv
 rtl/be/tnv_be_queue.sv
 rtl/be/tnv_be_fused.sv
 rtl/be/tnv_be.sv
+rtl/dptr/tnv_dptr_pkg.sv
+rtl/dptr/tnv_dptr_step.sv
 rtl/dptr/tnv_dptr_chan.sv
 rtl/dptr/tnv_dptr.sv
 rtl/dma/tnv_dma_pkg.sv

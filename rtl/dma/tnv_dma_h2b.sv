@@ -1,9 +1,8 @@
 // Host-to-buffer mover.
 // Segments are taken as soon as the read engine accepts their host reads, so
 // reads run well ahead of the data. An order queue then feeds the aligner from
-// the reorder buffer, from a zero source for bit buckets, or with a bare flush
-// for a walk error. A transfer is reported once the buffer port has every write
-// response of it.
+// the reorder buffer, or with a bare flush for a walk error. A transfer is
+// reported once the buffer port has every write response of it.
 module tnv_dma_h2b
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -42,15 +41,13 @@ module tnv_dma_h2b
   localparam int unsigned OrderDepth = 8;
   localparam int unsigned PendDepth = 4;
 
-  typedef enum logic [1:0] {
-    FromHost  = 2'd0,
-    FromZero  = 2'd1,
-    FlushOnly = 2'd2
+  typedef enum logic {
+    FromHost  = 1'b0,
+    FlushOnly = 1'b1
   } source_e;
 
   typedef struct packed {
     source_e source;
-    logic [LenW-1:0] len;
     logic start;
     logic finish;
     logic [TagW-1:0] tag;
@@ -68,7 +65,7 @@ module tnv_dma_h2b
   logic skip;
   logic take_seg;
 
-  assign host_read = !seg.bucket && !seg.err && !seg.meta && (seg.len != '0);
+  assign host_read = !seg.err && !seg.meta && (seg.len != '0);
   assign skip = seg.meta && !seg.last;
   assign take_seg = seg_valid && (order_ready || skip) && (!host_read || rd_req_ready) &&
       (!seg.first || breq_ready);
@@ -84,14 +81,11 @@ module tnv_dma_h2b
 
   // Separate metadata is not carried yet, so its segments move no bytes
   always_comb begin
-    order_in.len = seg.len;
     order_in.start = seg.first;
     order_in.finish = seg.last;
     order_in.tag = seg.tag;
     order_in.status = seg.err ? seg.status : '0;
-    if (host_read) order_in.source = FromHost;
-    else if (seg.bucket && !seg.err && (seg.len != '0)) order_in.source = FromZero;
-    else order_in.source = FlushOnly;
+    order_in.source = host_read ? FromHost : FlushOnly;
   end
 
   tnv_fifo #(
@@ -111,21 +105,11 @@ module tnv_dma_h2b
   );
 
   // Aligner input
-  logic [LenW-1:0] zero_done;
-  logic [LenW-1:0] zero_left;
-  logic zero_first;
-  logic [6:0] zero_count;
-  logic zero_last;
   logic al_valid;
   logic al_ready;
   dma_hbeat_t al_beat;
   logic al_take;
   logic pend_ready;
-
-  assign zero_left  = order_head.len - zero_done;
-  assign zero_count = (zero_left < LenW'(64)) ? 7'(zero_left) : 7'd64;
-  assign zero_last  = (zero_left <= LenW'(64));
-  assign zero_first = (zero_done == '0);
 
   always_comb begin
     al_valid  = 1'b0;
@@ -144,13 +128,6 @@ module tnv_dma_h2b
           rob_ready = al_ready && pend_ready;
           order_pop = al_take && rob_beat.last;
         end
-        FromZero: begin
-          al_valid = 1'b1;
-          al_beat.byte_count = zero_count;
-          al_beat.start = order_head.start && zero_first;
-          al_beat.flush = order_head.finish && zero_last;
-          order_pop = al_take && zero_last;
-        end
         default: begin
           al_valid = 1'b1;
           al_beat.start = order_head.start;
@@ -161,14 +138,6 @@ module tnv_dma_h2b
     end
   end
   assign al_take = al_valid && al_ready && pend_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zero_done <= '0;
-    end else if (al_take && order_head.source == FromZero) begin
-      zero_done <= zero_last ? '0 : zero_done + LenW'(64);
-    end
-  end
 
   // First error of the transfer, in stream order
   tnv_status_t status_q;
@@ -251,6 +220,8 @@ module tnv_dma_h2b
   assign idle = (order_count == '0) && (pend_count == '0) && !pi_valid;
 
 `ifndef SYNTHESIS
+  a_no_bucket :
+  assert property (@(posedge clk) disable iff (!rst_n) seg_valid |-> !seg.bucket);
   a_seg_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       seg_valid && !seg_ready |=> seg_valid && $stable(

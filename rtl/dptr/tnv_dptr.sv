@@ -1,11 +1,12 @@
 // Data pointer walks. Each granted transfer takes one of the walk contexts,
-// which turns PRP1, PRP2 and the PRP list into one host segment per memory
-// page, in transfer order. A walk reads its list through the host read engine
-// into four beat slots of its own and refills while two are free. One shared
-// two-stage step engine advances one walk a cycle, and two channel stages hand
-// the segments to the movers, one walk at a time per channel.
+// which turns its PRPs or SGL, and then any separate metadata pointer, into
+// host segments in transfer order. A walk reads its PRP list or SGL segments
+// through the host read engine into four beat slots of its own and refills
+// while two are free. One shared two-stage step engine advances one walk a
+// cycle, and two channel stages hand the segments to the movers.
 module tnv_dptr
   import tnv_pkg::*;
+  import tnv_dptr_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT
 ) (
@@ -33,37 +34,13 @@ module tnv_dptr
   localparam int unsigned NumWalks = Cfg.num_walks;
   localparam int unsigned NumFn = Cfg.num_fn;
   localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
-  localparam int unsigned WalksPerFn = 8;
+  localparam int unsigned WalksPerFn = Cfg.fn_walks;
+  localparam int unsigned ChaseWalks = Cfg.chase_walks;
   localparam int unsigned FnCountW = $clog2(WalksPerFn + 1);
   localparam int unsigned Slots = 4;
   localparam int unsigned SlotW = 2;
   localparam int unsigned SlotCountW = 3;
-  localparam int unsigned EntryBits = 64;
-  localparam int unsigned EntryW = 3;
-  localparam int unsigned PageW = 12;
-  localparam int unsigned PageBytes = 1 << PageW;
-  localparam int unsigned PageEntries = PageBytes / 8;
-  localparam int unsigned ListW = 10;
-  localparam int unsigned PagesW = LenW - PageW;
   localparam int unsigned RamDepth = NumWalks * Slots;
-
-  typedef enum logic [2:0] {
-    WalkFirst = 3'd0,
-    WalkSecond = 3'd1,
-    WalkList = 3'd2,
-    WalkError = 3'd3,
-    WalkEnd = 3'd4
-  } walk_state_e;
-
-  // Offset and field errors are final, a failed descriptor read may be retried
-  function automatic tnv_status_t generic_status(input logic [7:0] sc);
-    tnv_status_t s;
-    s = '0;
-    s.sct = SctGeneric;
-    s.sc = sc;
-    s.dnr = (sc != ScDataXferError);
-    return s;
-  endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */  // the client build has one function and ignores fn
   function automatic logic [FnIdxW-1:0] fn_index(input logic [FnW-1:0] fn);
@@ -73,12 +50,10 @@ module tnv_dptr
 
   // Walk contexts
   logic [NumWalks-1:0] active_q;
-  walk_state_e state_q[NumWalks];
+  walk_ctx_t ctx_q[NumWalks];
   tnv_xfer_t xfer_q[NumWalks];
-  tnv_status_t error_q[NumWalks];
-  logic [LenW-1:0] remaining_q[NumWalks];
-  logic [PagesW-1:0] entries_left_q[NumWalks];
-  logic [ListW-1:0] page_left_q[NumWalks];
+  logic [NumWalks-1:0] chase_q;
+  logic [NumWalks-1:0] token_q;
   logic [HaddrW-1:3] fetch_addr_q[NumWalks];
   logic [ListW-1:0] fetch_left_q[NumWalks];
   logic [SlotW-1:0] head_q[NumWalks];
@@ -156,8 +131,7 @@ module tnv_dptr
   logic [ListW-1:0] start_list_entries;
   logic start_uses_list;
   logic start_list_bad;
-  walk_state_e start_state;
-  tnv_status_t start_error;
+  walk_ctx_t start_ctx;
 
   assign start_offset = start_xfer_q.dptr1[PageW-1:0];
   assign {start_span_pages, unused_span_offset} = start_xfer_q.len + LenW'(start_offset) - 1'b1;
@@ -169,14 +143,21 @@ module tnv_dptr
       ListW'(start_entries);
 
   always_comb begin
-    start_state = WalkFirst;
-    start_error = '0;
-    if (start_xfer_q.psdt != 2'b00) begin
-      start_state = WalkError;
-      start_error = generic_status(ScInvalidField);
+    start_ctx = '0;
+    start_ctx.state = WalkFirst;
+    start_ctx.remaining = start_xfer_q.len;
+    start_ctx.entries_left = start_entries;
+    start_ctx.page_left = start_list_entries;
+    start_ctx.seg_kind = SegSingle;
+    if (start_xfer_q.psdt == 2'b11) begin
+      start_ctx.state = WalkError;
+      start_ctx.error = generic_status(ScInvalidField);
+    end else if (start_xfer_q.psdt != 2'b00) begin
+      start_ctx.state = WalkSgl1;
+      start_ctx.page_left = ListW'(1);
     end else if (start_xfer_q.dptr1[1:0] != '0) begin
-      start_state = WalkError;
-      start_error = generic_status(ScInvalidPrpOffset);
+      start_ctx.state = WalkError;
+      start_ctx.error = generic_status(ScInvalidPrpOffset);
     end
   end
 
@@ -194,9 +175,9 @@ module tnv_dptr
       step_ready[w] = active_q[w] && !seg_valid_q[w] &&
           !(start_valid_q && start_walk_q == WalkW'(w)) &&
           !(b_valid_q && b_walk_q == WalkW'(w));
-      case (state_q[w])
-        WalkFirst, WalkSecond, WalkError: ;
-        WalkList: step_ready[w] = step_ready[w] && (used_q[w] > pending_q[w]);
+      case (ctx_q[w].state)
+        WalkFirst, WalkSecond, WalkError, WalkSgl1, WalkMeta, WalkMetaSgl: ;
+        WalkList, WalkSgl: step_ready[w] = step_ready[w] && (used_q[w] > pending_q[w]);
         default: step_ready[w] = 1'b0;
       endcase
     end
@@ -250,128 +231,45 @@ module tnv_dptr
       .wdata(drd_beat.data)
   );
 
-  // Step engine, stage B: one segment or one chain hop for the walk
+  // Step engine, stage B: one segment, hop or error for the walk
   logic [WalkW-1:0] bw;
   logic [SlotW-1:0] b_head;
-  logic [EntryW-1:0] b_entry_idx;
-  logic [EntryBits-1:0] b_entry;
-  logic [LenW-1:0] b_remaining;
-  logic [LenW-1:0] b_first_room;
-  logic [LenW-1:0] b_first_len;
-  logic [LenW-1:0] b_page_len;
-  logic b_chain;
-  logic [ListW-1:0] b_hop_room;
-  logic [ListW-1:0] b_hop_entries;
-
-  // Results of stage B
   logic b_seg_valid;
   tnv_seg_t b_seg;
-  walk_state_e b_state;
-  logic [LenW-1:0] b_remaining_next;
-  logic b_data_entry;
+  walk_ctx_t b_ctx_next;
   logic b_consume;
+  logic b_slot_done;
+  logic [EntryW-1:0] b_entry_next;
   logic b_hop;
+  logic [HaddrW-1:3] b_hop_addr;
+  logic [ListW-1:0] b_hop_qwords;
+  logic b_chase_set;
+  logic b_data_seg;
 
   assign bw = b_walk_q;
   assign b_head = head_q[bw];
-  assign b_entry_idx = slot_next_q[bw][b_head];
-  assign b_entry = ram_rdata[b_entry_idx*EntryBits+:EntryBits];
-  assign b_remaining = remaining_q[bw];
-  assign b_first_room = LenW'(PageBytes) - LenW'(xfer_q[bw].dptr1[PageW-1:0]);
-  assign b_first_len = (b_remaining < b_first_room) ? b_remaining : b_first_room;
-  assign b_page_len = (b_remaining < LenW'(PageBytes)) ? b_remaining : LenW'(PageBytes);
 
-  // The last entry of a list page chains only when more than one data entry is left
-  assign b_chain = (page_left_q[bw] == ListW'(1)) && (entries_left_q[bw] > PagesW'(1));
-  assign b_hop_room = ListW'(PageEntries) - ListW'(b_entry[PageW-1:3]);
-  assign b_hop_entries = (entries_left_q[bw] > PagesW'(b_hop_room)) ? b_hop_room :
-      ListW'(entries_left_q[bw]);
-
-  always_comb begin
-    b_seg = '0;
-    b_seg.walk = bw;
-    b_seg.tag = xfer_q[bw].tag;
-    b_seg.first = !started_q[bw];
-    b_seg.last = 1'b1;
-    b_seg_valid = 1'b0;
-    b_state = state_q[bw];
-    b_remaining_next = b_remaining;
-    b_data_entry = 1'b0;
-    b_consume = 1'b0;
-    b_hop = 1'b0;
-
-    case (state_q[bw])
-      WalkFirst: begin
-        b_seg_valid = 1'b1;
-        b_seg.addr = xfer_q[bw].dptr1;
-        b_seg.len = b_first_len;
-        b_seg.last = (b_remaining == b_first_len);
-        b_remaining_next = b_remaining - b_first_len;
-        if (b_seg.last) b_state = WalkEnd;
-        else if (entries_left_q[bw] == PagesW'(1)) b_state = WalkSecond;
-        else if (xfer_q[bw].dptr2[2:0] != '0) b_state = WalkError;
-        else b_state = WalkList;
-      end
-
-      WalkSecond: begin
-        b_seg_valid = 1'b1;
-        b_state = WalkEnd;
-        if (xfer_q[bw].dptr2[PageW-1:0] != '0) begin
-          b_seg.err = 1'b1;
-          b_seg.status = generic_status(ScInvalidPrpOffset);
-        end else begin
-          b_seg.addr = xfer_q[bw].dptr2;
-          b_seg.len = b_remaining;
-          b_remaining_next = '0;
-        end
-      end
-
-      WalkList: begin
-        b_consume = 1'b1;
-        if (slot_err_q[bw][b_head]) begin
-          b_seg_valid = 1'b1;
-          b_state = WalkEnd;
-          b_seg.err = 1'b1;
-          b_seg.status = generic_status(ScDataXferError);
-        end else if (b_chain) begin
-          if (b_entry[2:0] != '0) begin
-            b_seg_valid = 1'b1;
-            b_state = WalkEnd;
-            b_seg.err = 1'b1;
-            b_seg.status = generic_status(ScInvalidPrpOffset);
-          end else begin
-            b_hop = 1'b1;
-          end
-        end else if (b_entry[PageW-1:0] != '0) begin
-          b_seg_valid = 1'b1;
-          b_state = WalkEnd;
-          b_seg.err = 1'b1;
-          b_seg.status = generic_status(ScInvalidPrpOffset);
-        end else begin
-          b_seg_valid = 1'b1;
-          b_data_entry = 1'b1;
-          b_seg.addr = b_entry;
-          b_seg.len = b_page_len;
-          b_seg.last = (b_remaining == b_page_len);
-          b_remaining_next = b_remaining - b_page_len;
-          if (b_seg.last) b_state = WalkEnd;
-        end
-      end
-
-      WalkError: begin
-        b_seg_valid = 1'b1;
-        b_state = WalkEnd;
-        b_seg.err = 1'b1;
-        b_seg.status = error_q[bw];
-      end
-
-      default: ;
-    endcase
-  end
-
-  // A list pointer with a bad offset found after PRP1 is reported by the next step
-  tnv_status_t b_error_next;
-  assign b_error_next = generic_status(ScInvalidPrpOffset);
+  tnv_dptr_step u_step (
+      .ctx(ctx_q[bw]),
+      .xfer(xfer_q[bw]),
+      .walk(bw),
+      .started(started_q[bw]),
+      .beat(ram_rdata),
+      .entry_idx(slot_next_q[bw][b_head]),
+      .slot_last(slot_last_q[bw][b_head]),
+      .slot_err(slot_err_q[bw][b_head]),
+      .seg_valid(b_seg_valid),
+      .seg(b_seg),
+      .ctx_next(b_ctx_next),
+      .consume(b_consume),
+      .slot_done(b_slot_done),
+      .entry_next(b_entry_next),
+      .hop(b_hop),
+      .hop_addr(b_hop_addr),
+      .hop_qwords(b_hop_qwords),
+      .chase_set(b_chase_set),
+      .data_seg(b_data_seg)
+  );
 
   // Descriptor reads: one request a cycle over all walks
   logic [NumWalks-1:0] fetch_want;
@@ -390,6 +288,10 @@ module tnv_dptr
   logic [ListW-1:0] fetch_span;
   logic [SlotCountW-1:0] fetch_beats;
   tnv_hrd_req_t fetch_req;
+  logic chase_room;
+
+  // Walks chasing SGL segments with no data segment ready hold a token while they read
+  assign chase_room = ($countones(token_q) < ChaseWalks);
 
   always_comb begin
     for (int unsigned w = 0; w < NumWalks; w++) begin
@@ -398,7 +300,7 @@ module tnv_dptr
       free = SlotCountW'(Slots) - used_q[w];
       fits = ListW'(fetch_addr_q[w][5:3]) + fetch_left_q[w];
       fetch_want[w] = active_q[w] && (fetch_left_q[w] != '0) &&
-          (state_q[w] == WalkFirst || state_q[w] == WalkList || state_q[w] == WalkSecond) &&
+          (ctx_q[w].state != WalkEnd) && (!chase_q[w] || token_q[w] || chase_room) &&
           !(start_valid_q && start_walk_q == WalkW'(w)) &&
           ((free >= SlotCountW'(2)) || ((free != '0) && (fits <= (ListW'(free) << EntryW))));
     end
@@ -442,11 +344,19 @@ module tnv_dptr
     end
   end
 
-  // Entries up to the end of the free slots, never past the list page
+  // Entries up to the end of the free slots, never past a 4 KiB page. A PRP
+  // list never leaves its page, an SGL segment may go on in the next one.
+  logic [ListW-1:0] fetch_slot_room;
+  logic [ListW-1:0] fetch_page_room;
+  logic [HaddrW-1:3] fetch_next_addr;
+
   assign fetch_free = SlotCountW'(Slots) - used_q[fetch_idx];
-  assign fetch_room = (ListW'(fetch_free) << EntryW) - ListW'(fetch_addr_q[fetch_idx][5:3]);
+  assign fetch_slot_room = (ListW'(fetch_free) << EntryW) - ListW'(fetch_addr_q[fetch_idx][5:3]);
+  assign fetch_page_room = ListW'(PageEntries) - ListW'(fetch_addr_q[fetch_idx][PageW-1:3]);
+  assign fetch_room = (fetch_page_room < fetch_slot_room) ? fetch_page_room : fetch_slot_room;
   assign fetch_entries = (fetch_left_q[fetch_idx] < fetch_room) ? fetch_left_q[fetch_idx] :
       fetch_room;
+  assign fetch_next_addr = fetch_addr_q[fetch_idx] + (HaddrW - 3)'(fetch_entries);
   assign fetch_span = ListW'(fetch_addr_q[fetch_idx][5:3]) + fetch_entries + ListW'(7);
   assign fetch_beats = SlotCountW'(fetch_span >> 3);
   assign fetch_take = fetch_held_q && fetch_want[fetch_idx] && fetch_in_ready;
@@ -492,11 +402,8 @@ module tnv_dptr
   end
 
   // Slot counts: allocated at the request, filled by beats, freed by the steps
-  logic b_slot_done;
   logic [SlotCountW-1:0] used_next[NumWalks];
   logic [SlotCountW-1:0] pending_next[NumWalks];
-
-  assign b_slot_done = b_consume && (b_entry_idx == slot_last_q[bw][b_head]);
 
   always_comb begin
     for (int unsigned w = 0; w < NumWalks; w++) begin
@@ -519,12 +426,10 @@ module tnv_dptr
       started_q <= '0;
       finished_q <= '0;
       seg_valid_q <= '0;
+      chase_q <= '0;
+      token_q <= '0;
       for (int unsigned w = 0; w < NumWalks; w++) begin
-        state_q[w] <= WalkEnd;
-        error_q[w] <= '0;
-        remaining_q[w] <= '0;
-        entries_left_q[w] <= '0;
-        page_left_q[w] <= '0;
+        ctx_q[w] <= '{state: WalkEnd, seg_kind: SegSingle, default: '0};
         fetch_addr_q[w] <= '0;
         fetch_left_q[w] <= '0;
         head_q[w] <= '0;
@@ -547,13 +452,10 @@ module tnv_dptr
         end
 
         if (start_valid_q && start_walk_q == WalkW'(w)) begin
-          state_q[w] <= start_state;
-          error_q[w] <= start_error;
-          remaining_q[w] <= start_xfer_q.len;
-          entries_left_q[w] <= start_entries;
-          page_left_q[w] <= start_list_entries;
+          ctx_q[w] <= start_ctx;
+          chase_q[w] <= 1'b0;
           fetch_addr_q[w] <= start_xfer_q.dptr2[HaddrW-1:3];
-          fetch_left_q[w] <= (start_state == WalkFirst && start_uses_list && !start_list_bad) ?
+          fetch_left_q[w] <= (start_ctx.state == WalkFirst && start_uses_list && !start_list_bad) ?
               start_list_entries : '0;
           head_q[w] <= '0;
           tail_q[w] <= '0;
@@ -563,32 +465,34 @@ module tnv_dptr
 
         // Step result
         if (b_valid_q && bw == WalkW'(w)) begin
-          state_q[w] <= b_state;
-          remaining_q[w] <= b_remaining_next;
-          if (state_q[w] == WalkFirst) error_q[w] <= b_error_next;
+          ctx_q[w] <= b_ctx_next;
           if (b_seg_valid) begin
             seg_valid_q[w] <= 1'b1;
             started_q[w]   <= 1'b1;
           end
-          if (b_data_entry) begin
-            entries_left_q[w] <= entries_left_q[w] - 1'b1;
-            page_left_q[w] <= page_left_q[w] - 1'b1;
-          end
           if (b_hop) begin
-            fetch_addr_q[w] <= b_entry[HaddrW-1:3];
-            fetch_left_q[w] <= b_hop_entries;
-            page_left_q[w]  <= b_hop_entries;
+            fetch_addr_q[w] <= b_hop_addr;
+            fetch_left_q[w] <= b_hop_qwords;
           end
+          if (b_chase_set) chase_q[w] <= 1'b1;
+          else if (b_data_seg) chase_q[w] <= 1'b0;
           if (b_consume) begin
             if (b_slot_done) begin
               head_q[w] <= b_head + 1'b1;
             end else begin
-              slot_next_q[w][b_head] <= b_entry_idx + 1'b1;
+              slot_next_q[w][b_head] <= b_entry_next;
             end
           end
           // Stop reading the list once the walk has ended
-          if (b_state == WalkEnd) fetch_left_q[w] <= '0;
+          if (b_ctx_next.state == WalkEnd) begin
+            fetch_left_q[w] <= '0;
+            chase_q[w] <= 1'b0;
+          end
         end
+
+        // Chase tokens, taken with a chasing walk's read and given back with its data
+        if (fetch_take && fetch_idx == WalkW'(w) && chase_q[w]) token_q[w] <= 1'b1;
+        if (!chase_q[w] || !active_q[w]) token_q[w] <= 1'b0;
 
         if (h2b_take[w] || b2h_take[w]) seg_valid_q[w] <= 1'b0;
         if ((h2b_last_valid && h2b_last_walk == WalkW'(w)) ||
@@ -598,8 +502,7 @@ module tnv_dptr
 
         // Descriptor request issued
         if (fetch_take && fetch_idx == WalkW'(w)) begin
-          // A read never leaves its list page, so only the entry index moves
-          fetch_addr_q[w][PageW-1:3] <= fetch_addr_q[w][PageW-1:3] + (PageW - 3)'(fetch_entries);
+          fetch_addr_q[w] <= fetch_next_addr;
           fetch_left_q[w] <= fetch_left_q[w] - fetch_entries;
           tail_q[w] <= tail_q[w] + SlotW'(fetch_beats);
         end
@@ -698,11 +601,18 @@ module tnv_dptr
         used_q[w] <= SlotCountW'(Slots) && pending_q[w] <= used_q[w]);
     a_segment_from_active :
     assert property (@(posedge clk) disable iff (!rst_n) seg_valid_q[w] |-> active_q[w]);
-    a_no_fetch_past_page :
+    a_fetch_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
-        active_q[w] |-> fetch_left_q[w] <= ListW'(PageEntries));
+        active_q[w] |-> fetch_left_q[w] <= ListW'(2 * SegDescCap));
+    a_token_while_chasing :
+    assert property (@(posedge clk) disable iff (!rst_n) token_q[w] |-> active_q[w]);
   end
 
+  a_chase_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(token_q) <= ChaseWalks);
+  a_fetch_in_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_take |-> 32'(fetch_addr_q[fetch_idx][PageW-1:3]) + 32'(fetch_entries) <= PageEntries);
   a_beat_whole_entries :
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_take |-> drd_beat.first_byte[2:0] == '0 && drd_beat.byte_count[2:0] == '0);

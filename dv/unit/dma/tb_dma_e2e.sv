@@ -475,7 +475,7 @@ module tb_dma_e2e
       end else begin
         s.addr = cursor + 64'($urandom % 200);
         s.len = ($urandom % 20 == 0) ? 0 : 1 + $urandom % 2500;
-        s.bucket = (dir == DirH2B) ? ($urandom % 10 == 0) : ($urandom % 5 == 0);
+        s.bucket = (dir != DirH2B) && ($urandom % 5 == 0);
         cursor = s.addr + 64'(s.len) + 64'($urandom % 300);
       end
       if (s.len > left) s.len = left;
@@ -621,9 +621,7 @@ module tb_dma_e2e
       for (int unsigned b = 0; b < w.segs[i].len; b++) begin
         logic [39:0] baddr;
         baddr = w.xfer.buf_addr + 40'(offset + b);
-        // Bit bucket bytes reach the buffer as zeros
-        if (u_buffer.peek(baddr) != (w.segs[i].bucket ? 8'h00 : host_byte(w.segs[i].addr + 64'(b))))
-          bad++;
+        if (u_buffer.peek(baddr) != host_byte(w.segs[i].addr + 64'(b))) bad++;
       end
       offset += w.segs[i].len;
     end
@@ -788,7 +786,7 @@ module tb_dma_e2e
   endtask
 
   // Host-to-buffer walk of fixed segments, clean responses
-  function automatic Walk fixed_walk(input int unsigned lens[$], input bit buckets[$]);
+  function automatic Walk fixed_walk(input int unsigned lens[$]);
     Walk w;
     logic [63:0] cursor;
     int unsigned total;
@@ -807,7 +805,7 @@ module tb_dma_e2e
       tseg_t s;
       s.addr = cursor;
       s.len = lens[i];
-      s.bucket = buckets[i];
+      s.bucket = 1'b0;
       s.err = 1'b0;
       w.segs.push_back(s);
       cursor += 64'(lens[i]) + 64'($urandom % 300);
@@ -819,10 +817,10 @@ module tb_dma_e2e
     return w;
   endfunction
 
-  // A long bit bucket, then seven host segments, so that the bucket's order
-  // queue slot is the one read while the queue stands empty. After a pause, a
-  // walk that starts with a bit bucket must still land whole in the buffer.
-  task automatic test_bucket_after_pause();
+  // A long segment, then seven short walks, so that the order queue stands
+  // empty. After a pause, a walk of two segments must still land whole in the
+  // buffer.
+  task automatic test_walk_after_pause();
     int unsigned e0;
     Walk w;
     e0 = errors;
@@ -833,23 +831,23 @@ module tb_dma_e2e
     backpressure = 0;
     send_entries = 0;
     for (int round = 0; round < 4; round++) begin
-      w = fixed_walk('{2000}, '{1'b1});
+      w = fixed_walk('{2000});
       h2b_walks.push_back(w);
       h2b_done_walks.push_back(w);
       for (int i = 0; i < 7; i++) begin
-        w = fixed_walk('{100 + 13 * i}, '{1'b0});
+        w = fixed_walk('{100 + 13 * i});
         h2b_walks.push_back(w);
         h2b_done_walks.push_back(w);
       end
-      wait_quiet("bit bucket after a pause");
+      wait_quiet("walk after a pause");
       repeat (20 + 7 * round) @(posedge clk);
-      w = fixed_walk('{300, 500}, '{1'b1, 1'b0});
+      w = fixed_walk('{300, 500});
       h2b_walks.push_back(w);
       h2b_done_walks.push_back(w);
-      wait_quiet("bit bucket after a pause");
+      wait_quiet("walk after a pause");
     end
     while (h2b_done_walks.size() != 0) check_buffer(h2b_done_walks.pop_front());
-    finish_test("bit bucket after a pause", e0);
+    finish_test("walk after a pause", e0);
   endtask
 
   // Reset in the middle of traffic on both movers, then a clean run from the first cycle
@@ -1100,7 +1098,7 @@ module tb_dma_e2e
     test_mix("movers with error responses and gating", 1'b1, mix_walks);
     fn_gate = '0;
     test_compare_status();
-    test_bucket_after_pause();
+    test_walk_after_pause();
     test_reset();
     test_read_rate();
     test_write_rate();

@@ -1,4 +1,4 @@
-// Unit testbench of tnv_dptr with a host memory model and a reference PRP walker
+// Unit testbench of tnv_dptr with a host memory model and reference PRP and SGL walkers
 module tb_dptr;
   import tnv_pkg::*;
 
@@ -12,6 +12,8 @@ module tb_dptr;
     longint unsigned len;
     bit err;
     logic [7:0] sc;
+    bit bucket;
+    bit meta;
   } exp_seg_t;
 
   typedef struct {
@@ -116,6 +118,16 @@ module tb_dptr;
   int stall_cycles;
   int faults_planted;
   int offset_bit;
+  int ref_descs;
+  bit meta_knob;
+  int limit_base;
+  int exp_errors;
+  int meta_segments;
+  logic [7:0] expect_codes[9] = '{ScInvalidSglLastSeg, ScInvalidSglCount, ScInvalidSglDataLen,
+      ScInvalidSglMetaLen, ScInvalidSglType, ScSglOffsetInvalid, 8'h1E, ScDataXferError,
+      ScInvalidField};
+  int ref_segs;
+  int sgl_codes[256];
   bit lock_valid[2];
   int lock_tag[2];
 
@@ -196,6 +208,112 @@ module tb_dptr;
     return head;
   endfunction
 
+  // Reference SGL walk from the descriptor rules of the specification. The
+  // first descriptor comes from the command, or from memory at from_mem when
+  // it is nonzero. Returns 1 when the walk reached its length.
+  function automatic bit ref_sgl(input tnv_xfer_t x, input logic [127:0] sgl1,
+                                 input longint unsigned from_mem, input longint unsigned total,
+                                 input bit meta, inout int descs, inout int segs);
+    longint unsigned left;
+    longint unsigned ptr;
+    int kind;  // 0 single, 1 middle segment, 2 last segment
+    int in_seg;
+    exp_seg_t s;
+    left = total;
+    kind = 0;
+    in_seg = 1;
+    ptr = from_mem;
+    s = '{0, 0, 1'b1, 8'h00, 1'b0, meta};
+    forever begin
+      logic [127:0] d;
+      longint unsigned addr;
+      longint unsigned len;
+      int typ;
+      int sub;
+      bit last_in_seg;
+      bit fin;
+      bit block;
+      bit segd;
+      logic [7:0] sc;
+      if (kind == 0 && from_mem == 0) begin
+        d = sgl1;
+      end else begin
+        if (bad_line.exists(ptr >> 6)) begin
+          s.sc = ScDataXferError;
+          sgl_codes[int'(s.sc)]++;
+          exp_all.push_back(s);
+          return 1'b0;
+        end
+        if (!mem.exists(ptr >> 3) || !mem.exists((ptr >> 3) + 1)) begin
+          $fatal(1, "tb_dptr: descriptor at %h never written", ptr);
+        end
+        d = {mem[(ptr>>3)+1], mem[ptr>>3]};
+        ptr += 16;
+      end
+      addr = d[63:0];
+      len = longint'(d[95:64]);
+      typ = int'(d[127:124]);
+      sub = int'(d[123:120]);
+      last_in_seg = (kind == 0) || (in_seg == 1);
+      fin = last_in_seg && (kind != 1);
+      block = (typ == 0 || typ == 1);
+      segd = (typ == 2 || typ == 3);
+      sc = 8'h00;
+      if (descs == 256) sc = ScInvalidSglCount;
+      else if (sub == 1) sc = ScSglOffsetInvalid;
+      else if (!(block || segd) || sub != 0 || (typ == 1 && (x.dir != DirB2H || meta)))
+        sc = ScInvalidSglType;
+      else if (segd && (!last_in_seg || kind == 2 || len == 0 || len % 16 != 0 || addr % 16 != 0))
+        sc = ScInvalidSglLastSeg;
+      else if (block && last_in_seg && kind == 1) sc = ScInvalidSglLastSeg;
+      else if (segd && segs == 64) sc = ScInvalidSglCount;
+      else if (typ == 0 && (addr % 4 != 0 || len % 4 != 0)) sc = 8'h1E;
+      else if (block && (len > left || ((len == left) != fin)))
+        sc = meta ? ScInvalidSglMetaLen : ScInvalidSglDataLen;
+      descs++;
+      in_seg--;
+      sgl_codes[int'(sc)]++;
+      if (sc != 8'h00) begin
+        s.sc = sc;
+        exp_all.push_back(s);
+        return 1'b0;
+      end
+      if (segd) begin
+        segs++;
+        ptr = addr;
+        in_seg = int'(len / 16);
+        kind = (typ == 3) ? 2 : 1;
+        if (from_mem == 0) from_mem = 1;
+        continue;
+      end
+      if (len != 0 || len == left) begin
+        exp_all.push_back(exp_seg_t'{addr, len, 1'b0, 8'h00, typ == 1, meta});
+      end
+      left -= len;
+      if (left == 0) return 1'b1;
+    end
+  endfunction
+
+  // Separate metadata after the data: contiguous at MPTR, or one descriptor there
+  function automatic void ref_meta(input tnv_xfer_t x);
+    exp_seg_t s;
+    s = '{0, 0, 1'b1, 8'h00, 1'b0, 1'b1};
+    if (x.psdt != 2'b10) begin
+      if (x.mptr[1:0] != 0) begin
+        s.sc = ScInvalidField;
+        sgl_codes[int'(s.sc)]++;
+        exp_all.push_back(s);
+      end else begin
+        exp_all.push_back(exp_seg_t'{x.mptr, x.meta_len, 1'b0, 8'h00, 1'b0, 1'b1});
+      end
+    end else if (x.mptr[3:0] != 0) begin
+      s.sc = ScInvalidSglLastSeg;
+      exp_all.push_back(s);
+    end else begin
+      void'(ref_sgl(x, '0, x.mptr, x.meta_len, 1'b1, ref_descs, ref_segs));
+    end
+  endfunction
+
   // Reference walk from the NVMe PRP rules
   function automatic void reference(input tnv_xfer_t x);
     longint unsigned left;
@@ -206,20 +324,26 @@ module tb_dptr;
     int tag;
     tag = int'(x.tag);
     exp_base[tag] = exp_all.size();
+    ref_descs = 0;
+    ref_segs = 0;
     left = x.len;
     s.addr = 0;
     s.len = 0;
     s.err = 1'b1;
-    if (x.psdt != 2'b00) begin
+    s.bucket = 1'b0;
+    s.meta = 1'b0;
+    if (x.psdt == 2'b11) begin
       s.sc = ScInvalidField;
       exp_all.push_back(s);
+    end else if (x.psdt != 2'b00) begin
+      void'(ref_sgl(x, {x.dptr2, x.dptr1}, 0, x.len, 1'b0, ref_descs, ref_segs));
     end else if (x.dptr1[1:0] != 2'b00) begin
       s.sc = ScInvalidPrpOffset;
       exp_all.push_back(s);
     end else begin
       offset = x.dptr1 & 64'hFFF;
       first  = min64(PageBytes - offset, left);
-      exp_all.push_back(exp_seg_t'{x.dptr1, first, 1'b0, 8'h00});
+      exp_all.push_back(exp_seg_t'{x.dptr1, first, 1'b0, 8'h00, 1'b0, 1'b0});
       left -= first;
       if (left == 0) begin
       end else if (left <= PageBytes) begin
@@ -227,7 +351,7 @@ module tb_dptr;
           s.sc = ScInvalidPrpOffset;
           exp_all.push_back(s);
         end else begin
-          exp_all.push_back(exp_seg_t'{x.dptr2, left, 1'b0, 8'h00});
+          exp_all.push_back(exp_seg_t'{x.dptr2, left, 1'b0, 8'h00, 1'b0, 1'b0});
         end
       end else if ((x.dptr2 & 64'h7) != 0) begin
         s.sc = ScInvalidPrpOffset;
@@ -268,7 +392,7 @@ module tb_dptr;
               break;
             end
             if (i == room - 1 && left == PageBytes) exact_page_ends++;
-            exp_all.push_back(exp_seg_t'{entry, min64(PageBytes, left), 1'b0, 8'h00});
+            exp_all.push_back(exp_seg_t'{entry, min64(PageBytes, left), 1'b0, 8'h00, 1'b0, 1'b0});
             left -= min64(PageBytes, left);
             if (left == 0) begin
               done = 1'b1;
@@ -278,8 +402,13 @@ module tb_dptr;
         end
       end
     end
+    if (exp_all.size() > exp_base[tag] && !exp_all[$].err && x.meta_len != 0 &&
+        !x.pi.lbaf.extended) begin
+      ref_meta(x);
+    end
     exp_count[tag]  = exp_all.size() - exp_base[tag];
     exp_cursor[tag] = 0;
+    if (exp_all[$].err) exp_errors++;
   endfunction
 
   // A nonzero offset in the low bits: the given bit when one is forced, else random
@@ -312,7 +441,11 @@ module tb_dptr;
     x.dptr2 = {$urandom, $urandom};
     x.mptr = {$urandom, $urandom};
     x.len = LenW'(len);
-    x.meta_len = $urandom;
+    x.meta_len = 0;
+    if (meta_knob) begin
+      x.meta_len = LenW'(8 * (len / 512) + 8);
+      x.mptr = data_page() + (($urandom_range(0, 9) == 0) ? 64'(2) : 64'(4 * $urandom_range(0, 1023)));
+    end
     x.buf_addr = BaddrW'({$urandom, $urandom});
     x.pi.ref_tag = $urandom;
     data_entries.delete();
@@ -352,11 +485,237 @@ module tb_dptr;
         end
         bad_line[at>>6] = 1'b1;
       end
-      FaultSgl: x.psdt = 2'($urandom_range(1, 3));
+      FaultSgl: x.psdt = 2'b11;
       default: ;
     endcase
 
     if (fault != FaultNone) faults_planted++;
+    reference(x);
+    record[int'(x.tag)] = x;
+    send_q.push_back(x);
+  endfunction
+
+  // SGL layout: blocks of a transfer, laid out in segments of host memory
+  typedef struct {
+    longint unsigned addr;
+    longint unsigned len;
+    int typ;
+  } blk_t;
+
+  typedef enum int {
+    SglNone,
+    SglMutate,
+    SglReadError
+  } sgl_fault_e;
+
+  longint unsigned desc_at[$];
+  blk_t blks[$];
+
+  function automatic logic [127:0] desc_word(input longint unsigned addr, input longint unsigned len,
+                                             input int typ, input int sub);
+    return {4'(typ), 4'(sub), 24'h0, 32'(len), 64'(addr)};
+  endfunction
+
+  function automatic void put_desc(input longint unsigned at, input logic [127:0] d);
+    mem[at>>3] = d[63:0];
+    mem[(at>>3)+1] = d[127:64];
+    allowed[at>>3] = 1'b1;
+    allowed[(at>>3)+1] = 1'b1;
+    desc_at.push_back(at);
+  endfunction
+
+  // A 16-byte aligned segment of n descriptors, which may run into the next page
+  function automatic longint unsigned new_segment(input int n);
+    longint unsigned off;
+    longint unsigned base;
+    off = 16 * longint'($urandom_range(0, 255));
+    base = next_list_page + off;
+    next_list_page += PageBytes * ((off + 16 * longint'(n) + PageBytes - 1) / PageBytes);
+    return base;
+  endfunction
+
+  // Cuts total bytes into n pieces on dword boundaries, some of zero length and
+  // some bit buckets when the direction allows them
+  function automatic void make_blocks(input longint unsigned total, input int n, input bit buckets,
+                                      input int zero_pct);
+    longint unsigned cuts[$];
+    longint unsigned at;
+    blks.delete();
+    for (int i = 0; i < n - 1; i++) begin
+      cuts.push_back((total < 8) ? 0 : 4 * longint'($urandom_range(0, int'(total / 4) - 1)));
+    end
+    cuts.sort();
+    cuts.push_back(total);
+    at = 0;
+    foreach (cuts[i]) begin
+      blk_t b;
+      b.len = cuts[i] - at;
+      if ($urandom_range(0, 99) < zero_pct) b.len = 0;
+      else at = cuts[i];
+      b.typ = (buckets && $urandom_range(0, 3) == 0) ? 1 : 0;
+      b.addr = data_page() + 4 * longint'($urandom_range(0, 1023));
+      blks.push_back(b);
+    end
+    // Zero-length pieces dropped bytes, and the last block takes them back so
+    // that no earlier block reaches the length
+    blks[$].len += total - at;
+    if (blks[$].len == 0 && total != 0) $fatal(1, "tb_dptr: last block empty");
+  endfunction
+
+  // Lays out blks with up to per_seg descriptors a segment and returns SGL1
+  function automatic logic [127:0] build_sgl(input int per_seg, input bit single_ok);
+    int counts[$];
+    longint unsigned bases[$];
+    int left;
+    int next;
+    if (single_ok && blks.size() == 1 && $urandom_range(0, 1) != 0) begin
+      return desc_word(blks[0].addr, blks[0].len, blks[0].typ, 0);
+    end
+    left = blks.size();
+    while (left > 0) begin
+      int take;
+      take = $urandom_range((counts.size() > 4) ? 1 : 0, per_seg);
+      if (take >= left) take = left;
+      counts.push_back(take);
+      left -= take;
+    end
+    if (counts[$] == 0) counts[$] = 1;
+    foreach (counts[i]) begin
+      bases.push_back(new_segment(counts[i] + ((i < counts.size() - 1) ? 1 : 0)));
+    end
+    next = 0;
+    foreach (counts[i]) begin
+      for (int k = 0; k < counts[i]; k++) begin
+        put_desc(bases[i] + 16 * longint'(k), desc_word(blks[next].addr, blks[next].len,
+                                                        blks[next].typ, 0));
+        next++;
+      end
+      if (i < counts.size() - 1) begin
+        int n;
+        n = counts[i+1] + ((i + 1 < counts.size() - 1) ? 1 : 0);
+        put_desc(bases[i] + 16 * longint'(counts[i]), desc_word(
+                 bases[i+1], 16 * longint'(n), (i + 1 == counts.size() - 1) ? 3 : 2, 0));
+      end
+    end
+    return desc_word(bases[0], 16 * longint'(counts[0] + ((counts.size() > 1) ? 1 : 0)),
+                     (counts.size() == 1) ? 3 : 2, 0);
+  endfunction
+
+  // One field of one descriptor made wrong
+  function automatic logic [127:0] mutate(input logic [127:0] d);
+    case ($urandom_range(0, 9))
+      0: d[127:124] = 4'($urandom_range(4, 15));
+      1: d[123:120] = 4'h1;
+      2: d[123:120] = 4'($urandom_range(2, 15));
+      3: d[127:124] = d[127:124] ^ 4'h1;
+      4: d[95:64] = d[95:64] + 32'd4;
+      5: d[95:64] = (d[95:64] >= 32'd16) ? d[95:64] - 32'd16 : 32'd0;
+      6: d[95:64] = d[95:64] | 32'd1;
+      7: d[63:0] = d[63:0] + 64'd2;
+      8: d[63:0] = d[63:0] + 64'd8;
+      default: d[95:64] = d[95:64] + 32'd8;
+    endcase
+    return d;
+  endfunction
+
+  // Builds one SGL transfer, plants a fault and queues it. meta_mode 0 has no
+  // separate metadata, 1 a contiguous MPTR and 2 a metadata SGL.
+  function automatic void add_sgl(input longint unsigned len, input int nblk, input int per_seg,
+                                  input tnv_dir_e dir, input sgl_fault_e fault, input int fn,
+                                  input int meta_mode);
+    tnv_xfer_t x;
+    logic [127:0] sgl1;
+    x = '0;
+    x.tag = TagW'(next_tag);
+    next_tag = (next_tag + 1) % 1024;
+    x.fn = FnW'(fn);
+    x.dir = dir;
+    x.psdt = (meta_mode == 2) ? 2'b10 : ((meta_mode == 1) ? 2'b01 : 2'($urandom_range(1, 2)));
+    x.mptr = {$urandom, $urandom};
+    x.len = LenW'(len);
+    x.buf_addr = BaddrW'({$urandom, $urandom});
+    x.pi.ref_tag = $urandom;
+    desc_at.delete();
+    make_blocks(len, nblk, dir == DirB2H, 10);
+    sgl1 = build_sgl(per_seg, 1'b1);
+    if (meta_mode != 0) begin
+      x.meta_len = LenW'(8 * (len / 512));
+      if (meta_mode == 1) begin
+        x.mptr = data_page() + 4 * longint'($urandom_range(0, 1023));
+      end else begin
+        longint unsigned at;
+        make_blocks(longint'(x.meta_len), $urandom_range(1, 3), 1'b0, 0);
+        at = new_segment(1);
+        put_desc(at, build_sgl(4, 1'b1));
+        x.mptr = at;
+      end
+    end
+    case (fault)
+      SglMutate: begin
+        int pick;
+        pick = $urandom_range(0, desc_at.size());
+        if (pick == desc_at.size()) begin
+          sgl1 = mutate(sgl1);
+        end else begin
+          longint unsigned at;
+          logic [127:0] d;
+          at = desc_at[pick];
+          d = mutate({mem[(at>>3)+1], mem[at>>3]});
+          mem[at>>3] = d[63:0];
+          mem[(at>>3)+1] = d[127:64];
+        end
+      end
+      SglReadError: begin
+        if (desc_at.size() != 0) bad_line[desc_at[$urandom_range(0, desc_at.size()-1)]>>6] = 1'b1;
+      end
+      default: ;
+    endcase
+    x.dptr1 = sgl1[63:0];
+    x.dptr2 = sgl1[127:64];
+    if (fault != SglNone) faults_planted++;
+    reference(x);
+    record[int'(x.tag)] = x;
+    send_q.push_back(x);
+  endfunction
+
+  // A chain of n segments of one descriptor each, ending in a last segment of
+  // the given descriptor count; self_loop points the first segment at itself
+  function automatic void add_sgl_chain(input int n, input int last_descs, input bit self_loop,
+                                        input tnv_dir_e dir, input int fn);
+    tnv_xfer_t x;
+    longint unsigned bases[$];
+    longint unsigned len;
+    x = '0;
+    x.tag = TagW'(next_tag);
+    next_tag = (next_tag + 1) % 1024;
+    x.fn = FnW'(fn);
+    x.dir = dir;
+    x.psdt = 2'b01;
+    x.buf_addr = BaddrW'({$urandom, $urandom});
+    desc_at.delete();
+    len = 512 * longint'($urandom_range(1, 8));
+    if (self_loop) begin
+      longint unsigned at;
+      at = new_segment(1);
+      put_desc(at, desc_word(at, 16, 2, 0));
+      x.dptr1 = at;
+      x.dptr2 = {4'h2, 4'h0, 24'h0, 32'd16};
+    end else begin
+      for (int i = 0; i < n; i++) bases.push_back(new_segment((i == n - 1) ? last_descs : 1));
+      for (int i = 0; i < n - 1; i++) begin
+        put_desc(bases[i], desc_word(bases[i+1], 16 * longint'((i + 1 == n - 1) ? last_descs : 1),
+                                     (i + 1 == n - 1) ? 3 : 2, 0));
+      end
+      // Zero-length blocks, then one block with the data
+      for (int k = 0; k < last_descs; k++) begin
+        put_desc(bases[n-1] + 16 * longint'(k), desc_word(
+                 data_page(), (k == last_descs - 1) ? len : 0, 0, 0));
+      end
+      x.dptr1 = bases[0];
+      x.dptr2 = {(n == 1) ? 4'h3 : 4'h2, 4'h0, 24'h0,
+                 32'(16 * ((n == 1) ? last_descs : 1))};
+    end
+    x.len = LenW'(len);
     reference(x);
     record[int'(x.tag)] = x;
     send_q.push_back(x);
@@ -477,12 +836,14 @@ module tb_dptr;
     if (walk_of[tag] < 0) walk_of[tag] = int'(s.walk);
     check(walk_of[tag] == int'(s.walk), "walk changed inside a transfer");
     if (lock_valid[chan]) check(tag == lock_tag[chan], "walks interleaved on a channel");
-    check(!s.meta && !s.bucket, "meta or bucket set on a PRP segment");
     if (exp_cursor[tag] >= exp_count[tag]) begin
       check(1'b0, $sformatf("tag %0d has more segments than expected", tag));
       return;
     end
     e = exp_all[exp_base[tag]+exp_cursor[tag]];
+    check(s.meta == e.meta || e.err, $sformatf("meta flag of tag %0d segment %0d", tag, exp_cursor[tag]));
+    check(s.bucket == e.bucket || e.err, $sformatf("bucket flag of tag %0d segment %0d", tag,
+                                                   exp_cursor[tag]));
     check(s.first == (exp_cursor[tag] == 0), "first flag");
     check(s.last == (exp_cursor[tag] == exp_count[tag] - 1), $sformatf(
           "last flag of tag %0d segment %0d", tag, exp_cursor[tag]));
@@ -500,6 +861,7 @@ module tb_dptr;
             "address of tag %0d segment %0d: %h, expected %h", tag, exp_cursor[tag], s.addr, e.addr
             ));
     end
+    if (s.meta && !s.err) meta_segments++;
     exp_cursor[tag]++;
     lock_valid[chan] = !s.last;
     lock_tag[chan]   = tag;
@@ -551,6 +913,9 @@ module tb_dptr;
     end
     repeat (20) @(posedge clk);
     $display("tb_dptr: %s done at cycle %0d, %0d transfers", phase, cycle, finished);
+    foreach (sgl_codes[i]) begin
+      if (sgl_codes[i] != 0) $display("tb_dptr:   SGL status %h: %0d", i[7:0], sgl_codes[i]);
+    end
   endtask
 
   function automatic fault_e random_fault(input longint unsigned len, input int offset);
@@ -668,6 +1033,75 @@ module tb_dptr;
     check(error_segments == faults_planted && faults_planted > 200, $sformatf(
           "%0d error segments for %0d planted faults", error_segments, faults_planted));
 
+    // SGL layouts: blocks across segments, zero-length blocks, bit buckets on reads
+    for (int k = 0; k < 600; k++) begin
+      tnv_dir_e dir;
+      dir = tnv_dir_e'($urandom_range(1, 3));
+      add_sgl(512 * longint'($urandom_range(1, 64)), $urandom_range(1, 40), $urandom_range(1, 20),
+              dir, SglNone, $urandom_range(0, 3), 0);
+    end
+    drain("SGL layouts");
+    check(error_segments == faults_planted, "no error segment from a good SGL");
+
+    // One wrong field in one descriptor, and descriptor read errors
+    for (int k = 0; k < 600; k++) begin
+      add_sgl(512 * longint'($urandom_range(1, 32)), $urandom_range(1, 24), $urandom_range(1, 8),
+              tnv_dir_e'($urandom_range(1, 3)), (k % 8 == 7) ? SglReadError : SglMutate,
+              $urandom_range(0, 3), 0);
+    end
+    drain("SGL faults");
+    for (int k = 0; k < 600; k++) begin
+      add_sgl(512 * longint'($urandom_range(1, 32)), $urandom_range(1, 24), $urandom_range(1, 8),
+              tnv_dir_e'($urandom_range(1, 3)), (k % 8 == 7) ? SglReadError : SglMutate,
+              $urandom_range(0, 3), 0);
+    end
+    drain("SGL faults");
+
+    // Limits: 64 segments pass and 65 fail, 256 descriptors pass and 257
+    // fail, and a segment that points to itself
+    limit_base = sgl_codes[int'(ScInvalidSglCount)];
+    add_sgl_chain(63, 1, 1'b0, DirH2B, 0);
+    add_sgl_chain(64, 1, 1'b0, DirB2H, 1);
+    add_sgl_chain(65, 1, 1'b0, DirH2B, 2);
+    add_sgl_chain(64, 192, 1'b0, DirCompare, 3);
+    add_sgl_chain(1, 255, 1'b0, DirH2B, 0);
+    add_sgl_chain(1, 256, 1'b0, DirB2H, 1);
+    add_sgl_chain(2, 254, 1'b0, DirH2B, 2);
+    add_sgl_chain(2, 255, 1'b0, DirH2B, 3);
+    for (int k = 0; k < 4; k++) add_sgl_chain(1, 1, 1'b1, tnv_dir_e'(k % 3 + 1), k);
+    drain("SGL limits");
+    check(sgl_codes[int'(ScInvalidSglCount)] - limit_base == 7, $sformatf(
+          "%0d walks ended at a limit, expected 7", sgl_codes[int'(ScInvalidSglCount)] - limit_base));
+
+    // Separate metadata: PRP with a contiguous buffer, SGL with either kind
+    meta_knob = 1'b1;
+    for (int k = 0; k < 200; k++) begin
+      int offset;
+      longint unsigned len;
+      offset = 512 * $urandom_range(0, 7);
+      len = 512 * longint'($urandom_range(1, 80));
+      add_xfer(offset, len, 8 * $urandom_range(0, 511), -1, FaultNone, k % 4);
+    end
+    meta_knob = 1'b0;
+    for (int k = 0; k < 300; k++) begin
+      add_sgl(512 * longint'($urandom_range(1, 32)), $urandom_range(1, 12), $urandom_range(1, 8),
+              tnv_dir_e'($urandom_range(1, 3)), (k % 4 == 3) ? SglMutate : SglNone, k % 4,
+              1 + k % 2);
+    end
+    drain("separate metadata");
+    check(meta_segments > 400, $sformatf("%0d metadata segments", meta_segments));
+    foreach (expect_codes[i]) begin
+      check(sgl_codes[int'(expect_codes[i])] != 0, $sformatf(
+            "no SGL walk ended with status %h", expect_codes[i]));
+    end
+
+    // Looping SGLs of one function beside PRP transfers of another
+    for (int k = 0; k < 16; k++) begin
+      add_sgl_chain(1, 1, 1'b1, DirH2B, 9);
+      add_xfer(0, pages($urandom_range(2, 20)), 0, 0, FaultNone, 1);
+    end
+    drain("looping SGLs");
+
     // Sixteen walks at once with slow movers
     seg_ready_pct = 10;
     xfer_gap_pct  = 0;
@@ -676,7 +1110,7 @@ module tb_dptr;
                ), -1, ($urandom_range(0, 9) == 0) ? FaultEntryOffset : FaultNone, k % 4);
     end
     drain("sixteen walks");
-    check(error_segments == faults_planted, "error segments for planted faults");
+    check(error_segments == exp_errors, "error segments for expected errors");
     check(max_in_flight == 16, $sformatf("peak of %0d walks", max_in_flight));
 
     // One function alone is held to eight walks
