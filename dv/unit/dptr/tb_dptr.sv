@@ -122,6 +122,9 @@ module tb_dptr;
   bit meta_knob;
   int limit_base;
   int exp_errors;
+  bit loop_seg[longint unsigned];
+  int loop_reads;
+  int loop_peak;
   int meta_segments;
   logic [7:0] expect_codes[9] = '{ScInvalidSglLastSeg, ScInvalidSglCount, ScInvalidSglDataLen,
       ScInvalidSglMetaLen, ScInvalidSglType, ScSglOffsetInvalid, 8'h1E, ScDataXferError,
@@ -698,6 +701,7 @@ module tb_dptr;
       longint unsigned at;
       at = new_segment(1);
       put_desc(at, desc_word(at, 16, 2, 0));
+      loop_seg[at] = 1'b1;
       x.dptr1 = at;
       x.dptr2 = {4'h2, 4'h0, 24'h0, 32'd16};
     end else begin
@@ -773,6 +777,10 @@ module tb_dptr;
             break;
           end
         end
+        if (loop_seg.exists(a)) begin
+          loop_reads++;
+          if (loop_reads > loop_peak) loop_peak = loop_reads;
+        end
         r.addr = a;
         r.len  = drd_req.len;
         r.ctx  = drd_req.ctx;
@@ -784,6 +792,7 @@ module tb_dptr;
       if (drd_beat_valid) begin
         check(drd_beat_ready, "descriptor beat not taken");
         if (drd_beat.last) begin
+          if (loop_seg.exists(read_q[0].addr)) loop_reads--;
           void'(read_q.pop_front());
           beat_index = 0;
         end else begin
@@ -1095,12 +1104,20 @@ module tb_dptr;
             "no SGL walk ended with status %h", expect_codes[i]));
     end
 
-    // Looping SGLs of one function beside PRP transfers of another
+    // Looping SGLs of two functions beside PRP transfers of a third. No more
+    // than four walks read segments at once while none has data.
+    latency_min = 100;
+    latency_max = 200;
+    loop_peak = 0;
     for (int k = 0; k < 16; k++) begin
-      add_sgl_chain(1, 1, 1'b1, DirH2B, 9);
+      add_sgl_chain(1, 1, 1'b1, DirH2B, 8 + k % 2);
       add_xfer(0, pages($urandom_range(2, 20)), 0, 0, FaultNone, 1);
     end
     drain("looping SGLs");
+    check(loop_peak == Cfg.chase_walks, $sformatf(
+          "peak of %0d looping walks reading, cap %0d", loop_peak, Cfg.chase_walks));
+    latency_min = 1;
+    latency_max = 40;
 
     // Sixteen walks at once with slow movers
     seg_ready_pct = 10;
