@@ -20,6 +20,7 @@ module tnv_dma
     output buf_req_t m_axi_buf_req,
     input buf_rsp_t m_axi_buf_rsp,
     input logic [Cfg.num_fn-1:0] fn_gate,
+    output logic [Cfg.num_fn-1:0] dma_fn_busy,
     input logic fetch_valid,
     output logic fetch_ready,
     input tnv_fetch_req_t fetch_req,
@@ -69,6 +70,8 @@ module tnv_dma
   logic [NumSrc-1:0] rd_beat_ready;
   tnv_hrd_beat_t rd_beat;
   logic [NumSrc-1:0] rd_idle;
+  logic [Cfg.num_fn-1:0] rd_fn_busy;
+  logic [Cfg.num_fn-1:0] wr_fn_busy;
   tnv_fetch_ctx_t fetch_ctx;
 
   // Fetch and descriptor requests
@@ -102,7 +105,8 @@ module tnv_dma
       .beat_src(rd_beat_src),
       .beat_ready(rd_beat_ready),
       .beat(rd_beat),
-      .idle(rd_idle)
+      .idle(rd_idle),
+      .fn_busy(rd_fn_busy)
   );
 
   // Drain to consumers
@@ -231,8 +235,12 @@ module tnv_dma
       .hwr_req(hwr_req),
       .hwr_rsp_valid(hwr_rsp_valid),
       .hwr_rsp(hwr_rsp),
-      .idle(wr_idle)
+      .idle(wr_idle),
+      .fn_busy(wr_fn_busy)
   );
+
+  // A host read or write of the function is outstanding
+  assign dma_fn_busy = rd_fn_busy | wr_fn_busy;
 
   always_comb begin
     m_axi_host_req = wr_host_req;

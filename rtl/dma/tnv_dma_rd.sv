@@ -26,7 +26,8 @@ module tnv_dma_rd
     output logic [SrcW-1:0] beat_src,
     input logic [NumSrc-1:0] beat_ready,
     output tnv_hrd_beat_t beat,
-    output logic [NumSrc-1:0] idle
+    output logic [NumSrc-1:0] idle,
+    output logic [Cfg.num_fn-1:0] fn_busy
 );
 
   localparam int unsigned NumId = Cfg.num_rid;
@@ -41,6 +42,7 @@ module tnv_dma_rd
   localparam int unsigned DescReserve = 8;
   localparam int unsigned FetchMax = Cfg.fetch_reads;
   localparam int unsigned PayloadMax = NumId - FetchMax - DescReserve;
+  localparam int unsigned NumFn = Cfg.num_fn;
 
   localparam logic [SrcW-1:0] SrcFetch = 2'd0;
   localparam logic [SrcW-1:0] SrcDesc = 2'd1;
@@ -60,6 +62,7 @@ module tnv_dma_rd
     logic [IdW-1:0] id;
     logic [BeatW-1:0] last_beat;
     logic [SrcW-1:0] src;
+    logic [FnW-1:0] fn;
     logic gated;
   } order_t;
 
@@ -105,6 +108,12 @@ module tnv_dma_rd
   logic [31:0] gate_pad;
 
   assign gate_pad = 32'(fn_gate);
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the client build has one function and ignores fn
+  function automatic logic fn_match(input logic [FnW-1:0] fn, input int unsigned f);
+    return (NumFn == 1) || (32'(fn) == f);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar s = 0; s < NumSrc; s++) begin : g_split
     logic [OffW-1:0] off;
@@ -220,6 +229,7 @@ module tnv_dma_rd
           id: free_id,
           last_beat: piece_last_beat[grant_idx],
           src: grant_idx,
+          fn: split_fn[grant_idx],
           gated: alloc_gated
       };
 
@@ -346,6 +356,30 @@ module tnv_dma_rd
     end
   end
 
+  // Reads of each function from the request until the piece's last beat
+  // drains, gated pieces included
+  logic [IdW:0] fn_pieces_q[NumFn];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < NumFn; f++) fn_pieces_q[f] <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        fn_pieces_q[f] <= fn_pieces_q[f] + (IdW + 1)'(alloc && fn_match(split_fn[grant_idx], f)) -
+            (IdW + 1)'(order_pop && fn_match(order_head.fn, f));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      fn_busy[f] = (fn_pieces_q[f] != '0);
+      for (int unsigned s = 0; s < NumSrc; s++) begin
+        if (split_active[s] && fn_match(split_fn[s], f)) fn_busy[f] = 1'b1;
+      end
+    end
+  end
+
   // Reorder buffer, piece records and error bits
   logic [DataW-1:0] rob_rdata;
   logic err_rdata;
@@ -455,6 +489,39 @@ module tnv_dma_rd
   end
 
 `ifndef SYNTHESIS
+  // A new AR of a function goes out at most one cycle after its gate rises
+  logic [FnW-1:0] ar_fn_q;
+  logic ar_held_q;
+  logic [31:0] gate_pad_q;
+
+  always_ff @(posedge clk) begin
+    if (alloc && !alloc_gated) ar_fn_q <= split_fn[grant_idx];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_held_q  <= 1'b0;
+      gate_pad_q <= '0;
+    end else begin
+      ar_held_q  <= host_req.ar_valid && !host_rsp.ar_ready;
+      gate_pad_q <= gate_pad;
+    end
+  end
+
+  a_gate_stops_new_ar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req.ar_valid && !ar_held_q |-> !gate_pad_q[ar_fn_q]);
+  logic ar_fn_busy;
+  always_comb begin
+    ar_fn_busy = 1'b0;
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      if (fn_match(ar_fn_q, f) && fn_busy[f]) ar_fn_busy = 1'b1;
+    end
+  end
+
+  a_busy_while_on_bus :
+  assert property (@(posedge clk) disable iff (!rst_n) host_req.ar_valid |-> ar_fn_busy);
+
   logic [NumId-1:0] in_flight;
   logic [  BeatW:0] expected  [NumId];
 

@@ -33,11 +33,14 @@ module tnv_dma_wr
     input tnv_hwr_req_t hwr_req,
     output logic hwr_rsp_valid,
     output tnv_hwr_rsp_t hwr_rsp,
-    output logic idle
+    output logic idle,
+    output logic [Cfg.num_fn-1:0] fn_busy
 );
 
   localparam int unsigned OrderDepth = 16;
   localparam int unsigned BDepth = 8;
+  localparam int unsigned NumFn = Cfg.num_fn;
+  localparam int unsigned CountW = $clog2(OrderDepth + 1);
 
   typedef enum logic [1:0] {
     KindBurst = 2'd0,
@@ -358,6 +361,30 @@ module tnv_dma_wr
     end
   end
 
+  // Writes of each function from the pick until their response retires
+  logic [CountW-1:0] fn_writes_q[NumFn];
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the client build has one function and ignores fn
+  function automatic logic fn_match(input logic [FnW-1:0] fn, input int unsigned f);
+    return (NumFn == 1) || (32'(fn) == f);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < NumFn; f++) fn_writes_q[f] <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        fn_writes_q[f] <= fn_writes_q[f] + CountW'(worder_push && fn_match(pick_fn, f)) -
+            CountW'(retire && border_head.kind != KindToken && fn_match(border_head.fn, f));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) fn_busy[f] = (fn_writes_q[f] != '0);
+  end
+
   assign hwr_rsp_valid = retire && (border_head.kind == KindEntry);
   assign hwr_rsp = '{msi: border_head.msi, fn: border_head.fn, err: retire_err};
 
@@ -383,6 +410,39 @@ module tnv_dma_wr
   end
 
 `ifndef SYNTHESIS
+  // A new AW of a function goes out at most one cycle after its gate rises
+  logic [FnW-1:0] aw_fn_q;
+  logic aw_held_q;
+  logic [31:0] gate_pad_q;
+  logic aw_fn_busy;
+
+  always_ff @(posedge clk) begin
+    if (pick_bus) aw_fn_q <= pick_fn;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held_q  <= 1'b0;
+      gate_pad_q <= '0;
+    end else begin
+      aw_held_q  <= host_req.aw_valid && !host_rsp.aw_ready;
+      gate_pad_q <= gate_pad;
+    end
+  end
+
+  always_comb begin
+    aw_fn_busy = 1'b0;
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      if (fn_match(aw_fn_q, f) && fn_busy[f]) aw_fn_busy = 1'b1;
+    end
+  end
+
+  a_gate_stops_new_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_req.aw_valid && !aw_held_q |-> !gate_pad_q[aw_fn_q]);
+  a_busy_while_on_bus :
+  assert property (@(posedge clk) disable iff (!rst_n) host_req.aw_valid |-> aw_fn_busy);
+
   // W beats counted against the AW lengths on the bus
   logic [15:0] bus_w_owed;
   logic [15:0] bus_w_owed_next;

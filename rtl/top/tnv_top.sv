@@ -53,6 +53,9 @@ module tnv_top
   tnv_fn_ctl_t fn_ctl[Cfg.num_fn];
   logic [Cfg.num_fn-1:0] ctrl_reset;
   logic [Cfg.num_fn-1:0] fn_gate;
+  /* verilator lint_off UNUSEDSIGNAL */  // for the reset sequencer's drain
+  logic [Cfg.num_fn-1:0] dma_fn_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   tnv_arb_weights_t arb_weights[Cfg.num_fn];
   logic cfs_set_all;
   logic cfs_set_valid;
@@ -357,6 +360,7 @@ module tnv_top
       .m_axi_buf_req(m_axi_buf_req),
       .m_axi_buf_rsp(m_axi_buf_rsp),
       .fn_gate(fn_gate),
+      .dma_fn_busy(dma_fn_busy),
       .fetch_valid(fetch_valid),
       .fetch_ready(fetch_ready),
       .fetch_req(fetch_req),

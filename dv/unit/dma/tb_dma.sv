@@ -20,6 +20,7 @@ module tb_dma;
     logic first;
     logic last;
     logic err;
+    bit maybe_gated;
   } expect_t;
 
   logic clk;
@@ -45,6 +46,10 @@ module tb_dma;
   logic [NumSrc-1:0] beat_ready;
   tnv_hrd_beat_t beat;
   logic [NumSrc-1:0] rd_idle;
+  logic [Cfg.num_fn-1:0] rd_fn_busy;
+  bit gate_moving;
+  int unsigned gate_rises;
+  int unsigned busy_checks;
   int unsigned min_delay;
   int unsigned max_delay;
   logic backpressure;
@@ -65,7 +70,8 @@ module tb_dma;
       .beat_src(beat_src),
       .beat_ready(beat_ready),
       .beat(beat),
-      .idle(rd_idle)
+      .idle(rd_idle),
+      .fn_busy(rd_fn_busy)
   );
 
   tb_dma_host u_rd_host (
@@ -132,6 +138,7 @@ module tb_dma;
       e.first = (line == first_line);
       e.last = (line == last_line);
       e.err = gated || (read_resp(line << 6) != AxiRespOkay);
+      e.maybe_gated = gate_moving && (fn == GatedFn);
       expect_q[src].push_back(e);
     end
   endfunction
@@ -196,9 +203,14 @@ module tb_dma;
                 e.first,
                 e.last
                 ));
-          check(beat.err == e.err, $sformatf("src %0d err %b expected %b", beat_src, beat.err, e.err
-                ));
-          if (!e.err) check(beat.data == e.data, $sformatf("src %0d data mismatch", beat_src));
+          // A piece split after the gate rose is gated, one split before is not
+          if (e.maybe_gated) begin
+            if (!beat.err) check(beat.data == e.data, $sformatf("src %0d data mismatch", beat_src));
+          end else begin
+            check(beat.err == e.err, $sformatf("src %0d err %b expected %b", beat_src, beat.err,
+                                               e.err));
+            if (!e.err) check(beat.data == e.data, $sformatf("src %0d data mismatch", beat_src));
+          end
         end
       end
     end
@@ -211,11 +223,18 @@ module tb_dma;
   int unsigned max_fetch;
   int unsigned in_flight;
   logic [3:0] region_of_id[128];
+  logic [4:0] fn_of_id[128];
+  int unsigned fn_on_bus[32];
+  bit ar_held;
+  logic [Cfg.num_fn-1:0] gate_before;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_in_flight <= 0;
       payload_in_flight <= 0;
       in_flight <= 0;
+      ar_held = 1'b0;
+      gate_before = '0;
+      foreach (fn_on_bus[i]) fn_on_bus[i] = 0;
     end else begin
       int f;
       int p;
@@ -230,9 +249,27 @@ module tb_dma;
         if (a[39:36] == 4'h1) f++;
         if (a[39:36] >= 4'h3) p++;
         n++;
-        check(!(a[24:20] == GatedFn && fn_gate[GatedFn]), "gated read reached the host");
+        fn_of_id[rd_host_req.ar.id] = a[24:20];
+        fn_on_bus[a[24:20]]++;
+      end
+
+      // A read first shown on AR needs its function's gate low the cycle before
+      if (rd_host_req.ar_valid && !ar_held) begin
+        check(!gate_before[rd_host_req.ar.addr[24:20]], $sformatf(
+              "new AR of function %0d a cycle after its gate rose", rd_host_req.ar.addr[24:20]));
+      end
+      ar_held = rd_host_req.ar_valid && !rd_host_rsp.ar_ready;
+      gate_before = fn_gate;
+
+      // Every read on the bus shows as busy for its function
+      foreach (fn_on_bus[i]) begin
+        if (fn_on_bus[i] != 0) begin
+          check(rd_fn_busy[i], $sformatf("function %0d has a read on the bus but is not busy", i));
+          busy_checks++;
+        end
       end
       if (rd_host_rsp.r_valid && rd_host_req.r_ready && rd_host_rsp.r.last) begin
+        fn_on_bus[fn_of_id[rd_host_rsp.r.id]]--;
         if (region_of_id[rd_host_rsp.r.id] == 4'h1) f--;
         if (region_of_id[rd_host_rsp.r.id] >= 4'h3) p--;
         n--;
@@ -271,6 +308,7 @@ module tb_dma;
     end while (busy);
     repeat (10) @(posedge clk);
     check(!beat_valid, $sformatf("%s: beat left over", name));
+    check(rd_fn_busy == '0, $sformatf("%s: a function still busy when idle", name));
   endtask
 
   task automatic finish_test(input string name, input int unsigned errors_before);
@@ -376,8 +414,51 @@ module tb_dma;
     finish_test("error responses and gating", e0);
   endtask
 
+  // The gate of one function rises and falls in the middle of traffic. Reads
+  // of the others never see it.
+  task automatic test_gate_moving();
+    int unsigned e0;
+    e0 = errors;
+    gate_moving = 1'b1;
+    min_delay = 1;
+    max_delay = 200;
+    backpressure = 1;
+    ready_pct = 80;
+    fork
+      begin
+        for (int i = 0; i < 300; i++) begin
+          logic [FnW-1:0] fn;
+          fn = ($urandom % 3 == 0) ? GatedFn : FnW'($urandom % 4);
+          add_read(2, RegionH2b + 64'({fn, 20'b0}) + 64'($urandom % 1000000), 1 + $urandom % 9000,
+                   fn, CtxW'($urandom));
+          add_read(3, RegionCmp + 64'({fn, 20'b0}) + 64'($urandom % 1000000), 1 + $urandom % 3000,
+                   fn, CtxW'($urandom));
+          add_read(1, RegionDesc + 64'({fn, 20'b0}) + 64'({$urandom % 32768, 4'b0}),
+                   16 << ($urandom % 5), fn, CtxW'($urandom));
+          repeat ($urandom % 30) @(posedge clk);
+        end
+      end
+      begin
+        repeat (40) begin
+          repeat (20 + $urandom % 300) @(posedge clk);
+          #1 fn_gate[GatedFn] = ~fn_gate[GatedFn];
+          if (fn_gate[GatedFn]) gate_rises++;
+        end
+      end
+    join
+    wait_done("gate moving");
+    fn_gate = '0;
+    gate_moving = 1'b0;
+    check(gate_rises == 20 && busy_checks > 10000, $sformatf(
+          "%0d gate rises, %0d busy checks", gate_rises, busy_checks));
+    finish_test("gate rising and falling in traffic", e0);
+  endtask
+
   initial begin
     errors = 0;
+    gate_moving = 1'b0;
+    gate_rises = 0;
+    busy_checks = 0;
     e2e_go = 1'b0;
     passed = 0;
     failed = 0;
@@ -391,6 +472,7 @@ module tb_dma;
     test_latency();
     test_sweep();
     test_errors();
+    test_gate_moving();
     check(max_in_flight >= 100, $sformatf("only %0d reads in flight at once", max_in_flight));
     begin
       int unsigned seen;

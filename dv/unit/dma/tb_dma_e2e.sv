@@ -42,6 +42,7 @@ module tb_dma_e2e
   tnv_buf_req_t buf_req;
   tnv_buf_rsp_t buf_rsp;
   logic [Cfg.num_fn-1:0] fn_gate;
+  logic [Cfg.num_fn-1:0] dma_fn_busy;
   logic h2b_seg_valid;
   logic h2b_seg_ready;
   tnv_seg_t h2b_seg;
@@ -86,6 +87,7 @@ module tb_dma_e2e
       .m_axi_buf_req(buf_req),
       .m_axi_buf_rsp(buf_rsp),
       .fn_gate(fn_gate),
+      .dma_fn_busy(dma_fn_busy),
       .fetch_valid(fetch_valid),
       .fetch_ready(fetch_ready),
       .fetch_req(fetch_req),
@@ -646,6 +648,7 @@ module tb_dma_e2e
     end
     repeat (50) @(posedge clk);
     check(u_dma.unit_idle, $sformatf("%s: unit not idle at the end", name));
+    check(dma_fn_busy == '0, $sformatf("%s: a function busy at the end", name));
   endtask
 
   task automatic check_host(input string name);
