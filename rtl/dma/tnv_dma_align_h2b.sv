@@ -1,8 +1,9 @@
 // Byte aligner from host lanes to the logical stream.
 // The first stage works out the shift and the lane masks from the fill level,
 // the second rotates the beat and merges it into the partial logical beat,
-// sending the beat once it is full or the transfer ends. A new shift applies
-// at every segment because each host beat brings its own first lane.
+// sending the beat once it is full, at a flush or when the transfer ends. A
+// new shift applies at every segment because each host beat brings its own
+// first lane.
 module tnv_dma_align_h2b
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -28,6 +29,7 @@ module tnv_dma_align_h2b
   logic [StrbW-1:0] s1_mask_next;
   logic [6:0] s1_total;
   logic s1_flush;
+  logic s1_finish;
   logic [5:0] fill_base;
 
   assign fill_base = in_beat.start ? '0 : fill;
@@ -40,7 +42,7 @@ module tnv_dma_align_h2b
       fill <= '0;
     end else if (in_ready) begin
       s1_valid <= in_valid;
-      if (in_valid) fill <= in_beat.flush ? '0 : total[5:0];
+      if (in_valid) fill <= (in_beat.flush || in_beat.finish) ? '0 : total[5:0];
     end
   end
 
@@ -51,7 +53,8 @@ module tnv_dma_align_h2b
       s1_mask_now <= lane_range(7'(fill_base), (total > 7'd64) ? 7'd64 : total);
       s1_mask_next <= lane_range(7'd0, (total > 7'd64) ? total - 7'd64 : 7'd0);
       s1_total <= total;
-      s1_flush <= in_beat.flush;
+      s1_flush <= in_beat.flush || in_beat.finish;
+      s1_finish <= in_beat.finish;
     end
   end
 
@@ -61,6 +64,7 @@ module tnv_dma_align_h2b
   logic [DataW-1:0] acc;
   logic tail_pending;
   logic [6:0] tail_bytes;
+  logic tail_finish;
   logic slot_free;
   logic emit_full;
   logic emit_flush;
@@ -75,7 +79,8 @@ module tnv_dma_align_h2b
   assign slot_free = !out_valid_q || out_ready;
   assign s1_take = slot_free && !tail_pending;
   assign emit_full = s1_valid && (s1_total >= 7'd64);
-  assign emit_flush = s1_valid && s1_flush;
+  // A flush with nothing gathered sends nothing unless it ends the transfer
+  assign emit_flush = s1_valid && s1_flush && (s1_total != '0 || s1_finish);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,13 +103,14 @@ module tnv_dma_align_h2b
         out_q.data <= acc;
         out_q.strb <= lane_range(7'd0, tail_bytes);
         out_q.beat <= 1'b1;
-        out_q.last <= 1'b1;
+        out_q.last <= tail_finish;
       end else if (s1_valid) begin
         out_q.data <= merged;
         out_q.strb <= lane_range(7'd0, (s1_total > 7'd64) ? 7'd64 : s1_total);
         out_q.beat <= (s1_total != '0);
-        out_q.last <= s1_flush && (s1_total <= 7'd64);
+        out_q.last <= s1_finish && (s1_total <= 7'd64);
         tail_bytes <= s1_total - 7'd64;
+        tail_finish <= s1_finish;
         if (emit_full) begin
           for (int i = 0; i < StrbW; i++) begin
             if (s1_mask_next[i]) acc[8*i+:8] <= rotated[8*i+:8];

@@ -64,18 +64,38 @@ module tnv_dma_b2h
   logic [1:0] parity_split;
 
   assign compare_dir = (xfer.dir == DirCompare);
-  assign host_seg = !seg.bucket && !seg.err && !seg.meta && (seg.len != '0);
+  assign host_seg = !seg.bucket && !seg.err && (seg.len != '0);
   assign write_seg = host_seg && !compare_dir;
 
+  // The first metadata segment waits a cycle behind a bit bucket over the
+  // unused bytes of the data's last buffer beat
+  logic gap;
+  logic meta_open_q;
+  logic [5:0] gap_bytes;
+
+  assign gap_bytes = 6'd0 - xfer.len[5:0];
+  assign gap = seg_valid && seg.meta && !seg.err && !meta_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_open_q <= 1'b0;
+    end else if (gap && sched_ready) begin
+      meta_open_q <= 1'b1;
+    end else if (take_seg && seg.last) begin
+      meta_open_q <= 1'b0;
+    end
+  end
+
   // At most one transfer of bursts ahead of the tokens
-  assign intake_ok = sched_ready && xrec_ready && !split_active && (!seg.first || ahead < 2'd2);
+  assign intake_ok = sched_ready && xrec_ready && !split_active && !gap &&
+      (!seg.first || ahead < 2'd2);
   assign take_seg = seg_valid && intake_ok && (!seg.first || breq_ready) &&
       (!(host_seg && compare_dir) || rd_req_ready);
   assign seg_ready = take_seg;
 
   assign breq_valid = seg_valid && seg.first && intake_ok &&
       (!(host_seg && compare_dir) || rd_req_ready);
-  assign breq = '{addr: xfer.buf_addr, beats: BeatsW'((xfer.len + 32'd63) >> 6)};
+  assign breq = '{addr: xfer.buf_addr, beats: region_beats(xfer)};
 
   assign rd_req_valid = seg_valid && host_seg && compare_dir && intake_ok &&
       (!seg.first || breq_ready);
@@ -89,16 +109,24 @@ module tnv_dma_b2h
   logic [$clog2(SchedDepth+1)-1:0] sched_count;
   logic sched_push;
 
-  // Separate metadata is not carried yet, so its segments move no bytes
-  assign sched_push = take_seg && (!seg.meta || seg.last);
-  assign sched_in = '{
-          lane: host_seg ? seg.addr[5:0] : 6'd0,
-          len: (seg.err || seg.meta) ? '0 : seg.len,
-          bucket: !host_seg,
-          start: seg.first,
-          finish: seg.last,
-          xfer_beats: BeatsW'((xfer.len + 32'd63) >> 6)
-      };
+  assign sched_push = take_seg || (gap && sched_ready && gap_bytes != '0);
+  always_comb begin
+    sched_in = '{
+        lane: host_seg ? seg.addr[5:0] : 6'd0,
+        len: seg.err ? '0 : seg.len,
+        bucket: !host_seg,
+        start: seg.first,
+        finish: seg.last,
+        xfer_beats: region_beats(xfer)
+    };
+    if (gap) begin
+      sched_in.lane = '0;
+      sched_in.len = LenW'(gap_bytes);
+      sched_in.bucket = 1'b1;
+      sched_in.start = 1'b0;
+      sched_in.finish = 1'b0;
+    end
+  end
 
   tnv_fifo #(
       .data_t(dma_bseg_t),

@@ -1,8 +1,9 @@
 // Host-to-buffer mover.
 // Segments are taken as soon as the read engine accepts their host reads, so
 // reads run well ahead of the data. An order queue then feeds the aligner from
-// the reorder buffer, or with a bare flush for a walk error. A transfer is
-// reported once the buffer port has every write response of it.
+// the reorder buffer, or with a bare flush for a walk error or for the step
+// from the data to the metadata region. A transfer is reported once the buffer
+// port has every write response of it.
 module tnv_dma_h2b
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -49,6 +50,7 @@ module tnv_dma_h2b
   typedef struct packed {
     source_e source;
     logic start;
+    logic cut;
     logic finish;
     logic [TagW-1:0] tag;
     tnv_status_t status;
@@ -62,30 +64,42 @@ module tnv_dma_h2b
   logic order_pop;
   logic [$clog2(OrderDepth+1)-1:0] order_count;
   logic host_read;
-  logic skip;
   logic take_seg;
+  logic cut;
+  logic meta_open_q;
 
-  assign host_read = !seg.err && !seg.meta && (seg.len != '0);
-  assign skip = seg.meta && !seg.last;
-  assign take_seg = seg_valid && (order_ready || skip) && (!host_read || rd_req_ready) &&
+  // The first metadata segment waits a cycle behind a flush of the data's last beat
+  assign cut = seg_valid && seg.meta && !seg.err && !meta_open_q;
+  assign host_read = !seg.err && (seg.len != '0);
+  assign take_seg = seg_valid && !cut && order_ready && (!host_read || rd_req_ready) &&
       (!seg.first || breq_ready);
   assign seg_ready = take_seg;
 
-  assign rd_req_valid = seg_valid && host_read && (order_ready || skip) &&
+  assign rd_req_valid = seg_valid && !cut && host_read && order_ready &&
       (!seg.first || breq_ready);
   assign rd_req = '{addr: seg.addr, len: seg.len, fn: xfer.fn, ctx: CtxW'(seg.tag)};
 
-  assign breq_valid = seg_valid && seg.first && (order_ready || skip) &&
+  assign breq_valid = seg_valid && !cut && seg.first && order_ready &&
       (!host_read || rd_req_ready);
-  assign breq = '{addr: xfer.buf_addr, beats: BeatsW'((xfer.len + 32'd63) >> 6)};
+  assign breq = '{addr: xfer.buf_addr, beats: region_beats(xfer)};
 
-  // Separate metadata is not carried yet, so its segments move no bytes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_open_q <= 1'b0;
+    end else if (cut && order_ready) begin
+      meta_open_q <= 1'b1;
+    end else if (take_seg && seg.last) begin
+      meta_open_q <= 1'b0;
+    end
+  end
+
   always_comb begin
     order_in.start = seg.first;
-    order_in.finish = seg.last;
+    order_in.cut = cut;
+    order_in.finish = seg.last && !cut;
     order_in.tag = seg.tag;
     order_in.status = seg.err ? seg.status : '0;
-    order_in.source = host_read ? FromHost : FlushOnly;
+    order_in.source = (host_read && !cut) ? FromHost : FlushOnly;
   end
 
   tnv_fifo #(
@@ -95,7 +109,7 @@ module tnv_dma_h2b
       .clk(clk),
       .rst_n(rst_n),
       .clear(1'b0),
-      .in_valid(take_seg && !skip),
+      .in_valid(take_seg || (cut && order_ready)),
       .in_ready(order_ready),
       .in_data(order_in),
       .out_valid(order_valid),
@@ -124,14 +138,15 @@ module tnv_dma_h2b
           al_beat.first_byte = rob_beat.first_byte;
           al_beat.byte_count = rob_beat.byte_count;
           al_beat.start = order_head.start && rob_beat.first;
-          al_beat.flush = order_head.finish && rob_beat.last;
+          al_beat.finish = order_head.finish && rob_beat.last;
           rob_ready = al_ready && pend_ready;
           order_pop = al_take && rob_beat.last;
         end
         default: begin
           al_valid = 1'b1;
           al_beat.start = order_head.start;
-          al_beat.flush = order_head.finish;
+          al_beat.flush = order_head.cut;
+          al_beat.finish = order_head.finish;
           order_pop = al_take;
         end
       endcase
@@ -176,7 +191,7 @@ module tnv_dma_h2b
       .clk(clk),
       .rst_n(rst_n),
       .clear(1'b0),
-      .in_valid(al_take && al_beat.flush),
+      .in_valid(al_take && al_beat.finish),
       .in_ready(pend_ready),
       .in_data(pend_in),
       .out_valid(pend_valid),

@@ -40,13 +40,15 @@ package tnv_dma_pkg;
     logic err;
   } dma_brbeat_t;
 
-  // Host-lane bytes entering the host-to-buffer aligner
+  // Host-lane bytes entering the host-to-buffer aligner. A flush sends the
+  // partial beat and starts the next byte on a new beat, finish ends the transfer.
   typedef struct packed {
     logic [DataW-1:0] data;
     logic [5:0] first_byte;
     logic [6:0] byte_count;
     logic start;
     logic flush;
+    logic finish;
   } dma_hbeat_t;
 
   // One segment scheduled on the buffer-to-host aligner
@@ -68,6 +70,21 @@ package tnv_dma_pkg;
     logic finish;
     logic err;
   } dma_obeat_t;
+
+  // Separate metadata goes to the buffer's metadata region, which starts at
+  // the next beat after the data
+  /* verilator lint_off UNUSEDSIGNAL */  // only the lengths and the extended bit are used
+  function automatic logic meta_apart(input tnv_xfer_t x);
+    return (x.meta_len != '0) && !x.pi.lbaf.extended;
+  endfunction
+
+  function automatic logic [BeatsW-1:0] region_beats(input tnv_xfer_t x);
+    logic [BeatsW-1:0] beats;
+    beats = BeatsW'((x.len + 32'd63) >> 6);
+    if (meta_apart(x)) beats = beats + BeatsW'((x.meta_len + 32'd63) >> 6);
+    return beats;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Byte lane i moves to lane i + shift, modulo 64
   function automatic logic [DataW-1:0] rotate_lanes(input logic [DataW-1:0] data,

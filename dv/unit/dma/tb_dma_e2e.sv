@@ -21,6 +21,7 @@ module tb_dma_e2e
     int unsigned len;
     bit bucket;
     bit err;
+    bit meta;
   } tseg_t;
 
   class Walk;
@@ -306,6 +307,7 @@ module tb_dma_e2e
     s.first = (i == 0);
     s.last = (i == w.segs.size() - 1);
     s.bucket = w.segs[i].bucket;
+    s.meta = w.segs[i].meta;
     s.err = w.segs[i].err;
     if (w.segs[i].err) begin
       s.status.sct = SctGeneric;
@@ -441,6 +443,12 @@ module tb_dma_e2e
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Region of each read ID, to tell descriptor beats from payload
+  logic [3:0] rd_region[128];
+  always @(posedge clk) begin
+    if (host_req.ar_valid && host_rsp.ar_ready) rd_region[host_req.ar.id[6:0]] = host_req.ar.addr[39:36];
+  end
+
   // Build a walk and its expected outcome
   function automatic Walk make_walk(input tnv_dir_e dir, input bit prp, input int unsigned len,
                                     input bit walk_error, input bit mismatch,
@@ -470,6 +478,7 @@ module tb_dma_e2e
       if (walk_error && done_bytes >= stop && (w.segs.size() != 0 || stop == 0)) break;
       s.err = 1'b0;
       s.bucket = 1'b0;
+      s.meta = 1'b0;
       if (prp) begin
         s.addr = (w.segs.size() == 0 && !page_aligned) ? cursor + 64'(4 * ($urandom % 1024)) : cursor;
         s.len = 4096 - int'(s.addr[11:0]);
@@ -490,6 +499,7 @@ module tb_dma_e2e
       s.addr = '0;
       s.len = 0;
       s.bucket = 1'b0;
+      s.meta = 1'b0;
       s.err = 1'b1;
       w.segs.push_back(s);
     end
@@ -809,6 +819,7 @@ module tb_dma_e2e
       s.addr = cursor;
       s.len = lens[i];
       s.bucket = 1'b0;
+      s.meta = 1'b0;
       s.err = 1'b0;
       w.segs.push_back(s);
       cursor += 64'(lens[i]) + 64'($urandom % 300);
@@ -819,6 +830,172 @@ module tb_dma_e2e
     open_walks[int'(w.xfer.tag)] = w;
     return w;
   endfunction
+
+  // A walk of the given data blocks, then separate metadata blocks, each at a
+  // dword-aligned host address; clean responses
+  function automatic Walk meta_walk(input tnv_dir_e dir, input int unsigned lens[$],
+                                    input int unsigned meta_lens[$]);
+    Walk w;
+    logic [63:0] cursor;
+    int unsigned total;
+    int unsigned meta_total;
+    total = 0;
+    meta_total = 0;
+    foreach (lens[i]) total += lens[i];
+    foreach (meta_lens[i]) meta_total += meta_lens[i];
+    w = new();
+    w.xfer = '0;
+    w.xfer.tag = TagW'(walk_id);
+    w.xfer.dir = dir;
+    w.xfer.len = LenW'(total);
+    w.xfer.meta_len = LenW'(meta_total);
+    w.xfer.buf_addr = BaddrW'(64'h40_0000 * (walk_id % 1024 + 1)) + BaddrW'(64 * ($urandom % 256));
+    cursor = HostBase + 64'(walk_id) * 64'h100_0000 + 64'(4 * ($urandom % 16));
+    walk_id++;
+    foreach (lens[i]) begin
+      tseg_t s;
+      s = '{cursor, lens[i], 1'b0, 1'b0, 1'b0};
+      w.segs.push_back(s);
+      cursor += 64'(lens[i]) + 64'(4 * ($urandom % 80));
+    end
+    foreach (meta_lens[i]) begin
+      tseg_t s;
+      s = '{cursor, meta_lens[i], 1'b0, 1'b0, 1'b1};
+      w.segs.push_back(s);
+      cursor += 64'(meta_lens[i]) + 64'(4 * ($urandom % 80));
+    end
+    w.used = total;
+    w.expect_status = '0;
+    u_buffer.open_bytes(w.xfer.buf_addr, total);
+    u_buffer.open_bytes(meta_base(w), meta_total);
+    open_walks[int'(w.xfer.tag)] = w;
+    return w;
+  endfunction
+
+  function automatic logic [39:0] meta_base(input Walk w);
+    return w.xfer.buf_addr + 40'((w.xfer.len + 63) / 64 * 64);
+  endfunction
+
+  // Buffer address of byte b of segment i: data from the region's start,
+  // metadata from the next beat after the data
+  function automatic logic [39:0] buffer_byte(input Walk w, input int unsigned i,
+                                              input int unsigned b);
+    int unsigned offset;
+    offset = 0;
+    for (int unsigned k = 0; k < i; k++) begin
+      if (w.segs[k].meta == w.segs[i].meta) offset += w.segs[k].len;
+    end
+    return (w.segs[i].meta ? meta_base(w) : w.xfer.buf_addr) + 40'(offset + b);
+  endfunction
+
+  // Separate metadata on both movers: lengths that end the data on every
+  // lane and metadata in one or more blocks. Bytes between the data and the
+  // metadata region are never written, which the buffer model checks.
+  task automatic test_meta();
+    int unsigned e0;
+    int unsigned bad;
+    Walk h2b[$];
+    Walk b2h[$];
+    e0 = errors;
+    reset_env();
+    min_delay = 1;
+    max_delay = 60;
+    buffer_latency = 5;
+    backpressure = 1;
+    send_entries = 0;
+    for (int k = 0; k < 48; k++) begin
+      int unsigned lens[$];
+      int unsigned meta_lens[$];
+      int unsigned n;
+      n = 1 + $urandom % 4;
+      for (int i = 0; i < n; i++) lens.push_back(4 * (1 + $urandom % 700));
+      if (k < 16) lens[0] += 4 * k;
+      n = 1 + $urandom % 3;
+      for (int i = 0; i < n; i++) meta_lens.push_back(4 * (1 + $urandom % 40));
+      h2b.push_back(meta_walk(DirH2B, lens, meta_lens));
+      h2b_walks.push_back(h2b[$]);
+      b2h.push_back(meta_walk(DirB2H, lens, meta_lens));
+      b2h_walks.push_back(b2h[$]);
+      foreach (b2h[$].segs[i]) begin
+        for (int unsigned b = 0; b < b2h[$].segs[i].len; b++) begin
+          expect_host[b2h[$].segs[i].addr + 64'(b)] = u_buffer.peek(buffer_byte(b2h[$], i, b));
+        end
+      end
+    end
+    wait_quiet("separate metadata");
+    bad = 0;
+    foreach (h2b[k]) begin
+      foreach (h2b[k].segs[i]) begin
+        for (int unsigned b = 0; b < h2b[k].segs[i].len; b++) begin
+          if (u_buffer.peek(buffer_byte(h2b[k], i, b)) != host_byte(h2b[k].segs[i].addr + 64'(b)))
+            bad++;
+        end
+      end
+    end
+    check(bad == 0, $sformatf("separate metadata: %0d buffer bytes wrong", bad));
+    check_host("separate metadata");
+    finish_test("separate metadata", e0);
+  endtask
+
+  // DR-10 with SGL data blocks: 4 KiB blocks at dword-aligned host addresses
+  // and a 512-byte descriptor read ahead of each 128 KiB write, as a walk
+  // reads its segment. Only payload beats count.
+  task automatic test_write_rate_sgl();
+    int unsigned e0;
+    longint unsigned first_r;
+    longint unsigned last_r;
+    int unsigned beats;
+    int unsigned desc_beats;
+    real share;
+    e0 = errors;
+    reset_env();
+    min_delay = 400;
+    max_delay = 400;
+    buffer_latency = 40;
+    backpressure = 0;
+    send_entries = 0;
+    for (int i = 0; i < 8; i++) begin
+      Walk w;
+      int unsigned lens[$];
+      tnv_hrd_req_t d;
+      for (int k = 0; k < 32; k++) lens.push_back(4096);
+      w = fixed_walk(lens);
+      foreach (w.segs[k]) w.segs[k].addr = w.segs[k].addr + 64'(4 * ($urandom % 1024));
+      d.addr = DescBase + 64'(512 * i);
+      d.len = LenW'(512);
+      d.fn = '0;
+      d.ctx = CtxW'($urandom);
+      desc_q.push_back(d);
+      expect_beats(1'b0, d.addr, 512, d.ctx, 1'b0);
+      h2b_walks.push_back(w);
+      h2b_done_walks.push_back(w);
+    end
+    first_r = 0;
+    last_r  = 0;
+    beats   = 0;
+    desc_beats = 0;
+    fork
+      begin
+        while (open_walks.size() != 0) begin
+          @(posedge clk);
+          if (host_rsp.r_valid && host_req.r_ready) begin
+            if (first_r == 0) first_r = cycle;
+            last_r = cycle;
+            if (rd_region[host_rsp.r.id] == DescBase[39:36]) desc_beats++;
+            else beats++;
+          end
+        end
+      end
+    join_none
+    wait_quiet("SGL write rate");
+    while (h2b_done_walks.size() != 0) check_buffer(h2b_done_walks.pop_front());
+    share = 100.0 * real'(beats) / real'(last_r - first_r + 1);
+    $display("tb_dma: 128 KiB writes with 4 KiB SGL blocks, %0.1f%% of host read beat slots carry payload (target 85%%), %0d descriptor beats",
+             share, desc_beats);
+    check(share >= 85.0 && desc_beats == 64, $sformatf(
+          "128 KiB SGL write payload share %0.1f%%, %0d descriptor beats", share, desc_beats));
+    finish_test("128 KiB SGL write rate", e0);
+  endtask
 
   // A long segment, then seven short walks, so that the order queue stands
   // empty. After a pause, a walk of two segments must still land whole in the
@@ -1105,6 +1282,8 @@ module tb_dma_e2e
     test_reset();
     test_read_rate();
     test_write_rate();
+    test_write_rate_sgl();
+    test_meta();
     test_both_ways();
     test_compare_behind_fetch();
     finished = 1'b1;
