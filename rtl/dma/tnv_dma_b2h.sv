@@ -395,6 +395,9 @@ module tnv_dma_b2h
       !al_valid;
 
 `ifndef SYNTHESIS
+  a_region_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_valid |-> xfer.len <= MaxRegionBytes && xfer.meta_len <= MaxRegionBytes);
   a_seg_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       seg_valid && !seg_ready |=> seg_valid && $stable(

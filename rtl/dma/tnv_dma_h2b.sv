@@ -235,6 +235,9 @@ module tnv_dma_h2b
   assign idle = (order_count == '0) && (pend_count == '0) && !pi_valid;
 
 `ifndef SYNTHESIS
+  a_region_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_valid |-> xfer.len <= MaxRegionBytes && xfer.meta_len <= MaxRegionBytes);
   a_no_bucket :
   assert property (@(posedge clk) disable iff (!rst_n) seg_valid |-> !seg.bucket);
   a_seg_stable :

@@ -72,17 +72,22 @@ package tnv_dma_pkg;
   } dma_obeat_t;
 
   // Separate metadata goes to the buffer's metadata region, which starts at
-  // the next beat after the data
-  /* verilator lint_off UNUSEDSIGNAL */  // only the lengths and the extended bit are used
-  function automatic logic meta_apart(input tnv_xfer_t x);
-    return (x.meta_len != '0) && !x.pi.lbaf.extended;
-  endfunction
+  // the next beat after the data. The count sits behind the walk's record
+  // mux, so it is added on the few bits that MDTS allows (262,144 bytes of
+  // data, 8 KiB of metadata, and the back end's ADMIN lengths are held to the
+  // same limit).
+  localparam int unsigned RegionW = 14;
+  localparam int unsigned MaxRegionBytes = 262144;
 
+  /* verilator lint_off UNUSEDSIGNAL */  // only the lengths and the extended bit are used
   function automatic logic [BeatsW-1:0] region_beats(input tnv_xfer_t x);
-    logic [BeatsW-1:0] beats;
-    beats = BeatsW'((x.len + 32'd63) >> 6);
-    if (meta_apart(x)) beats = beats + BeatsW'((x.meta_len + 32'd63) >> 6);
-    return beats;
+    logic [LenW-1:0] meta;
+    logic [RegionW-1:0] partial;
+    logic [RegionW-1:0] beats;
+    meta = x.pi.lbaf.extended ? '0 : x.meta_len;
+    partial = RegionW'(x.len[5:0] != '0) + RegionW'(meta[5:0] != '0);
+    beats = x.len[RegionW+5:6] + meta[RegionW+5:6] + partial;
+    return BeatsW'(beats);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -153,8 +153,10 @@ module tnv_dma_rd
         split_fn[s]   <= req[s].fn;
         split_ctx[s]  <= req[s].ctx;
       end else if (taken) begin
-        split_addr[s] <= split_addr[s] + HaddrW'(piece_bytes[s]);
-        split_rem[s]  <= split_rem[s] - LenW'(piece_bytes[s]);
+        // Only a piece that is not the last moves on, and it ends on a piece
+        // boundary, so neither update waits for the last-piece compare
+        split_addr[s] <= {split_addr[s][HaddrW-1:OffW] + 1'b1, OffW'(0)};
+        split_rem[s]  <= split_rem[s] - LenW'(room);
         if (SrcW'(s) == SrcFetch) begin
           split_ctx[s][QptrW-1:0] <= split_ctx[s][QptrW-1:0] + QptrW'(piece_last_beat[s]) + 1'b1;
         end
