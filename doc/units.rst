@@ -181,6 +181,16 @@ of requested bytes in the beat (1 to 64). ``first`` and ``last`` mark the
 request's first and last beat and ``err`` a beat whose response was an error
 or was gated.
 
+``fn_gate`` (a level per function, from ``tnv_rst``) closes the host port to
+a function. A read piece or write burst of the function that ``tnv_dma``
+takes in a cycle where its gate is high never reaches the bus. The read
+returns error beats and the write swallows its W beats and reports an error.
+An AR or AW of the function first raised on the bus is therefore at most one
+cycle after its gate rises, and one that was already raised completes its
+handshake. ``dma_fn_busy`` is high for a function from the cycle a host read
+or write of it is taken until its last R beat has drained or its B response
+has retired, gated ones included.
+
 Commands, grants and transfers
 ------------------------------
 
