@@ -40,13 +40,15 @@ package tnv_dma_pkg;
     logic err;
   } dma_brbeat_t;
 
-  // Host-lane bytes entering the host-to-buffer aligner
+  // Host-lane bytes entering the host-to-buffer aligner. A flush sends the
+  // partial beat and starts the next byte on a new beat, finish ends the transfer.
   typedef struct packed {
     logic [DataW-1:0] data;
     logic [5:0] first_byte;
     logic [6:0] byte_count;
     logic start;
     logic flush;
+    logic finish;
   } dma_hbeat_t;
 
   // One segment scheduled on the buffer-to-host aligner
@@ -68,6 +70,26 @@ package tnv_dma_pkg;
     logic finish;
     logic err;
   } dma_obeat_t;
+
+  // Separate metadata goes to the buffer's metadata region, which starts at
+  // the next beat after the data. The count sits behind the walk's record
+  // mux, so it is added on the few bits that MDTS allows (262,144 bytes of
+  // data, 8 KiB of metadata, and the back end's ADMIN lengths are held to the
+  // same limit).
+  localparam int unsigned RegionW = 14;
+  localparam int unsigned MaxRegionBytes = 262144;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // only the lengths and the extended bit are used
+  function automatic logic [BeatsW-1:0] region_beats(input tnv_xfer_t x);
+    logic [LenW-1:0] meta;
+    logic [RegionW-1:0] partial;
+    logic [RegionW-1:0] beats;
+    meta = x.pi.lbaf.extended ? '0 : x.meta_len;
+    partial = RegionW'(x.len[5:0] != '0) + RegionW'(meta[5:0] != '0);
+    beats = x.len[RegionW+5:6] + meta[RegionW+5:6] + partial;
+    return BeatsW'(beats);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Byte lane i moves to lane i + shift, modulo 64
   function automatic logic [DataW-1:0] rotate_lanes(input logic [DataW-1:0] data,
