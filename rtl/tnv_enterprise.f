@@ -21,6 +21,13 @@ rtl/be/tnv_be_fused.sv
 rtl/be/tnv_be.sv
 rtl/dptr/tnv_dptr_chan.sv
 rtl/dptr/tnv_dptr.sv
+rtl/pi/tnv_pi_crc_pkg.sv
+rtl/pi/tnv_pi_pkg.sv
+rtl/pi/tnv_pi_split.sv
+rtl/pi/tnv_pi_check.sv
+rtl/pi/tnv_pi_pack.sv
+rtl/pi/tnv_pi_merge.sv
+rtl/pi/tnv_pi.sv
 rtl/dma/tnv_dma_pkg.sv
 rtl/dma/tnv_dma_rd.sv
 rtl/dma/tnv_dma_wr.sv
