@@ -82,11 +82,6 @@ module tnv_pi
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (take_start) cmd <= start;
-    else if (take_restore) cmd <= restore.cmd;
-  end
-
   // Split
   logic split_valid;
   logic split_ready;
@@ -98,6 +93,7 @@ module tnv_pi
       .clk(clk),
       .rst_n(rst_n),
       .start(take_start),
+      .start_cmd(start),
       .active(active),
       .hold(park),
       .cmd(cmd),
@@ -112,6 +108,7 @@ module tnv_pi
       .out_item(split_item),
       .finish(front_finish),
       .load(take_restore),
+      .load_cmd(restore.cmd),
       .load_state(load_split),
       .state(split_state),
       .empty(split_empty)

@@ -1,7 +1,7 @@
 // Guard CRC and protection information checks of tnv_pi. The CRC of each
 // 64-byte beat is built from eight lane shares in the first stage, folded
-// into the block's running CRC in the second, and closed over the metadata
-// word ahead of the PI in the third, where the PI is also checked or made.
+// into the block's running CRC in the second, where the metadata word ahead
+// of the PI is closed in as well, and the third checks the PI or makes it.
 module tnv_pi_check
   import tnv_pkg::*;
   import tnv_pi_pkg::*;
@@ -49,18 +49,19 @@ module tnv_pi_check
   logic valid1;
   item_t item1;
   logic [Words-1:0][15:0] share1;
+  logic [15:0] meta_share1;
   logic free1;
 
   // Stage 2: block CRC
   logic valid2;
   item_t item2;
-  logic [15:0] crc2;
+  logic [15:0] guard2;
   logic free2;
 
   // Stage 3: metadata word and checks
   logic valid3;
   item_t item3;
-  logic [15:0] crc3;
+  logic [15:0] guard;
   logic free3;
   logic fire3;
 
@@ -94,49 +95,48 @@ module tnv_pi_check
       for (int lane = 0; lane < int'(Words); lane++) begin
         share1[lane] <= lane_share(lane, in_item.data[lane*WordW+:WordW]);
       end
+      meta_share1 <= lane_share(Words - 1, in_item.meta[WordW-1:0]);
     end
   end
 
-  // Running CRC of the block
+  // Running CRC of the block, and the guard once the metadata word is in
+  /* verilator lint_off UNUSEDSIGNAL */  // the layout fields serve the split and back end
+  tnv_pi_mode_t mode1;
+  tnv_pi_mode_t mode;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [15:0] beat_crc;
   logic [15:0] crc_next;
+  logic [15:0] guard_next;
+
+  assign mode1 = pi_mode(item1.cmd);
 
   always_comb begin
     beat_crc = '0;
     for (int lane = 0; lane < int'(Words); lane++) beat_crc ^= share1[lane];
     if (item1.first || run.crc_first) crc_next = beat_crc;
     else crc_next = times(Shift512, run.crc) ^ beat_crc;
+    if (mode1.guard_meta) guard_next = times(Shift64, crc_next) ^ meta_share1;
+    else guard_next = crc_next;
   end
 
   always_ff @(posedge clk) begin
     if (free2 && valid1) begin
-      item2 <= item1;
-      crc2  <= crc_next;
+      item2  <= item1;
+      guard2 <= guard_next;
     end
     if (free3 && valid2) begin
       item3 <= item2;
-      crc3  <= crc2;
+      guard <= guard2;
     end
   end
 
-  // Guard over the metadata word ahead of the PI
-  /* verilator lint_off UNUSEDSIGNAL */  // the layout fields serve the split and back end
-  tnv_pi_mode_t mode;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [15:0] guard;
+  // PI fields, big-endian
   logic [WordW-1:0] pi;
   logic [15:0] pi_guard;
   logic [15:0] pi_app;
   logic [31:0] pi_ref;
 
   assign mode = pi_mode(item3.cmd);
-
-  always_comb begin
-    guard = crc3;
-    if (mode.guard_meta) begin
-      guard = times(Shift64, crc3) ^ lane_share(Words - 1, item3.meta[WordW-1:0]);
-    end
-  end
 
   assign pi = mode.pi_word ? item3.meta[MetaW-1:WordW] : item3.meta[WordW-1:0];
   assign pi_guard = {pi[7:0], pi[15:8]};
@@ -156,12 +156,12 @@ module tnv_pi_check
 
   assign block = item3.first ? '0 : run.block;
 
+  // The running tag steps once a block for types 1 and 2
   always_comb begin
-    case (item3.cmd.ctl.lbaf.pi_type)
-      3'd1: ref_expected = item3.cmd.lba + 32'(block);
-      3'd2: ref_expected = item3.cmd.ctl.ref_tag + 32'(block);
-      default: ref_expected = item3.cmd.ctl.ref_tag;
-    endcase
+    if (item3.cmd.ctl.lbaf.pi_type == 3'd3) ref_expected = item3.cmd.ctl.ref_tag;
+    else if (!item3.first) ref_expected = run.ref_tag;
+    else if (item3.cmd.ctl.lbaf.pi_type == 3'd1) ref_expected = item3.cmd.lba;
+    else ref_expected = item3.cmd.ctl.ref_tag;
   end
 
   assign make_pi = item3.block_end && mode.hidden && item3.cmd.to_buffer;
@@ -207,13 +207,13 @@ module tnv_pi_check
   // First failure and the transfer result
   logic failed;
   logic new_failure;
+  done_t failure;
 
   assign failed = run.failed && !item3.first;
   assign new_failure = fire3 && !failed && (status.sct != 3'd0);
-  assign fail_valid = new_failure;
-  assign fail = '{status: status, block: block};
+  assign failure = '{status: status, block: block};
   assign done_push = fire3 && item3.last;
-  assign done = failed ? run.failure : fail;
+  assign done = failed ? run.failure : failure;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,15 +226,31 @@ module tnv_pi_check
         run.crc_first <= item1.block_end || item1.last;
       end
       if (fire3) begin
-        if (item3.block_end) run.block <= block + 1'b1;
-        else run.block <= block;
+        if (item3.block_end) begin
+          run.block <= block + 1'b1;
+          run.ref_tag <= ref_expected + 32'd1;
+        end else begin
+          run.block <= block;
+          run.ref_tag <= ref_expected;
+        end
         if (new_failure) begin
           run.failed <= 1'b1;
-          run.failure <= fail;
+          run.failure <= failure;
         end else begin
           run.failed <= failed;
         end
       end
+    end
+  end
+
+  // The failure pulse leaves from a register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_valid <= 1'b0;
+      fail <= '0;
+    end else begin
+      fail_valid <= new_failure;
+      if (new_failure) fail <= failure;
     end
   end
 
@@ -245,7 +261,7 @@ module tnv_pi_check
   a_done_room :
   assert property (@(posedge clk) disable iff (!rst_n) done_push |-> done_room);
   a_fail_once :
-  assert property (@(posedge clk) disable iff (!rst_n) fail_valid |-> !failed);
+  assert property (@(posedge clk) disable iff (!rst_n) new_failure |-> !failed);
 `endif
 
 endmodule

@@ -43,7 +43,8 @@ module tnv_pi_pack
     end
   end
 
-  assign in_ready = !emit || out_ready;
+  // Waiting for room even when no beat is due keeps the metadata word off the ready path
+  assign in_ready = out_ready;
   assign out_valid = emit;
   assign out_beat = '{data: merged, strb: word_strobes(count), last: in_item.last};
 

@@ -78,6 +78,7 @@ package tnv_pi_pkg;
     logic [15:0] crc;
     logic crc_first;
     logic [BlockW-1:0] block;
+    logic [31:0] ref_tag;
     logic failed;
     tnv_pi_done_t failure;
   } tnv_pi_check_state_t;

@@ -15,9 +15,10 @@ module tnv_pi_split
     input logic clk,
     input logic rst_n,
     input logic start,
+    input cmd_t start_cmd,
     input logic active,
     input logic hold,
-    input cmd_t cmd,
+    output cmd_t cmd,
     input logic in_valid,
     output logic in_ready,
     input beat_t in_beat,
@@ -31,22 +32,41 @@ module tnv_pi_split
     output item_t out_item,
     output logic finish,
     input logic load,
+    input cmd_t load_cmd,
     input state_t load_state,
     output state_t state,
     output logic empty
 );
 
+  // Layout of the transfer, decoded once as it starts
   /* verilator lint_off UNUSEDSIGNAL */  // the checks are made downstream
   tnv_pi_mode_t mode;
   /* verilator lint_on UNUSEDSIGNAL */
+  cmd_t next_cmd;
   logic extended;
   logic [1:0] meta_words;
   logic separate;
+  logic big_block;
 
-  assign mode = pi_mode(cmd);
-  assign extended = cmd.to_buffer && mode.extended;
-  assign meta_words = cmd.to_buffer ? mode.host_words : mode.buf_words;
-  assign separate = !extended && (meta_words != 2'd0);
+  assign next_cmd = load ? load_cmd : start_cmd;
+  assign mode = pi_mode(next_cmd);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd <= '0;
+      extended <= 1'b0;
+      meta_words <= 2'd0;
+      separate <= 1'b0;
+      big_block <= 1'b0;
+    end else if (start || load) begin
+      cmd <= next_cmd;
+      extended <= next_cmd.to_buffer && mode.extended;
+      meta_words <= next_cmd.to_buffer ? mode.host_words : mode.buf_words;
+      separate <= !(next_cmd.to_buffer && mode.extended) &&
+          ((next_cmd.to_buffer ? mode.host_words : mode.buf_words) != 2'd0);
+      big_block <= mode.big_block;
+    end
+  end
 
   // Running state
   state_t run;
@@ -61,7 +81,7 @@ module tnv_pi_split
   logic [3:0] res_count;
   logic [3:0] need;
 
-  assign block_end = !run.md_phase && (run.beat == (mode.big_block ? 6'd63 : 6'd7));
+  assign block_end = !run.md_phase && (run.beat == (big_block ? 6'd63 : 6'd7));
   assign res_count = {1'b0, run.res_words};
   assign need = {2'b00, meta_words};
 
