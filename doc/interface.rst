@@ -1254,6 +1254,31 @@ that points to itself ends. One function holds at most 8 of the 16 walks, and
 at most 4 walks may be chasing segments with no data segment ready. A mover
 whose next segment is not ready parks that command and serves another.
 
+End-to-end data protection
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The enterprise build will check and make protection information as the NVM
+Express NVM Command Set Specification, Revision 1.0, section End-to-end Data
+Protection describes, for types 1 to 3 with 8 or 16 bytes of metadata,
+extended or separate, and PI first or last. The unit exists (``tnv_pi``) but
+the movers do not hold it yet. These are the rules the specification leaves
+to us.
+
+* A block whose PI has application tag FFFFh (types 1 and 2), or application
+  tag FFFFh and reference tag FFFFFFFFh (type 3), is not checked. Other
+  blocks of the same command still are.
+* A block is checked for the guard, then the application tag under
+  APPMASK, then the reference tag, each only when its PRCHK bit is set
+  (CDW12 bits 28, 27 and 26). The first failure in this order, in the first
+  failing block, is the command's status, with DNR set.
+* The expected reference tag is SLBA bits 31:0 plus the block index for
+  type 1 and ILBRT plus the block index for type 2, modulo 2^32. Type 3 has
+  no reference tag check.
+* With PRACT set and MS 8 a Write's PI is made with the guard of the data,
+  the LBAT value and the expected reference tag, which for type 3 is ILBRT
+  for every block. With MS 16 the PI comes from the host and is checked.
+* Compare checks the PI of its buffer data as a Read does.
+
 Admin commands
 --------------
 

@@ -209,6 +209,108 @@ transaction of the transfer has its response. ``status`` is success, the walk
 error, Data Transfer Error for a host error response, Internal Error for a
 buffer error response, or Compare Failure.
 
+Protection information
+----------------------
+
+``tnv_pi`` is the enterprise build's end-to-end protection stage. Each mover
+holds one on its buffer side, so the buffer always sees the same layout: the
+data region with every logical block starting on a beat, and the metadata
+region with MS bytes per block, packed. The host side is whatever the
+namespace format and PRACT make it. On the way to the buffer the unit splits
+extended host blocks into the two regions, and on the way to the host it
+merges them again. It checks the PI of every block, or makes it under PRACT,
+as the interface specification describes in section End-to-end data
+protection.
+Compare uses the buffer-to-host path, so its buffer data is checked as for a
+Read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - port
+     - kind
+     - content
+   * - ``start``
+     - valid-ready
+     - ``tnv_pi_cmd_t``: ``to_buffer`` (1 for Write, 0 for Read and Compare),
+       ``ctl`` from the transfer record, and ``lba`` with SLBA bits 31:0
+   * - ``in``
+     - valid-ready
+     - host stream of a Write, data region of a Read
+   * - ``in_md``
+     - valid-ready
+     - host metadata stream of a Write with separate metadata, metadata
+       region of a Read
+   * - ``out``
+     - valid-ready
+     - data region of a Write, host stream of a Read
+   * - ``out_md``
+     - valid-ready
+     - metadata region of a Write, host metadata stream of a Read with
+       separate metadata
+   * - ``done``
+     - valid-ready
+     - ``tnv_pi_done_t``, one per transfer
+   * - ``fail``
+     - pulse
+     - ``tnv_pi_done_t`` of the first failing block, once per transfer
+   * - ``park``, ``quiet``, ``state``
+     - level
+     - park request, unit drained, running state (2,924 bits)
+   * - ``restore``
+     - valid-ready
+     - ``tnv_pi_state_t`` of a parked transfer
+
+All four streams carry ``tnv_pi_beat_t`` in transfer order: byte i of
+``data`` is byte 64n + i of the stream, ``strb`` marks the stream's bytes and
+``last`` its final beat. Every beat but the last is whole. Input ``strb`` is
+read only when the transfer has no metadata, and such a transfer (MS 0, or a
+transfer that is not a block transfer at all) passes unchanged at any length.
+A host stream with metadata interleaved holds each block's data followed by
+its metadata, so with 4096 + 8 byte blocks block n starts 8n bytes into a
+beat. With PRACT set and MS 8 the host moves no metadata at all: the unit
+makes the PI on a Write and drops it after the checks on a Read.
+
+The ``in`` beat with ``last`` ends the transfer in the unit. A transfer cut
+short checks only its whole blocks. ``done`` gives success, or the first
+failure with its block index counted from zero within the transfer, and it
+can come a few cycles before the last output beats, so the mover ends the
+transfer once it has both. ``fail`` pulses one cycle after the failing block
+is checked, which lets the mover stop early.
+
+The unit takes and gives one beat a cycle on every stream. An extended host
+stream keeps its 64 bytes a cycle across block boundaries, while the data
+region side has one idle cycle every 8 blocks with MS 8 (every 4 with MS 16),
+because that is where the metadata words went. A new ``start`` is taken in
+the cycle after the previous transfer's last ``in`` beat, so the input side
+has one idle cycle between transfers. A beat takes 5 cycles from ``in`` to
+``out``: the split register, three check stages and the output register.
+
+The guard is CRC-16 T10-DIF (polynomial 8BB7h, initial value 0, no
+reflection), built in three stages. The first computes a 16-bit share for
+each 8-byte lane of the beat, the second adds the shares into the block's
+running CRC (the running value is carried over 64 bytes by a constant matrix)
+and closes in the metadata word ahead of the PI when MS is 16 and the PI is
+last. The third compares the PI fields. The lane and carry matrices are the
+constant table ``tnv_pi_crc_pkg``, which ``rtl/pi/tnv_pi_crc_gen.py`` writes
+and which is committed with it. Synthesis of ``tnv_pi`` from the enterprise
+file list at the 3.0 ns slow corner (``make synth-tnv_pi SYNTH_UNITS=pi``)
+gives 37,828 cells and 5,858 um2, with a worst slack of 211 ps in the layout
+estimate (from the ``park`` input) and 898 ps on register-to-register paths.
+
+To park, the mover raises ``park``. The unit then takes no input beat, and
+the mover may take back a beat it offered. Once ``quiet`` is high, every
+output of the transfer so far has left and ``state`` holds what a resume
+needs: the command, block index, running CRC, reference tag, first failure,
+the realigned words and metadata words held between beats, and the partly
+filled metadata beat. While parked, a ``start`` replaces the parked transfer.
+``restore`` is taken when the unit is quiet and either idle or parked, and
+the mover drops ``park`` after it. For example, a Write parked in the middle
+of block 5 of an extended transfer resumes with the part of block 5 it had
+already split and its partial CRC, and the host stream picks up at the next
+beat.
+
 Completions
 -----------
 
