@@ -283,8 +283,8 @@ The unit takes and gives one beat a cycle on every stream. An extended host
 stream keeps its 64 bytes a cycle across block boundaries, while the data
 region side has one idle cycle every 8 blocks with MS 8 (every 4 with MS 16),
 because that is where the metadata words went. A new ``start`` is taken in
-the cycle after the previous transfer's last ``in`` beat, so the input side
-has one idle cycle between transfers. A beat takes 5 cycles from ``in`` to
+the cycle of the previous transfer's last ``in`` beat, so short transfers back
+to back keep the host side busy as well. A beat takes 5 cycles from ``in`` to
 ``out``: the split register, three check stages and the output register.
 
 The guard is CRC-16 T10-DIF (polynomial 8BB7h, initial value 0, no
@@ -296,8 +296,8 @@ last. The third compares the PI fields. The lane and carry matrices are the
 constant table ``tnv_pi_crc_pkg``, which ``rtl/pi/tnv_pi_crc_gen.py`` writes
 and which is committed with it. Synthesis of ``tnv_pi`` from the enterprise
 file list at the 3.0 ns slow corner (``make synth-tnv_pi SYNTH_UNITS=pi``)
-gives 37,828 cells and 5,858 um2, with a worst slack of 211 ps in the layout
-estimate (from the ``park`` input) and 898 ps on register-to-register paths.
+gives 38,043 cells and 5,870 um2, with a worst slack of 234 ps in the layout
+estimate (from the ``park`` input) and 569 ps on register-to-register paths.
 
 To park, the mover raises ``park``. The unit then takes no input beat, and
 the mover may take back a beat it offered. Once ``quiet`` is high, every

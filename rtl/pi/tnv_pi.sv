@@ -59,12 +59,13 @@ module tnv_pi
   tnv_pi_pack_state_t load_pack;
   tnv_pi_merge_state_t load_merge;
 
-  // A start or restore while parked drops the parked transfer's state
-  assign start_ready = !active || (park && quiet);
+  // The next transfer starts in the cycle that takes the last input beat. A
+  // start or restore while parked drops the parked transfer's state.
+  assign start_ready = !active || front_finish || (park && quiet);
   assign restore_ready = quiet && (!active || park) && !start_valid;
   assign take_start = start_valid && start_ready;
   assign take_restore = restore_valid && restore_ready;
-  assign load = take_restore || (take_start && active);
+  assign load = take_restore || (take_start && active && !front_finish);
   assign load_split = restore.split;
   assign load_check = take_restore ? restore.check : '0;
   assign load_pack = take_restore ? restore.pack : '0;

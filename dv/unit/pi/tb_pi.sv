@@ -839,6 +839,48 @@ module tb_pi;
     end
   endtask
 
+  // Short transfers back to back keep the host side busy
+  task automatic back_to_back();
+    set_traffic(0, 0, 100, 100, 100);
+    for (int to_buffer = 0; to_buffer < 2; to_buffer++) begin
+      for (int extended = 0; extended < 2; extended++) begin
+        int beats;
+        int first_cycle;
+        int last_cycle;
+        int moved;
+        beats = 0;
+        for (int n = 0; n < 16; n++) begin
+          tnv_pi_cmd_t cmd;
+          damage_e damage[$];
+          int damage_at[$];
+          pi_xfer x;
+          cmd = make_cmd(1'(to_buffer), 1'b0, 8, 1'(extended), 1, 1'b0, 1'b0, 3'b111);
+          x = make_xfer(cmd, $urandom_range(1, 2), damage, damage_at);
+          beats += to_buffer ? (x.in_data.size() + 63) / 64 : (x.exp_data.size() + 63) / 64;
+          enqueue(x);
+        end
+        first_cycle = -1;
+        last_cycle = -1;
+        moved = 0;
+        while (moved < beats) begin
+          @(posedge clk);
+          if (to_buffer ? (in_valid && in_ready) : (out_valid && out_ready)) begin
+            if (first_cycle < 0) first_cycle = cycle;
+            last_cycle = cycle;
+            moved++;
+          end
+        end
+        check(last_cycle - first_cycle + 1 == beats, $sformatf(
+              "%s, extended %0d: 16 transfers of %0d host beats took %0d cycles",
+              to_buffer ? "to buffer" : "to host", extended, beats, last_cycle - first_cycle + 1));
+        $display("tb_pi: MEASURE pi back to back %s extended %0d: %0d host beats in %0d cycles",
+                 to_buffer ? "to buffer" : "to host", extended, beats,
+                 last_cycle - first_cycle + 1);
+        wait_idle("back to back");
+      end
+    end
+  endtask
+
   // Park a transfer at a random beat, run another whole one, then resume
   task automatic park_resume(input int rounds);
     for (int r = 0; r < rounds; r++) begin
@@ -932,6 +974,7 @@ module tb_pi;
     end
 
     full_rate();
+    back_to_back();
     error_positions();
     escape_blocks();
     sweep();
