@@ -272,6 +272,13 @@ its metadata, so with 4096 + 8 byte blocks block n starts 8n bytes into a
 beat. With PRACT set and MS 8 the host moves no metadata at all: the unit
 makes the PI on a Write and drops it after the checks on a Read.
 
+The data and metadata streams on each side move together, and a mover must
+not hold one back until the other is done. On a Read the metadata beat of a
+block has to be offered by the time the block's last data beat arrives, and on
+a Write the mover has to keep taking ``out_md`` beats while it takes ``out``
+beats, because the unit holds at most two metadata beats before the data
+stops too.
+
 The ``in`` beat with ``last`` ends the transfer in the unit. A transfer cut
 short checks only its whole blocks. ``done`` gives success, or the first
 failure with its block index counted from zero within the transfer, and it
