@@ -13,34 +13,34 @@ module tnv_pi
     parameter type done_t = tnv_pi_done_t,
     parameter type state_t = tnv_pi_state_t
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic start_valid,
-    output logic start_ready,
-    input cmd_t start,
-    input logic in_valid,
-    output logic in_ready,
-    input beat_t in_beat,
-    input logic in_md_valid,
-    output logic in_md_ready,
-    input beat_t in_md_beat,
-    output logic out_valid,
-    input logic out_ready,
-    output beat_t out_beat,
-    output logic out_md_valid,
-    input logic out_md_ready,
-    output beat_t out_md_beat,
-    output logic done_valid,
-    input logic done_ready,
-    output done_t done,
-    output logic fail_valid,
-    output done_t fail,
-    input logic park,
-    output logic quiet,
+    input  logic   clk,
+    input  logic   rst_n,
+    input  logic   start_valid,
+    output logic   start_ready,
+    input  cmd_t   start,
+    input  logic   in_valid,
+    output logic   in_ready,
+    input  beat_t  in_beat,
+    input  logic   in_md_valid,
+    output logic   in_md_ready,
+    input  beat_t  in_md_beat,
+    output logic   out_valid,
+    input  logic   out_ready,
+    output beat_t  out_beat,
+    output logic   out_md_valid,
+    input  logic   out_md_ready,
+    output beat_t  out_md_beat,
+    output logic   done_valid,
+    input  logic   done_ready,
+    output done_t  done,
+    output logic   fail_valid,
+    output done_t  fail,
+    input  logic   park,
+    output logic   quiet,
     output state_t state,
-    input logic restore_valid,
-    output logic restore_ready,
-    input state_t restore
+    input  logic   restore_valid,
+    output logic   restore_ready,
+    input  state_t restore
 );
 
   if (!Cfg.has_pi) begin : g_no_pi
@@ -152,7 +152,7 @@ module tnv_pi
   logic back_merge;
   logic [1:0] back_words;
 
-  assign back_mode = pi_mode(check_item.cmd);
+  assign back_mode  = pi_mode(check_item.cmd);
   assign back_merge = !check_item.cmd.to_buffer && back_mode.extended;
   assign back_words = check_item.cmd.to_buffer ? back_mode.buf_words : back_mode.host_words;
 
@@ -203,12 +203,12 @@ module tnv_pi
 
   always_comb begin
     if (merge_busy || (check_valid && back_merge)) begin
-      data_valid = merge_valid;
-      data_beat = merge_beat;
+      data_valid  = merge_valid;
+      data_beat   = merge_beat;
       check_ready = back_merge && merge_ready;
     end else begin
-      data_valid = check_valid && pack_ready;
-      data_beat = '{data: check_item.data, strb: check_item.strb, last: check_item.last};
+      data_valid  = check_valid && pack_ready;
+      data_beat   = '{data: check_item.data, strb: check_item.strb, last: check_item.last};
       check_ready = data_ready && pack_ready;
     end
   end
@@ -275,16 +275,24 @@ module tnv_pi
   // A parking mover may take back a beat it offered
   a_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && !in_ready && !park |=> park || (in_valid && $stable(in_beat)));
+      in_valid && !in_ready && !park |=> park || (in_valid && $stable(
+      in_beat
+  )));
   a_in_md_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_md_valid && !in_md_ready && !park |=> park || (in_md_valid && $stable(in_md_beat)));
+      in_md_valid && !in_md_ready && !park |=> park || (in_md_valid && $stable(
+      in_md_beat
+  )));
   a_start_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_valid && !start_ready |=> start_valid && $stable(start));
+      start_valid && !start_ready |=> start_valid && $stable(
+      start
+  ));
   a_done_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && !done_ready |=> done_valid && $stable(done));
+      done_valid && !done_ready |=> done_valid && $stable(
+      done
+  ));
   a_load_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> quiet);
   a_park_no_input :

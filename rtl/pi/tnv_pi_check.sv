@@ -7,27 +7,27 @@ module tnv_pi_check
   import tnv_pi_pkg::*;
   import tnv_pi_crc_pkg::*;
 #(
-    parameter type item_t = tnv_pi_item_t,
-    parameter type done_t = tnv_pi_done_t,
+    parameter type item_t  = tnv_pi_item_t,
+    parameter type done_t  = tnv_pi_done_t,
     parameter type state_t = tnv_pi_check_state_t
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic in_valid,
-    output logic in_ready,
-    input item_t in_item,
-    output logic out_valid,
-    input logic out_ready,
-    output item_t out_item,
-    input logic done_room,
-    output logic done_push,
-    output done_t done,
-    output logic fail_valid,
-    output done_t fail,
-    input logic load,
-    input state_t load_state,
+    input  logic   clk,
+    input  logic   rst_n,
+    input  logic   in_valid,
+    output logic   in_ready,
+    input  item_t  in_item,
+    output logic   out_valid,
+    input  logic   out_ready,
+    output item_t  out_item,
+    input  logic   done_room,
+    output logic   done_push,
+    output done_t  done,
+    output logic   fail_valid,
+    output done_t  fail,
+    input  logic   load,
+    input  state_t load_state,
     output state_t state,
-    output logic empty
+    output logic   empty
 );
 
   function automatic logic [15:0] times(input logic [15:0][15:0] matrix, input logic [15:0] value);
@@ -205,8 +205,8 @@ module tnv_pi_check
   assign out_valid = valid3 && (!item3.last || done_room);
 
   // First failure and the transfer result
-  logic failed;
-  logic new_failure;
+  logic  failed;
+  logic  new_failure;
   done_t failure;
 
   assign failed = run.failed && !item3.first;
@@ -227,14 +227,14 @@ module tnv_pi_check
       end
       if (fire3) begin
         if (item3.block_end) begin
-          run.block <= block + 1'b1;
+          run.block   <= block + 1'b1;
           run.ref_tag <= ref_expected + 32'd1;
         end else begin
-          run.block <= block;
+          run.block   <= block;
           run.ref_tag <= ref_expected;
         end
         if (new_failure) begin
-          run.failed <= 1'b1;
+          run.failed  <= 1'b1;
           run.failure <= failure;
         end else begin
           run.failed <= failed;
@@ -257,7 +257,9 @@ module tnv_pi_check
 `ifndef SYNTHESIS
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n || load)
-      out_valid && !out_ready |=> out_valid && $stable(out_item));
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_item
+  ));
   a_done_room :
   assert property (@(posedge clk) disable iff (!rst_n) done_push |-> done_room);
   a_fail_once :

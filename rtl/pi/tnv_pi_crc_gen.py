@@ -67,7 +67,7 @@ def main():
     for lane in reversed(range(LANES)):
         masks = lane_masks(lane)
         for out in reversed(range(16)):
-            rows.append(f"      64'h{masks[out]:016X}")
+            rows.append(f"    64'h{masks[out]:016X}")
     lines.append(",\n".join(rows))
     lines.append("  };")
     for name, zero_bytes, label in (("Shift512", 64, "64 bytes"), ("Shift64", 8, "8 bytes")):
@@ -75,7 +75,7 @@ def main():
         lines.append(f"  // A CRC state carried over {label}")
         lines.append(f"  localparam logic [15:0][15:0] {name} = {{")
         masks = shift_masks(zero_bytes)
-        lines.append(",\n".join(f"      16'h{masks[out]:04X}" for out in reversed(range(16))))
+        lines.append(",\n".join(f"    16'h{masks[out]:04X}" for out in reversed(range(16))))
         lines.append("  };")
     lines.append("")
     lines.append("  /* verilator lint_on UNUSEDPARAM */")

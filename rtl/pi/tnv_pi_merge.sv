@@ -5,8 +5,8 @@ module tnv_pi_merge
   import tnv_pkg::*;
   import tnv_pi_pkg::*;
 #(
-    parameter type item_t = tnv_pi_item_t,
-    parameter type beat_t = tnv_pi_beat_t,
+    parameter type item_t  = tnv_pi_item_t,
+    parameter type beat_t  = tnv_pi_beat_t,
     parameter type state_t = tnv_pi_merge_state_t
 ) (
     input logic clk,
@@ -29,7 +29,7 @@ module tnv_pi_merge
   localparam int unsigned WindowWords = 2 * Words + 2;
 
   state_t run;
-  logic ending;
+  logic   ending;
 
   assign state = run;
 
@@ -50,7 +50,7 @@ module tnv_pi_merge
       if (5'(w) < 5'(run.count)) begin
         window[w] = run.res[w];
       end else if (5'(w) - 5'(run.count) < 5'(MergeRes)) begin
-        window[w] = incoming[4'(5'(w) - 5'(run.count))];
+        window[w] = incoming[4'(5'(w)-5'(run.count))];
       end else begin
         window[w] = '0;
       end

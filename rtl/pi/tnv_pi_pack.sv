@@ -3,8 +3,8 @@ module tnv_pi_pack
   import tnv_pkg::*;
   import tnv_pi_pkg::*;
 #(
-    parameter type item_t = tnv_pi_item_t,
-    parameter type beat_t = tnv_pi_beat_t,
+    parameter type item_t  = tnv_pi_item_t,
+    parameter type beat_t  = tnv_pi_beat_t,
     parameter type state_t = tnv_pi_pack_state_t
 ) (
     input logic clk,
@@ -31,9 +31,9 @@ module tnv_pi_pack
   logic emit;
   logic [Words-1:0][WordW-1:0] merged;
 
-  assign push = in_item.block_end && (words != 2'd0);
+  assign push  = in_item.block_end && (words != 2'd0);
   assign count = push ? 4'(run.pos) + 4'(words) : 4'(run.pos);
-  assign emit = in_valid && ((count == 4'(Words)) || (in_item.last && (count != 4'd0)));
+  assign emit  = in_valid && ((count == 4'(Words)) || (in_item.last && (count != 4'd0)));
 
   always_comb begin
     merged = run.buffer;
@@ -44,9 +44,9 @@ module tnv_pi_pack
   end
 
   // Waiting for room even when no beat is due keeps the metadata word off the ready path
-  assign in_ready = out_ready;
+  assign in_ready  = out_ready;
   assign out_valid = emit;
-  assign out_beat = '{data: merged, strb: word_strobes(count), last: in_item.last};
+  assign out_beat  = '{data: merged, strb: word_strobes(count), last: in_item.last};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -7,35 +7,35 @@ module tnv_pi_split
   import tnv_pkg::*;
   import tnv_pi_pkg::*;
 #(
-    parameter type cmd_t = tnv_pi_cmd_t,
-    parameter type beat_t = tnv_pi_beat_t,
-    parameter type item_t = tnv_pi_item_t,
+    parameter type cmd_t   = tnv_pi_cmd_t,
+    parameter type beat_t  = tnv_pi_beat_t,
+    parameter type item_t  = tnv_pi_item_t,
     parameter type state_t = tnv_pi_split_state_t
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic start,
-    input cmd_t start_cmd,
-    input logic active,
-    input logic hold,
-    output cmd_t cmd,
-    input logic in_valid,
-    output logic in_ready,
-    input beat_t in_beat,
-    input logic md_valid,
-    output logic md_ready,
+    input  logic   clk,
+    input  logic   rst_n,
+    input  logic   start,
+    input  cmd_t   start_cmd,
+    input  logic   active,
+    input  logic   hold,
+    output cmd_t   cmd,
+    input  logic   in_valid,
+    output logic   in_ready,
+    input  beat_t  in_beat,
+    input  logic   md_valid,
+    output logic   md_ready,
     /* verilator lint_off UNUSEDSIGNAL */  // metadata beats are always whole
-    input beat_t md_beat,
+    input  beat_t  md_beat,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic out_valid,
-    input logic out_ready,
-    output item_t out_item,
-    output logic finish,
-    input logic load,
-    input cmd_t load_cmd,
-    input state_t load_state,
+    output logic   out_valid,
+    input  logic   out_ready,
+    output item_t  out_item,
+    output logic   finish,
+    input  logic   load,
+    input  cmd_t   load_cmd,
+    input  state_t load_state,
     output state_t state,
-    output logic empty
+    output logic   empty
 );
 
   // Layout of the transfer, decoded once as it starts
@@ -70,8 +70,8 @@ module tnv_pi_split
 
   // Running state
   state_t run;
-  logic item_valid;
-  item_t item;
+  logic   item_valid;
+  item_t  item;
 
   assign state = run;
   assign empty = !item_valid;
@@ -94,12 +94,12 @@ module tnv_pi_split
   always_comb begin
     for (int w = 0; w < Words; w++) begin
       if (4'(w) < res_count) window[w] = run.res[w];
-      else window[w] = in_word[3'(4'(w) - res_count)];
+      else window[w] = in_word[3'(4'(w)-res_count)];
     end
   end
 
   function automatic logic [WordW-1:0] word_at(input logic [Words-1:0][WordW-1:0] words,
-                                                input logic [3:0] index);
+                                               input logic [3:0] index);
     return (index < 4'(Words)) ? words[index[2:0]] : '0;
   endfunction
 
@@ -213,7 +213,7 @@ module tnv_pi_split
         if (!run.md_phase) begin
           run.beat <= block_end ? 6'd0 : run.beat + 6'd1;
         end
-        run.md_phase <= to_md_phase;
+        run.md_phase  <= to_md_phase;
         run.res_words <= 3'(res_next_count);
         for (int w = 0; w < int'(SplitRes); w++) begin
           run.res[w] <= word_at(in_word, res_base + 4'(w));
@@ -224,7 +224,7 @@ module tnv_pi_split
           run.held_word <= word_at(in_word, 4'(Words) - res_count);
         end
         if (md_needed) begin
-          run.md_pos <= run.md_pos + 3'(meta_words);
+          run.md_pos  <= run.md_pos + 3'(meta_words);
           run.md_full <= (3'(run.md_pos + 3'(meta_words)) != 3'd0);
           if (!run.md_full) run.md_buf <= md_beat.data;
         end
@@ -235,7 +235,9 @@ module tnv_pi_split
 `ifndef SYNTHESIS
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n || load)
-      out_valid && !out_ready |=> out_valid && $stable(out_item));
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_item
+  ));
   a_md_phase_extended :
   assert property (@(posedge clk) disable iff (!rst_n) run.md_phase |-> extended);
   a_md_phase_count :

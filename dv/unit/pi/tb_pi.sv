@@ -255,7 +255,7 @@ module tb_pi;
     for (int d = 0; d < damage.size(); d++) begin
       int b;
       int at;
-      b = damage_at[d];
+      b  = damage_at[d];
       at = b * x.ms + pi_offset(x);
       case (damage[d])
         DamageGuard: x.md[at+$urandom_range(0, 1)] ^= 8'(1 << $urandom_range(0, 7));
@@ -263,7 +263,8 @@ module tb_pi;
           if (pi_offset(x) != 0 && $urandom_range(0, 3) == 0) begin
             x.md[b*x.ms+$urandom_range(0, 7)] ^= 8'(1 << $urandom_range(0, 7));
           end else begin
-            x.data[b*x.block_bytes+$urandom_range(0, x.block_bytes-1)] ^= 8'(1 << $urandom_range(0, 7));
+            x.data[b*x.block_bytes+$urandom_range(0, x.block_bytes-1)] ^=
+                8'(1 << $urandom_range(0, 7));
           end
         end
         DamageApp: x.md[at+2+$urandom_range(0, 1)] ^= 8'(1 << $urandom_range(0, 7));
@@ -290,7 +291,7 @@ module tb_pi;
     bit host_md;
     bit checked;
     to_buffer = x.cmd.to_buffer;
-    host_md = (x.ms != 0) && !pi_hidden(x);
+    host_md   = (x.ms != 0) && !pi_hidden(x);
     for (int b = 0; b < x.blocks; b++) begin
       byte unsigned block_md[$];
       for (int i = 0; i < x.ms; i++) block_md.push_back(x.md[b*x.ms+i]);
@@ -299,8 +300,16 @@ module tb_pi;
         logic [31:0] ref_tag;
         guard = guard_of(x, b);
         ref_tag = expected_ref(x, b);
-        block_md = {guard[15:8], guard[7:0], x.cmd.ctl.app_tag[15:8], x.cmd.ctl.app_tag[7:0],
-                    ref_tag[31:24], ref_tag[23:16], ref_tag[15:8], ref_tag[7:0]};
+        block_md = {
+          guard[15:8],
+          guard[7:0],
+          x.cmd.ctl.app_tag[15:8],
+          x.cmd.ctl.app_tag[7:0],
+          ref_tag[31:24],
+          ref_tag[23:16],
+          ref_tag[15:8],
+          ref_tag[7:0]
+        };
       end
       for (int i = 0; i < x.block_bytes; i++) begin
         if (to_buffer) x.exp_data.push_back(x.data[b*x.block_bytes+i]);
@@ -392,9 +401,9 @@ module tb_pi;
     transfers++;
   endfunction
 
-  function automatic tnv_pi_cmd_t make_cmd(input bit to_buffer, input bit big, input int ms,
-                                           input bit extended, input int pi_type, input bit pi_first,
-                                           input bit pract, input logic [2:0] prchk);
+  function automatic tnv_pi_cmd_t make_cmd(
+      input bit to_buffer, input bit big, input int ms, input bit extended, input int pi_type,
+      input bit pi_first, input bit pract, input logic [2:0] prchk);
     tnv_pi_cmd_t cmd;
     cmd = '0;
     cmd.to_buffer = to_buffer;
@@ -407,7 +416,9 @@ module tb_pi;
     cmd.ctl.prchk = prchk;
     cmd.ctl.ref_tag = $urandom;
     cmd.ctl.app_tag = 16'($urandom);
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: cmd.ctl.app_mask = 16'hFFFF;
       1: cmd.ctl.app_mask = 16'h0000;
       default: cmd.ctl.app_mask = 16'($urandom);
@@ -422,19 +433,24 @@ module tb_pi;
     damage = {};
     damage_at = {};
     if ($urandom_range(0, 1) == 0) return;
-    case ($urandom_range(0, 2))
+    case ($urandom_range(
+        0, 2
+    ))
       0: damage_at.push_back(0);
       1: damage_at.push_back($urandom_range(0, blocks - 1));
       default: damage_at.push_back(blocks - 1);
     endcase
     if (blocks > 2 && $urandom_range(0, 3) == 0) damage_at.push_back(blocks - 1);
     foreach (damage_at[d]) begin
-      case ($urandom_range(0, 5))
+      case ($urandom_range(
+          0, 5
+      ))
         0: damage.push_back(DamageGuard);
         1: damage.push_back(DamageData);
         2: damage.push_back(DamageApp);
         3: damage.push_back(DamageRef);
-        default: damage.push_back((cmd.ctl.lbaf.pi_type == 3'd3) ? DamageEscapeType3 : DamageEscape);
+        default:
+        damage.push_back((cmd.ctl.lbaf.pi_type == 3'd3) ? DamageEscapeType3 : DamageEscape);
       endcase
     end
   endfunction
@@ -509,8 +525,13 @@ module tb_pi;
       end
     end
     check(got.size() == exp.size() && first_bad < 0, $sformatf(
-          "transfer %0d %s: %0d bytes, expected %0d, first difference at byte %0d", id, what,
-          got.size(), exp.size(), first_bad));
+          "transfer %0d %s: %0d bytes, expected %0d, first difference at byte %0d",
+          id,
+          what,
+          got.size(),
+          exp.size(),
+          first_bad
+          ));
   endtask
 
   always @(posedge clk) begin
@@ -523,7 +544,8 @@ module tb_pi;
         end else begin
           pi_xfer x;
           x = data_order[0];
-          if (!out_beat.last) check(&out_beat.strb, $sformatf("transfer %0d partial data beat", x.id));
+          if (!out_beat.last)
+            check(&out_beat.strb, $sformatf("transfer %0d partial data beat", x.id));
           for (int i = 0; i < 64; i++) begin
             if (out_beat.strb[i]) x.got_data.push_back(out_beat.data[i*8+:8]);
           end
@@ -577,14 +599,21 @@ module tb_pi;
           pi_xfer x;
           x = done_order.pop_front();
           if (x.exp_sc == 8'h00) begin
-            check(done.status == '0, $sformatf("transfer %0d status %h, expected success", x.id,
-                                               done.status));
+            check(done.status == '0, $sformatf(
+                  "transfer %0d status %h, expected success", x.id, done.status));
           end else begin
-            check(done.status.sct == SctMediaIntegrity && done.status.sc == x.exp_sc &&
+            check(
+                done.status.sct == SctMediaIntegrity && done.status.sc == x.exp_sc &&
                       done.status.dnr && !done.status.more && done.status.crd == 2'd0 &&
-                      int'(done.block) == x.exp_block, $sformatf(
-                  "transfer %0d status %h block %0d, expected code %h block %0d", x.id,
-                  done.status, done.block, x.exp_sc, x.exp_block));
+                      int'(done.block) == x.exp_block,
+                $sformatf(
+                "transfer %0d status %h block %0d, expected code %h block %0d",
+                x.id,
+                done.status,
+                done.block,
+                x.exp_sc,
+                x.exp_block
+                ));
           end
         end
       end
@@ -599,10 +628,16 @@ module tb_pi;
       end else begin
         fail_t f;
         f = fail_q.pop_front();
-        check(fail.status.sct == SctMediaIntegrity && fail.status.sc == f.sc &&
-                  int'(fail.block) == f.block, $sformatf(
-              "failure %h at block %0d, expected %h at block %0d", fail.status.sc, fail.block,
-              f.sc, f.block));
+        check(
+            fail.status.sct == SctMediaIntegrity && fail.status.sc == f.sc &&
+                  int'(fail.block) == f.block,
+            $sformatf(
+            "failure %h at block %0d, expected %h at block %0d",
+            fail.status.sc,
+            fail.block,
+            f.sc,
+            f.block
+            ));
       end
     end
   end
@@ -619,20 +654,21 @@ module tb_pi;
            md_order.size() != 0 || done_order.size() != 0) begin
       @(posedge clk);
       if (cycle - start_cycle > PhaseLimit) begin
-        $display("tb_pi: %s hung: starts %0d, beats %0d, metadata beats %0d, data %0d, md %0d, done %0d",
-                 phase, start_q.size(), in_q.size(), md_q.size(), data_order.size(),
-                 md_order.size(), done_order.size());
+        $display(
+            "tb_pi: %s hung: starts %0d, beats %0d, metadata beats %0d, data %0d, md %0d, done %0d",
+            phase, start_q.size(), in_q.size(), md_q.size(), data_order.size(), md_order.size(),
+            done_order.size());
         $fatal(1, "tb_pi: %s hung", phase);
       end
     end
     repeat (4) @(posedge clk);
-    check(fail_q.size() == 0, $sformatf("%s: %0d expected failures never reported", phase,
-                                        fail_q.size()));
+    check(fail_q.size() == 0, $sformatf(
+          "%s: %0d expected failures never reported", phase, fail_q.size()));
     $display("tb_pi: %s done at cycle %0d, %0d transfers", phase, cycle, transfers);
   endtask
 
-  task automatic set_traffic(input int in_gap, input int md_gap, input int ready, input int md_ready,
-                             input int done_pct);
+  task automatic set_traffic(input int in_gap, input int md_gap, input int ready,
+                             input int md_ready, input int done_pct);
     in_gap_pct = in_gap;
     md_gap_pct = md_gap;
     out_ready_pct = ready;
@@ -665,8 +701,16 @@ module tb_pi;
                     damage_e damage[$];
                     int damage_at[$];
                     int blocks;
-                    cmd = make_cmd(1'(to_buffer), 1'(big), ms, 1'(extended), pi_type,
-                                   1'(pi_first), 1'(pract), 3'(prchk));
+                    cmd = make_cmd(
+                        1'(to_buffer),
+                        1'(big),
+                        ms,
+                        1'(extended),
+                        pi_type,
+                        1'(pi_first),
+                        1'(pract),
+                        3'(prchk)
+                    );
                     blocks = big ? $urandom_range(1, 2) : $urandom_range(1, 9);
                     random_damage(cmd, blocks, damage, damage_at);
                     enqueue(make_xfer(cmd, blocks, damage, damage_at));
@@ -676,8 +720,9 @@ module tb_pi;
             end
           end
         end
-        wait_idle($sformatf("sweep, %s, %0d-byte blocks", to_buffer ? "to buffer" : "to host",
-                            big ? 4096 : 512));
+        wait_idle(
+            $sformatf(
+            "sweep, %s, %0d-byte blocks", to_buffer ? "to buffer" : "to host", big ? 4096 : 512));
       end
     end
   endtask
@@ -696,8 +741,18 @@ module tb_pi;
             int blocks;
             pi_xfer x;
             blocks = 8;
-            cmd = make_cmd(1'(to_buffer), 1'b0, ($urandom_range(0, 1) != 0) ? 16 : 8,
-                           1'($urandom), pi_type, 1'($urandom), 1'b0, 3'b111);
+            cmd = make_cmd(
+                1'(to_buffer),
+                1'b0,
+                ($urandom_range(
+                    0, 1
+                ) != 0) ? 16 : 8,
+                1'($urandom),
+                pi_type,
+                1'($urandom),
+                1'b0,
+                3'b111
+            );
             cmd.ctl.app_mask = 16'hFFFF;
             damage = {kinds[k]};
             damage_at = {(where == 0) ? 0 : (where == 1) ? 4 : blocks - 1};
@@ -767,8 +822,18 @@ module tb_pi;
         int damage_at[$];
         bit big;
         big = 1'($urandom);
-        cmd = make_cmd(1'($urandom), big, ($urandom_range(0, 1) != 0) ? 16 : 8, 1'($urandom), 0,
-                       1'($urandom), 1'($urandom), 3'($urandom));
+        cmd = make_cmd(
+            1'($urandom),
+            big,
+            ($urandom_range(
+                0, 1
+            ) != 0) ? 16 : 8,
+            1'($urandom),
+            0,
+            1'($urandom),
+            1'($urandom),
+            3'($urandom)
+        );
         enqueue(make_xfer(cmd, random_blocks(big), damage, damage_at));
       end
     end
@@ -785,8 +850,20 @@ module tb_pi;
       int blocks;
       if (n % 50 == 0) random_traffic();
       big = 1'($urandom);
-      cmd = make_cmd(1'($urandom), big, ($urandom_range(0, 1) != 0) ? 16 : 8, 1'($urandom),
-                     $urandom_range(1, 3), 1'($urandom), 1'($urandom), 3'($urandom));
+      cmd = make_cmd(
+          1'($urandom),
+          big,
+          ($urandom_range(
+              0, 1
+          ) != 0) ? 16 : 8,
+          1'($urandom),
+          $urandom_range(
+              1, 3
+          ),
+          1'($urandom),
+          1'($urandom),
+          3'($urandom)
+      );
       blocks = random_blocks(big);
       random_damage(cmd, blocks, damage, damage_at);
       enqueue(make_xfer(cmd, blocks, damage, damage_at));
@@ -812,7 +889,7 @@ module tb_pi;
           bit big;
           big = 1'(formats[f][0]);
           cmd = make_cmd(1'(to_buffer), big, formats[f][1], 1'b1, 1, 1'b0, 1'(pract), 3'b111);
-          x = make_xfer(cmd, big ? 16 : 64, damage, damage_at);
+          x   = make_xfer(cmd, big ? 16 : 64, damage, damage_at);
           enqueue(x);
           beats = to_buffer ? (x.in_data.size() + 63) / 64 : (x.exp_data.size() + 63) / 64;
           first_cycle = -1;
@@ -828,8 +905,13 @@ module tb_pi;
           end
           check(last_cycle - first_cycle + 1 == beats, $sformatf(
                 "%s %0d+%0d PRACT %0d: %0d host beats took %0d cycles",
-                to_buffer ? "to buffer" : "to host", big ? 4096 : 512, formats[f][1], pract,
-                beats, last_cycle - first_cycle + 1));
+                to_buffer ? "to buffer" : "to host",
+                big ? 4096 : 512,
+                formats[f][1],
+                pract,
+                beats,
+                last_cycle - first_cycle + 1
+                ));
           $display("tb_pi: MEASURE pi %s %0d+%0d PRACT %0d: %0d host beats in %0d cycles",
                    to_buffer ? "to buffer" : "to host", big ? 4096 : 512, formats[f][1], pract,
                    beats, last_cycle - first_cycle + 1);
@@ -855,7 +937,7 @@ module tb_pi;
           int damage_at[$];
           pi_xfer x;
           cmd = make_cmd(1'(to_buffer), 1'b0, 8, 1'(extended), 1, 1'b0, 1'b0, 3'b111);
-          x = make_xfer(cmd, $urandom_range(1, 2), damage, damage_at);
+          x   = make_xfer(cmd, $urandom_range(1, 2), damage, damage_at);
           beats += to_buffer ? (x.in_data.size() + 63) / 64 : (x.exp_data.size() + 63) / 64;
           enqueue(x);
         end
@@ -872,7 +954,11 @@ module tb_pi;
         end
         check(last_cycle - first_cycle + 1 == beats, $sformatf(
               "%s, extended %0d: 16 transfers of %0d host beats took %0d cycles",
-              to_buffer ? "to buffer" : "to host", extended, beats, last_cycle - first_cycle + 1));
+              to_buffer ? "to buffer" : "to host",
+              extended,
+              beats,
+              last_cycle - first_cycle + 1
+              ));
         $display("tb_pi: MEASURE pi back to back %s extended %0d: %0d host beats in %0d cycles",
                  to_buffer ? "to buffer" : "to host", extended, beats,
                  last_cycle - first_cycle + 1);
@@ -901,12 +987,36 @@ module tb_pi;
       bit big;
       random_traffic();
       big = ($urandom_range(0, 3) == 0);
-      cmd = make_cmd(1'($urandom), big, ($urandom_range(0, 1) != 0) ? 16 : 8, 1'($urandom),
-                     $urandom_range(0, 3), 1'($urandom), 1'($urandom), 3'($urandom));
+      cmd = make_cmd(
+          1'($urandom),
+          big,
+          ($urandom_range(
+              0, 1
+          ) != 0) ? 16 : 8,
+          1'($urandom),
+          $urandom_range(
+              0, 3
+          ),
+          1'($urandom),
+          1'($urandom),
+          3'($urandom)
+      );
       random_damage(cmd, big ? 3 : 10, damage, damage_at);
       a = make_xfer(cmd, big ? 3 : 10, damage, damage_at);
-      cmd = make_cmd(1'($urandom), 1'b0, ($urandom_range(0, 1) != 0) ? 16 : 8, 1'($urandom),
-                     $urandom_range(1, 3), 1'($urandom), 1'($urandom), 3'($urandom));
+      cmd = make_cmd(
+          1'($urandom),
+          1'b0,
+          ($urandom_range(
+              0, 1
+          ) != 0) ? 16 : 8,
+          1'($urandom),
+          $urandom_range(
+              1, 3
+          ),
+          1'($urandom),
+          1'($urandom),
+          3'($urandom)
+      );
       random_damage(cmd, 5, damage, damage_at);
       b = make_xfer(cmd, 5, damage, damage_at);
       beats = (a.in_data.size() + 63) / 64;
@@ -968,7 +1078,7 @@ module tb_pi;
       logic [15:0] crc;
       string text;
       text = "123456789";
-      crc = '0;
+      crc  = '0;
       for (int i = 0; i < text.len(); i++) crc = crc_step(crc, text[i]);
       check(crc == 16'hD0DB, $sformatf("reference CRC of 123456789 is %h, expected D0DB", crc));
     end
@@ -982,8 +1092,9 @@ module tb_pi;
     park_resume(40);
     random_mix(300);
 
-    $display("tb_pi: %0d transfers, %0d with a failure, %0d escapes, %0d parks, %0d checks, %0d cycles",
-             transfers, failing, escapes, parks, passed, cycle);
+    $display(
+        "tb_pi: %0d transfers, %0d with a failure, %0d escapes, %0d parks, %0d checks, %0d cycles",
+        transfers, failing, escapes, parks, passed, cycle);
     if (failed != 0) $fatal(1, "tb_pi failed");
     $display("tb_pi: passed");
     $finish;
