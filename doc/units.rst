@@ -220,9 +220,8 @@ namespace format and PRACT make it. On the way to the buffer the unit splits
 extended host blocks into the two regions, and on the way to the host it
 merges them again. It checks the PI of every block, or makes it under PRACT,
 as the interface specification describes in section End-to-end data
-protection.
-Compare uses the buffer-to-host path, so its buffer data is checked as for a
-Read.
+protection. Compare uses the buffer-to-host path, so its buffer data is
+checked as for a Read.
 
 .. list-table::
    :header-rows: 1
@@ -301,10 +300,12 @@ running CRC (the running value is carried over 64 bytes by a constant matrix)
 and closes in the metadata word ahead of the PI when MS is 16 and the PI is
 last. The third compares the PI fields. The lane and carry matrices are the
 constant table ``tnv_pi_crc_pkg``, which ``rtl/pi/tnv_pi_crc_gen.py`` writes
-and which is committed with it. Synthesis of ``tnv_pi`` from the enterprise
-file list at the 3.0 ns slow corner (``make synth-tnv_pi SYNTH_UNITS=pi``)
-gives 38,043 cells and 5,870 um2, with a worst slack of 234 ps in the layout
-estimate (from the ``park`` input) and 569 ps on register-to-register paths.
+and which is committed with it. Synthesis of ``tnv_pi`` at the 3.0 ns slow
+corner gives 38,043 cells and 5,870 um2, with a worst slack of 234 ps in the
+layout estimate (from the ``park`` input) and 569 ps on register-to-register
+paths. The figures come from ``make synth-tnv_pi SYNTH_UNITS=pi
+synth_file_list=rtl/tnv_enterprise.f``, since the unit is only in the
+enterprise file list.
 
 To park, the mover raises ``park``. The unit then takes no input beat, and
 the mover may take back a beat it offered. Once ``quiet`` is high, every
