@@ -921,6 +921,42 @@ module tb_pi;
     end
   endtask
 
+  // Transfers of the largest data size, with a reference tag miss on the last block
+  task automatic longest();
+    random_traffic();
+    for (int to_buffer = 0; to_buffer < 2; to_buffer++) begin
+      for (int big = 0; big < 2; big++) begin
+        tnv_pi_cmd_t cmd;
+        damage_e damage[$];
+        int damage_at[$];
+        pi_xfer x;
+        int blocks;
+        blocks = big ? 64 : 512;
+        cmd = make_cmd(
+            1'(to_buffer),
+            1'(big),
+            ($urandom_range(
+                0, 1
+            ) != 0) ? 16 : 8,
+            1'($urandom),
+            $urandom_range(
+                1, 2
+            ),
+            1'($urandom),
+            1'b0,
+            3'b111
+        );
+        damage = {DamageRef};
+        damage_at = {blocks - 1};
+        x = make_xfer(cmd, blocks, damage, damage_at);
+        check(x.exp_sc == ScRefTagCheck && x.exp_block == blocks - 1,
+              "reference model: reference tag miss on the last block");
+        enqueue(x);
+      end
+    end
+    wait_idle("largest transfers");
+  endtask
+
   // Short transfers back to back keep the host side busy
   task automatic back_to_back();
     set_traffic(0, 0, 100, 100, 100);
@@ -1089,8 +1125,9 @@ module tb_pi;
     escape_blocks();
     sweep();
     no_pi();
-    park_resume(40);
-    random_mix(300);
+    longest();
+    park_resume(200);
+    random_mix(1000);
 
     $display(
         "tb_pi: %0d transfers, %0d with a failure, %0d escapes, %0d parks, %0d checks, %0d cycles",
