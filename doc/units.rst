@@ -256,7 +256,7 @@ checked as for a Read.
      - ``tnv_pi_done_t`` of the first failing block, once per transfer
    * - ``park``, ``quiet``, ``state``
      - level
-     - park request, unit drained, running state (2,924 bits)
+     - park request, unit drained, running state (2,731 bits)
    * - ``restore``
      - valid-ready
      - ``tnv_pi_state_t`` of a parked transfer
@@ -273,7 +273,7 @@ makes the PI on a Write and drops it after the checks on a Read.
 
 The data and metadata streams on each side move together, and a mover must
 not hold one back until the other is done. On a Read the metadata beat of a
-block has to be offered by the time the block's last data beat arrives, and on
+block has to be offered before the block's last data beat arrives, and on
 a Write the mover has to keep taking ``out_md`` beats while it takes ``out``
 beats, because the unit holds at most two metadata beats before the data
 stops too.
@@ -301,9 +301,10 @@ and closes in the metadata word ahead of the PI when MS is 16 and the PI is
 last. The third compares the PI fields. The lane and carry matrices are the
 constant table ``tnv_pi_crc_pkg``, which ``rtl/pi/tnv_pi_crc_gen.py`` writes
 and which is committed with it. Synthesis of ``tnv_pi`` at the 3.0 ns slow
-corner gives 38,043 cells and 5,870 um2, with a worst slack of 234 ps in the
-layout estimate (from the ``park`` input) and 569 ps on register-to-register
-paths. The figures come from ``make synth-tnv_pi SYNTH_UNITS=pi
+corner gives 35,907 cells and 5,602 um2. The worst slack in the layout
+estimate is 52 ps, on a path from the ``in`` port (the constraints put 40% of
+the period ahead of every input), and register-to-register paths have
+1,060 ps. The figures come from ``make synth-tnv_pi SYNTH_UNITS=pi
 synth_file_list=rtl/tnv_enterprise.f``, since the unit is only in the
 enterprise file list.
 

@@ -1,6 +1,7 @@
 // Interleaves block data and metadata into the extended host stream. Each
 // block adds one or two metadata words, so the residue grows until it holds a
-// whole beat, which then goes out without taking an input beat.
+// whole beat, which then goes out without taking an input beat. The residue
+// is a whole number of metadata sizes and never more than a beat.
 module tnv_pi_merge
   import tnv_pkg::*;
   import tnv_pi_pkg::*;
@@ -26,7 +27,8 @@ module tnv_pi_merge
     output state_t state
 );
 
-  localparam int unsigned WindowWords = 2 * Words + 2;
+  localparam int unsigned InWords = Words + 2;
+  localparam int unsigned WindowWords = 2 * Words;
 
   state_t run;
   logic   ending;
@@ -34,7 +36,7 @@ module tnv_pi_merge
   assign state = run;
 
   // Incoming words placed behind the residue
-  logic [MergeRes-1:0][WordW-1:0] incoming;
+  logic [InWords-1:0][WordW-1:0] incoming;
   logic [3:0] incoming_count;
   logic [WindowWords-1:0][WordW-1:0] window;
   logic [4:0] total;
@@ -49,7 +51,7 @@ module tnv_pi_merge
     for (int w = 0; w < int'(WindowWords); w++) begin
       if (5'(w) < 5'(run.count)) begin
         window[w] = run.res[w];
-      end else if (5'(w) - 5'(run.count) < 5'(MergeRes)) begin
+      end else if (5'(w) - 5'(run.count) < 5'(InWords)) begin
         window[w] = incoming[4'(5'(w)-5'(run.count))];
       end else begin
         window[w] = '0;
@@ -69,11 +71,11 @@ module tnv_pi_merge
   assign out_valid = flushing || in_valid;
 
   always_comb begin
-    if (flushing) out_count = (run.count >= 4'(Words)) ? 4'(Words) : run.count;
+    if (flushing) out_count = run.count;
     else out_count = (total >= 5'(Words)) ? 4'(Words) : 4'(total);
     out_beat.data = flushing ? run.res[Words-1:0] : window[Words-1:0];
     out_beat.strb = word_strobes(out_count);
-    if (flushing) out_beat.last = ending && (run.count <= 4'(Words));
+    if (flushing) out_beat.last = ending;
     else out_beat.last = in_item.last && (total <= 5'(Words));
   end
 
@@ -85,11 +87,8 @@ module tnv_pi_merge
       run <= load_state;
       ending <= 1'b0;
     end else if (flushing && out_ready) begin
-      run.count <= run.count - out_count;
-      for (int w = 0; w < int'(MergeRes); w++) begin
-        run.res[w] <= (w + int'(Words) < int'(MergeRes)) ? run.res[w+Words] : '0;
-      end
-      if (out_beat.last) ending <= 1'b0;
+      run.count <= '0;
+      ending <= 1'b0;
     end else if (take) begin
       run.count <= (total >= 5'(Words)) ? 4'(total - 5'(Words)) : 4'd0;
       for (int w = 0; w < int'(MergeRes); w++) run.res[w] <= window[w+Words];

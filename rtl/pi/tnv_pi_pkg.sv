@@ -7,7 +7,7 @@ package tnv_pi_pkg;
   localparam int unsigned MetaW = 2 * WordW;
   localparam int unsigned BlockW = 16;
   localparam int unsigned SplitRes = Words - 1;
-  localparam int unsigned MergeRes = Words + 2;
+  localparam int unsigned MergeRes = Words;
 
   // PRCHK bits of tnv_pi_ctl_t, unused in a build whose movers do not hold tnv_pi
   /* verilator lint_off UNUSEDPARAM */
@@ -67,8 +67,6 @@ package tnv_pi_pkg;
     logic [2:0] res_words;
     logic [SplitRes-1:0][WordW-1:0] res;
     logic [DataW-1:0] held;
-    logic held_word_valid;
-    logic [WordW-1:0] held_word;
     logic md_full;
     logic [2:0] md_pos;
     logic [DataW-1:0] md_buf;

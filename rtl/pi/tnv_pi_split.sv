@@ -108,9 +108,11 @@ module tnv_pi_split
   logic md_needed;
   logic md_ok;
 
-  assign md_word = run.md_full ? run.md_buf : md_beat.data;
+  // A metadata beat is taken as soon as the last one is used up, well before
+  // the next block end needs it, so its valid stays off the input paths
+  assign md_word = run.md_buf;
   assign md_needed = separate && block_end;
-  assign md_ok = !md_needed || run.md_full || md_valid;
+  assign md_ok = !md_needed || run.md_full;
 
   // Step of one input beat
   logic out_free;
@@ -125,7 +127,7 @@ module tnv_pi_split
   assign out_free = !item_valid || out_ready;
   assign take = active && !hold && in_valid && out_free && md_ok;
   assign in_ready = active && !hold && out_free && md_ok;
-  assign md_ready = take && md_needed && !run.md_full;
+  assign md_ready = active && !hold && separate && !run.md_full;
 
   always_comb begin
     to_md_phase = 1'b0;
@@ -140,16 +142,13 @@ module tnv_pi_split
         if (meta_words == 2'd2) meta[MetaW-1:WordW] = md_word[run.md_pos+3'd1];
       end
     end else if (run.md_phase) begin
+      // The residue is always a whole number of metadata sizes, so a block's
+      // metadata is either all in the residue or all at the start of this beat
       data = run.held;
-      if (run.held_word_valid) begin
-        meta = {in_word[0], run.held_word};
-      end else if (meta_words == 2'd2) begin
-        meta = {in_word[1], in_word[0]};
-      end else begin
-        meta[WordW-1:0] = in_word[0];
-      end
-      res_base = need - {3'b000, run.held_word_valid};
-      res_next_count = 3'(4'(Words) - res_base);
+      if (meta_words == 2'd2) meta = {in_word[1], in_word[0]};
+      else meta[WordW-1:0] = in_word[0];
+      res_base = need;
+      res_next_count = 3'(4'(Words) - need);
     end else if (block_end && (res_count >= need)) begin
       meta[WordW-1:0] = word_at(in_word, 4'(Words) - res_count);
       if (meta_words == 2'd2) begin
@@ -205,28 +204,29 @@ module tnv_pi_split
     end else if (start) begin
       run <= '0;
       run.first <= 1'b1;
-    end else if (take) begin
-      if (emit) run.first <= 1'b0;
-      if (in_beat.last && !to_md_phase) begin
-        run <= '0;
-      end else begin
-        if (!run.md_phase) begin
-          run.beat <= block_end ? 6'd0 : run.beat + 6'd1;
-        end
-        run.md_phase  <= to_md_phase;
-        run.res_words <= 3'(res_next_count);
-        for (int w = 0; w < int'(SplitRes); w++) begin
-          run.res[w] <= word_at(in_word, res_base + 4'(w));
-        end
-        if (to_md_phase) begin
-          run.held <= window;
-          run.held_word_valid <= (res_count != 4'd0);
-          run.held_word <= word_at(in_word, 4'(Words) - res_count);
-        end
-        if (md_needed) begin
-          run.md_pos  <= run.md_pos + 3'(meta_words);
-          run.md_full <= (3'(run.md_pos + 3'(meta_words)) != 3'd0);
-          if (!run.md_full) run.md_buf <= md_beat.data;
+    end else begin
+      if (md_valid && md_ready) begin
+        run.md_buf  <= md_beat.data;
+        run.md_full <= 1'b1;
+      end
+      if (take) begin
+        if (emit) run.first <= 1'b0;
+        if (in_beat.last && !to_md_phase) begin
+          run <= '0;
+        end else begin
+          if (!run.md_phase) begin
+            run.beat <= block_end ? 6'd0 : run.beat + 6'd1;
+          end
+          run.md_phase  <= to_md_phase;
+          run.res_words <= 3'(res_next_count);
+          for (int w = 0; w < int'(SplitRes); w++) begin
+            run.res[w] <= word_at(in_word, res_base + 4'(w));
+          end
+          if (to_md_phase) run.held <= window;
+          if (md_needed) begin
+            run.md_pos <= run.md_pos + 3'(meta_words);
+            if (3'(run.md_pos + 3'(meta_words)) == 3'd0) run.md_full <= 1'b0;
+          end
         end
       end
     end
@@ -242,6 +242,11 @@ module tnv_pi_split
   assert property (@(posedge clk) disable iff (!rst_n) run.md_phase |-> extended);
   a_md_phase_count :
   assert property (@(posedge clk) disable iff (!rst_n) run.md_phase |-> run.res_words == 3'd0);
+  a_res_whole_metadata :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      extended && (meta_words == 2'd2) |-> !run.res_words[0]);
+  a_md_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) md_ready |-> !(take && md_needed));
   a_md_whole_block :
   assert property (@(posedge clk) disable iff (!rst_n)
       md_needed && (meta_words == 2'd2) |-> !run.md_pos[0]);
