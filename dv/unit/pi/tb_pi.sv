@@ -957,6 +957,37 @@ module tb_pi;
     wait_idle("largest transfers");
   endtask
 
+  // Metadata beats that come late hold the data at the block end
+  task automatic slow_metadata();
+    set_traffic(0, 95, 100, 100, 100);
+    for (int n = 0; n < 60; n++) begin
+      tnv_pi_cmd_t cmd;
+      damage_e damage[$];
+      int damage_at[$];
+      bit big;
+      int blocks;
+      big = ($urandom_range(0, 3) == 0);
+      cmd = make_cmd(
+          1'($urandom),
+          big,
+          ($urandom_range(
+              0, 1
+          ) != 0) ? 16 : 8,
+          1'b0,
+          $urandom_range(
+              1, 3
+          ),
+          1'($urandom),
+          1'b0,
+          3'($urandom)
+      );
+      blocks = random_blocks(big);
+      random_damage(cmd, blocks, damage, damage_at);
+      enqueue(make_xfer(cmd, blocks, damage, damage_at));
+    end
+    wait_idle("slow metadata");
+  endtask
+
   // Short transfers back to back keep the host side busy
   task automatic back_to_back();
     set_traffic(0, 0, 100, 100, 100);
@@ -1126,6 +1157,7 @@ module tb_pi;
     sweep();
     no_pi();
     longest();
+    slow_metadata();
     park_resume(200);
     random_mix(1000);
 
