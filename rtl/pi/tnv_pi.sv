@@ -90,7 +90,10 @@ module tnv_pi
   logic split_empty;
   tnv_pi_split_state_t split_state;
 
-  tnv_pi_split u_split (
+  tnv_pi_split #(
+      .cmd_t (cmd_t),
+      .beat_t(beat_t)
+  ) u_split (
       .clk(clk),
       .rst_n(rst_n),
       .start(take_start),
@@ -125,7 +128,9 @@ module tnv_pi
   logic done_push;
   done_t done_in;
 
-  tnv_pi_check u_check (
+  tnv_pi_check #(
+      .done_t(done_t)
+  ) u_check (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(split_valid),
@@ -170,7 +175,9 @@ module tnv_pi
   tnv_pi_pack_state_t pack_state;
   tnv_pi_merge_state_t merge_state;
 
-  tnv_pi_pack u_pack (
+  tnv_pi_pack #(
+      .beat_t(beat_t)
+  ) u_pack (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(check_valid && !back_merge && !merge_busy && data_ready),
@@ -185,7 +192,9 @@ module tnv_pi
       .state(pack_state)
   );
 
-  tnv_pi_merge u_merge (
+  tnv_pi_merge #(
+      .beat_t(beat_t)
+  ) u_merge (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(check_valid && back_merge),

@@ -1,4 +1,4 @@
-// Front end of tnv_pi: turns the incoming stream into one item per logical
+// Front end of tnv_pi. It turns the incoming stream into one item per logical
 // block beat, with the block's metadata attached to its last beat. Extended
 // host blocks are realigned in 8-byte words, since each block's data starts
 // one metadata size further into the beat than the block before. Separate
