@@ -72,7 +72,8 @@ def self_check():
                 share = 0
                 for lane in range(LANES):
                     at = beat * BEAT_BYTES + lane * LANE_BYTES
-                    share ^= apply(lanes[lane], int.from_bytes(message[at:at + LANE_BYTES], "little"))
+                    word = int.from_bytes(message[at:at + LANE_BYTES], "little")
+                    share ^= apply(lanes[lane], word)
                 crc = share if beat == 0 else apply(carry_beat, crc) ^ share
             if meta:
                 word = int.from_bytes(message[-LANE_BYTES:], "little")
