@@ -5,7 +5,6 @@ This list holds every feature not yet built, every target not yet met or
 measured, every failing test and every weakness found by a test, a model, a
 proof attempt or by reasoning. A test named here runs in ``make test`` and its
 failure does not fail CI while it is listed in dv/tests/known_failures.txt.
-No test fails at present.
 
 Features not yet built
 ----------------------
@@ -48,6 +47,26 @@ Features not yet built
        ``num_fn`` tags is shared by all functions rather than held per
        function.
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - tests
+     - reason
+   * - sgl_rw, sgl_limits, sgl_self_segment, sgl_invalid, sgl_compare,
+       sgl_fused, random_mix_sgl, corrupt_sgl_ci
+     - SGL walks are not built, so every command with PSDT 01b completes
+       with Invalid Field in Command
+   * - sgl_mover_park
+     - SGL walks and mover parking are not built, so the SGL Writes end at
+       once and nothing is parked
+   * - perf_write_128k
+     - SGL walks are not built, so the SGL Writes move no payload. The PRP
+       share passes (93.7 %, seed 1).
+
 Targets and checks not yet met or run
 -------------------------------------
 
@@ -62,8 +81,9 @@ Targets and checks not yet met or run
        depth 32. The top-level testbench runs the client build only, so the
        figures in the README are client figures with fewer queues.
    * - 128 KiB write payload share
-     - measured at unit level only (90 % in the ``tnv_dma`` testbench, whose
-       writes make no PRP list reads). No top-level test measures it yet.
+     - 90 % in the ``tnv_dma`` testbench, whose writes make no PRP list
+       reads. At the top level perf_write_128k measures 93.7 % for PRP lists
+       (``make test``, seed 1), and the SGL half waits for SGL walks.
    * - enterprise build tests
      - lint and elaboration run on it, and the ``tnv_arb`` unit testbench
        has an enterprise variant. No top-level test runs it.

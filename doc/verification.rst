@@ -96,12 +96,57 @@ Top-level tests
      - ``rst_n`` in mid-traffic
    * - perf_idle_latency, perf_read_4k
      - the latency and throughput figures of the README
+   * - sgl_rw, sgl_compare, sgl_fused
+     - Reads, Writes and Compares of random lengths over random SGLs
+       (dword-aligned data blocks, bit buckets on Reads, zero-length blocks,
+       chained segments placed anywhere in a page), SGL1 as the only data
+       block, fused pairs with SGLs on one or both commands
+   * - sgl_limits, sgl_self_segment, sgl_invalid
+     - 64 segments and 256 descriptors and one past each, segments that
+       point to themselves, and every invalid descriptor case with its
+       status, each followed by a good command
+   * - random_mix_sgl, corrupt_sgl_ci
+     - the random mix and the corrupted random run with half the data
+       commands on SGLs and SGL faults among the corrupted commands
+   * - sgl_mover_park, perf_write_128k
+     - PRP writes beside SGL writes that chain 64 one-block segments, and the
+       payload share of host read beats for 128 KiB writes
 
 Every top-level test also checks that no host access falls outside the
-buffers, lists, queues and MSI-X addresses of live commands and queues, that
+buffers, lists, SGL segments, queues and MSI-X addresses of live commands and
+queues, that
 SQHD never passes a slot whose SQE has not returned, that every command gets
 exactly one completion entry and never into a full CQ, that each MSI-X
 message follows its entry, and that data is exact.
+
+SGL model and data-path measurements
+------------------------------------
+
+The SGL tests build each layout in host memory, then hand it to a separate
+walk in the reference model, which reads the descriptors back from host memory
+and applies the rules of the specification's section "SGL data pointers" in
+their order. The walk gives the status and the host buffers of the command.
+Only the segments it reads and the data blocks it reaches before any fault
+become host regions, so a read of a later segment, a write into a bit bucket's
+address or a data block past the fault fails the access check. For a layout
+that is meant to be good, the walk must find exactly the pieces it was built
+from, which keeps the builder and the walk honest against each other. A failed
+SGL command is expected to carry the DONE's DW0, since the walk runs after the
+GRANT.
+
+sgl_mover_park first runs 96 PRP 4 KiB Writes on one queue alone, then the
+same beside 24 Writes whose SGLs chain 64 segments of one 64-byte block each,
+with a 400-cycle host and a 200-cycle back end. It prints the PRP queue's
+cycles per command in both runs and fails when the PRP queue goes more than
+8,000 cycles without a completion, which is well below the roughly 26,000
+cycles one chasing SGL takes. It also fails when every SGL Write ended before
+the PRP Writes, because then nothing was parked.
+
+perf_write_128k sends 48 Writes of 128 KiB on SGLs of 4 KiB data blocks, then
+48 on PRP lists, with the same host and back end. A host read beat carries
+payload when its line overlaps a data buffer the host reads from. The share is
+those beats over the cycles from the first such beat to the last, and the test
+fails when either share is below 85 %.
 
 Planned cases
 -------------
@@ -109,10 +154,10 @@ Planned cases
 These cases belong to units that are not built yet. Their rules are in the
 interface specification and their tests will come with the units.
 
-- SGL: a segment pointing to itself, 64 chained segments of one small data
-  block each while another function runs 4 KiB reads (the mover must park the
-  command and serve the other function), zero-length data blocks past the
-  descriptor limit, 16 looping SGLs from one function.
+- SGL: 16 looping SGLs from one function while another function runs, and
+  separate metadata through MPTR (PSDT 01b contiguous and 10b one descriptor)
+  on a namespace with metadata, which needs the enterprise build at the top
+  level.
 - Reset sequencer: CC.EN cleared with 500 commands in flight while another
   function runs, FLR and shutdown under traffic, controller reset after a
   back-end tag fault (the FLUSH and FLUSH_DONE exchange), Abort at every stage

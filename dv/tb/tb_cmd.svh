@@ -56,6 +56,8 @@ class tb_cmd;
   longint unsigned nbytes;
   longint unsigned seg_addr[$];
   int unsigned seg_len[$];
+  // SGL bit buckets: bytes of the transfer that no host buffer receives
+  bit seg_bucket[$];
   longint unsigned list_pages[$];
   int region_ids[$];
   bit data_to_host;

@@ -410,6 +410,7 @@ class tb_host;
     tb_region r = regions.find(line_addr, 0);
     tb_sq_state s;
     int unsigned slot;
+    if (regions.payload_line(line_addr)) host_r_payload_beats++;
     if (r == null || r.kind != RegionSq || !sqs.exists(r.owner)) return;
     s = sqs[r.owner];
     slot = (line_addr - s.base) / 64;
@@ -597,6 +598,10 @@ class tb_host;
       foreach (exp[i]) exp[i] = tb_model::firmware_byte(c.sqe, i);
     end
     foreach (c.seg_addr[s]) begin
+      if (s < c.seg_bucket.size() && c.seg_bucket[s]) begin
+        pos += c.seg_len[s];
+        continue;
+      end
       for (int unsigned i = 0; i < c.seg_len[s]; i++) begin
         byte unsigned got = mem.read_byte(c.seg_addr[s] + i);
         if (got != exp[pos]) begin
@@ -627,7 +632,7 @@ class tb_host;
   function void release_cmd(tb_cmd c);
     foreach (c.region_ids[i]) regions.remove(c.region_ids[i]);
     c.region_ids.delete();
-    foreach (c.seg_addr[i]) mem.forget(c.seg_addr[i], c.seg_len[i]);
+    foreach (c.seg_addr[i]) if (!(i < c.seg_bucket.size() && c.seg_bucket[i])) mem.forget(c.seg_addr[i], c.seg_len[i]);
   endfunction
 
   // Waiting

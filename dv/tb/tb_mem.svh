@@ -161,6 +161,16 @@ class tb_region_map;
     return 1;
   endfunction
 
+  function bit payload_line(longint unsigned line_addr);
+    longint unsigned p = line_addr >> 12;
+    if (!by_page.exists(p)) return 0;
+    for (int i = 0; i < by_page[p].size(); i++) begin
+      tb_region r = by_id[by_page[p][i]];
+      if (r.kind == RegionDataOut && r.base < line_addr + 64 && line_addr < r.base + r.size) return 1;
+    end
+    return 0;
+  endfunction
+
   function bit write_ok(longint unsigned line_addr, bit [63:0] strb);
     for (int i = 0; i < 64; i++) begin
       if (strb[i] && find(line_addr + i, 1) == null) return 0;

@@ -130,7 +130,8 @@ class tb_model;
       c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScInvalidField);
       return;
     end
-    if (bytes != 0) begin
+    // SGL faults are found by the walk after the GRANT
+    if (bytes != 0 && c.sqe.psdt == 2'b00) begin
       int unsigned pages = (c.sqe.dptr1[11:0] + bytes + 4095) / 4096;
       if (c.sqe.dptr1[1:0] != 0 || (pages == 2 && c.sqe.dptr2[11:0] != 0) ||
           (pages > 2 && c.sqe.dptr2[2:0] != 0)) begin

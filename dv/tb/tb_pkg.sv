@@ -18,6 +18,7 @@ package tb_pkg;
   int unsigned reset_request;
 
   `include "tb_build.svh"
+  `include "tb_sgl.svh"
   `include "tb_tests.svh"
 
 endpackage

@@ -139,7 +139,11 @@ class tb_tests;
       "axil_first_access": t_axil_first_access();
       "delete_sq_inflight": t_delete_sq_inflight();
       "cq2_two_prio": t_cq2_two_prio();
-      default: fail($sformatf("no test named %s", name));
+      default: begin
+        bit found;
+        run_sgl(name, found);
+        if (!found) fail($sformatf("no test named %s", name));
+      end
     endcase
   endtask
 
@@ -1336,4 +1340,5 @@ class tb_tests;
   endtask
 
   `include "tb_tests_more.svh"
+  `include "tb_tests_sgl.svh"
 endclass

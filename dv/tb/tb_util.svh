@@ -129,6 +129,8 @@ endfunction
 
 // Port counters for measurements
 int unsigned host_r_beats;
+// read beats whose line holds bytes of a data buffer the host reads from
+int unsigned host_r_payload_beats;
 int unsigned host_w_beats;
 int unsigned host_ar_count;
 int unsigned host_aw_count;
