@@ -66,6 +66,10 @@ Failing tests
    * - perf_write_128k
      - SGL walks are not built, so the SGL Writes move no payload. The PRP
        share passes (93.7 %, seed 1).
+   * - sgl_meta
+     - written for the enterprise build, which does not move separate
+       metadata yet. It is not in the test list until the list can name a
+       build, since the client build has no metadata.
 
 Targets and checks not yet met or run
 -------------------------------------

@@ -108,6 +108,12 @@ Top-level tests
    * - random_mix_sgl, corrupt_sgl_ci
      - the random mix and the corrupted random run with half the data
        commands on SGLs and SGL faults among the corrupted commands
+   * - sgl_meta (enterprise build)
+     - separate metadata through MPTR with PRPs (PSDT 00b), an SGL and a
+       contiguous buffer (01b), and SGLs for both (10b) on namespaces of 512
+       bytes with 8 bytes of metadata and 4,096 with 16, checked exactly
+       against the back end's media. Metadata SGL faults and the descriptor
+       limit shared by the data and metadata walks.
    * - sgl_mover_park, perf_write_128k
      - PRP writes beside SGL writes that chain 64 one-block segments, and the
        payload share of host read beats for 128 KiB writes
@@ -154,10 +160,7 @@ Planned cases
 These cases belong to units that are not built yet. Their rules are in the
 interface specification and their tests will come with the units.
 
-- SGL: 16 looping SGLs from one function while another function runs, and
-  separate metadata through MPTR (PSDT 01b contiguous and 10b one descriptor)
-  on a namespace with metadata, which needs the enterprise build at the top
-  level.
+- SGL: 16 looping SGLs from one function while another function runs.
 - Reset sequencer: CC.EN cleared with 500 commands in flight while another
   function runs, FLR and shutdown under traffic, controller reset after a
   back-end tag fault (the FLUSH and FLUSH_DONE exchange), Abort at every stage

@@ -18,6 +18,7 @@ class tb_be_tag;
   int nsid;
   longint unsigned off;
   longint unsigned media_bytes;
+  longint unsigned meta_len;
   tnv_pkg::tnv_status_t done_status;
   longint unsigned t_command;
 endclass
@@ -97,6 +98,7 @@ class tb_backend;
       r.payload.ns.valid = 1;
       r.payload.ns.nsze = be_store[n].nsze;
       r.payload.ns.lbaf.lbads = (be_store[n].block == 4096) ? 12 : 9;
+      r.payload.ns.lbaf.ms = be_store[n].ms;
       r.payload.ns.attach = 32'h1;
       outq.push_back(r);
     end
@@ -227,6 +229,7 @@ class tb_backend;
       tnv_pkg::OpcRead, tnv_pkg::OpcWrite, tnv_pkg::OpcCompare: begin
         exp_len = t.media_bytes;
         t.len = exp_len;
+        t.meta_len = longint'(s.cdw12[15:0] + 1) * be_store[s.nsid].ms;
         check(t.msg.xfer_len == exp_len, $sformatf("back end: tag %0d opcode %02h transfer length %0d, expected %0d",
                                                    t.tag, s.opc, t.msg.xfer_len, exp_len));
         me = media_error(s.nsid, {s.cdw11, s.cdw10}, s.cdw12[15:0] + 1);
@@ -292,6 +295,8 @@ class tb_backend;
     end else if (s.opc == tnv_pkg::OpcRead || s.opc == tnv_pkg::OpcCompare) begin
       for (longint unsigned i = 0; i < t.len; i += 64)
         bufmem.write_line(t.buf_addr + i, be_store[t.nsid].get_line(t.off + i), '1);
+      for (longint unsigned i = 0; i < t.meta_len; i++)
+        bufmem.write_byte(meta_base(t) + i, be_store[t.nsid].get_meta(meta_key(t) + i));
     end
     r.kind = tnv_pkg::BeGrant;
     r.tag = t.tag;
@@ -318,6 +323,8 @@ class tb_backend;
     if (!t.admin && t.state == TagTransferDone && t.xfer_ok && s.opc == tnv_pkg::OpcWrite) begin
       for (longint unsigned i = 0; i < t.len; i += 64)
         be_store[t.nsid].put_line(t.off + i, bufmem.read_line(t.buf_addr + i));
+      for (longint unsigned i = 0; i < t.meta_len; i++)
+        be_store[t.nsid].meta[meta_key(t) + i] = bufmem.read_byte(meta_base(t) + i);
     end
     if (!t.admin && s.opc == tnv_pkg::OpcWriteZeroes) begin
       for (longint unsigned i = 0; i < t.media_bytes; i += 64) be_store[t.nsid].put_line(t.off + i, '0);
@@ -378,11 +385,21 @@ class tb_backend;
     outq.push_back(r);
   endfunction
 
+  // The metadata region starts at the first 64-byte boundary after the data
+  static function longint unsigned meta_base(tb_be_tag t);
+    return t.buf_addr + ((t.len + 63) & ~64'h3F);
+  endfunction
+
+  static function longint unsigned meta_key(tb_be_tag t);
+    return t.off / be_store[t.nsid].block * be_store[t.nsid].ms;
+  endfunction
+
   // Buffer accesses stay inside transfers that hold a grant and have not ended
   function bit granted(longint unsigned addr, longint unsigned n);
     foreach (tags[i]) begin
       tb_be_tag t = tags[i];
-      if (t.state == TagGranted && addr >= t.buf_addr && addr + n <= t.buf_addr + ((t.len + 63) & ~64'h3F))
+      if (t.state == TagGranted && addr >= t.buf_addr &&
+          addr + n <= meta_base(t) + ((t.meta_len + 63) & ~64'h3F))
         return 1;
     end
     return 0;

@@ -5,6 +5,9 @@ class tb_ns_data;
   longint unsigned nsze;
   int unsigned block;
   bit [511:0] lines[longint unsigned];
+  // separate metadata: ms bytes per block, keyed by byte in the namespace's metadata
+  int unsigned ms;
+  byte unsigned meta[longint unsigned];
 
   function new(int nsid, longint unsigned nsze, int unsigned block);
     this.nsid = nsid;
@@ -31,6 +34,14 @@ class tb_ns_data;
 
   function void copy_from(tb_ns_data other);
     lines = other.lines;
+    meta = other.meta;
+  endfunction
+
+  function byte unsigned get_meta(longint unsigned k);
+    bit [31:0] v;
+    if (meta.exists(k)) return meta[k];
+    v = mix32({8'h3D, nsid[7:0], k[47:0]});
+    return v[7:0];
   endfunction
 endclass
 
@@ -58,6 +69,11 @@ class tb_cmd;
   int unsigned seg_len[$];
   // SGL bit buckets: bytes of the transfer that no host buffer receives
   bit seg_bucket[$];
+  // separate metadata buffers in transfer order, and the bytes a Write sends
+  longint unsigned meta_len;
+  longint unsigned meta_addr[$];
+  longint unsigned meta_seg_len[$];
+  byte unsigned meta_wdata[];
   longint unsigned list_pages[$];
   int region_ids[$];
   bit data_to_host;

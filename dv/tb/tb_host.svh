@@ -570,6 +570,7 @@ class tb_host;
       return;
     end
     if (!c.succeeded() || !c.check_data) return;
+    if (c.meta_len != 0) check_meta(c);
     case (c.sqe.opc)
       tnv_pkg::OpcRead: check_host_data(c, model.ns[c.sqe.nsid]);
       tnv_pkg::OpcWrite: begin
@@ -613,6 +614,26 @@ class tb_host;
     end
     check(bad == 0, $sformatf("%s: %0d of %0d data bytes wrong, first at byte %0d", c.describe(), bad,
                               c.nbytes, first_bad));
+  endfunction
+
+  // Separate metadata: a Read's host buffers against the model, a Write's bytes into the model and the media
+  function void check_meta(tb_cmd c);
+    tb_ns_data ns = model.ns[c.sqe.nsid];
+    longint unsigned key = c.slba() * ns.ms;
+    longint unsigned pos = 0;
+    int unsigned bad = 0;
+    foreach (c.meta_addr[s]) begin
+      for (longint unsigned i = 0; i < c.meta_seg_len[s]; i++) begin
+        if (c.sqe.opc == tnv_pkg::OpcRead) begin
+          if (mem.read_byte(c.meta_addr[s] + i) != ns.get_meta(key + pos)) bad++;
+        end else if (c.sqe.opc == tnv_pkg::OpcWrite) ns.meta[key + pos] = c.meta_wdata[pos];
+        pos++;
+      end
+    end
+    if (c.sqe.opc == tnv_pkg::OpcWrite && be_store.exists(c.sqe.nsid))
+      for (longint unsigned i = 0; i < c.meta_len; i++)
+        if (be_store[c.sqe.nsid].get_meta(key + i) != ns.get_meta(key + i)) bad++;
+    check(bad == 0 && pos == c.meta_len, $sformatf("%s: %0d of %0d metadata bytes wrong", c.describe(), bad, c.meta_len));
   endfunction
 
   function void check_store(int nsid, longint unsigned off, longint unsigned n, string what);

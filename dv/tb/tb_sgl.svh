@@ -47,6 +47,8 @@ class tb_sgl_walk;
 endclass
 
 class tb_sgl;
+  // walk of the last command attached, whose counts a metadata walk continues
+  static tb_sgl_walk last_walk;
 
   // Descriptor access
 
@@ -253,6 +255,7 @@ class tb_sgl;
     c.nbytes = model.io_bytes(c);
     if (c.exp_sct != 0 || c.exp_sc != 0 || c.nbytes == 0) return;
     w = walk(host.mem, first, c.nbytes, to_host);
+    last_walk = w;
     if (!w.ok()) c.expect_status(w.sct, w.sc);
     foreach (w.seg_addr[i]) c.region_ids.push_back(host.regions.add(RegionPrpList, w.seg_addr[i], w.seg_len[i], c.serial));
     foreach (w.span_addr[i]) begin
@@ -271,6 +274,58 @@ class tb_sgl;
         pos += c.seg_len[s];
       end
     end
+  endfunction
+
+  // Separate metadata through MPTR: meta_len contiguous bytes for PSDT 00b
+  // and 01b, one descriptor at MPTR for 10b. Call after the data is attached.
+  static function void attach_meta(tb_cmd c, longint unsigned mptr);
+    tb_ns_data ns = model.ns[c.sqe.nsid];
+    bit to_host = c.sqe.opc == tnv_pkg::OpcRead;
+    tb_region_kind_e kind = to_host ? RegionDataIn : RegionDataOut;
+    longint unsigned pos = 0;
+    c.sqe.mptr = mptr;
+    c.meta_len = longint'(c.nlb()) * ns.ms;
+    if (c.meta_len == 0 || c.exp_sct != 0 || c.exp_sc != 0) return;
+    if (c.sqe.psdt == 2'b10) begin
+      tb_sgl_walk w;
+      if (mptr % SglDescBytes != 0) begin
+        c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScInvalidSglLastSeg);
+        return;
+      end
+      c.region_ids.push_back(host.regions.add(RegionPrpList, mptr, SglDescBytes, c.serial));
+      w = walk(host.mem, read_desc(host.mem, mptr), c.meta_len, to_host, 1, last_walk);
+      if (!w.ok()) c.expect_status(w.sct, w.sc);
+      foreach (w.seg_addr[i]) c.region_ids.push_back(host.regions.add(RegionPrpList, w.seg_addr[i], w.seg_len[i], c.serial));
+      foreach (w.span_addr[i]) begin
+        c.meta_addr.push_back(w.span_addr[i]);
+        c.meta_seg_len.push_back(w.span_len[i]);
+      end
+    end else begin
+      c.meta_addr.push_back(mptr);
+      c.meta_seg_len.push_back(c.meta_len);
+    end
+    foreach (c.meta_addr[i]) c.region_ids.push_back(host.regions.add(kind, c.meta_addr[i], c.meta_seg_len[i], c.serial));
+    if (!to_host) begin
+      c.meta_wdata = new[c.meta_len];
+      foreach (c.meta_wdata[i]) c.meta_wdata[i] = $urandom();
+      foreach (c.meta_addr[i]) begin
+        host.mem.write_bytes(c.meta_addr[i], c.meta_wdata, pos, c.meta_seg_len[i]);
+        pos += c.meta_seg_len[i];
+      end
+    end
+  endfunction
+
+  // A contiguous metadata buffer at a dword offset
+  static function longint unsigned meta_buffer(longint unsigned len);
+    longint unsigned offset = 4 * $urandom_range(0, 1023);
+    return host.alloc_pages((offset + len + 4095) / 4096 + 1) + offset;
+  endfunction
+
+  // The descriptor at MPTR for a metadata SGL over the given layout
+  static function longint unsigned meta_sgl(tb_sgl_desc_t items[$], int unsigned per_seg[$]);
+    longint unsigned mptr = segment_room(1);
+    write_desc(host.mem, mptr, lay_out(items, per_seg));
+    return mptr;
   endfunction
 
   static function tb_cmd command(string name, bit [7:0] opc, int nsid, longint unsigned slba, int unsigned nlb);

@@ -13,6 +13,7 @@
       "corrupt_sgl_ci": t_corrupt_sgl(3000);
       "sgl_mover_park": t_sgl_mover_park();
       "perf_write_128k": t_perf_write_128k();
+      "sgl_meta": t_sgl_meta();
       default: found = 0;
     endcase
   endtask
@@ -744,5 +745,104 @@
                                        sgl_share));
     check(prp_share >= 85.0, $sformatf("128 KiB PRP writes: %0.1f%% of host read beat slots carry payload, below 85%%",
                                        prp_share));
+    finish_checks();
+  endtask
+
+  // Separate metadata through MPTR
+
+  task ns_config(int nsid, longint unsigned nsze, int unsigned block, int unsigned ms);
+    tnv_pkg::tnv_be_rsp_t r = '0;
+    be_store[nsid] = new(nsid, nsze, block);
+    be_store[nsid].ms = ms;
+    model.add_namespace(nsid, nsze, block);
+    model.ns[nsid].ms = ms;
+    r.kind = tnv_pkg::BeNsConfig;
+    r.payload.ns.ns_index = nsid - 1;
+    r.payload.ns.valid = 1;
+    r.payload.ns.nsze = nsze;
+    r.payload.ns.lbaf.lbads = block == 4096 ? 12 : 9;
+    r.payload.ns.lbaf.ms = ms;
+    r.payload.ns.attach = 32'h1;
+    be.outq.push_back(r);
+    wait_cycles(50);
+  endtask
+
+  // A Read or Write with metadata: PRPs and PSDT 00b, an SGL and 01b, or SGLs for both (10b)
+  function tb_cmd meta_cmd(bit read, int nsid, longint unsigned lba, int unsigned nlb, int unsigned psdt);
+    tb_cmd c;
+    longint unsigned meta_len = longint'(nlb) * model.ns[nsid].ms;
+    bit [7:0] opc = read ? tnv_pkg::OpcRead : tnv_pkg::OpcWrite;
+    if (psdt == 0) c = read ? tb_build::read(nsid, lba, nlb, 4 * $urandom_range(0, 1023)) :
+                              tb_build::write(nsid, lba, nlb, 4 * $urandom_range(0, 1023));
+    else c = tb_sgl::rw(opc, nsid, lba, nlb, 12, 3);
+    if (psdt != 2) begin
+      tb_sgl::attach_meta(c, tb_sgl::meta_buffer(meta_len));
+    end else begin
+      tb_sgl_desc_t items[$];
+      int unsigned per_seg[$];
+      c.sqe.psdt = 2'b10;
+      tb_sgl::random_items(meta_len, 0, 6, items);
+      tb_sgl::random_shape(items.size(), 3, per_seg);
+      tb_sgl::attach_meta(c, tb_sgl::meta_sgl(items, per_seg));
+    end
+    return c;
+  endfunction
+
+  task t_sgl_meta();
+    tb_sgl_desc_t items[$];
+    int unsigned per_seg[$];
+    tb_cmd c;
+    start();
+    io_queues(2, 32, 32);
+    ns_config(4, 64'h1_0000, 512, 8);
+    ns_config(5, 64'h1_0000, 4096, 16);
+
+    // every pointer kind for the write and for the read back
+    for (int i = 0; i < 18; i++) begin
+      int nsid = 4 + i % 2;
+      int unsigned nlb = $urandom_range(1, 16);
+      longint unsigned lba = 100 + 32 * i;
+      submit_wait(meta_cmd(0, nsid, lba, nlb, i % 3), 1);
+      submit_wait(meta_cmd(1, nsid, lba, nlb, (i / 3) % 3), 2);
+    end
+
+    // metadata SGL short and long, a bit bucket in it, and MPTR off 16 bytes
+    for (int k = 0; k < 5; k++) begin
+      bit read = k != 1;
+      c = tb_sgl::rw(read ? tnv_pkg::OpcRead : tnv_pkg::OpcWrite, 4, 800, 4, 8, 2);
+      c.sqe.psdt = 2'b10;
+      items.delete();
+      per_seg.delete();
+      case (k)
+        0: items.push_back(tb_sgl::data_block(28));
+        1: items.push_back(tb_sgl::data_block(36));
+        2: begin
+          items.push_back(tb_sgl::data_block(16));
+          items.push_back(tb_sgl::bucket(16));
+          per_seg = '{2};
+        end
+        default: items.push_back(tb_sgl::data_block(32));
+      endcase
+      tb_sgl::attach_meta(c, tb_sgl::meta_sgl(items, per_seg) + (k == 3 ? 8 : 0));
+      check(c.exp_sc == (k < 2 ? tnv_pkg::ScInvalidSglMetaLen : (k == 2 ? tnv_pkg::ScInvalidSglType :
+                         (k == 3 ? tnv_pkg::ScInvalidSglLastSeg : tnv_pkg::ScSuccess))),
+            $sformatf("model: metadata case %0d predicts %02h", k, c.exp_sc));
+      submit_wait(c, 1);
+    end
+
+    // data and metadata share the descriptor limit: 255 for the data and 2 for the metadata
+    even_blocks(253, 16, items);
+    items.push_back(tb_sgl::data_block(32));
+    items.push_back(tb_sgl::data_block(32));
+    per_seg = '{254};
+    c = sgl_items(tnv_pkg::OpcRead, 4, 900, 8, items, per_seg);
+    c.sqe.psdt = 2'b10;
+    items.delete();
+    items.push_back(tb_sgl::data_block(64));
+    per_seg = '{1};
+    tb_sgl::attach_meta(c, tb_sgl::meta_sgl(items, per_seg));
+    check(c.exp_sc == tnv_pkg::ScInvalidSglCount, $sformatf("model: shared descriptor limit predicts %02h", c.exp_sc));
+    submit_wait(c, 2);
+    submit_wait(meta_cmd(1, 4, 800, 4, 0), 1);
     finish_checks();
   endtask
