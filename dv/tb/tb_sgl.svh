@@ -112,8 +112,7 @@ class tb_sgl;
       bit final_desc = last_in_segment && (!from_host || in_last);
       w.descriptors++;
       if (w.descriptors > SglMaxDescriptors) w.error(tnv_pkg::ScInvalidSglCount);
-      else if (sub == SglSubOffset && kind inside {SglDataBlock, SglBitBucket, SglSegment, SglLastSegment})
-        w.error(tnv_pkg::ScSglOffsetInvalid);
+      else if (sub == SglSubOffset) w.error(tnv_pkg::ScSglOffsetInvalid);
       if (!w.ok()) return w;
       case (kind)
         SglDataBlock, SglBitBucket: begin

@@ -91,6 +91,27 @@
       per_seg.push_back(81);
       submit_wait(sgl_items(tnv_pkg::OpcWrite, 2, 4000, 1, items, per_seg), 3);
       submit_wait(tb_sgl::rw(tnv_pkg::OpcRead, 2, 4000, 1, 64, 3), 4);
+
+      // the specification's example: 1 KiB, a 1 KiB bit bucket and 2 KiB in one last segment
+      items.delete();
+      items.push_back(tb_sgl::data_block(1024));
+      items.push_back(tb_sgl::bucket(1024));
+      items.push_back(tb_sgl::data_block(2048));
+      per_seg = '{3};
+      submit_wait(sgl_items(tnv_pkg::OpcRead, 1, 901, 1, items, per_seg), 1);
+
+      // Dataset Management ranges through an SGL of two blocks
+      begin
+        tb_cmd c = tb_sgl::command("sgl_dsm", tnv_pkg::OpcDsm, 1, 0, 1);
+        c.sqe.cdw10 = 3;
+        c.sqe.cdw11 = 32'h4;
+        items.delete();
+        items.push_back(tb_sgl::data_block(16));
+        items.push_back(tb_sgl::data_block(48));
+        per_seg = '{2};
+        tb_sgl::attach(c, tb_sgl::lay_out(items, per_seg), 0);
+        submit_wait(c, 2);
+      end
     end
     for (int i = 0; i < 64; i++) begin
       int nsid = 1 + i % 2;
@@ -187,6 +208,12 @@
     longint unsigned bad_lengths[$] = '{0, 8, 24, 4100};
     start();
     io_queues(2, 64, 64);
+
+    // the Offset subtype on a Keyed Data Block goes ahead of its type
+    c = tb_sgl::command("sgl_read", tnv_pkg::OpcRead, 1, 1400, 1);
+    tb_sgl::attach(c, tb_sgl::desc(host.alloc_pages(1), 4096, 4'h4, SglSubOffset), 1);
+    cases.push_back(c);
+    expect_sc.push_back(tnv_pkg::ScSglOffsetInvalid);
 
     // reserved types and the Keyed, Transport and vendor types in the SQE
     foreach (bad_types[i]) begin
