@@ -515,7 +515,9 @@
     finish_checks();
   endtask
 
-  // One SGL fault, with the walk's status
+  // One SGL fault, with the walk's status; +sgl_fault=N picks one kind
+  int sgl_fault = -1;
+
   function tb_cmd corrupt_sgl_cmd(longint unsigned lba);
     tb_sgl_desc_t items[$];
     int unsigned per_seg[$];
@@ -523,8 +525,10 @@
     bit [7:0] opc = read ? tnv_pkg::OpcRead : tnv_pkg::OpcWrite;
     int unsigned nlb = $urandom_range(1, 4);
     tb_cmd c;
+    int unsigned kind = $urandom_range(0, 5);
+    if (sgl_fault >= 0) kind = sgl_fault;
     tb_sgl::random_items(4096 * nlb, read, 12, items);
-    case ($urandom_range(0, 5))
+    case (kind)
       0: items[$urandom_range(0, items.size() - 1)].id[7:4] = $urandom_range(4, 15);
       1: items[$urandom_range(0, items.size() - 1)].id[3:0] = $urandom_range(1, 15);
       2: items[$].len += 4 * $urandom_range(1, 25);
@@ -558,6 +562,7 @@
     bit need_plain[int];
     real pct;
     void'($value$plusargs("commands=%d", commands));
+    void'($value$plusargs("sgl_fault=%d", sgl_fault));
     knobs.host_err_per_100k_beats = 100;
     start();
     io_queues(nq, 32, 64, 2);
@@ -858,7 +863,7 @@
     end
 
     // data and metadata share the descriptor limit: 255 for the data and 2 for the metadata
-    even_blocks(253, 16, items);
+    even_blocks(252, 16, items);
     items.push_back(tb_sgl::data_block(32));
     items.push_back(tb_sgl::data_block(32));
     per_seg = '{254};
