@@ -57,7 +57,7 @@ Failing tests
    * - tests
      - reason
    * - sgl_rw, sgl_limits, sgl_self_segment, sgl_invalid, sgl_compare,
-       sgl_fused, random_mix_sgl, corrupt_sgl_ci
+       sgl_fused, random_mix_sgl, corrupt_sgl_ci, sgl_loop_walks
      - SGL walks are not built, so every command with PSDT 01b completes
        with Invalid Field in Command
    * - sgl_mover_park

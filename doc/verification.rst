@@ -105,6 +105,10 @@ Top-level tests
      - 64 segments and 256 descriptors and one past each, segments that
        point to themselves, and every invalid descriptor case with its
        status, each followed by a good command
+   * - sgl_loop_walks
+     - 16 looping SGLs beside PRP reads. No more than four of them may have
+       a segment read outstanding at once, which is how the chasing walk cap
+       shows at the ports.
    * - random_mix_sgl, corrupt_sgl_ci
      - the random mix and the corrupted random run with half the data
        commands on SGLs and SGL faults among the corrupted commands
@@ -160,7 +164,8 @@ Planned cases
 These cases belong to units that are not built yet. Their rules are in the
 interface specification and their tests will come with the units.
 
-- SGL: 16 looping SGLs from one function while another function runs.
+- SGL: 16 looping SGLs from one function while another function runs, on
+  the enterprise build.
 - Reset sequencer: CC.EN cleared with 500 commands in flight while another
   function runs, FLR and shutdown under traffic, controller reset after a
   back-end tag fault (the FLUSH and FLUSH_DONE exchange), Abort at every stage

@@ -14,6 +14,7 @@
       "sgl_mover_park": t_sgl_mover_park();
       "perf_write_128k": t_perf_write_128k();
       "sgl_meta": t_sgl_meta();
+      "sgl_loop_walks": t_sgl_loop_walks();
       default: found = 0;
     endcase
   endtask
@@ -638,6 +639,53 @@
       check(pct >= 99.5, $sformatf("corrupted commands with SGLs: status matches the model on %0.2f%%, below 99.5%%",
                                    pct));
     end else fail("no corrupted command completed");
+  endtask
+
+  // Sixteen looping SGLs: never more than four read segments at once, and PRP reads still finish
+
+  localparam int unsigned ChaseWalks = 4;
+
+  task t_sgl_loop_walks();
+    tb_cmd loops[$];
+    tb_cmd reads[$];
+    int unsigned most = 0;
+    bit watching = 1;
+    longint unsigned t0;
+    knobs.quiet();
+    knobs.host_latency = 400;
+    start();
+    io_queues(2, 64, 64);
+    fork
+      while (watching) begin
+        int unsigned n = 0;
+        @(posedge vif.clk);
+        foreach (loops[i]) if (open_xfers.exists(loops[i].serial) && open_xfers[loops[i].serial] != 0) n++;
+        if (n > most) most = n;
+      end
+    join_none
+    for (int i = 0; i < 16; i++) begin
+      longint unsigned seg = tb_sgl::segment_room(1);
+      tb_cmd c = tb_sgl::command("sgl_read", tnv_pkg::OpcRead, 1, 5000 + i, 1);
+      tb_sgl::write_desc(host.mem, seg, tb_sgl::desc(seg, SglDescBytes, SglSegment));
+      tb_sgl::attach(c, tb_sgl::desc(seg, SglDescBytes, SglSegment), 1);
+      loops.push_back(c);
+      host.submit(c, 1, i == 15);
+    end
+    wait_cycles(2000);
+    t0 = now();
+    for (int i = 0; i < 64; i++) begin
+      tb_cmd c = tb_build::read(1, 6000 + i, 1);
+      reads.push_back(c);
+      host.submit(c, 2, i % 8 == 7);
+    end
+    host.wait_idle();
+    watching = 0;
+    $display("MEASURE loop_prp_4k_read_cycles_per_command %0.1f -", cycles_per_command(reads, t0));
+    note($sformatf("16 looping SGLs: at most %0d read segments at once", most));
+    check(most <= ChaseWalks, $sformatf("%0d looping SGLs read segments at once, at most %0d may chase", most,
+                                        ChaseWalks));
+    check(most != 0, "no looping SGL read a segment");
+    finish_checks();
   endtask
 
   // Mover parking: PRP writes keep completing beside SGL writes that chase 64 segments
