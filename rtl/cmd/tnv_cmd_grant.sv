@@ -111,6 +111,7 @@ module tnv_cmd_grant
       xfer_push_data.pi.ref_tag = rdata.sqe.cdw14;
       xfer_push_data.pi.app_tag = rdata.sqe.cdw15[15:0];
       xfer_push_data.pi.app_mask = rdata.sqe.cdw15[31:16];
+      xfer_push_data.pi.lba = rdata.sqe.cdw10;
     end
   end
 

@@ -575,6 +575,7 @@ package tnv_pkg;
     logic [31:0] ref_tag;
     logic [15:0] app_tag;
     logic [15:0] app_mask;
+    logic [31:0] lba;
   } tnv_pi_ctl_t;
 
   // One granted transfer, from tnv_cmd to the walks and movers
