@@ -64,7 +64,7 @@ def shuffled(items, seed):
     return [items[int(i)] for i in result.split()]
 
 
-def builds(path, number, new_text, flist):
+def builds(path, number, new_text, flist, top):
     copy = Path("build/mutants/check") / path
     copy.parent.mkdir(parents=True, exist_ok=True)
     lines = path.read_text().splitlines(keepends=True)
@@ -78,7 +78,7 @@ def builds(path, number, new_text, flist):
         elif line:
             files.append(line)
     files = [str(copy) if f == str(path) else f for f in files if not f.startswith("+")]
-    result = subprocess.run(["slang", "-q", "--top", "tnv_client_top"] + files,
+    result = subprocess.run(["slang", "-q", "--top", top] + files,
                             capture_output=True, text=True)
     return result.returncode == 0
 
@@ -119,7 +119,7 @@ def main():
                 old, new = OPERATORS[(start + step) % len(OPERATORS)]
                 if old in code:
                     new_text = text.replace(old, new, 1)
-                    if builds(path, number, new_text, "rtl/tnv_client.f"):
+                    if builds(path, number, new_text, "rtl/tnv_enterprise.f", f"tnv_{args.unit}"):
                         added.append(f"M{next_id:02d}\t{args.unit}\t{path}\t{number}\t{kind}\t"
                                      f"{text.strip()}\t{new_text.strip()}\t{args.test}")
                         next_id += 1
