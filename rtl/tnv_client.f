@@ -18,10 +18,13 @@ rtl/cmd/tnv_cmd_decode.sv
 rtl/cmd/tnv_cmd_admin.sv
 rtl/cmd/tnv_cmd_event.sv
 rtl/cmd/tnv_cmd_grant.sv
+rtl/cmd/tnv_cmd_late.sv
 rtl/cmd/tnv_cmd.sv
 rtl/be/tnv_be_queue.sv
 rtl/be/tnv_be_fused.sv
 rtl/be/tnv_be.sv
+rtl/dptr/tnv_dptr_pkg.sv
+rtl/dptr/tnv_dptr_step.sv
 rtl/dptr/tnv_dptr_chan.sv
 rtl/dptr/tnv_dptr.sv
 rtl/dma/tnv_dma_pkg.sv
