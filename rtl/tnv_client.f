@@ -10,6 +10,7 @@ rtl/arb/tnv_arb_min.sv
 rtl/arb/tnv_arb_reads.sv
 rtl/arb/tnv_arb_pick.sv
 rtl/arb/tnv_arb_sq.sv
+rtl/arb/tnv_arb_tags.sv
 rtl/arb/tnv_arb.sv
 rtl/cmd/tnv_cmd_pkg.sv
 rtl/cmd/tnv_cmd_tags.sv

@@ -2,8 +2,8 @@
 // two-cycle tree (groups of 32, then the group winners) picks one SQ at most every
 // other cycle: functions round robin, then admin, urgent and the WRR classes, then
 // round robin inside the class. The pick becomes a FETCH on tnv_qctx, and each
-// Fetch result becomes one or two SQE reads to tnv_dma, with tag and read credits
-// kept here.
+// Fetch result becomes one or two SQE reads to tnv_dma. Tag and read credits are
+// kept here, with each function's tags counted against its quota.
 module tnv_arb
   import tnv_pkg::*;
   import tnv_arb_pkg::*;
@@ -16,6 +16,9 @@ module tnv_arb
     input tnv_arb_weights_t arb_weights[Cfg.num_fn],
     input logic [Cfg.num_fn-1:0] ctrl_reset,
     input logic [Cfg.num_fn-1:0] fn_quiesce,
+    /* verilator lint_off UNUSEDSIGNAL */  // queue and vector ranges belong to other units
+    input tnv_be_fn_t fn_map[Cfg.num_fn],
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic qop_valid,
     input logic qop_ready,
     output tnv_qop_t qop,
@@ -29,6 +32,8 @@ module tnv_arb
     input logic fetch_done,
     input logic fetch_entry_free,
     input logic [1:0] tag_return,
+    input logic [FnW-1:0] tag_return_fn[2],
+    input logic [1:0] tag_return_admin,
     input logic refetch_valid,
     output logic refetch_ready,
     input tnv_fetch_req_t refetch_req
@@ -43,12 +48,10 @@ module tnv_arb
   localparam int unsigned QPad = NumGroups * GroupSize;
   localparam int unsigned FnIndexW = (NumFn > 1) ? $clog2(NumFn) : 1;
   localparam int unsigned FnSlots = 1 << FnIndexW;
-  localparam int unsigned CreditW = TagW + 2;
   localparam int unsigned ReadsW = 7;
   localparam int unsigned FifoDepth = 8;
   localparam int unsigned FifoCountW = $clog2(FifoDepth + 1);
   localparam int unsigned InflightW = 4;
-  localparam int unsigned LimitW = 8;
   localparam int unsigned PairBit = 8;
   localparam int unsigned WeightW = 9;
   localparam logic [2:0] AmsWrr = 3'b001;
@@ -83,9 +86,21 @@ module tnv_arb
   assign fn_allowed_at = FnSlots'(fn_allowed);
   assign fn_wrr_at = FnSlots'(fn_wrr);
 
+  // The weights are used a cycle after they change, which keeps the input ports
+  // off the WRR credit path
+  tnv_arb_weights_t weights_q[NumFn];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < NumFn; f++) weights_q[f] <= '0;
+    end else begin
+      weights_q <= arb_weights;
+    end
+  end
+
   for (genvar f = 0; f < FnSlots; f++) begin : g_weights_at
     if (f < NumFn) begin : g_used
-      assign weights_at[f] = arb_weights[f];
+      assign weights_at[f] = weights_q[f];
     end else begin : g_pad
       assign weights_at[f] = '0;
     end
@@ -123,6 +138,7 @@ module tnv_arb
   logic [NumFn-1:0] fn_wrr_q;
   logic [NumFn-1:0] fn_quiesce_q;
   tnv_fn_ctl_t fn_ctl_q[NumFn];
+  logic map_changed;
   logic fn_changed;
   logic [FnSlots-1:0] pick_allowed_at;
 
@@ -141,7 +157,7 @@ module tnv_arb
   end
 
   always_comb begin
-    fn_changed = (|ctrl_reset) || (fn_quiesce != fn_quiesce_q);
+    fn_changed = (|ctrl_reset) || (fn_quiesce != fn_quiesce_q) || map_changed;
     for (int unsigned f = 0; f < NumFn; f++) begin
       if ((fn_ctl[f].en != fn_ctl_q[f].en) || (fn_ctl[f].rdy != fn_ctl_q[f].rdy) ||
           (fn_ctl[f].shn != fn_ctl_q[f].shn) || (fn_ctl[f].ams != fn_ctl_q[f].ams)) begin
@@ -218,30 +234,15 @@ module tnv_arb
   logic [CreditW-1:0] tag_pending;
   logic io_tags_one;
   logic io_tags_two;
-  logic admin_tags_one;
   logic [LimitW-1:0] io_tags_cap;
-  logic [LimitW-1:0] admin_tags_cap;
 
-  // The pick sees the tag credits of the cycle before, compared and capped in
-  // flops to keep the credit loop short. No pick follows a pick directly, and
-  // between picks credits only come back, so these never exceed the credits held.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      admin_tags_one <= 1'b0;
-      io_tags_one <= 1'b0;
-      io_tags_two <= 1'b0;
-      admin_tags_cap <= '0;
-      io_tags_cap <= '0;
-    end else begin
-      admin_tags_one <= (tag_free >= CreditW'(1));
-      io_tags_one <= (tag_free >= CreditW'(NumFn + 1));
-      io_tags_two <= (tag_free >= CreditW'(NumFn + 2));
-      admin_tags_cap <= (tag_free >= CreditW'(FetchMax)) ? LimitW'(FetchMax) : LimitW'(tag_free);
-      if (tag_free >= CreditW'(NumFn + FetchMax)) io_tags_cap <= LimitW'(FetchMax);
-      else if (tag_free > CreditW'(NumFn)) io_tags_cap <= LimitW'(tag_free - CreditW'(NumFn));
-      else io_tags_cap <= '0;
-    end
-  end
+  // Per-function tag flags and fetch caps, in flops, padded like the other
+  // per-function values. The I/O flags include the pool.
+  logic [FnSlots-1:0] fn_admin_ok;
+  logic [FnSlots-1:0] fn_io_one;
+  logic [FnSlots-1:0] fn_io_two;
+  logic [BurstW-1:0] fn_admin_cap[FnSlots];
+  logic [BurstW-1:0] fn_io_cap[FnSlots];
 
   // ---------------------------------------------------------------------------
   // Per-SQ state and the pick tree
@@ -283,11 +284,14 @@ module tnv_arb
       .sq_rr_done(sq_rr_done),
       .sq_fn(sq_fn),
       .sq_prio(sq_prio),
-      .admin_tags_one(admin_tags_one),
       .io_tags_one(io_tags_one),
       .io_tags_two(io_tags_two),
+      .fn_admin_ok(fn_admin_ok),
+      .fn_io_one(fn_io_one),
+      .fn_io_two(fn_io_two),
+      .fn_admin_cap(fn_admin_cap),
+      .fn_io_cap(fn_io_cap),
       .fn_allowed_at(pick_allowed_at),
-      .weights_at(weights_at),
       .sync_valid(stable_sync_valid),
       .sync_fn(stable_sync_fn),
       .sq_class(sq_class),
@@ -332,7 +336,7 @@ module tnv_arb
 
   always_comb begin
     logic [LimitW-1:0] limit;
-    pick_tags = pick_admin ? admin_tags_cap : io_tags_cap;
+    pick_tags = pick_admin ? LimitW'(FetchMax) : io_tags_cap;
     limit = LimitW'(pick_data.burst);
     if (pick_tags < limit) limit = pick_tags;
     // A pair takes both entries even with a burst of one
@@ -597,6 +601,40 @@ module tnv_arb
       fetch_inflight <= pick_en ? inflight_base + InflightW'(1) : inflight_base;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Tags per function: quota and admin reserve
+  // ---------------------------------------------------------------------------
+
+  tnv_arb_tags #(
+      .Cfg(Cfg)
+  ) u_tags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fn_map(fn_map),
+      .weights_at(weights_at),
+      .tag_free(tag_free),
+      .pick_en(pick_en),
+      .pick_fn_index(pick_fn_index),
+      .pick_admin(pick_admin),
+      .pick_limit(pick_limit),
+      .res_fetch(res_fetch),
+      .res_fn_index(fn_index(res_fn)),
+      .res_admin(qres.sq < QidW'(NumFn)),
+      .res_unused(res_limit - LimitW'(qres.count)),
+      .tag_return(tag_return),
+      .tag_return_fn(tag_return_fn),
+      .tag_return_admin(tag_return_admin),
+      .map_changed(map_changed),
+      .io_tags_one(io_tags_one),
+      .io_tags_two(io_tags_two),
+      .io_tags_cap(io_tags_cap),
+      .fn_admin_ok(fn_admin_ok),
+      .fn_io_one(fn_io_one),
+      .fn_io_two(fn_io_two),
+      .fn_admin_cap(fn_admin_cap),
+      .fn_io_cap(fn_io_cap)
+  );
 
   // ---------------------------------------------------------------------------
   // SQE reads to tnv_dma

@@ -28,11 +28,14 @@ module tnv_arb_pick
     input logic [QPad-1:0] sq_rr_done,
     input logic [FnW-1:0] sq_fn[QPad],
     input logic [1:0] sq_prio[QPad],
-    input logic admin_tags_one,
     input logic io_tags_one,
     input logic io_tags_two,
+    input logic [FnSlots-1:0] fn_admin_ok,
+    input logic [FnSlots-1:0] fn_io_one,
+    input logic [FnSlots-1:0] fn_io_two,
+    input logic [BurstW-1:0] fn_admin_cap[FnSlots],
+    input logic [BurstW-1:0] fn_io_cap[FnSlots],
     input logic [FnSlots-1:0] fn_allowed_at,
-    input tnv_arb_weights_t weights_at[FnSlots],
     input logic sync_valid,
     input logic [FnW-1:0] sync_fn,
     output logic [ClassW-1:0] sq_class[QPad],
@@ -64,7 +67,7 @@ module tnv_arb_pick
       logic tags_ok;
       logic [RankW-1:0] rank;
       sq_admin[i] = (i < NumFn);
-      if (sq_admin[i]) tags_ok = admin_tags_one;
+      if (sq_admin[i]) tags_ok = fn_admin_ok[i%FnSlots];
       else if (sq_marked[i]) tags_ok = io_tags_two;
       else tags_ok = io_tags_one;
       ready[i] = (i < NumQ) && sq_valid[i] && sq_work[i] && !sq_parked[i] && !sq_busy[i] &&
@@ -102,14 +105,19 @@ module tnv_arb_pick
     end
   end
 
-  // Burst cap of each function, at most one fetch
-  logic [BurstW-1:0] fn_burst[FnSlots];
+  // A function at its quota leaves level one through these flops, which follow
+  // its flags a cycle late. Level two checks the flags themselves.
+  logic [QPad-1:0] sq_quota_ok;
 
-  always_comb begin
-    for (int unsigned f = 0; f < FnSlots; f++) begin
-      logic [7:0] burst;
-      burst = 8'd1 << weights_at[f].ab;
-      fn_burst[f] = (burst > 8'(Cfg.fetch_max)) ? BurstW'(Cfg.fetch_max) : BurstW'(burst);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_quota_ok <= '0;
+    end else begin
+      for (int unsigned i = 0; i < QPad; i++) begin
+        if (sq_admin[i]) sq_quota_ok[i] <= 1'b1;
+        else if (sq_marked[i]) sq_quota_ok[i] <= fn_io_two[fn_index(sq_fn[i])];
+        else sq_quota_ok[i] <= fn_io_one[fn_index(sq_fn[i])];
+      end
     end
   end
 
@@ -120,6 +128,8 @@ module tnv_arb_pick
   logic [3:0] l1_upper[NumGroups];
   logic [7:0] l1_lower[NumGroups];
   logic [FnW-1:0] l1_fn[NumGroups];
+  logic [3:0] l1_fn_upper[NumGroups];
+  logic [7:0] l1_fn_lower[NumGroups];
   logic [NumGroups-1:0] l1_marked;
   logic [ClassW-1:0] l1_class[NumGroups];
 
@@ -133,7 +143,7 @@ module tnv_arb_pick
     logic [LocalW-1:0] min_index;
 
     for (genvar k = 0; k < GroupSize; k++) begin : g_leaf
-      assign group_valid[k] = elig[g*GroupSize+k];
+      assign group_valid[k] = elig[g*GroupSize+k] && sq_quota_ok[g*GroupSize+k];
       assign group_key[k] = sq_key[g*GroupSize+k];
       assign group_data[k] = {
         sq_fn[g*GroupSize+k], sq_marked[g*GroupSize+k], sq_class[g*GroupSize+k]
@@ -162,6 +172,8 @@ module tnv_arb_pick
         l1_upper[g] <= '0;
         l1_lower[g] <= '0;
         l1_fn[g] <= '0;
+        l1_fn_upper[g] <= '0;
+        l1_fn_lower[g] <= '0;
         l1_marked[g] <= 1'b0;
         l1_class[g] <= '0;
       end else begin
@@ -171,6 +183,8 @@ module tnv_arb_pick
         l1_upper[g] <= 4'd1 << min_index[4:3];
         l1_lower[g] <= 8'd1 << min_index[2:0];
         {l1_fn[g], l1_marked[g], l1_class[g]} <= min_data;
+        l1_fn_upper[g] <= 4'd1 << min_data[LeafW-1-:2];
+        l1_fn_lower[g] <= 8'd1 << min_data[LeafW-3-:3];
       end
     end
   end
@@ -189,6 +203,7 @@ module tnv_arb_pick
     logic allowed;
     logic refill;
     logic wait_round;
+    logic [BurstW-1:0] cap;
 
     assign group_ready = ready[g*GroupSize+:GroupSize];
     assign group_marked = sq_marked[g*GroupSize+:GroupSize];
@@ -203,10 +218,18 @@ module tnv_arb_pick
       assign winner[k] = l1_upper[g][k/8] && l1_lower[g][k%8];
     end
 
+    // The function's flags and caps are looked up by its number decoded in two
+    // parts at level one, like the winner's ready bit
+    logic [FnSlots-1:0] fn_hot;
+
+    for (genvar f = 0; f < FnSlots; f++) begin : g_fn_hot
+      assign fn_hot[f] = l1_fn_upper[g][f/8] && l1_fn_lower[g][f%8];
+    end
+
     always_comb begin
-      if (l1_class[g] == ClassAdmin) tags_ok = admin_tags_one;
-      else if (l1_marked[g]) tags_ok = io_tags_two;
-      else tags_ok = io_tags_one;
+      if (l1_class[g] == ClassAdmin) tags_ok = |(fn_hot & fn_admin_ok);
+      else if (l1_marked[g]) tags_ok = |(fn_hot & fn_io_two);
+      else tags_ok = |(fn_hot & fn_io_one);
     end
 
     assign top_valid[g] = l1_found[g] && (|(winner & group_ready)) && tags_ok &&
@@ -216,10 +239,18 @@ module tnv_arb_pick
     assign refill = (l1_key[g][KeyW-2-:RankW] >= RankSpent + RankW'(1));
     assign wait_round = refill && fn_credit_work[fn_index(l1_fn[g])];
 
+    // The burst field carries the function's whole cap: burst, quota left and,
+    // for the admin SQ, the tags it may take
+    always_comb begin
+      cap = '0;
+      for (int unsigned f = 0; f < FnSlots; f++) begin
+        if (fn_hot[f]) cap |= (l1_class[g] == ClassAdmin) ? fn_admin_cap[f] : fn_io_cap[f];
+      end
+    end
+
     assign top_key[g] = l1_key[g];
     assign top_data[g] = {
-      l1_local[g], l1_fn[g], l1_marked[g], l1_class[g], allowed, wait_round,
-      fn_burst[fn_index(l1_fn[g])]
+      l1_local[g], l1_fn[g], l1_marked[g], l1_class[g], allowed, wait_round, cap
     };
   end
 

@@ -9,6 +9,8 @@ package tnv_arb_pkg;
   localparam int unsigned KeyW = RankW + 2;
   localparam int unsigned ClassW = 3;
   localparam int unsigned BurstW = 4;
+  localparam int unsigned LimitW = 8;
+  localparam int unsigned CreditW = TagW + 2;
 
   // Class of an SQ for the round robin inside a function
   localparam logic [ClassW-1:0] ClassAdmin = 3'd4;

@@ -23,6 +23,8 @@ module tnv_cmd
     input logic qres_valid,
     input tnv_qres_t qres,
     output logic [1:0] tag_return,
+    output logic [FnW-1:0] tag_return_fn[2],
+    output logic [1:0] tag_return_admin,
     output logic fetch_entry_free,
     output logic refetch_valid,
     input logic refetch_ready,
@@ -249,6 +251,9 @@ module tnv_cmd
   logic [TagW-1:0] alloc_tag;
   logic alloc;
   logic untagged;
+  logic c_admin_sq;
+
+  assign c_admin_sq = (32'(c.sq) < Cfg.num_fn);
 
   tnv_cmd_tags #(
       .NumTags(Cfg.num_tags)
@@ -258,13 +263,19 @@ module tnv_cmd
       .alloc_ready(alloc_ready),
       .alloc_tag(alloc_tag),
       .alloc(alloc),
+      .alloc_fn(c.fn),
+      .alloc_admin(c_admin_sq),
       .free_valid(tag_free_valid),
       .free_tag(tag_free),
       .drop_valid(drop_valid),
       .drop_ready(drop_ready),
       .drop_tag(drop_tag),
       .untagged(untagged),
-      .tag_return(tag_return)
+      .untagged_fn(c.fn),
+      .untagged_admin(c_admin_sq),
+      .tag_return(tag_return),
+      .tag_return_fn(tag_return_fn),
+      .tag_return_admin(tag_return_admin)
   );
 
   // Command table port, shared by the last stage and the grant reader

@@ -2,8 +2,9 @@
 // counter until every tag has been used once, and after that from a free list
 // kept as a FIFO in a 1R1W RAM with a short prefetch queue in front of it, so
 // the pool needs no initialization pass after reset. Each freed tag, and each
-// fetched SQE that never took a tag, owes tnv_arb one credit; owed credits are
-// paid back at most two a cycle.
+// fetched SQE that never took a tag, owes tnv_arb one credit, paid back with its
+// function and admin bit. At most two credits come due a cycle, so they are
+// paid as they come, the freed tag's owner read from a table kept per tag.
 module tnv_cmd_tags
   import tnv_pkg::*;
 #(
@@ -16,6 +17,8 @@ module tnv_cmd_tags
     output logic alloc_ready,
     output logic [TagW-1:0] alloc_tag,
     input logic alloc,
+    input logic [FnW-1:0] alloc_fn,
+    input logic alloc_admin,
 
     // Frees from tnv_cpl and from the dropped fused Compare
     input logic free_valid,
@@ -26,16 +29,20 @@ module tnv_cmd_tags
 
     // SQEs that took no tag
     input logic untagged,
+    input logic [FnW-1:0] untagged_fn,
+    input logic untagged_admin,
 
     // Credits to tnv_arb
-    output logic [1:0] tag_return
+    output logic [1:0] tag_return,
+    output logic [FnW-1:0] tag_return_fn[2],
+    output logic [1:0] tag_return_admin
 );
 
   localparam int unsigned IdxW = $clog2(NumTags);
   localparam int unsigned CountW = $clog2(NumTags + 1);
   localparam int unsigned PrefetchDepth = 4;
   localparam int unsigned PrefetchCountW = $clog2(PrefetchDepth + 1);
-  localparam int unsigned OweW = CountW + 1;
+  localparam int unsigned OwnerW = FnW + 1;
 
   logic [CountW-1:0] fresh_next;
   logic fresh_left;
@@ -55,9 +62,11 @@ module tnv_cmd_tags
   logic prefetch_pop;
   logic [PrefetchCountW-1:0] prefetch_count;
 
-  logic [OweW-1:0] owed;
-  logic [1:0] owed_add;
-  logic [1:0] pay;
+  logic freed;
+  logic freed_q;
+  logic untagged_q;
+  logic [OwnerW-1:0] untagged_owner_q;
+  logic [OwnerW-1:0] freed_owner;
 
   // Fresh tags first
   assign fresh_left = (fresh_next != CountW'(NumTags));
@@ -128,17 +137,44 @@ module tnv_cmd_tags
       .count(prefetch_count)
   );
 
-  // Credit return
-  assign owed_add = 2'(free_valid) + 2'(drop_valid && drop_ready) + 2'(untagged);
-  assign pay = (owed >= OweW'(2)) ? 2'd2 : owed[1:0];
+  // Owner of each tag, written at allocation and read when the tag is freed
+  assign freed = free_valid || (drop_valid && drop_ready);
 
+  tnv_ram_1r1w #(
+      .Depth(NumTags),
+      .Width(OwnerW)
+  ) u_owner (
+      .clk(clk),
+      .re(freed),
+      .raddr(list_push_tag),
+      .rdata(freed_owner),
+      .we(alloc),
+      .waddr(IdxW'(alloc_tag)),
+      .wdata({alloc_admin, alloc_fn})
+  );
+
+  // Credit return, a freed tag first
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owed <= '0;
+      freed_q <= 1'b0;
+      untagged_q <= 1'b0;
+      untagged_owner_q <= '0;
       tag_return <= '0;
+      tag_return_fn[0] <= '0;
+      tag_return_fn[1] <= '0;
+      tag_return_admin <= '0;
     end else begin
-      owed <= owed + OweW'(owed_add) - OweW'(pay);
-      tag_return <= pay;
+      freed_q <= freed;
+      untagged_q <= untagged;
+      untagged_owner_q <= {untagged_admin, untagged_fn};
+      tag_return <= 2'(freed_q) + 2'(untagged_q);
+      if (freed_q) begin
+        {tag_return_admin[0], tag_return_fn[0]} <= freed_owner;
+        {tag_return_admin[1], tag_return_fn[1]} <= untagged_owner_q;
+      end else begin
+        {tag_return_admin[0], tag_return_fn[0]} <= untagged_owner_q;
+        {tag_return_admin[1], tag_return_fn[1]} <= '0;
+      end
     end
   end
 
@@ -174,8 +210,8 @@ module tnv_cmd_tags
       alloc && free_valid |-> alloc_tag != free_tag);
   a_list_bound :
   assert property (@(posedge clk) disable iff (!rst_n) list_count <= CountW'(NumTags));
-  a_owed_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) owed <= OweW'(NumTags));
+  a_free_drop_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(free_valid && drop_valid && drop_ready));
   a_drop_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       drop_valid && !drop_ready |=> drop_valid && $stable(

@@ -83,6 +83,8 @@ module tnv_top
   logic sqe_ready;
   tnv_hrd_beat_t sqe_beat;
   logic [1:0] tag_return;
+  logic [FnW-1:0] tag_return_fn[2];
+  logic [1:0] tag_return_admin;
   logic fetch_entry_free;
   logic refetch_valid;
   logic refetch_ready;
@@ -201,6 +203,20 @@ module tnv_top
       .qres(qres)
   );
 
+  // Function map of the arbiter: function 0 valid with every tag, as after
+  // reset. The function manager drives it once it is in the design.
+  tnv_be_fn_t fn_map[Cfg.num_fn];
+
+  for (genvar f = 0; f < Cfg.num_fn; f++) begin : g_fn_map
+    always_comb begin
+      fn_map[f] = '0;
+      if (f == 0) begin
+        fn_map[f].valid = 1'b1;
+        fn_map[f].tag_quota = (TagW + 1)'(Cfg.num_tags);
+      end
+    end
+  end
+
   tnv_arb #(
       .Cfg(Cfg)
   ) u_arb (
@@ -211,6 +227,7 @@ module tnv_top
       .ctrl_reset(ctrl_reset),
       // Driven by the reset sequencer once it is in the design
       .fn_quiesce('0),
+      .fn_map(fn_map),
       .qop_valid(qop_valid[QsrcArb]),
       .qop_ready(qop_ready[QsrcArb]),
       .qop(qop[QsrcArb]),
@@ -222,6 +239,8 @@ module tnv_top
       .fetch_done(fetch_done),
       .fetch_entry_free(fetch_entry_free),
       .tag_return(tag_return),
+      .tag_return_fn(tag_return_fn),
+      .tag_return_admin(tag_return_admin),
       .refetch_valid(refetch_valid),
       .refetch_ready(refetch_ready),
       .refetch_req(refetch_req)
@@ -244,6 +263,8 @@ module tnv_top
       .qres_valid(qres_valid),
       .qres(qres),
       .tag_return(tag_return),
+      .tag_return_fn(tag_return_fn),
+      .tag_return_admin(tag_return_admin),
       .fetch_entry_free(fetch_entry_free),
       .refetch_valid(refetch_valid),
       .refetch_ready(refetch_ready),

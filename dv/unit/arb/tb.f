@@ -4,5 +4,6 @@ rtl/arb/tnv_arb_min.sv
 rtl/arb/tnv_arb_reads.sv
 rtl/arb/tnv_arb_pick.sv
 rtl/arb/tnv_arb_sq.sv
+rtl/arb/tnv_arb_tags.sv
 rtl/arb/tnv_arb.sv
 dv/unit/arb/tb_arb.sv

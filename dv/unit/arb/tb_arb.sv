@@ -34,6 +34,9 @@ module tb_arb;
   int entries_open;
   longint entry_due[$];
   logic [1:0] tag_return;
+  logic [FnW-1:0] tag_return_fn[2];
+  logic [1:0] tag_return_admin;
+  tnv_be_fn_t fn_map[Cfg.num_fn];
   logic refetch_valid;
   logic refetch_ready;
   tnv_fetch_req_t refetch_req;
@@ -47,6 +50,7 @@ module tb_arb;
       .arb_weights(arb_weights),
       .ctrl_reset(ctrl_reset),
       .fn_quiesce(fn_quiesce),
+      .fn_map(fn_map),
       .qop_valid(qop_valid),
       .qop_ready(qop_ready),
       .qop(qop),
@@ -58,6 +62,8 @@ module tb_arb;
       .fetch_done(fetch_done),
       .fetch_entry_free(fetch_entry_free),
       .tag_return(tag_return),
+      .tag_return_fn(tag_return_fn),
+      .tag_return_admin(tag_return_admin),
       .refetch_valid(refetch_valid),
       .refetch_ready(refetch_ready),
       .refetch_req(refetch_req)
@@ -139,6 +145,20 @@ module tb_arb;
   int holder_ref[NumCq];
   int tags_held = 0;
   int tags_pending = 0;
+  int held_fn[Cfg.num_fn];
+  int pending_fn[Cfg.num_fn];
+  int admin_held_fn[Cfg.num_fn];
+  int admin_pending_fn[Cfg.num_fn];
+  int fetched_by_sq[NumQ];
+
+  // Tag credits held, each with its function and admin bit
+  typedef struct {
+    int fn;
+    bit admin;
+  } credit_t;
+
+  credit_t credits_held[$];
+  int fetch_limit_of[NumQ];
   int reads_held = 0;
 
   function automatic int avail(int q);
@@ -329,9 +349,29 @@ module tb_arb;
       fail($sformatf("FETCH of SQ %0d while SQ %0d holds CQ %0d", q, holder_ref[c], c));
     if (op.pair != marked_ref[q] && !(!op.pair && rewind_cycle[q] >= present_cycle - 2))
       fail($sformatf("SQ %0d pair %0d, marked %0d", q, op.pair, marked_ref[q]));
-    free_tags = NumTags - tags_held - tags_pending - ((q < Cfg.num_fn) ? 0 : Cfg.num_fn);
-    if (int'(op.limit) < 1 || int'(op.limit) > free_tags)
-      fail($sformatf("FETCH limit %0d with %0d tags free", op.limit, free_tags));
+    // Each valid function whose admin SQ holds no tag keeps one back, from the
+    // pool and from its own quota
+    begin
+      int f;
+      int reserve;
+      int own;
+      int quota_left;
+      f = sq_model[q].fn;
+      reserve = 0;
+      for (int g = 0; g < Cfg.num_fn; g++)
+        if (fn_map[g].valid && admin_held_fn[g] + admin_pending_fn[g] == 0) reserve++;
+      own = (fn_map[f].valid && admin_held_fn[f] + admin_pending_fn[f] == 0) ? 1 : 0;
+      free_tags = NumTags - tags_held - tags_pending - ((q < Cfg.num_fn) ? reserve - own : reserve);
+      quota_left = (fn_map[f].valid ? int'(fn_map[f].tag_quota) : 0) - held_fn[f] - pending_fn[f] -
+          ((q < Cfg.num_fn) ? 0 : own);
+      if (int'(op.limit) < 1 || int'(op.limit) > free_tags)
+        fail($sformatf("FETCH limit %0d with %0d tags free", op.limit, free_tags));
+      if (int'(op.limit) > quota_left)
+        fail($sformatf("FETCH limit %0d of function %0d with %0d of its quota left", op.limit, f,
+                       quota_left));
+      pending_fn[f] += int'(op.limit);
+      if (q < Cfg.num_fn) admin_pending_fn[f] += int'(op.limit);
+    end
     if (!op.pair && int'(op.limit) > min2(8, burst_of(sq_model[q].fn)))
       fail($sformatf("FETCH limit %0d past the burst", op.limit));
     if (op.pair && op.limit < 2) fail("pair FETCH with a limit below two");
@@ -356,6 +396,15 @@ module tb_arb;
           busy_ref[q] = 0;
           tags_pending -= limit_ref[q];
           tags_held += int'(qres.count);
+          pending_fn[sq_model[q].fn] -= limit_ref[q];
+          held_fn[sq_model[q].fn] += int'(qres.count);
+          if (q < Cfg.num_fn) begin
+            admin_pending_fn[sq_model[q].fn] -= limit_ref[q];
+            admin_held_fn[sq_model[q].fn] += int'(qres.count);
+          end
+          for (int k = 0; k < int'(qres.count); k++) credits_held.push_back('{sq_model[q].fn, q < Cfg.num_fn});
+          fetched_by_sq[q] += int'(qres.count);
+          fetch_limit_of[q] = limit_ref[q];
           if (qres.count != 0 && limit_ref[q] >= 0 && marked_ref[q]) pairs_seen++;
           if (qres.wrap_split) splits_seen++;
           if (qres.count != 0 && q >= Cfg.num_fn)
@@ -491,17 +540,42 @@ module tb_arb;
     if (refetch_valid && refetch_ready) refetch_taken <= 1'b1;
   end
 
-  // Tag returns from the commands
+  // Tag returns from the commands, each credit with its function and admin bit,
+  // in random order over the credits held
   bit return_tags = 1;
+  bit return_fn[Cfg.num_fn];
   int tag_return_pct = 100;
 
   always @(negedge clk) begin
     tag_return <= '0;
-    if (rst_n && return_tags && tags_held > 0 && $urandom_range(99) < tag_return_pct) begin
+    tag_return_fn[0] <= '0;
+    tag_return_fn[1] <= '0;
+    tag_return_admin <= '0;
+    if (rst_n && return_tags && credits_held.size() > 0 && $urandom_range(99) < tag_return_pct) begin
       int n;
-      n = min2($urandom_range(2), tags_held);
+      int want;
+      want = $urandom_range(2);
+      n = 0;
+      for (int k = 0; k < want; k++) begin
+        int start;
+        start = $urandom_range(credits_held.size() - 1);
+        for (int i = 0; i < credits_held.size(); i++) begin
+          int at;
+          at = (start + i) % credits_held.size();
+          if (return_fn[credits_held[at].fn]) begin
+            tag_return_fn[n] <= FnW'(credits_held[at].fn);
+            tag_return_admin[n] <= credits_held[at].admin;
+            held_fn[credits_held[at].fn]--;
+            if (credits_held[at].admin) admin_held_fn[credits_held[at].fn]--;
+            credits_held.delete(at);
+            n++;
+            tags_held--;
+            break;
+          end
+        end
+        if (credits_held.size() == 0) break;
+      end
       tag_return <= 2'(n);
-      tags_held -= n;
     end
   end
 
@@ -622,7 +696,16 @@ module tb_arb;
     reads_held = 0;
     tags_held = 0;
     tags_pending = 0;
+    credits_held.delete();
+    for (int f = 0; f < Cfg.num_fn; f++) begin
+      held_fn[f] = 0;
+      pending_fn[f] = 0;
+      admin_held_fn[f] = 0;
+      admin_pending_fn[f] = 0;
+      return_fn[f] = 1;
+    end
     for (int q = 0; q < NumQ; q++) begin
+      fetched_by_sq[q] = 0;
       sq_model[q]   = '{default: 0};
       parked_ref[q] = 0;
       marked_ref[q] = 0;
@@ -999,6 +1082,216 @@ module tb_arb;
     finish_test("quiesce", errors_at_start);
   endtask
 
+  // A function at its quota stops, with one tag left for its admin SQ, while the
+  // other functions keep fetching
+  task automatic test_quota();
+    int errors_at_start;
+    int capped;
+    int quota;
+    errors_at_start = errors;
+    capped = (Cfg.num_fn > 1) ? 1 : 0;
+    quota = 20;
+    reset_all();
+    @(negedge clk);
+    fn_map[capped].tag_quota = (TagW + 1)'(quota);
+    create_cq(0, 64);
+    create_cq(1, 1024);
+    create_cq(2, 1024);
+    create_sq(capped, 0, 0, 16, capped);
+    for (int f = 0; f < Cfg.num_fn; f++) create_sq(sq_num(f + 1), (f == capped) ? 1 : 2, 0, 256, f);
+    wait_idle();
+    return_fn[capped] = 0;
+    for (int f = 0; f < Cfg.num_fn; f++) ring_sq(sq_num(f + 1), 100);
+    for (int i = 0; i < 200; i++) begin
+      bit others_done;
+      others_done = 1;
+      for (int f = 0; f < Cfg.num_fn; f++)
+        if (f != capped && fetched_by_sq[sq_num(f + 1)] != 100) others_done = 0;
+      if (others_done && i >= 10) break;
+      release_cq(2, cq_model[2].reserved);
+      wait_cycles(50);
+    end
+    $display("tb_arb: quota %0d: capped function %0d fetched %0d SQEs", quota, capped,
+             fetched_by_sq[sq_num(capped + 1)]);
+    if (fetched_by_sq[sq_num(capped + 1)] != quota - 1)
+      fail($sformatf("function at its quota fetched %0d SQEs, expected %0d",
+                     fetched_by_sq[sq_num(capped + 1)], quota - 1));
+    for (int f = 0; f < Cfg.num_fn; f++) begin
+      if (f != capped && fetched_by_sq[sq_num(f + 1)] != 100)
+        fail($sformatf("function %0d fetched %0d of 100 SQEs beside a function at its quota", f,
+                       fetched_by_sq[sq_num(f + 1)]));
+    end
+
+    // The admin SQ still takes the one tag kept for it
+    ring_sq(capped, 4);
+    wait_cycles(100);
+    if (fetched_by_sq[capped] != 1)
+      fail($sformatf("admin SQ at the quota fetched %0d SQEs, expected 1", fetched_by_sq[capped]));
+    if (held_fn[capped] + pending_fn[capped] != quota)
+      fail($sformatf("function holds %0d tags, quota %0d", held_fn[capped] + pending_fn[capped],
+                     quota));
+    return_fn[capped] = 1;
+    drain_all(8000);
+    if (fetched_by_sq[capped] != 4) fail("admin SQ not fetched after the tags came back");
+    @(negedge clk);
+    fn_map[capped].tag_quota = (TagW + 1)'(NumTags);
+    wait_cycles(4);
+    finish_test("quota", errors_at_start);
+  endtask
+
+  // With every I/O tag taken, each function's admin SQ gets its own reserved tag,
+  // and one admin SQ cannot take another function's
+  task automatic test_admin_reserve();
+    int errors_at_start;
+    int flood;
+    int reserve;
+    errors_at_start = errors;
+    flood = 2;
+    reset_all();
+    create_cq(0, 64);
+    create_cq(1, 1024);
+    create_sq(0, 0, 0, 32, 0);
+    create_sq(1, 0, 0, 32, 1);
+    create_sq(sq_num(1), 1, 0, 1024, flood);
+    wait_idle();
+    return_tags = 0;
+    ring_sq(sq_num(1), 1020);
+    wait_cycles(3000);
+    wait_idle();
+    reserve = 0;
+    for (int f = 0; f < Cfg.num_fn; f++) if (fn_map[f].valid) reserve++;
+    if (fetched_by_sq[sq_num(1)] != NumTags - reserve)
+      fail($sformatf("I/O flood took %0d tags, expected %0d", fetched_by_sq[sq_num(1)],
+                     NumTags - reserve));
+    ring_sq(0, 20);
+    wait_cycles(100);
+    ring_sq(1, 20);
+    wait_cycles(100);
+    $display("tb_arb: admin reserve: admin SQs fetched %0d and %0d SQEs", fetched_by_sq[0],
+             fetched_by_sq[1]);
+    if (fetched_by_sq[0] != 1 || fetched_by_sq[1] != 1)
+      fail($sformatf("admin SQs fetched %0d and %0d SQEs with the I/O tags gone, expected 1 each",
+                     fetched_by_sq[0], fetched_by_sq[1]));
+    return_tags = 1;
+    drain_all(20000);
+    finish_test("admin reserve", errors_at_start);
+  endtask
+
+  // Shares at enterprise size: every function gets one pick a round, so its SQEs
+  // follow its fetch size min(2^AB, 8). Inside a WRR function a class takes
+  // ceil((weight + 1) / fetch size) picks a round. Every count must lie within
+  // 5 % of its expected value plus one round of it, since the window can end in
+  // the middle of a round.
+  task automatic test_shares();
+    int errors_at_start;
+    int sqs[$];
+    int start[NumQ];
+    int size_of[Cfg.num_fn];
+    int by_fn[Cfg.num_fn];
+    int size_sum;
+    int total;
+    int urgent_fn;
+    errors_at_start = errors;
+    urgent_fn = Cfg.num_fn - 1;
+    reset_all();
+    @(negedge clk);
+    size_sum = 0;
+    for (int f = 0; f < Cfg.num_fn; f++) begin
+      fn_ctl[f].ams = (f % 2 == 1) ? 3'b001 : 3'b000;
+      arb_weights[f].ab = 3'((f / 2) % 8);
+      arb_weights[f].hpw = 8'(4 * ((f / 2) % 4) + 3);
+      arb_weights[f].mpw = 8'(2 * ((f / 2) % 3) + 1);
+      arb_weights[f].lpw = 8'((f / 2) % 2);
+      fn_map[f].tag_quota = (TagW + 1)'(200 + 20 * f);
+      size_of[f] = min2(1 << ((f / 2) % 8), 8);
+      size_sum += size_of[f];
+    end
+    for (int c = 0; c < NumCq; c++) create_cq(c, 1024);
+    for (int f = 0; f < Cfg.num_fn; f++) begin
+      if (f % 2 == 0) begin
+        sqs.push_back(sq_num(sqs.size() + 1));
+        create_sq(sqs[$], sqs.size() % NumCq, 0, 1024, f);
+      end else begin
+        for (int p = (f == urgent_fn) ? 0 : 1; p <= 3; p++) begin
+          sqs.push_back(sq_num(sqs.size() + 1));
+          create_sq(sqs[$], sqs.size() % NumCq, p, 1024, f);
+        end
+      end
+    end
+    wait_idle();
+    foreach (sqs[i]) ring_sq(sqs[i], 600);
+    // Slow acceptance keeps the tag pool full, so every fetch takes its whole size
+    qop_ready_pct = 12;
+    for (int i = 0; i < 4400; i++) begin
+      if (i == 400) foreach (sqs[k]) start[sqs[k]] = fetched_by_sq[sqs[k]];
+      if (i % 5 == 0) begin
+        for (int c = 0; c < NumCq; c++)
+          if (cq_model[c].reserved > 0) release_cq(c, cq_model[c].reserved);
+      end
+      foreach (sqs[k]) if (avail(sqs[k]) < 300 && !busy_ref[sqs[k]]) ring_sq(sqs[k], 500);
+      wait_cycles(10);
+    end
+    qop_ready_pct = 100;
+
+    total = 0;
+    for (int f = 0; f < Cfg.num_fn; f++) by_fn[f] = 0;
+    foreach (sqs[k]) begin
+      by_fn[sq_model[sqs[k]].fn] += fetched_by_sq[sqs[k]] - start[sqs[k]];
+      total += fetched_by_sq[sqs[k]] - start[sqs[k]];
+    end
+    for (int f = 0; f < Cfg.num_fn; f++) begin
+      real expected;
+      expected = real'(total) * size_of[f] / size_sum;
+      $display("tb_arb: shares: function %0d %s burst %0d weights %0d/%0d/%0d: %0d SQEs, expected %0.1f",
+               f, (f % 2 == 1) ? "WRR" : "RR", 1 << arb_weights[f].ab, arb_weights[f].hpw,
+               arb_weights[f].mpw, arb_weights[f].lpw, by_fn[f], expected);
+      if ($abs(real'(by_fn[f]) - expected) > 0.05 * expected + size_of[f])
+        fail($sformatf("function %0d got %0d SQEs, expected %0.1f", f, by_fn[f], expected));
+    end
+
+    // Classes inside each WRR function
+    foreach (sqs[k]) begin
+      int q;
+      int f;
+      int picks[4];
+      int picks_sum;
+      int measured;
+      real expected;
+      q = sqs[k];
+      f = sq_model[q].fn;
+      if (f % 2 == 1 && f != urgent_fn) begin
+        picks[1] = (int'(arb_weights[f].hpw) + size_of[f]) / size_of[f];
+        picks[2] = (int'(arb_weights[f].mpw) + size_of[f]) / size_of[f];
+        picks[3] = (int'(arb_weights[f].lpw) + size_of[f]) / size_of[f];
+        picks_sum = picks[1] + picks[2] + picks[3];
+        measured = fetched_by_sq[q] - start[q];
+        expected = real'(by_fn[f]) * picks[sq_model[q].prio] / picks_sum;
+        $display("tb_arb: shares: function %0d class %0d weight %0d: %0d SQEs, expected %0.1f",
+                 f, sq_model[q].prio, (sq_model[q].prio == 1) ? arb_weights[f].hpw :
+                 (sq_model[q].prio == 2) ? arb_weights[f].mpw : arb_weights[f].lpw, measured,
+                 expected);
+        if ($abs(real'(measured) - expected) >
+            0.05 * expected + picks[sq_model[q].prio] * size_of[f])
+          fail($sformatf("function %0d class %0d got %0d SQEs, expected %0.1f", f,
+                         sq_model[q].prio, measured, expected));
+      end
+      // An urgent SQ with work leaves nothing to the other classes of its function
+      if (f == urgent_fn && sq_model[q].prio != 0 && fetched_by_sq[q] - start[q] > size_of[f])
+        fail($sformatf("class %0d of function %0d fetched %0d SQEs beside an urgent SQ",
+                       sq_model[q].prio, f, fetched_by_sq[q] - start[q]));
+    end
+    if (total < 20000) fail($sformatf("only %0d SQEs in the share window", total));
+
+    for (int f = 0; f < Cfg.num_fn; f++) begin
+      fn_ctl[f].ams = 3'b000;
+      arb_weights[f] = '0;
+      arb_weights[f].ab = 3'd3;
+      fn_map[f].tag_quota = (TagW + 1)'(NumTags);
+    end
+    wait_cycles(4);
+    finish_test("shares", errors_at_start);
+  endtask
+
   // Random traffic over many SQs and CQs with backpressure
   task automatic test_random(input int rounds);
     int errors_at_start;
@@ -1051,6 +1344,9 @@ module tb_arb;
       fn_ctl[f].rdy = 1'b1;
       arb_weights[f] = '0;
       arb_weights[f].ab = 3'd3;
+      fn_map[f] = '0;
+      fn_map[f].valid = 1'b1;
+      fn_map[f].tag_quota = (TagW + 1)'(NumTags);
     end
     test_latency();
     test_parking();
@@ -1063,6 +1359,9 @@ module tb_arb;
     test_refetch();
     test_reset();
     test_quiesce();
+    test_quota();
+    if (Cfg.num_fn >= 3) test_admin_reserve();
+    if (Cfg.num_fn >= 8) test_shares();
     test_random(3000);
     $display("tb_arb: %0d passed, %0d failed", passed, failed);
     if (failed != 0 || errors != 0) $fatal(1, "tb_arb: failures");
