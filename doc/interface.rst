@@ -1090,8 +1090,12 @@ function 0 valid with ``io_q_base`` 0, ``io_q_count`` 64, ``vec_base`` 0,
 ``vec_count`` 65 and ``tag_quota`` 1024, and every other function not valid.
 Firmware sends FN_CONFIG for a function only while its CSTS.RDY is 0, and
 keeps the ranges of different functions apart, which the block does not
-check. ``vec_count`` counts vector 0 and is at most 512. A namespace change
-applies to every command decoded after the NS_CONFIG is taken.
+check. ``vec_count`` counts vector 0 and is at most 512. A function never
+has more than ``tag_quota`` commands between the fetch of their SQEs and the
+release of their tags, and one tag of its quota is kept for its admin SQ
+while that SQ holds none. A function that is not valid, or whose quota is 0,
+fetches nothing. A namespace change applies to every command decoded after
+the NS_CONFIG is taken.
 
 Per-tag order
 ~~~~~~~~~~~~~

@@ -43,9 +43,11 @@ Features not yet built
        are stored in ``tnv_cmd`` but reach no vector, and every completion
        sends its message at once.
    * - per-function command quota
-     - ``tnv_arb`` has no port for the quotas, and the admin tag reserve of
-       ``num_fn`` tags is shared by all functions rather than held per
-       function.
+     - ``tnv_arb`` enforces the quotas and the per-function admin tag reserve
+       from its ``fn_map`` input, which ``tnv_top`` ties to the reset state
+       (function 0 valid with every tag) until ``tnv_fn`` drives it. An
+       FN_CONFIG therefore changes no quota yet, and only the ``tnv_arb``
+       unit testbench runs more than one function.
 
 Failing tests
 -------------
@@ -111,7 +113,7 @@ Targets and checks not yet met or run
      - synthesis (``make synth``, the Synthesis section of the README) meets
        3000 ps by the layout estimate on every unit and top. With an ideal
        clock and wires by fan-out, ``tnv_regs``, ``tnv_qctx``, ``tnv_arb`` and
-       ``tnv_be`` meet it, and ``tnv_cmd`` (-100.6 ps), ``tnv_dptr``
+       ``tnv_be`` meet it, and ``tnv_cmd`` (-171.9 ps), ``tnv_dptr``
        (-893.6 ps), ``tnv_dma`` (-128.1 ps), ``tnv_cpl`` (-55.9 ps) and both
        tops miss. In both tops the 200 worst endpoints lie in ``tnv_dptr``
        (-2575.7 ps in the enterprise top), on a path from a ``tnv_dma``
@@ -164,6 +166,20 @@ Weaknesses
   short of the free tags by those returned in the last cycle. A pair fetch
   split at the wrap sends its first read a cycle late. ``fn_quiesce`` is
   tied low in ``tnv_top`` until the reset sequencer drives it.
+- ``tnv_arb`` also picks nothing in the cycle after ``fn_map`` changes, and
+  takes Set Features weights and bursts a cycle late. A function's tag counts
+  see a returned credit two cycles after ``tag_return``, and its admin reserve
+  is held back for that time, so quotas and the pool can leave a few tags
+  unused for two cycles. When a function reaches its quota, its SQs can still
+  win level one of their group of 32 for up to three cycles, and the other SQs
+  of that group are not picked meanwhile.
+- ``tnv_cmd`` returns a freed tag's credit one cycle later than before, since
+  the tag's function is read from a table of its own (eight
+  ``fakeregfile_128x64`` macros in the enterprise build, each 6 bits used of
+  64).
+- The share test of the ``tnv_arb`` enterprise testbench keeps the tag pool
+  full, so every fetch takes its whole size. With tags short, fetches shrink
+  and the shares move away from the weights, which no test measures.
 - ``tnv_be`` has a combinational path from the tag information RAM through a
   ``num_tags``-wide select into ``xdone_ready``. A Compare that gets DONE
   without a GRANT fails its fused Write even when the DONE status is success.

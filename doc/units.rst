@@ -197,7 +197,11 @@ completes with Command Aborted due to Missing Fused Command as its partner
 will too.
 
 ``tnv_arb`` issues one FETCH per pick with a limit of min(2^AB, 8, tags
-available), so a burst above 8 is spread over later picks. Tags and read
+available, quota left). Functions take one pick each per round, so a burst
+above 8 is spread over later rounds, and with every function busy a
+function's share of SQEs is its min(2^AB, 8) over the sum of all of them.
+Inside a WRR function a class takes ceil((weight + 1) / fetch size) picks a
+round, where the weight is the 0-based HPW, MPW or LPW. Tags and read
 slots are reserved when the FETCH is issued, and the unused part comes back
 with its result (the FETCH's ``tag`` field echoes the pair bit and the limit
 for this). ``tnv_cmd`` keeps one fetch table entry per FETCH that returned
@@ -215,7 +219,24 @@ fetching resumes where it stopped once the level falls.
 Tag credits are owned by ``tnv_arb``. It starts with ``num_tags``, takes away
 the ``count`` of every fetch result and adds ``tag_return`` (0 to 2 a cycle),
 on which ``tnv_cmd`` returns one credit for each fetched SQE once the SQE's
-tag is free again, or at once for an SQE that took no tag.
+tag is free again, or at once for an SQE that took no tag. Each credit comes
+with the function of its SQE in ``tag_return_fn`` and an admin bit in
+``tag_return_admin`` (bit 0 for the first credit, bit 1 for the second), so
+``tnv_arb`` keeps a count of the tags of each function and of its admin SQ.
+
+The quotas come from ``fn_map`` (``tnv_be_fn_t`` per function, of which
+``tnv_arb`` reads ``valid`` and ``tag_quota``). A function holds a tag from the
+FETCH, which reserves its whole limit, until the credit returns, and it never
+holds more than its ``tag_quota``. A function that is not valid fetches
+nothing. Each valid function whose admin SQ holds no tag keeps one tag back,
+both in the shared pool and inside its own quota, and only its admin SQ may
+take it. An I/O fetch of any function leaves every such tag in the pool, and
+its own function's tag inside the quota. An admin fetch may take its own
+function's tag and whatever the pool has beyond the others', so with 32
+functions and every I/O tag in use each admin SQ still gets one. For example,
+a function with ``tag_quota`` 20 whose credits do not come back fetches 19 I/O
+SQEs and then one admin SQE, while the other functions keep fetching. In the
+cycle after ``fn_map`` changes ``tnv_arb`` picks nothing.
 
 Host reads
 ----------

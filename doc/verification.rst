@@ -38,7 +38,11 @@ Unit testbenches
    * - ``tnv_arb``
      - latency, parking and wake-up, the pair hold, admin first, WRR shares,
        the admin tag reserve, refetch priority, controller reset, the
-       function quiesce, and in the enterprise variant function round robin
+       function quiesce and a function at its tag quota. The enterprise
+       variant adds function round robin, one reserved tag per admin SQ with
+       every I/O tag taken, and the shares of 32 functions in RR and WRR with
+       bursts of 1 to 128, an urgent SQ and different weights, each within
+       5 % of the share worked out in the testbench plus one round
    * - RAM wrappers
      - the macro branch of ``tnv_ram_1rw`` (544 x 64, 300 x 260 and 65 x 100)
        and ``tnv_ram_1r1w`` (544 x 70 and 65 x 100) on the ASAP7 macro
