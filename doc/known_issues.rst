@@ -89,9 +89,12 @@ Targets and checks not yet met or run
        the client top). The ideal-clock timing of the same netlists misses by
        up to 118 ps in the enterprise top, on the ``tnv_arb`` tag credit loop,
        the ``tnv_qctx`` compute stage, the ``tnv_cmd`` fetch table searches and
-       the ``tnv_dma`` request splitter. RAM wrappers are synthesized as
-       flops cut to one word rather than macros, so RAM timing is not in
-       these figures.
+       the ``tnv_dma`` request splitter. The ``tnv_cmd`` searches have been
+       restructured since, and ``make synth-tnv_cmd`` now reports 106 ps of
+       ideal-clock slack for the unit in the client configuration, but the
+       enterprise top has not been synthesized again. RAM wrappers are
+       synthesized as flops cut to one word rather than macros, so RAM
+       timing is not in these figures.
    * - RAM macros
      - the ``TNV_ASAP7_MACROS`` branch of the RAM wrappers has no committed
        test of the one-port wrapper, and assumes that a macro's read data

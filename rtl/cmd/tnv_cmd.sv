@@ -143,6 +143,7 @@ module tnv_cmd
 
   logic c_valid;
   tnv_cmd_dec_t c;
+  logic [QidW-1:0] next_sq;
 
   tnv_cmd_fetch #(
       .Cfg(Cfg)
@@ -179,6 +180,7 @@ module tnv_cmd
       .link_take(link_take),
       .link_take_entry(c.entry),
       .query_sq(c.sq),
+      .busy_sq(next_sq),
       .query_entry(c.entry),
       .query_off(c.off),
       .query_later(query_later),
@@ -241,7 +243,8 @@ module tnv_cmd
       .lookup_nsid(lookup_nsid),
       .lookup_lbaf(lookup_lbaf),
       .c_valid(c_valid),
-      .c(c)
+      .c(c),
+      .next_sq(next_sq)
   );
 
   // Tags and credits

@@ -34,9 +34,10 @@ module tnv_cmd_decode
     input logic [31:0] lookup_nsid,
     output tnv_lbaf_t lookup_lbaf,
 
-    // Decoded command
+    // Decoded command, and the SQ of the one in the last stage next cycle
     output logic c_valid,
-    output tnv_cmd_dec_t c
+    output tnv_cmd_dec_t c,
+    output logic [QidW-1:0] next_sq
 );
 
   localparam int unsigned NsIdxW = (Cfg.num_ns > 1) ? $clog2(Cfg.num_ns) : 1;
@@ -183,6 +184,8 @@ module tnv_cmd_decode
   logic b_ns_bad;
   logic b_psdt_bad;
   logic b_has_data;
+  logic [LenW-1:0] b_io_len;
+  logic [LenW-1:0] b_meta_len;
   logic [LenW-1:0] b_host_len;
   logic b_range_used;
   logic [64:0] b_lba_end;
@@ -222,7 +225,8 @@ module tnv_cmd_decode
       b_ns_bad <= ns_bad;
       b_psdt_bad <= psdt_bad;
       b_has_data <= has_data;
-      b_host_len <= io_len + meta_len;
+      b_io_len <= io_len;
+      b_meta_len <= meta_len;
       b_range_used <= range_used;
       b_lba_end <= lba_end;
       b_ns_size <= ns_size;
@@ -241,6 +245,8 @@ module tnv_cmd_decode
   logic b_fail;
   tnv_status_t b_status;
 
+  // The metadata product leaves stage A alone, and the sum is made here
+  assign b_host_len = b_io_len + b_meta_len;
   assign b_mdts_bad = b_host_len > LenW'(Cfg.mdts_bytes);
   assign b_prp_end = (LenW + 1)'(b.sqe.dptr1[11:0]) + (LenW + 1)'(b_host_len);
   assign b_prp_bad = b_has_data && b.sqe.psdt == 2'b00 && (b.sqe.dptr1[1:0] != 2'b00
@@ -292,6 +298,8 @@ module tnv_cmd_decode
       c.status <= b_status;
     end
   end
+
+  assign next_sq = advance ? b.sq : c.sq;
 
 `ifndef SYNTHESIS
   a_status_with_fail :

@@ -56,6 +56,7 @@ module tnv_cmd_fetch
     input logic link_take,
     input logic [EntW-1:0] link_take_entry,
     input logic [QidW-1:0] query_sq,
+    input logic [QidW-1:0] busy_sq,
     input logic [EntW-1:0] query_entry,
     input logic [OffW-1:0] query_off,
     output logic query_later,
@@ -271,15 +272,27 @@ module tnv_cmd_fetch
   assign query_consumed = !ent_valid[query_entry] || ent_sq[query_entry] != query_sq
       || CntW'(query_off) < ent_consumed[query_entry];
 
-  // Any REWIND of the SQ still without its result
+  // Any REWIND of the SQ still without its result, searched a cycle ahead
+  // for the SQE that the last stage holds next. A result is seen a cycle
+  // late, which only delays that SQ.
+  logic rewind_busy_next;
+  logic rewind_busy_q;
+
   always_comb begin
-    query_rewind_busy = 1'b0;
+    rewind_busy_next = rewind_start && query_sq == busy_sq;
     for (int unsigned j = 0; j < NumEnt; j++) begin
-      if (ent_valid[j] && ent_rw[j] == RwPending && ent_sq[j] == query_sq) begin
-        query_rewind_busy = 1'b1;
+      if (ent_valid[j] && ent_rw[j] == RwPending && ent_sq[j] == busy_sq) begin
+        rewind_busy_next = 1'b1;
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rewind_busy_q <= 1'b0;
+    else rewind_busy_q <= rewind_busy_next;
+  end
+
+  assign query_rewind_busy = rewind_busy_q;
 
   assign query_link_valid = ent_link[query_entry];
   assign query_link_tag   = ent_link_tag[query_entry];
@@ -355,11 +368,16 @@ module tnv_cmd_fetch
     rewind_qop.tag = TagW'(rw_issue_entry);
   end
 
-  // Refetch requests, lowest entry and slot first
+  // Refetch requests, lowest entry and slot first. The pick is registered
+  // before the address is added, so neither search meets an adder.
   logic refetch_pick;
   logic [EntW-1:0] pick_entry;
   logic [OffW-1:0] pick_off;
-  logic [QptrW-1:0] pick_slot;
+  logic pick_load;
+  logic pick_valid;
+  logic [EntW-1:0] pick_entry_q;
+  logic [OffW-1:0] pick_off_q;
+  logic [QptrW-1:0] pick_slot_q;
   logic refetch_load;
   logic refetch_sent;
 
@@ -378,10 +396,26 @@ module tnv_cmd_fetch
     end
   end
 
-  assign pick_slot = (ent_wrap[pick_entry] && pick_off != '0) ? '0
-      : ent_slot[pick_entry] + QptrW'(pick_off);
   assign refetch_sent = refetch_valid && refetch_ready;
-  assign refetch_load = (!refetch_valid || refetch_sent) && refetch_pick && pend_in_ready;
+  assign refetch_load = (!refetch_valid || refetch_sent) && pick_valid && pend_in_ready;
+  assign pick_load = (!pick_valid || refetch_load) && refetch_pick;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+      pick_entry_q <= '0;
+      pick_off_q <= '0;
+      pick_slot_q <= '0;
+    end else if (pick_load) begin
+      pick_valid <= 1'b1;
+      pick_entry_q <= pick_entry;
+      pick_off_q <= pick_off;
+      pick_slot_q <= (ent_wrap[pick_entry] && pick_off != '0) ? '0
+          : ent_slot[pick_entry] + QptrW'(pick_off);
+    end else if (refetch_load) begin
+      pick_valid <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -391,13 +425,13 @@ module tnv_cmd_fetch
       refetch_off   <= '0;
     end else if (refetch_load) begin
       refetch_valid <= 1'b1;
-      refetch_req.addr <= {ent_base[pick_entry], 6'b0} + HaddrW'({pick_slot, 6'b0});
+      refetch_req.addr <= {ent_base[pick_entry_q], 6'b0} + HaddrW'({pick_slot_q, 6'b0});
       refetch_req.count <= 4'd1;
-      refetch_req.sq <= ent_sq[pick_entry];
-      refetch_req.slot <= pick_slot;
-      refetch_req.fn <= ent_fn[pick_entry];
-      refetch_entry <= pick_entry;
-      refetch_off <= pick_off;
+      refetch_req.sq <= ent_sq[pick_entry_q];
+      refetch_req.slot <= pick_slot_q;
+      refetch_req.fn <= ent_fn[pick_entry_q];
+      refetch_entry <= pick_entry_q;
+      refetch_off <= pick_off_q;
     end else if (refetch_sent) begin
       refetch_valid <= 1'b0;
     end
@@ -433,11 +467,14 @@ module tnv_cmd_fetch
   logic cons_any;
   logic [EntW-1:0] cons_entry;
 
+  logic [NumEnt-1:0] ent_clean;
+
   always_comb begin
     for (int unsigned j = 0; j < NumEnt; j++) begin
+      ent_clean[j] = ent_bad[j] == '0;
       cons_can[j] = ent_valid[j] && ent_first[j] && ent_received[j] && ent_settled[j]
           && ent_rw[j] == RwIdle && !ent_link[j]
-          && (ent_bad[j] == '0 || !ent_bad[j][OffW'(ent_consumed[j])]);
+          && (ent_clean[j] || !ent_bad[j][OffW'(ent_consumed[j])]);
     end
   end
 
@@ -470,9 +507,9 @@ module tnv_cmd_fetch
   assign close_count = ent_count[cons_entry] - CntW'(ent_rewound[cons_entry])
       - ent_consumed[cons_entry];
   assign part_count = first_bad - ent_consumed[cons_entry];
-  assign close = cons_any && ent_bad[cons_entry] == '0;
+  assign close = cons_any && (cons_pick & ent_clean) != '0;
   assign entry_free = close;
-  assign part = cons_any && ent_bad[cons_entry] != '0;
+  assign part = cons_any && (cons_pick & ent_clean) == '0;
   assign consume_load = close || part;
   assign consume_issue = (close && close_count != '0) || part;
   assign consume_load_entry = cons_entry;
@@ -587,7 +624,7 @@ module tnv_cmd_fetch
       end
       if (fix_valid) ent_bad[fix_entry][fix_off] <= 1'b0;
 
-      if (refetch_load) ent_need[pick_entry][pick_off] <= 1'b0;
+      if (pick_load) ent_need[pick_entry][pick_off] <= 1'b0;
 
       // Decode stage reports
       if (settle_valid) ent_settled[settle_entry] <= 1'b1;
