@@ -119,8 +119,7 @@ Weaknesses
   CONSUME, since stalling the last stage could hold back the refetched SQE
   that the CONSUME needs. Up to 4 fused commands can wait for a refetched
   partner, and a fifth completes with Missing Fused Command. Only 8 Delete
-  I/O SQ commands can wait at once. ``tnv_cmd.sv`` is 880 lines, about 320 of
-  them ports and instances.
+  I/O SQ commands can wait at once.
 - ``tnv_cpl`` lets reserve requests (AER completions) hold at most 4 of its 8
   slots, so a fifth parked one blocks ``tnv_cmd``'s completion channel. MSI-X
   table accesses wait out the table clearing sweep after reset (65 cycles in

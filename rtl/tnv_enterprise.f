@@ -16,6 +16,7 @@ rtl/cmd/tnv_cmd_admin.sv
 rtl/cmd/tnv_cmd_event.sv
 rtl/cmd/tnv_cmd_grant.sv
 rtl/cmd/tnv_cmd_late.sv
+rtl/cmd/tnv_cmd_last.sv
 rtl/cmd/tnv_cmd.sv
 rtl/be/tnv_be_queue.sv
 rtl/be/tnv_be_fused.sv

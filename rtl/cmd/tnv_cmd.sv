@@ -1,8 +1,7 @@
-// Command unit. SQE beats from the reorder buffer are checked in a short
-// pipeline, given a tag and written to the command table, and leave as a
-// back-end command, a completion, an admin command for the executor or an AER.
-// The last stage also pairs fused commands, reading the held Compare back from
-// the command table, and a GRANT reads the table again to start the walk.
+// Command unit. SQE beats from the reorder buffer pass the fetch table and a
+// two-stage check pipeline, and the last stage gives each command its tag and
+// hands it on. This level holds the output queues and merges the completion
+// and queue context streams of the last stage, the executor and the events.
 module tnv_cmd
   import tnv_pkg::*;
   import tnv_cmd_pkg::*;
@@ -61,10 +60,8 @@ module tnv_cmd
 );
 
   localparam int unsigned TagIdxW = $clog2(Cfg.num_tags);
-  localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
-  localparam int unsigned QIdxW = $clog2(Cfg.num_q);
 
   // Input register
   logic a_valid;
@@ -88,6 +85,10 @@ module tnv_cmd
 
   assign a_ctx  = tnv_fetch_ctx_t'(a_beat.ctx);
   assign a_take = a_valid && advance;
+
+  // Tag given in the last stage, also kept by the fetch table
+  logic alloc_ready;
+  logic [TagW-1:0] alloc_tag;
 
   // Fetch table
   logic [Cfg.num_q-1:0] cq_small;
@@ -120,7 +121,6 @@ module tnv_cmd
   logic rewind_start;
   logic link_set;
   logic link_take;
-  logic [TagW-1:0] c_tag;
   logic query_later;
   logic [EntW-1:0] query_later_entry;
   logic query_rewind_busy;
@@ -173,10 +173,10 @@ module tnv_cmd
       .fix_off(c.off),
       .rewind_start(rewind_start),
       .rewind_entry(c.entry),
-      .rewind_tag(c_tag),
+      .rewind_tag(alloc_tag),
       .link_set(link_set),
       .link_set_entry(query_later_entry),
-      .link_set_tag(c_tag),
+      .link_set_tag(alloc_tag),
       .link_take(link_take),
       .link_take_entry(c.entry),
       .query_sq(c.sq),
@@ -248,8 +248,6 @@ module tnv_cmd
   );
 
   // Tags and credits
-  logic alloc_ready;
-  logic [TagW-1:0] alloc_tag;
   logic alloc;
   logic untagged;
 
@@ -270,24 +268,8 @@ module tnv_cmd
       .tag_return(tag_return)
   );
 
-  // Command table port, shared by the last stage and the grant reader
-  logic table_req;
-  logic table_we;
-  logic [TagIdxW-1:0] table_addr;
-  tnv_cmd_entry_t table_wdata;
+  // Command table read data, for the grant reader
   tnv_cmd_entry_t table_rdata;
-
-  tnv_ram_1rw #(
-      .Depth(Cfg.num_tags),
-      .Width($bits(tnv_cmd_entry_t))
-  ) u_table (
-      .clk(clk),
-      .req(table_req),
-      .we(table_we),
-      .addr(table_addr),
-      .wdata(table_wdata),
-      .rdata(table_rdata)
-  );
 
   // Output queues
   logic be_push;
@@ -438,424 +420,73 @@ module tnv_cmd
       .xfer(xfer)
   );
 
-  // Last stage: pairing and hand-off
-  localparam int unsigned WaitDepth = 4;
-
+  // Last stage and command table
   logic c_cpl;
   logic c_cpl_direct;
+  logic c_deleting;
   tnv_cpl_req_t c_cpl_data;
   logic late_valid;
   tnv_cpl_req_t late_req;
 
-  typedef enum logic [1:0] {
-    CsMain,
-    CsPairRead,
-    CsPairDecide,
-    CsPairFinish
-  } cstate_e;
-
-  typedef enum logic [3:0] {
-    ActNone,
-    ActCplUntagged,
-    ActAer,
-    ActCpl,
-    ActHold,
-    ActWait,
-    ActLink,
-    ActRewind,
-    ActBe,
-    ActAdmin
-  } act_e;
-
-  cstate_e cstate;
-  logic h_valid;
-  logic [TagW-1:0] h_tag;
-  logic partner_done;
-  logic [TagW-1:0] p_tag;
-  logic p_write;
-  logic [WaitDepth-1:0] p_wait;
-  logic [TagW-1:0] x_tag;
-  logic fin_be;
-  tnv_status_t fin_status;
-
-  // Fused commands waiting for a partner that is being read again, by the
-  // fetch table slot of that partner
-  logic [WaitDepth-1:0] wait_valid;
-  logic [EntW-1:0] wait_entry[WaitDepth];
-  logic [SlotOffW-1:0] wait_off[WaitDepth];
-  logic [TagW-1:0] wait_tag[WaitDepth];
-  logic [WaitDepth-1:0] wait_second;
-
-  logic [WaitDepth-1:0] wait_hit_vec;
-  logic wait_hit;
-  logic [TagW-1:0] wait_hit_tag;
-  logic wait_hit_second;
-  logic [WaitDepth-1:0] wait_free_vec;
-  logic wait_free;
-
-  always_comb begin
-    wait_hit_tag = '0;
-    wait_hit_second = 1'b0;
-    for (int unsigned w = 0; w < WaitDepth; w++) begin
-      wait_hit_vec[w] = wait_valid[w] && !c.normal && wait_entry[w] == c.entry
-          && wait_off[w] == c.off;
-      if (wait_hit_vec[w]) begin
-        wait_hit_tag |= wait_tag[w];
-        wait_hit_second |= wait_second[w];
-      end
-    end
-  end
-
-  assign wait_hit = wait_hit_vec != '0;
-  assign wait_free_vec = ~wait_valid & (wait_valid + 1'b1);
-  assign wait_free = wait_valid != '1;
-
-  logic c_good;
-  logic c_second;
-  logic c_first;
-  logic c_deleting;
-  logic partner_h;
-  logic partner_l;
-  logic partner_w;
-  logic partner_write;
-  logic partner;
-  logic [TagW-1:0] partner_tag;
-  logic wait_convert;
-  logic wait_keep;
-  logic rewind_wait;
-  logic cpl_room;
-
-  assign c_good = c.kind != KindRetry && c.kind != KindFetchError;
-  assign c_second = c.kind == KindIo && c.fuse_second;
-  assign c_first = c.kind == KindIo && c.fuse_first;
-  assign c_deleting = 32'(c.sq) < Cfg.num_q && sq_deleting[QIdxW'(c.sq)];
-  assign partner_h = h_valid && c.normal;
-  assign partner_l = c.normal && c.first && query_link_valid;
-  assign partner_w = wait_hit;
-  assign partner_write = partner_w && wait_hit_second;
-  assign partner_tag = partner_h ? h_tag : partner_l ? query_link_tag : wait_hit_tag;
-
-  // A failed read of the held Compare's partner turns the hold into a wait
-  // for the refetch, and a refetch that fails again keeps it
-  assign wait_convert = c.kind == KindRetry && (partner_h || partner_l) && !partner_done
-      && wait_free;
-  assign wait_keep = c.kind == KindRetry && partner_w;
-  assign partner = (partner_h || partner_l || partner_w) && !partner_done && !wait_convert
-      && !wait_keep;
-
-  // Nothing of an SQ is taken while its REWIND is out
-  assign rewind_wait = query_rewind_busy;
-
-  // A deleting SQ's completions go through the late buffer
-  assign cpl_room = c_deleting ? late_in_ready : cpl_in_ready;
-
-  // Standalone action of the command in the last stage
-  act_e act;
-  tnv_status_t act_status;
-
-  always_comb begin
-    act = ActNone;
-    act_status = '0;
-    if (c.kind == KindRetry) begin
-      act = ActNone;
-    end else if (c.kind == KindFetchError) begin
-      act = ActCplUntagged;
-      act_status = status_of(SctGeneric, ScDataXferError);
-    end else if (c.kind == KindAer && !c.fail) begin
-      if (32'(c.fn) >= Cfg.num_fn || aer_full[FnIdxW'(c.fn)]) begin
-        act = ActCplUntagged;
-        act_status = status_of(SctCmdSpecific, ScAerLimitExceeded);
-      end else begin
-        act = ActAer;
-      end
-    end else if (c_first) begin
-      act = ActCpl;
-      act_status = c.early_fail ? c.status : status_of(SctGeneric, ScAbortMissingFused);
-      if (c.normal && !c.last) act = ActHold;
-      else if (c.small_cq) act = ActCpl;
-      else if (!c.normal && query_next_bad) act = wait_free ? ActWait : ActCpl;
-      else if (!c.normal && query_next_done) act = ActCpl;
-      else if (query_later) act = ActLink;
-      else if (!c.at_tail) act = ActRewind;
-    end else if (c_second) begin
-      act = (query_prev_bad && wait_free) ? ActWait : ActCpl;
-      act_status = c.early_fail ? c.status : status_of(SctGeneric, ScAbortMissingFused);
-    end else if (c.fail) begin
-      act = ActCpl;
-      act_status = c.status;
-    end else if (c.kind == KindIo || c.kind == KindAdminFw) begin
-      act = ActBe;
-    end else begin
-      act = ActAdmin;
-    end
-  end
-
-  logic act_tagged;
-  logic act_writes;
-  logic act_cpl;
-  logic act_ok;
-
-  assign act_tagged = act inside {ActCpl, ActHold, ActWait, ActLink, ActRewind, ActBe, ActAdmin};
-  assign act_writes = act inside {ActHold, ActWait, ActLink, ActRewind, ActBe};
-  assign act_cpl = act inside {ActCplUntagged, ActCpl};
-  assign act_ok = (!act_tagged || alloc_ready) && (!act_cpl || cpl_room)
-      && (act != ActBe || be_in_ready) && (act != ActAdmin || admin_ready)
-      && (act != ActAer || aer_room) && (!act_writes || !g1_urgent);
-
-  // Step decisions. A partner is always read back first: a pair needs its
-  // SQE, and a partner left alone needs its own status. The held partner is
-  // the Compare, except after a refetch of the Compare, when the Write waits.
-  logic main_step;
-  logic pairing;
-  logic pair_write;
-  logic main_read;
-  logic main_pair;
-  logic main_done;
-  logic pair_ok;
-  logic decide_step;
-  logic missing_step;
-  logic finish_step;
-  logic c_leave;
-
-  assign pair_write = (cstate == CsMain) ? partner_write : p_write;
-  assign main_step = cstate == CsMain && c_valid && !rewind_wait;
-  assign pairing = c_good && (pair_write ? c_first : c_second);
-  assign main_read = main_step && partner
-      && (!pairing || (alloc_ready && be_count <= OutCountW'(OutDepth - 2)));
-  assign main_pair = main_read && pairing;
-  assign main_done = main_step && !partner && act_ok;
-  assign pair_ok = !c.fail && !table_rdata.fail;
-  assign decide_step = cstate == CsPairDecide && pairing && (pair_ok || cpl_room);
-  assign missing_step = cstate == CsPairDecide && !pairing && cpl_room;
-  assign finish_step = cstate == CsPairFinish && (fin_be || cpl_room) && (p_write || !g1_urgent);
-  assign c_leave = main_done || finish_step;
-
-  assign advance = !c_valid || c_leave;
-  assign c_tag = alloc_tag;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cstate <= CsMain;
-      h_valid <= 1'b0;
-      h_tag <= '0;
-      partner_done <= 1'b0;
-      p_tag <= '0;
-      p_write <= 1'b0;
-      p_wait <= '0;
-      x_tag <= '0;
-      fin_be <= 1'b0;
-      fin_status <= '0;
-    end else begin
-      unique case (cstate)
-        CsMain: begin
-          if (main_read) begin
-            p_tag <= partner_tag;
-            p_write <= partner_write;
-            p_wait <= partner_w ? wait_hit_vec : '0;
-            cstate <= CsPairRead;
-          end
-          if (main_pair) x_tag <= alloc_tag;
-          if (main_done) begin
-            partner_done <= 1'b0;
-            if (act == ActHold) begin
-              h_valid <= 1'b1;
-              h_tag   <= alloc_tag;
-            end
-            if (wait_convert && partner_h) h_valid <= 1'b0;
-          end
-        end
-        CsPairRead: begin
-          cstate <= CsPairDecide;
-        end
-        CsPairDecide: begin
-          if (missing_step) begin
-            if (partner_h) h_valid <= 1'b0;
-            partner_done <= 1'b1;
-            cstate <= CsMain;
-          end
-          if (decide_step) begin
-            if (partner_h) h_valid <= 1'b0;
-            fin_be <= pair_ok;
-            fin_status <= c.fail ? c.status : status_of(SctGeneric, ScAbortFailedFused);
-            cstate <= CsPairFinish;
-          end
-        end
-        default: begin
-          if (finish_step) begin
-            partner_done <= 1'b0;
-            cstate <= CsMain;
-          end
-        end
-      endcase
-    end
-  end
-
-  // Waits open for a fused command whose partner slot is being read again,
-  // and close when that partner has been read back
-  logic wait_open;
-  logic [EntW-1:0] wait_open_entry;
-  logic [SlotOffW-1:0] wait_open_off;
-  logic [TagW-1:0] wait_open_tag;
-
-  assign wait_open = main_done && (act == ActWait || wait_convert);
-  always_comb begin
-    if (wait_convert) begin
-      wait_open_entry = c.entry;
-      wait_open_off = c.off;
-      wait_open_tag = partner_tag;
-    end else if (c_first) begin
-      wait_open_entry = query_next_entry;
-      wait_open_off = query_next_off;
-      wait_open_tag = alloc_tag;
-    end else begin
-      wait_open_entry = query_prev_entry;
-      wait_open_off = query_prev_off;
-      wait_open_tag = alloc_tag;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_valid <= '0;
-      wait_second <= '0;
-      for (int unsigned w = 0; w < WaitDepth; w++) begin
-        wait_entry[w] <= '0;
-        wait_off[w] <= '0;
-        wait_tag[w] <= '0;
-      end
-    end else begin
-      if (missing_step || decide_step) wait_valid <= wait_valid & ~p_wait;
-      for (int unsigned w = 0; w < WaitDepth; w++) begin
-        if (wait_open && wait_free_vec[w]) begin
-          wait_valid[w] <= 1'b1;
-          wait_entry[w] <= wait_open_entry;
-          wait_off[w] <= wait_open_off;
-          wait_tag[w] <= wait_open_tag;
-          wait_second[w] <= !wait_convert && c_second;
-        end
-      end
-    end
-  end
-
-  // Tags, credits and fetch table reports
-  assign alloc = main_pair || (main_done && act_tagged);
-  assign untagged = main_done && (act == ActCplUntagged || act == ActAer);
-  assign settle_valid = c_leave && c.normal && c.last;
-  assign start_valid = c_leave && c.normal && c.first;
-  assign fix_valid = c_leave && !c.normal && c.kind != KindRetry;
-  assign rewind_start = main_done && act == ActRewind;
-  assign link_set = main_done && act == ActLink;
-  assign link_take = partner_l && (missing_step || decide_step || (main_done && wait_convert));
-  assign aer_push = main_done && act == ActAer;
-  assign orphan_ready = cpl_in_ready && !c_cpl_direct && !late_valid && !admin_cpl_valid
-      && !event_cpl_valid;
-
-  // Tag table entry, written when the tag is given
-  always_comb begin
-    tagtab_valid = (main_done && act_tagged) || (finish_step);
-    tagtab.tag = finish_step ? x_tag : alloc_tag;
-    tagtab.sq = c.sq;
-    tagtab.cid = c.sqe.cid;
-    tagtab.fn = c.fn;
-  end
-
-  // Command table port. The partner's word must stay on the read port until
-  // it is used; a write leaves it there, so a Compare decoded after its Write
-  // is written while the Write's word is still to be sent.
-  logic pair_write_now;
-  logic table_from_rdata;
-  logic table_pair_c;
-
-  assign pair_write_now = cstate == CsPairDecide && decide_step && pair_ok && p_write;
-  assign c_port = (main_done && act_writes) || cstate == CsPairRead || cstate == CsPairDecide
-      || (finish_step && fin_be && !p_write);
-  assign table_req = c_port || g1_go;
-  assign table_we = (main_done && act_writes) || (finish_step && fin_be && !p_write)
-      || pair_write_now;
-  always_comb begin
-    if (pair_write_now || cstate == CsPairFinish) table_addr = TagIdxW'(x_tag);
-    else if (cstate == CsPairRead || cstate == CsPairDecide) table_addr = TagIdxW'(p_tag);
-    else if (c_port) table_addr = TagIdxW'(alloc_tag);
-    else table_addr = g1_addr;
-    table_wdata.early_fail = c.early_fail;
-    table_wdata.fail = c.fail;
-    table_wdata.status = c.status;
-    table_wdata.fn = c.fn;
-    table_wdata.admin = c.kind != KindIo;
-    table_wdata.dir = c.dir;
-    table_wdata.len = c.len;
-    table_wdata.sqe = c.sqe;
-  end
-
-  // Back-end commands. A pair goes out Compare first: the held word first
-  // when it is the Compare, the decoded command first when it is.
-  assign table_from_rdata = (cstate == CsPairDecide && !p_write)
-      || (cstate == CsPairFinish && p_write);
-  assign table_pair_c = (cstate == CsPairDecide && p_write)
-      || (cstate == CsPairFinish && !p_write);
-  assign be_push = (main_done && act == ActBe) || (decide_step && pair_ok)
-      || (finish_step && fin_be);
-  always_comb begin
-    be_push_data = '0;
-    if (table_from_rdata) begin
-      be_push_data.tag = p_tag;
-      be_push_data.fn = table_rdata.fn;
-      be_push_data.xfer = table_rdata.len != '0;
-      be_push_data.linked = 1'b1;
-      be_push_data.link_tag = x_tag;
-      be_push_data.xfer_len = table_rdata.len;
-      be_push_data.sqe = table_rdata.sqe;
-    end else begin
-      be_push_data.tag = table_pair_c ? x_tag : alloc_tag;
-      be_push_data.fn = c.fn;
-      be_push_data.admin = c.kind == KindAdminFw;
-      be_push_data.xfer = (c.kind == KindAdminFw) ? c.dir != DirNone : c.len != '0;
-      be_push_data.linked = table_pair_c;
-      be_push_data.link_tag = table_pair_c ? p_tag : '0;
-      be_push_data.xfer_len = c.len;
-      be_push_data.sqe = c.sqe;
-    end
-  end
-
-  // Admin executor input
-  assign admin_valid = main_done && act == ActAdmin;
-  always_comb begin
-    admin_cmd.tag = alloc_tag;
-    admin_cmd.fn = c.fn;
-    admin_cmd.opc = c.sqe.opc;
-    admin_cmd.cdw10 = c.sqe.cdw10;
-    admin_cmd.cdw11 = c.sqe.cdw11;
-    admin_cmd.dptr1 = c.sqe.dptr1;
-  end
+  tnv_cmd_last #(
+      .Cfg(Cfg)
+  ) u_last (
+      .clk(clk),
+      .rst_n(rst_n),
+      .c_valid(c_valid),
+      .c(c),
+      .advance(advance),
+      .sq_deleting(sq_deleting),
+      .c_deleting(c_deleting),
+      .query_later(query_later),
+      .query_rewind_busy(query_rewind_busy),
+      .query_link_valid(query_link_valid),
+      .query_link_tag(query_link_tag),
+      .query_next_bad(query_next_bad),
+      .query_next_done(query_next_done),
+      .query_next_entry(query_next_entry),
+      .query_next_off(query_next_off),
+      .query_prev_bad(query_prev_bad),
+      .query_prev_entry(query_prev_entry),
+      .query_prev_off(query_prev_off),
+      .settle_valid(settle_valid),
+      .start_valid(start_valid),
+      .fix_valid(fix_valid),
+      .rewind_start(rewind_start),
+      .link_set(link_set),
+      .link_take(link_take),
+      .alloc_ready(alloc_ready),
+      .alloc_tag(alloc_tag),
+      .alloc(alloc),
+      .untagged(untagged),
+      .tagtab_valid(tagtab_valid),
+      .tagtab(tagtab),
+      .aer_full(aer_full),
+      .aer_room(aer_room),
+      .aer_push(aer_push),
+      .g1_go(g1_go),
+      .g1_urgent(g1_urgent),
+      .g1_addr(g1_addr),
+      .c_port(c_port),
+      .table_rdata(table_rdata),
+      .be_push(be_push),
+      .be_push_data(be_push_data),
+      .be_in_ready(be_in_ready),
+      .be_count(be_count),
+      .admin_valid(admin_valid),
+      .admin_ready(admin_ready),
+      .admin_cmd(admin_cmd),
+      .c_cpl(c_cpl),
+      .c_cpl_data(c_cpl_data),
+      .cpl_in_ready(cpl_in_ready),
+      .late_in_ready(late_in_ready)
+  );
 
   // Completions: the last stage first, then the late buffer, the executor,
   // events and orphans
-  assign c_cpl = missing_step || (main_done && act_cpl) || (decide_step && !pair_ok)
-      || (finish_step && !fin_be);
   assign c_cpl_direct = c_cpl && !c_deleting;
-  always_comb begin
-    c_cpl_data = '0;
-    c_cpl_data.has_tag = 1'b1;
-    if (missing_step) begin
-      c_cpl_data.tag = p_tag;
-      c_cpl_data.status = table_rdata.early_fail ? table_rdata.status :
-          status_of(SctGeneric, ScAbortMissingFused);
-    end else if (cstate == CsMain) begin
-      c_cpl_data.has_tag = act != ActCplUntagged;
-      c_cpl_data.tag = alloc_tag;
-      c_cpl_data.sq = c.sq;
-      c_cpl_data.fn = c.fn;
-      c_cpl_data.cid = (c.kind == KindFetchError) ? 16'hFFFF : c.sqe.cid;
-      c_cpl_data.status = act_status;
-    end else if (cstate == CsPairDecide) begin
-      c_cpl_data.tag = p_tag;
-      c_cpl_data.status = table_rdata.fail ? table_rdata.status :
-          status_of(SctGeneric, ScAbortFailedFused);
-    end else begin
-      c_cpl_data.tag = x_tag;
-      c_cpl_data.status = fin_status;
-    end
-  end
+  assign orphan_ready = cpl_in_ready && !c_cpl_direct && !late_valid && !admin_cpl_valid
+      && !event_cpl_valid;
 
   // The slot of the decoded command stands for its partner's too, which is
   // never later
@@ -964,14 +595,8 @@ module tnv_cmd
   assert property (@(posedge clk) disable iff (!rst_n) c_cpl_direct |-> cpl_in_ready);
   a_late_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) c_cpl && c_deleting |-> late_in_ready);
-  a_wait_single :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wait_hit_vec));
-  a_wait_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_open |-> wait_free);
   a_be_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) be_push |-> be_in_ready);
-  a_port_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(c_port && g1_go));
   a_be_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       be_cmd_valid && !be_cmd_ready |=> be_cmd_valid && $stable(
@@ -987,17 +612,6 @@ module tnv_cmd
       qop_valid && !qop_ready |=> qop_valid && $stable(
       qop
   ));
-  a_pair_adjacent :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      decide_step && pair_ok |=> cstate == CsPairFinish && fin_be);
-  a_pair_finish_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cstate == CsPairFinish && be_push |-> finish_step);
-  a_hold_once :
-  assert property (@(posedge clk) disable iff (!rst_n) main_done && act == ActHold |-> !h_valid);
-  a_tag_before_cpl :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      c_cpl && c_cpl_data.has_tag && cstate == CsMain |-> tagtab_valid);
 `endif
 
 endmodule

@@ -7,5 +7,6 @@ rtl/cmd/tnv_cmd_admin.sv
 rtl/cmd/tnv_cmd_event.sv
 rtl/cmd/tnv_cmd_grant.sv
 rtl/cmd/tnv_cmd_late.sv
+rtl/cmd/tnv_cmd_last.sv
 rtl/cmd/tnv_cmd.sv
 dv/unit/cmd/tb_cmd.sv
