@@ -1752,10 +1752,11 @@ until it lands.
   the host request gate, the drain and the FLUSH and FLUSH_DONE exchange.
 * Shutdown (CC.SHN, CSTS.SHST, SHUTDOWN and SHUTDOWN_DONE).
 * FLR (FLR_REQUEST, SLVERR during FLR, FLR_DONE).
-* Abort of a live command, and the Command Aborted due to SQ Deletion status
-  for commands of a deleted SQ. Until then Abort completes with DW0 bit 0
-  set and touches nothing, and the commands of a deleted SQ run to their
-  own CQEs before the Delete completes.
+* The search for Abort and deletion targets at the back end. Until it is
+  in, Abort completes with DW0 bit 0 set and touches nothing, and commands
+  of a deleted SQ that reached the back end run to their own CQEs before the
+  Delete completes. Commands of the SQ decoded after the Delete already
+  complete with Command Aborted due to SQ Deletion.
 * SGL data pointers (PSDT 01b and 10b), with the limits of 64 segments and
   256 descriptors per command.
 * Protection information (enterprise).

@@ -203,6 +203,28 @@ length comes with the GRANT). ``tnv_be`` hands every accepted GRANT back to
 ``tnv_cmd`` as ``tnv_grant_t``. ``tnv_cmd`` then reads the command table and
 starts the walk with ``tnv_xfer_t`` on the transfer channel to ``tnv_dptr``.
 
+``tnv_cmd``'s admin executor asks ``tnv_rst`` to search for the target of an
+Abort on ``kill_req`` (``tnv_kill_req_t`` with ``KillAbort``, the SQID turned
+into its global queue number and the CID) and completes the Abort with DW0
+bit 0 clear when ``kill_rsp`` reports a hit. SQID 0 is the function's admin
+SQ, whose global number is the function's own. An SQID above the function's
+I/O queue count is not searched for. A Delete I/O SQ marks the SQ deleting
+once its checks pass. When its DELETE SQ operation finds commands in flight,
+it sends ``KillSqDelete`` and is parked after the answer, and a last POST that
+came during the search counts. From the mark on, every command of the SQ
+that ``tnv_cmd`` decodes completes with Command Aborted due to SQ Deletion and
+never reaches the back end, and the mark is removed when the Delete
+completes.
+
+While ``fn_stop`` of a function is high, ``tnv_cmd`` drops that function's
+SQEs in the last stage, with their credits returned and no tag, COMMAND,
+ADMIN or completion. A failed SQE read of the function is not read again,
+since its reads are gated, so ``tnv_arb`` has to keep taking refetches of a
+quiesced function for the fetch table to empty. ``cmd_fn_busy`` is a register
+of the OR of the fetch table entries, the check stages, the admin executor
+with its parked Deletes, the late completions and the entries of each output
+queue, by function.
+
 ``tnv_dptr`` presents segments on one channel per mover: host to buffer for
 Write, Dataset Management and admin data out, buffer to host for Read, Compare
 and admin data in. ``h2b_xfer`` and ``b2h_xfer`` carry the transfer record of

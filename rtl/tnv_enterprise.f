@@ -12,10 +12,12 @@ rtl/cmd/tnv_cmd_pkg.sv
 rtl/cmd/tnv_cmd_tags.sv
 rtl/cmd/tnv_cmd_fetch.sv
 rtl/cmd/tnv_cmd_decode.sv
+rtl/cmd/tnv_cmd_park.sv
 rtl/cmd/tnv_cmd_admin.sv
 rtl/cmd/tnv_cmd_event.sv
 rtl/cmd/tnv_cmd_grant.sv
 rtl/cmd/tnv_cmd_late.sv
+rtl/cmd/tnv_cmd_fn_count.sv
 rtl/cmd/tnv_cmd_last.sv
 rtl/cmd/tnv_cmd.sv
 rtl/be/tnv_be_queue.sv

@@ -12,6 +12,8 @@ module tnv_cmd
     input logic rst_n,
     input tnv_fn_ctl_t fn_ctl[Cfg.num_fn],
     input logic [Cfg.num_fn-1:0] ctrl_reset,
+    input logic [Cfg.num_fn-1:0] fn_stop,
+    output logic [Cfg.num_fn-1:0] cmd_fn_busy,
     output tnv_arb_weights_t arb_weights[Cfg.num_fn],
     input logic sqe_valid,
     output logic sqe_ready,
@@ -56,12 +58,18 @@ module tnv_cmd
     output logic event_ack_valid,
     input logic event_ack_ready,
     output logic [FnW-1:0] event_ack_fn,
-    output logic [31:0] event_ack_dw0
+    output logic [31:0] event_ack_dw0,
+    output logic kill_req_valid,
+    input logic kill_req_ready,
+    output tnv_kill_req_t kill_req,
+    input logic kill_rsp_valid,
+    input tnv_kill_rsp_t kill_rsp
 );
 
   localparam int unsigned TagIdxW = $clog2(Cfg.num_tags);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
 
   // Input register
   logic a_valid;
@@ -133,6 +141,8 @@ module tnv_cmd
   logic orphan_valid;
   logic orphan_ready;
   logic [TagW-1:0] orphan_tag;
+  logic [FnW-1:0] orphan_fn;
+  logic [Cfg.num_fn-1:0] fetch_fn_busy;
 
   logic consume_valid;
   logic consume_ready;
@@ -144,6 +154,8 @@ module tnv_cmd
   logic c_valid;
   tnv_cmd_dec_t c;
   logic [QidW-1:0] next_sq;
+  logic b_busy;
+  logic [FnW-1:0] b_fn;
 
   tnv_cmd_fetch #(
       .Cfg(Cfg)
@@ -153,6 +165,8 @@ module tnv_cmd
       .qres_valid(qres_valid),
       .qres(qres),
       .cq_small(cq_small),
+      .fn_stop(fn_stop),
+      .fn_busy(fetch_fn_busy),
       .beat_take(a_take),
       .beat_ctx(a_ctx),
       .beat_err(a_beat.err),
@@ -202,6 +216,7 @@ module tnv_cmd
       .orphan_valid(orphan_valid),
       .orphan_ready(orphan_ready),
       .orphan_tag(orphan_tag),
+      .orphan_fn(orphan_fn),
       .entry_free(fetch_entry_free),
       .consume_valid(consume_valid),
       .consume_ready(consume_ready),
@@ -244,7 +259,9 @@ module tnv_cmd
       .lookup_lbaf(lookup_lbaf),
       .c_valid(c_valid),
       .c(c),
-      .next_sq(next_sq)
+      .next_sq(next_sq),
+      .b_busy(b_busy),
+      .b_fn(b_fn)
   );
 
   // Tags and credits
@@ -324,6 +341,7 @@ module tnv_cmd
   logic admin_cpl_valid;
   logic admin_cpl_ready;
   tnv_cpl_req_t admin_cpl;
+  logic [Cfg.num_fn-1:0] admin_fn_busy;
 
   tnv_cmd_admin #(
       .Cfg(Cfg)
@@ -348,7 +366,13 @@ module tnv_cmd
       .cpl_req(admin_cpl),
       .arb_weights(arb_weights),
       .cq_small(cq_small),
-      .sq_deleting(sq_deleting)
+      .sq_deleting(sq_deleting),
+      .kill_req_valid(kill_req_valid),
+      .kill_req_ready(kill_req_ready),
+      .kill_req(kill_req),
+      .kill_rsp_valid(kill_rsp_valid),
+      .kill_rsp(kill_rsp),
+      .fn_busy(admin_fn_busy)
   );
 
   logic [Cfg.num_fn-1:0] aer_full;
@@ -438,6 +462,7 @@ module tnv_cmd
       .advance(advance),
       .sq_deleting(sq_deleting),
       .c_deleting(c_deleting),
+      .fn_stop(fn_stop),
       .query_later(query_later),
       .query_rewind_busy(query_rewind_busy),
       .query_link_valid(query_link_valid),
@@ -492,12 +517,14 @@ module tnv_cmd
   // never later
   logic late_ready;
   logic consume_sent;
+  logic [Cfg.num_fn-1:0] late_fn_busy;
 
   assign consume_sent = qop_valid && qop_ready && qop.op == QopConsume;
   assign late_ready = cpl_in_ready && !c_cpl_direct;
 
   tnv_cmd_late #(
-      .Depth(8)
+      .Depth(8),
+      .NumFn(Cfg.num_fn)
   ) u_late (
       .clk(clk),
       .rst_n(rst_n),
@@ -514,7 +541,8 @@ module tnv_cmd
       .consume_sent(consume_sent),
       .out_valid(late_valid),
       .out_ready(late_ready),
-      .out_req(late_req)
+      .out_req(late_req),
+      .fn_busy(late_fn_busy)
   );
 
   assign admin_cpl_ready = cpl_in_ready && !c_cpl_direct && !late_valid;
@@ -534,6 +562,7 @@ module tnv_cmd
       cpl_push_data = '0;
       cpl_push_data.has_tag = 1'b1;
       cpl_push_data.tag = orphan_tag;
+      cpl_push_data.fn = orphan_fn;
       cpl_push_data.status = status_of(SctGeneric, ScAbortMissingFused);
     end
   end
@@ -572,6 +601,71 @@ module tnv_cmd
       .out_data(qop),
       .count(qop_count_unused)
   );
+
+  // Functions with work here. The output queues count their entries per
+  // function; every payload carries its function.
+  logic [Cfg.num_fn-1:0] be_fn_busy;
+  logic [Cfg.num_fn-1:0] cpl_fn_busy;
+  logic [Cfg.num_fn-1:0] qop_fn_busy;
+  logic [Cfg.num_fn-1:0] stage_fn_busy;
+
+  tnv_cmd_fn_count #(
+      .NumFn(Cfg.num_fn),
+      .Depth(OutDepth)
+  ) u_be_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(be_push && be_in_ready),
+      .push_fn(be_push_data.fn),
+      .pop(be_cmd_valid && be_cmd_ready),
+      .pop_fn(be_cmd.fn),
+      .busy(be_fn_busy)
+  );
+
+  tnv_cmd_fn_count #(
+      .NumFn(Cfg.num_fn),
+      .Depth(OutDepth)
+  ) u_cpl_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(cpl_push),
+      .push_fn(cpl_push_data.fn),
+      .pop(cpl_valid && cpl_ready),
+      .pop_fn(cpl_req.fn),
+      .busy(cpl_fn_busy)
+  );
+
+  tnv_cmd_fn_count #(
+      .NumFn(Cfg.num_fn),
+      .Depth(2)
+  ) u_qop_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(qop_push),
+      .push_fn(qop_push_data.fn),
+      .pop(qop_valid && qop_ready),
+      .pop_fn(qop.fn),
+      .busy(qop_fn_busy)
+  );
+
+  always_comb begin
+    stage_fn_busy = '0;
+    if (a_valid && 32'(a_ctx.fn) < Cfg.num_fn) stage_fn_busy[FnIdxW'(a_ctx.fn)] = 1'b1;
+    if (b_busy && 32'(b_fn) < Cfg.num_fn) stage_fn_busy[FnIdxW'(b_fn)] = 1'b1;
+    if (c_valid && 32'(c.fn) < Cfg.num_fn) stage_fn_busy[FnIdxW'(c.fn)] = 1'b1;
+    if (event_cpl_valid && 32'(event_cpl.fn) < Cfg.num_fn) begin
+      stage_fn_busy[FnIdxW'(event_cpl.fn)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_fn_busy <= '0;
+    end else begin
+      cmd_fn_busy <= fetch_fn_busy | admin_fn_busy | late_fn_busy | be_fn_busy | cpl_fn_busy
+          | qop_fn_busy | stage_fn_busy;
+    end
+  end
 
 `ifndef SYNTHESIS
   // Credits: every SQE of a FETCH result is paid back once

@@ -1,8 +1,9 @@
 // Admin executor of tnv_cmd. It runs the admin commands that hardware owns one
 // at a time: Create and Delete I/O SQ and CQ through queue context operations,
-// Get and Set Features for the features kept here, and Abort. A Delete I/O SQ
-// that finds commands in flight is parked and repeated after the SQ's last
-// POST, so a long drain never blocks the admin commands behind it.
+// Get and Set Features for the features kept here, and Abort, whose target is
+// searched for by tnv_rst. A Delete I/O SQ marks the SQ deleting, has its live
+// commands killed, and is parked until the SQ's last POST if commands remain,
+// so a long drain never blocks the admin commands behind it.
 module tnv_cmd_admin
   import tnv_pkg::*;
   import tnv_cmd_pkg::*;
@@ -43,7 +44,19 @@ module tnv_cmd_admin
     // Settings kept here
     output tnv_arb_weights_t arb_weights[Cfg.num_fn],
     output logic [Cfg.num_q-1:0] cq_small,
-    output logic [Cfg.num_q-1:0] sq_deleting
+    output logic [Cfg.num_q-1:0] sq_deleting,
+
+    // Abort and deletion search
+    output logic kill_req_valid,
+    input logic kill_req_ready,
+    output tnv_kill_req_t kill_req,
+    input logic kill_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // one search at a time, so the kind is known
+    input tnv_kill_rsp_t kill_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Functions with an admin command here
+    output logic [Cfg.num_fn-1:0] fn_busy
 );
 
   localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
@@ -64,6 +77,8 @@ module tnv_cmd_admin
     StCheck,
     StQop,
     StWait,
+    StKill,
+    StKillWait,
     StCpl
   } state_e;
 
@@ -95,32 +110,17 @@ module tnv_cmd_admin
   );
 
   // Parked deletions
-  logic [ParkDepth-1:0] park_valid;
-  logic [ParkDepth-1:0] park_ready;
-  logic [ParkDepth-1:0] park_reset;
-  logic [QidW-1:0] park_sq[ParkDepth];
-  tnv_cmd_admin_t park_cmd[ParkDepth];
+  logic park_free;
   logic park_any_ready;
   logic [ParkIdxW-1:0] park_pick;
-  logic park_free;
-  logic [ParkIdxW-1:0] park_slot;
-
-  always_comb begin
-    park_any_ready = 1'b0;
-    park_pick = '0;
-    park_free = 1'b0;
-    park_slot = '0;
-    for (int j = ParkDepth - 1; j >= 0; j--) begin
-      if (park_valid[j] && park_ready[j]) begin
-        park_any_ready = 1'b1;
-        park_pick = ParkIdxW'(j);
-      end
-      if (!park_valid[j]) begin
-        park_free = 1'b1;
-        park_slot = ParkIdxW'(j);
-      end
-    end
-  end
+  tnv_cmd_admin_t park_pick_cmd;
+  logic [ParkDepth-1:0] park_reset;
+  logic [Cfg.num_fn-1:0] park_fn_busy;
+  logic park_enter;
+  logic park_leave;
+  logic park_post_seen;
+  logic mark;
+  logic unmark;
 
   // Function ranges; the client build has only its fixed one
   logic [QidW-1:0] io_first[Cfg.num_fn];
@@ -197,6 +197,16 @@ module tnv_cmd_admin
   assign save = cur.cdw10[31];
   assign is_set = cur.opc == OpcSetFeatures;
 
+  // Abort target: SQID 0 is the function's admin SQ, whose global number is
+  // the function's own
+  logic [15:0] abort_sqid;
+  logic abort_sq_ok;
+  logic [QidW-1:0] abort_sq;
+
+  assign abort_sqid = cur.cdw10[15:0];
+  assign abort_sq_ok = abort_sqid == '0 || abort_sqid <= 16'(cur_io_count);
+  assign abort_sq = (abort_sqid == '0) ? QidW'(cur.fn) : io_base + QidW'(abort_sqid);
+
   // Feature state
   tnv_arb_weights_t arb_q[Cfg.num_fn];
   logic [15:0] coalesce[Cfg.num_fn];
@@ -240,6 +250,7 @@ module tnv_cmd_admin
   tnv_status_t chk_status;
   logic [31:0] chk_dw0;
   logic chk_wait;
+  logic chk_kill;
   logic set_arb;
   logic set_coalesce;
   logic set_aec;
@@ -253,6 +264,7 @@ module tnv_cmd_admin
     chk_status = '0;
     chk_dw0 = '0;
     chk_wait = 1'b0;
+    chk_kill = 1'b0;
     set_arb = 1'b0;
     set_coalesce = 1'b0;
     set_aec = 1'b0;
@@ -319,6 +331,7 @@ module tnv_cmd_admin
       end
       OpcAbort: begin
         chk_dw0 = 32'h1;
+        chk_kill = abort_sq_ok;
       end
       default: begin
         // Get and Set Features
@@ -399,8 +412,12 @@ module tnv_cmd_admin
   end
 
   // Sequencer
+  logic kill_park;
+  logic cur_marked;
+
   assign fifo_pop  = state == StIdle && !park_any_ready && fifo_valid;
   assign qop_valid = state == StQop;
+  assign kill_req_valid = state == StKill;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -409,19 +426,25 @@ module tnv_cmd_admin
       cur_retry <= 1'b0;
       cur_park <= '0;
       qop <= '0;
+      kill_req <= '0;
+      kill_park <= 1'b0;
+      cur_marked <= 1'b0;
       cpl_valid <= 1'b0;
       cpl_req <= '0;
     end else begin
+      if (mark) cur_marked <= 1'b1;
       unique case (state)
         StIdle: begin
           if (park_any_ready) begin
-            cur <= park_cmd[park_pick];
+            cur <= park_pick_cmd;
             cur_retry <= 1'b1;
+            cur_marked <= 1'b1;
             cur_park <= park_pick;
             state <= StCheck;
           end else if (fifo_valid) begin
             cur <= fifo_cmd;
             cur_retry <= 1'b0;
+            cur_marked <= 1'b0;
             state <= StCheck;
           end
         end
@@ -436,6 +459,10 @@ module tnv_cmd_admin
             state <= StCpl;
           end else if (chk_wait) begin
             state <= StCheck;
+          end else if (chk_kill) begin
+            kill_req <= '{kind: KillAbort, fn: cur.fn, sq: abort_sq, cid: cur.cdw10[31:16]};
+            kill_park <= 1'b0;
+            state <= StKill;
           end else if (need_qop && chk_status == '0) begin
             qop   <= chk_qop;
             state <= StQop;
@@ -451,13 +478,29 @@ module tnv_cmd_admin
         end
         StWait: begin
           if (result) begin
-            if (res_park) begin
+            if (res_park && !cur_retry) begin
+              kill_req <= '{kind: KillSqDelete, fn: cur.fn, sq: qop.sq, cid: '0};
+              kill_park <= 1'b1;
+              state <= StKill;
+            end else if (res_park) begin
               state <= StIdle;
             end else begin
               cpl_req.status <= res_status;
               cpl_valid <= 1'b1;
               state <= StCpl;
             end
+          end
+        end
+        StKill: begin
+          if (kill_req_ready) state <= StKillWait;
+        end
+        StKillWait: begin
+          if (kill_rsp_valid && kill_park) begin
+            state <= StIdle;
+          end else if (kill_rsp_valid) begin
+            cpl_req.dw0 <= {31'h0, !kill_rsp.hit};
+            cpl_valid <= 1'b1;
+            state <= StCpl;
           end
         end
         default: begin
@@ -470,58 +513,62 @@ module tnv_cmd_admin
     end
   end
 
-  // Park table
-  logic [ParkDepth-1:0] park_fn_reset;
+  // The SQ's last POST can come while its kill search runs, before the
+  // Delete is parked
+  logic last_post;
 
-  always_comb begin
-    for (int unsigned j = 0; j < ParkDepth; j++) begin
-      park_fn_reset[j] = (32'(park_cmd[j].fn) < Cfg.num_fn) ? ctrl_reset[FnIdxW'(park_cmd[j].fn)]
-          : 1'b0;
-    end
-  end
-  logic park_enter;
-  logic park_leave;
-
-  assign park_enter = result && res_park && !cur_retry;
-  assign park_leave = cur_retry && state == StCpl && cpl_ready;
+  assign last_post = qres_valid && qres.op == QopPost && qres.sq == qop.sq && qres.count == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      park_valid <= '0;
-      park_ready <= '0;
-      park_reset <= '0;
-      sq_deleting <= '0;
-      for (int unsigned j = 0; j < ParkDepth; j++) begin
-        park_sq[j]  <= '0;
-        park_cmd[j] <= '0;
-      end
-    end else begin
-      for (int unsigned j = 0; j < ParkDepth; j++) begin
-        if (park_valid[j] && qres_valid && qres.op == QopPost && qres.sq == park_sq[j]
-            && qres.count == '0) begin
-          park_ready[j] <= 1'b1;
-        end
-        if (park_valid[j] && park_fn_reset[j]) begin
-          park_ready[j] <= 1'b1;
-          park_reset[j] <= 1'b1;
-        end
-      end
-      if (state == StIdle && park_any_ready) park_ready[park_pick] <= 1'b0;
-      if (park_enter) begin
-        park_valid[park_slot] <= 1'b1;
-        park_ready[park_slot] <= 1'b0;
-        park_reset[park_slot] <= 1'b0;
-        park_sq[park_slot] <= qop.sq;
-        park_cmd[park_slot] <= cur;
-      end
-      if (park_leave) park_valid[cur_park] <= 1'b0;
-
-      // SQs marked deleting in the queue context
-      if (park_enter && 32'(qop.sq) < Cfg.num_q) sq_deleting[QIdxW'(qop.sq)] <= 1'b1;
-      if (park_leave && 32'(park_sq[cur_park]) < Cfg.num_q) begin
-        sq_deleting[QIdxW'(park_sq[cur_park])] <= 1'b0;
-      end
+      park_post_seen <= 1'b0;
+    end else if (state == StWait) begin
+      park_post_seen <= 1'b0;
+    end else if ((state == StKill || state == StKillWait) && last_post) begin
+      park_post_seen <= 1'b1;
     end
+  end
+
+  // Park table and deleting SQs. The SQ is marked once its Delete passes its
+  // checks and unmarked when that Delete completes.
+  assign park_enter = state == StKillWait && kill_rsp_valid && kill_park;
+  assign park_leave = cur_retry && state == StCpl && cpl_ready;
+  assign mark = state == StCheck && cur.opc == OpcDeleteIoSq && !cur_retry && !chk_wait
+      && need_qop && chk_status == '0;
+  assign unmark = state == StCpl && cpl_ready && cur_marked;
+
+  tnv_cmd_park #(
+      .Cfg  (Cfg),
+      .Depth(ParkDepth)
+  ) u_park (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctrl_reset(ctrl_reset),
+      .qres_valid(qres_valid),
+      .qres(qres),
+      .enter(park_enter),
+      .enter_sq(qop.sq),
+      .enter_cmd(cur),
+      .enter_ready(park_post_seen || last_post),
+      .free(park_free),
+      .any_ready(park_any_ready),
+      .pick(park_pick),
+      .pick_cmd(park_pick_cmd),
+      .take(state == StIdle && park_any_ready),
+      .leave(park_leave),
+      .leave_slot(cur_park),
+      .reset_seen(park_reset),
+      .fn_busy(park_fn_busy),
+      .mark(mark),
+      .unmark(unmark),
+      .mark_sq(q_global),
+      .sq_deleting(sq_deleting)
+  );
+
+  always_comb begin
+    fn_busy = park_fn_busy;
+    if (state != StIdle && 32'(cur.fn) < Cfg.num_fn) fn_busy[FnIdxW'(cur.fn)] = 1'b1;
+    if (fifo_valid) fn_busy = '1;
   end
 
   // Feature and queue state
@@ -608,6 +655,11 @@ module tnv_cmd_admin
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_req.has_tag);
   a_park_room :
   assert property (@(posedge clk) disable iff (!rst_n) park_enter |-> park_free);
+  a_kill_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_req_valid && !kill_req_ready |=> kill_req_valid && $stable(
+      kill_req
+  ));
 `endif
 
 endmodule

@@ -37,7 +37,9 @@ module tnv_cmd_decode
     // Decoded command, and the SQ of the one in the last stage next cycle
     output logic c_valid,
     output tnv_cmd_dec_t c,
-    output logic [QidW-1:0] next_sq
+    output logic [QidW-1:0] next_sq,
+    output logic b_busy,
+    output logic [FnW-1:0] b_fn
 );
 
   localparam int unsigned NsIdxW = (Cfg.num_ns > 1) ? $clog2(Cfg.num_ns) : 1;
@@ -300,6 +302,8 @@ module tnv_cmd_decode
   end
 
   assign next_sq = advance ? b.sq : c.sq;
+  assign b_busy = b_valid;
+  assign b_fn = b.fn;
 
 `ifndef SYNTHESIS
   a_status_with_fail :

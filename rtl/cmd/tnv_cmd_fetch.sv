@@ -21,10 +21,12 @@ module tnv_cmd_fetch
     input tnv_qres_t qres,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [Cfg.num_q-1:0] cq_small,
+    input logic [Cfg.num_fn-1:0] fn_stop,
+    output logic [Cfg.num_fn-1:0] fn_busy,
 
     // SQE beat being accepted
     input logic beat_take,
-    /* verilator lint_off UNUSEDSIGNAL */  // the function comes with the entry
+    /* verilator lint_off UNUSEDSIGNAL */  // the slot is checked against the entry
     input tnv_fetch_ctx_t beat_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic beat_err,
@@ -80,6 +82,7 @@ module tnv_cmd_fetch
     output logic orphan_valid,
     input logic orphan_ready,
     output logic [TagW-1:0] orphan_tag,
+    output logic [FnW-1:0] orphan_fn,
 
     // Table entry released
     output logic entry_free,
@@ -106,6 +109,7 @@ module tnv_cmd_fetch
   localparam int unsigned QIdxW = $clog2(Cfg.num_q);
   localparam int unsigned CntW = OffW + 1;
   localparam int unsigned PendDepth = 8;
+  localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
 
   typedef enum logic [1:0] {
     RwIdle,
@@ -229,7 +233,12 @@ module tnv_cmd_fetch
   assign beat_off = rx_match ? rx_off : pend_head.off;
   assign beat_first = rx_match && rx_off == '0;
   assign beat_last = rx_match && CntW'(rx_off) == ent_count[rx_ptr] - 1'b1;
-  assign beat_retry = beat_err && (rx_match || !ent_tried[pend_head.entry][pend_head.off]);
+  // A stopped function's reads are gated, so its failed beats are final
+  logic beat_stopped;
+
+  assign beat_stopped = 32'(beat_ctx.fn) < Cfg.num_fn && fn_stop[FnIdxW'(beat_ctx.fn)];
+  assign beat_retry = beat_err && !beat_stopped
+      && (rx_match || !ent_tried[pend_head.entry][pend_head.off]);
   assign beat_at_tail = ent_at_tail[beat_entry];
   assign beat_small_cq = ent_small_cq[beat_entry];
 
@@ -333,6 +342,7 @@ module tnv_cmd_fetch
 
   assign drop_tag = ent_rw_tag[drop_entry];
   assign orphan_tag = ent_rw_tag[orphan_entry];
+  assign orphan_fn = ent_fn[orphan_entry];
   assign drop_take = drop_valid && drop_ready;
   assign orphan_take = orphan_valid && orphan_ready;
 
@@ -610,10 +620,8 @@ module tnv_cmd_fetch
         end else begin
           rx_off <= rx_off + 1'b1;
         end
-        if (beat_err) begin
-          ent_need[rx_ptr][rx_off] <= 1'b1;
-          ent_bad[rx_ptr][rx_off]  <= 1'b1;
-        end
+        if (beat_err) ent_bad[rx_ptr][rx_off] <= 1'b1;
+        if (beat_retry) ent_need[rx_ptr][rx_off] <= 1'b1;
       end
 
       // Refetched beats. The slot stays bad until its SQE has been decoded, so
@@ -664,6 +672,14 @@ module tnv_cmd_fetch
         ent_valid[cons_entry] <= 1'b0;
         if (ent_has_next[cons_entry]) ent_first[ent_next[cons_entry]] <= 1'b1;
       end
+    end
+  end
+
+  // Functions with an entry open
+  always_comb begin
+    fn_busy = '0;
+    for (int unsigned j = 0; j < NumEnt; j++) begin
+      if (ent_valid[j] && 32'(ent_fn[j]) < Cfg.num_fn) fn_busy[FnIdxW'(ent_fn[j])] = 1'b1;
     end
   end
 

@@ -19,6 +19,7 @@ module tnv_cmd_last
     output logic advance,
     input logic [Cfg.num_q-1:0] sq_deleting,
     output logic c_deleting,
+    input logic [Cfg.num_fn-1:0] fn_stop,
 
     // Fetch table queries and reports
     input logic query_later,
@@ -113,7 +114,8 @@ module tnv_cmd_last
     ActLink,
     ActRewind,
     ActBe,
-    ActAdmin
+    ActAdmin,
+    ActDrop
   } act_e;
 
   cstate_e cstate;
@@ -162,6 +164,7 @@ module tnv_cmd_last
   logic c_good;
   logic c_second;
   logic c_first;
+  logic c_stop;
   logic partner_h;
   logic partner_l;
   logic partner_w;
@@ -177,6 +180,7 @@ module tnv_cmd_last
   assign c_second = c.kind == KindIo && c.fuse_second;
   assign c_first = c.kind == KindIo && c.fuse_first;
   assign c_deleting = 32'(c.sq) < Cfg.num_q && sq_deleting[QIdxW'(c.sq)];
+  assign c_stop = 32'(c.fn) < Cfg.num_fn && fn_stop[FnIdxW'(c.fn)];
   assign partner_h = h_valid && c.normal;
   assign partner_l = c.normal && c.first && query_link_valid;
   assign partner_w = wait_hit;
@@ -206,6 +210,8 @@ module tnv_cmd_last
     act_status = '0;
     if (c.kind == KindRetry) begin
       act = ActNone;
+    end else if (c_stop) begin
+      act = ActDrop;
     end else if (c.kind == KindFetchError) begin
       act = ActCplUntagged;
       act_status = status_of(SctGeneric, ScDataXferError);
@@ -216,6 +222,9 @@ module tnv_cmd_last
       end else begin
         act = ActAer;
       end
+    end else if (c_deleting && c.kind == KindIo) begin
+      act = ActCpl;
+      act_status = status_of(SctGeneric, ScAbortSqDeleted);
     end else if (c_first) begin
       act = ActCpl;
       act_status = c.early_fail ? c.status : status_of(SctGeneric, ScAbortMissingFused);
@@ -267,7 +276,7 @@ module tnv_cmd_last
 
   assign pair_write = (cstate == CsMain) ? partner_write : p_write;
   assign main_step = cstate == CsMain && c_valid && !rewind_wait;
-  assign pairing = c_good && (pair_write ? c_first : c_second);
+  assign pairing = c_good && !c_stop && !c_deleting && (pair_write ? c_first : c_second);
   assign main_read = main_step && partner
       && (!pairing || (alloc_ready && be_count <= OutCountW'(OutDepth - 2)));
   assign main_pair = main_read && pairing;
@@ -386,10 +395,10 @@ module tnv_cmd_last
 
   // Tags, credits and fetch table reports
   assign alloc = main_pair || (main_done && act_tagged);
-  assign untagged = main_done && (act == ActCplUntagged || act == ActAer);
+  assign untagged = main_done && (act == ActCplUntagged || act == ActAer || act == ActDrop);
   assign settle_valid = c_leave && c.normal && c.last;
   assign start_valid = c_leave && c.normal && c.first;
-  assign fix_valid = c_leave && !c.normal && c.kind != KindRetry;
+  assign fix_valid = c_leave && c.kind != KindRetry;
   assign rewind_start = main_done && act == ActRewind;
   assign link_set = main_done && act == ActLink;
   assign link_take = partner_l && (missing_step || decide_step || (main_done && wait_convert));
@@ -479,10 +488,12 @@ module tnv_cmd_last
   always_comb begin
     c_cpl_data = '0;
     c_cpl_data.has_tag = 1'b1;
+    c_cpl_data.fn = c.fn;
     if (missing_step) begin
       c_cpl_data.tag = p_tag;
-      c_cpl_data.status = table_rdata.early_fail ? table_rdata.status :
-          status_of(SctGeneric, ScAbortMissingFused);
+      if (c_deleting) c_cpl_data.status = status_of(SctGeneric, ScAbortSqDeleted);
+      else if (table_rdata.early_fail) c_cpl_data.status = table_rdata.status;
+      else c_cpl_data.status = status_of(SctGeneric, ScAbortMissingFused);
     end else if (cstate == CsMain) begin
       c_cpl_data.has_tag = act != ActCplUntagged;
       c_cpl_data.tag = alloc_tag;

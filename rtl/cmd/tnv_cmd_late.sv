@@ -6,7 +6,8 @@ module tnv_cmd_late
   import tnv_pkg::*;
   import tnv_cmd_pkg::*;
 #(
-    parameter int unsigned Depth = 8
+    parameter int unsigned Depth = 8,
+    parameter int unsigned NumFn = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,11 +30,13 @@ module tnv_cmd_late
     // Released completions
     output logic out_valid,
     input logic out_ready,
-    output tnv_cpl_req_t out_req
+    output tnv_cpl_req_t out_req,
+    output logic [NumFn-1:0] fn_busy
 );
 
   localparam int unsigned IdxW = $clog2(Depth);
   localparam int unsigned PendW = 2;
+  localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
 
   logic [Depth-1:0] item_valid;
   tnv_cpl_req_t item_req[Depth];
@@ -119,6 +122,13 @@ module tnv_cmd_late
         item_wait[wr_ptr] <= pend_next;
         wr_ptr <= wr_ptr + 1'b1;
       end
+    end
+  end
+
+  always_comb begin
+    fn_busy = '0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (item_valid[i] && 32'(item_req[i].fn) < NumFn) fn_busy[FnIdxW'(item_req[i].fn)] = 1'b1;
     end
   end
 

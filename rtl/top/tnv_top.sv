@@ -144,6 +144,19 @@ module tnv_top
   logic hwr_rsp_valid;
   tnv_hwr_rsp_t hwr_rsp;
 
+  // Resets, Abort and deletion
+  logic [Cfg.num_fn-1:0] fn_stop;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by tnv_rst once it is in
+  logic [Cfg.num_fn-1:0] cmd_fn_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic kill_req_valid;
+  logic kill_req_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the kind is answered until tnv_rst is in
+  tnv_kill_req_t kill_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic kill_rsp_valid;
+  tnv_kill_rsp_t kill_rsp;
+
   // Reset
   tnv_rst_sync u_rst_sync (
       .clk(clk),
@@ -155,6 +168,21 @@ module tnv_top
   assign qop_valid[QsrcRst] = 1'b0;
   assign qop[QsrcRst] = '0;
   assign fn_gate = '0;
+  assign fn_stop = '0;
+
+  // Until tnv_rst searches for Abort and deletion targets, every request is
+  // answered a cycle later as finding none
+  assign kill_req_ready = 1'b1;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      kill_rsp_valid <= 1'b0;
+      kill_rsp <= '{kind: KillAbort, hit: 1'b0};
+    end else begin
+      kill_rsp_valid <= kill_req_valid;
+      kill_rsp <= '{kind: kill_req.kind, hit: 1'b0};
+    end
+  end
 
   tnv_regs #(
       .Cfg(Cfg),
@@ -229,6 +257,8 @@ module tnv_top
       .rst_n(core_rst_n),
       .fn_ctl(fn_ctl),
       .ctrl_reset(ctrl_reset),
+      .fn_stop(fn_stop),
+      .cmd_fn_busy(cmd_fn_busy),
       .arb_weights(arb_weights),
       .sqe_valid(sqe_valid),
       .sqe_ready(sqe_ready),
@@ -273,7 +303,12 @@ module tnv_top
       .event_ack_valid(event_ack_valid),
       .event_ack_ready(event_ack_ready),
       .event_ack_fn(event_ack_fn),
-      .event_ack_dw0(event_ack_dw0)
+      .event_ack_dw0(event_ack_dw0),
+      .kill_req_valid(kill_req_valid),
+      .kill_req_ready(kill_req_ready),
+      .kill_req(kill_req),
+      .kill_rsp_valid(kill_rsp_valid),
+      .kill_rsp(kill_rsp)
   );
 
   tnv_be #(

@@ -11,6 +11,13 @@ module tb_cmd;
 
   tnv_fn_ctl_t fn_ctl[Cfg.num_fn];
   logic [Cfg.num_fn-1:0] ctrl_reset;
+  logic [Cfg.num_fn-1:0] fn_stop;
+  logic [Cfg.num_fn-1:0] cmd_fn_busy;
+  logic kill_req_valid;
+  logic kill_req_ready;
+  tnv_kill_req_t kill_req;
+  logic kill_rsp_valid;
+  tnv_kill_rsp_t kill_rsp;
   tnv_arb_weights_t arb_weights[Cfg.num_fn];
   logic sqe_valid;
   logic sqe_ready;
@@ -59,6 +66,8 @@ module tb_cmd;
       .rst_n(rst_n),
       .fn_ctl(fn_ctl),
       .ctrl_reset(ctrl_reset),
+      .fn_stop(fn_stop),
+      .cmd_fn_busy(cmd_fn_busy),
       .arb_weights(arb_weights),
       .sqe_valid(sqe_valid),
       .sqe_ready(sqe_ready),
@@ -102,8 +111,44 @@ module tb_cmd;
       .event_ack_valid(event_ack_valid),
       .event_ack_ready(1'b1),
       .event_ack_fn(),
-      .event_ack_dw0(event_ack_dw0)
+      .event_ack_dw0(event_ack_dw0),
+      .kill_req_valid(kill_req_valid),
+      .kill_req_ready(kill_req_ready),
+      .kill_req(kill_req),
+      .kill_rsp_valid(kill_rsp_valid),
+      .kill_rsp(kill_rsp)
   );
+
+  // Stand-in for the search of tnv_rst: one request at a time, answered
+  // kill_delay cycles later, or once kill_hold is released
+  tnv_kill_req_t kill_seen[$];
+  bit kill_hit = 1'b0;
+  bit kill_hold = 1'b0;
+  int kill_delay = 3;
+
+  initial begin
+    tnv_kill_req_t r;
+    kill_req_ready = 1'b1;
+    kill_rsp_valid = 1'b0;
+    kill_rsp = '0;
+    forever begin
+      @(posedge clk);
+      if (kill_req_valid && kill_req_ready) begin
+        r = kill_req;
+        kill_seen.push_back(r);
+        @(negedge clk);
+        kill_req_ready = 1'b0;
+        repeat (kill_delay) @(posedge clk);
+        while (kill_hold) @(posedge clk);
+        @(negedge clk);
+        kill_rsp_valid = 1'b1;
+        kill_rsp = '{kind: r.kind, hit: kill_hit};
+        @(negedge clk);
+        kill_rsp_valid = 1'b0;
+        kill_req_ready = 1'b1;
+      end
+    end
+  end
 
   int passed = 0;
   int failed = 0;
@@ -328,6 +373,7 @@ module tb_cmd;
     fn_ctl[0].iosqes = 4'd6;
     fn_ctl[0].iocqes = 4'd4;
     ctrl_reset = '0;
+    fn_stop = '0;
     sqe_valid = 1'b0;
     sqe_beat = '0;
     qop_ready = 1'b1;
@@ -870,7 +916,10 @@ module tb_cmd;
     check(ctl_seen.size() == 1 && ctl_seen[0].op == QopDeleteSq, "deleting: DELETE_SQ");
     if (ctl_seen.size() == 1) qres_pulse(QopDeleteSq, QerrInUse, 1, ctl_seen[0].tag);
     idle(6);
+    check(kill_seen.size() == 1 && kill_seen[0].kind == KillSqDelete && kill_seen[0].sq == QidW'(1),
+          "deleting: live commands of the SQ searched");
     check(cpl_seen.size() == 0, "deleting: Delete parked");
+    kill_seen.delete();
     ctl_seen.delete();
     qop_seen.delete();
     @(negedge clk);
@@ -883,8 +932,8 @@ module tb_cmd;
     @(negedge clk);
     qop_ready = 1'b1;
     idle(10);
-    check(cpl_seen.size() == 1 && cpl_seen[0].status.sc == ScInvalidOpcode,
-          "deleting: completed after its CONSUME");
+    check(cpl_seen.size() == 1 && cpl_seen[0].status.sc == ScAbortSqDeleted,
+          "deleting: completed after its CONSUME, as deleted");
     if (cpl_seen.size() == 1) begin
       check(consumes_at_cpl[consumes_at_cpl.size()-1] == consumes_seen && consumed_of(1) == 1,
             "deleting: CONSUME ahead of the completion");
@@ -909,6 +958,40 @@ module tb_cmd;
     cpl_seen.delete();
     ctl_seen.delete();
 
+    // The SQ's last POST can come while the deletion search still runs
+    run_admin(admin_sqe(OpcCreateIoSq, 16'h5B, {16'd15, 16'd1}, {16'd1, 13'h0, 2'b10, 1'b1}), 9);
+    if (ctl_seen.size() == 1) qres_pulse(QopCreateSq, QerrNone, 1, ctl_seen[0].tag);
+    idle(6);
+    cpl_seen.delete();
+    ctl_seen.delete();
+    kill_seen.delete();
+    kill_hold = 1'b1;
+    run_admin(admin_sqe(OpcDeleteIoSq, 16'h5C, {16'd0, 16'd1}, 32'h0), 10);
+    if (ctl_seen.size() == 1) qres_pulse(QopDeleteSq, QerrInUse, 1, ctl_seen[0].tag);
+    ctl_seen.delete();
+    idle(4);
+    check(kill_seen.size() == 1 && kill_seen[0].kind == KillSqDelete, "early POST: search asked");
+    @(negedge clk);
+    qres_valid = 1'b1;
+    qres = '0;
+    qres.src = QsrcCpl;
+    qres.op = QopPost;
+    qres.sq = QidW'(1);
+    qres.count = '0;
+    @(negedge clk);
+    qres_valid = 1'b0;
+    idle(10);
+    check(ctl_seen.size() == 0 && cpl_seen.size() == 0, "early POST: Delete went on before the search answered");
+    kill_hold = 1'b0;
+    idle(12);
+    check(ctl_seen.size() == 1 && ctl_seen[0].op == QopDeleteSq, "early POST: DELETE_SQ again");
+    if (ctl_seen.size() == 1) qres_pulse(QopDeleteSq, QerrNone, 1, ctl_seen[0].tag);
+    idle(6);
+    check(cpl_seen.size() == 1 && cpl_seen[0].status == '0, "early POST: Delete completes");
+    cpl_seen.delete();
+    ctl_seen.delete();
+    kill_seen.delete();
+
     // Admin: features
     run_admin(admin_sqe(OpcGetFeatures, 16'h61, {21'h0, 3'd0, FidNumQueues}, 32'h0), 8);
     check(cpl_seen.size() == 1 && cpl_seen[0].status == '0 && cpl_seen[0].dw0 == 32'h003F_003F,
@@ -930,8 +1013,37 @@ module tb_cmd;
     run_admin(admin_sqe(OpcSetFeatures, 16'h65, {1'b1, 23'h0, FidIntCoalescing}, 32'h0), 12);
     expect_cpl("set saveable", SctCmdSpecific, ScFeatureNotSaveable);
     run_admin(admin_sqe(OpcAbort, 16'h66, 32'h0, 32'h0), 13);
+    idle(10);
     check(cpl_seen.size() == 1 && cpl_seen[0].status == '0 && cpl_seen[0].dw0 == 32'h1,
           "abort not aborted");
+    check(kill_seen.size() == 1 && kill_seen[0].kind == KillAbort && kill_seen[0].sq == '0
+            && kill_seen[0].cid == '0, "abort: admin SQ searched");
+    cpl_seen.delete();
+    kill_seen.delete();
+
+    // Abort of a command that was found, held until the search answers
+    kill_hit = 1'b1;
+    kill_hold = 1'b1;
+    run_admin(admin_sqe(OpcAbort, 16'h69, {16'h1234, 16'd1}, 32'h0), 13);
+    check(
+        kill_seen.size() == 1 && kill_seen[0].kind == KillAbort && kill_seen[0].sq == QidW'(1)
+          && kill_seen[0].cid == 16'h1234 && kill_seen[0].fn == '0,
+        "abort: request for SQ 1");
+    idle(20);
+    check(cpl_seen.size() == 0, "abort: completed before the search answered");
+    kill_hold = 1'b0;
+    idle(10);
+    check(cpl_seen.size() == 1 && cpl_seen[0].status == '0 && cpl_seen[0].dw0 == 32'h0,
+          "abort: DW0 bit 0 clear when found");
+    cpl_seen.delete();
+    kill_seen.delete();
+    kill_hit = 1'b0;
+
+    // An SQID past the function's queues is not searched for
+    run_admin(admin_sqe(OpcAbort, 16'h6A, {16'h1, 16'd65}, 32'h0), 13);
+    idle(10);
+    check(kill_seen.size() == 0, "abort: search for a queue that cannot exist");
+    check(cpl_seen.size() == 1 && cpl_seen[0].dw0 == 32'h1, "abort: unknown SQ not aborted");
     cpl_seen.delete();
     run_admin(admin_sqe(8'h06, 16'h67, 32'h1, 32'h0), 14);
     check(be_seen.size() == 1 && be_seen[0].admin && be_seen[0].xfer && cpl_seen.size() == 0,
@@ -995,6 +1107,33 @@ module tb_cmd;
     fw_event_valid = 1'b0;
     idle(6);
     check(cpl_seen.size() == 0, "event: AERs dropped at controller reset");
+
+    // A stopped function's SQEs are dropped with their credits, and its busy level follows the
+    // fetch table
+    free_all_tags();
+    idle(4);
+    check(cmd_fn_busy == '0, "stop: busy with nothing held");
+    be_seen.delete();
+    cpl_seen.delete();
+    refetch_seen.delete();
+    credits = 0;
+    fetched = 0;
+    fetch_result(2, 0, 2, 3);
+    idle(2);
+    check(cmd_fn_busy == 1'b1, "stop: not busy with a fetch open");
+    @(negedge clk);
+    fn_stop = 1'b1;
+    send_sqe(2, 0, io_sqe(OpcRead, 16'hC1, 32'd1, 64'd0, 16'd0));
+    send_beat(2, 1, io_sqe(OpcRead, 16'hC2, 32'd1, 64'd0, 16'd0), 1'b1);
+    idle(12);
+    check(be_seen.size() == 0 && cpl_seen.size() == 0, "stop: command or completion sent");
+    check(refetch_seen.size() == 0, "stop: gated read sent again");
+    check(credits == 2, $sformatf("stop: %0d credits of 2 returned", credits));
+    check(tagtab_seen.size() == 0, "stop: tag given");
+    check(cmd_fn_busy == '0, "stop: busy after the fetch was dropped");
+    @(negedge clk);
+    fn_stop = 1'b0;
+    qop_seen.delete();
 
     // Credits: every fetched SQE that took no tag or whose tag came back
     free_all_tags();
