@@ -113,9 +113,12 @@ Targets and checks not yet met or run
        the client top). The ideal-clock timing of the same netlists misses by
        up to 118 ps in the enterprise top, on the ``tnv_arb`` tag credit loop,
        the ``tnv_qctx`` compute stage, the ``tnv_cmd`` fetch table searches and
-       the ``tnv_dma`` request splitter. RAM wrappers are synthesized as
-       flops cut to one word rather than macros, so RAM timing is not in
-       these figures.
+       the ``tnv_dma`` request splitter. The ``tnv_cmd`` searches have been
+       restructured since, and ``make synth-tnv_cmd`` now reports 106 ps of
+       ideal-clock slack for the unit in the client configuration, but the
+       enterprise top has not been synthesized again. RAM wrappers are
+       synthesized as flops cut to one word rather than macros, so RAM
+       timing is not in these figures.
    * - RAM macros
      - the ``TNV_ASAP7_MACROS`` branch of the RAM wrappers has no committed
        test of the one-port wrapper, and assumes that a macro's read data
@@ -140,8 +143,13 @@ Weaknesses
   CONSUME, since stalling the last stage could hold back the refetched SQE
   that the CONSUME needs. Up to 4 fused commands can wait for a refetched
   partner, and a fifth completes with Missing Fused Command. Only 8 Delete
-  I/O SQ commands can wait at once. ``tnv_cmd.sv`` is 880 lines, about 320 of
-  them ports and instances.
+  I/O SQ commands can wait at once. A Compare left without a partner by a
+  REWIND that did nothing completes without waiting for its CONSUME, even on
+  a deleting SQ.
+- ``tnv_cmd`` reads no SQE of a stopped function again, and relies on
+  ``tnv_arb`` taking the refetches it asked for before the stop. In this build
+  ``tnv_top`` ties ``fn_stop`` low and answers every Abort or deletion search
+  as finding nothing, until ``tnv_rst`` is in.
 - ``tnv_cpl`` lets reserve requests (AER completions) hold at most 4 of its 8
   slots, so a fifth parked one blocks ``tnv_cmd``'s completion channel. MSI-X
   table accesses wait out the table clearing sweep after reset (65 cycles in
