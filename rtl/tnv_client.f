@@ -18,6 +18,9 @@ rtl/cmd/tnv_cmd_grant.sv
 rtl/cmd/tnv_cmd.sv
 rtl/be/tnv_be_queue.sv
 rtl/be/tnv_be_fused.sv
+rtl/be/tnv_be_out.sv
+rtl/be/tnv_be_flush.sv
+rtl/be/tnv_be_post.sv
 rtl/be/tnv_be.sv
 rtl/dptr/tnv_dptr_chan.sv
 rtl/dptr/tnv_dptr.sv

@@ -1,10 +1,12 @@
-// Back-end message layer. Commands from tnv_cmd and transfer ends from the
-// movers share one output register towards the back end, with the two halves
-// of a fused pair kept adjacent. Every GRANT and DONE is checked against a
-// per-tag state in flops and queued in RAM queues deep enough for every tag,
-// so the response stream is never stalled by tnv_cmd or tnv_cpl. A response
-// that the tag's state does not expect is dropped and sets CFS in every function.
-// A fused Write's transfer end is held in tnv_be_fused until its Compare's result.
+// Back-end message layer. Commands from tnv_cmd, transfer ends from the movers
+// and the sequence messages of tnv_rst share one output register towards the
+// back end, with the two halves of a fused pair kept adjacent. Every GRANT and
+// DONE is checked against a per-tag state in flops and queued in RAM queues
+// deep enough for every tag, so the response stream is never stalled by
+// tnv_cmd or tnv_cpl. A response that the tag's state does not expect is
+// dropped and sets CFS in every function. A fused Write's transfer end is held
+// in tnv_be_fused until its Compare's result, and a killed tag's GRANT is
+// answered here with its TRANSFER_DONE instead of starting a walk.
 module tnv_be
   import tnv_pkg::*;
 #(
@@ -47,13 +49,26 @@ module tnv_be
     output logic event_ack_ready,
     input logic [FnW-1:0] event_ack_fn,
     input logic [31:0] event_ack_dw0,
-    output logic cfs_set_all
+    output logic cfs_set_all,
+    input tnv_fn_ctl_t fn_ctl[Cfg.num_fn],
+    input logic [Cfg.num_fn-1:0] fn_stop,
+    input logic seq_msg_valid,
+    output logic seq_msg_ready,
+    input tnv_seq_msg_t seq_msg,
+    output logic seq_evt_valid,
+    output tnv_seq_evt_t seq_evt,
+    output logic [Cfg.num_fn-1:0] be_fn_xfer,
+    output logic [Cfg.num_fn-1:0] be_fn_tags,
+    input logic kill_tag_valid,
+    output logic kill_tag_ready,
+    input tnv_kill_tag_t kill_tag,
+    output logic kill_tag_rsp_valid,
+    output tnv_kill_tag_rsp_t kill_tag_rsp
 );
 
   localparam int unsigned NumTags = Cfg.num_tags;
   localparam int unsigned NumFn = Cfg.num_fn;
   localparam int unsigned TagIdxW = (NumTags > 1) ? $clog2(NumTags) : 1;
-  localparam int unsigned CountW = $clog2(NumTags + 1);
   localparam int unsigned EventDepth = 4;
   localparam int unsigned EventCountW = $clog2(EventDepth + 1);
 
@@ -78,12 +93,6 @@ module tnv_be
   } out_msg_t;
 
   typedef struct packed {
-    logic [TagW-1:0] tag;
-    tnv_status_t status;
-    logic [31:0] dw0;
-  } cpl_entry_t;
-
-  typedef struct packed {
     logic [FnW-1:0] fn;
     logic linked;
     logic first;
@@ -93,6 +102,8 @@ module tnv_be
   tag_state_e tag_state_q[NumTags];
   logic [NumTags-1:0] xfer_failed_q;
   logic [NumTags-1:0] admin_q;
+  logic [NumTags-1:0] kill_q;
+  logic [NumTags-1:0] kill_del_q;
 
   // Inputs open one cycle after reset
   logic enable_q;
@@ -105,9 +116,14 @@ module tnv_be
     end
   end
 
-  // Transfer ends wait one cycle in a stage while the tag's function and
-  // fused link are read. A held Write leaves the stage without a message.
+  // Transfer ends wait in a stage while the tag's function and fused link are
+  // read, with a spare entry in front so that xdone_ready comes from a flop. A
+  // held Write leaves the stage without a message.
   logic take_xdone;
+  logic spare_valid_q;
+  tnv_xdone_t spare_q;
+  logic xd_load;
+  tnv_xdone_t load_xdone;
   logic xd_valid_q;
   tnv_xdone_t xd_q;
   tag_info_t xd_info;
@@ -117,20 +133,30 @@ module tnv_be
   logic xd_retire;
   tnv_status_t xd_status;
 
-  assign xd_retire   = xd_pick || (xd_valid_q && xd_hold && !xd_wait);
-  assign xdone_ready = enable_q && (!xd_valid_q || xd_retire);
-  assign take_xdone  = xdone_valid && xdone_ready;
+  assign xd_retire = xd_pick || (xd_valid_q && xd_hold && !xd_wait);
+  assign xdone_ready = enable_q && !spare_valid_q;
+  assign take_xdone = xdone_valid && xdone_ready;
+  assign xd_load = (!xd_valid_q || xd_retire) && (spare_valid_q || take_xdone);
+  assign load_xdone = spare_valid_q ? spare_q : xdone;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xd_valid_q <= 1'b0;
       xd_q <= '0;
+      spare_valid_q <= 1'b0;
+      spare_q <= '0;
     end else begin
-      if (take_xdone) begin
+      if (xd_load) begin
         xd_valid_q <= 1'b1;
-        xd_q <= xdone;
+        xd_q <= load_xdone;
       end else if (xd_retire) begin
         xd_valid_q <= 1'b0;
+      end
+      if (take_xdone && !xd_load) begin
+        spare_valid_q <= 1'b1;
+        spare_q <= xdone;
+      end else if (xd_load && spare_valid_q) begin
+        spare_valid_q <= 1'b0;
       end
     end
   end
@@ -144,36 +170,56 @@ module tnv_be
   logic take_cmd;
   logic out_valid;
   out_msg_t out_msg;
+  logic [TagW-1:0] out_tag;
+  logic [FnW-1:0] out_fn;
   logic send;
   logic send_tagged;
   logic [TagIdxW-1:0] send_tag;
   logic ack_pick;
+  logic seq_pick;
   logic release_valid;
   tnv_xdone_t release_xdone;
   logic [FnW-1:0] release_fn;
+  logic kill_td_valid;
+  logic [TagW-1:0] kill_td_tag;
+  logic [FnW-1:0] kill_td_fn;
+  tnv_status_t kill_td_status;
   logic xd_send;
+  logic td_waiting;
   logic td_valid;
   logic td_pick;
   logic release_pick;
+  logic kill_td_pick;
 
-  // Released Writes go ahead of the stage, both as transfer ends. The command
-  // side looks only at the stage's valid, to keep the link lookup off its ready.
+  // Sequence messages go first, since they are rare and tnv_rst waits on
+  // them. Released Writes and killed tags go ahead of the stage, all as
+  // transfer ends. The command side looks only at the stage's valid, to keep
+  // the link lookup off its ready.
   assign xd_send = xd_valid_q && !xd_hold && !xd_wait;
-  assign td_valid = release_valid || xd_send;
+  assign td_waiting = release_valid || kill_td_valid || xd_valid_q;
+  assign td_valid = release_valid || kill_td_valid || xd_send;
+  assign seq_pick = seq_msg_valid && enable_q && out_in_ready && !pair_lock_q;
+  assign seq_msg_ready = seq_pick;
   assign be_cmd_ready = enable_q && out_in_ready &&
-      (pair_lock_q || !(release_valid || xd_valid_q) || !prefer_xdone_q);
-  assign td_pick = td_valid && out_in_ready && !pair_lock_q && (!be_cmd_valid || prefer_xdone_q);
+      (pair_lock_q || (!seq_msg_valid && (!td_waiting || !prefer_xdone_q)));
+  assign td_pick = td_valid && out_in_ready && !pair_lock_q && !seq_msg_valid &&
+      (!be_cmd_valid || prefer_xdone_q);
   assign release_pick = td_pick && release_valid;
-  assign xd_pick = td_pick && !release_valid;
+  assign kill_td_pick = td_pick && !release_valid && kill_td_valid;
+  assign xd_pick = td_pick && !release_valid && !kill_td_valid;
   assign take_cmd = be_cmd_valid && be_cmd_ready;
   // Event acknowledgements take the output only when nothing else wants it
-  assign ack_pick = event_ack_valid && enable_q && out_in_ready && !pair_lock_q && !be_cmd_valid && !td_valid;
+  assign ack_pick = event_ack_valid && enable_q && out_in_ready && !pair_lock_q &&
+      !seq_msg_valid && !be_cmd_valid && !td_valid;
   assign event_ack_ready = ack_pick;
-  assign out_in_valid = take_cmd || td_pick || ack_pick;
+  assign out_in_valid = seq_pick || take_cmd || td_pick || ack_pick;
 
   always_comb begin
     out_in = '0;
-    if (take_cmd) begin
+    if (seq_pick) begin
+      out_in.kind = seq_msg.kind;
+      out_in.fn   = seq_msg.fn;
+    end else if (take_cmd) begin
       out_in.kind = be_cmd.admin ? BeAdmin : BeCommand;
       out_in.tag = be_cmd.tag;
       out_in.fn = be_cmd.fn;
@@ -187,6 +233,11 @@ module tnv_be
       out_in.tag = release_xdone.tag;
       out_in.fn = release_fn;
       out_in.status = release_xdone.status;
+    end else if (kill_td_pick) begin
+      out_in.kind = BeTransferDone;
+      out_in.tag = kill_td_tag;
+      out_in.fn = kill_td_fn;
+      out_in.status = kill_td_status;
     end else if (xd_pick) begin
       out_in.kind = BeTransferDone;
       out_in.tag = xd_q.tag;
@@ -214,23 +265,54 @@ module tnv_be
     end
   end
 
-  tnv_skid #(
-      .data_t(out_msg_t)
+  // Output register. A COMMAND or ADMIN of a stopped function or a killed tag
+  // leaves it as a completion instead.
+  logic drop_valid;
+  logic drop_ready;
+  logic drop;
+  logic drop_killed;
+  logic kill_take;
+  logic [TagIdxW-1:0] kill_index;
+  logic kill_queued;
+  logic kill_shown;
+  logic kill_shown_xfer;
+
+  tnv_be_out #(
+      .data_t(out_msg_t),
+      .Cfg(Cfg)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(out_in_valid),
       .in_ready(out_in_ready),
       .in_data(out_in),
+      .in_tag(out_in.tag),
+      .in_fn(out_in.fn),
+      .in_command(take_cmd),
+      .in_linked(out_in.linked),
+      .in_xfer(out_in.xfer),
       .out_valid(out_valid),
       .out_ready(be_req_ready),
-      .out_data(out_msg)
+      .out_data(out_msg),
+      .out_tag(out_tag),
+      .out_fn(out_fn),
+      .fn_stop(fn_stop),
+      .drop_valid(drop_valid),
+      .drop_ready(drop_ready),
+      .drop_killed(drop_killed),
+      .kill_valid(kill_take),
+      .kill_tag(kill_tag.tag),
+      .kill_queued(kill_queued),
+      .kill_shown(kill_shown),
+      .kill_shown_xfer(kill_shown_xfer)
   );
 
   assign be_req_valid = out_valid;
   assign send = out_valid && be_req_ready;
-  assign send_tagged = send && (out_msg.kind != BeEventAck);
-  assign send_tag = out_msg.tag[TagIdxW-1:0];
+  assign send_tagged = send && (out_msg.kind == BeCommand || out_msg.kind == BeAdmin ||
+                                out_msg.kind == BeTransferDone);
+  assign send_tag = out_tag[TagIdxW-1:0];
+  assign drop = drop_valid && drop_ready;
 
   always_comb begin
     be_req = '0;
@@ -244,6 +326,47 @@ module tnv_be
     be_req.sqe = out_msg.sqe;
   end
 
+  // Kill of one tag, decided against its state in this cycle
+  tag_state_e kill_state;
+  tnv_kill_res_e kill_res;
+  logic kill_mark;
+  logic kill_deletion;
+
+  assign kill_tag_ready = enable_q;
+  assign kill_take = kill_tag_valid && kill_tag_ready;
+  assign kill_index = kill_tag.tag[TagIdxW-1:0];
+  assign kill_state = tag_state_q[kill_index];
+  assign kill_deletion = (kill_tag.status.sc == ScAbortSqDeleted);
+
+  always_comb begin
+    if (kill_queued) begin
+      kill_res = KillMarked;
+    end else if (kill_shown) begin
+      kill_res = kill_shown_xfer ? KillMarked : KillLate;
+    end else if (kill_state == TagWaitGrant) begin
+      kill_res = KillMarked;
+    end else if (kill_state == TagFree) begin
+      kill_res = KillUnknown;
+    end else begin
+      kill_res = KillLate;
+    end
+  end
+
+  assign kill_mark = kill_take && (kill_res == KillMarked);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_tag_rsp_valid <= 1'b0;
+      kill_tag_rsp <= '0;
+    end else begin
+      kill_tag_rsp_valid <= kill_take;
+      if (kill_take) begin
+        kill_tag_rsp.tag <= kill_tag.tag;
+        kill_tag_rsp.res <= kill_res;
+      end
+    end
+  end
+
   // Response check
   logic rsp_take;
   logic [TagIdxW-1:0] rsp_tag;
@@ -254,6 +377,9 @@ module tnv_be
   logic rsp_names_fn;
   logic rsp_fn_known;
   logic rsp_kind_known;
+  logic rsp_fn_ready;
+  logic rsp_fn_flush;
+  logic rsp_fn_shutdown;
   logic grant_len_ok;
   logic grant_ok;
   logic done_ok;
@@ -262,6 +388,22 @@ module tnv_be
   logic [EventCountW-1:0] event_count;
   logic event_in_ready;
   logic event_push;
+  logic [NumFn-1:0] fn_ready;
+  logic [NumFn-1:0] flush_out;
+  logic [NumFn-1:0] shutdown_out;
+  logic [31:0] fn_ready_all;
+  logic [31:0] flush_out_all;
+  logic [31:0] shutdown_out_all;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      fn_ready[f] = fn_ctl[f].rdy;
+    end
+  end
+
+  assign fn_ready_all = 32'(fn_ready);
+  assign flush_out_all = 32'(flush_out);
+  assign shutdown_out_all = 32'(shutdown_out);
 
   assign be_rsp_ready = enable_q && (event_count != EventCountW'(EventDepth));
   assign rsp_take = be_rsp_valid && be_rsp_ready;
@@ -273,23 +415,47 @@ module tnv_be
   assign rsp_kind_known = (be_rsp.kind <= BeEventUnmask);
   assign rsp_fn_known = (32'(be_rsp.fn) < NumFn);
   assign rsp_names_fn = !rsp_is_grant && !rsp_is_done && (be_rsp.kind != BeNsConfig);
+  assign rsp_fn_ready = fn_ready_all[be_rsp.fn];
+  assign rsp_fn_flush = flush_out_all[be_rsp.fn];
+  assign rsp_fn_shutdown = shutdown_out_all[be_rsp.fn];
 
   // An ADMIN gets its length from the GRANT, so only there is it checked
   assign grant_len_ok = !admin_q[rsp_tag] || ((be_rsp.payload.grant.xfer_len != '0) &&
       (be_rsp.payload.grant.xfer_len <= LenW'(Cfg.mdts_bytes)));
 
   // A DONE may come straight from waiting for GRANT, when the back end
-  // ends a command with data without moving any.
+  // ends a command with data without moving any. A GRANT of a function being
+  // flushed is found one stage later, once the tag's function is read.
   assign grant_ok = rsp_take && rsp_is_grant && rsp_tag_known && (rsp_state == TagWaitGrant) &&
       (be_rsp.payload.grant.buf_addr[5:0] == '0) && grant_len_ok;
   assign done_ok = rsp_take && rsp_is_done && rsp_tag_known &&
       ((rsp_state == TagWaitDone) || (rsp_state == TagWaitGrant));
 
-  // FLUSH and SHUTDOWN are not sent yet, so their answers are always unexpected
   assign other_ok = rsp_take && rsp_kind_known && !rsp_is_grant && !rsp_is_done &&
-      (!rsp_names_fn || rsp_fn_known) && (be_rsp.kind != BeFlushDone) &&
-      (be_rsp.kind != BeShutdownDone);
+      (!rsp_names_fn || rsp_fn_known) &&
+      !(be_rsp.kind == BeFlushDone && !rsp_fn_flush) &&
+      !(be_rsp.kind == BeShutdownDone && !rsp_fn_shutdown) &&
+      !(be_rsp.kind == BeFnConfig && rsp_fn_ready);
   assign rsp_fault = rsp_take && !grant_ok && !done_ok && !other_ok;
+
+  // Second stage
+  logic grant_s1;
+  logic done_s1;
+  logic grant_fault;
+  logic grant_taken;
+  logic fault_q;
+  logic [TagIdxW-1:0] tag_s1;
+  logic [FnW-1:0] fn_s1;
+  logic [NumFn-1:0] flushing;
+  logic [FnW-1:0] cpl_fn;
+
+  // Tag walk after FLUSH_DONE
+  logic [TagIdxW-1:0] scan_tag;
+  logic [FnW-1:0] scan_fn;
+  logic scan_busy;
+  logic scan_hold;
+  logic scan_push_ready;
+  logic scan_free;
 
   // Per-tag state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -299,6 +465,8 @@ module tnv_be
       end
       xfer_failed_q <= '0;
       admin_q <= '0;
+      kill_q <= '0;
+      kill_del_q <= '0;
     end else begin
       if (send_tagged) begin
         if (out_msg.kind == BeTransferDone) begin
@@ -316,6 +484,14 @@ module tnv_be
       end
       if (grant_ok) tag_state_q[rsp_tag] <= TagGranted;
       if (done_ok) tag_state_q[rsp_tag] <= TagFree;
+      if (grant_fault) tag_state_q[tag_s1] <= TagWaitGrant;
+      if (scan_free) tag_state_q[scan_tag] <= TagFree;
+
+      if (take_cmd) kill_q[be_cmd.tag[TagIdxW-1:0]] <= 1'b0;
+      if (kill_mark) begin
+        kill_q[kill_index] <= 1'b1;
+        kill_del_q[kill_index] <= kill_deletion;
+      end
     end
   end
 
@@ -333,8 +509,8 @@ module tnv_be
       .Width($bits(tag_info_t))
   ) u_tag_info (
       .clk(clk),
-      .re(take_xdone),
-      .raddr(xdone.tag[TagIdxW-1:0]),
+      .re(xd_load),
+      .raddr(load_xdone.tag[TagIdxW-1:0]),
       .rdata(xd_info),
       .we(send_tagged && out_msg.kind != BeTransferDone),
       .waddr(send_tag),
@@ -342,6 +518,12 @@ module tnv_be
   );
 
   // Fused pairs
+  logic free_valid;
+  logic [TagIdxW-1:0] free_tag;
+
+  assign free_valid = drop || scan_free;
+  assign free_tag   = drop ? send_tag : scan_tag;
+
   tnv_be_fused #(
       .Cfg(Cfg)
   ) u_fused (
@@ -356,6 +538,8 @@ module tnv_be
       .link_linked(send_info.linked),
       .link_first(send_info.first),
       .link_partner(send_info.partner),
+      .xd_load(xd_load),
+      .xd_load_tag(load_xdone.tag[TagIdxW-1:0]),
       .xd_valid(xd_valid_q),
       .xd(xd_q),
       .xd_fn(xd_info.fn),
@@ -368,110 +552,143 @@ module tnv_be
       .xd_status(xd_status),
       .done_valid(done_ok),
       .done_tag(rsp_tag),
+      .free_valid(free_valid),
+      .free_tag(free_tag),
+      .free_partner_valid(drop && out_msg.linked),
+      .free_partner(out_msg.link_tag[TagIdxW-1:0]),
       .release_valid(release_valid),
       .release_ready(release_pick),
       .release_xdone(release_xdone),
       .release_fn(release_fn)
   );
 
-  // Transfer status by tag, read back at DONE
-  tnv_status_t xfer_status_rdata;
+  // Second stage and its queues
+  logic kill_hit_rsp;
+  logic drop_deletion;
 
-  tnv_ram_1r1w #(
-      .Depth(NumTags),
-      .Width($bits(tnv_status_t))
-  ) u_xfer_status (
+  assign kill_hit_rsp = kill_mark && (kill_index == rsp_tag);
+  assign drop_ready = !done_s1;
+  assign drop_deletion = (kill_mark && kill_index == send_tag) ? kill_deletion :
+      kill_del_q[send_tag];
+
+  tnv_be_post #(
+      .Cfg(Cfg)
+  ) u_post (
       .clk(clk),
-      .re(done_ok),
-      .raddr(rsp_tag),
-      .rdata(xfer_status_rdata),
-      .we(td_pick),
-      .waddr(out_in.tag[TagIdxW-1:0]),
-      .wdata(out_in.status)
+      .rst_n(rst_n),
+      .cmd_valid(take_cmd),
+      .cmd_tag(be_cmd.tag[TagIdxW-1:0]),
+      .cmd_fn(be_cmd.fn),
+      .td_valid(td_pick),
+      .td_tag(out_in.tag[TagIdxW-1:0]),
+      .td_status(out_in.status),
+      .rsp_grant(grant_ok),
+      .rsp_done(done_ok),
+      .rsp_tag(be_rsp.tag),
+      .rsp_payload(be_rsp.payload),
+      .rsp_xfer_failed(xfer_failed_q[rsp_tag]),
+      .rsp_killed(kill_q[rsp_tag] || kill_hit_rsp),
+      .rsp_kill_deletion(kill_hit_rsp ? kill_deletion : kill_del_q[rsp_tag]),
+      .flushing(flushing),
+      .grant_s1(grant_s1),
+      .tag_s1(tag_s1),
+      .fn_s1(fn_s1),
+      .grant_fault(grant_fault),
+      .grant_taken(grant_taken),
+      .done_s1(done_s1),
+      .drop_valid(drop),
+      .drop_tag(out_tag),
+      .drop_fn(out_fn),
+      .drop_killed(drop_killed),
+      .drop_deletion(drop_deletion),
+      .scan_free(scan_free),
+      .scan_tag(scan_tag),
+      .scan_fn(scan_fn),
+      .grant_valid(grant_valid),
+      .grant_ready(grant_ready),
+      .grant(grant),
+      .kill_td_valid(kill_td_valid),
+      .kill_td_ready(kill_td_pick),
+      .kill_td_tag(kill_td_tag),
+      .kill_td_fn(kill_td_fn),
+      .kill_td_status(kill_td_status),
+      .cpl_valid(cpl_valid),
+      .cpl_ready(cpl_ready),
+      .cpl_req(cpl_req),
+      .cpl_fn(cpl_fn)
   );
-
-  // Second stage: queue grants and completions
-  logic grant_s1_q;
-  logic done_s1_q;
-  logic xfer_failed_s1_q;
-  logic fault_q;
-  logic [TagW-1:0] tag_s1_q;
-  tnv_be_payload_t payload_s1_q;
-  tnv_grant_t grant_in;
-  cpl_entry_t cpl_in;
-  cpl_entry_t cpl_out;
-  logic grant_in_ready;
-  logic cpl_in_ready;
-  logic [CountW-1:0] grant_count;
-  logic [CountW-1:0] cpl_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grant_s1_q <= 1'b0;
-      done_s1_q <= 1'b0;
       fault_q <= 1'b0;
+      cfs_set_all <= 1'b0;
     end else begin
-      grant_s1_q <= grant_ok;
-      done_s1_q <= done_ok;
       fault_q <= rsp_fault;
+      cfs_set_all <= fault_q || grant_fault;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (grant_ok || done_ok) begin
-      tag_s1_q <= be_rsp.tag;
-      payload_s1_q <= be_rsp.payload;
-      xfer_failed_s1_q <= xfer_failed_q[rsp_tag];
+  // Function bookkeeping for tnv_rst
+  logic rsp_flush_done;
+  logic rsp_shutdown_done;
+
+  assign rsp_flush_done = other_ok && (be_rsp.kind == BeFlushDone);
+  assign rsp_shutdown_done = other_ok && (be_rsp.kind == BeShutdownDone);
+
+  // A walked tag must not change in this cycle, nor be a GRANT on its way
+  // back. Any response naming the tag holds the walk, to keep the response
+  // check out of this path.
+  assign scan_busy = (tag_state_q[scan_tag] == TagWaitGrant) ||
+      (tag_state_q[scan_tag] == TagWaitDone);
+  assign scan_hold = (be_rsp_valid && rsp_tag == scan_tag) || (grant_s1 && tag_s1 == scan_tag);
+  assign scan_push_ready = !done_s1 && !drop;
+
+  tnv_be_flush #(
+      .Cfg(Cfg)
+  ) u_flush (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tag_in_valid(take_cmd),
+      .tag_in_tag(be_cmd.tag[TagIdxW-1:0]),
+      .tag_in_fn(be_cmd.fn),
+      .tag_out_valid(cpl_valid && cpl_ready),
+      .tag_out_fn(cpl_fn),
+      .xfer_in_valid(grant_taken),
+      .xfer_in_fn(fn_s1),
+      .xfer_out_valid(send && out_msg.kind == BeTransferDone),
+      .xfer_out_fn(out_fn),
+      .flush_sent(send && out_msg.kind == BeFlush),
+      .shutdown_sent(send && out_msg.kind == BeShutdown),
+      .sent_fn(out_fn),
+      .flush_done(rsp_flush_done),
+      .shutdown_done(rsp_shutdown_done),
+      .done_fn(be_rsp.fn),
+      .flush_out(flush_out),
+      .shutdown_out(shutdown_out),
+      .flushing(flushing),
+      .be_fn_tags(be_fn_tags),
+      .be_fn_xfer(be_fn_xfer),
+      .scan_tag(scan_tag),
+      .scan_fn(scan_fn),
+      .scan_busy(scan_busy),
+      .scan_hold(scan_hold),
+      .scan_push_ready(scan_push_ready),
+      .scan_free(scan_free)
+  );
+
+  // Sequence events, one cycle after the response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_evt_valid <= 1'b0;
+      seq_evt <= '0;
+    end else begin
+      seq_evt_valid <= other_ok && (be_rsp.kind == BeFlushDone || be_rsp.kind == BeShutdownDone ||
+                                    be_rsp.kind == BeFlrRequest);
+      if (other_ok) begin
+        seq_evt.kind <= be_rsp.kind;
+        seq_evt.fn   <= be_rsp.fn;
+      end
     end
-  end
-
-  assign cfs_set_all = fault_q;
-
-  assign grant_in.tag = tag_s1_q;
-  assign grant_in.buf_addr = payload_s1_q.grant.buf_addr;
-  assign grant_in.xfer_len = payload_s1_q.grant.xfer_len;
-
-  // The transfer's own error wins over the back end's status
-  assign cpl_in.tag = tag_s1_q;
-  assign cpl_in.status = xfer_failed_s1_q ? xfer_status_rdata : payload_s1_q.done.status;
-  assign cpl_in.dw0 = payload_s1_q.done.dw0;
-
-  tnv_be_queue #(
-      .data_t(tnv_grant_t),
-      .Depth (NumTags)
-  ) u_grant_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(grant_s1_q),
-      .in_ready(grant_in_ready),
-      .in_data(grant_in),
-      .out_valid(grant_valid),
-      .out_ready(grant_ready),
-      .out_data(grant),
-      .count(grant_count)
-  );
-
-  tnv_be_queue #(
-      .data_t(cpl_entry_t),
-      .Depth (NumTags)
-  ) u_cpl_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(done_s1_q),
-      .in_ready(cpl_in_ready),
-      .in_data(cpl_in),
-      .out_valid(cpl_valid),
-      .out_ready(cpl_ready),
-      .out_data(cpl_out),
-      .count(cpl_count)
-  );
-
-  always_comb begin
-    cpl_req = '0;
-    cpl_req.has_tag = 1'b1;
-    cpl_req.tag = cpl_out.tag;
-    cpl_req.dw0 = cpl_out.dw0;
-    cpl_req.status = cpl_out.status;
   end
 
   // Configuration and events from firmware
@@ -604,14 +821,38 @@ module tnv_be
   a_one_state_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       send_tagged && (grant_ok || done_ok) |-> send_tag != rsp_tag);
+  a_walk_frees_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_free |-> !(send_tagged && send_tag == scan_tag) && !(grant_fault &&
+      tag_s1 == scan_tag));
+
+  // Kills
+  a_kill_tag_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_take |-> 32'(kill_tag.tag) < NumTags);
+  a_kill_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_take |-> (kill_tag.status.sc == ScAbortRequested || kill_deletion) &&
+      kill_tag.status.sct == SctGeneric);
+
+  // Sequence messages
+  a_seq_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_msg_valid |-> (seq_msg.kind == BeFlush || seq_msg.kind == BeShutdown ||
+      seq_msg.kind == BeFlrDone) && 32'(seq_msg.fn) < NumFn);
+  a_seq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_msg_valid && !seq_msg_ready |=> seq_msg_valid && $stable(
+      seq_msg
+  ));
+  a_kill_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill_tag_valid && !kill_tag_ready |=> kill_tag_valid && $stable(
+      kill_tag
+  ));
+  a_xdone_ready_flop :
+  assert property (@(posedge clk) disable iff (!rst_n) xdone_ready == (enable_q && !spare_valid_q));
 
   // Queues never overflow
-  a_grant_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_s1_q |-> grant_in_ready && 32'(grant_count) < NumTags);
-  a_cpl_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      done_s1_q |-> cpl_in_ready && 32'(cpl_count) < NumTags);
   a_event_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) event_push |-> event_in_ready);
 

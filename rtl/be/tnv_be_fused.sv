@@ -4,6 +4,8 @@
 // closes the pair and releases it, unchanged after a match or failed with
 // Command Aborted due to Failed Fused Command. A Write that ends after its
 // Compare's result gets that verdict at once in its own TRANSFER_DONE.
+// The open and failed bits of the tag in tnv_be's stage are kept in flops,
+// loaded with the stage, to keep the num_tags-wide select off its ready.
 module tnv_be_fused
   import tnv_pkg::*;
 #(
@@ -21,6 +23,8 @@ module tnv_be_fused
     input logic link_linked,
     input logic link_first,
     input logic [TagIdxW-1:0] link_partner,
+    input logic xd_load,
+    input logic [TagIdxW-1:0] xd_load_tag,
     input logic xd_valid,
     input tnv_xdone_t xd,
     input logic [FnW-1:0] xd_fn,
@@ -33,6 +37,10 @@ module tnv_be_fused
     output tnv_status_t xd_status,
     input logic done_valid,
     input logic [TagIdxW-1:0] done_tag,
+    input logic free_valid,
+    input logic [TagIdxW-1:0] free_tag,
+    input logic free_partner_valid,
+    input logic [TagIdxW-1:0] free_partner,
     output logic release_valid,
     input logic release_ready,
     output tnv_xdone_t release_xdone,
@@ -66,6 +74,10 @@ module tnv_be_fused
   logic [NumTags-1:0] open_q;
   logic [NumTags-1:0] held_q;
   logic [NumTags-1:0] failed_q;
+  logic [NumTags-1:0] open_d;
+  logic [NumTags-1:0] open_stage_d;
+  logic [NumTags-1:0] held_d;
+  logic [NumTags-1:0] failed_d;
 
   // Link of each tag, read back at its DONE
   link_t link_wdata;
@@ -117,13 +129,17 @@ module tnv_be_fused
   logic xd_clean;
   logic xd_late_fail;
 
-  assign xd_index = xd.tag[TagIdxW-1:0];
-  assign xd_clean = (xd.status.sct == SctGeneric) && (xd.status.sc == ScSuccess);
-  assign xd_write = xd_valid && xd_linked && !xd_first;
+  assign xd_index   = xd.tag[TagIdxW-1:0];
+  assign xd_clean   = (xd.status.sct == SctGeneric) && (xd.status.sc == ScSuccess);
+  assign xd_write   = xd_valid && xd_linked && !xd_first;
   assign xd_compare = xd_valid && xd_linked && xd_first;
-  assign xd_hold = xd_write && open_q[xd_index] && xd_clean;
+  logic xd_open_q;
+  logic xd_failed_q;
+  logic [TagIdxW-1:0] xd_next_index;
+
+  assign xd_hold = xd_write && xd_open_q && xd_clean;
   assign xd_wait = compare_gone;
-  assign xd_late_fail = xd_write && !open_q[xd_index] && failed_q[xd_index] && xd_clean;
+  assign xd_late_fail = xd_write && !xd_open_q && xd_failed_q && xd_clean;
   assign xd_status = xd_late_fail ? FailedFused : xd.status;
 
   // Verdict of a Compare for its Write
@@ -145,7 +161,7 @@ module tnv_be_fused
       verdict_failed = 1'b1;
       verdict_fn = done_link.fn;
     end else begin
-      verdict_valid = xd_retire && xd_compare && open_q[xd_index];
+      verdict_valid = xd_retire && xd_compare && xd_open_q;
       verdict_tag = xd_partner;
       verdict_failed = !xd_clean;
       verdict_fn = xd_fn;
@@ -158,27 +174,61 @@ module tnv_be_fused
   assign release_in.xdone.status = verdict_failed ? FailedFused : '0;
   assign release_in.fn = verdict_fn;
 
+  always_comb begin
+    open_d   = open_q;
+    held_d   = held_q;
+    failed_d = failed_q;
+    if (pair_valid) begin
+      open_d[pair_compare_tag] = 1'b1;
+      open_d[pair_write_tag]   = 1'b1;
+      held_d[pair_write_tag]   = 1'b0;
+      failed_d[pair_write_tag] = 1'b0;
+    end
+    if (xd_retire && xd_hold) held_d[xd_index] = 1'b1;
+    if (xd_retire && xd_compare) open_d[xd_index] = 1'b0;
+    if (verdict_live) begin
+      open_d[verdict_tag]   = 1'b0;
+      held_d[verdict_tag]   = 1'b0;
+      failed_d[verdict_tag] = verdict_failed;
+    end
+    if (write_gone) open_d[done_link.partner] = 1'b0;
+
+    // A tag freed without its DONE closes its pair, both halves when the
+    // other half is still with the back end
+    if (free_partner_valid) open_d[free_partner] = 1'b0;
+
+    // The tags closed below are never granted, so never in the stage, which
+    // keeps the response check off the stage's open bit
+    open_stage_d = open_d;
+    if (done_valid) open_d[done_tag] = 1'b0;
+    if (free_valid) begin
+      open_d[free_tag] = 1'b0;
+      held_d[free_tag] = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q   <= '0;
       held_q   <= '0;
       failed_q <= '0;
     end else begin
-      if (pair_valid) begin
-        open_q[pair_compare_tag] <= 1'b1;
-        open_q[pair_write_tag]   <= 1'b1;
-        held_q[pair_write_tag]   <= 1'b0;
-        failed_q[pair_write_tag] <= 1'b0;
-      end
-      if (xd_retire && xd_hold) held_q[xd_index] <= 1'b1;
-      if (xd_retire && xd_compare) open_q[xd_index] <= 1'b0;
-      if (verdict_live) begin
-        open_q[verdict_tag]   <= 1'b0;
-        held_q[verdict_tag]   <= 1'b0;
-        failed_q[verdict_tag] <= verdict_failed;
-      end
-      if (write_gone) open_q[done_link.partner] <= 1'b0;
-      if (done_valid) open_q[done_tag] <= 1'b0;
+      open_q   <= open_d;
+      held_q   <= held_d;
+      failed_q <= failed_d;
+    end
+  end
+
+  // Pair bits of the staged tag, following the tag that the stage will hold
+  assign xd_next_index = xd_load ? xd_load_tag : xd_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xd_open_q   <= 1'b0;
+      xd_failed_q <= 1'b0;
+    end else begin
+      xd_open_q   <= open_stage_d[xd_next_index];
+      xd_failed_q <= failed_d[xd_next_index];
     end
   end
 
@@ -217,6 +267,17 @@ module tnv_be_fused
       !open_q[pair_write_tag] && (pair_compare_tag != pair_write_tag));
   a_hold_only_when_retiring :
   assert property (@(posedge clk) disable iff (!rst_n) xd_retire |-> xd_valid);
+  a_stage_open_bit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xd_valid |-> xd_open_q == open_q[xd_index] && xd_failed_q == failed_q[xd_index]);
+  a_stage_never_closed_by_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (done_valid && (xd_valid || xd_load) |-> done_tag != xd_next_index) and
+      (free_valid && (xd_valid || xd_load) |-> free_tag != xd_next_index));
+  a_free_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid |-> !(xd_retire && xd_index == free_tag) && !(release_valid &&
+      release_xdone.tag[TagIdxW-1:0] == free_tag));
   a_compare_not_held :
   assert property (@(posedge clk) disable iff (!rst_n) xd_compare |-> !xd_hold);
 `endif

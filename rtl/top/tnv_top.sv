@@ -58,6 +58,29 @@ module tnv_top
   logic cfs_set_valid;
   logic [FnW-1:0] cfs_set_fn;
 
+  // Back end and reset sequencer. Driven as idle until the sequencer is in.
+  logic [Cfg.num_fn-1:0] fn_stop;
+  logic seq_msg_valid;
+  tnv_seq_msg_t seq_msg;
+  logic kill_tag_valid;
+  tnv_kill_tag_t kill_tag;
+  /* verilator lint_off UNUSEDSIGNAL */  // no reader until the reset sequencer is built
+  logic seq_msg_ready;
+  logic seq_evt_valid;
+  tnv_seq_evt_t seq_evt;
+  logic [Cfg.num_fn-1:0] be_fn_xfer;
+  logic [Cfg.num_fn-1:0] be_fn_tags;
+  logic kill_tag_ready;
+  logic kill_tag_rsp_valid;
+  tnv_kill_tag_rsp_t kill_tag_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fn_stop = '0;
+  assign seq_msg_valid = 1'b0;
+  assign seq_msg = '0;
+  assign kill_tag_valid = 1'b0;
+  assign kill_tag = '0;
+
   // Register side channels
   logic mmio_valid;
   logic mmio_ready;
@@ -316,7 +339,21 @@ module tnv_top
       .event_ack_ready(event_ack_ready),
       .event_ack_fn(event_ack_fn),
       .event_ack_dw0(event_ack_dw0),
-      .cfs_set_all(cfs_set_all)
+      .cfs_set_all(cfs_set_all),
+      .fn_ctl(fn_ctl),
+      .fn_stop(fn_stop),
+      .seq_msg_valid(seq_msg_valid),
+      .seq_msg_ready(seq_msg_ready),
+      .seq_msg(seq_msg),
+      .seq_evt_valid(seq_evt_valid),
+      .seq_evt(seq_evt),
+      .be_fn_xfer(be_fn_xfer),
+      .be_fn_tags(be_fn_tags),
+      .kill_tag_valid(kill_tag_valid),
+      .kill_tag_ready(kill_tag_ready),
+      .kill_tag(kill_tag),
+      .kill_tag_rsp_valid(kill_tag_rsp_valid),
+      .kill_tag_rsp(kill_tag_rsp)
   );
 
   tnv_dptr #(

@@ -2,7 +2,11 @@
 module tb_be;
   import tnv_pkg::*;
 
+`ifdef TB_BE_ENTERPRISE
+  localparam tnv_cfg_t Cfg = TNV_ENTERPRISE;
+`else
   localparam tnv_cfg_t Cfg = TNV_CLIENT;
+`endif
   localparam int unsigned NumTags = Cfg.num_tags;
   localparam int unsigned NumCmds = 3000;
   localparam int unsigned Watchdog = 400000;
@@ -84,6 +88,20 @@ module tb_be;
   logic [FnW-1:0] msix_ctl_fn;
   tnv_be_msix_t msix_ctl;
   logic cfs_set_all;
+  tnv_fn_ctl_t fn_ctl[Cfg.num_fn];
+  logic [Cfg.num_fn-1:0] fn_stop;
+  logic seq_msg_valid;
+  logic seq_msg_ready;
+  tnv_seq_msg_t seq_msg;
+  logic seq_evt_valid;
+  tnv_seq_evt_t seq_evt;
+  logic [Cfg.num_fn-1:0] be_fn_xfer;
+  logic [Cfg.num_fn-1:0] be_fn_tags;
+  logic kill_tag_valid;
+  logic kill_tag_ready;
+  tnv_kill_tag_t kill_tag;
+  logic kill_tag_rsp_valid;
+  tnv_kill_tag_rsp_t kill_tag_rsp;
 
   tnv_be #(
       .Cfg(Cfg)
@@ -123,7 +141,21 @@ module tb_be;
       .event_ack_ready(),
       .event_ack_fn('0),
       .event_ack_dw0('0),
-      .cfs_set_all(cfs_set_all)
+      .cfs_set_all(cfs_set_all),
+      .fn_ctl(fn_ctl),
+      .fn_stop(fn_stop),
+      .seq_msg_valid(seq_msg_valid),
+      .seq_msg_ready(seq_msg_ready),
+      .seq_msg(seq_msg),
+      .seq_evt_valid(seq_evt_valid),
+      .seq_evt(seq_evt),
+      .be_fn_xfer(be_fn_xfer),
+      .be_fn_tags(be_fn_tags),
+      .kill_tag_valid(kill_tag_valid),
+      .kill_tag_ready(kill_tag_ready),
+      .kill_tag(kill_tag),
+      .kill_tag_rsp_valid(kill_tag_rsp_valid),
+      .kill_tag_rsp(kill_tag_rsp)
   );
 
   initial clk = 1'b0;
@@ -166,6 +198,20 @@ module tb_be;
   int completed;
   int aborted;
   bit hold_rsp;
+
+  // Reset sequences and kills
+  bit hold_req;
+  bit req_always;
+  bit killed[NumTags];
+  tnv_status_t kill_stat[NumTags];
+  bit expect_free[NumTags];
+  tnv_status_t free_status[NumTags];
+  int force_xd_delay[NumTags];
+  int seq_sent[tnv_be_req_kind_e];
+  int seq_evt_seen[tnv_be_rsp_kind_e];
+  tnv_seq_evt_t last_evt;
+  bit flush_drops;
+  int issue_fn;
   int faults_sent;
   int cfs_seen;
   int ns_seen;
@@ -229,7 +275,7 @@ module tb_be;
     tnv_be_cmd_t c;
     c = '0;
     c.tag = TagW'(tag);
-    c.fn = FnW'($urandom_range(0, 31));
+    c.fn = FnW'($urandom_range(0, Cfg.num_fn - 1));
     c.admin = !fused_first && !fused_second && ($urandom_range(0, 7) == 0);
     c.xfer = fused_first || fused_second || ($urandom_range(0, 3) != 0);
     c.linked = fused_first || fused_second;
@@ -324,8 +370,10 @@ module tb_be;
         0, 5
     ))
       0: begin
+        // Only a build with fewer tags than codes has a tag out of range
+        if (NumTags >= (1 << TagW)) return 1'b0;
         item.kind = ($urandom_range(0, 1) != 0) ? BeGrant : BeDone;
-        item.tag  = NumTags + $urandom_range(0, 1023 - NumTags);
+        item.tag  = NumTags + $urandom_range(0, (1 << TagW) - 1 - NumTags);
         return 1'b1;
       end
       1: begin
@@ -372,7 +420,8 @@ module tb_be;
           2: item.kind = tnv_be_rsp_kind_e'($urandom_range(10, 15));
           default: begin
             item.kind = ($urandom_range(0, 1) != 0) ? BeEventRaise : BeMsixControl;
-            item.fn   = FnW'($urandom_range(1, 31));
+            item.fn   = FnW'($urandom_range(Cfg.num_fn, (1 << FnW) - 1));
+            if (Cfg.num_fn >= (1 << FnW)) item.kind = tnv_be_rsp_kind_e'($urandom_range(10, 15));
           end
         endcase
         return 1'b1;
@@ -398,6 +447,7 @@ module tb_be;
         end
         if (be_req.kind == BeCommand || be_req.kind == BeAdmin) begin
           check(life[tag] == Queued, "COMMAND for a tag not queued");
+          check(!expect_free[tag], "COMMAND of a dropped tag sent");
           check(be_req.fn == cmd_fn[tag], "COMMAND function");
           check((be_req.kind == BeAdmin) == cmd_admin[tag], "COMMAND or ADMIN");
           check(!cmd_admin[tag] || be_req.xfer_len == '0, "ADMIN carries no length");
@@ -422,10 +472,11 @@ module tb_be;
           end
         end else if (be_req.kind == BeTransferDone) begin
           tnv_status_t want;
-          check(life[tag] == Finished, "TRANSFER_DONE for a tag not finished");
+          check(life[tag] == Finished || (killed[tag] && life[tag] == Granted),
+                "TRANSFER_DONE for a tag not finished");
           // A clean Write of a pair goes out after its Compare's result, and
-          // fails when the Compare did
-          want = xfer_status[tag];
+          // fails when the Compare did. A killed tag ends at once with its kill.
+          want = killed[tag] ? kill_stat[tag] : xfer_status[tag];
           if (pair_second[tag] && want == '0) begin
             check(verdict[tag] != VerdictNone,
                   "fused Write TRANSFER_DONE before its Compare's result");
@@ -439,11 +490,23 @@ module tb_be;
           if (pair_first[tag]) compare_result(tag, be_req.status == '0);
           life[tag] = WaitDone;
           schedule(BeDone, tag, $urandom_range(1, 40));
+        end else if (be_req.kind == BeFlush || be_req.kind == BeShutdown ||
+                     be_req.kind == BeFlrDone) begin
+          seq_sent[be_req.kind]++;
+          // After FLUSH the back end drops what it still owed the function
+          if (be_req.kind == BeFlush && flush_drops) begin
+            for (int i = rsp_list.size() - 1; i >= 0; i--) begin
+              if (!rsp_list[i].fault && (rsp_list[i].kind == BeGrant || rsp_list[i].kind == BeDone) &&
+                  cmd_fn[rsp_list[i].tag] == be_req.fn) begin
+                rsp_list.delete(i);
+              end
+            end
+          end
         end else begin
           check(1'b0, "unexpected message kind");
         end
       end
-      be_req_ready <= ($urandom_range(0, 3) != 0);
+      be_req_ready <= !hold_req && (req_always || $urandom_range(0, 3) != 0);
 
       // Responses: one at a time, held until taken
       if (be_rsp_valid && be_rsp_ready) begin
@@ -462,7 +525,8 @@ module tb_be;
           end
           life[rsp_now.tag] = DoneSent;
           done_cycle[rsp_now.tag] = cycle;
-          exp_status[rsp_now.tag] = (xfer_status[rsp_now.tag] != '0) ? xfer_status[rsp_now.tag] :
+          exp_status[rsp_now.tag] = killed[rsp_now.tag] ? kill_stat[rsp_now.tag] :
+              (xfer_status[rsp_now.tag] != '0) ? xfer_status[rsp_now.tag] :
               rsp_now.payload.done.status;
           exp_dw0[rsp_now.tag] = rsp_now.payload.done.dw0;
         end else if (rsp_now.kind == BeNsConfig) begin
@@ -531,8 +595,9 @@ module tb_be;
         check(life[tag] == Granted, "grant for a tag not granted");
         check(grant.buf_addr == granted[tag].buf_addr && grant.xfer_len == granted[tag].xfer_len,
               "grant payload");
+        check(!killed[tag], "walk of a killed tag");
         life[tag] = Moving;
-        item.due = cycle + (force_on[tag] ? 1 : $urandom_range(1, 60));
+        item.due = cycle + (force_on[tag] ? force_xd_delay[tag] : $urandom_range(1, 60));
         item.xdone.tag = grant.tag;
         item.xdone.status = force_on[tag] ? force_status[tag] : random_transfer_result(tag);
         xfer_status[tag] = item.xdone.status;
@@ -561,9 +626,16 @@ module tb_be;
         int tag;
         tag = int'(cpl_req.tag);
         check(cpl_req.has_tag, "completion without tag");
-        check(life[tag] == DoneSent, "completion for a tag without DONE");
-        check(cpl_req.status == exp_status[tag], "completion status");
-        check(cpl_req.dw0 == exp_dw0[tag], "completion DW0");
+        if (expect_free[tag]) begin
+          check(cpl_req.status == free_status[tag], "status of a tag freed without DONE");
+          check(cpl_req.dw0 == '0, "DW0 of a tag freed without DONE");
+          expect_free[tag] = 1'b0;
+        end else begin
+          check(life[tag] == DoneSent, $sformatf("completion for tag %0d without DONE", tag));
+          check(cpl_req.status == exp_status[tag], "completion status");
+          check(cpl_req.dw0 == exp_dw0[tag], "completion DW0");
+        end
+        killed[tag] = 1'b0;
         cpl_status[tag] = cpl_req.status;
         cpl_cycle[tag] = cycle;
         xfer_status[tag] = '0;
@@ -574,6 +646,10 @@ module tb_be;
       if (fw_event_valid && fw_event_ready) events_seen++;
       fw_event_ready <= ($urandom_range(0, 1) != 0);
       if (cfs_set_all) cfs_seen++;
+      if (seq_evt_valid) begin
+        seq_evt_seen[seq_evt.kind]++;
+        last_evt = seq_evt;
+      end
       if (ns_wr_valid) ns_seen++;
       if (msix_ctl_valid) msix_seen++;
     end
@@ -670,14 +746,309 @@ module tb_be;
     while (faults_sent == faults_before && cycle - start < 2000) @(posedge clk);
     repeat (20) begin
       @(posedge clk);
-      check(!grant_valid && !cpl_valid, $sformatf("%s for tag %0d passed on", kind.name(), NumTags));
+      check(!grant_valid && !cpl_valid, $sformatf("%s for tag %0d passed on", kind.name(), NumTags
+            ));
     end
-    check(cfs_seen == cfs_before + 1, $sformatf("%s for tag %0d not a protocol fault", kind.name(),
-                                                NumTags));
+    check(cfs_seen == cfs_before + 1, $sformatf(
+          "%s for tag %0d not a protocol fault", kind.name(), NumTags));
     check(life[0] == AtBackEnd, "tag 0 still waits after the fault");
     while (life[0] != Pool && cycle - start < 2000) @(posedge clk);
     check(life[0] == Pool, "tag 0 completed after the tag limit case");
     force_on[0] = 1'b0;
+  endtask
+
+
+  // One directed command on a free tag, with its GRANT or DONE delay
+  task automatic issue_cmd(input bit xfer, input int delay, input bit no_grant, output int tag);
+    tnv_be_cmd_t c;
+    tag = free_tag();
+    c = make_cmd(tag, 1'b0, 1'b0, 0);
+    c.admin = 1'b0;
+    c.xfer = xfer;
+    c.fn = FnW'(issue_fn);
+    cmd_xfer[tag] = xfer;
+    cmd_admin[tag] = 1'b0;
+    cmd_fn[tag] = c.fn;
+    force_on[tag] = 1'b1;
+    force_status[tag] = '0;
+    force_delay[tag] = delay;
+    force_no_grant[tag] = no_grant;
+    force_xd_delay[tag] = 1;
+    td_cycle[tag] = -1;
+    xdone_cycle[tag] = -1;
+    life[tag] = Queued;
+    issued++;
+    cmd_next.push_back(c);
+  endtask
+
+  task automatic wait_life(input int tag, input life_e want, input string what);
+    int start;
+    start = cycle;
+    while (life[tag] != want && cycle - start < 3000) @(posedge clk);
+    check(life[tag] == want, what);
+  endtask
+
+  task automatic wait_pool(input int tag, input string what);
+    wait_life(tag, Pool, what);
+    force_on[tag] = 1'b0;
+  endtask
+
+  // Kill one tag; the answer comes in the next cycle
+  task automatic kill(input int tag, input bit deletion, output tnv_kill_res_e res);
+    tnv_status_t status;
+    status = '0;
+    status.sct = SctGeneric;
+    status.sc = deletion ? ScAbortSqDeleted : ScAbortRequested;
+    @(negedge clk);
+    kill_tag_valid = 1'b1;
+    kill_tag.tag = TagW'(tag);
+    kill_tag.status = status;
+    @(posedge clk);
+    check(kill_tag_ready, "kill taken at once");
+    #0.1;
+    kill_tag_valid = 1'b0;
+    @(posedge clk);
+    #0.1;
+    check(kill_tag_rsp_valid && kill_tag_rsp.tag == TagW'(tag), "kill answered in the next cycle");
+    res = kill_tag_rsp.res;
+    if (res == KillMarked) begin
+      killed[tag] = 1'b1;
+      kill_stat[tag] = status;
+    end
+  endtask
+
+  task automatic send_seq(input tnv_be_req_kind_e kind, input int fn);
+    @(negedge clk);
+    seq_msg_valid = 1'b1;
+    seq_msg.kind = kind;
+    seq_msg.fn = FnW'(fn);
+    do @(posedge clk); while (!seq_msg_ready);
+    #0.1;
+    seq_msg_valid = 1'b0;
+  endtask
+
+  // Back-end response outside the model's schedule
+  task automatic send_rsp(input tnv_be_rsp_kind_e kind, input int fn, input int tag,
+                          input bit fault);
+    rsp_item_t item;
+    item.due = cycle;
+    item.kind = kind;
+    item.tag = tag;
+    item.fn = FnW'(fn);
+    item.payload = '0;
+    if (kind == BeGrant) item.payload.grant.xfer_len = 32'(4096);
+    item.fault = fault;
+    rsp_list.push_front(item);
+    while (rsp_list.size() != 0 && rsp_list[0].kind == kind && rsp_list[0].tag == tag &&
+           rsp_list[0].due == item.due) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Transfer ends while be_req is held: two in the output register, one in
+  // the stage and one in the spare entry in front of it. Then the rest are
+  // taken one a cycle.
+  task automatic xdone_buffer_case();
+    int tags  [8];
+    int taken;
+    int last;
+    for (int i = 0; i < 8; i++) issue_cmd(1'b1, 30 + i, 1'b0, tags[i]);
+    for (int i = 0; i < 8; i++) wait_life(tags[i], AtBackEnd, "xdone case command sent");
+    hold_req = 1'b1;
+    for (int i = 0; i < 8; i++) wait_life(tags[i], Moving, "xdone case granted");
+    repeat (30) @(posedge clk);
+    taken = 0;
+    for (int i = 0; i < 8; i++) if (life[tags[i]] == Finished) taken++;
+    check(taken == 4, $sformatf("%0d transfer ends taken while be_req is held, 4 wanted", taken));
+    check(!xdone_ready && xdone_valid, "xdone_ready low once the spare is full");
+    @(negedge clk);
+    req_always = 1'b1;
+    hold_req   = 1'b0;
+    for (int i = 0; i < 8; i++) wait_life(tags[i], WaitDone, "xdone case TRANSFER_DONE");
+    last = -1;
+    for (int i = 0; i < 8; i++) begin
+      if (last >= 0 && xdone_cycle[tags[i]] > last + 1 && i >= 5) begin
+        check(
+            1'b0, $sformatf(
+            "transfer end %0d taken %0d cycles after the one before", i, xdone_cycle[tags[i]] - last
+            ));
+      end
+      last = xdone_cycle[tags[i]];
+    end
+    req_always = 1'b0;
+    for (int i = 0; i < 8; i++) wait_pool(tags[i], "xdone case completed");
+  endtask
+
+  // Kills against each tag state
+  task automatic kill_case();
+    int t;
+    int a;
+    int b;
+    tnv_kill_res_e res;
+    tnv_status_t deleted;
+    deleted = '0;
+    deleted.sc = ScAbortSqDeleted;
+
+    // Waiting for its GRANT: marked, no walk, TRANSFER_DONE and CQE carry the kill
+    issue_cmd(1'b1, 40, 1'b0, t);
+    wait_life(t, AtBackEnd, "kill: command sent");
+    kill(t, 1'b1, res);
+    check(res == KillMarked, "kill of a tag waiting for GRANT is marked");
+    wait_life(t, WaitDone, "kill: TRANSFER_DONE sent");
+    check(td_status[t] == deleted, "kill: TRANSFER_DONE carries the kill status");
+    wait_pool(t, "kill: completed");
+    check(cpl_status[t] == deleted, "kill: completion status");
+
+    // DONE without GRANT after the kill
+    issue_cmd(1'b1, 40, 1'b1, t);
+    wait_life(t, AtBackEnd, "kill before DONE: command sent");
+    kill(t, 1'b0, res);
+    check(res == KillMarked, "kill before DONE is marked");
+    wait_pool(t, "kill before DONE: completed");
+    check(cpl_status[t].sc == ScAbortRequested, "kill before DONE: completion status");
+
+    // Transfer started: late, and the command ends normally
+    issue_cmd(1'b1, 2, 1'b0, t);
+    force_xd_delay[t] = 40;
+    wait_life(t, Moving, "late kill: granted");
+    kill(t, 1'b0, res);
+    check(res == KillLate, "kill of a moving tag is late");
+    check(!killed[t], "late kill leaves the tag alone");
+    wait_pool(t, "late kill: completed");
+
+    // Command without data at the back end: late
+    issue_cmd(1'b0, 40, 1'b0, t);
+    wait_life(t, AtBackEnd, "kill without data: command sent");
+    kill(t, 1'b0, res);
+    check(res == KillLate, "kill of a command without data at the back end is late");
+    wait_pool(t, "kill without data: completed");
+
+    // Not received yet
+    t = free_tag();
+    kill(t, 1'b0, res);
+    check(res == KillUnknown, "kill of a tag not received is unknown");
+    killed[t] = 1'b0;
+
+    // Queued behind a shown command: the queued one is marked and never sent
+    hold_req  = 1'b1;
+    repeat (3) @(posedge clk);
+    issue_cmd(1'b0, 20, 1'b0, a);
+    issue_cmd(1'b1, 20, 1'b0, b);
+    repeat (6) @(posedge clk);
+    check(life[a] == Queued && life[b] == Queued, "queued case: both in the output register");
+    kill(b, 1'b1, res);
+    check(res == KillMarked, "kill of a queued command is marked");
+    expect_free[b] = 1'b1;
+    free_status[b] = deleted;
+    kill(a, 1'b0, res);
+    check(res == KillLate, "kill of a shown command without data is late");
+    @(negedge clk);
+    hold_req = 1'b0;
+    wait_pool(a, "queued case: shown command completed");
+    wait_pool(b, "queued case: killed command freed");
+    check(cpl_status[b] == deleted, "queued case: completion status");
+  endtask
+
+  // Stop, FLUSH, walk, SHUTDOWN and FLR of function 0
+  task automatic reset_case();
+    int x;
+    int y;
+    int z;
+    int w;
+    int cfs_before;
+    int start;
+    flush_drops = 1'b1;
+    issue_cmd(1'b1, 400, 1'b0, x);
+    issue_cmd(1'b0, 400, 1'b0, y);
+    issue_cmd(1'b1, 2, 1'b0, z);
+    force_xd_delay[z] = 60;
+    wait_life(x, AtBackEnd, "reset: waiting GRANT");
+    wait_life(y, AtBackEnd, "reset: waiting DONE");
+    wait_life(z, Moving, "reset: moving");
+    $display("tb_be: reset case tags %0d %0d %0d", x, y, z);
+    repeat (3) @(posedge clk);
+    check(be_fn_tags[0] && be_fn_xfer[0], "reset: tags and transfers counted");
+
+    // Stopped: a new command is dropped and freed, the transfer still ends
+    @(negedge clk);
+    fn_stop[0] = 1'b1;
+    issue_cmd(1'b1, 2, 1'b0, w);
+    expect_free[w] = 1'b1;
+    free_status[w] = '0;
+    free_status[w].dnr = 1'b1;
+    free_status[w].sc = ScInternalError;
+    wait_pool(w, "reset: dropped command freed");
+
+    wait_life(z, WaitDone, "reset: TRANSFER_DONE while stopped");
+    repeat (2) @(posedge clk);
+    check(!be_fn_xfer[0], "reset: no transfer owed after TRANSFER_DONE");
+    check(be_fn_tags[0], "reset: tags still held");
+    wait_pool(z, "reset: DONE during the drain frees the tag");
+    // Other functions go on
+    if (Cfg.num_fn > 1) begin
+      int v;
+      issue_fn = Cfg.num_fn - 1;
+      issue_cmd(1'b1, 2, 1'b0, v);
+      issue_fn = 0;
+      wait_pool(v, "reset: command of another function completed");
+      check(td_cycle[v] >= 0, "reset: another function's transfer ran");
+      check(be_fn_tags[0] && !be_fn_tags[Cfg.num_fn-1], "reset: tags held per function");
+    end
+
+    // FLUSH; a GRANT before FLUSH_DONE is a fault and the walk frees both
+    send_seq(BeFlush, 0);
+    start = cycle;
+    while (seq_sent[BeFlush] == 0 && cycle - start < 100) @(posedge clk);
+    check(seq_sent[BeFlush] == 1, "reset: FLUSH sent");
+    cfs_before = cfs_seen;
+    send_rsp(BeGrant, 0, x, 1'b1);
+    repeat (4) @(posedge clk);
+    check(cfs_seen == cfs_before + 1, "reset: GRANT after FLUSH is a fault");
+    check(!grant_valid, "reset: GRANT after FLUSH not passed on");
+    expect_free[x] = 1'b1;
+    free_status[x] = free_status[w];
+    expect_free[y] = 1'b1;
+    free_status[y] = free_status[w];
+    send_rsp(BeFlushDone, 0, 0, 1'b0);
+    check(seq_evt_seen[BeFlushDone] == 1 && last_evt.fn == '0, "reset: FLUSH_DONE event");
+    wait_pool(x, "reset: walk frees the tag waiting for GRANT");
+    wait_pool(y, "reset: walk frees the tag waiting for DONE");
+    start = cycle;
+    while (be_fn_tags[0] && cycle - start < NumTags + 20) @(posedge clk);
+    check(!be_fn_tags[0], "reset: no tag held after the walk");
+    check(cfs_seen == cfs_before + 1, "reset: FLUSH_DONE outstanding is no fault");
+
+    // A second FLUSH_DONE has nothing outstanding
+    send_rsp(BeFlushDone, 0, 0, 1'b1);
+    check(cfs_seen == cfs_before + 2 && seq_evt_seen[BeFlushDone] == 1,
+          "reset: FLUSH_DONE with none outstanding is a fault");
+
+    // SHUTDOWN, FLR_REQUEST and FLR_DONE
+    send_seq(BeShutdown, 0);
+    start = cycle;
+    while (seq_sent[BeShutdown] == 0 && cycle - start < 100) @(posedge clk);
+    check(seq_sent[BeShutdown] == 1, "reset: SHUTDOWN sent");
+    send_rsp(BeShutdownDone, 0, 0, 1'b0);
+    check(seq_evt_seen[BeShutdownDone] == 1, "reset: SHUTDOWN_DONE event");
+    send_rsp(BeFlrRequest, 0, 0, 1'b0);
+    check(seq_evt_seen[BeFlrRequest] == 1, "reset: FLR_REQUEST event");
+    send_seq(BeFlrDone, 0);
+    start = cycle;
+    while (seq_sent[BeFlrDone] == 0 && cycle - start < 100) @(posedge clk);
+    check(seq_sent[BeFlrDone] == 1, "reset: FLR_DONE sent");
+    check(cfs_seen == cfs_before + 2, "reset: sequence messages are no faults");
+
+    // FN_CONFIG is a fault only while the function is ready
+    fn_ctl[0].rdy = 1'b1;
+    send_rsp(BeFnConfig, 0, 0, 1'b1);
+    check(cfs_seen == cfs_before + 3, "reset: FN_CONFIG while ready is a fault");
+    fn_ctl[0].rdy = 1'b0;
+    send_rsp(BeFnConfig, 0, 0, 1'b0);
+    check(cfs_seen == cfs_before + 3, "reset: FN_CONFIG while not ready is taken");
+    @(negedge clk);
+    fn_stop[0]  = 1'b0;
+    flush_drops = 1'b0;
   endtask
 
   // Response stream must stay open
@@ -688,6 +1059,13 @@ module tb_be;
   end
 
   initial begin
+    for (int f = 0; f < Cfg.num_fn; f++) fn_ctl[f] = '0;
+    fn_stop = '0;
+    issue_fn = 0;
+    seq_msg_valid = 1'b0;
+    seq_msg = '0;
+    kill_tag_valid = 1'b0;
+    kill_tag = '0;
     rst_n = 1'b0;
     traffic_on = 1'b0;
     directed = 1'b0;
@@ -697,6 +1075,9 @@ module tb_be;
       pair_first[i] = 1'b0;
       pair_second[i] = 1'b0;
       force_on[i] = 1'b0;
+      force_xd_delay[i] = 1;
+      killed[i] = 1'b0;
+      expect_free[i] = 1'b0;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -778,8 +1159,18 @@ module tb_be;
       check(td_status[wt] == FailedFused && cpl_status[wt] == FailedFused && cpl_status[ct] == '0,
             "Compare without GRANT: statuses");
 
-      tag_limit_case(BeGrant);
-      tag_limit_case(BeDone);
+      // Tag num_tags has no code in the enterprise build
+      if (NumTags < (1 << TagW)) begin
+        tag_limit_case(BeGrant);
+        tag_limit_case(BeDone);
+      end
+
+      $display("tb_be: transfer end buffering at cycle %0d", cycle);
+      xdone_buffer_case();
+      $display("tb_be: kills at cycle %0d", cycle);
+      kill_case();
+      $display("tb_be: reset sequence messages at cycle %0d", cycle);
+      reset_case();
 
       directed = 1'b0;
     end

@@ -1,0 +1,2 @@
++define+TB_BE_ENTERPRISE
+-f dv/unit/be/tb.f
