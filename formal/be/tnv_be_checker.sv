@@ -1,10 +1,12 @@
 // Port checker of the back-end messages of tnv_be for simulation: the formal
 // properties as concurrent assertions. A tag's life ends when its completion
-// request is taken, since the tag is freed only after that.
+// request is taken, since the tag is freed only after that. A tag that was
+// killed, or whose function stopped, may end without its COMMAND or transfer.
 module tnv_be_checker
   import tnv_pkg::*;
 #(
-    parameter int unsigned NumTags = 256
+    parameter int unsigned NumTags = 256,
+    parameter int unsigned NumFn   = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +24,10 @@ module tnv_be_checker
     input tnv_grant_t grant,
     input logic cpl_valid,
     input logic cpl_ready,
-    input tnv_cpl_req_t cpl_req
+    input tnv_cpl_req_t cpl_req,
+    input logic [NumFn-1:0] fn_stop,
+    input logic kill_tag_rsp_valid,
+    input tnv_kill_tag_rsp_t kill_tag_rsp
 );
 
   localparam int unsigned IdxW = $clog2(NumTags);
@@ -48,6 +53,12 @@ module tnv_be_checker
   logic [NumTags-1:0] granted;
   logic [NumTags-1:0] ended;
   logic [NumTags-1:0] transfer_done;
+  logic [NumTags-1:0] killed;
+  logic [NumTags-1:0] stopped;
+  logic [FnW-1:0] tag_fn[NumTags];
+  logic [31:0] stop_all;
+
+  assign stop_all = 32'(fn_stop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,12 +68,20 @@ module tnv_be_checker
       granted <= '0;
       ended <= '0;
       transfer_done <= '0;
+      killed <= '0;
+      stopped <= '0;
+      for (int unsigned t = 0; t < NumTags; t++) tag_fn[t] <= '0;
     end else begin
       for (int unsigned t = 0; t < NumTags; t++) begin
         if (cmd_take && be_cmd.tag == TagW'(t)) begin
           in_use[t] <= 1'b1;
           wants_grant[t] <= be_cmd.xfer;
+          tag_fn[t] <= be_cmd.fn;
         end
+        if (kill_tag_rsp_valid && kill_tag_rsp.res == KillMarked && kill_tag_rsp.tag == TagW'(t)) begin
+          killed[t] <= 1'b1;
+        end
+        if (in_use[t] && stop_all[tag_fn[t]]) stopped[t] <= 1'b1;
         if (send_command && be_req.tag == TagW'(t)) commanded[t] <= 1'b1;
         if (grant_take && grant.tag == TagW'(t)) granted[t] <= 1'b1;
         if (xdone_take && xdone.tag == TagW'(t)) ended[t] <= 1'b1;
@@ -73,6 +92,8 @@ module tnv_be_checker
           granted[t] <= 1'b0;
           ended[t] <= 1'b0;
           transfer_done[t] <= 1'b0;
+          killed[t] <= 1'b0;
+          stopped[t] <= 1'b0;
         end
       end
     end
@@ -96,11 +117,18 @@ module tnv_be_checker
       !granted[IdxW'(grant.tag)]);
   a_transfer_done_after_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      send_transfer_done |-> granted[IdxW'(be_req.tag)] && ended[IdxW'(be_req.tag)] &&
+      send_transfer_done |-> ((granted[IdxW'(be_req.tag)] && ended[IdxW'(be_req.tag)]) ||
+      killed[IdxW'(be_req.tag)]) && commanded[IdxW'(be_req.tag)] &&
       !transfer_done[IdxW'(be_req.tag)]);
   a_done_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_take |-> cpl_req.has_tag && commanded[IdxW'(cpl_req.tag)] &&
+      cpl_take |-> cpl_req.has_tag && in_use[IdxW'(cpl_req.tag)] &&
+      (commanded[IdxW'(cpl_req.tag)] || killed[IdxW'(cpl_req.tag)] ||
+      stopped[IdxW'(cpl_req.tag)]) &&
       (!granted[IdxW'(cpl_req.tag)] || transfer_done[IdxW'(cpl_req.tag)]));
+
+  // A killed tag never starts a walk
+  a_no_grant_when_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_take |-> !killed[IdxW'(grant.tag)]);
 
 endmodule

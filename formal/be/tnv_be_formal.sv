@@ -1,5 +1,7 @@
 // Formal harness of the per-tag back-end state of tnv_be at four tags. The back
 // end answers anything at any time; tnv_cmd and the movers follow their rules.
+// The reset sequencer stays idle: no function stops, no sequence message and
+// no kill.
 module tnv_be_formal
   import tnv_pkg::*;
 (
@@ -73,6 +75,17 @@ module tnv_be_formal
   tnv_be_fn_t fn_cfg;
   logic event_ack_ready;
   logic cfs_set_all;
+  tnv_fn_ctl_t fn_ctl[Cfg.num_fn];
+  logic seq_msg_ready;
+  logic seq_evt_valid;
+  tnv_seq_evt_t seq_evt;
+  logic [Cfg.num_fn-1:0] be_fn_xfer;
+  logic [Cfg.num_fn-1:0] be_fn_tags;
+  logic kill_tag_ready;
+  logic kill_tag_rsp_valid;
+  tnv_kill_tag_rsp_t kill_tag_rsp;
+
+  assign fn_ctl[0] = '0;
 
   tnv_be #(
       .Cfg(Cfg)
@@ -112,7 +125,21 @@ module tnv_be_formal
       .event_ack_ready(event_ack_ready),
       .event_ack_fn(event_ack_fn),
       .event_ack_dw0(event_ack_dw0),
-      .cfs_set_all(cfs_set_all)
+      .cfs_set_all(cfs_set_all),
+      .fn_ctl(fn_ctl),
+      .fn_stop('0),
+      .seq_msg_valid(1'b0),
+      .seq_msg_ready(seq_msg_ready),
+      .seq_msg('0),
+      .seq_evt_valid(seq_evt_valid),
+      .seq_evt(seq_evt),
+      .be_fn_xfer(be_fn_xfer),
+      .be_fn_tags(be_fn_tags),
+      .kill_tag_valid(1'b0),
+      .kill_tag_ready(kill_tag_ready),
+      .kill_tag('0),
+      .kill_tag_rsp_valid(kill_tag_rsp_valid),
+      .kill_tag_rsp(kill_tag_rsp)
   );
 
   // Life of each tag as seen at the ports

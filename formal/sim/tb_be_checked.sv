@@ -3,7 +3,8 @@ module tb_be_checked;
   tb_be u_tb ();
 
   tnv_be_checker #(
-      .NumTags(tnv_pkg::TNV_CLIENT.num_tags)
+      .NumTags(tnv_pkg::TNV_CLIENT.num_tags),
+      .NumFn  (tnv_pkg::TNV_CLIENT.num_fn)
   ) u_check (
       .clk(u_tb.dut.clk),
       .rst_n(u_tb.dut.rst_n),
@@ -21,6 +22,9 @@ module tb_be_checked;
       .grant(u_tb.dut.grant),
       .cpl_valid(u_tb.dut.cpl_valid),
       .cpl_ready(u_tb.dut.cpl_ready),
-      .cpl_req(u_tb.dut.cpl_req)
+      .cpl_req(u_tb.dut.cpl_req),
+      .fn_stop(u_tb.dut.fn_stop),
+      .kill_tag_rsp_valid(u_tb.dut.kill_tag_rsp_valid),
+      .kill_tag_rsp(u_tb.dut.kill_tag_rsp)
   );
 endmodule
