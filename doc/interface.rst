@@ -1111,6 +1111,17 @@ and the command then completes with the DONE status. The CQE of a command
 that reached the back end carries the TRANSFER_DONE status if that was an
 error, else the DONE status, and always the DONE's ``dw0``.
 
+Abort and Delete I/O SQ can cut a command short. A command killed before its
+COMMAND is sent never reaches the back end, and its CQE carries Command Abort
+Requested or Command Aborted due to SQ Deletion with DW0 0. The halves of a
+fused pair are killed only once both are sent, so the pair stays whole. A
+command killed while it waits for its GRANT keeps its order above: at the
+GRANT the block moves no data and sends TRANSFER_DONE with the kill status at
+once, and the CQE carries that status with the DONE's ``dw0``. If the DONE
+comes without a GRANT, the CQE carries the kill status too. A command whose
+transfer has started, or that moves no data and was already sent, is not
+killed.
+
 Protocol faults
 ~~~~~~~~~~~~~~~
 
@@ -1122,6 +1133,9 @@ These back-end responses are protocol faults:
 * a DONE for a tag not in use, or for a granted tag whose TRANSFER_DONE has
   not yet been sent
 * a FLUSH_DONE or SHUTDOWN_DONE for a function with none outstanding
+* a GRANT for a tag of a function after FLUSH was sent for it and until its
+  tags are freed after FLUSH_DONE (a GRANT taken in the cycle FLUSH is taken
+  is still accepted)
 * a message naming a function of ``num_fn`` or more, an FN_CONFIG for a
   function whose CSTS.RDY is 1, or a kind above 9
 
@@ -1145,13 +1159,29 @@ TRANSFER_DONE carries Command Aborted due to Failed Fused Command and the
 back end must not commit it. The block does not compare the two commands'
 LBA ranges.
 
+Function resets
+~~~~~~~~~~~~~~~
+
+FLUSH, SHUTDOWN and FLR_DONE carry only ``fn``, and the block keeps at most
+one FLUSH and one SHUTDOWN outstanding per function. A COMMAND or ADMIN that
+is already presented on ``be_req`` when its function stops stays there until
+it is taken, because a valid is never withdrawn. It still goes out ahead of
+the function's FLUSH, so FLUSH covers it.
+
+FLUSH is sent only after the TRANSFER_DONE of every granted tag of the
+function. Between FLUSH and FLUSH_DONE the back end may still send DONE for
+the function's tags, which frees them as usual. At FLUSH_DONE the block frees
+every tag of the function that is still waiting for a GRANT or a DONE, one tag
+a cycle, so this takes up to ``num_tags`` cycles. No CQE is written for them.
+
 Back-end obligations
 ~~~~~~~~~~~~~~~~~~~~
 
 The back-end model answers every COMMAND and ADMIN with exactly one DONE,
 waits for TRANSFER_DONE before the DONE of a granted tag, answers every FLUSH
-with FLUSH_DONE and every SHUTDOWN with SHUTDOWN_DONE, and takes ``be_req``
-without waiting for ``be_rsp_ready``. Messages of different tags and different
+with FLUSH_DONE and every SHUTDOWN with SHUTDOWN_DONE, sends no GRANT for a
+function between FLUSH and FLUSH_DONE, and takes ``be_req`` without waiting
+for ``be_rsp_ready``. Messages of different tags and different
 functions may be answered in any order.
 
 I/O commands

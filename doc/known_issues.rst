@@ -21,9 +21,8 @@ Features not yet built
        movers keep a pass-through stage where it goes.
    * - ``tnv_fn`` (function manager)
      - absent. The enterprise build uses a static split of queues and vectors
-       per function in ``tnv_cpl`` and ``tnv_cmd``, FN_CONFIG is applied only
-       by ``tnv_cmd``, and an FN_CONFIG for a ready function is not detected
-       as a protocol fault.
+       per function in ``tnv_cpl`` and ``tnv_cmd``, and FN_CONFIG is applied
+       only by ``tnv_cmd``.
    * - ``tnv_rst`` (Abort, controller reset and FLR under traffic, shutdown)
      - absent. Abort completes with DW0 bit 0 set (not aborted). CC.EN may
        only be cleared with no command in flight. CSTS.SHST reaches 10b one
@@ -129,9 +128,13 @@ Weaknesses
   deleted only after it is cleared too. ``tnv_qctx`` trusts its requesters:
   a POST without a reservation, or a REWIND after its slot's POST, is caught
   only by simulation assertions.
-- ``tnv_be`` has a combinational path from the tag information RAM through a
-  ``num_tags``-wide select into ``xdone_ready``. A Compare that gets DONE
-  without a GRANT fails its fused Write even when the DONE status is success.
+- In ``tnv_be`` a Compare that gets DONE without a GRANT fails its fused Write
+  even when the DONE status is success. A half of a fused pair that is still
+  in the output register answers a kill with ``KillUnknown``, so it is marked
+  only on a later try once sent, and a fused half without data may by then be
+  ``KillLate``. The walk after FLUSH_DONE takes ``num_tags`` cycles (1,024 in
+  the enterprise build) whatever the number of tags held, and two FLUSH_DONEs
+  during one walk restart it.
 - The synthesis lint warns of reads that can pass the end of arrays whose
   depth is not a power of two (RAM wrappers of 65 and 544 words, the ``qop``
   array of ``tnv_qctx``, per-function arrays of ``tnv_arb``).

@@ -44,7 +44,11 @@ Unit testbenches
        queue, credit balance
    * - ``tnv_be``
      - 3,000 commands with injected protocol faults of every kind, tags at
-       the limit, fused pairs in every order, reset in traffic
+       the limit, fused pairs in every order, transfer ends buffered while
+       ``be_req`` is held, kills in every tag state, a stopped function with
+       FLUSH, the tag walk, SHUTDOWN and FLR messages, FN_CONFIG while ready,
+       reset in traffic, and in the enterprise variant a second function
+       running while the first is stopped
    * - ``tnv_dptr``
      - PRP1 at every dword offset, lists of 2 to 1,030 entries, chaining on a
        page's last entry, every offset error, 16 walks at once
