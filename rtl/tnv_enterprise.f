@@ -25,6 +25,9 @@ rtl/cmd/tnv_cmd_last.sv
 rtl/cmd/tnv_cmd.sv
 rtl/be/tnv_be_queue.sv
 rtl/be/tnv_be_fused.sv
+rtl/be/tnv_be_out.sv
+rtl/be/tnv_be_flush.sv
+rtl/be/tnv_be_post.sv
 rtl/be/tnv_be.sv
 rtl/dptr/tnv_dptr_pkg.sv
 rtl/dptr/tnv_dptr_step.sv
