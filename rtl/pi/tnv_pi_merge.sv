@@ -72,11 +72,11 @@ module tnv_pi_merge
 
   always_comb begin
     if (flushing) out_count = run.count;
-    else out_count = (total >= 5'(Words)) ? 4'(Words) : 4'(total);
+    else out_count = 4'(Words);
     out_beat.data = flushing ? run.res[Words-1:0] : window[Words-1:0];
     out_beat.strb = word_strobes(out_count);
     if (flushing) out_beat.last = ending;
-    else out_beat.last = in_item.last && (total <= 5'(Words));
+    else out_beat.last = in_item.last && (total == 5'(Words));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -90,7 +90,7 @@ module tnv_pi_merge
       run.count <= '0;
       ending <= 1'b0;
     end else if (take) begin
-      run.count <= (total >= 5'(Words)) ? 4'(total - 5'(Words)) : 4'd0;
+      run.count <= 4'(total - 5'(Words));
       for (int w = 0; w < int'(MergeRes); w++) run.res[w] <= window[w+Words];
       if (in_item.last && (total > 5'(Words))) ending <= 1'b1;
     end
