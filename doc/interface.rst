@@ -1261,8 +1261,9 @@ The enterprise build will check and make protection information as the NVM
 Express NVM Command Set Specification, Revision 1.0, section End-to-end Data
 Protection describes, for types 1 to 3 with 8 or 16 bytes of metadata,
 extended or separate, and PI first or last. The unit exists (``tnv_pi``) but
-the movers do not hold it yet. These are the rules the specification leaves
-to us.
+the movers do not hold it yet. The rules below are the ones tests need,
+including the choices the specification leaves to us (the order of the checks
+within a block, DNR, and the reference tag made for type 3).
 
 * A block whose PI has application tag FFFFh (types 1 and 2), or application
   tag FFFFh and reference tag FFFFFFFFh (type 3), is not checked. Other
@@ -1276,7 +1277,8 @@ to us.
   no reference tag check.
 * With PRACT set and MS 8 a Write's PI is made with the guard of the data,
   the LBAT value and the expected reference tag, which for type 3 is ILBRT
-  for every block. With MS 16 the PI comes from the host and is checked.
+  for every block, and a Read's PI is checked and not sent to the host. With
+  MS 16 the PI moves to and from the host and is checked.
 * Compare checks the PI of its buffer data as a Read does.
 
 Admin commands
