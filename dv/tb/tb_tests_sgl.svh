@@ -77,7 +77,7 @@
     end
     host.wait_idle();
 
-    // one data block in the SQE, single-byte blocks, and many in flight at once
+    // one data block in the SQE, dword blocks, and many in flight at once
     begin
       tb_sgl_desc_t items[$];
       int unsigned per_seg[$];
@@ -86,10 +86,10 @@
       items.delete();
       items.push_back(tb_sgl::data_block(8192));
       submit_wait(sgl_items(tnv_pkg::OpcRead, 1, 900, 2, items, per_seg), 2);
-      even_blocks(200, 1, items);
-      items.push_back(tb_sgl::data_block(312));
-      per_seg.push_back(120);
-      per_seg.push_back(81);
+      even_blocks(100, 4, items);
+      items.push_back(tb_sgl::data_block(112));
+      per_seg.push_back(60);
+      per_seg.push_back(41);
       submit_wait(sgl_items(tnv_pkg::OpcWrite, 2, 4000, 1, items, per_seg), 3);
       submit_wait(tb_sgl::rw(tnv_pkg::OpcRead, 2, 4000, 1, 64, 3), 4);
 
