@@ -31,13 +31,9 @@ Features not yet built
        SHUTDOWN_DONE is taken as a protocol fault, and FLR_REQUEST is ignored.
        The reset sequence after a back-end tag fault (design review DR-18)
        therefore does not exist yet.
-   * - SGL walks
-     - a command with PSDT 01b or 10b ends its walk at once with Invalid
-       Field in Command. The limits of four walks chasing segments (DR-9) and
-       256 descriptors per command, and the parking of a mover whose next
-       segment is not ready (DR-14), come with SGL.
-   * - separate metadata
-     - MPTR is ignored and no metadata segment is produced.
+   * - mover parking (DR-14)
+     - a mover whose next segment is not ready waits for it instead of
+       serving another command (sgl_mover_park).
    * - interrupt coalescing
      - Set Features Interrupt Coalescing and Interrupt Vector Configuration
        are stored in ``tnv_cmd`` but reach no vector, and every completion
@@ -56,20 +52,19 @@ Failing tests
 
    * - tests
      - reason
-   * - sgl_rw, sgl_limits, sgl_self_segment, sgl_invalid, sgl_compare,
-       sgl_fused, random_mix_sgl, corrupt_sgl_ci, sgl_loop_walks
-     - SGL walks are not built, so every command with PSDT 01b completes
-       with Invalid Field in Command
+   * - corrupt_sgl_ci
+     - a Get Log Page that is granted while SGL and PRP commands run on
+       eight queues gets no buffer read and no completion for 60,000
+       cycles, while the I/O commands keep completing (seed 1, GRANT at
+       cycle 162,146). corrupt_20k_ci, the same run without SGLs, passes.
    * - sgl_mover_park
-     - SGL walks and mover parking are not built, so the SGL Writes end at
-       once and nothing is parked
-   * - perf_write_128k
-     - SGL walks are not built, so the SGL Writes move no payload. The PRP
-       share passes (93.7 %, seed 1).
+     - mover parking is not built. The PRP Writes complete only after the
+       SGL Writes that chase 64 segments, so none completes within 320,000
+       cycles of its submission.
    * - sgl_meta
-     - written for the enterprise build, which does not move separate
-       metadata yet. It is not in the test list until the list can name a
-       build, since the client build has no metadata.
+     - passes when run by hand on the enterprise build (seed 1), but is not
+       in the test list until the list can name a build, since the client
+       build has no metadata.
 
 Targets and checks not yet met or run
 -------------------------------------
@@ -86,8 +81,8 @@ Targets and checks not yet met or run
        figures in the README are client figures with fewer queues.
    * - 128 KiB write payload share
      - 90 % in the ``tnv_dma`` testbench, whose writes make no PRP list
-       reads. At the top level perf_write_128k measures 93.7 % for PRP lists
-       (``make test``, seed 1), and the SGL half waits for SGL walks.
+       reads. At the top level perf_write_128k measures 96.2 % on SGLs of
+       4 KiB data blocks and 93.8 % on PRP lists (``make test``, seed 1).
    * - enterprise build tests
      - lint and elaboration run on it, and the ``tnv_arb`` unit testbench
        has an enterprise variant. No top-level test runs it.
