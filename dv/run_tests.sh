@@ -19,10 +19,22 @@ for tbf in dv/unit/*/tb.f; do
     echo "unit_${unit}_enterprise 1 dv/unit/$unit/tb_enterprise.f tb_$unit tnv_$unit -" >> "$list"
   fi
 done
+# Top-level tests: name, seed, builds (client, enterprise or both), plusargs.
+# A run on the enterprise build is named with the suffix _enterprise.
 if [ -f dv/tests/list.txt ]; then
-  grep -v '^\s*#' dv/tests/list.txt | grep -v '^\s*$' | while read -r name seed extra; do
-    echo "$name $seed dv/tb/tb.f tb_top tnv_client_top ${extra:--}" >> "$list"
-  done
+  grep -v '^\s*#' dv/tests/list.txt | grep -v '^\s*$' | while read -r name seed builds extra; do
+    case "$builds" in
+      client|both) echo "$name $seed dv/tb/tb.f tb_top tnv_client_top ${extra:--}" >> "$list" ;;
+    esac
+    case "$builds" in
+      enterprise|both)
+        echo "${name}_enterprise $seed dv/tb/tb_enterprise.f tb_top tnv_enterprise_top ${extra:--}" >> "$list" ;;
+    esac
+    case "$builds" in
+      client|enterprise|both) ;;
+      *) echo "test: dv/tests/list.txt: $name has no build column (client, enterprise or both)"; exit 1 ;;
+    esac
+  done || exit 1
 fi
 total=$(wc -l < "$list")
 if [ "$total" -eq 0 ]; then
@@ -39,7 +51,7 @@ run_one() {
   local random=${SIM_RANDOM_STATE//SEED/$seed}
   random=${random//MODULE/$module}
   local plus=""
-  [ "$top" = tb_top ] && plus="+test=$name $extra"
+  [ "$top" = tb_top ] && plus="+test=${name%_enterprise} $extra"
   # shellcheck disable=SC2086
   if timeout 600 $SIM_RUN -f "$flist" --top "$top" $SIM_SEED "$seed" $random $plus > "$log" 2>&1; then
     echo "PASS $name $seed"

@@ -86,6 +86,8 @@ module tb_axil_master
           if (req.w_valid && rsp.w_ready) begin
             w_done = 1;
             op.t_w = now();
+            op.t_a = now();
+            if (op.arm_reset >= 0) arm_reset(op.arm_reset, now());
             req.w_valid <= 1'b0;
           end
           if (!aw_done && !req.aw_valid) begin
@@ -110,6 +112,7 @@ module tb_axil_master
         end
         ReadAddr: begin
           if (req.ar_valid && rsp.ar_ready) begin
+            op.t_a = now();
             req.ar_valid <= 1'b0;
             req.r_ready <= 1'b1;
             state = ReadData;

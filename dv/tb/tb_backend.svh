@@ -20,17 +20,34 @@ class tb_be_tag;
   longint unsigned media_bytes;
   tnv_pkg::tnv_status_t done_status;
   longint unsigned t_command;
+  // GRANT taken by the block, DONE already sent ahead of TRANSFER_DONE, held by a FLUSH
+  bit grant_taken;
+  bit orphan;
+  bit flushed;
+endclass
+
+// What happened to the command of one CID at the back end, for the Abort tests
+class tb_be_hist;
+  int tag;
+  longint unsigned t_command;
+  longint unsigned t_grant;
+  longint unsigned t_xfer_done;
+  tnv_pkg::tnv_status_t xfer_status;
+  longint unsigned t_done;
 endclass
 
 typedef enum int {
   JobGrant,
-  JobDone
+  JobDone,
+  JobFlushDone,
+  JobShutdownDone
 } tb_be_job_e;
 
 class tb_be_job;
   longint unsigned at;
   tb_be_job_e kind;
   int tag;
+  int fn;
 endclass
 
 class tb_be_lock;
@@ -74,6 +91,27 @@ class tb_backend;
   int repeat_grant;
   int grant_on_flush;
   int misaligned_grant;
+  // a DONE right behind the GRANT, ahead of TRANSFER_DONE, after which the back end sends nothing more for the tag
+  int early_done;
+
+  // Function sequences, by function: cycles of the messages sent and taken
+  longint unsigned seq_start[int];
+  longint unsigned t_flush[int];
+  longint unsigned t_flush_done[int];
+  longint unsigned t_shutdown[int];
+  longint unsigned t_shutdown_done[int];
+  longint unsigned t_flr_request[int];
+  longint unsigned t_flr_done[int];
+  int unsigned n_flush[int];
+  int unsigned n_shutdown[int];
+  int unsigned n_flr_done[int];
+  longint unsigned sequence_delay = 300;
+  bit hold_shutdown_done;
+  // cycle the message now on be_req was first presented, and whether be_rsp presents outq[0]
+  longint unsigned req_since;
+  bit presenting;
+  tb_be_hist hist[bit [15:0]];
+  bit [15:0] tag_cid[int];
 
   function new(tb_sparse_mem bufmem);
     this.bufmem = bufmem;
@@ -85,6 +123,8 @@ class tb_backend;
     outq.delete();
     locks.delete();
     pending_link = -1;
+    seq_start.delete();
+    presenting = 0;
   endfunction
 
   // Configuration messages sent after reset
@@ -97,7 +137,7 @@ class tb_backend;
       r.payload.ns.valid = 1;
       r.payload.ns.nsze = be_store[n].nsze;
       r.payload.ns.lbaf.lbads = (be_store[n].block == 4096) ? 12 : 9;
-      r.payload.ns.attach = 32'h1;
+      r.payload.ns.attach = TbEnterprise ? 32'h3 : 32'h1;
       outq.push_back(r);
     end
     r = '0;
@@ -118,6 +158,49 @@ class tb_backend;
     jobs.push_back(j);
   endfunction
 
+  function void schedule_fn(tb_be_job_e kind, int fn, longint unsigned at);
+    tb_be_job j = new();
+    j.kind = kind;
+    j.fn = fn;
+    j.at = at;
+    jobs.push_back(j);
+  endfunction
+
+  // A back-end response taken by the block
+  function void on_rsp_taken(tnv_pkg::tnv_be_rsp_t r);
+    case (r.kind)
+      tnv_pkg::BeGrant: begin
+        if (tags.exists(r.tag)) tags[r.tag].grant_taken = 1;
+        if (tag_cid.exists(r.tag) && hist.exists(tag_cid[r.tag]) && hist[tag_cid[r.tag]].tag == r.tag)
+          hist[tag_cid[r.tag]].t_grant = now();
+      end
+      tnv_pkg::BeDone: begin
+        if (tag_cid.exists(r.tag) && hist.exists(tag_cid[r.tag]) && hist[tag_cid[r.tag]].tag == r.tag)
+          hist[tag_cid[r.tag]].t_done = now();
+      end
+      tnv_pkg::BeFlushDone: begin
+        int gone[$];
+        t_flush_done[r.fn] = now();
+        foreach (tags[i]) if (tags[i].flushed && tags[i].msg.fn == r.fn) gone.push_back(i);
+        foreach (gone[i]) tags.delete(gone[i]);
+      end
+      tnv_pkg::BeShutdownDone: t_shutdown_done[r.fn] = now();
+      tnv_pkg::BeFlrRequest: begin
+        if (!seq_start.exists(r.fn)) t_flr_request[r.fn] = now();
+        arm_reset(r.fn, now());
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Firmware messages of the reset tests
+  function void send_fn_message(tnv_pkg::tnv_be_rsp_kind_e kind, int fn);
+    tnv_pkg::tnv_be_rsp_t r = '0;
+    r.kind = kind;
+    r.fn = fn;
+    outq.push_back(r);
+  endfunction
+
   function tb_media_error media_error(int nsid, longint unsigned lba, int unsigned nlb);
     foreach (media_errors[i])
       if (media_errors[i].nsid == nsid && media_errors[i].lba >= lba && media_errors[i].lba < lba + nlb)
@@ -135,6 +218,9 @@ class tb_backend;
     end
     case (m.kind)
       tnv_pkg::BeCommand, tnv_pkg::BeAdmin: begin
+        if (seq_start.exists(m.fn) && req_since > seq_start[m.fn])
+          fail($sformatf("back end: %s of tag %0d cid %04h for function %0d, presented after its reset began",
+                         m.kind == tnv_pkg::BeAdmin ? "ADMIN" : "COMMAND", m.tag, m.sqe.cid, m.fn));
         if (tags.exists(m.tag)) begin
           fail($sformatf("back end: %s on tag %0d, which is still in state %s",
                          m.kind == tnv_pkg::BeAdmin ? "ADMIN" : "COMMAND", m.tag, tags[m.tag].state.name()));
@@ -149,6 +235,10 @@ class tb_backend;
         t.buf_addr = 40'h10_0000_0000 + longint'(m.tag) * 'h40000;
         t.done_status = '0;
         tags[m.tag] = t;
+        tag_cid[m.tag] = m.sqe.cid;
+        hist[m.sqe.cid] = new();
+        hist[m.sqe.cid].tag = m.tag;
+        hist[m.sqe.cid].t_command = now();
         t_last_command = now();
         last_command_cid = m.sqe.cid;
         if (t.admin) begin
@@ -169,6 +259,15 @@ class tb_backend;
         t = tags[m.tag];
         t.state = TagTransferDone;
         t.xfer_ok = m.status.sct == 0 && m.status.sc == 0;
+        if (hist.exists(t.msg.sqe.cid) && hist[t.msg.sqe.cid].tag == m.tag) begin
+          hist[t.msg.sqe.cid].t_xfer_done = now();
+          hist[t.msg.sqe.cid].xfer_status = m.status;
+        end
+        if (seq_start.exists(t.msg.fn) && req_since > seq_start[t.msg.fn])
+          check(!t.xfer_ok, $sformatf("back end: TRANSFER_DONE of tag %0d with success after the reset of function %0d began",
+                                      m.tag, t.msg.fn));
+        // an orphan or flushed tag gets no DONE
+        if (t.orphan || t.flushed) return;
         if (t.admin && t.xfer_ok && !tb_model::firmware_to_host(t.msg.sqe.opc)) begin
           tb_bytes rx = new();
           rx.b = new[t.len];
@@ -180,6 +279,37 @@ class tb_backend;
       tnv_pkg::BeEventAck: begin
         n_other++;
         event_acks.push_back(m.xfer_len);
+      end
+      tnv_pkg::BeFlush: begin
+        n_flush[m.fn]++;
+        t_flush[m.fn] = now();
+        if (trace) note($sformatf("back end: FLUSH of function %0d", m.fn));
+        foreach (tags[i]) begin
+          if (tags[i].msg.fn != m.fn) continue;
+          if (tags[i].grant_taken && tags[i].state == TagGranted)
+            fail($sformatf("back end: FLUSH of function %0d while tag %0d has its GRANT and no TRANSFER_DONE",
+                           m.fn, tags[i].tag));
+          tags[i].flushed = 1;
+        end
+        // GRANTs not yet presented are never sent
+        for (int i = outq.size() - 1; i >= (presenting ? 1 : 0); i--) begin
+          if (outq[i].kind == tnv_pkg::BeGrant && tags.exists(outq[i].tag) && tags[outq[i].tag].flushed)
+            outq.delete(i);
+        end
+        schedule_fn(JobFlushDone, m.fn, now() + sequence_delay);
+      end
+      tnv_pkg::BeShutdown: begin
+        n_shutdown[m.fn]++;
+        t_shutdown[m.fn] = now();
+        foreach (tags[i]) begin
+          if (tags[i].msg.fn == m.fn && !tags[i].orphan && !tags[i].flushed)
+            fail($sformatf("back end: SHUTDOWN of function %0d while its tag %0d is in use", m.fn, tags[i].tag));
+        end
+        schedule_fn(JobShutdownDone, m.fn, now() + sequence_delay);
+      end
+      tnv_pkg::BeFlrDone: begin
+        n_flr_done[m.fn]++;
+        t_flr_done[m.fn] = now();
       end
       default: n_other++;
     endcase
@@ -297,6 +427,18 @@ class tb_backend;
     r.tag = t.tag;
     r.payload.grant.buf_addr = t.buf_addr;
     r.payload.grant.xfer_len = t.len;
+    if (early_done > 0) begin
+      tnv_pkg::tnv_be_rsp_t d = '0;
+      early_done--;
+      outq.push_back(r);
+      t.state = TagGranted;
+      t.orphan = 1;
+      d.kind = tnv_pkg::BeDone;
+      d.tag = t.tag;
+      d.payload.done.dw0 = tb_model::done_dw0(s.cid);
+      outq.push_back(d);
+      return;
+    end
     if (misaligned_grant > 0) begin
       // the faulty grant is dropped by the block, so the good one follows it
       tnv_pkg::tnv_be_rsp_t bad = r;
@@ -356,7 +498,14 @@ class tb_backend;
       tb_be_job j = jobs[i];
       tb_be_tag t;
       if (j.at > now()) continue;
-      if (!tags.exists(j.tag)) begin
+      if (j.kind == JobFlushDone || j.kind == JobShutdownDone) begin
+        if (j.kind == JobShutdownDone && hold_shutdown_done) continue;
+        send_fn_message(j.kind == JobFlushDone ? tnv_pkg::BeFlushDone : tnv_pkg::BeShutdownDone, j.fn);
+        jobs.delete(i);
+        i--;
+        continue;
+      end
+      if (!tags.exists(j.tag) || tags[j.tag].flushed) begin
         jobs.delete(i);
         i--;
         continue;
@@ -394,3 +543,17 @@ class tb_backend;
 endclass
 
 tb_backend be;
+
+// Start of a controller reset or FLR of fn, in the cycle its CC write or FLR_REQUEST is taken
+function automatic void arm_reset(int fn, longint unsigned t);
+  if (be.seq_start.exists(fn)) return;
+  gate_on = 1;
+  gate_fn = fn;
+  gate_cycle = t;
+  be.seq_start[fn] = t;
+endfunction
+
+function automatic void disarm_reset(int fn);
+  if (gate_fn == fn) gate_on = 0;
+  be.seq_start.delete(fn);
+endfunction

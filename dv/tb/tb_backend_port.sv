@@ -14,6 +14,7 @@ module tb_backend_port
 );
 
   bit configured;
+  bit req_held;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -21,29 +22,35 @@ module tb_backend_port
       rsp_valid <= 1'b0;
       rsp <= '0;
       configured = 0;
+      req_held <= 1'b0;
       if (be != null) be.reset();
     end else begin
       if (!configured) begin
         be.config_messages();
         configured = 1;
       end
+      if (req_valid && !req_held) be.req_since = now();
+      req_held <= req_valid && !req_ready;
       if (req_valid && req_ready) begin
         if (trace) note($sformatf("be_req kind %s tag %0d opc %02h cid %04h linked %0d link %0d xfer_len %0d status %0h/%02h",
                                   req.kind.name(), req.tag, req.sqe.opc, req.sqe.cid, req.linked, req.link_tag,
                                   req.xfer_len, req.status.sct, req.status.sc));
         be.on_req(req);
       end
-      req_ready <= $urandom_range(0, 99) < knobs.be_ready_pct;
+      req_ready <= !be_req_hold && $urandom_range(0, 99) < knobs.be_ready_pct;
 
       be.tick();
       if (rsp_valid && rsp_ready) begin
         if (trace) note($sformatf("be_rsp kind %s tag %0d payload %h", rsp.kind.name(), rsp.tag, rsp.payload.raw));
+        be.on_rsp_taken(be.outq[0]);
         void'(be.outq.pop_front());
         rsp_valid <= 1'b0;
+        be.presenting = 0;
       end
       if (!(rsp_valid && !rsp_ready) && be.outq.size() != 0 && $urandom_range(0, 99) < knobs.be_ready_pct) begin
         rsp_valid <= 1'b1;
         rsp <= be.outq[0];
+        be.presenting = 1;
       end
     end
   end

@@ -84,6 +84,8 @@ class tb_cmd;
   longint unsigned t_submit;
   longint unsigned t_doorbell;
   longint unsigned t_done;
+  // cycle the completion entry's data reached host memory
+  longint unsigned t_cqe;
 
   function new(string name = "");
     serial = next_serial++;

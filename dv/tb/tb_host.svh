@@ -11,6 +11,10 @@ class tb_axil_op;
   bit hold;
   bit finished;
   longint unsigned t_w;
+  // cycle the access was taken, for reads and writes alike
+  longint unsigned t_a;
+  // function whose reset this write starts, armed in the cycle it is taken
+  int arm_reset = -1;
 endclass
 
 mailbox #(tb_axil_op) axil_mb = new();
@@ -63,6 +67,7 @@ class tb_host;
   tb_sparse_mem mem;
   tb_region_map regions;
   tb_model model;
+  int fn;
 
   tb_sq_state sqs[int];
   tb_cq_state cqs[int];
@@ -126,6 +131,7 @@ class tb_host;
     op.write = 1;
     op.addr = addr;
     op.data = data;
+    op.fn = fn;
     reg_op(op);
     t_w = op.t_w;
     if (op.resp != tnv_pkg::AxiRespOkay && !op.aborted)
@@ -141,6 +147,7 @@ class tb_host;
     tb_axil_op op = new();
     op.write = 0;
     op.addr = addr;
+    op.fn = fn;
     reg_op(op);
     data = op.data;
     if (op.resp != tnv_pkg::AxiRespOkay && !op.aborted)
@@ -174,7 +181,7 @@ class tb_host;
     s.returned = new[size];
     s.error_returns = new[size];
     s.next_cid = $urandom_range(0, 1000);
-    s.region = regions.add(RegionSq, base, longint'(size) * 64, qid);
+    s.region = regions.add(RegionSq, base, longint'(size) * 64, qid, 0, fn);
     sqs[qid] = s;
     return s;
   endfunction
@@ -187,7 +194,7 @@ class tb_host;
     c.phase = 1;
     c.vec = vec;
     c.ien = ien;
-    c.region = regions.add(RegionCq, base, longint'(size) * 16, qid);
+    c.region = regions.add(RegionCq, base, longint'(size) * 16, qid, 0, fn);
     for (int unsigned i = 0; i < size; i++) mem.write_line(base + 16 * i, '0, 64'hFFFF << (16 * (i % 4)));
     cqs[qid] = c;
     return c;
@@ -268,7 +275,7 @@ class tb_host;
       msix_addr[v] = a;
       msix_data[v] = 32'hC0DE_0000 | v;
       if (msix_region.exists(v)) regions.remove(msix_region[v]);
-      msix_region[v] = regions.add(RegionMsix, a, 4, 0, v);
+      msix_region[v] = regions.add(RegionMsix, a, 4, 0, v, fn);
       wr(RegMsixTable + 16 * v, a[31:0]);
       wr(RegMsixTable + 16 * v + 4, a[63:32]);
       wr(RegMsixTable + 16 * v + 8, msix_data[v]);
@@ -429,6 +436,7 @@ class tb_host;
       if (r.kind == RegionCq && i % 16 == 0 && cqs.exists(r.owner)) begin
         tnv_pkg::tnv_cqe_t e = data[8*i+:128];
         bit [31:0] key = {e.sqid, e.cid};
+        if (outstanding.exists(key)) outstanding[key].t_cqe = now();
         // every host transaction of the command has its response before the entry
         if (outstanding.exists(key) && open_xfers.exists(outstanding[key].serial))
           check(open_xfers[outstanding[key].serial] == 0,
@@ -550,9 +558,9 @@ class tb_host;
                       c.status.more, c.status.crd, dnr));
     end
     // DW0 is the DONE's for commands that reached the back end, else 0
-    // an SQ deletion abort may come before or after the back end, so its DW0 is either
+    // an abort, by Abort or SQ deletion, may come before or after the back end, so its DW0 is either
     if (!c.check_dw0 && c.status_ok() && !c.exp_cid_ffff && c.sqe.fuse == 0 &&
-        !(c.status.sct == tnv_pkg::SctGeneric && c.status.sc == tnv_pkg::ScAbortSqDeleted) &&
+        !(c.status.sct == tnv_pkg::SctGeneric && c.status.sc inside {tnv_pkg::ScAbortSqDeleted, tnv_pkg::ScAbortRequested}) &&
         !(c.admin && tb_model::hw_admin(c.sqe.opc))) begin
       bit [31:0] exp = (!c.admin && tb_model::decode_status(c.status.sct, c.status.sc)) ? 0 :
                        tb_model::done_dw0(c.sqe.cid);
@@ -671,3 +679,17 @@ class tb_host;
 endclass
 
 tb_host host;
+
+// Hosts of further functions in multi-function tests; host serves function 0
+tb_host fn_hosts[int];
+
+function automatic tb_host host_for(longint unsigned addr, bit write);
+  int fn = regions.addr_fn(addr, write);
+  if (fn > 0 && fn_hosts.exists(fn)) return fn_hosts[fn];
+  return host;
+endfunction
+
+function automatic tb_host host_for_line(longint unsigned line, bit [63:0] strb);
+  for (int i = 0; i < 64; i++) if (strb[i]) return host_for(line + i, 1);
+  return host;
+endfunction

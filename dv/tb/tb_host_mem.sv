@@ -85,7 +85,7 @@ module tb_host_mem
     // a rule on a PRP list or SQE fails the whole burst that covers it
     r.burst_resp = take_error(0, 0, ar.addr, ar.addr + bytes);
     r.owner = owner_of(ar.addr, 0);
-    host.on_fetch_ar(ar.addr, bytes);
+    host_for(ar.addr, 0).on_fetch_ar(ar.addr, bytes);
     if (r.owner != 0) open_xfers[r.owner]++;
     if (reads.exists(r.id)) begin
       // keep the ID's bursts in order even when a later one draws less delay
@@ -130,8 +130,9 @@ module tb_host_mem
     if (trace) note($sformatf("host W line %h strb %h last %0d", line, strb, wb.last));
     // data with an error response may still land, as posted writes would
     host_write_seq++;
+    if (w.owner != 0) host_w_by_cmd[w.owner]++;
     host_mem.write_line(line, wb.data, strb);
-    host.on_write(line, wb.data, strb);
+    host_for_line(line, strb).on_write(line, wb.data, strb);
     w.taken++;
     if (w.taken == w.beats) begin
       b_due.push_back(now() + knobs.host_bvalid_delay);
@@ -167,7 +168,7 @@ module tb_host_mem
       if (rsp.r_valid && req.r_ready) begin
         host_r_beats++;
         if (trace) note($sformatf("host R id %0d line %h resp %0d last %0d", rsp.r.id, beat_line, rsp.r.resp, rsp.r.last));
-        host.on_read_beat(beat_line, rsp.r.resp == AxiRespOkay);
+        host_for(beat_line, 0).on_read_beat(beat_line, rsp.r.resp == AxiRespOkay);
         current.sent++;
         if (current.sent == current.beats) begin
           if (current.owner != 0) open_xfers[current.owner]--;
@@ -183,7 +184,7 @@ module tb_host_mem
           automatic longint unsigned lo = current.sent == 0 ? current.addr : line;
           beat_line = line;
           beat_resp = current.burst_resp;
-          if (beat_resp == AxiRespOkay) beat_resp = take_error(0, 0, lo, line + 64);
+          if (beat_resp == AxiRespOkay) beat_resp = take_error(0, 0, lo, line + 64, 1);
           if (beat_resp == AxiRespOkay && knobs.host_err_per_100k_beats != 0 &&
               $urandom_range(0, 99_999) < knobs.host_err_per_100k_beats) begin
             beat_resp = $urandom_range(0, 1) ? AxiRespSlverr : AxiRespDecerr;

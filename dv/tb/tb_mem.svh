@@ -79,6 +79,7 @@ class tb_region;
   longint unsigned size;
   int owner;
   int index;
+  int fn;
 endclass
 
 // Regions indexed by 4 KiB page, so each access looks at a handful of entries
@@ -88,9 +89,10 @@ class tb_region_map;
   int next_id = 1;
 
   function int add(tb_region_kind_e kind, longint unsigned base, longint unsigned size,
-                   int owner = 0, int index = 0);
+                   int owner = 0, int index = 0, int fn = 0);
     tb_region r = new();
     r.id = next_id++;
+    r.fn = fn;
     r.kind = kind;
     r.base = base;
     r.size = size;
@@ -141,6 +143,12 @@ class tb_region_map;
         return r;
     end
     return null;
+  endfunction
+
+  // Function of the queue, message or command buffer at addr, -1 outside every region
+  function int addr_fn(longint unsigned addr, bit write);
+    tb_region r = find(addr, write);
+    return r == null ? -1 : r.fn;
   endfunction
 
   // A read beat may cover a whole line, so reads are checked per line: the

@@ -39,6 +39,9 @@ class tb_model;
   int unsigned cq_size[int];
   int cq_vec[int];
   int cq_nsq[int];
+  // queue and vector ranges of the function, those of function 0 by default
+  int unsigned io_q_count = ClientIoQueues;
+  int unsigned vec_count = ClientVectors;
   int unsigned nsq_alloc = ClientIoQueues;
   int unsigned ncq_alloc = ClientIoQueues;
 
@@ -209,36 +212,36 @@ class tb_model;
     case (opc)
       tnv_pkg::OpcCreateIoCq: begin
         int vec = c.sqe.cdw11[31:16];
-        if (qid == 0 || qid > ClientIoQueues || (cq_valid.exists(qid) && cq_valid[qid]))
+        if (qid == 0 || qid > io_q_count || (cq_valid.exists(qid) && cq_valid[qid]))
           c.expect_status(tnv_pkg::SctCmdSpecific, tnv_pkg::ScInvalidQueueId);
         else if (c.sqe.cdw10[31:16] == 0)
           c.expect_status(tnv_pkg::SctCmdSpecific, tnv_pkg::ScInvalidQueueSize);
         else if (!c.sqe.cdw11[0])
           c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScInvalidField);
-        else if (c.sqe.cdw11[1] && vec >= ClientVectors)
+        else if (c.sqe.cdw11[1] && vec >= vec_count)
           c.expect_status(tnv_pkg::SctCmdSpecific, tnv_pkg::ScInvalidInterruptVector);
         else if (c.sqe.dptr1[11:0] != 0)
           c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScInvalidPrpOffset);
       end
       tnv_pkg::OpcCreateIoSq: begin
         int cqid = c.sqe.cdw11[31:16];
-        if (qid == 0 || qid > ClientIoQueues || (sq_valid.exists(qid) && sq_valid[qid]))
+        if (qid == 0 || qid > io_q_count || (sq_valid.exists(qid) && sq_valid[qid]))
           c.expect_status(tnv_pkg::SctCmdSpecific, tnv_pkg::ScInvalidQueueId);
         else if (c.sqe.cdw10[31:16] == 0)
           c.expect_status(tnv_pkg::SctCmdSpecific, tnv_pkg::ScInvalidQueueSize);
         else if (!c.sqe.cdw11[0])
           c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScInvalidField);
-        else if (cqid == 0 || cqid > ClientIoQueues || !(cq_valid.exists(cqid) && cq_valid[cqid]))
+        else if (cqid == 0 || cqid > io_q_count || !(cq_valid.exists(cqid) && cq_valid[cqid]))
           c.expect_status(tnv_pkg::SctCmdSpecific, tnv_pkg::ScCompletionQueueInvalid);
         else if (c.sqe.dptr1[11:0] != 0)
           c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScInvalidPrpOffset);
       end
       tnv_pkg::OpcDeleteIoSq: begin
-        if (qid == 0 || qid > ClientIoQueues || !(sq_valid.exists(qid) && sq_valid[qid]))
+        if (qid == 0 || qid > io_q_count || !(sq_valid.exists(qid) && sq_valid[qid]))
           c.expect_status(tnv_pkg::SctCmdSpecific, tnv_pkg::ScInvalidQueueId);
       end
       tnv_pkg::OpcDeleteIoCq: begin
-        if (qid == 0 || qid > ClientIoQueues || !(cq_valid.exists(qid) && cq_valid[qid]))
+        if (qid == 0 || qid > io_q_count || !(cq_valid.exists(qid) && cq_valid[qid]))
           c.expect_status(tnv_pkg::SctCmdSpecific, tnv_pkg::ScInvalidQueueId);
         else if (cq_nsq[qid] != 0)
           c.expect_status(tnv_pkg::SctCmdSpecific, tnv_pkg::ScInvalidQueueDeletion);

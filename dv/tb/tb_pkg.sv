@@ -1,6 +1,15 @@
 // Classes of the top-level testbench
 package tb_pkg;
 
+`ifdef TB_ENTERPRISE
+  localparam bit TbEnterprise = 1'b1;
+  // measurement names of the enterprise build carry its name
+  localparam string build_suffix = "_enterprise";
+`else
+  localparam bit TbEnterprise = 1'b0;
+  localparam string build_suffix = "";
+`endif
+
   `include "tb_util.svh"
   `include "tb_mem.svh"
   `include "tb_cmd.svh"

@@ -139,6 +139,22 @@ class tb_tests;
       "axil_first_access": t_axil_first_access();
       "delete_sq_inflight": t_delete_sq_inflight();
       "cq2_two_prio": t_cq2_two_prio();
+      "reset_inflight": t_reset_inflight();
+      "reset_after_fault": t_reset_after_fault();
+      "shutdown_traffic": t_shutdown_traffic();
+      "shutdown_reset": t_shutdown_reset();
+      "flr_traffic": t_flr_traffic();
+      "abort_before_be": t_abort_before_be();
+      "abort_at_be": t_abort_at_be();
+      "abort_in_transfer": t_abort_in_transfer();
+      "abort_shared_cq": t_abort_shared_cq();
+      "delete_sq_abort": t_delete_sq_abort();
+      "fetch_bad_sq": t_fetch_bad_sq();
+      "fused_refetch": t_fused_refetch();
+      "fn_reset", "fn_flr": begin
+        if (TbEnterprise) t_fn_reset(name == "fn_flr");
+        else fail($sformatf("%s needs a second function, which only the enterprise build has", name));
+      end
       default: fail($sformatf("no test named %s", name));
     endcase
   endtask
@@ -1290,10 +1306,10 @@ class tb_tests;
       host.wait_cmd(c);
       wait_cycles(500);
     end
-    if (ar_n != 0) $display("MEASURE idle_doorbell_to_fetch_ar_cycles %0d 17", ar_sum / ar_n);
-    else $display("MEASURE idle_doorbell_to_fetch_ar_cycles none 17");
-    if (n != 0) $display("MEASURE idle_doorbell_latency_cycles %0d 30", sum / n);
-    else $display("MEASURE idle_doorbell_latency_cycles none 30");
+    if (ar_n != 0) $display("MEASURE idle_doorbell_to_fetch_ar_cycles%s %0d 17", build_suffix, ar_sum / ar_n);
+    else $display("MEASURE idle_doorbell_to_fetch_ar_cycles%s none 17", build_suffix);
+    if (n != 0) $display("MEASURE idle_doorbell_latency_cycles%s %0d 30", build_suffix, sum / n);
+    else $display("MEASURE idle_doorbell_latency_cycles%s none 30", build_suffix);
     finish_checks();
   endtask
 
@@ -1328,12 +1344,13 @@ class tb_tests;
         if (cmds[i].t_done > last) last = cmds[i].t_done;
       end
       if (last > first)
-        $display("MEASURE read_4k_cycles_per_command %0.1f 72", real'(last - first) / real'(count - 1));
-      else $display("MEASURE read_4k_cycles_per_command none 72");
-      $display("MEASURE read_4k_write_beats_per_command %0.1f 66", real'(w1 - w0) / real'(count));
+        $display("MEASURE read_4k_cycles_per_command%s %0.1f 72", build_suffix, real'(last - first) / real'(count - 1));
+      else $display("MEASURE read_4k_cycles_per_command%s none 72", build_suffix);
+      $display("MEASURE read_4k_write_beats_per_command%s %0.1f 66", build_suffix, real'(w1 - w0) / real'(count));
     end
     finish_checks();
   endtask
 
   `include "tb_tests_more.svh"
+  `include "tb_tests_reset.svh"
 endclass

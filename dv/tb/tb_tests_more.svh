@@ -228,10 +228,10 @@
     if (bad_doorbells != 0) check(aer_events != 0, "bad doorbells raised no Error event");
     if (host.corrupt_total != 0) begin
       pct = 100.0 * real'(host.corrupt_total - host.corrupt_miss) / real'(host.corrupt_total);
-      $display("MEASURE corrupt_status_match_pct %0.2f 99.5", pct);
+      $display("MEASURE corrupt_status_match_pct%s %0.2f 99.5", build_suffix, pct);
       check(pct >= 99.5, $sformatf("corrupted commands: status matches the model on %0.2f%%, below 99.5%%", pct));
     end else begin
-      $display("MEASURE corrupt_status_match_pct none 99.5");
+      $display("MEASURE corrupt_status_match_pct%s none 99.5", build_suffix);
       fail("no corrupted command completed");
     end
   endtask

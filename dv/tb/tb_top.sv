@@ -1,4 +1,4 @@
-// Top-level testbench of the client build
+// Top-level testbench of both builds
 module tb_top;
   import tnv_pkg::*;
   import tb_pkg::*;
@@ -213,6 +213,36 @@ module tb_top;
   a_axil_r : assert property (@(posedge clk) disable iff (!rst_n)
                               s_axil_rsp.r_valid && !s_axil_req.r_ready |=> s_axil_rsp.r_valid && $stable(s_axil_rsp.r_data))
   else fail("s_axil R changed before its handshake");
+
+  // No new host request of a function in reset later than two cycles after the CC write or
+  // FLR_REQUEST was taken. An AR or AW already presented is not new.
+  logic host_ar_held;
+  logic host_aw_held;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_ar_held <= 1'b0;
+      host_aw_held <= 1'b0;
+    end else begin
+      host_ar_held <= m_axi_host_req.ar_valid && !m_axi_host_rsp.ar_ready;
+      host_aw_held <= m_axi_host_req.aw_valid && !m_axi_host_rsp.aw_ready;
+    end
+  end
+
+  function automatic bit gated(logic [63:0] addr, bit write, longint unsigned cycle);
+    int fn;
+    if (!gate_on || cycle <= gate_cycle + 2) return 0;
+    fn = regions.addr_fn(addr, write);
+    return fn == gate_fn || fn < 0;
+  endfunction
+
+  a_reset_no_new_ar : assert property (@(posedge clk) disable iff (!rst_n)
+                                       m_axi_host_req.ar_valid && !host_ar_held |-> !gated(m_axi_host_req.ar.addr, 0, u_clk_if.cycle))
+  else fail($sformatf("host AR at %h of function %0d presented %0d cycles after its reset began", m_axi_host_req.ar.addr,
+                      gate_fn, u_clk_if.cycle - gate_cycle));
+  a_reset_no_new_aw : assert property (@(posedge clk) disable iff (!rst_n)
+                                       m_axi_host_req.aw_valid && !host_aw_held |-> !gated(m_axi_host_req.aw.addr, 1, u_clk_if.cycle))
+  else fail($sformatf("host AW at %h of function %0d presented %0d cycles after its reset began", m_axi_host_req.aw.addr,
+                      gate_fn, u_clk_if.cycle - gate_cycle));
 
   task automatic finish_test();
     $display("tb_top %s: %0d passed, %0d failed", test_name, checks_passed, checks_failed);

@@ -79,6 +79,7 @@ tb_knobs knobs;
 
 // Error injection on one address range
 class tb_err_rule;
+  bit beat_only;
   bit on_write;
   bit on_buffer;
   longint unsigned lo;
@@ -106,10 +107,18 @@ function automatic void add_error(bit on_write, bit on_buffer, longint unsigned 
   err_rules.push_back(r);
 endfunction
 
+// A rule made with beat_only fails single host read beats and never a whole burst
+function automatic void add_beat_error(longint unsigned lo, longint unsigned hi, int count, logic [1:0] resp);
+  tb_err_rule r = new(0, 0, lo, hi, count, resp);
+  r.beat_only = 1;
+  err_rules.push_back(r);
+endfunction
+
 function automatic logic [1:0] take_error(bit on_write, bit on_buffer, longint unsigned lo,
-                                          longint unsigned hi);
+                                          longint unsigned hi, bit at_beat = 0);
   foreach (err_rules[i]) begin
     tb_err_rule r = err_rules[i];
+    if (r.beat_only && !at_beat) continue;
     if (r.on_write == on_write && r.on_buffer == on_buffer && r.count > 0 && lo < r.hi &&
         r.lo < hi) begin
       r.count--;
@@ -137,6 +146,18 @@ int unsigned buf_w_beats;
 
 // Host transactions of each command still waiting for their responses
 int unsigned open_xfers[int];
+
+// be_req_ready held low by a test
+bit be_req_hold;
+
+// Host write beats into each command's data pages, by serial
+int unsigned host_w_by_cmd[int];
+
+// Reset of one function in progress: no new host request of gate_fn later than two
+// cycles after gate_cycle, the cycle its CC write or FLR_REQUEST was taken
+bit gate_on;
+int gate_fn;
+longint unsigned gate_cycle;
 
 // Commands (by serial) that met a random host read error, and the order of host write beats
 bit host_read_error_hit[int];
