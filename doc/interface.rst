@@ -815,14 +815,17 @@ ignored and the other CC fields follow the usual rules. The steps are:
 
 1. From the cycle after the CC write is taken, doorbells of the function are
    ignored, nothing more is fetched for it, no COMMAND or ADMIN is sent for
-   it, and its CQEs and MSI-X messages are dropped.
+   it, and its CQEs and MSI-X messages are dropped. A message already
+   presented on ``be_req`` when the write is taken keeps its payload until its
+   handshake, as the valid-ready rule requires.
 2. The block raises no ``ar_valid`` or ``aw_valid`` for a new host transaction
    of the function later than two cycles after the CC write is taken. An AR
    or AW already presented completes its handshake, and every AW taken gets
    its W beats.
 3. Every tag of the function that has a GRANT gets TRANSFER_DONE with a
    nonzero status once its host and buffer transactions have their
-   responses. Its status is not specified further, because no CQE is
+   responses. Only a TRANSFER_DONE presented before the CC write was taken
+   can still carry success. Its status is not specified further, because no CQE is
    written for the function.
 4. When every such TRANSFER_DONE is sent, the block sends FLUSH for the
    function. The back end answers FLUSH_DONE once it will send no further
@@ -844,7 +847,8 @@ A CC write that changes SHN from 00b to 01b (normal) or 10b (abrupt) starts a
 shutdown. The two kinds are handled the same way. CSTS.SHST becomes 01b at
 once. Nothing more is fetched for the function, while doorbells are still
 checked and applied and commands already fetched run to their CQEs and MSI-X
-messages. When the function has no command in flight (outstanding AERs do not
+messages. As in step 2 of `Controller reset`_, no SQE read of the function is
+presented later than two cycles after the SHN write is taken. When the function has no command in flight (outstanding AERs do not
 count), the block sends SHUTDOWN for it, and at the back end's SHUTDOWN_DONE
 CSTS.SHST becomes 10b. A shutdown started while CSTS.RDY is 0 sends SHUTDOWN
 at once.
@@ -855,7 +859,7 @@ NVM Express Base Specification, Revision 2.0, section Shutdown describes.
 Further SHN writes during or after the shutdown change the field and nothing
 else. A controller reset or FLR that starts during a shutdown takes over. If
 SHUTDOWN was already sent, the reset waits for SHUTDOWN_DONE before its own
-step 6 (or FLR_DONE).
+step 6 (or FLR_DONE). If it was not, it is never sent for that shutdown.
 
 Function level reset
 ~~~~~~~~~~~~~~~~~~~~
@@ -1650,9 +1654,9 @@ Where requests meet
        skips its transfer at the GRANT (TRANSFER_DONE with Command Abort
        Requested) and completes at its DONE with Command Abort Requested.
        In both cases Abort returns DW0 bit 0 clear. A target in its transfer
-       or already completed is not touched and Abort returns DW0 bit 0 set.
-       An Abort names a command by SQID and CID. Until built, Abort never
-       touches its target.
+       or already completed is not touched and Abort returns DW0 bit 0 set,
+       as does an Abort that names no open command. An Abort names a command
+       by SQID and CID. Until built, Abort never touches its target.
    * - Delete I/O SQ and its commands in flight
      - the same two check points as Abort, with Command Aborted due to SQ
        Deletion. The Delete's CQE follows the last CQE of the SQ.

@@ -5,7 +5,40 @@ This list holds every feature not yet built, every target not yet met or
 measured, every failing test and every weakness found by a test, a model, a
 proof attempt or by reasoning. A test named here runs in ``make test`` and its
 failure does not fail CI while it is listed in dv/tests/known_failures.txt.
-No test fails at present.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - why it fails
+   * - reset_inflight, reset_inflight_enterprise, reset_after_fault,
+       shutdown_traffic, shutdown_reset, flr_traffic
+     - ``tnv_rst`` is absent. COMMANDs are still sent after CC.EN is
+       cleared, CSTS.RDY clears without FLUSH and FLUSH_DONE, SHST reaches
+       10b at once with no SHUTDOWN, and FLR_REQUEST is ignored.
+   * - abort_before_be, abort_at_be, abort_shared_cq
+     - Abort of a live command is not built. The target runs to success and
+       Abort returns DW0 1.
+   * - delete_sq_abort
+     - the commands of a deleted SQ run to success instead of ending with
+       Command Aborted due to SQ Deletion.
+   * - fused_refetch
+     - a fused SQE that needed a refetch completes with Missing Fused
+       Command, and so does its partner (see the weaknesses).
+   * - reg_reset_enterprise, queue_create_delete_enterprise,
+       arb_rr_enterprise, arb_wrr_enterprise
+     - ``tnv_fn`` is absent. The static split gives function 0 only 16 I/O
+       queues and 17 vectors instead of the 64 and 65 of the FN_CONFIG
+       default, so MSI-X entries 17 to 64 read as unowned and SQs 17 to 64
+       are created but never fetched. Function 1 answers OKAY although it is
+       not valid.
+   * - fn_reset_enterprise, fn_flr_enterprise
+     - both of the above. Function 1 keeps its queues through its controller
+       reset, and its FLR_REQUEST is ignored.
 
 Features not yet built
 ----------------------
@@ -31,7 +64,7 @@ Features not yet built
        FLUSH, SHUTDOWN and FLR_DONE are never sent, so every FLUSH_DONE and
        SHUTDOWN_DONE is taken as a protocol fault, and FLR_REQUEST is ignored.
        The reset sequence after a back-end tag fault (design review DR-18)
-       therefore does not exist yet.
+       therefore does not exist yet. The tests of these sequences fail.
    * - SGL walks
      - a command with PSDT 01b or 10b ends its walk at once with Invalid
        Field in Command. The limits of four walks chasing segments (DR-9) and
@@ -59,14 +92,17 @@ Targets and checks not yet met or run
      - state
    * - performance targets in the enterprise build
      - the targets are stated for the enterprise build with 32 queues at
-       depth 32. The top-level testbench runs the client build only, so the
-       figures in the README are client figures with fewer queues.
+       depth 32. ``perf_idle_latency`` and ``perf_read_4k`` run on both
+       builds with at most 8 queues, so the figures in the README are client
+       figures with fewer queues.
    * - 128 KiB write payload share
      - measured at unit level only (90 % in the ``tnv_dma`` testbench, whose
        writes make no PRP list reads). No top-level test measures it yet.
    * - enterprise build tests
-     - lint and elaboration run on it, and the ``tnv_arb`` unit testbench
-       has an enterprise variant. No top-level test runs it.
+     - the top-level tests of the main path run on it with function 0 only,
+       and ``fn_reset`` and ``fn_flr`` add function 1. Protection
+       information and metadata are not exercised, and no test runs more
+       than two functions.
    * - formal proofs
      - ``make formal`` runs outside CI and fails. The queue context proof
        (three queues of four entries, k-induction at depth 5), the tag pool
@@ -114,7 +150,7 @@ Weaknesses
 - In ``tnv_cmd`` a slot waiting for a refetch holds back the CONSUME of every
   later fetch of every SQ until it resolves (SQHD lags, never leads). A fused
   SQE that needed a refetch completes with Missing Fused Command, with its
-  partner. Only 8 Delete I/O SQ commands can wait at once. ``tnv_cmd.sv`` is
+  partner, which ``fused_refetch`` shows. Only 8 Delete I/O SQ commands can wait at once. ``tnv_cmd.sv`` is
   776 lines, about 280 of them ports and instances.
 - ``tnv_cpl`` lets reserve requests (AER completions) hold at most 4 of its 8
   slots, so a fifth parked one blocks ``tnv_cmd``'s completion channel. MSI-X

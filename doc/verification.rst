@@ -3,9 +3,9 @@ Verification
 
 We check the block at three levels. The hardest units have testbenches of
 their own, each with a behavioral model of its neighbours and of the rules in
-the unit interfaces. The whole client build runs in the top-level testbench,
-whose reference model, host memory, back end and data buffer models were
-written from the interface specification alone, without reading RTL. Around
+the unit interfaces. Both builds run in the top-level testbench, whose
+reference model, host memory, back end and data buffer models were written
+from the interface specification alone, without reading RTL. Around
 both sit the Murphi models of the queue protocol and context pipeline, the
 SymbiYosys proofs, and the mutants, one-line faults that each test must catch.
 
@@ -59,6 +59,17 @@ Unit testbenches
 Top-level tests
 ---------------
 
+Each line of dv/tests/list.txt names a test, a seed and the builds it runs on
+(client, enterprise or both). The tests of the main path run on both builds
+with their first seed. A run on the enterprise build is reported with the suffix
+``_enterprise`` (``smoke_enterprise``), and so are its measurements. The
+enterprise testbench keeps the specification's FN_CONFIG default, so
+function 0 has 64 I/O queues, 65 vectors and 1,024 tags, and its namespaces
+have no metadata until protection information is built. Further seeds, the
+full ``corrupt_20k`` run and most of the reset, Abort and fetch tests run on
+the client build only, to keep ``make test`` short. ``fn_reset`` and
+``fn_flr`` need a second function and run on the enterprise build only.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -94,6 +105,27 @@ Top-level tests
        corrupted, bad doorbells and host read errors
    * - reset_traffic
      - ``rst_n`` in mid-traffic
+   * - reset_inflight, reset_after_fault
+     - CC.EN cleared with 500 commands open, and after a DONE sent ahead of
+       its TRANSFER_DONE has set CSTS.CFS and left a tag held. A new enable
+       then runs more commands than there are tags.
+   * - shutdown_traffic, shutdown_reset
+     - normal shutdown under traffic with doorbells rung during it, and a
+       controller reset that takes over a shutdown before SHUTDOWN and while
+       SHUTDOWN_DONE is held
+   * - flr_traffic, fn_reset, fn_flr
+     - FLR under traffic with a second FLR_REQUEST during it, and a
+       controller reset or FLR of function 1 while function 0 runs traffic
+   * - abort_before_be, abort_at_be, abort_in_transfer, abort_shared_cq
+     - Abort of a target held inside the block (``be_req`` held low), waiting
+       for its GRANT, in its transfer, and on a CQ of 8 entries shared by
+       eight SQs that the host holds full
+   * - delete_sq_abort
+     - Delete I/O SQ with commands at the back end and with commands in
+       their transfer
+   * - fetch_bad_sq, fused_refetch
+     - 4 KiB reads beside an SQ whose SQE reads always fail, and fused pairs
+       whose Compare or Write beat fails once
    * - perf_idle_latency, perf_read_4k
      - the latency and throughput figures of the README
 
@@ -102,6 +134,24 @@ buffers, lists, queues and MSI-X addresses of live commands and queues, that
 SQHD never passes a slot whose SQE has not returned, that every command gets
 exactly one completion entry and never into a full CQ, that each MSI-X
 message follows its entry, and that data is exact.
+
+The reset tests start their checks in the cycle the CC write or FLR_REQUEST
+is taken. A concurrent assertion in ``tb_top`` refuses any AR or AW of that
+function first presented more than two cycles later, and the back-end model
+refuses a COMMAND or ADMIN of the function, or a TRANSFER_DONE with success,
+first presented after that cycle. At FLUSH it refuses any granted tag of
+the function still without TRANSFER_DONE. It then answers FLUSH_DONE, drops
+the GRANTs it has not yet presented and holds the function's tags until
+FLUSH_DONE is taken, so that a tag used again too early is caught. CSTS.RDY
+may read 0 only after FLUSH_DONE has been taken.
+
+An aborted target must end with the status of its Abort or deletion and
+DNR 0. When it reached the back end, its TRANSFER_DONE carries that status
+if it was granted, its CQE follows its DONE with the DONE's DW0, and no
+data of it reaches the host. ``fetch_bad_sq`` measures the 4 KiB read rate
+of the good SQ alone and beside the failing one, and requires it to keep at
+least half of its rate alone (``fetch_bad_sq_good_share_pct`` of 50 or
+more in ``make test``).
 
 Planned cases
 -------------
@@ -113,11 +163,8 @@ interface specification and their tests will come with the units.
   block each while another function runs 4 KiB reads (the mover must park the
   command and serve the other function), zero-length data blocks past the
   descriptor limit, 16 looping SGLs from one function.
-- Reset sequencer: CC.EN cleared with 500 commands in flight while another
-  function runs, FLR and shutdown under traffic, controller reset after a
-  back-end tag fault (the FLUSH and FLUSH_DONE exchange), Abort at every stage
-  of a command, a CQ shared by eight SQs filling while an Abort targets one of
-  its commands, reset and deletion while a fused pair is split.
+- Reset sequencer: reset, Abort and deletion while a fused pair is split,
+  and a shutdown or FLR of one function while another is reset.
 - Protection information: a reference tag miss on the last block of a
   128 KiB transfer, every PI type with extended and separate metadata.
 - Enterprise build: the performance targets with 32 queues at depth 32, and
