@@ -81,6 +81,30 @@ Features not yet built
        ``num_fn`` tags is shared by all functions rather than held per
        function.
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - tests
+     - reason
+   * - sgl_rw, sgl_limits, sgl_self_segment, sgl_invalid, sgl_compare,
+       sgl_fused, random_mix_sgl, corrupt_sgl_ci, sgl_loop_walks
+     - SGL walks are not built, so every command with PSDT 01b completes
+       with Invalid Field in Command
+   * - sgl_mover_park
+     - SGL walks and mover parking are not built, so the SGL Writes end at
+       once and nothing is parked
+   * - perf_write_128k
+     - SGL walks are not built, so the SGL Writes move no payload. The PRP
+       share passes (93.7 %, seed 1).
+   * - sgl_meta
+     - written for the enterprise build, which does not move separate
+       metadata yet. It is not in the test list until the list can name a
+       build, since the client build has no metadata.
+
 Targets and checks not yet met or run
 -------------------------------------
 
@@ -96,8 +120,9 @@ Targets and checks not yet met or run
        builds with at most 8 queues, so the figures in the README are client
        figures with fewer queues.
    * - 128 KiB write payload share
-     - measured at unit level only (90 % in the ``tnv_dma`` testbench, whose
-       writes make no PRP list reads). No top-level test measures it yet.
+     - 90 % in the ``tnv_dma`` testbench, whose writes make no PRP list
+       reads. At the top level perf_write_128k measures 93.7 % for PRP lists
+       (``make test``, seed 1), and the SGL half waits for SGL walks.
    * - enterprise build tests
      - the top-level tests of the main path run on it with function 0 only,
        and ``fn_reset`` and ``fn_flr`` add function 1. Protection
@@ -142,16 +167,18 @@ Weaknesses
   8 cores and may pass five minutes on a smaller machine.
 - The Murphi model of the queue protocol is too small to reach the DR-1 case
   (SQHD given as the fetch head). The top-level tests cover DR-1.
-- The queue protocol model found two rules that ``tnv_cmd`` does not enforce
-  yet: no SQE of an SQ should be taken while that SQ's REWIND result is
-  outstanding, since a stale REWIND can otherwise succeed after the host has
-  refilled the slot; and no command of an SQ being deleted should complete
-  before its CONSUME is accepted. Neither case has a top-level test yet.
-- In ``tnv_cmd`` a slot waiting for a refetch holds back the CONSUME of every
-  later fetch of every SQ until it resolves (SQHD lags, never leads). A fused
-  SQE that needed a refetch completes with Missing Fused Command, with its
-  partner, which ``fused_refetch`` shows. Only 8 Delete I/O SQ commands can wait at once. ``tnv_cmd.sv`` is
-  776 lines, about 280 of them ports and instances.
+- The two rules that the queue protocol model found (no SQE of an SQ is taken
+  while its REWIND result is outstanding, and no completion of a deleting
+  SQ's command goes out before its CONSUME) are enforced in ``tnv_cmd`` and
+  shown by its unit testbench only. Neither has a top-level test, and the
+  model has not been rerun against the RTL.
+- ``tnv_cmd`` holds the completions of deleting SQs in a buffer of 8. When it
+  is full and another one comes, the oldest leaves without waiting for its
+  CONSUME, since stalling the last stage could hold back the refetched SQE
+  that the CONSUME needs. Up to 4 fused commands can wait for a refetched
+  partner, and a fifth completes with Missing Fused Command. Only 8 Delete
+  I/O SQ commands can wait at once. ``tnv_cmd.sv`` is 880 lines, about 320 of
+  them ports and instances.
 - ``tnv_cpl`` lets reserve requests (AER completions) hold at most 4 of its 8
   slots, so a fifth parked one blocks ``tnv_cmd``'s completion channel. MSI-X
   table accesses wait out the table clearing sweep after reset (65 cycles in
@@ -161,8 +188,7 @@ Weaknesses
 - ``tnv_dma`` writes a bit bucket of a host-to-buffer walk to the buffer as
   zeros, and an AR or AW already in its output register when the function
   gate rises still goes out.
-- CLEAR of an SQ leaves its CQ's count of attached SQs alone, so a CQ can be
-  deleted only after it is cleared too. ``tnv_qctx`` trusts its requesters:
+- ``tnv_qctx`` trusts its requesters:
   a POST without a reservation, or a REWIND after its slot's POST, is caught
   only by simulation assertions.
 - ``tnv_be`` has a combinational path from the tag information RAM through a

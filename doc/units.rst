@@ -100,7 +100,9 @@ SQ and CQ.
      - ``QerrInUse`` when SQs are attached, else invalid.
    * - ``QopClear``
      - ``sq``, ``cq``
-     - both contexts at these numbers made invalid, whatever their state.
+     - the SQ made invalid, whatever its state. A live SQ is taken off its
+       own CQ, and the CQ at ``cq`` is made invalid only when it is that CQ
+       or the SQ was not live.
 
 CQ credit is the number of entries a CQ can still take: size minus one, minus
 posted entries not yet released by a CQ head doorbell, minus reservations.
@@ -124,16 +126,46 @@ A few rules were settled while the pipeline and its model were built:
   goes before ``QerrCqFull``. A pair FETCH takes
   max(2, min(available, credit, limit, room)) entries, so it may go past the
   arbiter's limit, and sets ``wrap_split`` only when the head is at size - 1.
+- Every operation that reads an SQ's CQ (SQ doorbell, FETCH, CONSUME,
+  REWIND, POST, RESERVE, UNRESERVE, DELETE SQ and CLEAR of a live SQ) gives
+  that CQ's number in ``cq`` while the SQ is valid. ``tnv_arb`` takes the CQ
+  of REWIND, UNRESERVE and removal results from there.
 - REWIND, POST, RESERVE, UNRESERVE and CONSUME report ``QerrNoQueue`` on an
   invalid queue. REWIND may be issued only while the dropped command is
   neither consumed nor completed.
-- CLEAR leaves the CQ's count of attached SQs alone, so every SQ of a CQ is
-  cleared together with the CQ, as a controller reset does. ``tnv_arb`` drops
-  the SQ named in every CLEAR result.
+- CLEAR of a live SQ reads the SQ's own CQ, as DELETE SQ does, and lowers
+  that CQ's count of attached SQs, or makes it invalid when it is the CQ
+  named. The result's ``cq`` is the CQ read. A requester that clears every
+  queue of a function therefore sends two rounds of CLEAR with ``sq`` and
+  ``cq`` both set to each queue number, since the first round can leave a CQ
+  whose number had a live SQ on another CQ. For example, with SQ 3 on CQ 1,
+  CLEAR 3 first takes SQ 3 off CQ 1, and CLEAR 3 in the second round makes
+  CQ 3 invalid. ``tnv_arb`` drops the SQ named in every CLEAR result.
 - Queue bases are 4 KiB aligned, and an SQ never has more commands in flight
   than there are tags.
 - After ``rst_n`` both context RAMs are swept to zero, and ``qop_ready`` stays
   low for ``num_q`` cycles meanwhile.
+
+RAM wrappers
+------------
+
+Every RAM sits behind ``tnv_ram_1rw`` (one port, read or write) or
+``tnv_ram_1r1w`` (one read and one write port). A read gives its word one
+cycle after the request, and the word stays on ``rdata`` until the next read.
+A read of the word being written in the same cycle gives the old word.
+
+With ``TNV_ASAP7_MACROS`` defined, an array of more than 4,096 bits is built
+from the ASAP7 platform's macros: ``fakeram7_256x256`` for one-port words of
+256 bits and more, ``fakeram7_256x32`` for narrower ones and
+``fakeregfile_128x64`` for two-port arrays, in rows by address and columns by
+bit. The platform's Verilog views of these macros drive unknown data after a
+cycle without an enable, and the one-port view also drives the old word of a
+written address. The wrappers therefore keep the last word read in flops and
+show it on the cycles after the read. The platform's Verilog view of
+``fakeregfile_128x64`` has one port while its Liberty has a read and a write
+clock and a write mask, so our simulation model of it follows the Liberty's
+pins. Smaller arrays stay as flops, and a read past the depth of an array
+whose depth is not a power of two returns zero.
 
 Fetch
 -----
@@ -152,6 +184,17 @@ An SQE whose beat came back with an error is read again. ``tnv_cmd`` asks
 new fetches without any queue context operation, since the slot's CQ
 reservation and tag credit are still held. ``tnv_cmd`` moves the consumed head
 with ``QopConsume`` only over slots whose SQEs it has taken, in fetch order.
+The order is kept per SQ: a fetch table entry waits only for older entries of
+its own SQ, so an SQ whose reads keep failing holds back no other SQ.
+
+A slot being read again stays unconsumed until its SQE has been decoded. A
+fused command whose partner slot is being read again waits for that refetch
+with its tag held, and the two are paired when it comes back. This holds in
+either order and across two fetches, for example a Write decoded before the
+refetched Compare of the slot ahead of it. The pair still goes to ``tnv_be``
+Compare first. Up to four such commands can wait at once, and a fifth
+completes with Command Aborted due to Missing Fused Command as its partner
+will too.
 
 ``tnv_arb`` issues one FETCH per pick with a limit of min(2^AB, 8, tags
 available), so a burst above 8 is spread over later picks. Tags and read
@@ -163,6 +206,11 @@ one go. ``tnv_arb`` never has more than ``fetch_reads`` such entries open,
 since an entry can outlive its reads by the time its CONSUME waits in the
 context pipeline. Every result that gives CQ credit back (CQ doorbell, REWIND,
 UNRESERVE) wakes the parked SQs of that CQ whose need it covers.
+
+While ``fn_quiesce`` of a function is set, ``tnv_arb`` picks none of its SQs
+from that cycle on. A FETCH picked before it rose still goes to the context
+pipeline and its reads to ``tnv_dma``, and the SQs keep their state, so
+fetching resumes where it stopped once the level falls.
 
 Tag credits are owned by ``tnv_arb``. It starts with ``num_tags``, takes away
 the ``count`` of every fetch result and adds ``tag_return`` (0 to 2 a cycle),
@@ -181,6 +229,16 @@ of requested bytes in the beat (1 to 64). ``first`` and ``last`` mark the
 request's first and last beat and ``err`` a beat whose response was an error
 or was gated.
 
+``fn_gate`` (a level per function, from ``tnv_rst``) closes the host port to
+a function. A read piece or write burst of the function that ``tnv_dma``
+takes in a cycle where its gate is high never reaches the bus. The read
+returns error beats and the write swallows its W beats and reports an error.
+An AR or AW of the function first raised on the bus is therefore at most one
+cycle after its gate rises, and one that was already raised completes its
+handshake. ``dma_fn_busy`` is high for a function from the cycle a host read
+or write of it is taken until its last R beat has drained or its B response
+has retired, gated ones included.
+
 Commands, grants and transfers
 ------------------------------
 
@@ -198,16 +256,144 @@ and admin data in. ``h2b_xfer`` and ``b2h_xfer`` carry the transfer record of
 the walk that owns the segment shown, valid with it. Once the first segment of
 a walk is taken, the channel shows only that walk's segments until its last.
 A segment gives ``addr`` and ``len`` in bytes. ``bucket`` marks an SGL bit
-bucket: the bytes are skipped on the host side. ``meta`` marks a separate
-metadata segment. A walk error is shown as a last segment with ``err`` set,
-``len`` zero and the status in ``status``. The lengths of a walk's data
-segments add up to ``len`` of its transfer.
+bucket, which comes only on the buffer-to-host channel: its buffer bytes are
+read and dropped, and nothing is written to the host. ``meta`` marks a
+separate metadata segment. A walk error is shown as a last segment with
+``err`` set, ``len`` zero and the status in ``status``.
+
+The data segments of a walk come first and their lengths add up to ``len`` of
+the transfer. When ``meta_len`` is not zero and the namespace is not
+extended, the metadata segments follow, with ``meta`` set, adding up to
+``meta_len``, and the last of them is the walk's last segment. A PRP segment
+never crosses a 4 KiB page, while an SGL data block may. An SGL walk shows no
+segment for a zero-length data block unless it ends the walk, in which case
+the last segment has ``len`` zero.
+
+A walk takes a walk context when ``tnv_cmd`` hands it the transfer and frees
+it once its last segment is taken and its descriptor reads have returned.
+At most ``Cfg.fn_walks`` contexts hold walks of one function. An SGL walk
+that follows a Segment or Last Segment descriptor is chasing until it next
+shows a data segment, and a chasing walk issues its descriptor reads only
+while it holds one of ``Cfg.chase_walks`` chase tokens. Descriptor reads
+(``drd_req``) carry the walk and its first beat slot in ``ctx``, ask for
+whole 8-byte entries, and never cross a 4 KiB page.
 
 ``tnv_dma`` reports the end of each transfer to ``tnv_be`` as ``tnv_xdone_t``
 once the walk and mover have released the tag and every host and buffer
 transaction of the transfer has its response. ``status`` is success, the walk
 error, Data Transfer Error for a host error response, Internal Error for a
 buffer error response, or Compare Failure.
+
+Protection information
+----------------------
+
+``tnv_pi`` is the enterprise build's end-to-end protection stage. Each mover
+holds one on its buffer side, so the buffer always sees the same layout: the
+data region with every logical block starting on a beat, and the metadata
+region with MS bytes per block, packed. The host side is whatever the
+namespace format and PRACT make it. On the way to the buffer the unit splits
+extended host blocks into the two regions, and on the way to the host it
+merges them again. It checks the PI of every block, or makes it under PRACT,
+as the interface specification describes in section End-to-end data
+protection. Compare uses the buffer-to-host path, so its buffer data is
+checked as for a Read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - port
+     - kind
+     - content
+   * - ``start``
+     - valid-ready
+     - ``tnv_pi_cmd_t``: ``to_buffer`` (1 for Write, 0 for Read and Compare),
+       ``ctl`` from the transfer record, and ``lba`` with SLBA bits 31:0
+   * - ``in``
+     - valid-ready
+     - host stream of a Write, data region of a Read
+   * - ``in_md``
+     - valid-ready
+     - host metadata stream of a Write with separate metadata, metadata
+       region of a Read
+   * - ``out``
+     - valid-ready
+     - data region of a Write, host stream of a Read
+   * - ``out_md``
+     - valid-ready
+     - metadata region of a Write, host metadata stream of a Read with
+       separate metadata
+   * - ``done``
+     - valid-ready
+     - ``tnv_pi_done_t``, one per transfer
+   * - ``fail``
+     - pulse
+     - ``tnv_pi_done_t`` of the first failing block, once per transfer
+   * - ``park``, ``quiet``, ``state``
+     - level
+     - park request, unit drained, running state (2,731 bits)
+   * - ``restore``
+     - valid-ready
+     - ``tnv_pi_state_t`` of a parked transfer
+
+All four streams carry ``tnv_pi_beat_t`` in transfer order: byte i of
+``data`` is byte 64n + i of the stream, ``strb`` marks the stream's bytes and
+``last`` its final beat. Every beat but the last is whole. Input ``strb`` is
+read only when the transfer has no metadata, and such a transfer (MS 0, or a
+transfer that is not a block transfer at all) passes unchanged at any length.
+A host stream with metadata interleaved holds each block's data followed by
+its metadata, so with 4096 + 8 byte blocks block n starts 8n bytes into a
+beat. With PRACT set and MS 8 the host moves no metadata at all: the unit
+makes the PI on a Write and drops it after the checks on a Read.
+
+The data and metadata streams on each side move together, and a mover must
+not hold one back until the other is done. On a Read the metadata beat of a
+block has to be offered before the block's last data beat arrives, and on
+a Write the mover has to keep taking ``out_md`` beats while it takes ``out``
+beats, because the unit holds at most two metadata beats before the data
+stops too.
+
+The ``in`` beat with ``last`` ends the transfer in the unit. A transfer cut
+short checks only its whole blocks. ``done`` gives success, or the first
+failure with its block index counted from zero within the transfer, and it
+can come a few cycles before the last output beats, so the mover ends the
+transfer once it has both. ``fail`` pulses one cycle after the failing block
+is checked, which lets the mover stop early.
+
+The unit takes and gives one beat a cycle on every stream. An extended host
+stream keeps its 64 bytes a cycle across block boundaries, while the data
+region side has one idle cycle every 8 blocks with MS 8 (every 4 with MS 16),
+because that is where the metadata words went. A new ``start`` is taken in
+the cycle of the previous transfer's last ``in`` beat, so short transfers back
+to back keep the host side busy as well. A beat takes 5 cycles from ``in`` to
+``out``: the split register, three check stages and the output register.
+
+The guard is CRC-16 T10-DIF (polynomial 8BB7h, initial value 0, no
+reflection), built in three stages. The first computes a 16-bit share for
+each 8-byte lane of the beat, the second adds the shares into the block's
+running CRC (the running value is carried over 64 bytes by a constant matrix)
+and closes in the metadata word ahead of the PI when MS is 16 and the PI is
+last. The third compares the PI fields. The lane and carry matrices are the
+constant table ``tnv_pi_crc_pkg``, which ``rtl/pi/tnv_pi_crc_gen.py`` writes
+and which is committed with it. Synthesis of ``tnv_pi`` at the 3.0 ns slow
+corner gives 35,907 cells and 5,602 um2. The worst slack in the layout
+estimate is 52 ps, on a path from the ``in`` port (the constraints put 40% of
+the period ahead of every input), and register-to-register paths have
+1,060 ps. The figures come from ``make synth-tnv_pi SYNTH_UNITS=pi
+synth_file_list=rtl/tnv_enterprise.f``, since the unit is only in the
+enterprise file list.
+
+To park, the mover raises ``park``. The unit then takes no input beat, and
+the mover may take back a beat it offered. Once ``quiet`` is high, every
+output of the transfer so far has left and ``state`` holds what a resume
+needs: the command, block index, running CRC, reference tag, first failure,
+the realigned words and metadata words held between beats, and the partly
+filled metadata beat. While parked, a ``start`` replaces the parked transfer.
+``restore`` is taken when the unit is quiet and either idle or parked, and
+the mover drops ``park`` after it. For example, a Write parked in the middle
+of block 5 of an extended transfer resumes with the part of block 5 it had
+already split and its partial CRC, and the host stream picks up at the next
+beat.
 
 Completions
 -----------

@@ -155,7 +155,11 @@ class tb_tests;
         if (TbEnterprise) t_fn_reset(name == "fn_flr");
         else fail($sformatf("%s needs a second function, which only the enterprise build has", name));
       end
-      default: fail($sformatf("no test named %s", name));
+      default: begin
+        bit found;
+        run_sgl(name, found);
+        if (!found) fail($sformatf("no test named %s", name));
+      end
     endcase
   endtask
 
@@ -1353,4 +1357,5 @@ class tb_tests;
 
   `include "tb_tests_more.svh"
   `include "tb_tests_reset.svh"
+  `include "tb_tests_sgl.svh"
 endclass
