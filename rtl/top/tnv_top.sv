@@ -171,7 +171,6 @@ module tnv_top
   tnv_hwr_rsp_t hwr_rsp;
 
   // Resets, Abort and deletion
-  logic [Cfg.num_fn-1:0] fn_stop;
   /* verilator lint_off UNUSEDSIGNAL */  // read by tnv_rst once it is in
   logic [Cfg.num_fn-1:0] cmd_fn_busy;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -194,7 +193,6 @@ module tnv_top
   assign qop_valid[QsrcRst] = 1'b0;
   assign qop[QsrcRst] = '0;
   assign fn_gate = '0;
-  assign fn_stop = '0;
 
   // Until tnv_rst searches for Abort and deletion targets, every request is
   // answered a cycle later as finding none
