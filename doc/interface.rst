@@ -1730,9 +1730,9 @@ SQE read errors
    usual.
 
 Completions of a deleting SQ
-   A command of an SQ being deleted that the block completes itself (a
-   failed check, a missing partner or a fetch error) has its CQE written only
-   after the consumed head has moved past its slot. The Delete, which
+   A command of an SQ being deleted that the block completes itself (every
+   command decoded after the Delete, and an SQE whose reads failed) has its
+   CQE written only after the consumed head has moved past its slot. The Delete, which
    completes after the SQ's last CQE, then never leaves a consumed head
    update behind it.
 

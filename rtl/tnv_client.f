@@ -10,6 +10,7 @@ rtl/arb/tnv_arb_reads.sv
 rtl/arb/tnv_arb.sv
 rtl/cmd/tnv_cmd_pkg.sv
 rtl/cmd/tnv_cmd_tags.sv
+rtl/cmd/tnv_cmd_refetch.sv
 rtl/cmd/tnv_cmd_fetch.sv
 rtl/cmd/tnv_cmd_decode.sv
 rtl/cmd/tnv_cmd_park.sv
@@ -19,6 +20,7 @@ rtl/cmd/tnv_cmd_grant.sv
 rtl/cmd/tnv_cmd_late.sv
 rtl/cmd/tnv_cmd_fn_count.sv
 rtl/cmd/tnv_cmd_last.sv
+rtl/cmd/tnv_cmd_out.sv
 rtl/cmd/tnv_cmd.sv
 rtl/be/tnv_be_queue.sv
 rtl/be/tnv_be_fused.sv

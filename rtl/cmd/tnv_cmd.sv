@@ -288,48 +288,12 @@ module tnv_cmd
   // Command table read data, for the grant reader
   tnv_cmd_entry_t table_rdata;
 
-  // Output queues
+  // Hand-off to the output queues
   logic be_push;
   tnv_be_cmd_t be_push_data;
   logic be_in_ready;
   logic [OutCountW-1:0] be_count;
-
-  tnv_fifo #(
-      .data_t(tnv_be_cmd_t),
-      .Depth (OutDepth)
-  ) u_be_out (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
-      .in_valid(be_push),
-      .in_ready(be_in_ready),
-      .in_data(be_push_data),
-      .out_valid(be_cmd_valid),
-      .out_ready(be_cmd_ready),
-      .out_data(be_cmd),
-      .count(be_count)
-  );
-
-  logic cpl_push;
-  tnv_cpl_req_t cpl_push_data;
   logic cpl_in_ready;
-  logic [OutCountW-1:0] cpl_count_unused;
-
-  tnv_fifo #(
-      .data_t(tnv_cpl_req_t),
-      .Depth (OutDepth)
-  ) u_cpl_out (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
-      .in_valid(cpl_push),
-      .in_ready(cpl_in_ready),
-      .in_data(cpl_push_data),
-      .out_valid(cpl_valid),
-      .out_ready(cpl_ready),
-      .out_data(cpl_req),
-      .count(cpl_count_unused)
-  );
 
   // Admin executor and events
   logic admin_valid;
@@ -446,11 +410,8 @@ module tnv_cmd
 
   // Last stage and command table
   logic c_cpl;
-  logic c_cpl_direct;
   logic c_deleting;
   tnv_cpl_req_t c_cpl_data;
-  logic late_valid;
-  tnv_cpl_req_t late_req;
 
   tnv_cmd_last #(
       .Cfg(Cfg)
@@ -507,146 +468,66 @@ module tnv_cmd
       .late_in_ready(late_in_ready)
   );
 
-  // Completions: the last stage first, then the late buffer, the executor,
-  // events and orphans
-  assign c_cpl_direct = c_cpl && !c_deleting;
-  assign orphan_ready = cpl_in_ready && !c_cpl_direct && !late_valid && !admin_cpl_valid
-      && !event_cpl_valid;
+  // Output queues
+  logic [Cfg.num_fn-1:0] out_fn_busy;
 
-  // The slot of the decoded command stands for its partner's too, which is
-  // never later
-  logic late_ready;
-  logic consume_sent;
-  logic [Cfg.num_fn-1:0] late_fn_busy;
-
-  assign consume_sent = qop_valid && qop_ready && qop.op == QopConsume;
-  assign late_ready = cpl_in_ready && !c_cpl_direct;
-
-  tnv_cmd_late #(
-      .Depth(8),
-      .NumFn(Cfg.num_fn)
-  ) u_late (
+  tnv_cmd_out #(
+      .Cfg(Cfg)
+  ) u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(c_cpl && c_deleting),
-      .push_ready(late_in_ready),
-      .push_req(c_cpl_data),
-      .push_entry(c.entry),
-      .push_off(c.off),
-      .push_consumed(query_consumed),
+      .be_push(be_push),
+      .be_push_data(be_push_data),
+      .be_in_ready(be_in_ready),
+      .be_count(be_count),
+      .be_cmd_valid(be_cmd_valid),
+      .be_cmd_ready(be_cmd_ready),
+      .be_cmd(be_cmd),
+      .c_cpl(c_cpl),
+      .c_cpl_data(c_cpl_data),
+      .c_deleting(c_deleting),
+      .c_entry(c.entry),
+      .c_off(c.off),
+      .c_consumed(query_consumed),
+      .cpl_in_ready(cpl_in_ready),
+      .late_in_ready(late_in_ready),
+      .admin_cpl_valid(admin_cpl_valid),
+      .admin_cpl_ready(admin_cpl_ready),
+      .admin_cpl(admin_cpl),
+      .event_cpl_valid(event_cpl_valid),
+      .event_cpl_ready(event_cpl_ready),
+      .event_cpl(event_cpl),
+      .orphan_valid(orphan_valid),
+      .orphan_ready(orphan_ready),
+      .orphan_tag(orphan_tag),
+      .orphan_fn(orphan_fn),
+      .cpl_valid(cpl_valid),
+      .cpl_ready(cpl_ready),
+      .cpl_req(cpl_req),
       .cover_valid(cover_valid),
       .cover_entry(cover_entry),
       .cover_upto(cover_upto),
       .consume_issue(consume_issue),
-      .consume_sent(consume_sent),
-      .out_valid(late_valid),
-      .out_ready(late_ready),
-      .out_req(late_req),
-      .fn_busy(late_fn_busy)
+      .admin_qop_valid(admin_qop_valid),
+      .admin_qop_ready(admin_qop_ready),
+      .admin_qop(admin_qop),
+      .rewind_valid(rewind_valid),
+      .rewind_ready(rewind_ready),
+      .rewind_qop(rewind_qop),
+      .consume_valid(consume_valid),
+      .consume_ready(consume_ready),
+      .consume_qop(consume_qop),
+      .unreserve_valid(unreserve_valid),
+      .unreserve_ready(unreserve_ready),
+      .unreserve_qop(unreserve_qop),
+      .qop_valid(qop_valid),
+      .qop_ready(qop_ready),
+      .qop(qop),
+      .fn_busy(out_fn_busy)
   );
 
-  assign admin_cpl_ready = cpl_in_ready && !c_cpl_direct && !late_valid;
-  assign event_cpl_ready = cpl_in_ready && !c_cpl_direct && !late_valid && !admin_cpl_valid;
-  assign cpl_push = cpl_in_ready
-      && (c_cpl_direct || late_valid || admin_cpl_valid || event_cpl_valid || orphan_valid);
-  always_comb begin
-    if (c_cpl_direct) begin
-      cpl_push_data = c_cpl_data;
-    end else if (late_valid) begin
-      cpl_push_data = late_req;
-    end else if (admin_cpl_valid) begin
-      cpl_push_data = admin_cpl;
-    end else if (event_cpl_valid) begin
-      cpl_push_data = event_cpl;
-    end else begin
-      cpl_push_data = '0;
-      cpl_push_data.has_tag = 1'b1;
-      cpl_push_data.tag = orphan_tag;
-      cpl_push_data.fn = orphan_fn;
-      cpl_push_data.status = status_of(SctGeneric, ScAbortMissingFused);
-    end
-  end
-
-  // Queue context operations: executor, REWIND, CONSUME, reservation returns
-  logic qop_push;
-  tnv_qop_t qop_push_data;
-  logic qop_in_ready;
-  logic [1:0] qop_count_unused;
-
-  assign admin_qop_ready = qop_in_ready;
-  assign rewind_ready = qop_in_ready && !admin_qop_valid;
-  assign consume_ready = qop_in_ready && !admin_qop_valid && !rewind_valid;
-  assign unreserve_ready = qop_in_ready && !admin_qop_valid && !rewind_valid && !consume_valid;
-  assign qop_push = qop_in_ready
-      && (admin_qop_valid || rewind_valid || consume_valid || unreserve_valid);
-  always_comb begin
-    if (admin_qop_valid) qop_push_data = admin_qop;
-    else if (rewind_valid) qop_push_data = rewind_qop;
-    else if (consume_valid) qop_push_data = consume_qop;
-    else qop_push_data = unreserve_qop;
-  end
-
-  tnv_fifo #(
-      .data_t(tnv_qop_t),
-      .Depth (2)
-  ) u_qop_out (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
-      .in_valid(qop_push),
-      .in_ready(qop_in_ready),
-      .in_data(qop_push_data),
-      .out_valid(qop_valid),
-      .out_ready(qop_ready),
-      .out_data(qop),
-      .count(qop_count_unused)
-  );
-
-  // Functions with work here. The output queues count their entries per
-  // function; every payload carries its function.
-  logic [Cfg.num_fn-1:0] be_fn_busy;
-  logic [Cfg.num_fn-1:0] cpl_fn_busy;
-  logic [Cfg.num_fn-1:0] qop_fn_busy;
+  // Functions with work here
   logic [Cfg.num_fn-1:0] stage_fn_busy;
-
-  tnv_cmd_fn_count #(
-      .NumFn(Cfg.num_fn),
-      .Depth(OutDepth)
-  ) u_be_count (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(be_push && be_in_ready),
-      .push_fn(be_push_data.fn),
-      .pop(be_cmd_valid && be_cmd_ready),
-      .pop_fn(be_cmd.fn),
-      .busy(be_fn_busy)
-  );
-
-  tnv_cmd_fn_count #(
-      .NumFn(Cfg.num_fn),
-      .Depth(OutDepth)
-  ) u_cpl_count (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(cpl_push),
-      .push_fn(cpl_push_data.fn),
-      .pop(cpl_valid && cpl_ready),
-      .pop_fn(cpl_req.fn),
-      .busy(cpl_fn_busy)
-  );
-
-  tnv_cmd_fn_count #(
-      .NumFn(Cfg.num_fn),
-      .Depth(2)
-  ) u_qop_count (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(qop_push),
-      .push_fn(qop_push_data.fn),
-      .pop(qop_valid && qop_ready),
-      .pop_fn(qop.fn),
-      .busy(qop_fn_busy)
-  );
 
   always_comb begin
     stage_fn_busy = '0;
@@ -662,8 +543,7 @@ module tnv_cmd
     if (!rst_n) begin
       cmd_fn_busy <= '0;
     end else begin
-      cmd_fn_busy <= fetch_fn_busy | admin_fn_busy | late_fn_busy | be_fn_busy | cpl_fn_busy
-          | qop_fn_busy | stage_fn_busy;
+      cmd_fn_busy <= fetch_fn_busy | admin_fn_busy | out_fn_busy | stage_fn_busy;
     end
   end
 
@@ -685,27 +565,6 @@ module tnv_cmd
 
   a_credits_bound :
   assert property (@(posedge clk) disable iff (!rst_n) credits_out <= (TagW + 2)'(Cfg.num_tags));
-  a_cpl_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) c_cpl_direct |-> cpl_in_ready);
-  a_late_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) c_cpl && c_deleting |-> late_in_ready);
-  a_be_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) be_push |-> be_in_ready);
-  a_be_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      be_cmd_valid && !be_cmd_ready |=> be_cmd_valid && $stable(
-      be_cmd
-  ));
-  a_cpl_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid && !cpl_ready |=> cpl_valid && $stable(
-      cpl_req
-  ));
-  a_qop_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      qop_valid && !qop_ready |=> qop_valid && $stable(
-      qop
-  ));
 `endif
 
 endmodule

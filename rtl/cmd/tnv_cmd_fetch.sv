@@ -108,7 +108,6 @@ module tnv_cmd_fetch
   localparam int unsigned SlotsW = Cfg.fetch_max;
   localparam int unsigned QIdxW = $clog2(Cfg.num_q);
   localparam int unsigned CntW = OffW + 1;
-  localparam int unsigned PendDepth = 8;
   localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
 
   typedef enum logic [1:0] {
@@ -117,11 +116,6 @@ module tnv_cmd_fetch
     RwDrop,
     RwOrphan
   } rw_state_e;
-
-  typedef struct packed {
-    logic [EntW-1:0] entry;
-    logic [OffW-1:0] off;
-  } pend_t;
 
   // Entry storage
   logic [NumEnt-1:0] ent_valid;
@@ -214,14 +208,9 @@ module tnv_cmd_fetch
   logic [QptrW-1:0] rx_expect_slot;
   logic rx_match;
   logic pend_valid;
-  pend_t pend_head;
+  logic [EntW-1:0] pend_entry;
+  logic [OffW-1:0] pend_off;
   logic pend_pop;
-  logic pend_push;
-  pend_t pend_push_data;
-  logic pend_in_ready;
-  logic [$clog2(PendDepth+1)-1:0] pend_count_unused;
-  logic [EntW-1:0] refetch_entry;
-  logic [OffW-1:0] refetch_off;
 
   assign rx_expect_slot = (ent_wrap[rx_ptr] && rx_off != '0) ? '0
       : ent_slot[rx_ptr] + QptrW'(rx_off);
@@ -229,8 +218,8 @@ module tnv_cmd_fetch
       && beat_ctx.sq == ent_sq[rx_ptr] && beat_ctx.slot == rx_expect_slot;
 
   assign beat_normal = rx_match;
-  assign beat_entry = rx_match ? rx_ptr : pend_head.entry;
-  assign beat_off = rx_match ? rx_off : pend_head.off;
+  assign beat_entry = rx_match ? rx_ptr : pend_entry;
+  assign beat_off = rx_match ? rx_off : pend_off;
   assign beat_first = rx_match && rx_off == '0;
   assign beat_last = rx_match && CntW'(rx_off) == ent_count[rx_ptr] - 1'b1;
   // A stopped function's reads are gated, so its failed beats are final
@@ -238,7 +227,7 @@ module tnv_cmd_fetch
 
   assign beat_stopped = 32'(beat_ctx.fn) < Cfg.num_fn && fn_stop[FnIdxW'(beat_ctx.fn)];
   assign beat_retry = beat_err && !beat_stopped
-      && (rx_match || !ent_tried[pend_head.entry][pend_head.off]);
+      && (rx_match || !ent_tried[pend_entry][pend_off]);
   assign beat_at_tail = ent_at_tail[beat_entry];
   assign beat_small_cq = ent_small_cq[beat_entry];
 
@@ -378,93 +367,33 @@ module tnv_cmd_fetch
     rewind_qop.tag = TagW'(rw_issue_entry);
   end
 
-  // Refetch requests, lowest entry and slot first. The pick is registered
-  // before the address is added, so neither search meets an adder.
-  logic refetch_pick;
+  // Refetch requests and the refetches in flight
+  logic pick_load;
   logic [EntW-1:0] pick_entry;
   logic [OffW-1:0] pick_off;
-  logic pick_load;
-  logic pick_valid;
-  logic [EntW-1:0] pick_entry_q;
-  logic [OffW-1:0] pick_off_q;
-  logic [QptrW-1:0] pick_slot_q;
-  logic refetch_load;
-  logic refetch_sent;
 
-  always_comb begin
-    refetch_pick = 1'b0;
-    pick_entry   = '0;
-    for (int j = NumEnt - 1; j >= 0; j--) begin
-      if (ent_valid[j] && ent_need[j] != '0) begin
-        refetch_pick = 1'b1;
-        pick_entry   = EntW'(j);
-      end
-    end
-    pick_off = '0;
-    for (int s = SlotsW - 1; s >= 0; s--) begin
-      if (ent_need[pick_entry][s]) pick_off = OffW'(s);
-    end
-  end
-
-  assign refetch_sent = refetch_valid && refetch_ready;
-  assign refetch_load = (!refetch_valid || refetch_sent) && pick_valid && pend_in_ready;
-  assign pick_load = (!pick_valid || refetch_load) && refetch_pick;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pick_valid <= 1'b0;
-      pick_entry_q <= '0;
-      pick_off_q <= '0;
-      pick_slot_q <= '0;
-    end else if (pick_load) begin
-      pick_valid <= 1'b1;
-      pick_entry_q <= pick_entry;
-      pick_off_q <= pick_off;
-      pick_slot_q <= (ent_wrap[pick_entry] && pick_off != '0) ? '0
-          : ent_slot[pick_entry] + QptrW'(pick_off);
-    end else if (refetch_load) begin
-      pick_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refetch_valid <= 1'b0;
-      refetch_req   <= '0;
-      refetch_entry <= '0;
-      refetch_off   <= '0;
-    end else if (refetch_load) begin
-      refetch_valid <= 1'b1;
-      refetch_req.addr <= {ent_base[pick_entry_q], 6'b0} + HaddrW'({pick_slot_q, 6'b0});
-      refetch_req.count <= 4'd1;
-      refetch_req.sq <= ent_sq[pick_entry_q];
-      refetch_req.slot <= pick_slot_q;
-      refetch_req.fn <= ent_fn[pick_entry_q];
-      refetch_entry <= pick_entry_q;
-      refetch_off <= pick_off_q;
-    end else if (refetch_sent) begin
-      refetch_valid <= 1'b0;
-    end
-  end
-
-  // Refetches in flight, answered in issue order
-  assign pend_push = refetch_sent;
-  assign pend_push_data = '{entry: refetch_entry, off: refetch_off};
-
-  tnv_fifo #(
-      .data_t(pend_t),
-      .Depth (PendDepth)
-  ) u_pending (
+  tnv_cmd_refetch #(
+      .Cfg(Cfg)
+  ) u_refetch (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(1'b0),
-      .in_valid(pend_push),
-      .in_ready(pend_in_ready),
-      .in_data(pend_push_data),
-      .out_valid(pend_valid),
-      .out_ready(pend_pop),
-      .out_data(pend_head),
-      .count(pend_count_unused)
+      .ent_valid(ent_valid),
+      .ent_need(ent_need),
+      .ent_wrap(ent_wrap),
+      .ent_slot(ent_slot),
+      .ent_base(ent_base),
+      .ent_sq(ent_sq),
+      .ent_fn(ent_fn),
+      .pick_load(pick_load),
+      .pick_entry(pick_entry),
+      .pick_off(pick_off),
+      .pend_valid(pend_valid),
+      .pend_pop(pend_pop),
+      .pend_entry(pend_entry),
+      .pend_off(pend_off),
+      .refetch_valid(refetch_valid),
+      .refetch_ready(refetch_ready),
+      .refetch_req(refetch_req)
   );
 
   // CONSUME candidates: the oldest entry of its SQ, received and decided,
@@ -627,8 +556,8 @@ module tnv_cmd_fetch
       // Refetched beats. The slot stays bad until its SQE has been decoded, so
       // that the entry cannot close under a fused Compare still being decided.
       if (beat_take && !rx_match && beat_retry) begin
-        ent_need[pend_head.entry][pend_head.off]  <= 1'b1;
-        ent_tried[pend_head.entry][pend_head.off] <= 1'b1;
+        ent_need[pend_entry][pend_off]  <= 1'b1;
+        ent_tried[pend_entry][pend_off] <= 1'b1;
       end
       if (fix_valid) ent_bad[fix_entry][fix_off] <= 1'b0;
 
@@ -694,8 +623,8 @@ module tnv_cmd_fetch
   assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> rx_match || pend_valid);
   a_refetch_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_take && !rx_match |-> ent_valid[pend_head.entry]
-      && beat_ctx.sq == ent_sq[pend_head.entry]);
+      beat_take && !rx_match |-> ent_valid[pend_entry]
+      && beat_ctx.sq == ent_sq[pend_entry]);
   a_rewind_result_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
       rw_result |-> ent_rw[rw_entry] == RwPending && rw_issued[rw_entry]);
@@ -706,11 +635,6 @@ module tnv_cmd_fetch
   assert property (@(posedge clk) disable iff (!rst_n)
       consume_valid && !consume_ready |=> consume_valid && $stable(
       consume_qop
-  ));
-  a_refetch_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      refetch_valid && !refetch_ready |=> refetch_valid && $stable(
-      refetch_req
   ));
   a_rewind_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

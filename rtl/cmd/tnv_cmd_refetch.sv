@@ -1,0 +1,156 @@
+// Refetches of SQE slots whose read failed, one SQE a read. Requests go out
+// lowest fetch table entry and slot first, and the refetches in flight are
+// kept in issue order, since their beats come back in that order.
+module tnv_cmd_refetch
+  import tnv_pkg::*;
+#(
+    parameter tnv_cfg_t Cfg = TNV_CLIENT,
+    localparam int unsigned NumEnt = Cfg.fetch_reads,
+    localparam int unsigned EntW = $clog2(NumEnt),
+    localparam int unsigned OffW = $clog2(Cfg.fetch_max),
+    localparam int unsigned SlotsW = Cfg.fetch_max
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Fetch table entries
+    input logic [NumEnt-1:0] ent_valid,
+    input logic [SlotsW-1:0] ent_need[NumEnt],
+    input logic [NumEnt-1:0] ent_wrap,
+    input logic [QptrW-1:0] ent_slot[NumEnt],
+    input logic [HaddrW-7:0] ent_base[NumEnt],
+    input logic [QidW-1:0] ent_sq[NumEnt],
+    input logic [FnW-1:0] ent_fn[NumEnt],
+
+    // Slot taken for a refetch
+    output logic pick_load,
+    output logic [EntW-1:0] pick_entry,
+    output logic [OffW-1:0] pick_off,
+
+    // Oldest refetch in flight
+    output logic pend_valid,
+    input logic pend_pop,
+    output logic [EntW-1:0] pend_entry,
+    output logic [OffW-1:0] pend_off,
+
+    // Requests to tnv_arb
+    output logic refetch_valid,
+    input logic refetch_ready,
+    output tnv_fetch_req_t refetch_req
+);
+
+  localparam int unsigned PendDepth = 8;
+
+  typedef struct packed {
+    logic [EntW-1:0] entry;
+    logic [OffW-1:0] off;
+  } pend_t;
+
+  logic pend_in_ready;
+  logic [EntW-1:0] refetch_entry;
+  logic [OffW-1:0] refetch_off;
+
+  // Lowest entry and slot first. The pick is registered before the address
+  // is added, so neither search meets an adder.
+  logic refetch_pick;
+  logic pick_valid;
+  logic [EntW-1:0] pick_entry_q;
+  logic [OffW-1:0] pick_off_q;
+  logic [QptrW-1:0] pick_slot_q;
+  logic refetch_load;
+  logic refetch_sent;
+
+  always_comb begin
+    refetch_pick = 1'b0;
+    pick_entry   = '0;
+    for (int j = NumEnt - 1; j >= 0; j--) begin
+      if (ent_valid[j] && ent_need[j] != '0) begin
+        refetch_pick = 1'b1;
+        pick_entry   = EntW'(j);
+      end
+    end
+    pick_off = '0;
+    for (int s = SlotsW - 1; s >= 0; s--) begin
+      if (ent_need[pick_entry][s]) pick_off = OffW'(s);
+    end
+  end
+
+  assign refetch_sent = refetch_valid && refetch_ready;
+  assign refetch_load = (!refetch_valid || refetch_sent) && pick_valid && pend_in_ready;
+  assign pick_load = (!pick_valid || refetch_load) && refetch_pick;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+      pick_entry_q <= '0;
+      pick_off_q <= '0;
+      pick_slot_q <= '0;
+    end else if (pick_load) begin
+      pick_valid <= 1'b1;
+      pick_entry_q <= pick_entry;
+      pick_off_q <= pick_off;
+      pick_slot_q <= (ent_wrap[pick_entry] && pick_off != '0) ? '0
+          : ent_slot[pick_entry] + QptrW'(pick_off);
+    end else if (refetch_load) begin
+      pick_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refetch_valid <= 1'b0;
+      refetch_req   <= '0;
+      refetch_entry <= '0;
+      refetch_off   <= '0;
+    end else if (refetch_load) begin
+      refetch_valid <= 1'b1;
+      refetch_req.addr <= {ent_base[pick_entry_q], 6'b0} + HaddrW'({pick_slot_q, 6'b0});
+      refetch_req.count <= 4'd1;
+      refetch_req.sq <= ent_sq[pick_entry_q];
+      refetch_req.slot <= pick_slot_q;
+      refetch_req.fn <= ent_fn[pick_entry_q];
+      refetch_entry <= pick_entry_q;
+      refetch_off <= pick_off_q;
+    end else if (refetch_sent) begin
+      refetch_valid <= 1'b0;
+    end
+  end
+
+  // Refetches in flight, answered in issue order
+  logic pend_push;
+  pend_t pend_push_data;
+  pend_t pend_head;
+  logic [$clog2(PendDepth+1)-1:0] pend_count_unused;
+
+  assign pend_push = refetch_sent;
+  assign pend_push_data = '{entry: refetch_entry, off: refetch_off};
+  assign pend_entry = pend_head.entry;
+  assign pend_off = pend_head.off;
+
+  tnv_fifo #(
+      .data_t(pend_t),
+      .Depth (PendDepth)
+  ) u_pending (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(pend_push),
+      .in_ready(pend_in_ready),
+      .in_data(pend_push_data),
+      .out_valid(pend_valid),
+      .out_ready(pend_pop),
+      .out_data(pend_head),
+      .count(pend_count_unused)
+  );
+
+`ifndef SYNTHESIS
+  a_refetch_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refetch_valid && !refetch_ready |=> refetch_valid && $stable(
+      refetch_req
+  ));
+  a_pick_open :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_load |-> ent_valid[pick_entry]);
+`endif
+
+endmodule
