@@ -117,9 +117,8 @@ Targets and checks not yet met or run
        restructured since, and ``make synth-tnv_cmd`` now reports 202 ps of
        ideal-clock slack and 35 ps by the layout estimate for the unit in
        the client configuration, but the enterprise top has not been
-       synthesized again. RAM wrappers are
-       synthesized as flops cut to one word rather than macros, so RAM
-       timing is not in these figures.
+       synthesized again. RAM wrappers are synthesized as flops cut to one
+       word rather than macros, so RAM timing is not in these figures.
    * - RAM macros
      - the ``TNV_ASAP7_MACROS`` branch of the RAM wrappers has no committed
        test of the one-port wrapper, and assumes that a macro's read data
