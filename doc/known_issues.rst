@@ -71,8 +71,10 @@ Targets and checks not yet met or run
        (three queues of four entries, k-induction at depth 5), the tag pool
        proof (four tags, depth 6) and the queue context half of "one entry
        per command, never into a full CQ" (depth 5) close. The back-end tag
-       order proof closed on ``tnv_be`` before its fused-pair hold was added
-       and is undecided on the present RTL after 33 minutes. The ``tnv_cpl``
+       order proof closes at two tags (k-induction, depth 8) with the reset
+       sequencer idle. At four tags its induction step fails on the release
+       queue bound, so fused Writes held and released at once by more than
+       one pair are covered only by simulation assertions. The ``tnv_cpl``
        half of the completion proof is not written, and "no host request
        after enable falls" (bounded, depth 48) cannot be proved before the
        reset sequencer exists. The queue context proof assumes that UNRESERVE

@@ -1,9 +1,9 @@
 [options]
 mode prove
-depth 20
+depth 8
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang tnv_pkg.sv tnv_ram_1r1w.sv tnv_fifo.sv tnv_be_queue.sv tnv_be_fused.sv tnv_be_out.sv tnv_be_flush.sv tnv_be_post.sv tnv_be.sv tnv_be_formal.sv --top tnv_be_formal

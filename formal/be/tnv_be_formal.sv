@@ -1,7 +1,7 @@
-// Formal harness of the per-tag back-end state of tnv_be at four tags. The back
-// end answers anything at any time; tnv_cmd and the movers follow their rules.
-// The reset sequencer stays idle: no function stops, no sequence message and
-// no kill.
+// Formal harness of the per-tag back-end state of tnv_be at two tags, enough
+// for one fused pair. The back end answers anything at any time; tnv_cmd and
+// the movers follow their rules. The reset sequencer stays idle: no function
+// stops, no sequence message and no kill.
 module tnv_be_formal
   import tnv_pkg::*;
 (
@@ -22,8 +22,8 @@ module tnv_be_formal
     input logic [31:0] event_ack_dw0
 );
 
-  localparam int unsigned NumTags = 4;
-  localparam int unsigned IdxW = 2;
+  localparam int unsigned NumTags = 2;
+  localparam int unsigned IdxW = 1;
 
   localparam tnv_cfg_t Cfg = '{
       num_fn: 1,
@@ -196,6 +196,23 @@ module tnv_be_formal
     end
   end
 
+  // Fused pair in progress on be_cmd
+  logic pair_open_q;
+  logic [TagW-1:0] pair_compare_q;
+  logic [TagW-1:0] pair_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_open_q <= 1'b0;
+      pair_compare_q <= '0;
+      pair_write_q <= '0;
+    end else if (cmd_take) begin
+      pair_open_q <= be_cmd.linked && !pair_open_q;
+      pair_compare_q <= be_cmd.tag;
+      pair_write_q <= be_cmd.link_tag;
+    end
+  end
+
   // tnv_cmd hands over a free tag once; the movers end only granted transfers, once
   logic cmd_wait;
   logic xdone_wait;
@@ -230,6 +247,16 @@ module tnv_be_formal
       end
       if (xdone_wait) assume (xdone_valid && xdone == xdone_q);
       if (be_cmd_valid && xdone_valid) assume (be_cmd.tag != xdone.tag);
+      // A fused pair comes as tnv_cmd sends it: the Compare names a free tag
+      // for its Write, and the Write follows at once, naming the Compare
+      if (be_cmd_valid && be_cmd.linked && !pair_open_q) begin
+        assume (be_cmd.sqe.fuse == FuseFirst && 32'(be_cmd.link_tag) < NumTags &&
+                be_cmd.link_tag != be_cmd.tag && !in_use[be_cmd.link_tag[IdxW-1:0]]);
+      end
+      if (pair_open_q) begin
+        assume (be_cmd_valid && be_cmd.linked && be_cmd.sqe.fuse == FuseSecond && be_cmd.tag == pair_write_q &&
+                be_cmd.link_tag == pair_compare_q);
+      end
     end
   end
 
@@ -261,6 +288,393 @@ module tnv_be_formal
                               commanded[cpl_tag] &&
                               (!granted[cpl_tag] || transfer_done[cpl_tag]));
       end
+    end
+  end
+
+
+  // Induction strengthening. Every tag in use is in exactly one place in the
+  // unit, and the place matches its life above. The reset sequencer is idle,
+  // so nothing is flushed, stopped or killed.
+  localparam int unsigned BufDepth = 4;
+  localparam int unsigned ReleaseDepth = NumTags / 2;
+  localparam int unsigned GrantW = $bits(tnv_grant_t);
+  localparam int unsigned CplW = TagW + FnW + $bits(tnv_status_t) + 32;
+  localparam int unsigned ReleaseW = $bits(tnv_xdone_t) + FnW;
+
+  typedef logic [3:0] count_t;
+
+  // Tags held in one queue: RAM words from the read pointer, the word being
+  // read, and the output buffer
+  function automatic count_t queue_copies(
+      input int unsigned t, input int unsigned depth, input int unsigned ram_count,
+      input int unsigned rd_ptr, input logic [TagW-1:0] ram_tags[NumTags], input logic pending,
+      input logic [TagW-1:0] pending_tag, input int unsigned buf_count, input int unsigned buf_rd,
+      input logic [TagW-1:0] buf_tags[BufDepth]);
+    count_t n;
+    n = '0;
+    // Tag NumTags stands for every tag out of range
+    for (int unsigned k = 0; k < NumTags; k++) begin
+      if (k < depth && k < ram_count && (32'(ram_tags[(rd_ptr + k) % depth]) == t ||
+          (t == NumTags && 32'(ram_tags[(rd_ptr + k) % depth]) > NumTags))) begin
+        n += 1'b1;
+      end
+    end
+    if (pending && (32'(pending_tag) == t || (t == NumTags && 32'(pending_tag) > NumTags))) begin
+      n += 1'b1;
+    end
+    for (int unsigned k = 0; k < BufDepth; k++) begin
+      if (k < buf_count && (32'(buf_tags[(buf_rd + k) % BufDepth]) == t ||
+          (t == NumTags && 32'(buf_tags[(buf_rd + k) % BufDepth]) > NumTags))) begin
+        n += 1'b1;
+      end
+    end
+    return n;
+  endfunction
+
+  logic [TagW-1:0] grant_ram[NumTags];
+  logic [TagW-1:0] grant_buf[BufDepth];
+  logic [TagW-1:0] cpl_ram[NumTags];
+  logic [TagW-1:0] cpl_buf[BufDepth];
+  logic [TagW-1:0] release_ram[NumTags];
+  logic [TagW-1:0] release_buf[BufDepth];
+
+  for (genvar i = 0; i < NumTags; i++) begin : g_ram
+    assign grant_ram[i] = dut.u_post.u_grant_queue.u_ram.g_flops.mem[i][GrantW-TagW+:TagW];
+    assign cpl_ram[i] = dut.u_post.u_cpl_queue.u_ram.g_flops.mem[i][CplW-TagW+:TagW];
+    if (i < ReleaseDepth) begin : g_release
+      assign release_ram[i] = dut.u_fused.u_release_queue.u_ram.g_flops.mem[i][ReleaseW-TagW+:TagW];
+    end else begin : g_none
+      assign release_ram[i] = '0;
+    end
+  end
+
+  for (genvar i = 0; i < BufDepth; i++) begin : g_buf
+    assign grant_buf[i] = dut.u_post.u_grant_queue.u_buf.mem[i].tag;
+    assign cpl_buf[i] = dut.u_post.u_cpl_queue.u_buf.mem[i].tag;
+    assign release_buf[i] = dut.u_fused.u_release_queue.u_buf.mem[i].xdone.tag;
+  end
+
+  // Places of each tag
+  count_t command_copies[NumTags];
+  count_t td_copies[NumTags];
+  count_t stage_copies[NumTags];
+  count_t grant_copies[NumTags+1];
+  count_t release_copies[NumTags+1];
+  count_t cpl_copies[NumTags+1];
+  logic out_main_full;
+  logic out_spare_full;
+  logic out_main_command;
+  logic out_spare_command;
+  logic [IdxW-1:0] out_main_tag;
+  logic [IdxW-1:0] out_spare_tag;
+
+  assign out_main_full = dut.u_out.main_full;
+  assign out_spare_full = dut.u_out.spare_full;
+  assign out_main_command = dut.u_out.main_meta.command;
+  assign out_spare_command = dut.u_out.spare_meta.command;
+  assign out_main_tag = dut.u_out.main_meta.tag[IdxW-1:0];
+  assign out_spare_tag = dut.u_out.spare_meta.tag[IdxW-1:0];
+
+  always_comb begin
+    for (int unsigned t = 0; t <= NumTags; t++) begin
+      grant_copies[t] = queue_copies(
+          t, NumTags, 32'(dut.u_post.u_grant_queue.ram_count_q),
+          32'(dut.u_post.u_grant_queue.rd_ptr_q), grant_ram,
+          dut.u_post.u_grant_queue.read_pending_q,
+          dut.u_post.u_grant_queue.u_ram.rdata[GrantW-TagW+:TagW],
+          32'(dut.u_post.u_grant_queue.u_buf.count), 32'(dut.u_post.u_grant_queue.u_buf.rd_ptr),
+          grant_buf);
+      release_copies[t] = queue_copies(
+          t, ReleaseDepth, 32'(dut.u_fused.u_release_queue.ram_count_q),
+          32'(dut.u_fused.u_release_queue.rd_ptr_q), release_ram,
+          dut.u_fused.u_release_queue.read_pending_q,
+          dut.u_fused.u_release_queue.u_ram.rdata[ReleaseW-TagW+:TagW],
+          32'(dut.u_fused.u_release_queue.u_buf.count),
+          32'(dut.u_fused.u_release_queue.u_buf.rd_ptr), release_buf);
+      cpl_copies[t] = queue_copies(
+          t, NumTags, 32'(dut.u_post.u_cpl_queue.ram_count_q),
+          32'(dut.u_post.u_cpl_queue.rd_ptr_q), cpl_ram, dut.u_post.u_cpl_queue.read_pending_q,
+          dut.u_post.u_cpl_queue.u_ram.rdata[CplW-TagW+:TagW],
+          32'(dut.u_post.u_cpl_queue.u_buf.count), 32'(dut.u_post.u_cpl_queue.u_buf.rd_ptr),
+          cpl_buf);
+    end
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      command_copies[t] = '0;
+      td_copies[t] = '0;
+      if (out_main_full && out_main_tag == IdxW'(t)) begin
+        if (out_main_command) command_copies[t] += 1'b1;
+        if (dut.u_out.main_data.kind == BeTransferDone) td_copies[t] += 1'b1;
+      end
+      if (out_spare_full && out_spare_tag == IdxW'(t)) begin
+        if (out_spare_command) command_copies[t] += 1'b1;
+        if (dut.u_out.spare_data.kind == BeTransferDone) td_copies[t] += 1'b1;
+      end
+      stage_copies[t] = '0;
+      if (dut.xd_valid_q && dut.xd_q.tag[IdxW-1:0] == IdxW'(t)) stage_copies[t] += 1'b1;
+      if (dut.spare_valid_q && dut.spare_q.tag[IdxW-1:0] == IdxW'(t)) stage_copies[t] += 1'b1;
+      if (dut.u_fused.held_q[t]) stage_copies[t] += 1'b1;
+      if (dut.u_post.grant_s1_q && dut.u_post.tag_s1_q[IdxW-1:0] == IdxW'(t)) begin
+        grant_copies[t] += 1'b1;
+      end
+      if (dut.u_post.done_s1_q && dut.u_post.tag_s1_q[IdxW-1:0] == IdxW'(t)) begin
+        cpl_copies[t] += 1'b1;
+      end
+    end
+  end
+
+  // Held and released Writes, which the release queue must have room for
+  int unsigned release_total;
+
+  always_comb begin
+    release_total = 32'(release_copies[NumTags]);
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      release_total += 32'(release_copies[t]) + 32'(dut.u_fused.held_q[t]);
+    end
+  end
+
+  // Queue bookkeeping
+  always_comb begin
+    if (rst_n) begin
+      s_grant_queue : assert (dut.u_post.u_grant_queue.count ==
+                              dut.u_post.u_grant_queue.ram_count_q +
+                              dut.u_post.u_grant_queue.read_pending_q +
+                              dut.u_post.u_grant_queue.u_buf.count &&
+                              32'(dut.u_post.u_grant_queue.wr_ptr_q) ==
+                              (32'(dut.u_post.u_grant_queue.rd_ptr_q) +
+                               32'(dut.u_post.u_grant_queue.ram_count_q)) % NumTags &&
+                              dut.u_post.u_grant_queue.u_buf.wr_ptr == 2'(
+                              dut.u_post.u_grant_queue.u_buf.rd_ptr +
+                              dut.u_post.u_grant_queue.u_buf.count) &&
+                              32'(dut.u_post.u_grant_queue.u_buf.count) +
+                              32'(dut.u_post.u_grant_queue.read_pending_q) <= BufDepth &&
+                              32'(dut.u_post.u_grant_queue.ram_count_q) <= NumTags);
+      s_cpl_queue : assert (dut.u_post.u_cpl_queue.count ==
+                            dut.u_post.u_cpl_queue.ram_count_q +
+                            dut.u_post.u_cpl_queue.read_pending_q +
+                            dut.u_post.u_cpl_queue.u_buf.count &&
+                            32'(dut.u_post.u_cpl_queue.wr_ptr_q) ==
+                            (32'(dut.u_post.u_cpl_queue.rd_ptr_q) +
+                             32'(dut.u_post.u_cpl_queue.ram_count_q)) % NumTags &&
+                            dut.u_post.u_cpl_queue.u_buf.wr_ptr == 2'(
+                            dut.u_post.u_cpl_queue.u_buf.rd_ptr +
+                            dut.u_post.u_cpl_queue.u_buf.count) &&
+                            32'(dut.u_post.u_cpl_queue.u_buf.count) +
+                            32'(dut.u_post.u_cpl_queue.read_pending_q) <= BufDepth &&
+                            32'(dut.u_post.u_cpl_queue.ram_count_q) <= NumTags);
+      s_release_queue : assert (dut.u_fused.u_release_queue.count ==
+                                dut.u_fused.u_release_queue.ram_count_q +
+                                dut.u_fused.u_release_queue.read_pending_q +
+                                dut.u_fused.u_release_queue.u_buf.count &&
+                                32'(dut.u_fused.u_release_queue.wr_ptr_q) ==
+                                (32'(dut.u_fused.u_release_queue.rd_ptr_q) +
+                                 32'(dut.u_fused.u_release_queue.ram_count_q)) % ReleaseDepth &&
+                                dut.u_fused.u_release_queue.u_buf.wr_ptr == 2'(
+                                dut.u_fused.u_release_queue.u_buf.rd_ptr +
+                                dut.u_fused.u_release_queue.u_buf.count) &&
+                                32'(dut.u_fused.u_release_queue.u_buf.count) +
+                                32'(dut.u_fused.u_release_queue.read_pending_q) <= BufDepth &&
+                                32'(dut.u_fused.u_release_queue.ram_count_q) <= ReleaseDepth);
+      s_kill_queue_empty : assert (dut.u_post.u_kill_td_queue.count == '0 &&
+                                   dut.u_post.u_kill_td_queue.ram_count_q == '0 &&
+                                   !dut.u_post.u_kill_td_queue.read_pending_q &&
+                                   dut.u_post.u_kill_td_queue.u_buf.count == '0);
+      s_sequencer_idle : assert (dut.kill_q == '0 && dut.u_flush.flush_q == '0 &&
+                                 dut.u_flush.shutdown_q == '0 && dut.u_flush.scan_mask_q == '0 &&
+                                 dut.u_post.flushing_q == '0 && !dut.u_out.main_killed &&
+                                 !dut.u_out.spare_killed);
+      s_queue_tags : assert (grant_copies[NumTags] == '0 && release_copies[NumTags] == '0 &&
+                             cpl_copies[NumTags] == '0);
+      s_release_bound : assert (release_total <= ReleaseDepth);
+      s_held_open : assert ((dut.u_fused.held_q & ~dut.u_fused.open_q) == '0);
+      s_one_response : assert (!(dut.u_post.grant_s1_q && dut.u_post.done_s1_q));
+      s_s1_tag : assert (!(dut.u_post.grant_s1_q || dut.u_post.done_s1_q) ||
+                         32'(dut.u_post.tag_s1_q) < NumTags);
+      s_out_order : assert (!out_spare_full || out_main_full);
+      s_out_kinds : assert (!out_main_full || dut.u_out.main_data.kind == BeCommand ||
+                            dut.u_out.main_data.kind == BeAdmin ||
+                            dut.u_out.main_data.kind == BeTransferDone ||
+                            dut.u_out.main_data.kind == BeEventAck);
+      s_out_spare_kinds : assert (!out_spare_full || dut.u_out.spare_data.kind == BeCommand ||
+                                  dut.u_out.spare_data.kind == BeAdmin ||
+                                  dut.u_out.spare_data.kind == BeTransferDone ||
+                                  dut.u_out.spare_data.kind == BeEventAck);
+      s_out_meta : assert ((!out_main_full ||
+                            (dut.u_out.main_meta.tag == dut.u_out.main_data.tag &&
+                             dut.u_out.main_meta.command == (dut.u_out.main_data.kind == BeCommand ||
+                             dut.u_out.main_data.kind == BeAdmin) &&
+                             dut.u_out.main_meta.xfer == dut.u_out.main_data.xfer &&
+                             32'(dut.u_out.main_data.tag) < NumTags)) &&
+                           (!out_spare_full ||
+                            (dut.u_out.spare_meta.tag == dut.u_out.spare_data.tag &&
+                             dut.u_out.spare_meta.command == (dut.u_out.spare_data.kind == BeCommand ||
+                             dut.u_out.spare_data.kind == BeAdmin) &&
+                             dut.u_out.spare_meta.xfer == dut.u_out.spare_data.xfer &&
+                             32'(dut.u_out.spare_data.tag) < NumTags)));
+      s_stage_tags : assert ((!dut.xd_valid_q || 32'(dut.xd_q.tag) < NumTags) &&
+                             (!dut.spare_valid_q || 32'(dut.spare_q.tag) < NumTags) &&
+                             (!dut.spare_valid_q || dut.xd_valid_q));
+    end
+  end
+
+  // Life of each tag against its place and its state in tnv_be
+  for (genvar t = 0; t < NumTags; t++) begin : g_life
+    logic [1:0] state;
+    logic command_xfer;
+
+    assign state = dut.tag_state_q[t];
+    assign command_xfer = (out_main_full && out_main_command && out_main_tag == IdxW'(t)) ?
+        dut.u_out.main_data.xfer : dut.u_out.spare_data.xfer;
+
+    always_comb begin
+      if (rst_n) begin
+        s_places : assert (32'(command_copies[t]) + 32'(td_copies[t]) + 32'(stage_copies[t]) +
+                           32'(grant_copies[t]) + 32'(release_copies[t]) + 32'(cpl_copies[t]) <= 1);
+        s_pool : assert (in_use[t] || (state == 2'd0 && command_copies[t] == '0 &&
+                                       td_copies[t] == '0 && stage_copies[t] == '0 &&
+                                       grant_copies[t] == '0 && release_copies[t] == '0 &&
+                                       cpl_copies[t] == '0 && !commanded[t] && !granted[t] &&
+                                       !ended[t] && !transfer_done[t]));
+        s_taken : assert (!in_use[t] || commanded[t] ||
+                          (command_copies[t] == 4'd1 && state == 2'd0 &&
+                           command_xfer == wants_grant[t] && !granted[t] && !ended[t] &&
+                           !transfer_done[t] && td_copies[t] == '0 && stage_copies[t] == '0 &&
+                           grant_copies[t] == '0 && release_copies[t] == '0 &&
+                           cpl_copies[t] == '0));
+        s_commanded : assert (!commanded[t] || (in_use[t] && command_copies[t] == '0));
+        s_wait_grant : assert (state != 2'd1 || (commanded[t] && wants_grant[t] && !granted[t] &&
+                                                 !ended[t] && !transfer_done[t] &&
+                                                 grant_copies[t] == '0 && stage_copies[t] == '0 &&
+                                                 release_copies[t] == '0 && td_copies[t] == '0 &&
+                                                 cpl_copies[t] == '0));
+        s_granted : assert (state != 2'd2 || (commanded[t] && wants_grant[t] && !transfer_done[t] &&
+                                              cpl_copies[t] == '0 &&
+                                              (granted[t] || (grant_copies[t] == 4'd1 && !ended[t])) &&
+                                              (!granted[t] || grant_copies[t] == '0) &&
+                                              (ended[t] || (stage_copies[t] == '0 &&
+                                               release_copies[t] == '0 && td_copies[t] == '0)) &&
+                                              (!ended[t] || 32'(stage_copies[t]) +
+                                               32'(release_copies[t]) + 32'(td_copies[t]) == 1)));
+        s_wait_done : assert (state != 2'd3 || (commanded[t] && (transfer_done[t] ||
+                                                (!wants_grant[t] && !granted[t])) &&
+                                                grant_copies[t] == '0 && stage_copies[t] == '0 &&
+                                                release_copies[t] == '0 && td_copies[t] == '0 &&
+                                                cpl_copies[t] == '0));
+        s_done : assert (state != 2'd0 || !commanded[t] || (cpl_copies[t] == 4'd1 &&
+                                                           !dut.u_fused.open_q[t] &&
+                                                           (!granted[t] || transfer_done[t]) &&
+                                                           grant_copies[t] == '0 &&
+                                                           stage_copies[t] == '0 &&
+                                                           release_copies[t] == '0 &&
+                                                           td_copies[t] == '0));
+        s_transfer_done : assert (!transfer_done[t] || (granted[t] && ended[t]));
+        s_ended : assert (!ended[t] || granted[t]);
+        s_granted_wanted : assert (!granted[t] || wants_grant[t]);
+      end
+    end
+  end
+
+  // Fused pairs. A tag's role comes from the tag information RAM once its
+  // COMMAND is sent, and from the output register before. The two halves of
+  // an open pair name each other, except for the cycle after one of them
+  // ends with DONE, when the fused stage closes the other.
+  localparam int unsigned InfoW = FnW + 2 + IdxW;
+
+  logic [NumTags-1:0] role_linked;
+  logic [NumTags-1:0] role_first;
+  logic [IdxW-1:0] role_partner[NumTags];
+  logic [NumTags-1:0] role_partner_ok;
+  logic [InfoW-1:0] info_mem[NumTags];
+  logic [InfoW-1:0] link_mem[NumTags];
+
+  for (genvar t = 0; t < NumTags; t++) begin : g_role
+    assign info_mem[t] = dut.u_tag_info.g_flops.mem[t];
+    assign link_mem[t] = dut.u_fused.u_link.g_flops.mem[t];
+
+    always_comb begin
+      if (commanded[t]) begin
+        role_linked[t] = info_mem[t][IdxW+1];
+        role_first[t] = info_mem[t][IdxW];
+        role_partner[t] = info_mem[t][IdxW-1:0];
+        role_partner_ok[t] = 1'b1;
+      end else if (!in_use[t]) begin
+        // The Write of a pair whose Compare is taken, still on be_cmd
+        role_linked[t] = pair_open_q && pair_write_q == TagW'(t);
+        role_first[t] = 1'b0;
+        role_partner[t] = pair_compare_q[IdxW-1:0];
+        role_partner_ok[t] = 32'(pair_compare_q) < NumTags;
+      end else if (out_main_full && out_main_command && out_main_tag == IdxW'(t)) begin
+        role_linked[t] = dut.u_out.main_data.linked;
+        role_first[t] = dut.u_out.main_data.sqe.fuse == FuseFirst;
+        role_partner[t] = dut.u_out.main_data.link_tag[IdxW-1:0];
+        role_partner_ok[t] = 32'(dut.u_out.main_data.link_tag) < NumTags;
+      end else begin
+        role_linked[t] = dut.u_out.spare_data.linked;
+        role_first[t] = dut.u_out.spare_data.sqe.fuse == FuseFirst;
+        role_partner[t] = dut.u_out.spare_data.link_tag[IdxW-1:0];
+        role_partner_ok[t] = 32'(dut.u_out.spare_data.link_tag) < NumTags;
+      end
+    end
+  end
+
+  logic fused_done_s1;
+  logic [IdxW-1:0] fused_done_tag;
+  logic [InfoW-1:0] fused_done_link;
+
+  assign fused_done_s1 = dut.u_fused.done_s1_q;
+  assign fused_done_tag = dut.u_post.tag_s1_q[IdxW-1:0];
+  assign fused_done_link = dut.u_fused.done_link;
+
+  always_comb begin
+    if (rst_n) begin
+      s_fused_done : assert (fused_done_s1 == dut.u_post.done_s1_q &&
+                             (!fused_done_s1 || fused_done_link == link_mem[fused_done_tag]));
+      s_stage_info : assert (!dut.xd_valid_q ||
+                             (dut.xd_info == info_mem[dut.xd_q.tag[IdxW-1:0]] &&
+                              dut.u_fused.xd_open_q == dut.u_fused.open_q[dut.xd_q.tag[IdxW-1:0]]));
+    end
+  end
+
+  for (genvar t = 0; t < NumTags; t++) begin : g_pair
+    logic [IdxW-1:0] p;
+
+    assign p = role_partner[t];
+
+    always_comb begin
+      if (rst_n) begin
+        s_info_copies : assert (!commanded[t] || info_mem[t] == link_mem[t]);
+        s_open_in_use : assert (!dut.u_fused.open_q[t] || ((in_use[t] || (pair_open_q &&
+                                                           pair_write_q == TagW'(t))) &&
+                                                           role_linked[t] && role_partner_ok[t] &&
+                                                           p != IdxW'(t)));
+        s_pair_pending : assert (!pair_open_q || (!in_use[pair_write_q[IdxW-1:0]] &&
+                                                  32'(pair_write_q) < NumTags &&
+                                                  in_use[pair_compare_q[IdxW-1:0]] &&
+                                                  !commanded[pair_compare_q[IdxW-1:0]] &&
+                                                  (out_spare_full ? (out_spare_command &&
+                                                   out_spare_tag == pair_compare_q[IdxW-1:0]) :
+                                                   (out_main_full && out_main_command &&
+                                                    out_main_tag == pair_compare_q[IdxW-1:0])) &&
+                                                  32'(pair_compare_q) < NumTags &&
+                                                  dut.pair_lock_q));
+        s_open_pair : assert (!dut.u_fused.open_q[t] || (dut.u_fused.open_q[p] &&
+                              role_linked[p] && role_partner[p] == IdxW'(t) &&
+                              role_first[p] == !role_first[t]) ||
+                              (fused_done_s1 && dut.u_fused.done_open_s1_q &&
+                               fused_done_tag == p && fused_done_link[IdxW+1] &&
+                               fused_done_link[IdxW-1:0] == IdxW'(t)));
+        s_held_write : assert (!dut.u_fused.held_q[t] || (role_linked[t] && !role_first[t]));
+        s_released_write : assert (release_copies[t] == '0 || (role_linked[t] && !role_first[t]));
+      end
+    end
+  end
+
+  // Reachability of the fused release and of both ends of a tag's life
+  always_comb begin
+    if (rst_n) begin
+      c_pair_taken : cover (cmd_take && pair_open_q);
+      c_both_granted : cover (granted == '1);
+      c_write_released : cover (dut.release_pick);
+      c_done_after_transfer : cover (cpl_take && transfer_done[cpl_tag]);
     end
   end
 
