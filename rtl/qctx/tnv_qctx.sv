@@ -58,7 +58,13 @@ module tnv_qctx
 
   assign qop_ready = grant;
   assign accept = grant_valid;
-  assign pick = qop[grant_idx];
+
+  always_comb begin
+    pick = '0;
+    for (int unsigned i = 0; i < NumSrc; i++) begin
+      if (grant[i]) pick = pick | qop[i];
+    end
+  end
 
   // Pipeline registers
   logic s1_valid;
@@ -173,12 +179,22 @@ module tnv_qctx
   // been written yet, so its CQ number is taken straight from its request.
   tnv_sq_ctx_t s2_sq_fwd;
   tnv_cq_ctx_t s2_cq_fwd;
+  logic s2_same_sq;
+  logic s2_removes_sq;
+  logic s1_sq_live;
 
-  assign s2_creates_sq = s2_valid && (s2_op.op == QopCreateSq) && (s2_op.sq == s1_op.sq) &&
-      !s2_sq_fwd.valid && s2_cq_fwd.valid;
+  assign s2_same_sq = s2_valid && (s2_op.sq == s1_op.sq);
+  assign s2_creates_sq = s2_same_sq && (s2_op.op == QopCreateSq) && !s2_sq_fwd.valid &&
+      s2_cq_fwd.valid;
+
+  // A CLEAR reads the CQ of a live SQ, so it must know whether stage 2 kills the SQ
+  assign s2_removes_sq = s2_same_sq && ((s2_op.op == QopClear) ||
+      ((s2_op.op == QopDeleteSq) && s2_sq_fwd.valid && (s2_sq_fwd.inflight == '0)));
+  assign s1_sq_live = s2_creates_sq || (s1_sq.valid && !s2_removes_sq);
 
   always_comb begin
-    if (!s1_cq_from_sq) cq_raddr = s1_op.cq;
+    if (s1_op.op == QopClear && s1_sq_live) cq_raddr = s2_creates_sq ? s2_op.cq : s1_sq.cq;
+    else if (!s1_cq_from_sq) cq_raddr = s1_op.cq;
     else if (s2_creates_sq) cq_raddr = s2_op.cq;
     else cq_raddr = s1_sq.cq;
   end
@@ -193,6 +209,31 @@ module tnv_qctx
     end
   end
 
+  // Queue numbers of the forwards in stage 2, compared here to keep them off the
+  // compute stage. The operation now in stage 2 is the write stage then, and the
+  // last CQ word then is the one the write stage holds now, if it writes one. The
+  // write stage's word is forwarded even when it is not written, since it is then
+  // the word that stage read, which nothing has changed since.
+  logic s1_sq_after_s2;
+  logic s1_cq_after_s2;
+  logic s1_cq_after_last;
+  logic s2_sq_from_s3;
+  logic s2_cq_from_s3;
+  logic s2_cq_from_last;
+
+  // Each select drives a whole context word, so it is kept in several copies
+  // that synthesis must not join, each driving a slice of the word
+  localparam int unsigned SelCopies = 4;
+  localparam int unsigned SelW = $clog2(SelCopies);
+  (* keep *) logic [SelCopies-1:0] s2_sq_sel_s3;
+  (* keep *) logic [SelCopies-1:0] s2_cq_sel_s3;
+  (* keep *) logic [SelCopies-1:0] s2_cq_sel_last;
+
+  assign s1_sq_after_s2 = s2_valid && (s2_op.sq == s1_op.sq);
+  assign s1_cq_after_s2 = s2_valid && (s2_cq_num == cq_raddr);
+  assign s1_cq_after_last = (s3_valid && s3_cq_write) ? (s3_cq_num == cq_raddr) :
+      (lw_cq_valid && (lw_cq_num == cq_raddr));
+
   always_ff @(posedge clk) begin
     if (s1_valid) begin
       s2_src <= s1_src;
@@ -200,20 +241,38 @@ module tnv_qctx
       s2_sq <= s1_sq;
       s2_cq_num <= cq_raddr;
       s2_limit_cap <= fetch_cap(s1_op.limit);
+      s2_sq_from_s3 <= s1_sq_after_s2;
+      s2_cq_from_s3 <= s1_cq_after_s2;
+      s2_cq_from_last <= s1_cq_after_last;
+      s2_sq_sel_s3 <= {SelCopies{s1_sq_after_s2}};
+      s2_cq_sel_s3 <= {SelCopies{s1_cq_after_s2}};
+      s2_cq_sel_last <= {SelCopies{s1_cq_after_last}};
     end
   end
 
   // Stage 2: forward from the write stage, and for the CQ also from the last word.
   // The SQ word needs no last-word forward here because stage 1 already merged the
   // writes of the two cycles after its read.
-  always_comb begin
-    s2_sq_fwd = s2_sq;
-    if (s3_valid && s3_sq_write && (s3_sq_num == s2_op.sq)) s2_sq_fwd = s3_sq;
+  logic [SqCtxW-1:0] s2_sq_bits;
+  logic [CqCtxW-1:0] s2_cq_bits;
 
-    s2_cq_fwd = tnv_cq_ctx_t'(cq_rdata);
-    if (s3_valid && s3_cq_write && (s3_cq_num == s2_cq_num)) s2_cq_fwd = s3_cq;
-    else if (lw_cq_valid && (lw_cq_num == s2_cq_num)) s2_cq_fwd = lw_cq;
+  always_comb begin
+    for (int unsigned b = 0; b < SqCtxW; b++) begin
+      logic [SelW-1:0] copy;
+      copy = SelW'(b * SelCopies / SqCtxW);
+      s2_sq_bits[b] = s2_sq_sel_s3[copy] ? s3_sq[b] : s2_sq[b];
+    end
+    for (int unsigned b = 0; b < CqCtxW; b++) begin
+      logic [SelW-1:0] copy;
+      copy = SelW'(b * SelCopies / CqCtxW);
+      if (s2_cq_sel_s3[copy]) s2_cq_bits[b] = s3_cq[b];
+      else if (s2_cq_sel_last[copy]) s2_cq_bits[b] = lw_cq[b];
+      else s2_cq_bits[b] = cq_rdata[b];
+    end
   end
+
+  assign s2_sq_fwd = tnv_sq_ctx_t'(s2_sq_bits);
+  assign s2_cq_fwd = tnv_cq_ctx_t'(s2_cq_bits);
 
   tnv_sq_ctx_t s2_sq_next;
   tnv_cq_ctx_t s2_cq_next;
@@ -438,6 +497,23 @@ module tnv_qctx
       s2_res.err == QerrNone |->
       s2_sq_fwd.fetch_head != s2_sq_fwd.cons_head && s2_sq_fwd.inflight != '0 &&
       s2_cq_fwd.credit < s2_cq_fwd.size_m1);
+  a_sq_forward_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid |-> s2_sq_from_s3 == (s3_valid && s3_sq_num == s2_op.sq));
+  a_cq_forward_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid |-> s2_cq_from_s3 == (s3_valid && s3_cq_num == s2_cq_num));
+  a_last_forward_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid |-> s2_cq_from_last == (lw_cq_valid && lw_cq_num == s2_cq_num));
+  a_unwritten_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_cq_from_s3 && !s3_cq_write && s3_cq.valid |->
+      s3_cq == (s2_cq_from_last ? lw_cq : tnv_cq_ctx_t'(cq_rdata)));
+  a_select_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid |-> s2_sq_sel_s3 == {SelCopies{s2_sq_from_s3}} &&
+      s2_cq_sel_s3 == {SelCopies{s2_cq_from_s3}} && s2_cq_sel_last == {SelCopies{s2_cq_from_last}});
   a_detach_attached :
   assert property (@(posedge clk) disable iff (!rst_n)
       s2_valid && s2_op.op == QopDeleteSq && s2_cq_write |-> s2_cq_fwd.attached != '0);
