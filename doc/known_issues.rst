@@ -97,8 +97,8 @@ Targets and checks not yet met or run
        per command, never into a full CQ" (depth 5) close. The back-end tag
        order proof closes at two tags (k-induction, depth 8) with the reset
        sequencer idle. At four tags its induction step fails on the release
-       queue bound, so fused Writes held and released at once by more than
-       one pair are covered only by simulation assertions. The ``tnv_cpl``
+       queue bound, so the room of that queue with more than one fused pair
+       in flight is checked only by simulation assertions. The ``tnv_cpl``
        half of the completion proof is not written, and "no host request
        after enable falls" (bounded, depth 48) cannot be proved before the
        reset sequencer exists. The queue context proof assumes that UNRESERVE
