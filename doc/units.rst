@@ -306,84 +306,6 @@ transaction of the transfer has its response. ``status`` is success, the walk
 error, Data Transfer Error for a host error response, Internal Error for a
 buffer error response, or Compare Failure.
 
-Back end in resets and kills
-----------------------------
-
-``tnv_be`` takes part in the sequences of ``tnv_rst`` through the ports below.
-All are per function (``num_fn`` bits wide) or single channels, and levels
-reflect every handshake up to the previous clock edge.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 12 64
-
-   * - port
-     - direction
-     - meaning
-   * - ``fn_ctl``
-     - in
-     - CSTS.RDY of each function, for the FN_CONFIG fault check
-   * - ``fn_stop``
-     - in
-     - level. A COMMAND or ADMIN of the function that is not yet presented on
-       ``be_req`` is dropped, and its tag is freed with a completion request
-       that ``tnv_cpl`` discards. GRANT, DONE and TRANSFER_DONE go on.
-   * - ``seq_msg_valid``, ``seq_msg_ready``, ``seq_msg``
-     - in
-     - FLUSH, SHUTDOWN or FLR_DONE for ``fn``, sent ahead of every other
-       message except the second half of a fused pair
-   * - ``seq_evt_valid``, ``seq_evt``
-     - out
-     - pulse in the cycle after FLUSH_DONE, SHUTDOWN_DONE or FLR_REQUEST is
-       taken and passes the fault checks
-   * - ``be_fn_xfer``
-     - out
-     - the function has a tag whose GRANT was taken and whose TRANSFER_DONE
-       was not yet sent
-   * - ``be_fn_tags``
-     - out
-     - the function has a tag taken on ``be_cmd`` whose completion request
-       was not yet taken by ``tnv_cpl``, or the walk after its FLUSH_DONE is
-       still running
-   * - ``kill_tag_valid``, ``kill_tag_ready``, ``kill_tag``
-     - in
-     - a tag to kill with its status, taken in any cycle after reset
-   * - ``kill_tag_rsp_valid``, ``kill_tag_rsp``
-     - out
-     - pulse in the cycle after the kill is taken, with the result below
-
-The result of a kill is decided against the tag's state in the cycle the kill
-is taken, so a GRANT, DONE or COMMAND of the same tag in that cycle is seen on
-the right side of it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - state of the tag in ``tnv_be``
-     - result
-     - what follows
-   * - COMMAND or ADMIN in the output register, not presented, not fused
-     - ``KillMarked``
-     - never sent, completed with the kill status and DW0 0
-   * - COMMAND presented on ``be_req`` in that cycle
-     - ``KillMarked`` if it moves data, else ``KillLate``
-     - as for a tag waiting for its GRANT
-   * - waiting for its GRANT
-     - ``KillMarked``
-     - at the GRANT, no walk and TRANSFER_DONE with the kill status. At the
-       DONE, completed with the kill status and the DONE's DW0.
-   * - granted, or waiting for DONE
-     - ``KillLate``
-     - runs as usual
-   * - not taken from ``be_cmd`` yet, DONE already taken, or a fused half
-       not yet sent
-     - ``KillUnknown``
-     - ``tnv_rst`` tries again later, and a ``tag_free`` of the tag ends it
-
-``tnv_be`` keeps one bit per tag for which of the two kill statuses applies,
-and sends the status with DNR, More and CRD clear.
-
 Protection information
 ----------------------
 
