@@ -2,9 +2,9 @@
 // Segments are scheduled one host beat at a time. Each host beat needs the
 // logical bytes from the fill position onward, which may span the two oldest
 // beats of a four-beat window, so the two are combined by lane first and then
-// rotated once. At the end of a transfer the logical beats still unused are
-// dropped, and only then is the transfer's last beat marked, so that a
-// transfer that ended early is not reported while its buffer reads return.
+// rotated once. Every segment reads its own buffer region, which starts at the
+// segment's fill lane, and its last one or two beats leave the window with
+// its last host beat.
 module tnv_dma_align_b2h
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -30,7 +30,7 @@ module tnv_dma_align_b2h
   logic [1:0] win_wr;
   logic [2:0] win_count;
   logic win_push;
-  logic win_pop;
+  logic [1:0] win_pops;
   dma_brbeat_t cur;
   dma_brbeat_t nxt;
 
@@ -46,8 +46,8 @@ module tnv_dma_align_b2h
       win_count <= '0;
     end else begin
       if (win_push) win_wr <= win_wr + 1'b1;
-      if (win_pop) win_rd <= win_rd + 1'b1;
-      win_count <= win_count + 3'(win_push) - 3'(win_pop);
+      win_rd <= win_rd + win_pops;
+      win_count <= win_count + 3'(win_push) - 3'(win_pops);
     end
   end
 
@@ -60,8 +60,6 @@ module tnv_dma_align_b2h
   logic [5:0] lane;
   logic [LenW-1:0] rem;
   logic [5:0] fill;
-  logic [BeatsW-1:0] beats_left;
-  logic draining;
   logic s1_valid;
   logic s1_free;
   logic [6:0] room;
@@ -72,11 +70,12 @@ module tnv_dma_align_b2h
   logic have_data;
   logic step;
   logic seg_done;
-  logic drop;
-  logic drain_more;
-  logic closing;
+  logic has_region;
+  logic start_q;
+  logic first_step;
   logic finish_q;
   logic bucket_q;
+  logic [WalkW-1:0] walk_q;
 
   assign room = 7'd64 - 7'(lane);
   assign count = (rem < LenW'(room)) ? 7'(rem) : room;
@@ -84,41 +83,31 @@ module tnv_dma_align_b2h
   assign need_next = total > 7'd64;
   assign use_up = total >= 7'd64;
   assign have_data = (count == '0) || (win_count >= (need_next ? 3'd2 : 3'd1));
-  assign step = seg_active && !draining && have_data && s1_free;
+  assign step = seg_active && have_data && s1_free;
   assign seg_done = step && (LenW'(count) == rem);
-  assign drop = draining && (beats_left != '0) && (win_count != '0);
-  assign drain_more = (beats_left != BeatsW'(use_up));
-  assign closing = draining && s1_free && ((beats_left == '0) || (beats_left == BeatsW'(1) && drop));
-  assign win_pop = (step && use_up) || drop;
+  assign has_region = (count != '0);
   assign seg_ready = !seg_active;
+
+  // The segment's last step also drops what is left of its region
+  always_comb begin
+    win_pops = '0;
+    if (step && has_region) begin
+      if (seg_done) win_pops = need_next ? 2'd2 : 2'd1;
+      else win_pops = 2'(use_up);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seg_active <= 1'b0;
-      draining <= 1'b0;
       fill <= '0;
-      beats_left <= '0;
     end else begin
       if (seg_valid && seg_ready) begin
         seg_active <= 1'b1;
-        if (seg.start) begin
-          fill <= '0;
-          beats_left <= seg.xfer_beats;
-        end
+        fill <= (seg.len == '0) ? '0 : seg.fill;
       end else if (step) begin
         fill <= total[5:0];
-        beats_left <= beats_left - BeatsW'(use_up);
-        if (seg_done) begin
-          draining   <= finish_q && drain_more;
-          seg_active <= finish_q && drain_more;
-        end
-      end else if (draining) begin
-        beats_left <= beats_left - BeatsW'(drop);
-        if (closing) begin
-          draining <= 1'b0;
-          seg_active <= 1'b0;
-          fill <= '0;
-        end
+        if (seg_done) seg_active <= 1'b0;
       end
     end
   end
@@ -127,11 +116,15 @@ module tnv_dma_align_b2h
     if (seg_valid && seg_ready) begin
       lane <= seg.lane;
       rem <= seg.len;
+      start_q <= seg.start;
+      first_step <= 1'b1;
       finish_q <= seg.finish;
       bucket_q <= seg.bucket;
+      walk_q <= seg.walk;
     end else if (step) begin
       lane <= '0;
       rem  <= rem - LenW'(count);
+      first_step <= 1'b0;
     end
   end
 
@@ -140,8 +133,10 @@ module tnv_dma_align_b2h
   logic [5:0] s1_shift;
   logic [StrbW-1:0] s1_strb;
   logic s1_bucket;
+  logic s1_start;
   logic s1_seg_last;
   logic s1_finish;
+  logic [WalkW-1:0] s1_walk;
   logic s1_err;
   logic [StrbW-1:0] from_cur;
   logic out_valid_q;
@@ -154,7 +149,7 @@ module tnv_dma_align_b2h
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) s1_valid <= 1'b0;
-    else if (s1_free) s1_valid <= step || closing;
+    else if (s1_free) s1_valid <= step;
   end
 
   always_ff @(posedge clk) begin
@@ -165,15 +160,11 @@ module tnv_dma_align_b2h
       s1_shift <= lane - fill;
       s1_strb <= lane_range(7'(lane), 7'(lane) + count);
       s1_bucket <= bucket_q;
+      s1_start <= start_q && first_step;
       s1_seg_last <= seg_done;
-      s1_finish <= seg_done && finish_q && !drain_more;
-      s1_err <= (count != '0) && (cur.err || (need_next && nxt.err));
-    end else if (closing) begin
-      s1_strb <= '0;
-      s1_bucket <= 1'b1;
-      s1_seg_last <= 1'b1;
-      s1_finish <= 1'b1;
-      s1_err <= 1'b0;
+      s1_finish <= seg_done && finish_q;
+      s1_walk <= walk_q;
+      s1_err <= has_region && (cur.err || (need_next && nxt.err));
     end
   end
 
@@ -187,8 +178,10 @@ module tnv_dma_align_b2h
       out_q.data <= rotate_lanes(s1_data, s1_shift);
       out_q.strb <= s1_strb;
       out_q.bucket <= s1_bucket;
+      out_q.start <= s1_start;
       out_q.seg_last <= s1_seg_last;
       out_q.finish <= s1_finish;
+      out_q.walk <= s1_walk;
       out_q.err <= s1_err;
     end
   end
@@ -200,9 +193,9 @@ module tnv_dma_align_b2h
   a_window_bound :
   assert property (@(posedge clk) disable iff (!rst_n) win_count <= 3'(WinDepth));
   a_pop_has_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) win_pop |-> win_count != '0);
-  a_beats_cover_segment :
-  assert property (@(posedge clk) disable iff (!rst_n) step && use_up |-> beats_left != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) 3'(win_pops) <= win_count);
+  a_no_region_no_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) step && !has_region |-> win_pops == '0);
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && !out_ready |=> out_valid && $stable(

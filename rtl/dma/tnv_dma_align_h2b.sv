@@ -1,9 +1,9 @@
 // Byte aligner from host lanes to the logical stream.
 // The first stage works out the shift and the lane masks from the fill level,
 // the second rotates the beat and merges it into the partial logical beat,
-// sending the beat once it is full, at a flush or when the transfer ends. A
-// new shift applies at every segment because each host beat brings its own
-// first lane.
+// sending the beat once it is full or at the segment's end. Each segment is
+// its own buffer region and starts at the lane of its first buffer byte, so
+// nothing carries over from one segment to the next.
 module tnv_dma_align_h2b
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -20,6 +20,7 @@ module tnv_dma_align_h2b
 
   // Control stage
   logic [5:0] fill;
+  logic [5:0] low;
   logic [6:0] total;
   logic s1_valid;
   logic s1_take;
@@ -28,11 +29,13 @@ module tnv_dma_align_h2b
   logic [StrbW-1:0] s1_mask_now;
   logic [StrbW-1:0] s1_mask_next;
   logic [6:0] s1_total;
+  logic [5:0] s1_low;
   logic s1_flush;
-  logic s1_finish;
   logic [5:0] fill_base;
+  logic [5:0] low_base;
 
-  assign fill_base = in_beat.start ? '0 : fill;
+  assign fill_base = in_beat.start ? in_beat.start_lane : fill;
+  assign low_base = in_beat.start ? in_beat.start_lane : low;
   assign total = 7'(fill_base) + in_beat.byte_count;
   assign in_ready = !s1_valid || s1_take;
 
@@ -40,9 +43,13 @@ module tnv_dma_align_h2b
     if (!rst_n) begin
       s1_valid <= 1'b0;
       fill <= '0;
+      low <= '0;
     end else if (in_ready) begin
       s1_valid <= in_valid;
-      if (in_valid) fill <= (in_beat.flush || in_beat.finish) ? '0 : total[5:0];
+      if (in_valid) begin
+        fill <= in_beat.flush ? '0 : total[5:0];
+        low  <= (in_beat.flush || total >= 7'd64) ? '0 : low_base;
+      end
     end
   end
 
@@ -53,8 +60,8 @@ module tnv_dma_align_h2b
       s1_mask_now <= lane_range(7'(fill_base), (total > 7'd64) ? 7'd64 : total);
       s1_mask_next <= lane_range(7'd0, (total > 7'd64) ? total - 7'd64 : 7'd0);
       s1_total <= total;
-      s1_flush <= in_beat.flush || in_beat.finish;
-      s1_finish <= in_beat.finish;
+      s1_low <= low_base;
+      s1_flush <= in_beat.flush;
     end
   end
 
@@ -64,7 +71,6 @@ module tnv_dma_align_h2b
   logic [DataW-1:0] acc;
   logic tail_pending;
   logic [6:0] tail_bytes;
-  logic tail_finish;
   logic slot_free;
   logic emit_full;
   logic emit_flush;
@@ -79,8 +85,7 @@ module tnv_dma_align_h2b
   assign slot_free = !out_valid_q || out_ready;
   assign s1_take = slot_free && !tail_pending;
   assign emit_full = s1_valid && (s1_total >= 7'd64);
-  // A flush with nothing gathered sends nothing unless it ends the transfer
-  assign emit_flush = s1_valid && s1_flush && (s1_total != '0 || s1_finish);
+  assign emit_flush = s1_valid && s1_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,20 +102,21 @@ module tnv_dma_align_h2b
     end
   end
 
+  // A segment end with no byte gathered sends an item without a beat, which
+  // ends the buffer region
   always_ff @(posedge clk) begin
     if (slot_free) begin
       if (tail_pending) begin
         out_q.data <= acc;
         out_q.strb <= lane_range(7'd0, tail_bytes);
         out_q.beat <= 1'b1;
-        out_q.last <= tail_finish;
+        out_q.last <= 1'b1;
       end else if (s1_valid) begin
         out_q.data <= merged;
-        out_q.strb <= lane_range(7'd0, (s1_total > 7'd64) ? 7'd64 : s1_total);
-        out_q.beat <= (s1_total != '0);
-        out_q.last <= s1_finish && (s1_total <= 7'd64);
+        out_q.strb <= lane_range(7'(s1_low), (s1_total > 7'd64) ? 7'd64 : s1_total);
+        out_q.beat <= (s1_total != 7'(s1_low));
+        out_q.last <= s1_flush && (s1_total <= 7'd64);
         tail_bytes <= s1_total - 7'd64;
-        tail_finish <= s1_finish;
         if (emit_full) begin
           for (int i = 0; i < StrbW; i++) begin
             if (s1_mask_next[i]) acc[8*i+:8] <= rotated[8*i+:8];
@@ -132,7 +138,7 @@ module tnv_dma_align_h2b
       7'(in_beat.first_byte) + in_beat.byte_count <= 7'd64);
   a_start_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && in_ready && in_beat.start |-> fill == '0);
+      in_valid && in_ready && in_beat.start |-> fill == '0 && low == '0);
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && !out_ready |=> out_valid && $stable(

@@ -1,11 +1,11 @@
 // Buffer-to-host mover, which also runs Compare.
-// The first segment of a walk starts the buffer read of the whole transfer, so
-// the next command's data is on its way while the current one is written. Host
-// segments are cut into write bursts ahead of their data, at most one transfer
-// ahead of the transfer end tokens and never while a Compare is ahead. For
-// Compare the mover issues the command's host reads itself and checks each
-// rotated buffer beat against the matching host beat, taking a host beat only
-// once its buffer beat is there.
+// Each segment reads its own buffer region, at the segment's offset in the
+// transfer kept per walk, so segments of different walks may follow each
+// other in any order and a read's data is on its way while the segment before
+// is written. Host segments are cut into write bursts ahead of their data,
+// never while a Compare is ahead. For Compare the mover issues the command's
+// host reads itself and checks each rotated buffer beat against the matching
+// host beat, taking a host beat only once its buffer beat is there.
 module tnv_dma_b2h
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -15,7 +15,7 @@ module tnv_dma_b2h
     input logic seg_valid,
     output logic seg_ready,
     input tnv_seg_t seg,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the buffer address, length, function and direction are used
+    /* verilator lint_off UNUSEDSIGNAL */  // only the buffer address, lengths, function, format and direction are used
     input tnv_xfer_t xfer,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic breq_valid,
@@ -41,65 +41,111 @@ module tnv_dma_b2h
     output logic idle
 );
 
-  localparam int unsigned SchedDepth = 8;
-  localparam int unsigned XferDepth = 4;
+  localparam int unsigned NumWalks = 1 << WalkW;
+  localparam int unsigned SchedDepth = 16;
+  localparam int unsigned CompareW = $clog2(SchedDepth + 4);
+  localparam int unsigned TokenDepth = NumWalks;
+  localparam int unsigned AheadW = $clog2(TokenDepth + 1);
 
+  // Transfer record per walk, written at the first segment and read by the
+  // aligner side until the transfer's last beat
   typedef struct packed {
     logic [TagW-1:0] tag;
     logic [FnW-1:0] fn;
     logic compare;
-    tnv_status_t status;
   } xrec_t;
 
-  // Segment intake
+  xrec_t xrec_q[NumWalks];
+  tnv_status_t walk_status_q[NumWalks];
+  logic [NumWalks-1:0] walk_busy_q;
+  logic [OffsetW-1:0] data_off_q[NumWalks];
+  logic [OffsetW-1:0] meta_off_q[NumWalks];
+
+  // Segment intake: the segment is registered, then its buffer region, host
+  // reads, schedule entry and bursts start together. Its offset in the
+  // transfer comes from the walk's running offsets, which move on as it goes.
+  logic [OffsetW-1:0] seg_off;
+  logic in_take;
+  logic s1_valid_q;
+  tnv_seg_t seg_q;
+  logic [5:0] fill;
+  logic [RegionW-1:0] meta_skip_q;
+  logic [BaddrW-1:0] buf_addr_q;
+  logic [FnW-1:0] fn_q;
   logic compare_dir;
   logic host_seg;
   logic write_seg;
   logic split_active;
   logic sched_ready;
-  logic xrec_ready;
   logic take_seg;
   logic intake_ok;
-  logic [1:0] ahead;
-  logic [1:0] parity_split;
+  /* verilator lint_off UNUSEDSIGNAL */  // the end's lane does not change the beat count
+  logic [OffsetW-1:0] seg_end;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign compare_dir = (xfer.dir == DirCompare);
-  assign host_seg = !seg.bucket && !seg.err && (seg.len != '0);
-  assign write_seg = host_seg && !compare_dir;
-
-  // The first metadata segment waits a cycle behind a bit bucket over the
-  // unused bytes of the data's last buffer beat
-  logic gap;
-  logic meta_open_q;
-  logic [5:0] gap_bytes;
-
-  assign gap_bytes = 6'd0 - xfer.len[5:0];
-  assign gap = seg_valid && seg.meta && !seg.err && !meta_open_q;
+  assign seg_ready = !s1_valid_q || take_seg;
+  assign in_take = seg_valid && seg_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      meta_open_q <= 1'b0;
-    end else if (gap && sched_ready) begin
-      meta_open_q <= 1'b1;
-    end else if (take_seg && seg.last) begin
-      meta_open_q <= 1'b0;
+    if (!rst_n) s1_valid_q <= 1'b0;
+    else if (seg_ready) s1_valid_q <= seg_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_take) begin
+      seg_q <= seg;
+      meta_skip_q <= seg.meta ? data_beats(xfer) : '0;
+      buf_addr_q <= xfer.buf_addr;
+      fn_q <= xfer.fn;
+      compare_dir <= (xfer.dir == DirCompare);
     end
   end
 
-  // At most one transfer of bursts ahead of the tokens
-  assign intake_ok = sched_ready && xrec_ready && !split_active && !gap &&
-      (!seg.first || ahead < 2'd2);
-  assign take_seg = seg_valid && intake_ok && (!seg.first || breq_ready) &&
-      (!(host_seg && compare_dir) || rd_req_ready);
-  assign seg_ready = take_seg;
+  assign seg_off = seg_q.first ? '0 : (seg_q.meta ? meta_off_q[seg_q.walk] : data_off_q[seg_q.walk]);
+  assign fill = seg_off[5:0];
+  assign host_seg = !seg_q.bucket && !seg_q.err && (seg_q.len != '0);
+  assign write_seg = host_seg && !compare_dir;
+  assign seg_end = OffsetW'(fill) + seg_q.len[OffsetW-1:0] + OffsetW'(63);
 
-  assign breq_valid = seg_valid && seg.first && intake_ok &&
-      (!(host_seg && compare_dir) || rd_req_ready);
-  assign breq = '{addr: xfer.buf_addr, beats: region_beats(xfer)};
+  // A walk's next transfer waits until the last beat of its previous one is
+  // out. No more transfers start than the token queue holds, so a last beat
+  // never waits for token room while the bursts ahead of it wait for data.
+  logic [AheadW-1:0] ahead;
 
-  assign rd_req_valid = seg_valid && host_seg && compare_dir && intake_ok &&
-      (!seg.first || breq_ready);
-  assign rd_req = '{addr: seg.addr, len: seg.len, fn: xfer.fn, ctx: CtxW'(seg.tag)};
+  assign intake_ok = s1_valid_q && sched_ready && !split_active &&
+      (!seg_q.first || (!walk_busy_q[seg_q.walk] && ahead != AheadW'(TokenDepth)));
+  assign take_seg = intake_ok && (!host_seg || breq_ready) &&
+      (!(host_seg && compare_dir) || rd_req_ready);
+
+  assign breq_valid = host_seg && intake_ok && (!compare_dir || rd_req_ready);
+  assign breq = '{
+          addr: buf_addr_q,
+          skip: seg_off[OffsetW-1:6] + meta_skip_q,
+          beats: BeatsW'(seg_end[OffsetW-1:6])
+      };
+
+  assign rd_req_valid = host_seg && compare_dir && intake_ok && breq_ready;
+  assign rd_req = '{addr: seg_q.addr, len: seg_q.len, fn: fn_q, ctx: CtxW'(seg_q.tag)};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned k = 0; k < NumWalks; k++) begin
+        data_off_q[k] <= '0;
+        meta_off_q[k] <= '0;
+      end
+    end else if (take_seg) begin
+      if (seg_q.first) meta_off_q[seg_q.walk] <= '0;
+      if (seg_q.meta) meta_off_q[seg_q.walk] <= seg_off + seg_q.len[OffsetW-1:0];
+      else data_off_q[seg_q.walk] <= seg_off + seg_q.len[OffsetW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_seg && seg_q.first) begin
+      xrec_q[seg_q.walk] <= '{tag: seg_q.tag, fn: fn_q, compare: compare_dir};
+    end
+    if (take_seg && seg_q.last) walk_status_q[seg_q.walk] <= seg_q.err ? seg_q.status : '0;
+  end
 
   // Aligner schedule
   dma_bseg_t sched_in;
@@ -107,26 +153,16 @@ module tnv_dma_b2h
   logic sched_take;
   dma_bseg_t sched_head;
   logic [$clog2(SchedDepth+1)-1:0] sched_count;
-  logic sched_push;
 
-  assign sched_push = take_seg || (gap && sched_ready && gap_bytes != '0);
-  always_comb begin
-    sched_in = '{
-        lane: host_seg ? seg.addr[5:0] : 6'd0,
-        len: seg.err ? '0 : seg.len,
-        bucket: !host_seg,
-        start: seg.first,
-        finish: seg.last,
-        xfer_beats: region_beats(xfer)
-    };
-    if (gap) begin
-      sched_in.lane = '0;
-      sched_in.len = LenW'(gap_bytes);
-      sched_in.bucket = 1'b1;
-      sched_in.start = 1'b0;
-      sched_in.finish = 1'b0;
-    end
-  end
+  assign sched_in = '{
+          lane: seg_q.addr[5:0],
+          fill: fill,
+          len: host_seg ? seg_q.len : '0,
+          bucket: !host_seg,
+          start: seg_q.first,
+          finish: seg_q.last,
+          walk: seg_q.walk
+      };
 
   tnv_fifo #(
       .data_t(dma_bseg_t),
@@ -135,7 +171,7 @@ module tnv_dma_b2h
       .clk(clk),
       .rst_n(rst_n),
       .clear(1'b0),
-      .in_valid(sched_push),
+      .in_valid(take_seg),
       .in_ready(sched_ready),
       .in_data(sched_in),
       .out_valid(sched_valid),
@@ -144,55 +180,11 @@ module tnv_dma_b2h
       .count(sched_count)
   );
 
-  // Transfer records, written at the first segment and completed at the last
-  xrec_t xrec_in;
-  /* verilator lint_off UNUSEDSIGNAL */  // the record status field is spare
-  xrec_t xrec_head;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic xrec_valid;
-  logic xrec_pop;
-  logic [$clog2(XferDepth+1)-1:0] xrec_count;
-  tnv_status_t walk_status[XferDepth];
-  logic [$clog2(XferDepth)-1:0] walk_wr;
-  logic [$clog2(XferDepth)-1:0] walk_rd;
-
-  assign xrec_in = '{tag: seg.tag, fn: xfer.fn, compare: compare_dir, status: '0};
-
-  tnv_fifo #(
-      .data_t(xrec_t),
-      .Depth (XferDepth)
-  ) u_xrec (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(1'b0),
-      .in_valid(take_seg && seg.first),
-      .in_ready(xrec_ready),
-      .in_data(xrec_in),
-      .out_valid(xrec_valid),
-      .out_ready(xrec_pop),
-      .out_data(xrec_head),
-      .count(xrec_count)
-  );
-
-  // The walk status arrives with the last segment, after the record was written
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_wr <= '0;
-      walk_rd <= '0;
-    end else begin
-      if (take_seg && seg.last) walk_wr <= walk_wr + 1'b1;
-      if (xrec_pop) walk_rd <= walk_rd + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_seg && seg.last) walk_status[walk_wr] <= seg.err ? seg.status : '0;
-  end
-
   // Host write bursts, cut at 4 KiB
   logic [HaddrW-1:0] split_addr;
   logic [LenW-1:0] split_rem;
   logic [FnW-1:0] split_fn;
+  logic [WalkW-1:0] split_walk;
   logic [12:0] split_room;
   logic [12:0] split_bytes;
   logic split_last;
@@ -202,20 +194,25 @@ module tnv_dma_b2h
   logic burst_push;
   logic token_push;
   logic burst_hold;
-  logic [$clog2(XferDepth+1)-1:0] compare_count;
+  logic [CompareW-1:0] compare_segs;
+  logic beat_take;
+  logic to_host;
+  logic to_compare;
+  dma_obeat_t al_beat;
 
   // A Compare ahead in the data stream waits on host read beats, which may
   // queue in the reorder buffer behind beats that need a completion entry
   // written first. Entries follow the bursts on the write ID, so no burst goes
-  // out while a Compare is still ahead of its data.
-  assign burst_hold = (compare_count != '0);
+  // out while a Compare segment is still ahead of its data. No segment is
+  // taken while a split runs, so every Compare segment counted is ahead.
+  assign burst_hold = (compare_segs != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      compare_count <= '0;
+      compare_segs <= '0;
     end else begin
-      compare_count <= compare_count + $bits(compare_count)'(take_seg && seg.first && compare_dir) -
-          $bits(compare_count)'(xrec_pop && xrec_head.compare);
+      compare_segs <= compare_segs + CompareW'(take_seg && host_seg && compare_dir) -
+          CompareW'(beat_take && al_beat.seg_last && to_compare);
     end
   end
 
@@ -228,19 +225,18 @@ module tnv_dma_b2h
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       split_active <= 1'b0;
-      parity_split <= '0;
     end else begin
       if (take_seg && write_seg) split_active <= 1'b1;
       else if (burst_push && split_last) split_active <= 1'b0;
-      if (take_seg && seg.first) parity_split <= parity_split + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (take_seg && write_seg) begin
-      split_addr <= seg.addr;
-      split_rem  <= seg.len;
-      split_fn   <= xfer.fn;
+      split_addr <= seg_q.addr;
+      split_rem  <= seg_q.len;
+      split_fn   <= fn_q;
+      split_walk <= seg_q.walk;
     end else if (burst_push) begin
       // Only a burst that is not the last moves on, and it ends on a page
       split_addr <= {split_addr[HaddrW-1:12] + 1'b1, 12'b0};
@@ -254,11 +250,10 @@ module tnv_dma_b2h
   dma_brbeat_t pi_beat;
   logic al_valid;
   logic al_ready;
-  /* verilator lint_off UNUSEDSIGNAL */  // segment ends are not needed past the aligner
-  dma_obeat_t al_beat;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Protection information goes here in the enterprise build
+  // Protection information goes here in the enterprise build. Its running
+  // state per walk will be kept beside the walk's offsets, taken at a
+  // segment's first beat and given back at its last.
   assign pi_valid = br_valid;
   assign br_ready = pi_ready;
   assign pi_beat  = br_beat;
@@ -278,16 +273,15 @@ module tnv_dma_b2h
   );
 
   // Data side: write, compare or skip each host beat
-  logic to_host;
-  logic to_compare;
-  logic beat_take;
+  xrec_t al_rec;
   logic mismatch;
-  tnv_status_t status_q;
+  tnv_status_t status_q[NumWalks];
+  tnv_status_t status_base;
   tnv_status_t status_now;
-  logic parity_token;
 
-  assign to_host = !al_beat.bucket && !xrec_head.compare;
-  assign to_compare = !al_beat.bucket && xrec_head.compare;
+  assign al_rec = xrec_q[al_beat.walk];
+  assign to_host = !al_beat.bucket && !al_rec.compare;
+  assign to_compare = !al_beat.bucket && al_rec.compare;
 
   always_comb begin
     mismatch = 1'b0;
@@ -296,19 +290,26 @@ module tnv_dma_b2h
     end
   end
 
-  // Tokens wait in their own queue so that a W beat never waits on an AW. With at
-  // most two transfers past the last token, two entries always have room.
+  // Tokens wait in their own queue so that a W beat never waits on an AW
   logic token_valid;
   logic token_room;
   dma_hwr_burst_t token_in;
   dma_hwr_burst_t token_q;
-  logic [1:0] token_count;
+  logic [AheadW-1:0] token_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead <= '0;
+    end else begin
+      ahead <= ahead + AheadW'(take_seg && seg_q.first) - AheadW'(token_valid && aw_ready);
+    end
+  end
 
   assign token_push = token_valid;
 
   always_comb begin
     beat_take = 1'b0;
-    if (al_valid && xrec_valid) begin
+    if (al_valid) begin
       if (to_host) beat_take = w_ready;
       else if (to_compare) beat_take = rob_valid;
       else beat_take = 1'b1;
@@ -316,28 +317,27 @@ module tnv_dma_b2h
   end
 
   assign al_ready = beat_take;
-  assign w_valid = al_valid && xrec_valid && to_host;
+  assign w_valid = al_valid && to_host;
   assign w = '{data: al_beat.data, strb: al_beat.strb};
   assign rob_ready = beat_take && to_compare;
-  assign xrec_pop = beat_take && al_beat.finish;
 
   always_comb begin
     token_in = '0;
     token_in.token = 1'b1;
-    token_in.parity = parity_token;
-    token_in.fn = xrec_head.fn;
-    token_in.tag = xrec_head.tag;
+    token_in.walk = al_beat.walk;
+    token_in.fn = al_rec.fn;
+    token_in.tag = al_rec.tag;
     token_in.status = status_now;
   end
 
   tnv_fifo #(
       .data_t(dma_hwr_burst_t),
-      .Depth (2)
+      .Depth (TokenDepth)
   ) u_token (
       .clk(clk),
       .rst_n(rst_n),
       .clear(1'b0),
-      .in_valid(xrec_pop),
+      .in_valid(beat_take && al_beat.finish),
       .in_ready(token_room),
       .in_data(token_in),
       .out_valid(token_valid),
@@ -346,33 +346,26 @@ module tnv_dma_b2h
       .count(token_count)
   );
 
-  // First error of the transfer, in stream order
+  // First error of the transfer, in stream order, kept per walk
+  assign status_base = al_beat.start ? '0 : status_q[al_beat.walk];
   always_comb begin
-    status_now = status_q;
-    if (status_ok(status_q)) begin
+    status_now = status_base;
+    if (status_ok(status_base)) begin
       if (al_beat.err) status_now = dma_status(SctGeneric, ScInternalError);
       else if (to_compare && rob_beat.err) status_now = dma_status(SctGeneric, ScDataXferError);
       else if (to_compare && mismatch) status_now = dma_status(SctMediaIntegrity, ScCompareFailure);
-      else if (al_beat.finish) status_now = walk_status[walk_rd];
+      else if (al_beat.finish) status_now = walk_status_q[al_beat.walk];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      status_q <= '0;
-      parity_token <= 1'b1;
-    end else if (beat_take) begin
-      status_q <= al_beat.finish ? '0 : status_now;
-      if (al_beat.finish) parity_token <= !parity_token;
-    end
-  end
-
-  // Bursts ahead, one transfer at most past the last token
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ahead <= '0;
+      walk_busy_q <= '0;
+      for (int unsigned v = 0; v < NumWalks; v++) status_q[v] <= '0;
     end else begin
-      ahead <= ahead + 2'(take_seg && seg.first) - 2'(token_valid && aw_ready);
+      if (beat_take) status_q[al_beat.walk] <= status_now;
+      if (beat_take && al_beat.finish) walk_busy_q[al_beat.walk] <= 1'b0;
+      if (take_seg && seg_q.first) walk_busy_q[seg_q.walk] <= 1'b1;
     end
   end
 
@@ -384,15 +377,15 @@ module tnv_dma_b2h
       aw = token_q;
     end else if (split_active && !burst_hold) begin
       aw_valid = 1'b1;
-      aw.parity = parity_split[0];
+      aw.walk = split_walk;
       aw.addr = split_addr;
       aw.last_beat = BurstLenW'(split_end[12:6]);
       aw.fn = split_fn;
     end
   end
 
-  assign idle = (xrec_count == '0) && (token_count == '0) && (sched_count == '0) && !split_active &&
-      !al_valid;
+  assign idle = !s1_valid_q && (walk_busy_q == '0) && (token_count == '0) &&
+      (sched_count == '0) && !split_active && !al_valid;
 
 `ifndef SYNTHESIS
   a_region_bounded :
@@ -408,15 +401,15 @@ module tnv_dma_b2h
   a_burst_in_page :
   assert property (@(posedge clk) disable iff (!rst_n)
       burst_push |-> 32'(split_addr[11:0]) + 32'(split_bytes) <= 32'h1000);
+  a_beat_of_busy_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) al_valid |-> walk_busy_q[al_beat.walk]);
   a_token_room :
-  assert property (@(posedge clk) disable iff (!rst_n) xrec_pop |-> token_room);
+  assert property (@(posedge clk) disable iff (!rst_n) beat_take && al_beat.finish |-> token_room);
   a_ahead_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ahead <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) ahead <= AheadW'(TokenDepth));
   a_compare_count :
-  assert property (@(posedge clk) disable iff (!rst_n) compare_count <= xrec_count);
-  a_no_burst_past_compare :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aw_valid && !aw.token |-> !(xrec_valid && xrec_head.compare));
+      32'(compare_segs) <= 32'(sched_count) + 2 + 32'(al_valid));
 `endif
 
 endmodule

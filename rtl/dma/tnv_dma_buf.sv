@@ -34,6 +34,7 @@ module tnv_dma_buf
 );
 
   localparam int unsigned OrderDepth = 8;
+  localparam int unsigned QueueDepth = 16;
   localparam int unsigned PageBeats = 64;
 
   logic out_of_reset;
@@ -43,19 +44,19 @@ module tnv_dma_buf
     else out_of_reset <= 1'b1;
   end
 
-  // Transfers queue up so that a mover can start the next one early
+  // Regions queue up, one a segment, so that a mover can run ahead
   logic rq_valid;
   logic rq_ready;
   dma_breq_t rq;
-  logic [2:0] rq_count;
+  logic [$clog2(QueueDepth+1)-1:0] rq_count;
   logic wq_valid;
   logic wq_ready;
   dma_breq_t wq;
-  logic [2:0] wq_count;
+  logic [$clog2(QueueDepth+1)-1:0] wq_count;
 
   tnv_fifo #(
       .data_t(dma_breq_t),
-      .Depth (4)
+      .Depth (QueueDepth)
   ) u_rd_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -71,7 +72,7 @@ module tnv_dma_buf
 
   tnv_fifo #(
       .data_t(dma_breq_t),
-      .Depth (4)
+      .Depth (QueueDepth)
   ) u_wr_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -113,7 +114,7 @@ module tnv_dma_buf
 
   always_ff @(posedge clk) begin
     if (rq_valid && rq_ready) begin
-      rd_addr <= rq.addr;
+      rd_addr <= rq.addr + BaddrW'({rq.skip, 6'b0});
       rd_rem  <= rq.beats;
     end else if (ar_load) begin
       rd_addr <= rd_addr + BaddrW'({rd_burst, 6'b0});
@@ -222,7 +223,7 @@ module tnv_dma_buf
 
   always_ff @(posedge clk) begin
     if (wq_valid && wq_ready) begin
-      wr_addr <= wq.addr;
+      wr_addr <= wq.addr + BaddrW'({wq.skip, 6'b0});
       wr_rem  <= wq.beats;
     end else if (send_beat) begin
       wr_addr <= wr_addr + BaddrW'(64);

@@ -1,9 +1,10 @@
 // Host-to-buffer mover.
 // Segments are taken as soon as the read engine accepts their host reads, so
-// reads run well ahead of the data. An order queue then feeds the aligner from
-// the reorder buffer, or with a bare flush for a walk error or for the step
-// from the data to the metadata region. A transfer is reported once the buffer
-// port has every write response of it.
+// reads run well ahead of the data. Each segment is its own buffer region, at
+// the segment's offset in the transfer kept per walk, so segments of different
+// walks may follow each other in any order. An order queue feeds the aligner
+// from the reorder buffer, or with a bare region end for a walk error. A
+// transfer is reported once the buffer port has every write response of it.
 module tnv_dma_h2b
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -13,7 +14,7 @@ module tnv_dma_h2b
     input logic seg_valid,
     output logic seg_ready,
     input tnv_seg_t seg,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the buffer address, length, function and direction are used
+    /* verilator lint_off UNUSEDSIGNAL */  // only the buffer address, lengths, function and format are used
     input tnv_xfer_t xfer,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic rd_req_valid,
@@ -39,8 +40,9 @@ module tnv_dma_h2b
     output logic idle
 );
 
-  localparam int unsigned OrderDepth = 8;
-  localparam int unsigned PendDepth = 4;
+  localparam int unsigned NumWalks = 1 << WalkW;
+  localparam int unsigned OrderDepth = 16;
+  localparam int unsigned PendDepth = 16;
 
   typedef enum logic {
     FromHost  = 1'b0,
@@ -49,57 +51,96 @@ module tnv_dma_h2b
 
   typedef struct packed {
     source_e source;
-    logic start;
-    logic cut;
-    logic finish;
+    logic [5:0] lane;
+    logic first;
+    logic last;
+    logic [WalkW-1:0] walk;
     logic [TagW-1:0] tag;
     tnv_status_t status;
   } order_t;
 
-  // Segment intake
-  order_t order_in;
-  order_t order_head;
-  logic order_ready;
-  logic order_valid;
-  logic order_pop;
-  logic [$clog2(OrderDepth+1)-1:0] order_count;
-  logic host_read;
-  logic take_seg;
-  logic cut;
-  logic meta_open_q;
+  // The segment is registered first. Its offset in the transfer comes from
+  // the walk's running offsets, which move on as the segment goes ahead.
+  logic [OffsetW-1:0] data_off_q[NumWalks];
+  logic [OffsetW-1:0] meta_off_q[NumWalks];
+  logic s0_take;
+  logic s1_valid_q;
+  logic s1_go;
+  /* verilator lint_off UNUSEDSIGNAL */  // no bit bucket reaches this mover
+  tnv_seg_t s1_seg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RegionW-1:0] s1_meta_skip_q;
+  logic [BaddrW-1:0] s1_buf_addr_q;
+  logic [FnW-1:0] s1_fn_q;
+  logic [OffsetW-1:0] s1_off;
+  logic [5:0] s1_lane;
+  /* verilator lint_off UNUSEDSIGNAL */  // the end's lane does not change the beat count
+  logic [OffsetW-1:0] s1_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic s1_host_read;
 
-  // The first metadata segment waits a cycle behind a flush of the data's last beat
-  assign cut = seg_valid && seg.meta && !seg.err && !meta_open_q;
-  assign host_read = !seg.err && (seg.len != '0);
-  assign take_seg = seg_valid && !cut && order_ready && (!host_read || rd_req_ready) &&
-      (!seg.first || breq_ready);
-  assign seg_ready = take_seg;
+  assign seg_ready = !s1_valid_q || s1_go;
+  assign s0_take = seg_valid && seg_ready;
 
-  assign rd_req_valid = seg_valid && !cut && host_read && order_ready &&
-      (!seg.first || breq_ready);
-  assign rd_req = '{addr: seg.addr, len: seg.len, fn: xfer.fn, ctx: CtxW'(seg.tag)};
-
-  assign breq_valid = seg_valid && !cut && seg.first && order_ready &&
-      (!host_read || rd_req_ready);
-  assign breq = '{addr: xfer.buf_addr, beats: region_beats(xfer)};
-
+  // The metadata region starts at the beat after the data
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      meta_open_q <= 1'b0;
-    end else if (cut && order_ready) begin
-      meta_open_q <= 1'b1;
-    end else if (take_seg && seg.last) begin
-      meta_open_q <= 1'b0;
+    if (!rst_n) s1_valid_q <= 1'b0;
+    else if (seg_ready) s1_valid_q <= seg_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (s0_take) begin
+      s1_seg_q <= seg;
+      s1_meta_skip_q <= seg.meta ? data_beats(xfer) : '0;
+      s1_buf_addr_q <= xfer.buf_addr;
+      s1_fn_q <= xfer.fn;
     end
   end
 
+  assign s1_off = s1_seg_q.first ? '0 :
+      (s1_seg_q.meta ? meta_off_q[s1_seg_q.walk] : data_off_q[s1_seg_q.walk]);
+  assign s1_lane = s1_off[5:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned w = 0; w < NumWalks; w++) begin
+        data_off_q[w] <= '0;
+        meta_off_q[w] <= '0;
+      end
+    end else if (s1_go) begin
+      if (s1_seg_q.first) meta_off_q[s1_seg_q.walk] <= '0;
+      if (s1_seg_q.meta) meta_off_q[s1_seg_q.walk] <= s1_off + s1_seg_q.len[OffsetW-1:0];
+      else data_off_q[s1_seg_q.walk] <= s1_off + s1_seg_q.len[OffsetW-1:0];
+    end
+  end
+
+  // Host read, buffer region and order entry of the segment, all at once
+  order_t order_in;
+  logic order_ready;
+  logic order_valid;
+  order_t order_head;
+  logic order_pop;
+  logic [$clog2(OrderDepth+1)-1:0] order_count;
+
+  assign s1_host_read = !s1_seg_q.err && (s1_seg_q.len != '0);
+  assign s1_end = OffsetW'(s1_lane) + s1_seg_q.len[OffsetW-1:0] + OffsetW'(63);
+  assign s1_go = s1_valid_q && order_ready && breq_ready && (!s1_host_read || rd_req_ready);
+  assign rd_req_valid = s1_valid_q && s1_host_read && order_ready && breq_ready;
+  assign rd_req = '{addr: s1_seg_q.addr, len: s1_seg_q.len, fn: s1_fn_q, ctx: CtxW'(s1_seg_q.tag)};
+  assign breq_valid = s1_valid_q && order_ready && (!s1_host_read || rd_req_ready);
+
   always_comb begin
-    order_in.start = seg.first;
-    order_in.cut = cut;
-    order_in.finish = seg.last && !cut;
-    order_in.tag = seg.tag;
-    order_in.status = seg.err ? seg.status : '0;
-    order_in.source = (host_read && !cut) ? FromHost : FlushOnly;
+    breq.addr = s1_buf_addr_q;
+    breq.skip = s1_off[OffsetW-1:6] + s1_meta_skip_q;
+    breq.beats = '0;
+    if (s1_host_read) breq.beats = BeatsW'(s1_end[OffsetW-1:6]);
+    order_in.source = s1_host_read ? FromHost : FlushOnly;
+    order_in.lane = s1_host_read ? s1_lane : '0;
+    order_in.first = s1_seg_q.first;
+    order_in.last = s1_seg_q.last;
+    order_in.walk = s1_seg_q.walk;
+    order_in.tag = s1_seg_q.tag;
+    order_in.status = s1_seg_q.err ? s1_seg_q.status : '0;
   end
 
   tnv_fifo #(
@@ -109,7 +150,7 @@ module tnv_dma_h2b
       .clk(clk),
       .rst_n(rst_n),
       .clear(1'b0),
-      .in_valid(take_seg || (cut && order_ready)),
+      .in_valid(s1_go),
       .in_ready(order_ready),
       .in_data(order_in),
       .out_valid(order_valid),
@@ -130,6 +171,7 @@ module tnv_dma_h2b
     al_beat   = '0;
     rob_ready = 1'b0;
     order_pop = 1'b0;
+    al_beat.start_lane = order_head.lane;
     if (order_valid) begin
       unique case (order_head.source)
         FromHost: begin
@@ -137,16 +179,15 @@ module tnv_dma_h2b
           al_beat.data = rob_beat.data;
           al_beat.first_byte = rob_beat.first_byte;
           al_beat.byte_count = rob_beat.byte_count;
-          al_beat.start = order_head.start && rob_beat.first;
-          al_beat.finish = order_head.finish && rob_beat.last;
+          al_beat.start = rob_beat.first;
+          al_beat.flush = rob_beat.last;
           rob_ready = al_ready && pend_ready;
           order_pop = al_take && rob_beat.last;
         end
         default: begin
           al_valid = 1'b1;
-          al_beat.start = order_head.start;
-          al_beat.flush = order_head.cut;
-          al_beat.finish = order_head.finish;
+          al_beat.start = 1'b1;
+          al_beat.flush = 1'b1;
           order_pop = al_take;
         end
       endcase
@@ -154,48 +195,63 @@ module tnv_dma_h2b
   end
   assign al_take = al_valid && al_ready && pend_ready;
 
-  // First error of the transfer, in stream order
-  tnv_status_t status_q;
-  tnv_status_t status_now;
-  tnv_status_t status_base;
+  // First error of the segment, in stream order
+  tnv_status_t seg_status_q;
+  tnv_status_t seg_status_now;
+  tnv_status_t seg_status_base;
 
-  assign status_base = al_beat.start ? '0 : status_q;
+  assign seg_status_base = al_beat.start ? '0 : seg_status_q;
   always_comb begin
-    status_now = status_base;
-    if (status_ok(status_base)) begin
+    seg_status_now = seg_status_base;
+    if (status_ok(seg_status_base)) begin
       if (order_head.source == FromHost && rob_beat.err) begin
-        status_now = dma_status(SctGeneric, ScDataXferError);
-      end else if (order_head.source == FlushOnly && order_head.finish) begin
-        status_now = order_head.status;
+        seg_status_now = dma_status(SctGeneric, ScDataXferError);
+      end else if (order_head.source == FlushOnly) begin
+        seg_status_now = order_head.status;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) status_q <= '0;
-    else if (al_take) status_q <= status_now;
+    if (!rst_n) seg_status_q <= '0;
+    else if (al_take) seg_status_q <= seg_status_now;
   end
 
-  // Transfers waiting for their buffer write responses
-  tnv_xdone_t pend_in;
-  tnv_xdone_t pend_head;
+  // Segments waiting for their buffer write responses
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic [WalkW-1:0] walk;
+    logic [TagW-1:0] tag;
+    tnv_status_t status;
+  } pend_t;
+
+  pend_t pend_in;
+  pend_t pend_head;
   logic pend_valid;
+  logic pend_pop;
   logic [$clog2(PendDepth+1)-1:0] pend_count;
 
-  assign pend_in = '{tag: order_head.tag, status: status_now};
+  assign pend_in = '{
+          first: order_head.first,
+          last: order_head.last,
+          walk: order_head.walk,
+          tag: order_head.tag,
+          status: seg_status_now
+      };
 
   tnv_fifo #(
-      .data_t(tnv_xdone_t),
+      .data_t(pend_t),
       .Depth (PendDepth)
   ) u_pend (
       .clk(clk),
       .rst_n(rst_n),
       .clear(1'b0),
-      .in_valid(al_take && al_beat.finish),
+      .in_valid(al_take && al_beat.flush),
       .in_ready(pend_ready),
       .in_data(pend_in),
       .out_valid(pend_valid),
-      .out_ready(bdone_valid && bdone_ready),
+      .out_ready(pend_pop),
       .out_data(pend_head),
       .count(pend_count)
   );
@@ -216,23 +272,45 @@ module tnv_dma_h2b
       .out_beat(pi_beat)
   );
 
-  // Protection information goes here in the enterprise build
+  // Protection information goes here in the enterprise build. Its running
+  // state per walk will be kept beside the walk's offsets, taken at a
+  // segment's first beat and given back at its last.
   assign bw_valid = pi_valid;
   assign pi_ready = bw_ready;
   assign bw_beat = pi_beat;
 
-  // Transfer end
-  assign bdone_ready = done_ready && pend_valid;
-  assign done_valid = bdone_valid && pend_valid;
-  always_comb begin
-    done.tag = pend_head.tag;
-    done.status = pend_head.status;
-    if (status_ok(pend_head.status) && bdone_err) begin
-      done.status = dma_status(SctGeneric, ScInternalError);
+  // Transfer status kept per walk over its segments: the first error in
+  // stream order, then any buffer write error
+  tnv_status_t walk_status_q[NumWalks];
+  logic [NumWalks-1:0] walk_buf_err_q;
+  tnv_status_t acc_base;
+  tnv_status_t acc_now;
+  logic buf_err_now;
+
+  assign acc_base = pend_head.first ? '0 : walk_status_q[pend_head.walk];
+  assign acc_now = status_ok(acc_base) ? pend_head.status : acc_base;
+  assign buf_err_now = (!pend_head.first && walk_buf_err_q[pend_head.walk]) || bdone_err;
+  assign pend_pop = bdone_valid && pend_valid && (!pend_head.last || done_ready);
+  assign bdone_ready = pend_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_buf_err_q <= '0;
+      for (int unsigned w = 0; w < NumWalks; w++) walk_status_q[w] <= '0;
+    end else if (pend_pop) begin
+      walk_status_q[pend_head.walk]  <= acc_now;
+      walk_buf_err_q[pend_head.walk] <= buf_err_now;
     end
   end
 
-  assign idle = (order_count == '0) && (pend_count == '0) && !pi_valid;
+  assign done_valid = bdone_valid && pend_valid && pend_head.last;
+  always_comb begin
+    done.tag = pend_head.tag;
+    done.status = acc_now;
+    if (status_ok(acc_now) && buf_err_now) done.status = dma_status(SctGeneric, ScInternalError);
+  end
+
+  assign idle = !s1_valid_q && (order_count == '0) && (pend_count == '0) && !pi_valid;
 
 `ifndef SYNTHESIS
   a_region_bounded :
@@ -250,7 +328,7 @@ module tnv_dma_h2b
       done_valid && !done_ready |=> done_valid && $stable(
       done
   ));
-  a_bdone_has_xfer :
+  a_bdone_has_segment :
   assert property (@(posedge clk) disable iff (!rst_n) bdone_valid |-> pend_valid);
   a_rob_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -5,10 +5,17 @@ package tnv_dma_pkg;
   localparam int unsigned BurstLenW = 6;
   localparam int unsigned BeatsW = LenW - 6;
 
+  // Transfer lengths are held to MDTS (262,144 bytes of data, 8 KiB of
+  // metadata, and the back end's ADMIN lengths to the same limit), so beat
+  // counts and offsets inside a transfer are added on these few bits
+  localparam int unsigned RegionW = 14;
+  localparam int unsigned OffsetW = RegionW + 6;
+  localparam int unsigned MaxRegionBytes = 262144;
+
   // Host write burst from the buffer-to-host mover, or its transfer end token
   typedef struct packed {
     logic token;
-    logic parity;
+    logic [WalkW-1:0] walk;
     logic [HaddrW-1:0] addr;
     logic [BurstLenW-1:0] last_beat;
     logic [FnW-1:0] fn;
@@ -21,9 +28,11 @@ package tnv_dma_pkg;
     logic [StrbW-1:0] strb;
   } dma_wbeat_t;
 
-  // Buffer region of one transfer
+  // Buffer region of one segment: beats from the transfer's buffer address
+  // plus skip beats
   typedef struct packed {
     logic [BaddrW-1:0] addr;
+    logic [RegionW-1:0] skip;
     logic [BeatsW-1:0] beats;
   } dma_breq_t;
 
@@ -40,25 +49,28 @@ package tnv_dma_pkg;
     logic err;
   } dma_brbeat_t;
 
-  // Host-lane bytes entering the host-to-buffer aligner. A flush sends the
-  // partial beat and starts the next byte on a new beat, finish ends the transfer.
+  // Host-lane bytes entering the host-to-buffer aligner. A segment starts at
+  // start_lane of its first buffer beat, and a flush ends it and its region.
   typedef struct packed {
     logic [DataW-1:0] data;
     logic [5:0] first_byte;
     logic [6:0] byte_count;
     logic start;
+    logic [5:0] start_lane;
     logic flush;
-    logic finish;
   } dma_hbeat_t;
 
-  // One segment scheduled on the buffer-to-host aligner
+  // One segment scheduled on the buffer-to-host aligner. Its buffer bytes
+  // start at lane fill of their own region, and a segment of length zero has
+  // no region.
   typedef struct packed {
     logic [5:0] lane;
+    logic [5:0] fill;
     logic [LenW-1:0] len;
     logic bucket;
     logic start;
     logic finish;
-    logic [BeatsW-1:0] xfer_beats;
+    logic [WalkW-1:0] walk;
   } dma_bseg_t;
 
   // Host-lane beat leaving the buffer-to-host aligner
@@ -66,30 +78,22 @@ package tnv_dma_pkg;
     logic [DataW-1:0] data;
     logic [StrbW-1:0] strb;
     logic bucket;
+    logic start;
     logic seg_last;
     logic finish;
+    logic [WalkW-1:0] walk;
     logic err;
   } dma_obeat_t;
 
   // Separate metadata goes to the buffer's metadata region, which starts at
-  // the next beat after the data. The count sits behind the walk's record
-  // mux, so it is added on the few bits that MDTS allows (262,144 bytes of
-  // data, 8 KiB of metadata, and the back end's ADMIN lengths are held to the
-  // same limit).
-  localparam int unsigned RegionW = 14;
-  localparam int unsigned MaxRegionBytes = 262144;
+  // the next beat after the data
 
-  /* verilator lint_off UNUSEDSIGNAL */  // only the lengths and the extended bit are used
-  function automatic logic [BeatsW-1:0] region_beats(input tnv_xfer_t x);
-    logic [LenW-1:0] meta;
-    logic [RegionW-1:0] partial;
-    logic [RegionW-1:0] beats;
-    meta = x.pi.lbaf.extended ? '0 : x.meta_len;
-    partial = RegionW'(x.len[5:0] != '0) + RegionW'(meta[5:0] != '0);
-    beats = x.len[RegionW+5:6] + meta[RegionW+5:6] + partial;
-    return BeatsW'(beats);
+  /* verilator lint_off UNUSEDSIGNAL */  // only the data length is used
+  function automatic logic [RegionW-1:0] data_beats(input tnv_xfer_t x);
+    return x.len[RegionW+5:6] + RegionW'(x.len[5:0] != '0);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
 
   // Byte lane i moves to lane i + shift, modulo 64
   function automatic logic [DataW-1:0] rotate_lanes(input logic [DataW-1:0] data,

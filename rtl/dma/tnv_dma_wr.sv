@@ -56,7 +56,7 @@ module tnv_dma_wr
 
   typedef struct packed {
     kind_e kind;
-    logic parity;
+    logic [WalkW-1:0] walk;
     logic local_err;
     logic msi;
     logic [FnW-1:0] fn;
@@ -271,7 +271,7 @@ module tnv_dma_wr
 
   assign border_in = '{
           kind: pick_entry ? KindEntry : (mv_aw.token ? KindToken : KindBurst),
-          parity: mv_aw.parity,
+          walk: mv_aw.walk,
           local_err: pick_gated,
           msi: hwr_req.msi,
           fn: pick_fn,
@@ -329,7 +329,7 @@ module tnv_dma_wr
   // Retire in order
   logic retire;
   logic retire_err;
-  logic [1:0] mover_err;
+  logic [(1<<WalkW)-1:0] mover_err;
 
   always_comb begin
     retire = 1'b0;
@@ -350,14 +350,14 @@ module tnv_dma_wr
   assign border_pop = retire;
   assign retire_err = border_head.local_err || (bq_pop && bq_resp[1]);
 
-  // Bursts of the next transfer may pass the previous token, so errors are kept per parity
+  // Bursts of different walks interleave, so errors are kept per walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mover_err <= '0;
     end else if (retire && border_head.kind == KindToken) begin
-      mover_err[border_head.parity] <= 1'b0;
+      mover_err[border_head.walk] <= 1'b0;
     end else if (retire && border_head.kind == KindBurst && retire_err) begin
-      mover_err[border_head.parity] <= 1'b1;
+      mover_err[border_head.walk] <= 1'b1;
     end
   end
 
@@ -393,7 +393,7 @@ module tnv_dma_wr
   always_comb begin
     mv_done.tag = border_head.tag;
     mv_done.status = border_head.status;
-    if (status_ok(border_head.status) && mover_err[border_head.parity]) begin
+    if (status_ok(border_head.status) && mover_err[border_head.walk]) begin
       mv_done.status = dma_status(SctGeneric, ScDataXferError);
     end
   end

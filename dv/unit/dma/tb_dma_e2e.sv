@@ -29,6 +29,9 @@ module tb_dma_e2e
     tseg_t segs[$];
     tnv_status_t expect_status;
     int unsigned used;
+    int unsigned gap;
+    longint unsigned next_ok;
+    longint unsigned done_cycle;
   endclass
 
   logic rst_n;
@@ -291,8 +294,6 @@ module tb_dma_e2e
   end
 
   // Segment source, one per mover
-  int unsigned h2b_index;
-  int unsigned b2h_index;
   int unsigned walk_id;
   int unsigned only_dir;
   int unsigned mix_walks;
@@ -317,41 +318,81 @@ module tb_dma_e2e
     return s;
   endfunction
 
+  // With interleave set, up to four walks of a channel are open at once and
+  // each segment comes from one of them at random, as parked walks do. Two
+  // open walks never share a walk number.
+  Walk h2b_open[$];
+  int unsigned h2b_pos[$];
+  int unsigned h2b_cur;
+  Walk b2h_open[$];
+  int unsigned b2h_pos[$];
+  int unsigned b2h_cur;
+  bit interleave;
+
+  function automatic bit walk_free(ref Walk open[$], input Walk w);
+    foreach (open[i]) begin
+      if (open[i].xfer.tag[WalkW-1:0] == w.xfer.tag[WalkW-1:0]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Opens the next queued walk when allowed, then picks the walk to show. A
+  // walk with a gap shows its segments that many cycles apart, like a walk
+  // that waits on each segment read.
+  function automatic bit next_segment(ref Walk queue[$], ref Walk open[$],
+                                      ref int unsigned pos[$], output int unsigned cur);
+    int unsigned ready[$];
+    if (queue.size() != 0 && open.size() < (interleave ? 4 : 1) && walk_free(open, queue[0]) &&
+        (open.size() == 0 || $urandom % 2 == 0)) begin
+      open.push_back(queue.pop_front());
+      pos.push_back(0);
+    end
+    foreach (open[i]) if (open[i].next_ok <= cycle) ready.push_back(i);
+    if (ready.size() == 0) return 1'b0;
+    cur = interleave ? ready[$urandom % ready.size()] : ready[0];
+    open[cur].next_ok = cycle + open[cur].gap;
+    return 1'b1;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       h2b_seg_valid <= 1'b0;
       b2h_seg_valid <= 1'b0;
-      h2b_index = 0;
-      b2h_index = 0;
+      h2b_open.delete();
+      h2b_pos.delete();
+      b2h_open.delete();
+      b2h_pos.delete();
     end else begin
       if (h2b_seg_valid && h2b_seg_ready) begin
-        h2b_index++;
-        if (h2b_index == h2b_walks[0].segs.size()) begin
-          void'(h2b_walks.pop_front());
-          h2b_index = 0;
+        h2b_pos[h2b_cur]++;
+        if (h2b_pos[h2b_cur] == h2b_open[h2b_cur].segs.size()) begin
+          h2b_open.delete(h2b_cur);
+          h2b_pos.delete(h2b_cur);
         end
       end
       if (!h2b_seg_valid || h2b_seg_ready) begin
         h2b_seg_valid <= 1'b0;
-        if (h2b_walks.size() != 0 && (!backpressure || $urandom % 4 != 0)) begin
+        if ((!backpressure || $urandom % 4 != 0) &&
+            next_segment(h2b_walks, h2b_open, h2b_pos, h2b_cur)) begin
           h2b_seg_valid <= 1'b1;
-          h2b_seg <= seg_of(h2b_walks[0], h2b_index);
-          h2b_xfer <= h2b_walks[0].xfer;
+          h2b_seg <= seg_of(h2b_open[h2b_cur], h2b_pos[h2b_cur]);
+          h2b_xfer <= h2b_open[h2b_cur].xfer;
         end
       end
       if (b2h_seg_valid && b2h_seg_ready) begin
-        b2h_index++;
-        if (b2h_index == b2h_walks[0].segs.size()) begin
-          void'(b2h_walks.pop_front());
-          b2h_index = 0;
+        b2h_pos[b2h_cur]++;
+        if (b2h_pos[b2h_cur] == b2h_open[b2h_cur].segs.size()) begin
+          b2h_open.delete(b2h_cur);
+          b2h_pos.delete(b2h_cur);
         end
       end
       if (!b2h_seg_valid || b2h_seg_ready) begin
         b2h_seg_valid <= 1'b0;
-        if (b2h_walks.size() != 0 && (!backpressure || $urandom % 4 != 0)) begin
+        if ((!backpressure || $urandom % 4 != 0) &&
+            next_segment(b2h_walks, b2h_open, b2h_pos, b2h_cur)) begin
           b2h_seg_valid <= 1'b1;
-          b2h_seg <= seg_of(b2h_walks[0], b2h_index);
-          b2h_xfer <= b2h_walks[0].xfer;
+          b2h_seg <= seg_of(b2h_open[b2h_cur], b2h_pos[b2h_cur]);
+          b2h_xfer <= b2h_open[b2h_cur].xfer;
         end
       end
     end
@@ -411,6 +452,8 @@ module tb_dma_e2e
             end
           end
           u_buffer.close_bytes(w.xfer.buf_addr, w.xfer.len);
+          if (w.xfer.meta_len != 0) u_buffer.close_bytes(meta_base(w), w.xfer.meta_len);
+          w.done_cycle = cycle;
           if (w.xfer.dir == DirH2B) h2b_ends++;
           else b2h_ends++;
           open_walks.delete(int'(xdone.tag));
@@ -523,7 +566,10 @@ module tb_dma_e2e
           end
           if (buffer_write_resp({baddr[39:6], 6'b0}) != AxiRespOkay) tail_err = 1'b1;
         end else begin
-          if (buffer_read_resp({baddr[39:6], 6'b0}) != AxiRespOkay) stream_err = 1'b1;
+          // A bit bucket reads nothing from the buffer
+          if (!w.segs[i].bucket && buffer_read_resp({baddr[39:6], 6'b0}) != AxiRespOkay) begin
+            stream_err = 1'b1;
+          end
           if (dir == DirB2H && !w.segs[i].bucket) begin
             if (!fn_gate[fn]) expect_host[haddr] = u_buffer.peek(baddr);
             if (write_resp({haddr[63:6], 6'b0}) != AxiRespOkay || fn_gate[fn]) tail_err = 1'b1;
@@ -578,7 +624,7 @@ module tb_dma_e2e
         if (count > w.segs[i].len - pos) count = w.segs[i].len - pos;
         t0 = offset + pos;
         t1 = t0 + count;
-        for (int unsigned line = t0 / 64; line <= (t1 - 1) / 64; line++) begin
+        for (int unsigned line = t0 / 64; line <= (t1 - 1) / 64 && !w.segs[i].bucket; line++) begin
           if (buffer_read_resp(w.xfer.buf_addr + 40'(64 * line)) != AxiRespOkay) begin
             return dma_status_tb(SctGeneric, ScInternalError);
           end
@@ -937,6 +983,71 @@ module tb_dma_e2e
     finish_test("separate metadata", e0);
   endtask
 
+  // Parking: on each channel a walk of 64 one-block segments of 64 bytes,
+  // each shown 300 cycles after the one before as its segment reads return,
+  // beside 4 KiB PRP walks. The PRP walks keep completing while the chain is
+  // open.
+  task automatic test_parked();
+    int unsigned e0;
+    int unsigned bad;
+    int unsigned late;
+    Walk chain[2];
+    Walk prp[$];
+    e0 = errors;
+    reset_env();
+    interleave = 1'b1;
+    min_delay = 100;
+    max_delay = 200;
+    buffer_latency = 20;
+    backpressure = 0;
+    send_entries = 0;
+    for (int d = 0; d < 2; d++) begin
+      int unsigned lens[$];
+      int unsigned none[$];
+      for (int k = 0; k < 64; k++) lens.push_back(64);
+      chain[d] = meta_walk(d == 0 ? DirH2B : DirB2H, lens, none);
+      chain[d].gap = 300;
+      if (d == 0) h2b_walks.push_back(chain[d]);
+      else b2h_walks.push_back(chain[d]);
+    end
+    foreach (chain[1].segs[i]) begin
+      for (int unsigned b = 0; b < 64; b++) begin
+        expect_host[chain[1].segs[i].addr + 64'(b)] = u_buffer.peek(buffer_byte(chain[1], i, b));
+      end
+    end
+    for (int k = 0; k < 24; k++) begin
+      Walk w;
+      // The walk numbers of the chains stay theirs, as in the walk unit
+      while (walk_id % 16 == chain[0].xfer.tag % 16 || walk_id % 16 == chain[1].xfer.tag % 16) begin
+        walk_id++;
+      end
+      w = make_walk((k % 2 == 0) ? DirH2B : DirB2H, 1'b1, 4096, 1'b0, 1'b0, 0, 1'b1);
+      prp.push_back(w);
+      if (k % 2 == 0) h2b_walks.push_back(w);
+      else b2h_walks.push_back(w);
+    end
+    wait_quiet("parked walks");
+    late = 0;
+    foreach (prp[k]) begin
+      if (prp[k].done_cycle >= chain[k%2].done_cycle) late++;
+    end
+    check(late == 0, $sformatf("%0d PRP walks ended after the chain beside them", late));
+    bad = 0;
+    foreach (chain[0].segs[i]) begin
+      for (int unsigned b = 0; b < 64; b++) begin
+        if (u_buffer.peek(buffer_byte(chain[0], i, b)) != host_byte(chain[0].segs[i].addr + 64'(b)))
+          bad++;
+      end
+    end
+    check(bad == 0, $sformatf("parked walks: %0d buffer bytes of the chain wrong", bad));
+    foreach (prp[k]) if (prp[k].xfer.dir == DirH2B) check_buffer(prp[k]);
+    check_host("parked walks");
+    $display("tb_dma: parked walks, chains ended at cycles %0d and %0d, last PRP walk at %0d",
+             chain[0].done_cycle, chain[1].done_cycle, prp[$].done_cycle);
+    interleave = 1'b0;
+    finish_test("parked walks beside PRP walks", e0);
+  endtask
+
   // DR-10 with SGL data blocks: 4 KiB blocks at dword-aligned host addresses
   // and a 512-byte descriptor read ahead of each 128 KiB write, as a walk
   // reads its segment. Only payload beats count.
@@ -1264,6 +1375,7 @@ module tb_dma_e2e
     walk_id = 0;
     rst_n = 1'b0;
     fn_gate = '0;
+    interleave = 1'b0;
     min_delay = 1;
     max_delay = 1;
     backpressure = 0;
@@ -1277,6 +1389,14 @@ module tb_dma_e2e
     fn_gate[GatedFn] = 1'b1;
     test_mix("movers with error responses and gating", 1'b1, mix_walks);
     fn_gate = '0;
+    interleave = 1'b1;
+    test_mix("movers with walks interleaved at segments", 1'b0, mix_walks);
+    fn_gate[GatedFn] = 1'b1;
+    test_mix("interleaved walks with error responses and gating", 1'b1, mix_walks);
+    fn_gate = '0;
+    test_meta();
+    interleave = 1'b0;
+    test_parked();
     test_compare_status();
     test_walk_after_pause();
     test_reset();
