@@ -195,6 +195,17 @@ module tnv_dptr
       .grant_valid(step_valid)
   );
 
+  // The picked walk's state goes to stage B in registers. Nothing else
+  // changes it meanwhile: a walk in stage B or just started is not picked,
+  // and beats only fill slots behind the head.
+  walk_ctx_t b_ctx_q;
+  tnv_xfer_t b_xfer_q;
+  logic b_started_q;
+  logic [SlotW-1:0] b_head_q;
+  logic [EntryW-1:0] b_entry_idx_q;
+  logic [EntryW-1:0] b_slot_last_q;
+  logic b_slot_err_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid_q <= 1'b0;
@@ -202,6 +213,18 @@ module tnv_dptr
     end else begin
       b_valid_q <= step_valid;
       if (step_valid) b_walk_q <= step_idx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_valid) begin
+      b_ctx_q <= ctx_q[step_idx];
+      b_xfer_q <= xfer_q[step_idx];
+      b_started_q <= started_q[step_idx];
+      b_head_q <= head_q[step_idx];
+      b_entry_idx_q <= slot_next_q[step_idx][head_q[step_idx]];
+      b_slot_last_q <= slot_last_q[step_idx][head_q[step_idx]];
+      b_slot_err_q <= slot_err_q[step_idx][head_q[step_idx]];
     end
   end
 
@@ -247,17 +270,17 @@ module tnv_dptr
   logic b_data_seg;
 
   assign bw = b_walk_q;
-  assign b_head = head_q[bw];
+  assign b_head = b_head_q;
 
   tnv_dptr_step u_step (
-      .ctx(ctx_q[bw]),
-      .xfer(xfer_q[bw]),
+      .ctx(b_ctx_q),
+      .xfer(b_xfer_q),
       .walk(bw),
-      .started(started_q[bw]),
+      .started(b_started_q),
       .beat(ram_rdata),
-      .entry_idx(slot_next_q[bw][b_head]),
-      .slot_last(slot_last_q[bw][b_head]),
-      .slot_err(slot_err_q[bw][b_head]),
+      .entry_idx(b_entry_idx_q),
+      .slot_last(b_slot_last_q),
+      .slot_err(b_slot_err_q),
       .seg_valid(b_seg_valid),
       .seg(b_seg),
       .ctx_next(b_ctx_next),
@@ -608,6 +631,9 @@ module tnv_dptr
     assert property (@(posedge clk) disable iff (!rst_n) token_q[w] |-> active_q[w]);
   end
 
+  a_stage_b_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid_q |-> b_ctx_q == ctx_q[bw] && b_head_q == head_q[bw] && b_started_q == started_q[bw]);
   a_chase_cap :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(token_q) <= ChaseWalks);
   a_fetch_in_page :

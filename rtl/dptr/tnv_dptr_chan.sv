@@ -1,5 +1,7 @@
-// One mover channel of the walks: picks a walk with its first segment ready,
-// then passes only that walk's segments until its last.
+// One mover channel of the walks. The channel stays on the walk it last
+// served while that walk has a segment ready. When it has none, the walk is
+// parked at the segment boundary and the channel serves any other walk whose
+// segment is ready, so segments of different walks interleave.
 module tnv_dptr_chan
   import tnv_pkg::*;
 #(
@@ -19,9 +21,9 @@ module tnv_dptr_chan
     output logic [WalkW-1:0] last_walk
 );
 
-  logic locked_q;
-  logic [WalkW-1:0] lock_walk_q;
-  logic [NumWalks-1:0] first_ready;
+  logic current_q;
+  logic [WalkW-1:0] current_walk_q;
+  logic stay;
   logic [NumWalks-1:0] pick_grant;
   logic [WalkW-1:0] pick_idx;
   logic pick_valid;
@@ -30,26 +32,22 @@ module tnv_dptr_chan
   logic skid_in_ready;
   logic take;
 
-  always_comb begin
-    for (int unsigned w = 0; w < NumWalks; w++) begin
-      first_ready[w] = seg_valid[w] && seg[w].first;
-    end
-  end
+  assign stay = current_q && seg_valid[current_walk_q];
 
   tnv_rr_arb #(
       .N(NumWalks)
   ) u_pick (
       .clk(clk),
       .rst_n(rst_n),
-      .req(first_ready),
-      .advance(take && !locked_q),
+      .req(seg_valid),
+      .advance(take && !stay),
       .grant(pick_grant),
       .grant_idx(pick_idx),
       .grant_valid(pick_valid)
   );
 
-  assign cand_walk = locked_q ? lock_walk_q : pick_idx;
-  assign cand_valid = locked_q ? seg_valid[lock_walk_q] : pick_valid;
+  assign cand_walk = stay ? current_walk_q : pick_idx;
+  assign cand_valid = stay || pick_valid;
   assign take = cand_valid && skid_in_ready;
 
   always_comb begin
@@ -57,14 +55,13 @@ module tnv_dptr_chan
     seg_take[cand_walk] = take;
   end
 
-  // Lock on a walk from its first segment to its last
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      locked_q <= 1'b0;
-      lock_walk_q <= '0;
+      current_q <= 1'b0;
+      current_walk_q <= '0;
     end else if (take) begin
-      locked_q <= !seg[cand_walk].last;
-      lock_walk_q <= cand_walk;
+      current_q <= !seg[cand_walk].last;
+      current_walk_q <= cand_walk;
     end
   end
 
@@ -87,28 +84,20 @@ module tnv_dptr_chan
   assign last_walk  = out_seg.walk;
 
 `ifndef SYNTHESIS
-  logic order_lock_q;
-  logic [WalkW-1:0] order_walk_q;
+  logic [NumWalks-1:0] open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      order_lock_q <= 1'b0;
-      order_walk_q <= '0;
+      open_q <= '0;
     end else if (out_valid && out_ready) begin
-      order_lock_q <= !out_seg.last;
-      order_walk_q <= out_seg.walk;
+      open_q[out_seg.walk] <= !out_seg.last;
     end
   end
 
   // Segment order per walk
-  a_walk_continues :
+  a_first_opens_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && order_lock_q |-> out_seg.walk == order_walk_q && !out_seg.first);
-  a_walk_starts_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !order_lock_q |-> out_seg.first);
-  a_pick_is_first :
-  assert property (@(posedge clk) disable iff (!rst_n) take && !locked_q |-> seg[cand_walk].first);
+      out_valid |-> out_seg.first == !open_q[out_seg.walk]);
   a_pick_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_grant));
   a_out_stable :

@@ -121,6 +121,10 @@ module tb_dptr;
   int ref_descs;
   bit meta_knob;
   int limit_base;
+  int switches[2];
+  int chain_tag;
+  bit chain_open;
+  int finished_beside_chain;
   int exp_errors;
   bit loop_seg[longint unsigned];
   int loop_reads;
@@ -681,6 +685,37 @@ module tb_dptr;
     send_q.push_back(x);
   endfunction
 
+  // A chain of n segments that each hold one data block of block_len bytes and
+  // the pointer to the next segment
+  function automatic void add_sgl_hops(input int n, input int block_len, input tnv_dir_e dir,
+                                       input int fn);
+    tnv_xfer_t x;
+    longint unsigned bases[$];
+    x = '0;
+    x.tag = TagW'(next_tag);
+    next_tag = (next_tag + 1) % 1024;
+    x.fn = FnW'(fn);
+    x.dir = dir;
+    x.psdt = 2'b01;
+    x.buf_addr = BaddrW'({$urandom, $urandom});
+    x.len = LenW'(n * block_len);
+    desc_at.delete();
+    for (int i = 0; i < n; i++) bases.push_back(new_segment(2));
+    for (int i = 0; i < n; i++) begin
+      put_desc(bases[i], desc_word(data_page() + 4 * longint'($urandom_range(0, 1000)),
+                                   longint'(block_len), 0, 0));
+      if (i < n - 1) begin
+        put_desc(bases[i] + 16, desc_word(bases[i+1], (i + 1 == n - 1) ? 16 : 32,
+                                          (i + 1 == n - 1) ? 3 : 2, 0));
+      end
+    end
+    x.dptr1 = bases[0];
+    x.dptr2 = {(n == 1) ? 4'h3 : 4'h2, 4'h0, 24'h0, 32'((n == 1) ? 16 : 32)};
+    reference(x);
+    record[int'(x.tag)] = x;
+    send_q.push_back(x);
+  endfunction
+
   // A chain of n segments of one descriptor each, ending in a last segment of
   // the given descriptor count; self_loop points the first segment at itself
   function automatic void add_sgl_chain(input int n, input int last_descs, input bit self_loop,
@@ -844,7 +879,7 @@ module tb_dptr;
     check(x == record[tag], "transfer record shown with the segment");
     if (walk_of[tag] < 0) walk_of[tag] = int'(s.walk);
     check(walk_of[tag] == int'(s.walk), "walk changed inside a transfer");
-    if (lock_valid[chan]) check(tag == lock_tag[chan], "walks interleaved on a channel");
+    if (lock_valid[chan] && tag != lock_tag[chan]) switches[chan]++;
     if (exp_cursor[tag] >= exp_count[tag]) begin
       check(1'b0, $sformatf("tag %0d has more segments than expected", tag));
       return;
@@ -875,6 +910,8 @@ module tb_dptr;
     lock_valid[chan] = !s.last;
     lock_tag[chan]   = tag;
     if (s.last) begin
+      if (tag != chain_tag && chain_open) finished_beside_chain++;
+      if (tag == chain_tag) chain_open = 1'b0;
       in_flight[tag] = 1'b0;
       fn_in_flight[int'(record[tag].fn)]--;
       in_flight_total--;
@@ -944,6 +981,8 @@ module tb_dptr;
   endfunction
 
   initial begin
+    chain_tag = -1;
+    chain_open = 1'b0;
     rst_n = 1'b0;
     next_list_page = 64'h0000_0010_0000_0000;
     latency_min = 1;
@@ -1119,6 +1158,41 @@ module tb_dptr;
     latency_min = 1;
     latency_max = 40;
 
+    // Parking: a Write whose SGL chains 64 segments of one 64-byte block each,
+    // beside 4 KiB PRP Writes on the same channel. The PRP commands keep
+    // completing while the chain waits on each segment read.
+    latency_min = 300;
+    latency_max = 400;
+    seg_ready_pct = 100;
+    xfer_gap_pct = 0;
+    finished_beside_chain = 0;
+    switches[0] = 0;
+    chain_tag = next_tag;
+    chain_open = 1'b1;
+    add_sgl_hops(64, 64, DirH2B, 0);
+    while (exp_cursor[chain_tag] == 0) @(posedge clk);
+    for (int k = 0; k < 20; k++) begin
+      int start;
+      int tag;
+      start = cycle;
+      tag = next_tag;
+      add_xfer(0, pages(3), 8 * $urandom_range(0, 500), -1, FaultNone, 1);
+      record[tag].dir = DirH2B;
+      send_q[$].dir = DirH2B;
+      while (in_flight[tag] || send_q.size() != 0) @(posedge clk);
+      check(cycle - start < 1500, $sformatf("PRP transfer %0d took %0d cycles beside the chain", k,
+                                            cycle - start));
+    end
+    drain("parked chain beside PRP walks");
+    check(finished_beside_chain == 20, $sformatf(
+          "%0d of 20 PRP transfers finished while the chain was walked", finished_beside_chain));
+    check(switches[0] >= 20, $sformatf("%0d walk switches on the channel", switches[0]));
+    chain_tag = -1;
+    latency_min = 1;
+    latency_max = 40;
+    seg_ready_pct = 70;
+    xfer_gap_pct = 20;
+
     // Sixteen walks at once with slow movers
     seg_ready_pct = 10;
     xfer_gap_pct  = 0;
@@ -1186,6 +1260,7 @@ module tb_dptr;
       in_flight_total = 0;
       lock_valid[0]   = 1'b0;
       lock_valid[1]   = 1'b0;
+      chain_open      = 1'b0;
       repeat (4) begin
         @(posedge clk);
         check(!xfer_ready && !drd_req_valid && !drd_beat_ready && !h2b_seg_valid && !b2h_seg_valid,
