@@ -999,7 +999,10 @@ Buffer reads (Read, Compare, admin data to the host) and buffer writes
 INCR bursts of 1 to 64 beats on 64-byte aligned addresses, never crossing a
 4 KiB boundary. Reads return in order. Writes have ``w.strb`` set for exactly
 the transfer's bytes. A region's last beat can be partial, and the gap
-before the metadata region is never written. The block touches only the
+before the metadata region is never written. A beat that holds the end of
+one host segment and the start of the next (a PRP page or SGL data block
+boundary that is not 64-byte aligned) may be read twice, or written twice
+with disjoint strobes, once for each segment. The block touches only the
 regions of granted transfers, and none after the transfer's TRANSFER_DONE.
 A buffer response of SLVERR or DECERR fails the command with Internal Error.
 A Write's data is all in the buffer, with OKAY responses, when its successful
@@ -1828,8 +1831,6 @@ until it lands.
   for commands of a deleted SQ. Until then Abort completes with DW0 bit 0
   set and touches nothing, and the commands of a deleted SQ run to their
   own CQEs before the Delete completes.
-* SGL data pointers (PSDT 01b and 10b), with the limits of 64 segments and
-  256 descriptors per command.
 * Protection information (enterprise).
 * Interrupt coalescing. Every CQE sends its own message.
 * The function manager (enterprise): FN_CONFIG, per-function queue and

@@ -32,13 +32,14 @@ Features not yet built
        SHUTDOWN_DONE is taken as a protocol fault, and FLR_REQUEST is ignored.
        The reset sequence after a back-end tag fault (design review DR-18)
        therefore does not exist yet.
-   * - SGL walks
-     - a command with PSDT 01b or 10b ends its walk at once with Invalid
-       Field in Command. The limits of four walks chasing segments (DR-9) and
-       256 descriptors per command, and the parking of a mover whose next
-       segment is not ready (DR-14), come with SGL.
+   * - SGL for admin commands
+     - ``tnv_cmd`` passes PSDT through for admin commands, so an admin
+       command with PSDT 01b or 10b is walked as an SGL rather than with PRP1
+       and PRP2 until ``tnv_cmd`` clears PSDT for them.
    * - separate metadata
-     - MPTR is ignored and no metadata segment is produced.
+     - walked and moved as plain bytes, without protection information. The
+       client build has no metadata, so only the ``tnv_dptr`` and
+       ``tnv_dma`` unit testbenches run it.
    * - interrupt coalescing
      - Set Features Interrupt Coalescing and Interrupt Vector Configuration
        are stored in ``tnv_cmd`` but reach no vector, and every completion
@@ -62,8 +63,9 @@ Targets and checks not yet met or run
        depth 32. The top-level testbench runs the client build only, so the
        figures in the README are client figures with fewer queues.
    * - 128 KiB write payload share
-     - measured at unit level only (90 % in the ``tnv_dma`` testbench, whose
-       writes make no PRP list reads). No top-level test measures it yet.
+     - measured at unit level only by ``make test`` (``unit_dma``): 90 % with
+       PRPs and no list reads, 92 % with 4 KiB SGL data blocks and a 512-byte
+       descriptor read per command. No top-level test measures it yet.
    * - enterprise build tests
      - lint and elaboration run on it, and the ``tnv_arb`` unit testbench
        has an enterprise variant. No top-level test runs it.
@@ -120,11 +122,13 @@ Weaknesses
   slots, so a fifth parked one blocks ``tnv_cmd``'s completion channel. MSI-X
   table accesses wait out the table clearing sweep after reset (65 cycles in
   the client build, 544 in the enterprise build).
-- ``tnv_dptr`` caps every function at 8 walks in every build, so the
-  one-function client build uses only 8 of its 16 walks.
-- ``tnv_dma`` writes a bit bucket of a host-to-buffer walk to the buffer as
-  zeros, and an AR or AW already in its output register when the function
-  gate rises still goes out.
+- Every segment is its own buffer region in ``tnv_dma``, so a buffer beat
+  shared by two segments (a segment boundary that is not 64-byte aligned) is
+  written or read twice, once for each. The channel to a mover parks a walk
+  whenever it has no segment ready, even for one cycle, so walks switch more
+  often than they need to.
+- The buffer-to-host mover starts a walk's next transfer only after the last
+  beat of the walk's previous transfer has left its aligner.
 - CLEAR of an SQ leaves its CQ's count of attached SQs alone, so a CQ can be
   deleted only after it is cleared too. ``tnv_qctx`` trusts its requesters:
   a POST without a reservation, or a REWIND after its slot's POST, is caught

@@ -205,9 +205,12 @@ starts the walk with ``tnv_xfer_t`` on the transfer channel to ``tnv_dptr``.
 ``tnv_dptr`` presents segments on one channel per mover: host to buffer for
 Write, Dataset Management and admin data out, buffer to host for Read, Compare
 and admin data in. ``h2b_xfer`` and ``b2h_xfer`` carry the transfer record of
-the walk that owns the segment shown, valid with it. Once the first segment of
-a walk is taken, the channel shows only that walk's segments until its last.
-A segment gives ``addr`` and ``len`` in bytes. ``bucket`` marks an SGL bit
+the walk that owns the segment shown, valid with it. Each walk's segments
+come in order, from the one with ``first`` to the one with ``last``, but
+segments of different walks may interleave at segment boundaries. The
+channel stays on the walk it last served while that walk has a segment
+ready, and when it has none, the walk is parked and the channel serves any
+walk whose segment is ready. A segment gives ``addr`` and ``len`` in bytes. ``bucket`` marks an SGL bit
 bucket, which comes only on the buffer-to-host channel: its buffer bytes are
 read and dropped, and nothing is written to the host. ``meta`` marks a
 separate metadata segment. A walk error is shown as a last segment with
@@ -229,6 +232,18 @@ shows a data segment, and a chasing walk issues its descriptor reads only
 while it holds one of ``Cfg.chase_walks`` chase tokens. Descriptor reads
 (``drd_req``) carry the walk and its first beat slot in ``ctx``, ask for
 whole 8-byte entries, and never cross a 4 KiB page.
+
+Both movers keep, per walk number, the offsets of the data and metadata
+moved so far, so every segment is its own buffer region: it starts at its
+offset's lane of the beat that holds it and ends with its last byte, and
+two segments that share a beat write or read it once each. The transfer's
+status is kept per walk too, as the first error in the walk's segment order.
+This per-walk state is also where ``tnv_pi`` will keep its running state
+(block count, reference tag, partial guard), taken at a segment's first beat
+and given back at its last, so that a parked command resumes with it. The
+buffer-to-host mover starts a walk's next transfer only after the previous
+one's last beat has left the aligner, and holds at most 16 transfers between
+their first segment and their transfer end token.
 
 ``tnv_dma`` reports the end of each transfer to ``tnv_be`` as ``tnv_xdone_t``
 once the walk and mover have released the tag and every host and buffer
