@@ -129,6 +129,9 @@ Weaknesses
   often than they need to.
 - The buffer-to-host mover starts a walk's next transfer only after the last
   beat of the walk's previous transfer has left its aligner.
+- Mutant M19 (``tnv_dma_h2b``, the aligner input valid while the order queue
+  is empty) survives and is accepted: the item then offered has no byte, no
+  segment start and no flush, so the aligner's state does not change.
 - CLEAR of an SQ leaves its CQ's count of attached SQs alone, so a CQ can be
   deleted only after it is cleared too. ``tnv_qctx`` trusts its requesters:
   a POST without a reservation, or a REWIND after its slot's POST, is caught
