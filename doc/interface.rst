@@ -1342,6 +1342,31 @@ those 48 bytes in one piece and writes 1 KiB and 2 KiB of host memory. The
 same SGL on a Write ends with SGL Descriptor Type Invalid after the first
 1 KiB has moved.
 
+End-to-end data protection
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The enterprise build will check and make protection information as the NVM
+Express NVM Command Set Specification, Revision 1.0, section End-to-end Data
+Protection describes, for types 1 to 3 with 8 or 16 bytes of metadata,
+extended or separate, and PI first or last. The unit exists (``tnv_pi``) but
+the movers do not hold it yet. These are the rules the specification leaves
+to us.
+
+* A block whose PI has application tag FFFFh (types 1 and 2), or application
+  tag FFFFh and reference tag FFFFFFFFh (type 3), is not checked. Other
+  blocks of the same command still are.
+* A block is checked for the guard, then the application tag under
+  APPMASK, then the reference tag, each only when its PRCHK bit is set
+  (CDW12 bits 28, 27 and 26). The first failure in this order, in the first
+  failing block, is the command's status, with DNR set.
+* The expected reference tag is SLBA bits 31:0 plus the block index for
+  type 1 and ILBRT plus the block index for type 2, modulo 2^32. Type 3 has
+  no reference tag check.
+* With PRACT set and MS 8 a Write's PI is made with the guard of the data,
+  the LBAT value and the expected reference tag, which for type 3 is ILBRT
+  for every block. With MS 16 the PI comes from the host and is checked.
+* Compare checks the PI of its buffer data as a Read does.
+
 Admin commands
 --------------
 
@@ -1802,14 +1827,27 @@ Pair on a busy shared CQ
 Rewind racing a fetch
    The dropped Compare keeps its tag until the rewind's result is known. If
    the head had moved, the Compare is kept and paired with the first SQE of
-   the later fetch, and it is not read again.
+   the later fetch, and it is not read again. No SQE of the SQ is taken
+   while its rewind's result is outstanding, SQEs read again included,
+   because a stale rewind could otherwise succeed after the host has
+   refilled the slot.
 
 SQE read errors
    Every beat of a fetch read carries its own error flag. SQEs of good beats
    are decoded and run. An SQE whose beat failed is read again as a
    one-SQE read of its slot, up to two more times, while the consumed head
    waits at that slot. After the third failed read it completes with Data
-   Transfer Error and CID FFFFh, and the consumed head moves past it.
+   Transfer Error and CID FFFFh, and the consumed head moves past it. The
+   wait holds up the consumed head of that SQ only. When either SQE of a
+   fused pair is read again, its partner waits for it and the pair runs as
+   usual.
+
+Completions of a deleting SQ
+   A command of an SQ being deleted that the block completes itself (a
+   failed check, a missing partner or a fetch error) has its CQE written only
+   after the consumed head has moved past its slot. The Delete, which
+   completes after the SQ's last CQE, then never leaves a consumed head
+   update behind it.
 
 Per-CQ stall
    A completion that finds its CQ without room waits in a stall of that CQ

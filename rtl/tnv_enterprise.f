@@ -5,8 +5,11 @@ rtl/regs/tnv_regs.sv
 rtl/qctx/tnv_qctx_pkg.sv
 rtl/qctx/tnv_qctx_exec.sv
 rtl/qctx/tnv_qctx.sv
+rtl/arb/tnv_arb_pkg.sv
 rtl/arb/tnv_arb_min.sv
 rtl/arb/tnv_arb_reads.sv
+rtl/arb/tnv_arb_pick.sv
+rtl/arb/tnv_arb_sq.sv
 rtl/arb/tnv_arb.sv
 rtl/cmd/tnv_cmd_pkg.sv
 rtl/cmd/tnv_cmd_tags.sv
@@ -15,6 +18,7 @@ rtl/cmd/tnv_cmd_decode.sv
 rtl/cmd/tnv_cmd_admin.sv
 rtl/cmd/tnv_cmd_event.sv
 rtl/cmd/tnv_cmd_grant.sv
+rtl/cmd/tnv_cmd_late.sv
 rtl/cmd/tnv_cmd.sv
 rtl/be/tnv_be_queue.sv
 rtl/be/tnv_be_fused.sv
@@ -23,6 +27,13 @@ rtl/dptr/tnv_dptr_pkg.sv
 rtl/dptr/tnv_dptr_step.sv
 rtl/dptr/tnv_dptr_chan.sv
 rtl/dptr/tnv_dptr.sv
+rtl/pi/tnv_pi_crc_pkg.sv
+rtl/pi/tnv_pi_pkg.sv
+rtl/pi/tnv_pi_split.sv
+rtl/pi/tnv_pi_check.sv
+rtl/pi/tnv_pi_pack.sv
+rtl/pi/tnv_pi_merge.sv
+rtl/pi/tnv_pi.sv
 rtl/dma/tnv_dma_pkg.sv
 rtl/dma/tnv_dma_rd.sv
 rtl/dma/tnv_dma_wr.sv
