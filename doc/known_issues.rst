@@ -67,6 +67,14 @@ Features not yet built
    * - mover parking (DR-14)
      - a mover whose next segment is not ready waits for it instead of
        serving another command (sgl_mover_park).
+   * - SGL for admin commands
+     - ``tnv_cmd`` passes PSDT through for admin commands, so an admin
+       command with PSDT 01b or 10b is walked as an SGL rather than with PRP1
+       and PRP2 until ``tnv_cmd`` clears PSDT for them.
+   * - separate metadata
+     - walked and moved as plain bytes, without protection information. The
+       client build has no metadata, so only the ``tnv_dptr`` and
+       ``tnv_dma`` unit testbenches run it.
    * - interrupt coalescing
      - Set Features Interrupt Coalescing and Interrupt Vector Configuration
        are stored in ``tnv_cmd`` but reach no vector, and every completion
@@ -114,9 +122,11 @@ Targets and checks not yet met or run
        builds with at most 8 queues, so the figures in the README are client
        figures with fewer queues.
    * - 128 KiB write payload share
-     - 90 % in the ``tnv_dma`` testbench, whose writes make no PRP list
-       reads. At the top level perf_write_128k measures 96.2 % on SGLs of
-       4 KiB data blocks and 93.8 % on PRP lists (``make test``, seed 1).
+     - 90 % with PRPs and no list reads, and 92 % with 4 KiB SGL data blocks
+       and a 512-byte descriptor read per command, in the ``tnv_dma``
+       testbench (``make test``, ``unit_dma``). At the top level
+       perf_write_128k measures 96.2 % on SGLs of 4 KiB data blocks and
+       93.8 % on PRP lists (``make test``, seed 1).
    * - enterprise build tests
      - the top-level tests of the main path run on it with function 0 only,
        and ``fn_reset`` and ``fn_flr`` add function 1. Protection
@@ -187,11 +197,16 @@ Weaknesses
   slots, so a fifth parked one blocks ``tnv_cmd``'s completion channel. MSI-X
   table accesses wait out the table clearing sweep after reset (65 cycles in
   the client build, 544 in the enterprise build).
-- ``tnv_dptr`` caps every function at 8 walks in every build, so the
-  one-function client build uses only 8 of its 16 walks.
-- ``tnv_dma`` writes a bit bucket of a host-to-buffer walk to the buffer as
-  zeros, and an AR or AW already in its output register when the function
-  gate rises still goes out.
+- Every segment is its own buffer region in ``tnv_dma``, so a buffer beat
+  shared by two segments (a segment boundary that is not 64-byte aligned) is
+  written or read twice, once for each. The channel to a mover parks a walk
+  whenever it has no segment ready, even for one cycle, so walks switch more
+  often than they need to.
+- The buffer-to-host mover starts a walk's next transfer only after the last
+  beat of the walk's previous transfer has left its aligner.
+- Mutant M19 (``tnv_dma_h2b``, the aligner input valid while the order queue
+  is empty) survives and is accepted: the item then offered has no byte, no
+  segment start and no flush, so the aligner's state does not change.
 - ``tnv_qctx`` trusts its requesters:
   a POST without a reservation, or a REWIND after its slot's POST, is caught
   only by simulation assertions.
