@@ -278,12 +278,13 @@ a Write the mover has to keep taking ``out_md`` beats while it takes ``out``
 beats, because the unit holds at most two metadata beats before the data
 stops too.
 
-The ``in`` beat with ``last`` ends the transfer in the unit. A transfer cut
-short checks only its whole blocks. ``done`` gives success, or the first
-failure with its block index counted from zero within the transfer, and it
-can come a few cycles before the last output beats, so the mover ends the
-transfer once it has both. ``fail`` pulses one cycle after the failing block
-is checked, which lets the mover stop early.
+The ``in`` beat with ``last`` ends the transfer in the unit. ``done`` gives
+success, or the first failure with its block index counted from zero within
+the transfer, and it can come a few cycles before the last output beats, so
+the mover ends the transfer once it has both. ``fail`` pulses one cycle after
+the failing block is checked. A mover that stops the transfer there parks the
+unit and starts its next transfer, which drops the stopped one without a
+``done``.
 
 The unit takes and gives one beat a cycle on every stream. An extended host
 stream keeps its 64 bytes a cycle across block boundaries, while the data

@@ -111,6 +111,7 @@ module tb_pi;
   int failing;
   int escapes;
   int parks;
+  int drops;
 
   // Traffic knobs, in percent
   int in_gap_pct;
@@ -1052,7 +1053,9 @@ module tb_pi;
       int beats;
       int parked_at;
       bit big;
+      bit drop;
       random_traffic();
+      drop = ($urandom_range(0, 3) == 0);
       big = ($urandom_range(0, 3) == 0);
       cmd = make_cmd(
           1'($urandom),
@@ -1114,6 +1117,14 @@ module tb_pi;
       while (!(start_valid && start_ready)) @(posedge clk);
       park <= 1'b0;
       wait_idle("parked transfer's replacement");
+      parks++;
+
+      // A stopped transfer is dropped by the start that replaced it
+      if (drop) begin
+        drops++;
+        continue;
+      end
+
       restore <= saved;
       restore_valid <= 1'b1;
       @(posedge clk);
@@ -1125,7 +1136,6 @@ module tb_pi;
       md_order = saved_md;
       done_order = saved_done;
       fail_q = saved_fail;
-      parks++;
       wait_idle($sformatf("resume after %0d of %0d beats", parked_at, beats));
     end
   endtask
@@ -1162,8 +1172,8 @@ module tb_pi;
     random_mix(1000);
 
     $display(
-        "tb_pi: %0d transfers, %0d with a failure, %0d escapes, %0d parks, %0d checks, %0d cycles",
-        transfers, failing, escapes, parks, passed, cycle);
+        "tb_pi: %0d transfers, %0d with a failure, %0d escapes, %0d parks (%0d dropped), %0d checks, %0d cycles",
+        transfers, failing, escapes, parks, drops, passed, cycle);
     if (failed != 0) $fatal(1, "tb_pi failed");
     $display("tb_pi: passed");
     $finish;
