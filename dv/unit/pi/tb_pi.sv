@@ -1171,9 +1171,9 @@ module tb_pi;
     park_resume(200);
     random_mix(1000);
 
-    $display(
-        "tb_pi: %0d transfers, %0d with a failure, %0d escapes, %0d parks (%0d dropped), %0d checks, %0d cycles",
-        transfers, failing, escapes, parks, drops, passed, cycle);
+    $display("tb_pi: %0d transfers, %0d with a failure, %0d escapes, %0d parks (%0d dropped)",
+             transfers, failing, escapes, parks, drops);
+    $display("tb_pi: %0d checks in %0d cycles", passed, cycle);
     if (failed != 0) $fatal(1, "tb_pi failed");
     $display("tb_pi: passed");
     $finish;
