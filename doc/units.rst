@@ -268,8 +268,8 @@ read only when the transfer has no metadata, and such a transfer (MS 0, or a
 transfer that is not a block transfer at all) passes unchanged at any length.
 A host stream with metadata interleaved holds each block's data followed by
 its metadata, so with 4096 + 8 byte blocks block n starts 8n bytes into a
-beat. With PRACT set and MS 8 the host moves no metadata at all: the unit
-makes the PI on a Write and drops it after the checks on a Read.
+beat. With PRACT set and MS 8 the host moves no metadata at all. The unit
+then makes the PI on a Write and drops it after the checks on a Read.
 
 The data and metadata streams on each side move together, and a mover must
 not hold one back until the other is done. On a Read the metadata beat of a

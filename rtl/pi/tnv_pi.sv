@@ -150,7 +150,7 @@ module tnv_pi
       .empty(check_empty)
   );
 
-  // Back end: the host layout of a buffer-to-host transfer decides the route
+  // Back end, routed by the host layout of a buffer-to-host transfer
   /* verilator lint_off UNUSEDSIGNAL */  // the back end needs only the layout
   tnv_pi_mode_t back_mode;
   /* verilator lint_on UNUSEDSIGNAL */

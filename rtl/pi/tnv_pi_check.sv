@@ -45,20 +45,20 @@ module tnv_pi_check
   state_t run;
   assign state = run;
 
-  // Stage 1: lane shares
+  // Lane shares, stage 1
   logic valid1;
   item_t item1;
   logic [Words-1:0][15:0] share1;
   logic [15:0] meta_share1;
   logic free1;
 
-  // Stage 2: block CRC
+  // Block CRC, stage 2
   logic valid2;
   item_t item2;
   logic [15:0] guard2;
   logic free2;
 
-  // Stage 3: metadata word and checks
+  // Checks, stage 3
   logic valid3;
   item_t item3;
   logic [15:0] guard;

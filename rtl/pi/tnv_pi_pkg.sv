@@ -30,7 +30,7 @@ package tnv_pi_pkg;
     logic last;
   } tnv_pi_beat_t;
 
-  // Result of a transfer; block is the first failing block
+  // Result of a transfer, with the index of its first failing block
   typedef struct packed {
     tnv_status_t status;
     logic [BlockW-1:0] block;

@@ -139,7 +139,7 @@ module tb_pi;
     end
   endtask
 
-  // Reference: CRC-16 T10-DIF, one bit at a time, most significant bit first
+  // Reference CRC-16 T10-DIF, one bit at a time, most significant bit first
   function automatic logic [15:0] crc_step(input logic [15:0] crc, input byte unsigned value);
     logic [15:0] next;
     next = crc ^ {value, 8'h00};
@@ -428,7 +428,7 @@ module tb_pi;
     return cmd;
   endfunction
 
-  // Damage for a random transfer: none, or one or more blocks from a chosen first
+  // Damage for a random transfer, in none, one or more blocks from a chosen first
   function automatic void random_damage(input tnv_pi_cmd_t cmd, input int blocks,
                                         output damage_e damage[$], output int damage_at[$]);
     damage = {};
@@ -811,7 +811,7 @@ module tb_pi;
     wait_idle("escapes");
   endtask
 
-  // No PI: type 0 metadata and transfers without metadata pass unchanged
+  // Type 0 metadata and transfers without metadata pass unchanged
   task automatic no_pi();
     random_traffic();
     for (int n = 0; n < 40; n++) begin
@@ -872,7 +872,7 @@ module tb_pi;
     wait_idle("random mix");
   endtask
 
-  // Full rate: the host side moves a beat every cycle over block boundaries
+  // At full rate the host side moves a beat every cycle over block boundaries
   task automatic full_rate();
     int formats[4][2] = '{'{1, 8}, '{1, 16}, '{0, 8}, '{0, 16}};
     set_traffic(0, 0, 100, 100, 100);
