@@ -100,7 +100,9 @@ SQ and CQ.
      - ``QerrInUse`` when SQs are attached, else invalid.
    * - ``QopClear``
      - ``sq``, ``cq``
-     - both contexts at these numbers made invalid, whatever their state.
+     - the SQ made invalid, whatever its state. A live SQ is taken off its
+       own CQ, and the CQ at ``cq`` is made invalid only when it is that CQ
+       or the SQ was not live.
 
 CQ credit is the number of entries a CQ can still take: size minus one, minus
 posted entries not yet released by a CQ head doorbell, minus reservations.
@@ -124,16 +126,46 @@ A few rules were settled while the pipeline and its model were built:
   goes before ``QerrCqFull``. A pair FETCH takes
   max(2, min(available, credit, limit, room)) entries, so it may go past the
   arbiter's limit, and sets ``wrap_split`` only when the head is at size - 1.
+- Every operation that reads an SQ's CQ (SQ doorbell, FETCH, CONSUME,
+  REWIND, POST, RESERVE, UNRESERVE, DELETE SQ and CLEAR of a live SQ) gives
+  that CQ's number in ``cq`` while the SQ is valid. ``tnv_arb`` takes the CQ
+  of REWIND, UNRESERVE and removal results from there.
 - REWIND, POST, RESERVE, UNRESERVE and CONSUME report ``QerrNoQueue`` on an
   invalid queue. REWIND may be issued only while the dropped command is
   neither consumed nor completed.
-- CLEAR leaves the CQ's count of attached SQs alone, so every SQ of a CQ is
-  cleared together with the CQ, as a controller reset does. ``tnv_arb`` drops
-  the SQ named in every CLEAR result.
+- CLEAR of a live SQ reads the SQ's own CQ, as DELETE SQ does, and lowers
+  that CQ's count of attached SQs, or makes it invalid when it is the CQ
+  named. The result's ``cq`` is the CQ read. A requester that clears every
+  queue of a function therefore sends two rounds of CLEAR with ``sq`` and
+  ``cq`` both set to each queue number, since the first round can leave a CQ
+  whose number had a live SQ on another CQ. For example, with SQ 3 on CQ 1,
+  CLEAR 3 first takes SQ 3 off CQ 1, and CLEAR 3 in the second round makes
+  CQ 3 invalid. ``tnv_arb`` drops the SQ named in every CLEAR result.
 - Queue bases are 4 KiB aligned, and an SQ never has more commands in flight
   than there are tags.
 - After ``rst_n`` both context RAMs are swept to zero, and ``qop_ready`` stays
   low for ``num_q`` cycles meanwhile.
+
+RAM wrappers
+------------
+
+Every RAM sits behind ``tnv_ram_1rw`` (one port, read or write) or
+``tnv_ram_1r1w`` (one read and one write port). A read gives its word one
+cycle after the request, and the word stays on ``rdata`` until the next read.
+A read of the word being written in the same cycle gives the old word.
+
+With ``TNV_ASAP7_MACROS`` defined, an array of more than 4,096 bits is built
+from the ASAP7 platform's macros: ``fakeram7_256x256`` for one-port words of
+256 bits and more, ``fakeram7_256x32`` for narrower ones and
+``fakeregfile_128x64`` for two-port arrays, in rows by address and columns by
+bit. The platform's Verilog views of these macros drive unknown data after a
+cycle without an enable, and the one-port view also drives the old word of a
+written address. The wrappers therefore keep the last word read in flops and
+show it on the cycles after the read. The platform's Verilog view of
+``fakeregfile_128x64`` has one port while its Liberty has a read and a write
+clock and a write mask, so our simulation model of it follows the Liberty's
+pins. Smaller arrays stay as flops, and a read past the depth of an array
+whose depth is not a power of two returns zero.
 
 Fetch
 -----
@@ -152,6 +184,17 @@ An SQE whose beat came back with an error is read again. ``tnv_cmd`` asks
 new fetches without any queue context operation, since the slot's CQ
 reservation and tag credit are still held. ``tnv_cmd`` moves the consumed head
 with ``QopConsume`` only over slots whose SQEs it has taken, in fetch order.
+The order is kept per SQ: a fetch table entry waits only for older entries of
+its own SQ, so an SQ whose reads keep failing holds back no other SQ.
+
+A slot being read again stays unconsumed until its SQE has been decoded. A
+fused command whose partner slot is being read again waits for that refetch
+with its tag held, and the two are paired when it comes back. This holds in
+either order and across two fetches, for example a Write decoded before the
+refetched Compare of the slot ahead of it. The pair still goes to ``tnv_be``
+Compare first. Up to four such commands can wait at once, and a fifth
+completes with Command Aborted due to Missing Fused Command as its partner
+will too.
 
 ``tnv_arb`` issues one FETCH per pick with a limit of min(2^AB, 8, tags
 available), so a burst above 8 is spread over later picks. Tags and read
@@ -163,6 +206,11 @@ one go. ``tnv_arb`` never has more than ``fetch_reads`` such entries open,
 since an entry can outlive its reads by the time its CONSUME waits in the
 context pipeline. Every result that gives CQ credit back (CQ doorbell, REWIND,
 UNRESERVE) wakes the parked SQs of that CQ whose need it covers.
+
+While ``fn_quiesce`` of a function is set, ``tnv_arb`` picks none of its SQs
+from that cycle on. A FETCH picked before it rose still goes to the context
+pipeline and its reads to ``tnv_dma``, and the SQs keep their state, so
+fetching resumes where it stopped once the level falls.
 
 Tag credits are owned by ``tnv_arb``. It starts with ``num_tags``, takes away
 the ``count`` of every fetch result and adds ``tag_return`` (0 to 2 a cycle),
@@ -181,6 +229,16 @@ of requested bytes in the beat (1 to 64). ``first`` and ``last`` mark the
 request's first and last beat and ``err`` a beat whose response was an error
 or was gated.
 
+``fn_gate`` (a level per function, from ``tnv_rst``) closes the host port to
+a function. A read piece or write burst of the function that ``tnv_dma``
+takes in a cycle where its gate is high never reaches the bus. The read
+returns error beats and the write swallows its W beats and reports an error.
+An AR or AW of the function first raised on the bus is therefore at most one
+cycle after its gate rises, and one that was already raised completes its
+handshake. ``dma_fn_busy`` is high for a function from the cycle a host read
+or write of it is taken until its last R beat has drained or its B response
+has retired, gated ones included.
+
 Commands, grants and transfers
 ------------------------------
 
@@ -198,10 +256,27 @@ and admin data in. ``h2b_xfer`` and ``b2h_xfer`` carry the transfer record of
 the walk that owns the segment shown, valid with it. Once the first segment of
 a walk is taken, the channel shows only that walk's segments until its last.
 A segment gives ``addr`` and ``len`` in bytes. ``bucket`` marks an SGL bit
-bucket: the bytes are skipped on the host side. ``meta`` marks a separate
-metadata segment. A walk error is shown as a last segment with ``err`` set,
-``len`` zero and the status in ``status``. The lengths of a walk's data
-segments add up to ``len`` of its transfer.
+bucket, which comes only on the buffer-to-host channel: its buffer bytes are
+read and dropped, and nothing is written to the host. ``meta`` marks a
+separate metadata segment. A walk error is shown as a last segment with
+``err`` set, ``len`` zero and the status in ``status``.
+
+The data segments of a walk come first and their lengths add up to ``len`` of
+the transfer. When ``meta_len`` is not zero and the namespace is not
+extended, the metadata segments follow, with ``meta`` set, adding up to
+``meta_len``, and the last of them is the walk's last segment. A PRP segment
+never crosses a 4 KiB page, while an SGL data block may. An SGL walk shows no
+segment for a zero-length data block unless it ends the walk, in which case
+the last segment has ``len`` zero.
+
+A walk takes a walk context when ``tnv_cmd`` hands it the transfer and frees
+it once its last segment is taken and its descriptor reads have returned.
+At most ``Cfg.fn_walks`` contexts hold walks of one function. An SGL walk
+that follows a Segment or Last Segment descriptor is chasing until it next
+shows a data segment, and a chasing walk issues its descriptor reads only
+while it holds one of ``Cfg.chase_walks`` chase tokens. Descriptor reads
+(``drd_req``) carry the walk and its first beat slot in ``ctx``, ask for
+whole 8-byte entries, and never cross a 4 KiB page.
 
 ``tnv_dma`` reports the end of each transfer to ``tnv_be`` as ``tnv_xdone_t``
 once the walk and mover have released the tag and every host and buffer

@@ -1,9 +1,9 @@
-// Ordered table of the SQE fetches in flight. An entry is opened by every FETCH
-// result that returned SQEs, receives that fetch's beats in order, tracks
-// slots whose read failed until a refetch brings them back, and holds the
-// fused Compare of a REWIND until its result. CONSUME moves the consumed head
-// over the oldest entry's slots in order, stopping at a slot that is being
-// read again, so the consumed head never passes a slot still being read.
+// Table of the SQE fetches in flight. An entry is opened by every FETCH result
+// that returned SQEs, receives that fetch's beats in order, tracks slots whose
+// read failed until a refetch brings them back, and holds the fused Compare of
+// a REWIND until its result. Entries of one SQ are chained in fetch order, and
+// CONSUME moves an SQ's consumed head over the oldest entry of that SQ only,
+// stopping at a slot that is being read again. Other SQs are not held up.
 module tnv_cmd_fetch
   import tnv_pkg::*;
 #(
@@ -32,6 +32,7 @@ module tnv_cmd_fetch
     // Classification of the beat being accepted
     output logic beat_normal,
     output logic [EntW-1:0] beat_entry,
+    output logic [OffW-1:0] beat_off,
     output logic beat_first,
     output logic beat_last,
     output logic beat_retry,
@@ -41,6 +42,11 @@ module tnv_cmd_fetch
     // Decode stage reports and queries
     input logic settle_valid,
     input logic [EntW-1:0] settle_entry,
+    input logic start_valid,
+    input logic [EntW-1:0] start_entry,
+    input logic fix_valid,
+    input logic [EntW-1:0] fix_entry,
+    input logic [OffW-1:0] fix_off,
     input logic rewind_start,
     input logic [EntW-1:0] rewind_entry,
     input logic [TagW-1:0] rewind_tag,
@@ -51,11 +57,20 @@ module tnv_cmd_fetch
     input logic [EntW-1:0] link_take_entry,
     input logic [QidW-1:0] query_sq,
     input logic [EntW-1:0] query_entry,
+    input logic [OffW-1:0] query_off,
     output logic query_later,
     output logic [EntW-1:0] query_later_entry,
     output logic query_rewind_busy,
     output logic query_link_valid,
     output logic [TagW-1:0] query_link_tag,
+    output logic query_next_bad,
+    output logic query_next_done,
+    output logic [EntW-1:0] query_next_entry,
+    output logic [OffW-1:0] query_next_off,
+    output logic query_prev_bad,
+    output logic [EntW-1:0] query_prev_entry,
+    output logic [OffW-1:0] query_prev_off,
+    output logic query_consumed,
 
     // Fused Compare dropped after a REWIND, or left without any partner
     output logic drop_valid,
@@ -72,6 +87,10 @@ module tnv_cmd_fetch
     output logic consume_valid,
     input logic consume_ready,
     output tnv_qop_t consume_qop,
+    output logic consume_load,
+    output logic [EntW-1:0] consume_load_entry,
+    output logic [OffW:0] consume_load_upto,
+    output logic consume_issue,
     output logic rewind_valid,
     input logic rewind_ready,
     output tnv_qop_t rewind_qop,
@@ -121,9 +140,14 @@ module tnv_cmd_fetch
   logic [NumEnt-1:0] ent_link;
   logic [TagW-1:0] ent_link_tag[NumEnt];
 
-  logic [EntW-1:0] head;
-  logic [EntW-1:0] tail;
+  logic [NumEnt-1:0] ent_first;
+  logic [NumEnt-1:0] ent_has_next;
+  logic [EntW-1:0] ent_next[NumEnt];
+  logic [EntW-1:0] ent_prev[NumEnt];
+  logic [NumEnt-1:0] ent_started;
+
   logic [EntW-1:0] rx_ptr;
+  logic rx_valid;
   logic [OffW-1:0] rx_off;
 
   // Open
@@ -134,6 +158,52 @@ module tnv_cmd_fetch
 
   assign open = qres_valid && qres.op == QopFetch && qres.count != '0;
   assign open_base = qres.addr - HaddrW'({qres.slot, 6'b0});
+
+  // Lowest free entry
+  logic [NumEnt-1:0] free_onehot;
+  logic [EntW-1:0] free_entry;
+
+  assign free_onehot = ~ent_valid & (ent_valid + 1'b1);
+  always_comb begin
+    free_entry = '0;
+    for (int unsigned j = 0; j < NumEnt; j++) begin
+      if (free_onehot[j]) free_entry |= EntW'(j);
+    end
+  end
+
+  // The youngest entry of the same SQ gets the new one as its successor. An
+  // entry that closes in the same cycle is left out, so the new one is first.
+  logic [NumEnt-1:0] open_link;
+  logic [NumEnt-1:0] cons_onehot;
+  logic close;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumEnt; j++) begin
+      open_link[j] = ent_valid[j] && !ent_has_next[j] && ent_sq[j] == qres.sq
+          && !(close && cons_onehot[j]);
+    end
+  end
+
+  // Entries in fetch order, for the beats
+  logic rx_push_ready;
+  logic [$clog2(NumEnt+1)-1:0] rx_count_unused;
+  logic rx_pop;
+
+  tnv_fifo #(
+      .data_t(logic [EntW-1:0]),
+      .Depth (NumEnt)
+  ) u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(open),
+      .in_ready(rx_push_ready),
+      .in_data(free_entry),
+      .out_valid(rx_valid),
+      .out_ready(rx_pop),
+      .out_data(rx_ptr),
+      .count(rx_count_unused)
+  );
 
   // Classify the beat
   logic [QptrW-1:0] rx_expect_slot;
@@ -150,11 +220,12 @@ module tnv_cmd_fetch
 
   assign rx_expect_slot = (ent_wrap[rx_ptr] && rx_off != '0) ? '0
       : ent_slot[rx_ptr] + QptrW'(rx_off);
-  assign rx_match = ent_valid[rx_ptr] && !ent_received[rx_ptr]
+  assign rx_match = rx_valid && ent_valid[rx_ptr] && !ent_received[rx_ptr]
       && beat_ctx.sq == ent_sq[rx_ptr] && beat_ctx.slot == rx_expect_slot;
 
   assign beat_normal = rx_match;
   assign beat_entry = rx_match ? rx_ptr : pend_head.entry;
+  assign beat_off = rx_match ? rx_off : pend_head.off;
   assign beat_first = rx_match && rx_off == '0;
   assign beat_last = rx_match && CntW'(rx_off) == ent_count[rx_ptr] - 1'b1;
   assign beat_retry = beat_err && (rx_match || !ent_tried[pend_head.entry][pend_head.off]);
@@ -162,22 +233,45 @@ module tnv_cmd_fetch
   assign beat_small_cq = ent_small_cq[beat_entry];
 
   assign pend_pop = beat_take && !rx_match;
+  assign rx_pop = beat_take && rx_match && beat_last;
 
   // Queries from the decode stage
-  logic [EntW-1:0] query_rank;
+  assign query_later = ent_has_next[query_entry];
+  assign query_later_entry = ent_next[query_entry];
+
+  // Neighbour slots of the decoded SQE, for fused partners around a refetch.
+  // The next slot is done when its SQE has been decoded already.
+  logic query_is_last;
+
+  assign query_is_last = CntW'(query_off) == ent_count[query_entry] - 1'b1;
   always_comb begin
-    query_later = 1'b0;
-    query_later_entry = '0;
-    query_rank = query_entry - head;
-    for (int k = NumEnt - 1; k >= 0; k--) begin
-      if (EntW'(k) > query_rank && ent_valid[head+EntW'(k)]
-          && ent_sq[head+EntW'(k)] == query_sq) begin
-        query_later = 1'b1;
-        query_later_entry = head + EntW'(k);
-      end
+    if (!query_is_last) begin
+      query_next_entry = query_entry;
+      query_next_off = query_off + 1'b1;
+      query_next_done = 1'b1;
+      query_next_bad = ent_bad[query_entry][query_off+1'b1];
+    end else begin
+      query_next_entry = ent_next[query_entry];
+      query_next_off = '0;
+      query_next_done = ent_has_next[query_entry] && ent_started[ent_next[query_entry]];
+      query_next_bad = ent_has_next[query_entry] && ent_bad[ent_next[query_entry]][0];
+    end
+    if (query_off != '0) begin
+      query_prev_entry = query_entry;
+      query_prev_off = query_off - 1'b1;
+      query_prev_bad = ent_bad[query_entry][query_off-1'b1];
+    end else begin
+      query_prev_entry = ent_prev[query_entry];
+      query_prev_off = OffW'(ent_count[ent_prev[query_entry]] - 1'b1);
+      query_prev_bad = !ent_first[query_entry]
+          && ent_bad[ent_prev[query_entry]][OffW'(ent_count[ent_prev[query_entry]] - 1'b1)];
     end
   end
 
+  assign query_consumed = !ent_valid[query_entry] || ent_sq[query_entry] != query_sq
+      || CntW'(query_off) < ent_consumed[query_entry];
+
+  // Any REWIND of the SQ still without its result
   always_comb begin
     query_rewind_busy = 1'b0;
     for (int unsigned j = 0; j < NumEnt; j++) begin
@@ -195,23 +289,11 @@ module tnv_cmd_fetch
   logic [EntW-1:0] rw_entry;
   logic rw_later;
   logic [EntW-1:0] rw_later_entry;
-  logic [EntW-1:0] rw_rank;
 
   assign rw_result = qres_valid && qres.src == QsrcCmd && qres.op == QopRewind;
-  assign rw_entry  = qres.tag[EntW-1:0];
-
-  always_comb begin
-    rw_later = 1'b0;
-    rw_later_entry = '0;
-    rw_rank = rw_entry - head;
-    for (int k = NumEnt - 1; k >= 0; k--) begin
-      if (EntW'(k) > rw_rank && ent_valid[head+EntW'(k)]
-          && ent_sq[head+EntW'(k)] == ent_sq[rw_entry]) begin
-        rw_later = 1'b1;
-        rw_later_entry = head + EntW'(k);
-      end
-    end
-  end
+  assign rw_entry = qres.tag[EntW-1:0];
+  assign rw_later = ent_has_next[rw_entry];
+  assign rw_later_entry = ent_next[rw_entry];
 
   // Drop and orphan actions, lowest entry first
   logic [EntW-1:0] drop_entry;
@@ -341,53 +423,88 @@ module tnv_cmd_fetch
       .count(pend_count_unused)
   );
 
-  // Consume the oldest entry up to its first slot still being read, and close
-  // it once every slot is taken
-  logic head_ready;
+  // CONSUME candidates: the oldest entry of its SQ, received and decided,
+  // with slots to consume before its first slot still being read
+  logic [NumEnt-1:0] cons_can;
+  logic [NumEnt-1:0] cons_above;
+  logic [NumEnt-1:0] cons_pick_hi;
+  logic [NumEnt-1:0] cons_pick;
+  logic [NumEnt-1:0] rr_mask;
+  logic cons_any;
+  logic [EntW-1:0] cons_entry;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumEnt; j++) begin
+      cons_can[j] = ent_valid[j] && ent_first[j] && ent_received[j] && ent_settled[j]
+          && ent_rw[j] == RwIdle && !ent_link[j]
+          && (ent_bad[j] == '0 || !ent_bad[j][OffW'(ent_consumed[j])]);
+    end
+  end
+
+  // Round robin from the entry after the last one taken
+  assign cons_above = cons_can & rr_mask;
+  assign cons_pick_hi = cons_above & (~cons_above + 1'b1);
+  assign cons_pick = (cons_above != '0) ? cons_pick_hi : cons_can & (~cons_can + 1'b1);
+  assign cons_any = cons_can != '0 && (!consume_valid || consume_ready);
+  assign cons_onehot = cons_any ? cons_pick : '0;
+
+  always_comb begin
+    cons_entry = '0;
+    for (int unsigned j = 0; j < NumEnt; j++) begin
+      if (cons_pick[j]) cons_entry |= EntW'(j);
+    end
+  end
+
   logic [CntW-1:0] first_bad;
-  logic close;
   logic part;
   logic [CntW-1:0] close_count;
   logic [CntW-1:0] part_count;
 
   always_comb begin
-    first_bad = ent_count[head];
+    first_bad = ent_count[cons_entry];
     for (int k = SlotsW - 1; k >= 0; k--) begin
-      if (ent_bad[head][k]) first_bad = CntW'(k);
+      if (ent_bad[cons_entry][k]) first_bad = CntW'(k);
     end
   end
 
-  assign head_ready = ent_valid[head] && ent_received[head] && ent_settled[head]
-      && ent_rw[head] == RwIdle && !ent_link[head] && (!consume_valid || consume_ready);
-  assign close_count = ent_count[head] - CntW'(ent_rewound[head]) - ent_consumed[head];
-  assign part_count = first_bad - ent_consumed[head];
-  assign close = head_ready && ent_bad[head] == '0;
+  assign close_count = ent_count[cons_entry] - CntW'(ent_rewound[cons_entry])
+      - ent_consumed[cons_entry];
+  assign part_count = first_bad - ent_consumed[cons_entry];
+  assign close = cons_any && ent_bad[cons_entry] == '0;
   assign entry_free = close;
-  assign part = head_ready && ent_bad[head] != '0 && part_count != '0;
+  assign part = cons_any && ent_bad[cons_entry] != '0;
+  assign consume_load = close || part;
+  assign consume_issue = (close && close_count != '0) || part;
+  assign consume_load_entry = cons_entry;
+  assign consume_load_upto = close ? CntW'(SlotsW) : first_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       consume_valid <= 1'b0;
-      consume_qop   <= '0;
-    end else if ((close && close_count != '0) || part) begin
-      consume_valid <= 1'b1;
       consume_qop <= '0;
-      consume_qop.op <= QopConsume;
-      consume_qop.sq <= ent_sq[head];
-      consume_qop.fn <= ent_fn[head];
-      consume_qop.value <= QptrW'(close ? close_count : part_count);
-    end else if (consume_ready) begin
-      consume_valid <= 1'b0;
+      rr_mask <= '0;
+    end else begin
+      if (consume_issue) begin
+        consume_valid <= 1'b1;
+        consume_qop <= '0;
+        consume_qop.op <= QopConsume;
+        consume_qop.sq <= ent_sq[cons_entry];
+        consume_qop.fn <= ent_fn[cons_entry];
+        consume_qop.value <= QptrW'(close ? close_count : part_count);
+      end else if (consume_ready) begin
+        consume_valid <= 1'b0;
+      end
+      if (cons_any) rr_mask <= ~((cons_pick << 1) - 1'b1);
     end
   end
 
   // Entry state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head <= '0;
-      tail <= '0;
-      rx_ptr <= '0;
       rx_off <= '0;
+      ent_first <= '0;
+      ent_has_next <= '0;
+      ent_started <= '0;
       ent_valid <= '0;
       ent_received <= '0;
       ent_settled <= '0;
@@ -410,37 +527,48 @@ module tnv_cmd_fetch
         ent_rw[j] <= RwIdle;
         ent_rw_tag[j] <= '0;
         ent_link_tag[j] <= '0;
+        ent_next[j] <= '0;
+        ent_prev[j] <= '0;
       end
     end else begin
-      // Open at the tail
+      // Open at the lowest free entry, chained behind the SQ's youngest
       if (open) begin
-        tail <= tail + 1'b1;
-        ent_valid[tail] <= 1'b1;
-        ent_sq[tail] <= qres.sq;
-        ent_fn[tail] <= qres.fn;
-        ent_slot[tail] <= qres.slot;
-        ent_count[tail] <= CntW'(qres.count);
-        ent_wrap[tail] <= qres.wrap_split;
-        ent_base[tail] <= open_base[HaddrW-1:6];
-        ent_at_tail[tail] <= qres.sq_avail == '0;
-        ent_small_cq[tail] <= 32'(qres.cq) < Cfg.num_q && cq_small[QIdxW'(qres.cq)];
-        ent_received[tail] <= 1'b0;
-        ent_settled[tail] <= 1'b0;
-        ent_bad[tail] <= '0;
-        ent_consumed[tail] <= '0;
-        ent_need[tail] <= '0;
-        ent_tried[tail] <= '0;
-        ent_rw[tail] <= RwIdle;
-        ent_rewound[tail] <= 1'b0;
-        ent_link[tail] <= 1'b0;
-        rw_issued[tail] <= 1'b0;
+        ent_valid[free_entry] <= 1'b1;
+        ent_sq[free_entry] <= qres.sq;
+        ent_fn[free_entry] <= qres.fn;
+        ent_slot[free_entry] <= qres.slot;
+        ent_count[free_entry] <= CntW'(qres.count);
+        ent_wrap[free_entry] <= qres.wrap_split;
+        ent_base[free_entry] <= open_base[HaddrW-1:6];
+        ent_at_tail[free_entry] <= qres.sq_avail == '0;
+        ent_small_cq[free_entry] <= 32'(qres.cq) < Cfg.num_q && cq_small[QIdxW'(qres.cq)];
+        ent_received[free_entry] <= 1'b0;
+        ent_settled[free_entry] <= 1'b0;
+        ent_bad[free_entry] <= '0;
+        ent_consumed[free_entry] <= '0;
+        ent_need[free_entry] <= '0;
+        ent_tried[free_entry] <= '0;
+        ent_rw[free_entry] <= RwIdle;
+        ent_rewound[free_entry] <= 1'b0;
+        ent_link[free_entry] <= 1'b0;
+        rw_issued[free_entry] <= 1'b0;
+        ent_has_next[free_entry] <= 1'b0;
+        ent_first[free_entry] <= open_link == '0;
+        ent_started[free_entry] <= 1'b0;
+        ent_prev[free_entry] <= '0;
+        for (int unsigned j = 0; j < NumEnt; j++) begin
+          if (open_link[j]) begin
+            ent_has_next[j] <= 1'b1;
+            ent_next[j] <= free_entry;
+            ent_prev[free_entry] <= EntW'(j);
+          end
+        end
       end
 
       // Beats in fetch order
       if (beat_take && rx_match) begin
         if (beat_last) begin
           ent_received[rx_ptr] <= 1'b1;
-          rx_ptr <= rx_ptr + 1'b1;
           rx_off <= '0;
         end else begin
           rx_off <= rx_off + 1'b1;
@@ -451,20 +579,19 @@ module tnv_cmd_fetch
         end
       end
 
-      // Refetched beats
-      if (beat_take && !rx_match) begin
-        if (beat_retry) begin
-          ent_need[pend_head.entry][pend_head.off]  <= 1'b1;
-          ent_tried[pend_head.entry][pend_head.off] <= 1'b1;
-        end else begin
-          ent_bad[pend_head.entry][pend_head.off] <= 1'b0;
-        end
+      // Refetched beats. The slot stays bad until its SQE has been decoded, so
+      // that the entry cannot close under a fused Compare still being decided.
+      if (beat_take && !rx_match && beat_retry) begin
+        ent_need[pend_head.entry][pend_head.off]  <= 1'b1;
+        ent_tried[pend_head.entry][pend_head.off] <= 1'b1;
       end
+      if (fix_valid) ent_bad[fix_entry][fix_off] <= 1'b0;
 
       if (refetch_load) ent_need[pick_entry][pick_off] <= 1'b0;
 
       // Decode stage reports
       if (settle_valid) ent_settled[settle_entry] <= 1'b1;
+      if (start_valid) ent_started[start_entry] <= 1'b1;
       if (rewind_start) begin
         ent_rw[rewind_entry] <= RwPending;
         ent_rw_tag[rewind_entry] <= rewind_tag;
@@ -494,18 +621,22 @@ module tnv_cmd_fetch
       if (drop_take) ent_rw[drop_entry] <= RwIdle;
       if (orphan_take) ent_rw[orphan_entry] <= RwIdle;
 
-      // Close at the head
-      if (part) ent_consumed[head] <= first_bad;
+      // Close, and the SQ's next entry becomes its oldest
+      if (part) ent_consumed[cons_entry] <= first_bad;
       if (close) begin
-        ent_valid[head] <= 1'b0;
-        head <= head + 1'b1;
+        ent_valid[cons_entry] <= 1'b0;
+        if (ent_has_next[cons_entry]) ent_first[ent_next[cons_entry]] <= 1'b1;
       end
     end
   end
 
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) open |-> !ent_valid[tail]);
+  assert property (@(posedge clk) disable iff (!rst_n) open |-> ent_valid != '1 && rx_push_ready);
+  a_open_link_single :
+  assert property (@(posedge clk) disable iff (!rst_n) open |-> $onehot0(open_link));
+  a_consume_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) close |-> ent_first[cons_entry]);
   a_beat_known :
   assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> rx_match || pend_valid);
   a_refetch_matches :
