@@ -380,9 +380,7 @@ and which is committed with it. Synthesis of ``tnv_pi`` at the 3.0 ns slow
 corner gives 35,907 cells and 5,602 um2. The worst slack in the layout
 estimate is 52 ps, on a path from the ``in`` port (the constraints put 40% of
 the period ahead of every input), and register-to-register paths have
-1,060 ps. The figures come from ``make synth-tnv_pi SYNTH_UNITS=pi
-synth_file_list=rtl/tnv_enterprise.f``, since the unit is only in the
-enterprise file list.
+1,060 ps. The figures come from ``make synth-tnv_pi``.
 
 To park, the mover raises ``park``. The unit then takes no input beat, and
 the mover may take back a beat it offered. Once ``quiet`` is high, every
