@@ -380,8 +380,8 @@ read only when the transfer has no metadata, and such a transfer (MS 0, or a
 transfer that is not a block transfer at all) passes unchanged at any length.
 A host stream with metadata interleaved holds each block's data followed by
 its metadata, so with 4096 + 8 byte blocks block n starts 8n bytes into a
-beat. With PRACT set and MS 8 the host moves no metadata at all: the unit
-makes the PI on a Write and drops it after the checks on a Read.
+beat. With PRACT set and MS 8 the host moves no metadata at all. The unit
+then makes the PI on a Write and drops it after the checks on a Read.
 
 The data and metadata streams on each side move together, and a mover must
 not hold one back until the other is done. On a Read the metadata beat of a
@@ -390,12 +390,13 @@ a Write the mover has to keep taking ``out_md`` beats while it takes ``out``
 beats, because the unit holds at most two metadata beats before the data
 stops too.
 
-The ``in`` beat with ``last`` ends the transfer in the unit. A transfer cut
-short checks only its whole blocks. ``done`` gives success, or the first
-failure with its block index counted from zero within the transfer, and it
-can come a few cycles before the last output beats, so the mover ends the
-transfer once it has both. ``fail`` pulses one cycle after the failing block
-is checked, which lets the mover stop early.
+The ``in`` beat with ``last`` ends the transfer in the unit. ``done`` gives
+success, or the first failure with its block index counted from zero within
+the transfer, and it can come a few cycles before the last output beats, so
+the mover ends the transfer once it has both. ``fail`` pulses one cycle after
+the failing block is checked. A mover that stops the transfer there parks the
+unit and starts its next transfer, which drops the stopped one without a
+``done``.
 
 The unit takes and gives one beat a cycle on every stream. An extended host
 stream keeps its 64 bytes a cycle across block boundaries, while the data
@@ -416,9 +417,7 @@ and which is committed with it. Synthesis of ``tnv_pi`` at the 3.0 ns slow
 corner gives 35,907 cells and 5,602 um2. The worst slack in the layout
 estimate is 52 ps, on a path from the ``in`` port (the constraints put 40% of
 the period ahead of every input), and register-to-register paths have
-1,060 ps. The figures come from ``make synth-tnv_pi SYNTH_UNITS=pi
-synth_file_list=rtl/tnv_enterprise.f``, since the unit is only in the
-enterprise file list.
+1,060 ps. The figures come from ``make synth-tnv_pi``.
 
 To park, the mover raises ``park``. The unit then takes no input beat, and
 the mover may take back a beat it offered. Once ``quiet`` is high, every

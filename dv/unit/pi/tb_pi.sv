@@ -111,6 +111,7 @@ module tb_pi;
   int failing;
   int escapes;
   int parks;
+  int drops;
 
   // Traffic knobs, in percent
   int in_gap_pct;
@@ -138,7 +139,7 @@ module tb_pi;
     end
   endtask
 
-  // Reference: CRC-16 T10-DIF, one bit at a time, most significant bit first
+  // Reference CRC-16 T10-DIF, one bit at a time, most significant bit first
   function automatic logic [15:0] crc_step(input logic [15:0] crc, input byte unsigned value);
     logic [15:0] next;
     next = crc ^ {value, 8'h00};
@@ -427,7 +428,7 @@ module tb_pi;
     return cmd;
   endfunction
 
-  // Damage for a random transfer: none, or one or more blocks from a chosen first
+  // Damage for a random transfer, in none, one or more blocks from a chosen first
   function automatic void random_damage(input tnv_pi_cmd_t cmd, input int blocks,
                                         output damage_e damage[$], output int damage_at[$]);
     damage = {};
@@ -810,7 +811,7 @@ module tb_pi;
     wait_idle("escapes");
   endtask
 
-  // No PI: type 0 metadata and transfers without metadata pass unchanged
+  // Type 0 metadata and transfers without metadata pass unchanged
   task automatic no_pi();
     random_traffic();
     for (int n = 0; n < 40; n++) begin
@@ -871,7 +872,7 @@ module tb_pi;
     wait_idle("random mix");
   endtask
 
-  // Full rate: the host side moves a beat every cycle over block boundaries
+  // At full rate the host side moves a beat every cycle over block boundaries
   task automatic full_rate();
     int formats[4][2] = '{'{1, 8}, '{1, 16}, '{0, 8}, '{0, 16}};
     set_traffic(0, 0, 100, 100, 100);
@@ -1052,7 +1053,9 @@ module tb_pi;
       int beats;
       int parked_at;
       bit big;
+      bit drop;
       random_traffic();
+      drop = ($urandom_range(0, 3) == 0);
       big = ($urandom_range(0, 3) == 0);
       cmd = make_cmd(
           1'($urandom),
@@ -1114,6 +1117,14 @@ module tb_pi;
       while (!(start_valid && start_ready)) @(posedge clk);
       park <= 1'b0;
       wait_idle("parked transfer's replacement");
+      parks++;
+
+      // A stopped transfer is dropped by the start that replaced it
+      if (drop) begin
+        drops++;
+        continue;
+      end
+
       restore <= saved;
       restore_valid <= 1'b1;
       @(posedge clk);
@@ -1125,7 +1136,6 @@ module tb_pi;
       md_order = saved_md;
       done_order = saved_done;
       fail_q = saved_fail;
-      parks++;
       wait_idle($sformatf("resume after %0d of %0d beats", parked_at, beats));
     end
   endtask
@@ -1161,9 +1171,9 @@ module tb_pi;
     park_resume(200);
     random_mix(1000);
 
-    $display(
-        "tb_pi: %0d transfers, %0d with a failure, %0d escapes, %0d parks, %0d checks, %0d cycles",
-        transfers, failing, escapes, parks, passed, cycle);
+    $display("tb_pi: %0d transfers, %0d with a failure, %0d escapes, %0d parks (%0d dropped)",
+             transfers, failing, escapes, parks, drops);
+    $display("tb_pi: %0d checks in %0d cycles", passed, cycle);
     if (failed != 0) $fatal(1, "tb_pi failed");
     $display("tb_pi: passed");
     $finish;
