@@ -729,6 +729,7 @@
     real beside_rate;
     longint unsigned gap;
     int unsigned chasing_at_end = 0;
+    int unsigned beside_done = 0;
     knobs.quiet();
     knobs.host_latency = 400;
     knobs.be_latency = 200;
@@ -763,7 +764,10 @@
     beside_rate = cycles_per_command(beside, t0);
     gap = longest_gap(beside, t0);
     $display("MEASURE park_prp_4k_write_cycles_per_command_alone %0.1f -", alone_rate);
-    $display("MEASURE park_prp_4k_write_cycles_per_command_beside_sgl %0.1f -", beside_rate);
+    foreach (beside[i]) if (beside[i].done) beside_done++;
+    if (beside_done != beside.size())
+      $display("MEASURE park_prp_4k_write_cycles_per_command_beside_sgl none -");
+    else $display("MEASURE park_prp_4k_write_cycles_per_command_beside_sgl %0.1f -", beside_rate);
     note($sformatf("PRP writes beside 64-segment SGL writes: longest gap %0d cycles (bound %0d), %0d SGL writes still running",
                    gap, ParkGapCycles, chasing_at_end));
     foreach (beside[i]) check(beside[i].done, $sformatf("%s: not completed beside the SGL writes", beside[i].describe()));
