@@ -52,11 +52,14 @@ Failing tests
 
    * - tests
      - reason
-   * - corrupt_sgl_ci
-     - a Get Log Page that is granted while SGL and PRP commands run on
-       eight queues gets no buffer read and no completion for 60,000
-       cycles, while the I/O commands keep completing (seed 1, GRANT at
-       cycle 162,146). corrupt_20k_ci, the same run without SGLs, passes.
+   * - corrupt_sgl_ci, sgl_admin_beside
+     - a Get Log Page (64 bytes to the host) waits behind SGL and PRP
+       commands on eight queues for longer than the testbench's stall limit
+       of 60,000 cycles, while the I/O commands keep completing. It is not
+       lost: with ``+stall_cycles=400000`` both tests pass, corrupt_sgl_ci
+       with every status matching the model, and the slowest Get Log Page of
+       sgl_admin_beside takes 63,783 cycles (seed 1). Beside PRP commands
+       alone the same one takes about 24,000 cycles.
    * - sgl_mover_park
      - mover parking is not built. The PRP Writes complete only after the
        SGL Writes that chase 64 segments, so none completes within 320,000

@@ -112,6 +112,10 @@ Top-level tests
      - 64 segments and 256 descriptors and one past each, segments that
        point to themselves, and every invalid descriptor case with its
        status, each followed by a good command
+   * - sgl_admin_beside
+     - Get Log Page commands one after another beside 1,500 SGL and PRP
+       commands on eight queues, each within the stall limit, with the
+       slowest printed
    * - sgl_loop_walks
      - 16 looping SGLs beside PRP reads. No more than four of them may have
        a segment read outstanding at once, which is how the chasing walk cap

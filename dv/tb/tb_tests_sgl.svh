@@ -15,6 +15,7 @@
       "perf_write_128k": t_perf_write_128k();
       "sgl_meta": t_sgl_meta();
       "sgl_loop_walks": t_sgl_loop_walks();
+      "sgl_admin_beside": t_sgl_admin_beside();
       default: found = 0;
     endcase
   endtask
@@ -639,6 +640,51 @@
       check(pct >= 99.5, $sformatf("corrupted commands with SGLs: status matches the model on %0.2f%%, below 99.5%%",
                                    pct));
     end else fail("no corrupted command completed");
+  endtask
+
+  // Admin data commands beside SGL and PRP I/O: each must complete within the
+  // testbench's stall limit, and the worst wait is printed
+
+  task t_sgl_admin_beside();
+    bit stop = 0;
+    int unsigned admins = 0;
+    longint unsigned worst = 0;
+    start();
+    io_queues(8, 32, 64, 2);
+    fork
+      while (!stop) begin
+        tb_cmd c = tb_build::firmware(tb_model::OpcGetLogPage, {4'h0, 12'(15), 8'h0, 8'h1});
+        host.submit(c, 0);
+        host.wait_cmd(c);
+        if (!c.done) begin
+          stop_now = 1;
+          wait (0);
+        end
+        if (c.t_done - c.t_submit > worst) worst = c.t_done - c.t_submit;
+        admins++;
+        wait_cycles(500);
+      end
+    join_none
+    for (int i = 0; i < 1500; i++) begin
+      int q = $urandom_range(1, 8);
+      int k;
+      tb_cmd c;
+      lba_slot(q, k);
+      c = sgl_or_prp(1 + q % 2, 300000 + 16 * longint'(k), 16, 16384);
+      lba_holder[k] = c;
+      host.submit(c, q, $urandom_range(0, 2) != 0);
+    end
+    for (int s = 1; s <= 8; s++) begin
+      longint unsigned t;
+      host.ring(s, t);
+    end
+    host.wait_idle();
+    stop = 1;
+    wait_cycles(knobs.stall_cycles);
+    $display("MEASURE admin_beside_sgl_io_worst_cycles %0d -", worst);
+    note($sformatf("%0d Get Log Page commands beside the I/O, the slowest took %0d cycles", admins, worst));
+    check(admins > 1, "fewer than two Get Log Page commands ran beside the I/O");
+    finish_checks();
   endtask
 
   // Sixteen looping SGLs: never more than four read segments at once, and PRP reads still finish
