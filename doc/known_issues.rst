@@ -122,6 +122,12 @@ Targets and checks not yet met or run
 Weaknesses
 ----------
 
+- In the enterprise build one function's looping SGLs can hold all 8 of its
+  walks, four chasing and four waiting, so its PRP commands wait until the
+  loops end. sgl_loop_walks, run by hand on the enterprise build (seed 1),
+  stops when its PRP queue frees no slot for 60,000 cycles. The client
+  build passes, and the specification's caps do not promise more.
+
 - The Murphi model of the context pipeline has one CQ, because a second CQ
   did not finish. A CQ number changed by a CreateSq ahead is checked only by
   directed cases in the ``tnv_qctx`` testbench. The model takes about 220 s on
