@@ -39,11 +39,6 @@ class tb_sgl_walk;
     sct = tnv_pkg::SctGeneric;
     sc = code;
   endfunction
-
-  function string describe();
-    return $sformatf("walk %0h/%02h: %0d bytes, %0d spans, %0d segments, %0d descriptors", sct, sc, total,
-                     span_addr.size(), segments, descriptors);
-  endfunction
 endclass
 
 class tb_sgl;
