@@ -26,9 +26,15 @@ Failing tests
    * - delete_sq_abort
      - the commands of a deleted SQ run to success instead of ending with
        Command Aborted due to SQ Deletion.
-   * - fused_refetch
-     - a fused SQE that needed a refetch completes with Missing Fused
-       Command, and so does its partner (see the weaknesses).
+   * - corrupt_sgl_ci, corrupt_sgl_ci_enterprise
+     - a Get Log Page admin command gets no completion within 60,000 cycles.
+   * - sgl_mover_park, sgl_mover_park_enterprise
+     - the PRP Writes beside SGL Writes that chain 64 segments do not
+       complete, so no parking is seen.
+   * - sgl_loop_walks_enterprise
+     - with 16 looping SGLs from one function, the function's other SQ never
+       frees a slot. The client build, with 16 walks a function instead of
+       8, passes.
    * - reg_reset_enterprise, queue_create_delete_enterprise,
        arb_rr_enterprise, arb_wrr_enterprise
      - ``tnv_fn`` is absent. The static split gives function 0 only 16 I/O
@@ -81,30 +87,6 @@ Features not yet built
        ``num_fn`` tags is shared by all functions rather than held per
        function.
 
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - tests
-     - reason
-   * - sgl_rw, sgl_limits, sgl_self_segment, sgl_invalid, sgl_compare,
-       sgl_fused, random_mix_sgl, corrupt_sgl_ci, sgl_loop_walks
-     - SGL walks are not built, so every command with PSDT 01b completes
-       with Invalid Field in Command
-   * - sgl_mover_park
-     - SGL walks and mover parking are not built, so the SGL Writes end at
-       once and nothing is parked
-   * - perf_write_128k
-     - SGL walks are not built, so the SGL Writes move no payload. The PRP
-       share passes (93.7 %, seed 1).
-   * - sgl_meta
-     - written for the enterprise build, which does not move separate
-       metadata yet. It is not in the test list until the list can name a
-       build, since the client build has no metadata.
-
 Targets and checks not yet met or run
 -------------------------------------
 
@@ -121,8 +103,8 @@ Targets and checks not yet met or run
        figures with fewer queues.
    * - 128 KiB write payload share
      - 90 % in the ``tnv_dma`` testbench, whose writes make no PRP list
-       reads. At the top level perf_write_128k measures 93.7 % for PRP lists
-       (``make test``, seed 1), and the SGL half waits for SGL walks.
+       reads. At the top level perf_write_128k measures 93.8 % for PRP lists
+       and 96.2 % for SGLs on the client build (``make test``, seed 1).
    * - enterprise build tests
      - the top-level tests of the main path run on it with function 0 only,
        and ``fn_reset`` and ``fn_flr`` add function 1. Protection

@@ -71,11 +71,13 @@ Each line of dv/tests/list.txt names a test, a seed and the builds it runs on
 with their first seed. A run on the enterprise build is reported with the suffix
 ``_enterprise`` (``smoke_enterprise``), and so are its measurements. The
 enterprise testbench keeps the specification's FN_CONFIG default, so
-function 0 has 64 I/O queues, 65 vectors and 1,024 tags, and its namespaces
-have no metadata until protection information is built. Further seeds, the
-full ``corrupt_20k`` run and most of the reset, Abort and fetch tests run on
-the client build only, to keep ``make test`` short. ``fn_reset`` and
-``fn_flr`` need a second function and run on the enterprise build only.
+function 0 has 64 I/O queues, 65 vectors and 1,024 tags. Its namespaces have
+no metadata until protection information is built, except the one that
+``sgl_meta`` adds. Further seeds, the full ``corrupt_20k`` run and most of the
+reset, Abort and fetch tests run on the client build only, to keep ``make
+test`` short. ``fn_reset`` and ``fn_flr`` need a second function and
+``sgl_meta`` a namespace with metadata, so they run on the enterprise build
+only.
 
 .. list-table::
    :header-rows: 1
