@@ -26,9 +26,15 @@ Failing tests
    * - delete_sq_abort
      - the commands of a deleted SQ run to success instead of ending with
        Command Aborted due to SQ Deletion.
-   * - fused_refetch
-     - a fused SQE that needed a refetch completes with Missing Fused
-       Command, and so does its partner (see the weaknesses).
+   * - corrupt_sgl_ci, corrupt_sgl_ci_enterprise
+     - a Get Log Page admin command gets no completion within 60,000 cycles.
+   * - sgl_mover_park, sgl_mover_park_enterprise
+     - the PRP Writes beside SGL Writes that chain 64 segments do not
+       complete, so no parking is seen.
+   * - sgl_loop_walks_enterprise
+     - with 16 looping SGLs from one function, the function's other SQ never
+       frees a slot. The client build, with 16 walks a function instead of
+       8, passes.
    * - reg_reset_enterprise, queue_create_delete_enterprise,
        arb_rr_enterprise, arb_wrr_enterprise
      - ``tnv_fn`` is absent. The static split gives function 0 only 16 I/O
