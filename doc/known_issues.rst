@@ -26,8 +26,13 @@ Failing tests
    * - delete_sq_abort
      - the commands of a deleted SQ run to success instead of ending with
        Command Aborted due to SQ Deletion.
-   * - corrupt_sgl_ci, corrupt_sgl_ci_enterprise
-     - a Get Log Page admin command gets no completion within 60,000 cycles.
+   * - corrupt_sgl_ci, corrupt_sgl_ci_enterprise, sgl_admin_beside
+     - a Get Log Page (64 bytes to the host) waits behind SGL and PRP
+       commands on eight queues for longer than the testbench's stall limit
+       of 60,000 cycles, while the I/O commands keep completing. It is not
+       lost: with ``+stall_cycles=400000`` both client tests pass, and the
+       slowest Get Log Page of sgl_admin_beside takes 63,783 cycles (seed 1).
+       Beside PRP commands alone the same one takes about 24,000 cycles.
    * - sgl_mover_park, sgl_mover_park_enterprise
      - the PRP Writes beside SGL Writes that chain 64 segments do not
        complete, so no parking is seen.
@@ -89,32 +94,6 @@ Features not yet built
      - ``tnv_arb`` has no port for the quotas, and the admin tag reserve of
        ``num_fn`` tags is shared by all functions rather than held per
        function.
-
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - tests
-     - reason
-   * - corrupt_sgl_ci, sgl_admin_beside
-     - a Get Log Page (64 bytes to the host) waits behind SGL and PRP
-       commands on eight queues for longer than the testbench's stall limit
-       of 60,000 cycles, while the I/O commands keep completing. It is not
-       lost: with ``+stall_cycles=400000`` both tests pass, corrupt_sgl_ci
-       with every status matching the model, and the slowest Get Log Page of
-       sgl_admin_beside takes 63,783 cycles (seed 1). Beside PRP commands
-       alone the same one takes about 24,000 cycles.
-   * - sgl_mover_park
-     - mover parking is not built. The PRP Writes complete only after the
-       SGL Writes that chase 64 segments, so none completes within 320,000
-       cycles of its submission.
-   * - sgl_meta
-     - passes when run by hand on the enterprise build (seed 1), but is not
-       in the test list until the list can name a build, since the client
-       build has no metadata.
 
 Targets and checks not yet met or run
 -------------------------------------
