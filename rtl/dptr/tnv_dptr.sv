@@ -41,6 +41,9 @@ module tnv_dptr
   localparam int unsigned SlotW = 2;
   localparam int unsigned SlotCountW = 3;
   localparam int unsigned RamDepth = NumWalks * Slots;
+  localparam int unsigned SegWalkCap = NumWalks - ChaseWalks;
+  localparam int unsigned SegWalkW = $clog2(NumWalks + 1);
+  localparam int unsigned DeferDepth = 16;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the client build has one function and ignores fn
   function automatic logic [FnIdxW-1:0] fn_index(input logic [FnW-1:0] fn);
@@ -103,10 +106,62 @@ module tnv_dptr
     end
   end
 
-  assign xfer_ready = enable_q && (free_walks != '0) && (fn_count_q[fn_index(
-      xfer.fn
-  )] < FnCountW'(WalksPerFn));
-  assign start_take = xfer_valid && xfer_ready;
+  // A walk whose SGL1 is a Segment or Last Segment descriptor reads its
+  // first segment before it has any data. Such walks hold at most SegWalkCap
+  // contexts, so the others always find one. Beyond that they wait in a queue
+  // of their own, which keeps the transfer channel moving behind them.
+  logic [NumWalks-1:0] seg_walk_q;
+  logic [SegWalkW-1:0] seg_walks_q;
+  logic seg_room;
+  logic in_seg_walk;
+  logic in_can_start;
+  logic in_start;
+  logic defer_push;
+  logic defer_in_ready;
+  logic defer_valid;
+  logic defer_start;
+  tnv_xfer_t defer_head;
+  logic [$clog2(DeferDepth+1)-1:0] defer_count;
+  tnv_xfer_t start_xfer;
+  logic start_is_seg;
+
+  function automatic logic seg_walk(input logic [1:0] psdt, input logic [3:0] sgl1_type);
+    return (psdt == 2'b01 || psdt == 2'b10) &&
+        (sgl1_type == SglSegment || sgl1_type == SglLastSegment);
+  endfunction
+
+  function automatic logic fn_has_room(input logic [FnW-1:0] fn);
+    return fn_count_q[fn_index(fn)] < FnCountW'(WalksPerFn);
+  endfunction
+
+  assign seg_room = (seg_walks_q < SegWalkW'(SegWalkCap));
+  assign in_seg_walk = seg_walk(xfer.psdt, xfer.dptr2[63:60]);
+  assign defer_start = enable_q && defer_valid && seg_room && (free_walks != '0) &&
+      fn_has_room(defer_head.fn);
+  assign in_can_start = enable_q && !defer_start && (free_walks != '0) && fn_has_room(xfer.fn) &&
+      (!in_seg_walk || (seg_room && !defer_valid));
+  assign in_start = xfer_valid && in_can_start;
+  assign defer_push = xfer_valid && enable_q && in_seg_walk && !in_can_start && defer_in_ready;
+  assign xfer_ready = in_can_start || (enable_q && in_seg_walk && defer_in_ready);
+  assign start_take = in_start || defer_start;
+  assign start_xfer = defer_start ? defer_head : xfer;
+  assign start_is_seg = seg_walk(start_xfer.psdt, start_xfer.dptr2[63:60]);
+
+  tnv_fifo #(
+      .data_t(tnv_xfer_t),
+      .Depth (DeferDepth)
+  ) u_defer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(defer_push),
+      .in_ready(defer_in_ready),
+      .in_data(xfer),
+      .out_valid(defer_valid),
+      .out_ready(defer_start),
+      .out_data(defer_head),
+      .count(defer_count)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,7 +174,7 @@ module tnv_dptr
   end
 
   always_ff @(posedge clk) begin
-    if (start_take) start_xfer_q <= xfer;
+    if (start_take) start_xfer_q <= start_xfer;
   end
 
   // First look at the pointers, one cycle after the start
@@ -235,11 +290,45 @@ module tnv_dptr
   logic [SlotW-1:0] beat_slot;
   logic [EntryW-1:0] beat_last_entry;
 
+  // Beats are registered on arrival with their slot and last entry, and
+  // written a cycle later, so the wide slot writes start from flops. Each
+  // walk's fill slot moves on at arrival, which keeps back-to-back beats of
+  // one walk apart.
+  logic arrive;
+  logic [WalkW-1:0] arrive_walk;
+  logic beat_valid_q;
+  tnv_hrd_beat_t beat_q;
+  logic [SlotW-1:0] beat_slot_q;
+  logic [EntryW-1:0] beat_last_q;
+  logic [SlotW-1:0] fill_slot_q[NumWalks];
+
   assign drd_beat_ready = enable_q;
-  assign beat_take = drd_beat_valid && drd_beat_ready;
-  assign beat_walk = drd_beat.ctx[SlotW+:WalkW];
-  assign beat_slot = head_q[beat_walk] + SlotW'(used_q[beat_walk] - pending_q[beat_walk]);
-  assign beat_last_entry = EntryW'(drd_beat.first_byte[5:3] + drd_beat.byte_count[6:3] - 1'b1);
+  assign arrive = drd_beat_valid && drd_beat_ready;
+  assign arrive_walk = drd_beat.ctx[SlotW+:WalkW];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+      for (int unsigned w = 0; w < NumWalks; w++) fill_slot_q[w] <= '0;
+    end else begin
+      beat_valid_q <= arrive;
+      if (arrive) fill_slot_q[arrive_walk] <= fill_slot_q[arrive_walk] + 1'b1;
+      if (start_valid_q) fill_slot_q[start_walk_q] <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrive) begin
+      beat_q <= drd_beat;
+      beat_slot_q <= fill_slot_q[arrive_walk];
+      beat_last_q <= EntryW'(drd_beat.first_byte[5:3] + drd_beat.byte_count[6:3] - 1'b1);
+    end
+  end
+
+  assign beat_take = beat_valid_q;
+  assign beat_walk = beat_q.ctx[SlotW+:WalkW];
+  assign beat_slot = beat_slot_q;
+  assign beat_last_entry = beat_last_q;
 
   tnv_ram_1r1w #(
       .Depth(RamDepth),
@@ -251,7 +340,7 @@ module tnv_dptr
       .rdata(ram_rdata),
       .we(beat_take),
       .waddr({beat_walk, beat_slot}),
-      .wdata(drd_beat.data)
+      .wdata(beat_q.data)
   );
 
   // Step engine, stage B: one segment, hop or error for the walk
@@ -532,9 +621,9 @@ module tnv_dptr
 
         // Descriptor beat arrived
         if (beat_take && beat_walk == WalkW'(w)) begin
-          slot_next_q[w][beat_slot] <= drd_beat.first_byte[5:3];
+          slot_next_q[w][beat_slot] <= beat_q.first_byte[5:3];
           slot_last_q[w][beat_slot] <= beat_last_entry;
-          slot_err_q[w][beat_slot]  <= drd_beat.err;
+          slot_err_q[w][beat_slot]  <= beat_q.err;
         end
 
         used_q[w] <= used_next[w];
@@ -548,13 +637,26 @@ module tnv_dptr
     if (start_valid_q) xfer_q[start_walk_q] <= start_xfer_q;
   end
 
+  // Contexts held by walks that start with a segment read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_walk_q  <= '0;
+      seg_walks_q <= '0;
+    end else begin
+      if (release_valid) seg_walk_q[release_walk] <= 1'b0;
+      if (start_take) seg_walk_q[free_walk] <= start_is_seg;
+      seg_walks_q <= seg_walks_q + SegWalkW'(start_take && start_is_seg) -
+          SegWalkW'(release_valid && seg_walk_q[release_walk]);
+    end
+  end
+
   // Walks per function
   logic [NumFn-1:0] fn_up;
   logic [NumFn-1:0] fn_down;
 
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
-      fn_up[f]   = start_take && fn_index(xfer.fn) == FnIdxW'(f);
+      fn_up[f]   = start_take && fn_index(start_xfer.fn) == FnIdxW'(f);
       fn_down[f] = release_valid && fn_index(xfer_q[release_walk].fn) == FnIdxW'(f);
     end
   end
@@ -634,6 +736,17 @@ module tnv_dptr
   a_stage_b_current :
   assert property (@(posedge clk) disable iff (!rst_n)
       b_valid_q |-> b_ctx_q == ctx_q[bw] && b_head_q == head_q[bw] && b_started_q == started_q[bw]);
+  a_seg_walk_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_walks_q <= SegWalkW'(SegWalkCap) && 32'(seg_walks_q) == $countones(seg_walk_q));
+  a_defer_only_seg_walks :
+  assert property (@(posedge clk) disable iff (!rst_n) defer_push |-> in_seg_walk);
+  a_defer_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_start && in_seg_walk |-> defer_count == '0);
+  a_fill_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_take |-> beat_slot == head_q[beat_walk] + SlotW'(used_q[beat_walk] - pending_q[beat_walk]));
   a_chase_cap :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(token_q) <= ChaseWalks);
   a_fetch_in_page :
@@ -641,19 +754,19 @@ module tnv_dptr
       fetch_take |-> 32'(fetch_addr_q[fetch_idx][PageW-1:3]) + 32'(fetch_entries) <= PageEntries);
   a_beat_whole_entries :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_take |-> drd_beat.first_byte[2:0] == '0 && drd_beat.byte_count[2:0] == '0);
+      beat_take |-> beat_q.first_byte[2:0] == '0 && beat_q.byte_count[2:0] == '0);
   a_beat_lanes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_take && !drd_beat.first |-> drd_beat.first_byte == '0);
+      beat_take && !beat_q.first |-> beat_q.first_byte == '0);
   a_beat_full_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_take && !drd_beat.last |-> 7'(drd_beat.first_byte) + drd_beat.byte_count == 7'd64);
+      beat_take && !beat_q.last |-> 7'(beat_q.first_byte) + beat_q.byte_count == 7'd64);
   a_beat_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_take |-> active_q[beat_walk] && pending_q[beat_walk] != '0);
   a_beat_first_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_take && drd_beat.first |-> beat_slot == drd_beat.ctx[SlotW-1:0]);
+      beat_take && beat_q.first |-> beat_slot == beat_q.ctx[SlotW-1:0]);
   a_picks_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       fetch_grant

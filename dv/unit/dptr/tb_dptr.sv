@@ -760,6 +760,10 @@ module tb_dptr;
     send_q.push_back(x);
   endfunction
 
+  function automatic bit starts_with_segment(input tnv_xfer_t x);
+    return (x.psdt == 2'b01 || x.psdt == 2'b10) && (x.dptr2[63:60] == 4'h2 || x.dptr2[63:60] == 4'h3);
+  endfunction
+
   function automatic longint unsigned pages(input int n);
     return longint'(n) * PageBytes;
   endfunction
@@ -777,12 +781,16 @@ module tb_dptr;
         check(!in_flight[tag], "tag reused while in flight");
         in_flight[tag] = 1'b1;
         walk_of[tag]   = -1;
-        fn_in_flight[fn]++;
         in_flight_total++;
         accepted++;
-        if (fn_in_flight[fn] > max_fn_in_flight[fn]) max_fn_in_flight[fn] = fn_in_flight[fn];
+        // Walks that start with a segment read may wait in the unit's own
+        // queue, so only the others are counted against the function's walks
+        if (!starts_with_segment(xfer)) begin
+          fn_in_flight[fn]++;
+          if (fn_in_flight[fn] > max_fn_in_flight[fn]) max_fn_in_flight[fn] = fn_in_flight[fn];
+          check(fn_in_flight[fn] <= 8, "more than 8 walks for one function");
+        end
         if (in_flight_total > max_in_flight) max_in_flight = in_flight_total;
-        check(fn_in_flight[fn] <= 8, "more than 8 walks for one function");
         void'(send_q.pop_front());
       end
       if (!(xfer_valid && !xfer_ready)) begin
@@ -913,7 +921,7 @@ module tb_dptr;
       if (tag != chain_tag && chain_open) finished_beside_chain++;
       if (tag == chain_tag) chain_open = 1'b0;
       in_flight[tag] = 1'b0;
-      fn_in_flight[int'(record[tag].fn)]--;
+      if (!starts_with_segment(record[tag])) fn_in_flight[int'(record[tag].fn)]--;
       in_flight_total--;
       finished++;
     end
@@ -1170,6 +1178,9 @@ module tb_dptr;
     chain_tag = next_tag;
     chain_open = 1'b1;
     add_sgl_hops(64, 64, DirH2B, 0);
+    // More chains than walks, from three functions so that no function's own
+    // cap stops them; they never take the walks the PRP transfers need
+    for (int k = 0; k < 23; k++) add_sgl_hops(16, 64, DirH2B, 2 + k % 3);
     while (exp_cursor[chain_tag] == 0) @(posedge clk);
     for (int k = 0; k < 20; k++) begin
       int start;
@@ -1184,7 +1195,7 @@ module tb_dptr;
                                             cycle - start));
     end
     drain("parked chain beside PRP walks");
-    check(finished_beside_chain == 20, $sformatf(
+    check(finished_beside_chain >= 20, $sformatf(
           "%0d of 20 PRP transfers finished while the chain was walked", finished_beside_chain));
     check(switches[0] >= 20, $sformatf("%0d walk switches on the channel", switches[0]));
     chain_tag = -1;
@@ -1196,6 +1207,7 @@ module tb_dptr;
     // Sixteen walks at once with slow movers
     seg_ready_pct = 10;
     xfer_gap_pct  = 0;
+    max_in_flight = 0;
     for (int k = 0; k < 200; k++) begin
       add_xfer(4 * $urandom_range(0, 1023), pages($urandom_range(1, 80)), 8 * $urandom_range(0, 511
                ), -1, ($urandom_range(0, 9) == 0) ? FaultEntryOffset : FaultNone, k % 4);
