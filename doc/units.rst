@@ -274,7 +274,12 @@ the last segment has ``len`` zero.
 
 A walk takes a walk context when ``tnv_cmd`` hands it the transfer and frees
 it once its last segment is taken and its descriptor reads have returned.
-At most ``Cfg.fn_walks`` contexts hold walks of one function. An SGL walk
+At most ``Cfg.fn_walks`` contexts hold walks of one function. A transfer
+whose SGL1 is a Segment or Last Segment descriptor takes a context only
+while fewer than ``num_walks`` - ``chase_walks`` contexts hold such walks and
+no earlier one waits. Otherwise ``tnv_dptr`` takes it into a queue of 16
+transfers and starts it later, ahead of new ones, so ``xfer_ready`` stays
+high for it while the queue has room and other transfers pass it. An SGL walk
 that follows a Segment or Last Segment descriptor is chasing until it next
 shows a data segment, and a chasing walk issues its descriptor reads only
 while it holds one of ``Cfg.chase_walks`` chase tokens. Descriptor reads
