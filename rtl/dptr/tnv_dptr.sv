@@ -130,15 +130,15 @@ module tnv_dptr
         (sgl1_type == SglSegment || sgl1_type == SglLastSegment);
   endfunction
 
-  function automatic logic fn_has_room(input logic [FnW-1:0] fn);
-    return fn_count_q[fn_index(fn)] < FnCountW'(WalksPerFn);
-  endfunction
+  logic defer_fn_room;
+  logic in_fn_room;
 
   assign seg_room = (seg_walks_q < SegWalkW'(SegWalkCap));
+  assign defer_fn_room = fn_count_q[fn_index(defer_head.fn)] < FnCountW'(WalksPerFn);
+  assign in_fn_room = fn_count_q[fn_index(xfer.fn)] < FnCountW'(WalksPerFn);
   assign in_seg_walk = seg_walk(xfer.psdt, xfer.dptr2[63:60]);
-  assign defer_start = enable_q && defer_valid && seg_room && (free_walks != '0) &&
-      fn_has_room(defer_head.fn);
-  assign in_can_start = enable_q && !defer_start && (free_walks != '0) && fn_has_room(xfer.fn) &&
+  assign defer_start = enable_q && defer_valid && seg_room && (free_walks != '0) && defer_fn_room;
+  assign in_can_start = enable_q && !defer_start && (free_walks != '0) && in_fn_room &&
       (!in_seg_walk || (seg_room && !defer_valid));
   assign in_start = xfer_valid && in_can_start;
   assign defer_push = xfer_valid && enable_q && in_seg_walk && !in_can_start && defer_in_ready;
