@@ -102,7 +102,7 @@ def main():
         TABLE.write_text(HEADER)
     rows = TABLE.read_text().splitlines()[1:]
     taken = {(r.split("\t")[2], r.split("\t")[3]) for r in rows}
-    next_id = len(rows) + 1
+    next_id = max((int(r.split("\t")[0][1:]) for r in rows), default=0) + 1
 
     want = {"control": (args.count + 1) // 2, "data": args.count // 2}
     added = []
