@@ -61,6 +61,29 @@ module tnv_top
   logic cfs_set_valid;
   logic [FnW-1:0] cfs_set_fn;
 
+  // Back end and reset sequencer. Driven as idle until the sequencer is in.
+  logic [Cfg.num_fn-1:0] fn_stop;
+  logic seq_msg_valid;
+  tnv_seq_msg_t seq_msg;
+  logic kill_tag_valid;
+  tnv_kill_tag_t kill_tag;
+  /* verilator lint_off UNUSEDSIGNAL */  // no reader until the reset sequencer is built
+  logic seq_msg_ready;
+  logic seq_evt_valid;
+  tnv_seq_evt_t seq_evt;
+  logic [Cfg.num_fn-1:0] be_fn_xfer;
+  logic [Cfg.num_fn-1:0] be_fn_tags;
+  logic kill_tag_ready;
+  logic kill_tag_rsp_valid;
+  tnv_kill_tag_rsp_t kill_tag_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fn_stop = '0;
+  assign seq_msg_valid = 1'b0;
+  assign seq_msg = '0;
+  assign kill_tag_valid = 1'b0;
+  assign kill_tag = '0;
+
   // Register side channels
   logic mmio_valid;
   logic mmio_ready;
@@ -149,6 +172,18 @@ module tnv_top
   logic hwr_rsp_valid;
   tnv_hwr_rsp_t hwr_rsp;
 
+  // Resets, Abort and deletion
+  /* verilator lint_off UNUSEDSIGNAL */  // read by tnv_rst once it is in
+  logic [Cfg.num_fn-1:0] cmd_fn_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic kill_req_valid;
+  logic kill_req_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the kind is answered until tnv_rst is in
+  tnv_kill_req_t kill_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic kill_rsp_valid;
+  tnv_kill_rsp_t kill_rsp;
+
   // Reset
   tnv_rst_sync u_rst_sync (
       .clk(clk),
@@ -160,6 +195,20 @@ module tnv_top
   assign qop_valid[QsrcRst] = 1'b0;
   assign qop[QsrcRst] = '0;
   assign fn_gate = '0;
+
+  // Until tnv_rst searches for Abort and deletion targets, every request is
+  // answered a cycle later as finding none
+  assign kill_req_ready = 1'b1;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      kill_rsp_valid <= 1'b0;
+      kill_rsp <= '{kind: KillAbort, hit: 1'b0};
+    end else begin
+      kill_rsp_valid <= kill_req_valid;
+      kill_rsp <= '{kind: kill_req.kind, hit: 1'b0};
+    end
+  end
 
   tnv_regs #(
       .Cfg(Cfg),
@@ -253,6 +302,8 @@ module tnv_top
       .rst_n(core_rst_n),
       .fn_ctl(fn_ctl),
       .ctrl_reset(ctrl_reset),
+      .fn_stop(fn_stop),
+      .cmd_fn_busy(cmd_fn_busy),
       .arb_weights(arb_weights),
       .sqe_valid(sqe_valid),
       .sqe_ready(sqe_ready),
@@ -299,7 +350,12 @@ module tnv_top
       .event_ack_valid(event_ack_valid),
       .event_ack_ready(event_ack_ready),
       .event_ack_fn(event_ack_fn),
-      .event_ack_dw0(event_ack_dw0)
+      .event_ack_dw0(event_ack_dw0),
+      .kill_req_valid(kill_req_valid),
+      .kill_req_ready(kill_req_ready),
+      .kill_req(kill_req),
+      .kill_rsp_valid(kill_rsp_valid),
+      .kill_rsp(kill_rsp)
   );
 
   tnv_be #(
@@ -342,7 +398,21 @@ module tnv_top
       .event_ack_ready(event_ack_ready),
       .event_ack_fn(event_ack_fn),
       .event_ack_dw0(event_ack_dw0),
-      .cfs_set_all(cfs_set_all)
+      .cfs_set_all(cfs_set_all),
+      .fn_ctl(fn_ctl),
+      .fn_stop(fn_stop),
+      .seq_msg_valid(seq_msg_valid),
+      .seq_msg_ready(seq_msg_ready),
+      .seq_msg(seq_msg),
+      .seq_evt_valid(seq_evt_valid),
+      .seq_evt(seq_evt),
+      .be_fn_xfer(be_fn_xfer),
+      .be_fn_tags(be_fn_tags),
+      .kill_tag_valid(kill_tag_valid),
+      .kill_tag_ready(kill_tag_ready),
+      .kill_tag(kill_tag),
+      .kill_tag_rsp_valid(kill_tag_rsp_valid),
+      .kill_tag_rsp(kill_tag_rsp)
   );
 
   tnv_dptr #(
