@@ -92,10 +92,11 @@ Features not yet built
        sends its message at once.
    * - per-function command quota
      - ``tnv_arb`` enforces the quotas and the per-function admin tag reserve
-       from its ``fn_map`` input, which ``tnv_top`` ties to the reset state
-       (function 0 valid with every tag) until ``tnv_fn`` drives it. An
-       FN_CONFIG therefore changes no quota yet, and only the ``tnv_arb``
-       unit testbench runs more than one function.
+       from its ``fn_map`` input. Until ``tnv_fn`` drives it, ``tnv_top`` makes
+       every function valid with a quota of ``num_tags``, to match the static
+       split of queues and vectors. An FN_CONFIG therefore changes no quota
+       yet, and only the ``tnv_arb`` unit testbench runs functions with
+       different quotas.
 
 Targets and checks not yet met or run
 -------------------------------------

@@ -252,17 +252,16 @@ module tnv_top
       .qres(qres)
   );
 
-  // Function map of the arbiter: function 0 valid with every tag, as after
-  // reset. The function manager drives it once it is in the design.
+  // Function map of the arbiter. The client build has function 0 with every
+  // tag. Until the function manager drives the map, the enterprise build gives
+  // every function every tag, to match the static split of queues and vectors.
   tnv_be_fn_t fn_map[Cfg.num_fn];
 
   for (genvar f = 0; f < Cfg.num_fn; f++) begin : g_fn_map
     always_comb begin
       fn_map[f] = '0;
-      if (f == 0) begin
-        fn_map[f].valid = 1'b1;
-        fn_map[f].tag_quota = (TagW + 1)'(Cfg.num_tags);
-      end
+      fn_map[f].valid = 1'b1;
+      fn_map[f].tag_quota = (TagW + 1)'(Cfg.num_tags);
     end
   end
 
