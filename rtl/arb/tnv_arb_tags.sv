@@ -91,6 +91,10 @@ module tnv_arb_tags
   logic [CreditW-1:0] fn_admin_held[NumFn];
   logic [CreditW-1:0] fn_held_base[NumFn];
   logic [CreditW-1:0] fn_admin_held_base[NumFn];
+  logic [FnIndexW-1:0] return_index[2];
+
+  assign return_index[0] = fn_index(tag_return_fn[0]);
+  assign return_index[1] = fn_index(tag_return_fn[1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,8 +118,8 @@ module tnv_arb_tags
       for (int unsigned f = 0; f < NumFn; f++) begin
         issued_at[f] <= pick_en && (pick_fn_index == FnIndexW'(f));
         unused_at[f] <= res_fetch && (res_fn_index == FnIndexW'(f));
-        returned_first_at[f] <= (tag_return != 2'd0) && (fn_index(tag_return_fn[0]) == FnIndexW'(f));
-        returned_second_at[f] <= (tag_return == 2'd2) && (fn_index(tag_return_fn[1]) == FnIndexW'(f));
+        returned_first_at[f] <= (tag_return != 2'd0) && (return_index[0] == FnIndexW'(f));
+        returned_second_at[f] <= (tag_return == 2'd2) && (return_index[1] == FnIndexW'(f));
       end
     end
   end
@@ -179,7 +183,8 @@ module tnv_arb_tags
         (ReserveW + 2)'((|returned_second_at) && returned_admin[1]);
     for (int unsigned f = 0; f < NumFn; f++) begin
       fn_admin_moving[f] = (unused_at[f] && unused_admin && (unused_count != '0)) ||
-          (returned_first_at[f] && returned_admin[0]) || (returned_second_at[f] && returned_admin[1]);
+          (returned_first_at[f] && returned_admin[0]) ||
+          (returned_second_at[f] && returned_admin[1]);
       fn_reserve[f] = fn_reserve_q[f] || (map_valid_q[f] && fn_admin_moving[f]);
       reserve_total = reserve_total + (ReserveW + 2)'(fn_reserve_q[f]);
     end
@@ -194,7 +199,7 @@ module tnv_arb_tags
   endfunction
 
   function automatic logic [BurstW-1:0] min_cap(input logic [LimitW-1:0] a,
-                                                  input logic [LimitW-1:0] b);
+                                                input logic [LimitW-1:0] b);
     return (a < b) ? BurstW'(a) : BurstW'(b);
   endfunction
 

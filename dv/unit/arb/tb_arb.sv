@@ -158,7 +158,6 @@ module tb_arb;
   } credit_t;
 
   credit_t credits_held[$];
-  int fetch_limit_of[NumQ];
   int reads_held = 0;
 
   function automatic int avail(int q);
@@ -402,9 +401,9 @@ module tb_arb;
             admin_pending_fn[sq_model[q].fn] -= limit_ref[q];
             admin_held_fn[sq_model[q].fn] += int'(qres.count);
           end
-          for (int k = 0; k < int'(qres.count); k++) credits_held.push_back('{sq_model[q].fn, q < Cfg.num_fn});
+          for (int k = 0; k < int'(qres.count); k++)
+            credits_held.push_back('{sq_model[q].fn, q < Cfg.num_fn});
           fetched_by_sq[q] += int'(qres.count);
-          fetch_limit_of[q] = limit_ref[q];
           if (qres.count != 0 && limit_ref[q] >= 0 && marked_ref[q]) pairs_seen++;
           if (qres.wrap_split) splits_seen++;
           if (qres.count != 0 && q >= Cfg.num_fn)
@@ -551,7 +550,8 @@ module tb_arb;
     tag_return_fn[0] <= '0;
     tag_return_fn[1] <= '0;
     tag_return_admin <= '0;
-    if (rst_n && return_tags && credits_held.size() > 0 && $urandom_range(99) < tag_return_pct) begin
+    if (rst_n && return_tags && credits_held.size() > 0 &&
+        $urandom_range(99) < tag_return_pct) begin
       int n;
       int want;
       want = $urandom_range(2);
@@ -1242,9 +1242,10 @@ module tb_arb;
     for (int f = 0; f < Cfg.num_fn; f++) begin
       real expected;
       expected = real'(total) * size_of[f] / size_sum;
-      $display("tb_arb: shares: function %0d %s burst %0d weights %0d/%0d/%0d: %0d SQEs, expected %0.1f",
-               f, (f % 2 == 1) ? "WRR" : "RR", 1 << arb_weights[f].ab, arb_weights[f].hpw,
-               arb_weights[f].mpw, arb_weights[f].lpw, by_fn[f], expected);
+      $display(
+          "tb_arb: shares: function %0d %s burst %0d weights %0d/%0d/%0d: %0d SQEs, expected %0.1f",
+          f, (f % 2 == 1) ? "WRR" : "RR", 1 << arb_weights[f].ab, arb_weights[f].hpw,
+          arb_weights[f].mpw, arb_weights[f].lpw, by_fn[f], expected);
       if ($abs(real'(by_fn[f]) - expected) > 0.05 * expected + size_of[f])
         fail($sformatf("function %0d got %0d SQEs, expected %0.1f", f, by_fn[f], expected));
     end
