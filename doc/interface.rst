@@ -1841,10 +1841,10 @@ SQE read errors
 
 Completions of a deleting SQ
    A command of an SQ being deleted that the block completes itself (every
-   command decoded after the Delete, and an SQE whose reads failed) has its
-   CQE written only after the consumed head has moved past its slot. The Delete, which
-   completes after the SQ's last CQE, then never leaves a consumed head
-   update behind it.
+   command decoded after the Delete, an SQE whose reads failed, and a Compare
+   whose partner never came) has its CQE written only after the consumed
+   head has moved past its slot. The Delete, which completes after the SQ's
+   last CQE, then never leaves a consumed head update behind it.
 
 Per-CQ stall
    A completion that finds its CQ without room waits in a stall of that CQ

@@ -143,9 +143,7 @@ Weaknesses
   CONSUME, since stalling the last stage could hold back the refetched SQE
   that the CONSUME needs. Up to 4 fused commands can wait for a refetched
   partner, and a fifth completes with Missing Fused Command. Only 8 Delete
-  I/O SQ commands can wait at once. A Compare left without a partner by a
-  REWIND that did nothing completes without waiting for its CONSUME, even on
-  a deleting SQ.
+  I/O SQ commands can wait at once.
 - ``tnv_cmd`` reads no SQE of a stopped function again, and relies on
   ``tnv_arb`` taking the refetches it asked for before the stop. In this build
   ``tnv_top`` ties ``fn_stop`` low and answers every Abort or deletion search

@@ -70,6 +70,7 @@ module tnv_cmd
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
+  localparam int unsigned QIdxW = $clog2(Cfg.num_q);
 
   // Input register
   logic a_valid;
@@ -142,6 +143,9 @@ module tnv_cmd
   logic orphan_ready;
   logic [TagW-1:0] orphan_tag;
   logic [FnW-1:0] orphan_fn;
+  logic [QidW-1:0] orphan_sq;
+  logic [EntW-1:0] orphan_entry;
+  logic [SlotOffW-1:0] orphan_off;
   logic [Cfg.num_fn-1:0] fetch_fn_busy;
 
   logic consume_valid;
@@ -217,6 +221,9 @@ module tnv_cmd
       .orphan_ready(orphan_ready),
       .orphan_tag(orphan_tag),
       .orphan_fn(orphan_fn),
+      .orphan_sq(orphan_sq),
+      .orphan_entry(orphan_entry),
+      .orphan_off(orphan_off),
       .entry_free(fetch_entry_free),
       .consume_valid(consume_valid),
       .consume_ready(consume_ready),
@@ -501,6 +508,9 @@ module tnv_cmd
       .orphan_ready(orphan_ready),
       .orphan_tag(orphan_tag),
       .orphan_fn(orphan_fn),
+      .orphan_deleting(32'(orphan_sq) < Cfg.num_q && sq_deleting[QIdxW'(orphan_sq)]),
+      .orphan_entry(orphan_entry),
+      .orphan_off(orphan_off),
       .cpl_valid(cpl_valid),
       .cpl_ready(cpl_ready),
       .cpl_req(cpl_req),

@@ -83,6 +83,9 @@ module tnv_cmd_fetch
     input logic orphan_ready,
     output logic [TagW-1:0] orphan_tag,
     output logic [FnW-1:0] orphan_fn,
+    output logic [QidW-1:0] orphan_sq,
+    output logic [EntW-1:0] orphan_entry,
+    output logic [OffW-1:0] orphan_off,
 
     // Table entry released
     output logic entry_free,
@@ -308,7 +311,6 @@ module tnv_cmd_fetch
 
   // Drop and orphan actions, lowest entry first
   logic [EntW-1:0] drop_entry;
-  logic [EntW-1:0] orphan_entry;
   logic drop_take;
   logic orphan_take;
 
@@ -332,6 +334,8 @@ module tnv_cmd_fetch
   assign drop_tag = ent_rw_tag[drop_entry];
   assign orphan_tag = ent_rw_tag[orphan_entry];
   assign orphan_fn = ent_fn[orphan_entry];
+  assign orphan_sq = ent_sq[orphan_entry];
+  assign orphan_off = OffW'(ent_count[orphan_entry] - 1'b1);
   assign drop_take = drop_valid && drop_ready;
   assign orphan_take = orphan_valid && orphan_ready;
 

@@ -43,6 +43,9 @@ module tnv_cmd_out
     output logic orphan_ready,
     input logic [TagW-1:0] orphan_tag,
     input logic [FnW-1:0] orphan_fn,
+    input logic orphan_deleting,
+    input logic [EntW-1:0] orphan_entry,
+    input logic [SlotOffW-1:0] orphan_off,
     output logic cpl_valid,
     input logic cpl_ready,
     output tnv_cpl_req_t cpl_req,
@@ -119,9 +122,21 @@ module tnv_cmd_out
   logic late_valid;
   tnv_cpl_req_t late_req;
 
+  tnv_cpl_req_t orphan_cpl;
+  logic late_push_c;
+  logic late_push_o;
+
   assign c_cpl_direct = c_cpl && !c_deleting;
-  assign orphan_ready = cpl_in_ready && !c_cpl_direct && !late_valid && !admin_cpl_valid
-      && !event_cpl_valid;
+  assign orphan_ready = orphan_deleting ? late_in_ready && !late_push_c
+      : cpl_in_ready && !c_cpl_direct && !late_valid && !admin_cpl_valid && !event_cpl_valid;
+
+  always_comb begin
+    orphan_cpl = '0;
+    orphan_cpl.has_tag = 1'b1;
+    orphan_cpl.tag = orphan_tag;
+    orphan_cpl.fn = orphan_fn;
+    orphan_cpl.status = status_of(SctGeneric, ScAbortMissingFused);
+  end
 
   // The slot of the decoded command stands for its partner's too, which is
   // never later
@@ -129,6 +144,10 @@ module tnv_cmd_out
   logic consume_sent;
   logic [Cfg.num_fn-1:0] late_fn_busy;
 
+  // A Compare left alone by its REWIND on a deleting SQ waits here too, behind
+  // the last stage's own completions
+  assign late_push_c = c_cpl && c_deleting;
+  assign late_push_o = orphan_valid && orphan_deleting && !late_push_c;
   assign consume_sent = qop_valid && qop_ready && qop.op == QopConsume;
   assign late_ready = cpl_in_ready && !c_cpl_direct;
 
@@ -138,12 +157,12 @@ module tnv_cmd_out
   ) u_late (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(c_cpl && c_deleting),
+      .push_valid(late_push_c || late_push_o),
       .push_ready(late_in_ready),
-      .push_req(c_cpl_data),
-      .push_entry(c_entry),
-      .push_off(c_off),
-      .push_consumed(c_consumed),
+      .push_req(late_push_c ? c_cpl_data : orphan_cpl),
+      .push_entry(late_push_c ? c_entry : orphan_entry),
+      .push_off(late_push_c ? c_off : orphan_off),
+      .push_consumed(late_push_c && c_consumed),
       .cover_valid(cover_valid),
       .cover_entry(cover_entry),
       .cover_upto(cover_upto),
@@ -157,8 +176,8 @@ module tnv_cmd_out
 
   assign admin_cpl_ready = cpl_in_ready && !c_cpl_direct && !late_valid;
   assign event_cpl_ready = cpl_in_ready && !c_cpl_direct && !late_valid && !admin_cpl_valid;
-  assign cpl_push = cpl_in_ready
-      && (c_cpl_direct || late_valid || admin_cpl_valid || event_cpl_valid || orphan_valid);
+  assign cpl_push = cpl_in_ready && (c_cpl_direct || late_valid || admin_cpl_valid
+      || event_cpl_valid || (orphan_valid && !orphan_deleting));
   always_comb begin
     if (c_cpl_direct) begin
       cpl_push_data = c_cpl_data;
@@ -169,11 +188,7 @@ module tnv_cmd_out
     end else if (event_cpl_valid) begin
       cpl_push_data = event_cpl;
     end else begin
-      cpl_push_data = '0;
-      cpl_push_data.has_tag = 1'b1;
-      cpl_push_data.tag = orphan_tag;
-      cpl_push_data.fn = orphan_fn;
-      cpl_push_data.status = status_of(SctGeneric, ScAbortMissingFused);
+      cpl_push_data = orphan_cpl;
     end
   end
 

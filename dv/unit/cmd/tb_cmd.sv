@@ -992,6 +992,64 @@ module tb_cmd;
     ctl_seen.delete();
     kill_seen.delete();
 
+    // A Compare left alone by a REWIND that did nothing, on an SQ that started deleting
+    // meanwhile, also completes only after its CONSUME has left
+    run_admin(admin_sqe(OpcCreateIoSq, 16'h5D, {16'd15, 16'd1}, {16'd1, 13'h0, 2'b10, 1'b1}), 11);
+    if (ctl_seen.size() == 1) qres_pulse(QopCreateSq, QerrNone, 1, ctl_seen[0].tag);
+    idle(6);
+    cpl_seen.delete();
+    ctl_seen.delete();
+    qop_seen.delete();
+    sqe = io_sqe(OpcCompare, 16'hD1, 32'd1, 64'd40, 16'd0);
+    sqe.fuse = FuseFirst;
+    fetch_result(1, 0, 1, 4);
+    send_sqe(1, 0, sqe);
+    idle(8);
+    begin
+      logic [TagW-1:0] rewind_tag;
+      rewind_tag = '0;
+      foreach (qop_seen[i]) if (qop_seen[i].op == QopRewind) rewind_tag = qop_seen[i].tag;
+      check(qop_seen.size() == 1 && qop_seen[0].op == QopRewind, "orphan: REWIND requested");
+      run_admin(admin_sqe(OpcDeleteIoSq, 16'h5E, {16'd0, 16'd1}, 32'h0), 12);
+      if (ctl_seen.size() == 1) qres_pulse(QopDeleteSq, QerrInUse, 1, ctl_seen[0].tag);
+      ctl_seen.delete();
+      idle(12);
+      check(cpl_seen.size() == 0, "orphan: Delete completed early");
+      @(negedge clk);
+      qop_ready = 1'b0;
+      qres_pulse(QopRewind, QerrNoEffect, 1, rewind_tag);
+      idle(10);
+      check(cpl_seen.size() == 0, "orphan: completed before its CONSUME left");
+      @(negedge clk);
+      qop_ready = 1'b1;
+      idle(10);
+      check(cpl_seen.size() == 1 && cpl_seen[0].status.sc == ScAbortMissingFused,
+            "orphan: Missing Fused after the CONSUME");
+      if (cpl_seen.size() == 1) begin
+        check(consumes_at_cpl[consumes_at_cpl.size()-1] == consumes_seen,
+              "orphan: CONSUME ahead of the completion");
+      end
+    end
+    cpl_seen.delete();
+    @(negedge clk);
+    qres_valid = 1'b1;
+    qres = '0;
+    qres.src = QsrcCpl;
+    qres.op = QopPost;
+    qres.sq = QidW'(1);
+    qres.count = '0;
+    @(negedge clk);
+    qres_valid = 1'b0;
+    idle(12);
+    if (ctl_seen.size() == 1) qres_pulse(QopDeleteSq, QerrNone, 1, ctl_seen[0].tag);
+    idle(6);
+    check(cpl_seen.size() == 1 && cpl_seen[0].status == '0, "orphan: Delete completes");
+    cpl_seen.delete();
+    ctl_seen.delete();
+    kill_seen.delete();
+    qop_seen.delete();
+    free_all_tags();
+
     // Admin: features
     run_admin(admin_sqe(OpcGetFeatures, 16'h61, {21'h0, 3'd0, FidNumQueues}, 32'h0), 8);
     check(cpl_seen.size() == 1 && cpl_seen[0].status == '0 && cpl_seen[0].dw0 == 32'h003F_003F,
