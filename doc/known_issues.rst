@@ -114,9 +114,9 @@ Targets and checks not yet met or run
        up to 118 ps in the enterprise top, on the ``tnv_arb`` tag credit loop,
        the ``tnv_qctx`` compute stage, the ``tnv_cmd`` fetch table searches and
        the ``tnv_dma`` request splitter. The ``tnv_cmd`` searches have been
-       restructured since, and ``make synth-tnv_cmd`` now reports 202 ps of
-       ideal-clock slack and 35 ps by the layout estimate for the unit in
-       the client configuration, but the enterprise top has not been
+       restructured since, and ``make synth-tnv_cmd`` (enterprise
+       configuration) now reports 22 ps of ideal-clock slack and 8 ps by the
+       layout estimate for the unit, but the enterprise top has not been
        synthesized again. RAM wrappers are synthesized as flops cut to one
        word rather than macros, so RAM timing is not in these figures.
    * - RAM macros

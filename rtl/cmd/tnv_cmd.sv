@@ -157,7 +157,7 @@ module tnv_cmd
 
   logic c_valid;
   tnv_cmd_dec_t c;
-  logic [QidW-1:0] next_sq;
+  logic [QidW-1:0] b_sq;
   logic b_busy;
   logic [FnW-1:0] b_fn;
 
@@ -198,7 +198,8 @@ module tnv_cmd
       .link_take(link_take),
       .link_take_entry(c.entry),
       .query_sq(c.sq),
-      .busy_sq(next_sq),
+      .busy_sq(b_sq),
+      .busy_advance(advance),
       .query_entry(c.entry),
       .query_off(c.off),
       .query_later(query_later),
@@ -266,7 +267,7 @@ module tnv_cmd
       .lookup_lbaf(lookup_lbaf),
       .c_valid(c_valid),
       .c(c),
-      .next_sq(next_sq),
+      .b_sq(b_sq),
       .b_busy(b_busy),
       .b_fn(b_fn)
   );

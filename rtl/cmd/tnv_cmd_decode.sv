@@ -34,10 +34,10 @@ module tnv_cmd_decode
     input logic [31:0] lookup_nsid,
     output tnv_lbaf_t lookup_lbaf,
 
-    // Decoded command, and the SQ of the one in the last stage next cycle
+    // Decoded command, and the SQ of the one behind it
     output logic c_valid,
     output tnv_cmd_dec_t c,
-    output logic [QidW-1:0] next_sq,
+    output logic [QidW-1:0] b_sq,
     output logic b_busy,
     output logic [FnW-1:0] b_fn
 );
@@ -301,7 +301,7 @@ module tnv_cmd_decode
     end
   end
 
-  assign next_sq = advance ? b.sq : c.sq;
+  assign b_sq = b.sq;
   assign b_busy = b_valid;
   assign b_fn = b.fn;
 

@@ -72,13 +72,17 @@ module tnv_cmd_event
 
   always_comb begin
     for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
-      fn_ready[f] = aer_count[f] != '0 && (pending[f] & ~masked[f]) != '0 && !ctrl_reset[f];
+      fn_ready[f] = aer_count[f] != '0 && (pending[f] & ~masked[f]) != '0;
       aer_full[f] = aer_count[f] == 3'(AerMax);
     end
   end
 
+  // A function reset in this cycle holds the pick back rather than leaving
+  // the arbiter, which keeps the reset input off the arbitration path
   logic ack_room;
-  assign load = (!cpl_valid || cpl_ready) && pick_valid && ack_room;
+  logic pick_reset;
+
+  assign load = (!cpl_valid || cpl_ready) && pick_valid && ack_room && !pick_reset;
 
   if (Cfg.num_fn > 1) begin : g_pick
     tnv_rr_arb #(
@@ -97,6 +101,8 @@ module tnv_cmd_event
     assign pick_fn = '0;
     assign pick_valid = fn_ready[0];
   end
+
+  assign pick_reset = 32'(pick_fn) < Cfg.num_fn && ctrl_reset[pick_fn];
 
   // State of the picked function, guarded against an index past the end
   logic [NumTypes-1:0] pick_open;

@@ -59,6 +59,7 @@ module tnv_cmd_fetch
     input logic [EntW-1:0] link_take_entry,
     input logic [QidW-1:0] query_sq,
     input logic [QidW-1:0] busy_sq,
+    input logic busy_advance,
     input logic [EntW-1:0] query_entry,
     input logic [OffW-1:0] query_off,
     output logic query_later,
@@ -274,19 +275,26 @@ module tnv_cmd_fetch
       || CntW'(query_off) < ent_consumed[query_entry];
 
   // Any REWIND of the SQ still without its result, searched a cycle ahead
-  // for the SQE that the last stage holds next. A result is seen a cycle
-  // late, which only delays that SQ.
+  // for both SQEs that the last stage can hold next, the one there now and
+  // the one behind it. A result is seen a cycle late, which only delays that
+  // SQ.
+  logic rewind_busy_stay;
+  logic rewind_busy_move;
   logic rewind_busy_next;
   logic rewind_busy_q;
 
   always_comb begin
-    rewind_busy_next = rewind_start && query_sq == busy_sq;
+    rewind_busy_stay = 1'b0;
+    rewind_busy_move = rewind_start && query_sq == busy_sq;
     for (int unsigned j = 0; j < NumEnt; j++) begin
-      if (ent_valid[j] && ent_rw[j] == RwPending && ent_sq[j] == busy_sq) begin
-        rewind_busy_next = 1'b1;
+      if (ent_valid[j] && ent_rw[j] == RwPending) begin
+        if (ent_sq[j] == query_sq) rewind_busy_stay = 1'b1;
+        if (ent_sq[j] == busy_sq) rewind_busy_move = 1'b1;
       end
     end
   end
+
+  assign rewind_busy_next = busy_advance ? rewind_busy_move : rewind_busy_stay;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rewind_busy_q <= 1'b0;
