@@ -43,6 +43,7 @@ rtl/dma/tnv_dma_align_b2h.sv
 rtl/dma/tnv_dma_h2b.sv
 rtl/dma/tnv_dma_b2h.sv
 rtl/dma/tnv_dma.sv
+rtl/cpl/tnv_cpl_coal.sv
 rtl/cpl/tnv_cpl_msix.sv
 rtl/cpl/tnv_cpl.sv
 rtl/top/tnv_top.sv

@@ -14,6 +14,8 @@ module tnv_cmd
     input tnv_fn_ctl_t fn_ctl[Cfg.num_fn],
     input logic [Cfg.num_fn-1:0] ctrl_reset,
     output tnv_arb_weights_t arb_weights[Cfg.num_fn],
+    output logic [15:0] coalesce[Cfg.num_fn],
+    output logic [Cfg.num_vec-1:0] vec_cd,
     input logic sqe_valid,
     output logic sqe_ready,
     input tnv_hrd_beat_t sqe_beat,
@@ -363,7 +365,9 @@ module tnv_cmd
       .cpl_req(admin_cpl),
       .arb_weights(arb_weights),
       .cq_small(cq_small),
-      .sq_deleting(sq_deleting)
+      .sq_deleting(sq_deleting),
+      .coalesce_out(coalesce),
+      .vec_cd_out(vec_cd)
   );
 
   logic [Cfg.num_fn-1:0] aer_full;

@@ -43,7 +43,9 @@ module tnv_cmd_admin
     // Settings kept here
     output tnv_arb_weights_t arb_weights[Cfg.num_fn],
     output logic [Cfg.num_q-1:0] cq_small,
-    output logic [Cfg.num_q-1:0] sq_deleting
+    output logic [Cfg.num_q-1:0] sq_deleting,
+    output logic [15:0] coalesce_out[Cfg.num_fn],
+    output logic [Cfg.num_vec-1:0] vec_cd_out
 );
 
   localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
@@ -207,6 +209,8 @@ module tnv_cmd_admin
   logic [VecIdxW-1:0] ivc_vec;
 
   assign arb_weights = arb_q;
+  assign coalesce_out = coalesce;
+  assign vec_cd_out = vec_cd;
   assign ivc_iv = cur.cdw11[15:0];
   assign ivc_vec = VecIdxW'(cur_vec_first + VecW'(ivc_iv));
 

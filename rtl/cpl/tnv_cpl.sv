@@ -45,6 +45,8 @@ module tnv_cpl
     input logic msix_ctl_valid,
     input logic [FnW-1:0] msix_ctl_fn,
     input tnv_be_msix_t msix_ctl,
+    input logic [15:0] coalesce[Cfg.num_fn],
+    input logic [Cfg.num_vec-1:0] vec_cd,
     output logic cfs_set_valid,
     output logic [FnW-1:0] cfs_set_fn
 );
@@ -547,7 +549,9 @@ module tnv_cpl
       .fn_live(fn_live[NumFn-1:0]),
       .msix_ctl_valid(msix_ctl_valid),
       .msix_ctl_fn(msix_ctl_fn),
-      .msix_ctl(msix_ctl)
+      .msix_ctl(msix_ctl),
+      .coalesce(coalesce),
+      .vec_cd(vec_cd)
   );
 
 `ifndef SYNTHESIS

@@ -2,10 +2,12 @@
 // reads the vector's table entry and sends its message, or sets the pending
 // bit when the vector, its function or MSI-X itself is off. A scan over the
 // pending bits, one group of 32 vectors a cycle, sends what an unmask opened.
+// Requests leave their queue through interrupt coalescing.
 module tnv_cpl_msix
   import tnv_pkg::*;
 #(
-    parameter tnv_cfg_t Cfg = TNV_CLIENT
+    parameter tnv_cfg_t Cfg = TNV_CLIENT,
+    parameter int unsigned CoalTickCycles = 33300
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +23,8 @@ module tnv_cpl_msix
     output logic mmio_rsp_valid,
     output tnv_mmio_rsp_t mmio_rsp,
     input logic [Cfg.num_fn-1:0] fn_live,
+    input logic [15:0] coalesce[Cfg.num_fn],
+    input logic [Cfg.num_vec-1:0] vec_cd,
     input logic msix_ctl_valid,
     input logic [FnW-1:0] msix_ctl_fn,
     /* verilator lint_off UNUSEDSIGNAL */  // only the enable and function mask are used
@@ -48,12 +52,8 @@ module tnv_cpl_msix
   localparam logic [1:0] DwData = 2'd2;
   localparam logic [1:0] DwControl = 2'd3;
 
-  // Table word, with places for the coalescing state
+  // Table word
   typedef struct packed {
-    logic coal_disable;
-    logic [7:0] coal_time;
-    logic [7:0] coal_thresh;
-    logic [7:0] coal_count;
     logic [31:0] msg_data;
     logic [31:0] addr_hi;
     logic [29:0] addr_lo;
@@ -102,12 +102,14 @@ module tnv_cpl_msix
   logic [VecIdxW-1:0] msg_addr;
   logic [NumFn-1:0] fn_live_q;
 
-  // Interrupt requests
+  // Interrupt requests, queued and after coalescing
+  logic q_valid;
+  logic q_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // vector numbers stay below num_vec
+  logic [VecW-1:0] q_vec_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic rq_valid;
   logic rq_ready;
-  /* verilator lint_off UNUSEDSIGNAL */  // vector numbers stay below num_vec
-  logic [VecW-1:0] rq_vec_full;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [VecIdxW-1:0] rq_vec;
   logic rq_on;
   logic rq_open;
@@ -201,8 +203,8 @@ module tnv_cpl_msix
     end
   end
 
-  // Table contents are cleared after reset so that the coalescing fields
-  // start defined. Accesses to the RAM wait until the sweep ends.
+  // Table contents are cleared after reset to their reset values. Accesses
+  // to the RAM wait until the sweep ends.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_active <= 1'b1;
@@ -225,14 +227,29 @@ module tnv_cpl_msix
       .in_valid(raise_valid),
       .in_ready(raise_ready),
       .in_data(raise_vec),
-      .out_valid(rq_valid),
-      .out_ready(rq_ready),
-      .out_data(rq_vec_full),
+      .out_valid(q_valid),
+      .out_ready(q_ready),
+      .out_data(q_vec_full),
       .count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign rq_vec = VecIdxW'(rq_vec_full);
+  tnv_cpl_coal #(
+      .Cfg(Cfg),
+      .TickCycles(CoalTickCycles)
+  ) u_coal (
+      .clk(clk),
+      .rst_n(rst_n),
+      .coalesce(coalesce),
+      .vec_cd(vec_cd),
+      .fn_live(fn_live_q),
+      .in_valid(q_valid),
+      .in_ready(q_ready),
+      .in_vec(VecIdxW'(q_vec_full)),
+      .out_valid(rq_valid),
+      .out_ready(rq_ready),
+      .out_vec(rq_vec)
+  );
   assign rq_on = vec_on_pad[rq_vec];
   assign rq_open = vec_open_pad[rq_vec];
 

@@ -57,6 +57,8 @@ module tnv_top
   logic [Cfg.num_fn-1:0] dma_fn_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   tnv_arb_weights_t arb_weights[Cfg.num_fn];
+  logic [15:0] coalesce[Cfg.num_fn];
+  logic [Cfg.num_vec-1:0] vec_cd;
   logic cfs_set_all;
   logic cfs_set_valid;
   logic [FnW-1:0] cfs_set_fn;
@@ -235,6 +237,8 @@ module tnv_top
       .fn_ctl(fn_ctl),
       .ctrl_reset(ctrl_reset),
       .arb_weights(arb_weights),
+      .coalesce(coalesce),
+      .vec_cd(vec_cd),
       .sqe_valid(sqe_valid),
       .sqe_ready(sqe_ready),
       .sqe_beat(sqe_beat),
@@ -429,6 +433,8 @@ module tnv_top
       .msix_ctl_valid(msix_ctl_valid),
       .msix_ctl_fn(msix_ctl_fn),
       .msix_ctl(msix_ctl),
+      .coalesce(coalesce),
+      .vec_cd(vec_cd),
       .cfs_set_valid(cfs_set_valid),
       .cfs_set_fn(cfs_set_fn)
   );

@@ -48,6 +48,11 @@ module tb_cpl;
   tnv_be_msix_t msix_ctl;
   logic cfs_set_valid;
   logic [FnW-1:0] cfs_set_fn;
+  logic [15:0] coalesce[Cfg.num_fn];
+  logic [Cfg.num_vec-1:0] vec_cd;
+
+  assign coalesce = '{default: '0};
+  assign vec_cd = '0;
 
   tnv_cpl #(
       .Cfg(Cfg)
@@ -84,6 +89,8 @@ module tb_cpl;
       .msix_ctl_valid(msix_ctl_valid),
       .msix_ctl_fn(msix_ctl_fn),
       .msix_ctl(msix_ctl),
+      .coalesce(coalesce),
+      .vec_cd(vec_cd),
       .cfs_set_valid(cfs_set_valid),
       .cfs_set_fn(cfs_set_fn)
   );
