@@ -142,6 +142,7 @@ class tb_tests;
       default: begin
         bit found;
         run_sgl(name, found);
+        if (!found) run_coal(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase
@@ -1341,4 +1342,5 @@ class tb_tests;
 
   `include "tb_tests_more.svh"
   `include "tb_tests_sgl.svh"
+  `include "tb_tests_coal.svh"
 endclass
