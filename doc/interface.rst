@@ -1532,8 +1532,9 @@ ever written into a full CQ.
 Interrupts
 ----------
 
-After it writes a CQE on a CQ with interrupts enabled, the block signals the
-CQ's vector v of function f:
+After it writes a CQE on a CQ with interrupts enabled, the block counts the
+entry on the CQ's vector v of function f. A message of v then falls due, at
+once or after coalescing (`Coalescing`_). When a message of v falls due:
 
 * With MSI-X Enable of f at 0, nothing is sent and nothing is set.
 * With Function Mask of f or the mask bit of v at 1, the pending bit of v is
@@ -1543,13 +1544,57 @@ CQ's vector v of function f:
 
 When the mask bit of a vector or the Function Mask clears and the pending bit
 is set, with MSI-X Enable 1 and the other mask clear, the message is written
-and the pending bit clears. Until coalescing is built every CQE sends its own
-message. Once it is built, a vector of an I/O CQ with CD 0 sends one message
-when THR + 1 entries have gathered or TIME x 100 us has passed since the
-first, and the admin CQ is never coalesced. These rules follow the PCI
-Express Base Specification, section MSI-X Capability and Table Structure, and
-the NVM Express Base Specification, Revision 2.0, section Interrupt
-Coalescing.
+and the pending bit clears. These rules follow the PCI Express Base
+Specification, section MSI-X Capability and Table Structure.
+
+Coalescing
+~~~~~~~~~~
+
+Set Features Interrupt Coalescing (08h) gives THR and TIME for a whole
+function, and Interrupt Vector Configuration (09h) gives CD for one vector,
+as the NVM Express Base Specification, Revision 2.0, sections Interrupt
+Coalescing and Interrupt Vector Configuration describe. A vector coalesces
+when THR and TIME of its function are both non-zero, its CD is 0, and it is
+not vector 0 of the function. Vector 0 belongs to the admin CQ and is never
+coalesced, even for an I/O CQ that shares it. Every entry on any other vector
+makes its message due at once, with no added latency.
+
+A coalescing vector counts the entries posted since its last due message.
+The next message falls due when the count reaches THR + 1, or when TIME ticks
+have passed since the first entry counted. The count then restarts at 0,
+also where the message only sets the pending bit or is dropped because MSI-X
+Enable is 0.
+
+Time is kept in ticks of 100 us (33,300 cycles) counted from ``rst_n``. The
+first entry counted takes the current tick number, and a scan that visits
+one vector per cycle makes the message due on its first visit once TIME
+ticks have passed. The message therefore falls due between (TIME - 1) x 100
+us and TIME x 100 us after the first entry, plus at most one scan pass of
+``num_vec`` cycles (65 in the client build, 544 in the enterprise build),
+longer only while the message path holds back. For example, with THR 3 and
+TIME 2 (CDW11 0000_0203h) a burst of four entries sends one message right
+after the fourth, and a lone entry counted in tick 10 sends its message in
+the scan pass that follows the start of tick 12.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - event while entries are counted
+     - result
+   * - THR or TIME set to 0, or CD set to 1
+     - the message of the counted entries falls due within one scan pass,
+       and every later entry makes its own message due
+   * - THR or TIME changed to another non-zero value
+     - the new THR applies from the next entry, the new TIME from the next
+       scan visit
+   * - the function leaves CSTS.RDY 1 or starts a controller reset or FLR
+     - the counted entries are dropped without a message
+
+The counts are kept in a RAM that the scan clears, not in reset flops.
+Coalescing of a function therefore starts within two scan passes after
+``rst_n`` or after the function is ready again, and until then every entry
+makes its own message due.
 
 Errors
 ------
@@ -1869,6 +1914,5 @@ until it lands.
 * SGL data pointers (PSDT 01b and 10b), with the limits of 64 segments and
   256 descriptors per command.
 * Protection information (enterprise).
-* Interrupt coalescing. Every CQE sends its own message.
 * The function manager (enterprise): FN_CONFIG, per-function queue and
   vector ranges, tag quotas.

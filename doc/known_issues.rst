@@ -38,10 +38,6 @@ Features not yet built
        segment is not ready (DR-14), come with SGL.
    * - separate metadata
      - MPTR is ignored and no metadata segment is produced.
-   * - interrupt coalescing
-     - Set Features Interrupt Coalescing and Interrupt Vector Configuration
-       are stored in ``tnv_cmd`` but reach no vector, and every completion
-       sends its message at once.
    * - per-function command quota
      - ``tnv_arb`` has no port for the quotas, and the admin tag reserve of
        ``num_fn`` tags is shared by all functions rather than held per
@@ -157,6 +153,14 @@ Weaknesses
 - ``tnv_be`` has a combinational path from the tag information RAM through a
   ``num_tags``-wide select into ``xdone_ready``. A Compare that gets DONE
   without a GRANT fails its fused Write even when the DONE status is success.
+- Interrupt coalescing keeps its counts in two copies of a 16-bit state
+  RAM, one read by the entries and one by the scan, which on the ASAP7 macros
+  use 16 of every 64 bits. Its scan compares 8-bit tick numbers, so a vector
+  that the scan could not visit for 256 ticks (25.6 ms) would wait another
+  256. The scan's forwarding of a state write from the cycle before is not
+  reached by the ``tnv_cpl_coal`` testbench, whose requests stay clear of the
+  passes after each tick. In the enterprise build the coalescing vectors map
+  to functions by the static split, as the MSI-X table does.
 - The synthesis lint warns of reads that can pass the end of arrays whose
   depth is not a power of two (RAM wrappers of 65 and 544 words, the ``qop``
   array of ``tnv_qctx``, per-function arrays of ``tnv_arb``).

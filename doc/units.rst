@@ -410,7 +410,10 @@ messages through ``tnv_dma`` as ``tnv_hwr_req_t``: a 16-byte entry at a
 16-byte aligned address, or a message of ``data[31:0]`` at a dword address
 when ``msi`` is set. ``tnv_dma`` issues them on the one host write ID after
 every data write it accepted before, and answers each with one
-``tnv_hwr_rsp_t`` in order.
+``tnv_hwr_rsp_t`` in order. ``tnv_cmd`` drives the Interrupt Coalescing
+value of every function (``coalesce``, CDW11 bits 15:0 as set) and the CD bit
+of every vector (``vec_cd``) to ``tnv_cpl`` as levels, and they take effect
+there on the next cycle.
 
 Registers and events
 --------------------

@@ -62,6 +62,12 @@ Unit testbenches
    * - ``tnv_cpl``
      - posts, reservations and the per-CQ stall, the MSI-X table and PBA,
        table reset values
+   * - interrupt coalescing
+     - the MSI-X block of the enterprise build with ticks of 2,000 cycles:
+       THR, TIME, CD and admin vectors, mask and Function Mask with their
+       pending bits, settings turned off with entries counted, 1,500 entries
+       over 68 vectors of four functions with the message path slowed, and a
+       function going down with entries counted
 
 Top-level tests
 ---------------
@@ -96,6 +102,9 @@ Top-level tests
      - the cases of the plan reviews on fused pairs and AERs
    * - msix_mask, arb_wrr, arb_rr
      - masking and pending bits, arbitration shares
+   * - coal_basic, coal_reset
+     - Interrupt Coalescing by count and by time, CD, an I/O CQ on the admin
+       vector, and a controller reset with entries counted
    * - random_mix, corrupt_20k_ci, corrupt_20k
      - random traffic, and the 20,000-command run with one command in five
        corrupted, bad doorbells and host read errors
