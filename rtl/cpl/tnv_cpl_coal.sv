@@ -137,8 +137,8 @@ module tnv_cpl_coal
     assign fn_coal[f] = (fn_set[f].thr != '0) && (fn_set[f].time_ticks != '0);
   end
 
-  assign clean_pad = FnPad'(clean);
-  assign sweep_pad = FnPad'(sweep);
+  assign clean_pad   = FnPad'(clean);
+  assign sweep_pad   = FnPad'(sweep);
   assign fn_coal_pad = FnPad'(fn_coal);
 
   // Admin vectors and vectors with CD set are never coalesced
@@ -159,10 +159,10 @@ module tnv_cpl_coal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       presc <= '0;
-      now <= '0;
+      now   <= '0;
     end else if (presc == TickW'(TickCycles - 1)) begin
       presc <= '0;
-      now <= now + 1'b1;
+      now   <= now + 1'b1;
     end else begin
       presc <= presc + 1'b1;
     end
@@ -266,11 +266,11 @@ module tnv_cpl_coal
   end
 
   // Forward the write of the cycle before, which the RAM read missed
-  assign r1_ram = ram_a_rdata;
-  assign s1_ram = ram_b_rdata;
-  assign r1_cur = (wr_valid_q && wr_vec_q == r1_vec) ? wr_data_q : r1_ram;
-  assign s1_cur = (wr_valid_q && wr_vec_q == s1_vec) ? wr_data_q : s1_ram;
-  assign r1_thr = fn_set[r1_fn].thr;
+  assign r1_ram  = ram_a_rdata;
+  assign s1_ram  = ram_b_rdata;
+  assign r1_cur  = (wr_valid_q && wr_vec_q == r1_vec) ? wr_data_q : r1_ram;
+  assign s1_cur  = (wr_valid_q && wr_vec_q == s1_vec) ? wr_data_q : s1_ram;
+  assign r1_thr  = fn_set[r1_fn].thr;
   assign s1_time = fn_set[s1_fn].time_ticks;
 
   // Request stage. A function that went down since the request was routed
@@ -290,8 +290,7 @@ module tnv_cpl_coal
   // coalescing was turned off.
   assign s1_age = now - s1_cur.start;
   assign s1_clear = sweep_pad[s1_fn] && !clean_pad[s1_fn];
-  assign s1_due = clean_pad[s1_fn] && (s1_cur.count != '0)
-                  && (!s1_on || s1_age >= s1_time);
+  assign s1_due = clean_pad[s1_fn] && (s1_cur.count != '0) && (!s1_on || s1_age >= s1_time);
   assign s1_write = s1_valid && (s1_clear || s1_due);
   assign s1_fail = s1_write && (r1_valid || (s1_due && !fire_room));
   assign s1_done = s1_valid && !s1_fail;
@@ -309,12 +308,12 @@ module tnv_cpl_coal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_valid_q <= 1'b0;
-      wr_vec_q <= '0;
-      wr_data_q <= '0;
+      wr_vec_q   <= '0;
+      wr_data_q  <= '0;
     end else begin
       wr_valid_q <= wr_en;
-      wr_vec_q <= wr_vec;
-      wr_data_q <= wr_data;
+      wr_vec_q   <= wr_vec;
+      wr_data_q  <= wr_data;
     end
   end
 

@@ -179,14 +179,16 @@ module tb_coal;
     if (rst_n && msg_valid && msg_ready) begin
       int v;
       v = int'(msg.data[15:0]);
-      check(msg.msi && msg.data[31:16] == DataTag[31:16] && v < TestVecs,
-            $sformatf("message %h to %h is not one of ours", msg.data, msg.addr));
+      check(msg.msi && msg.data[31:16] == DataTag[31:16] && v < TestVecs, $sformatf(
+            "message %h to %h is not one of ours", msg.data, msg.addr));
       if (v < TestVecs) begin
-        check(msg.fn == FnW'(fn_of(v)), $sformatf("vector %0d message with function %0d", v, msg.fn));
-        check(msg.addr == 64'hFEE0_0000 + 64'(4 * v), $sformatf("vector %0d message to %h", v, msg.addr));
+        check(msg.fn == FnW'(fn_of(v)), $sformatf("vector %0d message with function %0d", v, msg.fn
+              ));
+        check(msg.addr == 64'hFEE0_0000 + 64'(4 * v), $sformatf(
+              "vector %0d message to %h", v, msg.addr));
         if (stress) begin
-          check(s_credit[v] != 0, $sformatf("vector %0d message at cycle %0d, more messages than entries", v,
-                                            cycle));
+          check(s_credit[v] != 0, $sformatf(
+                "vector %0d message at cycle %0d, more messages than entries", v, cycle));
           s_credit[v]--;
           s_last_msg[v] = cycle;
         end else if (m_owed[v].size() == 0) begin
@@ -194,8 +196,8 @@ module tb_coal;
         end else begin
           longint due;
           due = m_owed[v].pop_front();
-          check(cycle - due <= MaxLatency,
-                $sformatf("vector %0d message at cycle %0d, due since %0d", v, cycle, due));
+          check(cycle - due <= MaxLatency, $sformatf(
+                "vector %0d message at cycle %0d, due since %0d", v, cycle, due));
         end
         m_sent[v]++;
       end
@@ -205,7 +207,8 @@ module tb_coal;
   always @(posedge clk) begin
     for (int v = 0; v < TestVecs; v++) begin
       if (m_owed[v].size() != 0 && cycle - m_owed[v][0] > MaxLatency) begin
-        check(0, $sformatf("vector %0d message due at %0d not sent by %0d", v, m_owed[v][0], cycle));
+        check(0, $sformatf("vector %0d message due at %0d not sent by %0d", v, m_owed[v][0], cycle
+              ));
         void'(m_owed[v].pop_front());
       end
     end
@@ -217,7 +220,7 @@ module tb_coal;
   always @(posedge clk) begin
     if (!rst_n) begin
       raise_valid <= 1'b0;
-      raise_vec <= '0;
+      raise_vec   <= '0;
     end else begin
       if (raise_valid && raise_ready) begin
         m_entry(int'(raise_vec), cycle);
@@ -240,7 +243,7 @@ module tb_coal;
   // Register accesses
   task automatic mmio_access(input int f, input logic [15:0] addr, input bit write,
                              input logic [31:0] wdata, output logic [31:0] rdata);
-    mmio_req <= '{fn: FnW'(f), addr: AxilAddrW'(addr), write: write, wdata: wdata, wstrb: 4'hF};
+    mmio_req   <= '{fn: FnW'(f), addr: AxilAddrW'(addr), write: write, wdata: wdata, wstrb: 4'hF};
     mmio_valid <= 1'b1;
     @(posedge clk);
     while (!mmio_ready) @(posedge clk);
@@ -268,8 +271,8 @@ module tb_coal;
     int local_v;
     local_v = v % VecPerFn;
     mmio_access(fn_of(v), 16'h6000 + 16'(4 * (local_v / 32)), 1'b0, '0, rd);
-    check(rd[local_v%32] == m_pend[v], $sformatf("vector %0d pending bit %0b, model %0b", v,
-                                                  rd[local_v%32], m_pend[v]));
+    check(rd[local_v%32] == m_pend[v], $sformatf(
+          "vector %0d pending bit %0b, model %0b", v, rd[local_v%32], m_pend[v]));
   endtask
 
   task automatic msix_control(input int f, input bit enable, input bit fn_mask);
@@ -355,8 +358,8 @@ module tb_coal;
   endtask
 
   task automatic expect_count(input int v, input int sent_before, input int n, input string what);
-    check(m_sent[v] - sent_before == n, $sformatf("%s: vector %0d sent %0d messages, expected %0d", what,
-                                                  v, m_sent[v] - sent_before, n));
+    check(m_sent[v] - sent_before == n, $sformatf(
+          "%s: vector %0d sent %0d messages, expected %0d", what, v, m_sent[v] - sent_before, n));
   endtask
 
   task automatic finish_test(input string name, input int failed_before);
@@ -534,8 +537,8 @@ module tb_coal;
     while (rq.size() != 0 || raise_valid) @(posedge clk);
     wait_ticks(3);
     for (int v = 0; v < TestVecs; v++) begin
-      check(s_last_msg[v] >= s_last_entry[v],
-            $sformatf("vector %0d: entry at %0d with no message after it", v, s_last_entry[v]));
+      check(s_last_msg[v] >= s_last_entry[v], $sformatf(
+            "vector %0d: entry at %0d with no message after it", v, s_last_entry[v]));
     end
     stress = 1'b0;
     finish_test("coal_scan_race", fails_at_start);
@@ -546,7 +549,7 @@ module tb_coal;
     drain();
     set_cd(2 * VecPerFn + 5, 1'b0);
     set_coalesce(2, 3, 100);
-    sent0 = m_sent[2 * VecPerFn + 1];
+    sent0 = m_sent[2*VecPerFn+1];
     send(2 * VecPerFn + 1, 2);
     drain();
     set_live(2, 1'b0);

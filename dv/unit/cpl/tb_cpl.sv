@@ -52,7 +52,7 @@ module tb_cpl;
   logic [Cfg.num_vec-1:0] vec_cd;
 
   assign coalesce = '{default: '0};
-  assign vec_cd = '0;
+  assign vec_cd   = '0;
 
   tnv_cpl #(
       .Cfg(Cfg)
