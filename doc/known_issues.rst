@@ -154,8 +154,10 @@ Weaknesses
   ``num_tags``-wide select into ``xdone_ready``. A Compare that gets DONE
   without a GRANT fails its fused Write even when the DONE status is success.
 - Interrupt coalescing keeps its counts in two copies of a 16-bit state
-  RAM, one read by the entries and one by the scan, which on the ASAP7 macros
-  use 16 of every 64 bits. Its scan compares 8-bit tick numbers, so a vector
+  RAM, one read by the entries and one by the scan. On the ASAP7 macros they
+  use 16 of every 64 bits and take 10 of the 27 macro tiles that
+  ``make synth-tnv_cpl`` gives the unit. Packing four vectors into a word
+  needs a write mask in the RAM wrapper. Its scan compares 8-bit tick numbers, so a vector
   that the scan could not visit for 256 ticks (25.6 ms) would wait another
   256. The scan's forwarding of a state write from the cycle before is not
   reached by the ``tnv_cpl_coal`` testbench, whose requests stay clear of the
