@@ -86,10 +86,6 @@ Features not yet built
      - walked and moved as plain bytes, without protection information. The
        client build has no metadata, so only the ``tnv_dptr`` and
        ``tnv_dma`` unit testbenches run it.
-   * - interrupt coalescing
-     - Set Features Interrupt Coalescing and Interrupt Vector Configuration
-       are stored in ``tnv_cmd`` but reach no vector, and every completion
-       sends its message at once.
    * - per-function command quota
      - ``tnv_arb`` has no port for the quotas, and the admin tag reserve of
        ``num_fn`` tags is shared by all functions rather than held per
@@ -216,3 +212,16 @@ Weaknesses
   short of the free tags by those returned in the last cycle. A pair fetch
   split at the wrap sends its first read a cycle late. ``fn_quiesce`` is
   tied low in ``tnv_top`` until the reset sequencer drives it.
+- Interrupt coalescing keeps its counts in two copies of a 16-bit state
+  RAM, one read by the entries and one by the scan. On the ASAP7 macros they
+  use 16 of every 64 bits and take 10 of the 27 macro tiles that
+  ``make synth-tnv_cpl`` gives the unit. Packing four vectors into a word
+  needs a write mask in the RAM wrapper. Its scan compares 8-bit tick numbers, so a vector
+  that the scan could not visit for 256 ticks (25.6 ms) would wait another
+  256. The scan's forwarding of a state write from the cycle before is not
+  reached by the ``tnv_cpl_coal`` testbench, whose requests stay clear of the
+  passes after each tick. In the enterprise build the coalescing vectors map
+  to functions by the static split, as the MSI-X table does.
+- The synthesis lint warns of reads that can pass the end of arrays whose
+  depth is not a power of two (RAM wrappers of 65 and 544 words, the ``qop``
+  array of ``tnv_qctx``, per-function arrays of ``tnv_arb``).

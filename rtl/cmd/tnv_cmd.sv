@@ -15,6 +15,8 @@ module tnv_cmd
     input logic [Cfg.num_fn-1:0] fn_stop,
     output logic [Cfg.num_fn-1:0] cmd_fn_busy,
     output tnv_arb_weights_t arb_weights[Cfg.num_fn],
+    output logic [15:0] coalesce[Cfg.num_fn],
+    output logic [Cfg.num_vec-1:0] vec_cd,
     input logic sqe_valid,
     output logic sqe_ready,
     input tnv_hrd_beat_t sqe_beat,
@@ -344,7 +346,9 @@ module tnv_cmd
       .kill_req(kill_req),
       .kill_rsp_valid(kill_rsp_valid),
       .kill_rsp(kill_rsp),
-      .fn_busy(admin_fn_busy)
+      .fn_busy(admin_fn_busy),
+      .coalesce_out(coalesce),
+      .vec_cd_out(vec_cd)
   );
 
   logic [Cfg.num_fn-1:0] aer_full;
