@@ -878,7 +878,7 @@
     io_queues(4, 32, 32);
     start_fn1(h1);
     fn_queues(h1, 4, 32);
-    knobs.be_latency = 1000;
+    knobs.be_latency = 2500;
     fork
       begin
         traffic(300, 4, 32768);
@@ -886,7 +886,7 @@
       end
     join_none
     fn1_traffic(h1, 100, 4, sent1);
-    wait_cycles(2000);
+    wait_cycles(1500);
     flush0 = be.n_flush.exists(0) ? be.n_flush[0] : 0;
     if (flr) begin
       flr_under_traffic(h1, aqa);
