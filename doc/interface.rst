@@ -825,8 +825,8 @@ ignored and the other CC fields follow the usual rules. The steps are:
 3. Every tag of the function that has a GRANT gets TRANSFER_DONE with a
    nonzero status once its host and buffer transactions have their
    responses. Only a TRANSFER_DONE presented before the CC write was taken
-   can still carry success. Its status is not specified further, because no CQE is
-   written for the function.
+   can still carry success. Its status is not specified further, because no
+   CQE is written for the function.
 4. When every such TRANSFER_DONE is sent, the block sends FLUSH for the
    function. The back end answers FLUSH_DONE once it will send no further
    GRANT or DONE for that function's tags and use none of their buffers.
@@ -848,10 +848,10 @@ shutdown. The two kinds are handled the same way. CSTS.SHST becomes 01b at
 once. Nothing more is fetched for the function, while doorbells are still
 checked and applied and commands already fetched run to their CQEs and MSI-X
 messages. As in step 2 of `Controller reset`_, no SQE read of the function is
-presented later than two cycles after the SHN write is taken. When the function has no command in flight (outstanding AERs do not
-count), the block sends SHUTDOWN for it, and at the back end's SHUTDOWN_DONE
-CSTS.SHST becomes 10b. A shutdown started while CSTS.RDY is 0 sends SHUTDOWN
-at once.
+presented later than two cycles after the SHN write is taken. When the
+function has no command in flight (outstanding AERs do not count), the block
+sends SHUTDOWN for it, and at the back end's SHUTDOWN_DONE CSTS.SHST becomes
+10b. A shutdown started while CSTS.RDY is 0 sends SHUTDOWN at once.
 
 Fetch stays stopped after the shutdown completes. CSTS.SHST returns to 00b
 only at the end of a controller reset or at the next enabling write, as the
