@@ -69,8 +69,9 @@ Top-level tests
 Each line of dv/tests/list.txt names a test, a seed and the builds it runs on
 (client, enterprise or both). The tests of the main path and of SGL run on
 both builds with their first seed. A run on the enterprise build is reported
-with the suffix ``_enterprise`` (``smoke_enterprise``), and so are its
-measurements. The
+with the suffix ``_enterprise`` (``smoke_enterprise``), and so are the
+measurements of the main path and fetch tests. The SGL measurements do not
+carry it yet. The
 enterprise testbench keeps the specification's FN_CONFIG default, so
 function 0 has 64 I/O queues, 65 vectors and 1,024 tags. Its namespaces have
 no metadata until protection information is built, except the one that
