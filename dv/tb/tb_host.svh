@@ -706,7 +706,7 @@ endclass
 
 tb_host host;
 
-// Hosts of further functions in multi-function tests; host serves function 0
+// Hosts of further functions in multi-function tests, beside host for function 0
 tb_host fn_hosts[int];
 
 function automatic tb_host host_for(longint unsigned addr, bit write);

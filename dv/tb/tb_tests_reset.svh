@@ -66,8 +66,8 @@
     end
   endfunction
 
-  // Every BAR0 register of h's function at its reset value; aqa is the value of an AQA write
-  // that may have landed just after the FLR
+  // Every BAR0 register of h's function at its reset value. AQA holds aqa, the value of a write
+  // that may have landed just after the FLR.
   task check_reset_values(tb_host h, string when, bit [31:0] aqa = 0);
     tb_reg_reset_t t[$];
     tb_axil_op op;
@@ -140,7 +140,7 @@
     finish_checks();
   endtask
 
-  // A DONE ahead of its TRANSFER_DONE sets CFS and leaves its tag held; CC.EN cleared recovers
+  // A DONE ahead of its TRANSFER_DONE sets CFS and leaves its tag held, and clearing CC.EN recovers
   task t_reset_after_fault();
     tb_cmd stuck, c;
     tb_cmd sent[$];
@@ -446,7 +446,7 @@
 
   // Abort
 
-  // Abort of cid on sqid; DW0 bit 0 clear when the target is aborted
+  // Abort of cid on sqid, expecting DW0 bit 0 clear when the target is aborted
   function tb_cmd abort_cmd(int sqid, bit [15:0] cid, bit aborted);
     tb_cmd c = tb_build::admin(tnv_pkg::OpcAbort);
     c.name = "abort";
@@ -466,7 +466,7 @@
   endfunction
 
   // An aborted target that reached the back end skipped its transfer at the GRANT and completed
-  // after its DONE with the DONE's DW0; one that never reached it completed with DW0 0
+  // after its DONE with the DONE's DW0. One that never reached it completed with DW0 0.
   function void check_aborted(tb_cmd c, bit [7:0] sc, string what);
     check(c.done && c.status.sct == tnv_pkg::SctGeneric && c.status.sc == sc && !c.status.dnr,
           $sformatf("%s: %s ended with status %0h/%02h DNR %0d, expected 0/%02h", what, c.describe(), c.status.sct,
