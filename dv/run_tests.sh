@@ -11,12 +11,16 @@ list="$out/tests.txt"
 for tbf in dv/unit/*/tb.f; do
   [ -e "$tbf" ] || continue
   unit=$(basename "$(dirname "$tbf")")
+  # The module started from a random state; a testbench whose device is not
+  # tnv_<unit> names it in its folder's dut file
+  dut=tnv_$unit
+  [ -f "dv/unit/$unit/dut" ] && dut=$(cat "dv/unit/$unit/dut")
   for seed in 1 2; do
-    echo "unit_$unit $seed $tbf tb_$unit tnv_$unit -" >> "$list"
+    echo "unit_$unit $seed $tbf tb_$unit $dut -" >> "$list"
   done
   # Enterprise variant of a unit testbench
   if [ -f "dv/unit/$unit/tb_enterprise.f" ]; then
-    echo "unit_${unit}_enterprise 1 dv/unit/$unit/tb_enterprise.f tb_$unit tnv_$unit -" >> "$list"
+    echo "unit_${unit}_enterprise 1 dv/unit/$unit/tb_enterprise.f tb_$unit $dut -" >> "$list"
   fi
 done
 # Top-level tests: name, seed, builds (client, enterprise or both), plusargs.
