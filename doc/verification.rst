@@ -70,14 +70,22 @@ Unit testbenches
    * - ``tnv_cpl``
      - posts, reservations and the per-CQ stall, the MSI-X table and PBA,
        table reset values
+   * - interrupt coalescing
+     - the MSI-X block of the enterprise build with ticks of 2,000 cycles:
+       THR, TIME, CD and admin vectors, mask and Function Mask with their
+       pending bits, settings turned off with entries counted, 1,500 entries
+       over 68 vectors of four functions with the message path slowed, and a
+       function going down with entries counted
 
 Top-level tests
 ---------------
 
 Each line of dv/tests/list.txt names a test, a seed and the builds it runs on
-(client, enterprise or both). The tests of the main path run on both builds
-with their first seed. A run on the enterprise build is reported with the suffix
-``_enterprise`` (``smoke_enterprise``), and so are its measurements. The
+(client, enterprise or both). The tests of the main path and of SGL run on
+both builds with their first seed. A run on the enterprise build is reported
+with the suffix ``_enterprise`` (``smoke_enterprise``), and so are the
+measurements of the main path and fetch tests. The SGL measurements do not
+carry it yet. The
 enterprise testbench keeps the specification's FN_CONFIG default, so
 function 0 has 64 I/O queues, 65 vectors and 1,024 tags. Its namespaces have
 no metadata until protection information is built, except the one that
@@ -117,6 +125,9 @@ only.
      - the cases of the plan reviews on fused pairs and AERs
    * - msix_mask, arb_wrr, arb_rr
      - masking and pending bits, arbitration shares
+   * - coal_basic, coal_reset
+     - Interrupt Coalescing by count and by time, CD, an I/O CQ on the admin
+       vector, and a controller reset with entries counted
    * - random_mix, corrupt_20k_ci, corrupt_20k
      - random traffic, and the 20,000-command run with one command in five
        corrupted, bad doorbells and host read errors

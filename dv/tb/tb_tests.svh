@@ -158,6 +158,7 @@ class tb_tests;
       default: begin
         bit found;
         run_sgl(name, found);
+        if (!found) run_coal(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase
@@ -1358,4 +1359,5 @@ class tb_tests;
   `include "tb_tests_more.svh"
   `include "tb_tests_reset.svh"
   `include "tb_tests_sgl.svh"
+  `include "tb_tests_coal.svh"
 endclass

@@ -15,6 +15,8 @@ module tnv_cmd
     input logic [Cfg.num_fn-1:0] fn_stop,
     output logic [Cfg.num_fn-1:0] cmd_fn_busy,
     output tnv_arb_weights_t arb_weights[Cfg.num_fn],
+    output logic [15:0] coalesce[Cfg.num_fn],
+    output logic [Cfg.num_vec-1:0] vec_cd,
     input logic sqe_valid,
     output logic sqe_ready,
     input tnv_hrd_beat_t sqe_beat,
@@ -72,6 +74,7 @@ module tnv_cmd
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
+  localparam int unsigned QIdxW = $clog2(Cfg.num_q);
 
   // Input register
   logic a_valid;
@@ -144,6 +147,9 @@ module tnv_cmd
   logic orphan_ready;
   logic [TagW-1:0] orphan_tag;
   logic [FnW-1:0] orphan_fn;
+  logic [QidW-1:0] orphan_sq;
+  logic [EntW-1:0] orphan_entry;
+  logic [SlotOffW-1:0] orphan_off;
   logic [Cfg.num_fn-1:0] fetch_fn_busy;
 
   logic consume_valid;
@@ -155,7 +161,7 @@ module tnv_cmd
 
   logic c_valid;
   tnv_cmd_dec_t c;
-  logic [QidW-1:0] next_sq;
+  logic [QidW-1:0] b_sq;
   logic b_busy;
   logic [FnW-1:0] b_fn;
 
@@ -196,7 +202,8 @@ module tnv_cmd
       .link_take(link_take),
       .link_take_entry(c.entry),
       .query_sq(c.sq),
-      .busy_sq(next_sq),
+      .busy_sq(b_sq),
+      .busy_advance(advance),
       .query_entry(c.entry),
       .query_off(c.off),
       .query_later(query_later),
@@ -219,6 +226,9 @@ module tnv_cmd
       .orphan_ready(orphan_ready),
       .orphan_tag(orphan_tag),
       .orphan_fn(orphan_fn),
+      .orphan_sq(orphan_sq),
+      .orphan_entry(orphan_entry),
+      .orphan_off(orphan_off),
       .entry_free(fetch_entry_free),
       .consume_valid(consume_valid),
       .consume_ready(consume_ready),
@@ -261,7 +271,7 @@ module tnv_cmd
       .lookup_lbaf(lookup_lbaf),
       .c_valid(c_valid),
       .c(c),
-      .next_sq(next_sq),
+      .b_sq(b_sq),
       .b_busy(b_busy),
       .b_fn(b_fn)
   );
@@ -347,7 +357,9 @@ module tnv_cmd
       .kill_req(kill_req),
       .kill_rsp_valid(kill_rsp_valid),
       .kill_rsp(kill_rsp),
-      .fn_busy(admin_fn_busy)
+      .fn_busy(admin_fn_busy),
+      .coalesce_out(coalesce),
+      .vec_cd_out(vec_cd)
   );
 
   logic [Cfg.num_fn-1:0] aer_full;
@@ -512,6 +524,9 @@ module tnv_cmd
       .orphan_ready(orphan_ready),
       .orphan_tag(orphan_tag),
       .orphan_fn(orphan_fn),
+      .orphan_deleting(32'(orphan_sq) < Cfg.num_q && sq_deleting[QIdxW'(orphan_sq)]),
+      .orphan_entry(orphan_entry),
+      .orphan_off(orphan_off),
       .cpl_valid(cpl_valid),
       .cpl_ready(cpl_ready),
       .cpl_req(cpl_req),

@@ -56,7 +56,11 @@ module tnv_cmd_admin
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Functions with an admin command here
-    output logic [Cfg.num_fn-1:0] fn_busy
+    output logic [Cfg.num_fn-1:0] fn_busy,
+
+    // Coalescing settings
+    output logic [15:0] coalesce_out[Cfg.num_fn],
+    output logic [Cfg.num_vec-1:0] vec_cd_out
 );
 
   localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
@@ -217,6 +221,8 @@ module tnv_cmd_admin
   logic [VecIdxW-1:0] ivc_vec;
 
   assign arb_weights = arb_q;
+  assign coalesce_out = coalesce;
+  assign vec_cd_out = vec_cd;
   assign ivc_iv = cur.cdw11[15:0];
   assign ivc_vec = VecIdxW'(cur_vec_first + VecW'(ivc_iv));
 
