@@ -140,17 +140,13 @@ Targets and checks not yet met or run
    * - timing
      - synthesis (``make synth``, the Synthesis section of the README) meets
        3000 ps by the layout estimate on every unit and top. With an ideal
-       clock and wires by fan-out, ``tnv_regs``, ``tnv_qctx``, ``tnv_arb`` and
-       ``tnv_be`` meet it, and ``tnv_cmd`` (-511.9 ps), ``tnv_dptr``
-       (-893.6 ps), ``tnv_dma`` (-128.1 ps), ``tnv_cpl`` (-55.9 ps) and both
-       tops miss. In both tops the 200 worst endpoints lie in ``tnv_dptr``
-       (-2575.7 ps in the enterprise top), on a path from a ``tnv_dma``
-       RAM read. Synthesis sizes gates and builds adders for its layout
+       clock and wires by fan-out, ``tnv_regs``, ``tnv_qctx``, ``tnv_arb``,
+       ``tnv_cmd`` and ``tnv_be`` meet it, and ``tnv_dptr`` (-893.6 ps),
+       ``tnv_dma`` (-128.1 ps), ``tnv_cpl`` (-55.9 ps) and both tops miss.
+       In both tops the 200 worst endpoints lie in ``tnv_dptr`` (-2575.7 ps
+       in the enterprise top), on a path from a ``tnv_dma`` RAM read. Synthesis sizes gates and builds adders for its layout
        estimate, so a path that it rates as just met can miss by 100 to
-       200 ps with an ideal clock. The 200 worst endpoints of ``tnv_cmd`` lie
-       in its event unit, on paths from the ``ctrl_reset`` port, and their
-       slack moves with changes elsewhere in the unit (-338.6 ps before the
-       tag credits carried their function). The layout has not been run.
+       200 ps with an ideal clock. The layout has not been run.
    * - RAM macros
      - the platform's Verilog views of ``fakeram7_256x256`` and
        ``fakeram7_256x32`` OR the write data into the stored word, and its
