@@ -264,6 +264,23 @@ module tnv_arb_tags
     end
   end
 
+  // The counts hold every tag that is not free, each under its own function
+  int unsigned held_sum;
+  logic admin_within;
+
+  always_comb begin
+    held_sum = 0;
+    admin_within = 1'b1;
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      held_sum += 32'(fn_held_base[f]);
+      if (fn_admin_held_base[f] > fn_held_base[f]) admin_within = 1'b0;
+    end
+  end
+
+  a_counts_match_pool :
+  assert property (@(posedge clk) disable iff (!rst_n) held_sum + 32'(tag_free) == Cfg.num_tags);
+  a_admin_within :
+  assert property (@(posedge clk) disable iff (!rst_n) admin_within);
   a_quota_kept :
   assert property (@(posedge clk) disable iff (!rst_n) quota_kept);
   a_issued_onehot :
