@@ -32,5 +32,7 @@ rtl/dma/tnv_dma_b2h.sv
 rtl/dma/tnv_dma.sv
 rtl/cpl/tnv_cpl_msix.sv
 rtl/cpl/tnv_cpl.sv
+rtl/rst/tnv_rst_kill.sv
+rtl/rst/tnv_rst.sv
 rtl/top/tnv_top.sv
 rtl/top/tnv_client_top.sv

@@ -13,6 +13,10 @@ module tnv_cpl
     input logic rst_n,
     input tnv_fn_ctl_t fn_ctl[Cfg.num_fn],
     input logic [Cfg.num_fn-1:0] ctrl_reset,
+    input logic [Cfg.num_fn-1:0] fn_stop,
+    input logic seq_done_valid,
+    input tnv_seq_t seq_done,
+    output logic [Cfg.num_fn-1:0] cpl_fn_busy,
     input logic cmd_cpl_valid,
     output logic cmd_cpl_ready,
     input tnv_cpl_req_t cmd_cpl,
@@ -59,7 +63,6 @@ module tnv_cpl
   localparam int unsigned SlotW = $clog2(NumSlots);
   localparam int unsigned SlotCntW = $clog2(NumSlots + 1);
   localparam int unsigned MaxReserveSlots = NumSlots / 2;
-  localparam int unsigned HashW = 8;
 
   typedef enum logic [2:0] {
     SlotFree,
@@ -118,9 +121,6 @@ module tnv_cpl
   logic load_byp;
   tt_entry_t load_byp_data;
   tt_entry_t load_entry;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the Abort lookup, which has no port yet
-  logic [HashW-1:0] tag_hash[NumTags];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Operation issue
   logic [NumSlots-1:0] op_cand;
@@ -168,21 +168,20 @@ module tnv_cpl
   logic cfs_set_valid_q;
   logic [FnW-1:0] cfs_set_fn_q;
 
+  // Reset hooks
+  logic [NumFn-1:0] msix_busy;
+  logic flr_clear;
+
   function automatic logic [15:0] local_sq(input logic [QidW-1:0] q, input logic [FnW-1:0] f);
     if (32'(q) < NumFn) return 16'h0;
     return 16'(q) - 16'(NumFn) - 16'(f) * 16'(IoPerFn) + 16'h1;
   endfunction
 
-  function automatic logic [HashW-1:0] sq_cid_hash(input logic [QidW-1:0] q,
-                                                   input logic [CidW-1:0] c);
-    return c[7:0] ^ c[15:8] ^ q[7:0] ^ HashW'(q[QidW-1:8]);
-  endfunction
-
-  // A function that is not ready loses its completions
+  // A function that is not ready, or whose reset runs, loses its completions
   always_comb begin
     fn_live = '0;
     for (int unsigned f = 0; f < NumFn; f++) begin
-      fn_live[f] = fn_ctl[f].en && fn_ctl[f].rdy && !ctrl_reset[f];
+      fn_live[f] = fn_ctl[f].en && fn_ctl[f].rdy && !ctrl_reset[f] && !fn_stop[f];
     end
     for (int unsigned s = 0; s < NumSlots; s++) begin
       dead[s] = kill[s] || !fn_live[FnIdxW'(fn[s])];
@@ -255,15 +254,6 @@ module tnv_cpl
   end
 
   assign load_entry = load_byp ? load_byp_data : tt_rdata;
-
-  // Abort lookup hash of every live tag
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned t = 0; t < NumTags; t++) tag_hash[t] <= '0;
-    end else if (tagtab_valid) begin
-      tag_hash[TagIdxW'(tagtab.tag)] <= sq_cid_hash(tagtab.sq, tagtab.cid);
-    end
-  end
 
   // Operation issue. A dead slot is dropped here instead.
   assign qop_free = !qop_valid_q || qop_ready;
@@ -536,6 +526,7 @@ module tnv_cpl
       .raise_valid(raise_valid),
       .raise_ready(raise_ready),
       .raise_vec(vec[ent_slot]),
+      .raise_fn(fn[ent_slot]),
       .msg_valid(msg_valid),
       .msg_ready(msg_ready),
       .msg(msg),
@@ -545,10 +536,26 @@ module tnv_cpl
       .mmio_rsp_valid(mmio_rsp_valid),
       .mmio_rsp(mmio_rsp),
       .fn_live(fn_live[NumFn-1:0]),
+      .flr_valid(flr_clear),
+      .flr_fn(seq_done.fn),
+      .fn_busy(msix_busy),
       .msix_ctl_valid(msix_ctl_valid),
       .msix_ctl_fn(msix_ctl_fn),
       .msix_ctl(msix_ctl)
   );
+
+  // Busy levels for tnv_rst. A slot still loading its tag table entry does
+  // not know its function yet, and the requester's own level covers it.
+  assign flr_clear = seq_done_valid && (seq_done.kind == SeqFlr);
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      cpl_fn_busy[f] = msix_busy[f] || (hwr_valid_q && hwr_q.fn == FnW'(f));
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (!(st[s] inside {SlotFree, SlotLoad}) && fn[s] == FnW'(f)) cpl_fn_busy[f] = 1'b1;
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   logic [ NumTags-1:0] tag_held;

@@ -2,6 +2,7 @@
 // reads the vector's table entry and sends its message, or sets the pending
 // bit when the vector, its function or MSI-X itself is off. A scan over the
 // pending bits, one group of 32 vectors a cycle, sends what an unmask opened.
+// An FLR clears the function's entries one a cycle through the RAM port.
 module tnv_cpl_msix
   import tnv_pkg::*;
 #(
@@ -12,6 +13,7 @@ module tnv_cpl_msix
     input logic raise_valid,
     output logic raise_ready,
     input logic [VecW-1:0] raise_vec,
+    input logic [FnW-1:0] raise_fn,
     output logic msg_valid,
     input logic msg_ready,
     output tnv_hwr_req_t msg,
@@ -21,6 +23,9 @@ module tnv_cpl_msix
     output logic mmio_rsp_valid,
     output tnv_mmio_rsp_t mmio_rsp,
     input logic [Cfg.num_fn-1:0] fn_live,
+    input logic flr_valid,
+    input logic [FnW-1:0] flr_fn,
+    output logic [Cfg.num_fn-1:0] fn_busy,
     input logic msix_ctl_valid,
     input logic [FnW-1:0] msix_ctl_fn,
     /* verilator lint_off UNUSEDSIGNAL */  // only the enable and function mask are used
@@ -42,6 +47,12 @@ module tnv_cpl_msix
   localparam int unsigned PbaWords = (VecPerFn + GroupSize - 1) / GroupSize;
   localparam int unsigned RaiseDepth = 4;
   localparam int unsigned LocalVecW = 9;
+  localparam int unsigned RaiseCntW = $clog2(RaiseDepth + 1);
+
+  typedef struct packed {
+    logic [FnW-1:0]  fn;
+    logic [VecW-1:0] vec;
+  } raise_t;
 
   localparam logic [1:0] DwAddrLo = 2'd0;
   localparam logic [1:0] DwAddrHi = 2'd1;
@@ -102,11 +113,24 @@ module tnv_cpl_msix
   logic [VecIdxW-1:0] msg_addr;
   logic [NumFn-1:0] fn_live_q;
 
+  // FLR clear
+  logic [NumFn-1:0] flr_hit;
+  logic [NumFn-1:0] flr_pend;
+  logic [FnIdxW-1:0] flr_pick;
+  logic flr_active;
+  logic [FnIdxW-1:0] flr_cur;
+  logic [VecIdxW-1:0] flr_idx;
+  logic [LocalVecW-1:0] flr_left;
+  logic flr_go;
+  logic [NumVec-1:0] flr_vec;
+  logic [RaiseCntW-1:0] raise_cnt[NumFn];
+
   // Interrupt requests
   logic rq_valid;
   logic rq_ready;
+  raise_t raise_in;
   /* verilator lint_off UNUSEDSIGNAL */  // vector numbers stay below num_vec
-  logic [VecW-1:0] rq_vec_full;
+  raise_t rq_head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [VecIdxW-1:0] rq_vec;
   logic rq_on;
@@ -191,12 +215,57 @@ module tnv_cpl_msix
     if (!rst_n) begin
       msix_en <= '0;
       fn_mask <= '0;
-    end else if (msix_ctl_valid) begin
+    end else begin
       for (int unsigned f = 0; f < NumFn; f++) begin
-        if (msix_ctl_fn == FnW'(f)) begin
+        if (flr_hit[f]) begin
+          msix_en[f] <= 1'b0;
+          fn_mask[f] <= 1'b0;
+        end else if (msix_ctl_valid && msix_ctl_fn == FnW'(f)) begin
           msix_en[f] <= msix_ctl.msix_enable;
           fn_mask[f] <= msix_ctl.fn_mask;
         end
+      end
+    end
+  end
+
+  // FLR: enable, function mask, vector masks and pending bits return to
+  // their reset values at once, and the table entries follow one a cycle
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) flr_hit[f] = flr_valid && (flr_fn == FnW'(f));
+    for (int unsigned v = 0; v < NumVec; v++) begin
+      flr_vec[v] = flr_valid && (vec_fn_tab[v] == flr_fn);
+    end
+    flr_pick = '0;
+    for (int f = NumFn - 1; f >= 0; f--) begin
+      if (flr_pend[f]) flr_pick = FnIdxW'(f);
+    end
+  end
+
+  assign flr_go = flr_active && !init_active && !mm_ram && !rd_valid_q
+                  && (mm_state != MmRamData);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flr_pend <= '0;
+      flr_active <= 1'b0;
+      flr_cur <= '0;
+      flr_idx <= '0;
+      flr_left <= '0;
+    end else begin
+      if (!flr_active && flr_pend != '0) begin
+        flr_active <= 1'b1;
+        flr_cur <= flr_pick;
+        flr_idx <= VecIdxW'(VecW'(flr_pick) * VecW'(VecPerFn));
+        flr_left <= LocalVecW'(VecPerFn - 1);
+      end else if (flr_go) begin
+        flr_idx <= flr_idx + 1'b1;
+        flr_left <= flr_left - 1'b1;
+        if (flr_left == '0) flr_active <= 1'b0;
+      end
+
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        if (flr_hit[f]) flr_pend[f] <= 1'b1;
+        else if (!flr_active && flr_pend != '0 && flr_pick == FnIdxW'(f)) flr_pend[f] <= 1'b0;
       end
     end
   end
@@ -215,8 +284,10 @@ module tnv_cpl_msix
 
   // Interrupt request queue
   /* verilator lint_off PINCONNECTEMPTY */  // the fill level is not needed
+  assign raise_in = '{fn: raise_fn, vec: raise_vec};
+
   tnv_fifo #(
-      .data_t(logic [VecW-1:0]),
+      .data_t(raise_t),
       .Depth (RaiseDepth)
   ) u_raise_fifo (
       .clk(clk),
@@ -224,20 +295,46 @@ module tnv_cpl_msix
       .clear(1'b0),
       .in_valid(raise_valid),
       .in_ready(raise_ready),
-      .in_data(raise_vec),
+      .in_data(raise_in),
       .out_valid(rq_valid),
       .out_ready(rq_ready),
-      .out_data(rq_vec_full),
+      .out_data(rq_head),
       .count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign rq_vec = VecIdxW'(rq_vec_full);
+  assign rq_vec = VecIdxW'(rq_head.vec);
+
+  // Requests of each function still in the queue, for its busy level
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < NumFn; f++) raise_cnt[f] <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        if ((raise_valid && raise_ready && raise_fn == FnW'(f))
+            && !(rq_valid && rq_ready && rq_head.fn == FnW'(f))) begin
+          raise_cnt[f] <= raise_cnt[f] + 1'b1;
+        end else if (!(raise_valid && raise_ready && raise_fn == FnW'(f))
+                     && (rq_valid && rq_ready && rq_head.fn == FnW'(f))) begin
+          raise_cnt[f] <= raise_cnt[f] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      fn_busy[f] = (raise_cnt[f] != '0) || flr_pend[f] || (flr_active && flr_cur == FnIdxW'(f))
+                   || (rd_valid_q && vec_fn_tab[rd_vec_q] == FnW'(f))
+                   || (msg_valid_q && msg_q.fn == FnW'(f));
+    end
+  end
   assign rq_on = vec_on_pad[rq_vec];
   assign rq_open = vec_open_pad[rq_vec];
 
   // Message reads, one at a time, land in the message register
-  assign rd_ok = !init_active && !mm_ram && !rd_valid_q && (!msg_valid_q || msg_ready);
+  assign rd_ok = !init_active && !flr_active && !mm_ram && !rd_valid_q
+                 && (!msg_valid_q || msg_ready);
   assign rd_raise = rq_valid && rq_open && rd_ok;
   assign rd_scan = scan_valid_q && rd_ok && !(rq_valid && rq_open);
   assign rq_ready = !rq_open || rd_ok;
@@ -282,7 +379,10 @@ module tnv_cpl_msix
       pend <= '0;
     end else begin
       for (int unsigned v = 0; v < NumVec; v++) begin
-        if ((set_a_valid && set_a_vec == VecIdxW'(v)) || (set_b_valid && set_b_vec == VecIdxW'(v))) begin
+        if (flr_vec[v]) begin
+          pend[v] <= 1'b0;
+        end else if ((set_a_valid && set_a_vec == VecIdxW'(v))
+                     || (set_b_valid && set_b_vec == VecIdxW'(v))) begin
           pend[v] <= 1'b1;
         end else if (rd_scan && scan_vec_q == VecIdxW'(v)) begin
           pend[v] <= 1'b0;
@@ -351,7 +451,8 @@ module tnv_cpl_msix
     end
   end
 
-  assign mm_ram   = (mm_state == MmRamRead && !init_active) || (mm_state == MmRamWrite);
+  assign mm_ram   = (mm_state == MmRamRead && !init_active && !flr_active)
+                    || (mm_state == MmRamWrite);
   assign mm_wmask = {{8{mm_wstrb[3]}}, {8{mm_wstrb[2]}}, {8{mm_wstrb[1]}}, {8{mm_wstrb[0]}}};
 
   always_comb begin
@@ -413,7 +514,7 @@ module tnv_cpl_msix
           endcase
         end
         MmRamRead: begin
-          if (!init_active) mm_state <= MmRamData;
+          if (!init_active && !flr_active) mm_state <= MmRamData;
         end
         MmRamData: begin
           if (mm_write) begin
@@ -439,8 +540,15 @@ module tnv_cpl_msix
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vmask <= '1;
-    end else if (mm_state == MmSimple && mm_kind == KindControl && mm_write && mm_wstrb[0]) begin
-      vmask[mm_vec] <= mm_wdata[0];
+    end else begin
+      for (int unsigned v = 0; v < NumVec; v++) begin
+        if (flr_vec[v]) begin
+          vmask[v] <= 1'b1;
+        end else if (mm_state == MmSimple && mm_kind == KindControl && mm_write && mm_wstrb[0]
+                     && mm_vec == VecIdxW'(v)) begin
+          vmask[v] <= mm_wdata[0];
+        end
+      end
     end
   end
 
@@ -463,7 +571,12 @@ module tnv_cpl_msix
       ram_we = 1'b1;
       ram_addr = init_idx;
       ram_wdata = '0;
-    end else if (mm_state == MmRamRead) begin
+    end else if (flr_go) begin
+      ram_req = 1'b1;
+      ram_we = 1'b1;
+      ram_addr = flr_idx;
+      ram_wdata = '0;
+    end else if (mm_state == MmRamRead && !flr_active) begin
       ram_req  = 1'b1;
       ram_addr = mm_vec;
     end else if (mm_state == MmRamWrite) begin
@@ -508,8 +621,11 @@ module tnv_cpl_msix
       mmio_valid && mmio_ready |-> !mm_outstanding || mmio_rsp_valid);
   a_ram_one_user :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {init_active, mm_ram, rd_raise || rd_scan}
+      {init_active, flr_go, mm_ram, rd_raise || rd_scan}
   ));
+  a_flr_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flr_go |-> vec_fn_tab[flr_idx] == FnW'(flr_cur));
   a_msg_land_free :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid_q |-> !msg_valid_q || msg_ready);
 `endif

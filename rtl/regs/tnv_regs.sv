@@ -2,7 +2,8 @@
 // sequence. We decode one AXI-Lite access at a time: registers answer at once,
 // a doorbell becomes one queue context operation, and an MSI-X table access
 // waits for tnv_cpl. Setting CC.EN creates the admin queue pair before CSTS.RDY
-// rises, and clearing it clears every queue of the function before RDY falls.
+// rises. Clearing EN and setting SHN start sequences in tnv_rst, whose done
+// reports update CSTS.
 module tnv_regs
   import tnv_pkg::*;
 #(
@@ -30,7 +31,13 @@ module tnv_regs
     input logic event_ready,
     output tnv_event_t event_out,
     output tnv_fn_ctl_t fn_ctl[Cfg.num_fn],
-    output logic [Cfg.num_fn-1:0] ctrl_reset,
+    output logic seq_req_valid,
+    input logic seq_req_ready,
+    output tnv_seq_t seq_req,
+    input logic seq_done_valid,
+    input tnv_seq_t seq_done,
+    input logic [Cfg.num_fn-1:0] fn_flr,
+    input logic [Cfg.num_fn-1:0] fn_stop,
     input logic cfs_set_all,
     input logic cfs_set_valid,
     input logic [FnW-1:0] cfs_set_fn
@@ -101,7 +108,6 @@ module tnv_regs
   logic [NumFn-1:0] rdy_q;
   logic [NumFn-1:0] cfs_q;
   logic [1:0] shst_q[NumFn];
-  logic [NumFn-1:0] shn_step_q;
   aqa_t aqa_q[NumFn];
   logic [63:12] asq_q[NumFn];
   logic [63:12] acq_q[NumFn];
@@ -128,6 +134,8 @@ module tnv_regs
   // Decode of the access taken
   logic [AxilAddrW-1:0] acc_reg;
   logic acc_fn_bad;
+  logic acc_flr;
+  logic acc_refused;
   logic [FnIdxW-1:0] fidx;
   cc_t cur_cc;
   logic cur_rdy;
@@ -136,6 +144,8 @@ module tnv_regs
   aqa_t cur_aqa;
   logic [63:12] cur_asq;
   logic [63:12] cur_acq;
+  logic cur_flr;
+  logic cur_stop;
   logic [AxilDataW-1:0] wmask;
   logic [AxilDataW-1:0] wval;
   logic acc_mmio;
@@ -180,20 +190,23 @@ module tnv_regs
   tnv_event_t ev_in;
   logic ev_in_ready;
 
-  // Enable sequence
+  // Enable sequence, and the sequences of tnv_rst
   logic [FnW-1:0] seq_fn;
   logic seq_busy;
   logic seq_wants_qop;
+  logic cc_go_ok;
+  logic cc_acc;
   logic cc_write;
   logic cc_start_en;
-  logic cc_start_dis;
+  logic cc_start_shn;
   logic cc_drop_refused;
   logic cc_bad;
   cc_t cc_new;
   logic seq_ready_set;
   logic seq_cfs_set;
-  logic seq_done_dis;
-  logic [NumFn-1:0] ctrl_reset_q;
+  logic [NumFn-1:0] done_dis;
+  logic [NumFn-1:0] done_shn;
+  logic [NumFn-1:0] done_flr;
 
   function automatic logic [QidW-1:0] global_q(input logic [FnW-1:0] fn,
                                                input logic [DbIdxW-1:0] idx);
@@ -264,6 +277,8 @@ module tnv_regs
   assign acc_reg = {acc_addr[AxilAddrW-1:2], 2'b00};
   assign acc_fn_bad = (32'(acc_fn) >= NumFn);
   assign fidx = acc_fn_bad ? '0 : FnIdxW'(acc_fn);
+  assign acc_flr = !acc_fn_bad && cur_flr;
+  assign acc_refused = acc_fn_bad || acc_flr;
   assign wmask = strobe_mask(acc_strb);
   assign wval = acc_data & wmask;
 
@@ -275,8 +290,12 @@ module tnv_regs
     cur_aqa  = '0;
     cur_asq  = '0;
     cur_acq  = '0;
+    cur_flr  = 1'b0;
+    cur_stop = 1'b0;
     for (int unsigned f = 0; f < NumFn; f++) begin
       if (fidx == FnIdxW'(f)) begin
+        cur_flr  = fn_flr[f];
+        cur_stop = fn_stop[f];
         cur_cc   = cc_q[f];
         cur_rdy  = rdy_q[f];
         cur_cfs  = cfs_q[f];
@@ -292,7 +311,7 @@ module tnv_regs
   assign acc_db = (acc_addr >= OffDoorbell) && (acc_addr[15:14] == 2'b00);
   assign db_idx = DbIdxW'((acc_addr - OffDoorbell) >> 3);
   assign db_is_cq = acc_addr[2];
-  assign db_live = cur_cc.en && cur_rdy;
+  assign db_live = cur_cc.en && cur_rdy && !cur_stop;
   assign db_absent = (db_idx > DbIdxW'(IoPerFn));
 
   // Register read
@@ -314,7 +333,9 @@ module tnv_regs
   end
 
   // When the access can finish. A CC write waits while the enable sequence
-  // works for another function, or while an enable of its own runs.
+  // works for another function, or while an enable of its own runs, and one
+  // that starts a sequence waits for tnv_rst to take it.
+  assign cc_go_ok = !seq_busy || (!cur_cc.en && cur_rdy);
   always_comb begin
     go_write = 1'b0;
     go_read = 1'b0;
@@ -323,7 +344,7 @@ module tnv_regs
     if (acc_valid && mm_state == MmIdle) begin
       if (!acc_write) begin
         go_read = 1'b1;
-      end else if (acc_fn_bad || acc_mmio) begin
+      end else if (acc_refused || acc_mmio) begin
         go_write = 1'b1;
       end else if (acc_db) begin
         if (!db_live) begin
@@ -336,7 +357,7 @@ module tnv_regs
           db_load  = go_write;
         end
       end else if (acc_reg == OffCc) begin
-        go_write = !seq_busy || (!cur_cc.en && cur_rdy);
+        go_write = cc_go_ok && (!seq_req_valid || seq_req_ready);
       end else begin
         go_write = 1'b1;
       end
@@ -344,7 +365,7 @@ module tnv_regs
   end
 
   assign go = go_write || go_read;
-  assign go_local = go && (acc_fn_bad || !acc_mmio);
+  assign go_local = go && (acc_refused || !acc_mmio);
 
   // Responses
   always_ff @(posedge clk or negedge rst_n) begin
@@ -357,7 +378,7 @@ module tnv_regs
     end else begin
       if (go_write && go_local) begin
         b_valid_q <= 1'b1;
-        b_resp_q  <= acc_fn_bad ? AxiRespSlverr : AxiRespOkay;
+        b_resp_q  <= acc_refused ? AxiRespSlverr : AxiRespOkay;
       end else if (mm_done && acc_write) begin
         b_valid_q <= 1'b1;
         b_resp_q  <= mmio_rsp.err ? AxiRespSlverr : AxiRespOkay;
@@ -367,8 +388,8 @@ module tnv_regs
 
       if (go_read && go_local) begin
         r_valid_q <= 1'b1;
-        r_data_q  <= acc_fn_bad ? '0 : rd_value;
-        r_resp_q  <= acc_fn_bad ? AxiRespSlverr : AxiRespOkay;
+        r_data_q  <= acc_refused ? '0 : rd_value;
+        r_resp_q  <= acc_refused ? AxiRespSlverr : AxiRespOkay;
       end else if (mm_done && !acc_write) begin
         r_valid_q <= 1'b1;
         r_data_q  <= mmio_rsp.rdata;
@@ -527,13 +548,21 @@ module tnv_regs
     cc_new.rsvd_lo = '0;
   end
 
-  assign cc_write = go_write && !acc_fn_bad && (acc_reg == OffCc);
+  assign cc_acc = acc_valid && acc_write && (mm_state == MmIdle) && !acc_refused
+                  && (acc_reg == OffCc) && cc_go_ok;
+  assign cc_write = go_write && !acc_refused && (acc_reg == OffCc);
   assign cc_bad = (cc_new.css != 3'b000) || (cc_new.mps != 4'h0)
                   || !(cc_new.ams inside {AmsRoundRobin, AmsWrrUrgent})
                   || (cur_aqa.asqs == '0) || (cur_aqa.acqs == '0);
   assign cc_start_en = cc_write && !cur_cc.en && cc_new.en && !cur_rdy;
-  assign cc_start_dis = cc_write && cur_cc.en && !cc_new.en && cur_rdy;
   assign cc_drop_refused = cc_write && cur_cc.en && !cc_new.en && !cur_rdy;
+
+  // Controller reset and shutdown run in tnv_rst. A write that does both
+  // starts the reset, which takes over the shutdown anyway.
+  assign cc_start_shn = cc_acc && (cc_new.shn != 2'b00) && (cur_cc.shn == 2'b00);
+  assign seq_req_valid = (cc_acc && cur_cc.en && !cc_new.en && cur_rdy) || cc_start_shn;
+  assign seq_req.kind = (cur_cc.en && !cc_new.en && cur_rdy) ? SeqDisable : SeqShutdown;
+  assign seq_req.fn = acc_fn;
 
   // Enable and disable sequence
   tnv_regs_seq #(
@@ -542,7 +571,6 @@ module tnv_regs
       .clk(clk),
       .rst_n(rst_n),
       .start_en(cc_start_en && !cc_bad),
-      .start_dis(cc_start_dis),
       .start_fn(acc_fn),
       .start_asq(cur_asq),
       .start_acq(cur_acq),
@@ -556,13 +584,22 @@ module tnv_regs
       .qres(qres),
       .ready_set(seq_ready_set),
       .cfs_set(seq_cfs_set),
-      .done(seq_done_dis),
       .fn(seq_fn)
   );
 
   assign seq_load = seq_wants_qop && qop_free;
 
-  // Register writes and status of every function
+  // Done reports of tnv_rst
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      done_dis[f] = seq_done_valid && (seq_done.fn == FnW'(f)) && (seq_done.kind == SeqDisable);
+      done_shn[f] = seq_done_valid && (seq_done.fn == FnW'(f)) && (seq_done.kind == SeqShutdown);
+      done_flr[f] = seq_done_valid && (seq_done.fn == FnW'(f)) && (seq_done.kind == SeqFlr);
+    end
+  end
+
+  // Register writes and status of every function. No access reaches a
+  // function in FLR, so its register reset meets no write.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned f = 0; f < NumFn; f++) begin
@@ -570,48 +607,17 @@ module tnv_regs
         rdy_q[f] <= 1'b0;
         cfs_q[f] <= 1'b0;
         shst_q[f] <= ShstNormal;
-        shn_step_q[f] <= 1'b0;
         aqa_q[f] <= '0;
         asq_q[f] <= '0;
         acq_q[f] <= '0;
-        ctrl_reset_q[f] <= 1'b0;
       end
     end else begin
-      for (int unsigned f = 0; f < NumFn; f++) begin
-        ctrl_reset_q[f] <= cc_start_dis && (fidx == FnIdxW'(f));
-
-        // Shutdown reports complete one cycle after it starts, since the
-        // drain of commands in flight belongs to the reset unit.
-        shn_step_q[f]   <= 1'b0;
-        if (shn_step_q[f]) shst_q[f] <= ShstComplete;
-
-        if (seq_ready_set && seq_fn == FnW'(f)) rdy_q[f] <= 1'b1;
-
-        // A refused enable is undone at once, with nothing to clear
-        if (cc_drop_refused && fidx == FnIdxW'(f)) cfs_q[f] <= 1'b0;
-
-        if (seq_done_dis && seq_fn == FnW'(f)) begin
-          rdy_q[f]  <= 1'b0;
-          cfs_q[f]  <= 1'b0;
-          shst_q[f] <= ShstNormal;
-        end
-
-        if (cfs_set_all || (cfs_set_valid && cfs_set_fn == FnW'(f))
-            || (seq_cfs_set && seq_fn == FnW'(f))
-            || (cc_start_en && cc_bad && fidx == FnIdxW'(f))) begin
-          cfs_q[f] <= 1'b1;
-        end
-      end
-
-      if (go_write && !acc_fn_bad && !acc_mmio && !acc_db) begin
+      if (go_write && !acc_refused && !acc_mmio && !acc_db) begin
         unique case (acc_reg)
           OffCc: begin
             cc_q[fidx] <= cc_new;
             if (cc_start_en) shst_q[fidx] <= ShstNormal;
-            if (cc_new.shn != 2'b00 && cur_cc.shn == 2'b00) begin
-              shst_q[fidx] <= ShstOccurring;
-              shn_step_q[fidx] <= 1'b1;
-            end
+            if (cc_new.shn != 2'b00 && cur_cc.shn == 2'b00) shst_q[fidx] <= ShstOccurring;
           end
           OffAqa:   aqa_q[fidx] <= (cur_aqa & ~wmask) | (wval & 32'h0FFF_0FFF);
           OffAsqLo: asq_q[fidx][31:12] <= (cur_asq[31:12] & ~wmask[31:12]) | wval[31:12];
@@ -620,6 +626,37 @@ module tnv_regs
           OffAcqHi: acq_q[fidx][63:32] <= (cur_acq[63:32] & ~wmask) | wval;
           default:  ;
         endcase
+      end
+
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        if (seq_ready_set && seq_fn == FnW'(f)) rdy_q[f] <= 1'b1;
+
+        // A refused enable is undone at once, with nothing to clear
+        if (cc_drop_refused && fidx == FnIdxW'(f)) cfs_q[f] <= 1'b0;
+
+        if (cfs_set_all || (cfs_set_valid && cfs_set_fn == FnW'(f))
+            || (seq_cfs_set && seq_fn == FnW'(f))
+            || (cc_start_en && cc_bad && fidx == FnIdxW'(f))) begin
+          cfs_q[f] <= 1'b1;
+        end
+
+        if (done_shn[f]) shst_q[f] <= ShstComplete;
+
+        if (done_dis[f]) begin
+          rdy_q[f]  <= 1'b0;
+          cfs_q[f]  <= 1'b0;
+          shst_q[f] <= ShstNormal;
+        end
+
+        if (done_flr[f]) begin
+          cc_q[f] <= '0;
+          rdy_q[f] <= 1'b0;
+          cfs_q[f] <= 1'b0;
+          shst_q[f] <= ShstNormal;
+          aqa_q[f] <= '0;
+          asq_q[f] <= '0;
+          acq_q[f] <= '0;
+        end
       end
     end
   end
@@ -635,8 +672,6 @@ module tnv_regs
       fn_ctl[f].shn = cc_q[f].shn;
     end
   end
-
-  assign ctrl_reset = ctrl_reset_q;
 
 `ifndef SYNTHESIS
   a_b_stable :
@@ -676,8 +711,17 @@ module tnv_regs
   a_db_result_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_res && qres.op inside {QopSqDoorbell, QopCqDoorbell} |-> db_inflight != '0);
-  a_ctrl_reset_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctrl_reset));
+  a_seq_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_req_valid && !seq_req_ready |=> seq_req_valid && $stable(
+      seq_req
+  ));
+  a_seq_req_with_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_req_valid && seq_req_ready |-> cc_write);
+  a_refused_no_mmio :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mmio_valid && !$past(mmio_valid) |-> !$past(acc_refused));
   a_single_issue :
   assert property (@(posedge clk) disable iff (!rst_n) !(db_load && seq_load));
 `endif

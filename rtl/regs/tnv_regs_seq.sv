@@ -1,7 +1,5 @@
-// Enable and disable sequence of one function at a time. Enable creates the
-// admin CQ, then the admin SQ, and reports ready once both results are back.
-// Disable clears every queue number of the function, one a cycle, and reports
-// done when the last clear has its result.
+// Enable sequence of one function at a time. We create the admin CQ, then
+// the admin SQ, and report ready once both results are back.
 module tnv_regs_seq
   import tnv_pkg::*;
 #(
@@ -10,7 +8,6 @@ module tnv_regs_seq
     input logic clk,
     input logic rst_n,
     input logic start_en,
-    input logic start_dis,
     input logic [FnW-1:0] start_fn,
     input logic [63:12] start_asq,
     input logic [63:12] start_acq,
@@ -26,15 +23,10 @@ module tnv_regs_seq
     /* verilator lint_on UNUSEDSIGNAL */
     output logic ready_set,
     output logic cfs_set,
-    output logic done,
     output logic [FnW-1:0] fn
 );
 
-  localparam int unsigned NumFn = Cfg.num_fn;
-  localparam int unsigned IoPerFn = (Cfg.num_q - Cfg.num_fn) / Cfg.num_fn;
   localparam int unsigned VecPerFn = Cfg.num_vec / Cfg.num_fn;
-  localparam int unsigned IdxW = 11;
-  localparam int unsigned ClearCntW = 8;
   localparam logic [1:0] PrioUrgent = 2'b00;
 
   typedef enum logic [2:0] {
@@ -42,29 +34,18 @@ module tnv_regs_seq
     SeqCreateCq,
     SeqWaitCq,
     SeqCreateSq,
-    SeqWaitSq,
-    SeqClear,
-    SeqDrain
+    SeqWaitSq
   } seq_state_e;
 
   seq_state_e state;
   logic [FnW-1:0] fn_q;
-  logic [IdxW-1:0] idx;
-  logic [ClearCntW-1:0] clear_inflight;
   logic [63:12] asq_q;
   logic [63:12] acq_q;
   logic [11:0] asqs_q;
   logic [11:0] acqs_q;
-  logic clear_issue;
-  logic clear_res;
-
-  function automatic logic [QidW-1:0] global_q(input logic [FnW-1:0] f, input logic [IdxW-1:0] i);
-    if (i == '0) return QidW'(f);
-    return QidW'(NumFn) + QidW'(f) * QidW'(IoPerFn) + QidW'(i) - QidW'(1);
-  endfunction
 
   assign busy = (state != SeqIdle);
-  assign qop_want = state inside {SeqCreateCq, SeqCreateSq, SeqClear};
+  assign qop_want = state inside {SeqCreateCq, SeqCreateSq};
   assign fn = fn_q;
 
   always_comb begin
@@ -80,18 +61,13 @@ module tnv_regs_seq
         qop.vec = VecW'(fn_q) * VecW'(VecPerFn);
         qop.ien = 1'b1;
       end
-      SeqCreateSq: begin
+      default: begin
         qop.op = QopCreateSq;
         qop.sq = QidW'(fn_q);
         qop.cq = QidW'(fn_q);
         qop.base = {asq_q, 12'h000};
         qop.qsize_m1 = QptrW'(asqs_q);
         qop.prio = PrioUrgent;
-      end
-      default: begin
-        qop.op = QopClear;
-        qop.sq = global_q(fn_q, idx);
-        qop.cq = global_q(fn_q, idx);
       end
     endcase
   end
@@ -101,34 +77,24 @@ module tnv_regs_seq
   assign cfs_set = res_valid && (qres.err != QerrNone)
                    && ((state == SeqWaitCq && qres.op == QopCreateCq)
                        || (state == SeqWaitSq && qres.op == QopCreateSq));
-  assign done = (state == SeqDrain) && (clear_inflight == '0);
-  assign clear_issue = qop_take && (state == SeqClear);
-  assign clear_res = res_valid && (qres.op == QopClear);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= SeqIdle;
       fn_q <= '0;
-      idx <= '0;
-      clear_inflight <= '0;
       asq_q <= '0;
       acq_q <= '0;
       asqs_q <= '0;
       acqs_q <= '0;
     end else begin
-      if (clear_issue && !clear_res) clear_inflight <= clear_inflight + 1'b1;
-      else if (!clear_issue && clear_res) clear_inflight <= clear_inflight - 1'b1;
-
       unique case (state)
         SeqIdle: begin
-          idx <= '0;
           fn_q <= start_fn;
           asq_q <= start_asq;
           acq_q <= start_acq;
           asqs_q <= start_asqs;
           acqs_q <= start_acqs;
           if (start_en) state <= SeqCreateCq;
-          else if (start_dis) state <= SeqClear;
         end
         SeqCreateCq: if (qop_take) state <= SeqWaitCq;
         SeqWaitCq: begin
@@ -138,13 +104,6 @@ module tnv_regs_seq
         end
         SeqCreateSq: if (qop_take) state <= SeqWaitSq;
         SeqWaitSq: if (res_valid && qres.op == QopCreateSq) state <= SeqIdle;
-        SeqClear: begin
-          if (qop_take) begin
-            idx <= idx + 1'b1;
-            if (idx == IdxW'(IoPerFn)) state <= SeqDrain;
-          end
-        end
-        SeqDrain: if (clear_inflight == '0) state <= SeqIdle;
         default: state <= SeqIdle;
       endcase
     end
@@ -153,12 +112,8 @@ module tnv_regs_seq
 `ifndef SYNTHESIS
   a_take_wanted :
   assert property (@(posedge clk) disable iff (!rst_n) qop_take |-> qop_want);
-  a_clear_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_res |-> clear_inflight != '0);
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) start_en || start_dis |-> !busy);
-  a_start_one :
-  assert property (@(posedge clk) disable iff (!rst_n) !(start_en && start_dis));
+  assert property (@(posedge clk) disable iff (!rst_n) start_en |-> !busy);
 `endif
 
 endmodule

@@ -42,9 +42,7 @@ module tnv_top
 
   // Queue context operations
   logic [NumSrc-1:0] qop_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // the reset sequencer's ready has no reader until that unit is built
   logic [NumSrc-1:0] qop_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   tnv_qop_t qop[NumSrc];
   logic qres_valid;
   tnv_qres_t qres;
@@ -53,6 +51,11 @@ module tnv_top
   tnv_fn_ctl_t fn_ctl[Cfg.num_fn];
   logic [Cfg.num_fn-1:0] ctrl_reset;
   logic [Cfg.num_fn-1:0] fn_gate;
+  logic [Cfg.num_fn-1:0] fn_stop;
+  logic [Cfg.num_fn-1:0] fn_flr;
+  /* verilator lint_off UNUSEDSIGNAL */  // tnv_arb has no fn_quiesce input yet
+  logic [Cfg.num_fn-1:0] fn_quiesce;
+  /* verilator lint_on UNUSEDSIGNAL */
   tnv_arb_weights_t arb_weights[Cfg.num_fn];
   logic cfs_set_all;
   logic cfs_set_valid;
@@ -144,6 +147,35 @@ module tnv_top
   logic hwr_rsp_valid;
   tnv_hwr_rsp_t hwr_rsp;
 
+  // Resets, shutdown, Abort and deletion
+  logic seq_req_valid;
+  logic seq_req_ready;
+  tnv_seq_t seq_req;
+  logic seq_done_valid;
+  tnv_seq_t seq_done;
+  logic [Cfg.num_fn-1:0] cmd_fn_busy;
+  logic [Cfg.num_fn-1:0] be_fn_xfer;
+  logic [Cfg.num_fn-1:0] be_fn_tags;
+  logic [Cfg.num_fn-1:0] cpl_fn_busy;
+  logic [Cfg.num_fn-1:0] dma_fn_busy;
+  logic seq_msg_valid;
+  logic seq_msg_ready;
+  tnv_seq_msg_t seq_msg;
+  logic seq_evt_valid;
+  tnv_seq_evt_t seq_evt;
+  logic kill_req_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // tnv_cmd and tnv_be have no Abort ports yet
+  logic kill_req_ready;
+  logic kill_rsp_valid;
+  tnv_kill_rsp_t kill_rsp;
+  logic kill_tag_valid;
+  tnv_kill_tag_t kill_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tnv_kill_req_t kill_req;
+  logic kill_tag_ready;
+  logic kill_tag_rsp_valid;
+  tnv_kill_tag_rsp_t kill_tag_rsp;
+
   // Reset
   tnv_rst_sync u_rst_sync (
       .clk(clk),
@@ -151,10 +183,78 @@ module tnv_top
       .rst_n_out(core_rst_n)
   );
 
-  // Sequences of tnv_rst are not in this build yet
-  assign qop_valid[QsrcRst] = 1'b0;
-  assign qop[QsrcRst] = '0;
-  assign fn_gate = '0;
+  // Temporary ties until tnv_cmd, tnv_be and tnv_dma have their reset and
+  // Abort ports: no busy levels and no Abort requests, and FLUSH and SHUTDOWN
+  // answered here a cycle later in place of the back end. FLR_DONE is dropped,
+  // since no FLR_REQUEST can arrive yet.
+  assign cmd_fn_busy = '0;
+  assign be_fn_xfer = '0;
+  assign be_fn_tags = '0;
+  assign dma_fn_busy = '0;
+  assign kill_req_valid = 1'b0;
+  assign kill_req = '0;
+  assign kill_tag_ready = 1'b0;
+  assign kill_tag_rsp_valid = 1'b0;
+  assign kill_tag_rsp = '0;
+  assign seq_msg_ready = 1'b1;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      seq_evt_valid <= 1'b0;
+      seq_evt <= '{kind: BeFlushDone, fn: '0};
+    end else begin
+      seq_evt_valid <= seq_msg_valid && (seq_msg.kind inside {BeFlush, BeShutdown});
+      seq_evt.kind <= (seq_msg.kind == BeShutdown) ? BeShutdownDone : BeFlushDone;
+      seq_evt.fn <= seq_msg.fn;
+    end
+  end
+
+  tnv_rst #(
+      .Cfg(Cfg)
+  ) u_rst (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .fn_ctl(fn_ctl),
+      .seq_req_valid(seq_req_valid),
+      .seq_req_ready(seq_req_ready),
+      .seq_req(seq_req),
+      .seq_done_valid(seq_done_valid),
+      .seq_done(seq_done),
+      .fn_flr(fn_flr),
+      .ctrl_reset(ctrl_reset),
+      .fn_stop(fn_stop),
+      .fn_quiesce(fn_quiesce),
+      .fn_gate(fn_gate),
+      .cmd_fn_busy(cmd_fn_busy),
+      .be_fn_xfer(be_fn_xfer),
+      .be_fn_tags(be_fn_tags),
+      .cpl_fn_busy(cpl_fn_busy),
+      .dma_fn_busy(dma_fn_busy),
+      .seq_msg_valid(seq_msg_valid),
+      .seq_msg_ready(seq_msg_ready),
+      .seq_msg(seq_msg),
+      .seq_evt_valid(seq_evt_valid),
+      .seq_evt(seq_evt),
+      .qop_valid(qop_valid[QsrcRst]),
+      .qop_ready(qop_ready[QsrcRst]),
+      .qop(qop[QsrcRst]),
+      .qres_valid(qres_valid),
+      .qres(qres),
+      .tagtab_valid(tagtab_valid),
+      .tagtab(tagtab),
+      .tag_free_valid(tag_free_valid),
+      .tag_free(tag_free),
+      .kill_req_valid(kill_req_valid),
+      .kill_req_ready(kill_req_ready),
+      .kill_req(kill_req),
+      .kill_rsp_valid(kill_rsp_valid),
+      .kill_rsp(kill_rsp),
+      .kill_tag_valid(kill_tag_valid),
+      .kill_tag_ready(kill_tag_ready),
+      .kill_tag(kill_tag),
+      .kill_tag_rsp_valid(kill_tag_rsp_valid),
+      .kill_tag_rsp(kill_tag_rsp)
+  );
 
   tnv_regs #(
       .Cfg(Cfg),
@@ -179,7 +279,13 @@ module tnv_top
       .event_ready(reg_event_ready),
       .event_out(reg_event),
       .fn_ctl(fn_ctl),
-      .ctrl_reset(ctrl_reset),
+      .seq_req_valid(seq_req_valid),
+      .seq_req_ready(seq_req_ready),
+      .seq_req(seq_req),
+      .seq_done_valid(seq_done_valid),
+      .seq_done(seq_done),
+      .fn_flr(fn_flr),
+      .fn_stop(fn_stop),
       .cfs_set_all(cfs_set_all),
       .cfs_set_valid(cfs_set_valid),
       .cfs_set_fn(cfs_set_fn)
@@ -395,6 +501,10 @@ module tnv_top
       .rst_n(core_rst_n),
       .fn_ctl(fn_ctl),
       .ctrl_reset(ctrl_reset),
+      .fn_stop(fn_stop),
+      .seq_done_valid(seq_done_valid),
+      .seq_done(seq_done),
+      .cpl_fn_busy(cpl_fn_busy),
       .cmd_cpl_valid(cmd_cpl_valid),
       .cmd_cpl_ready(cmd_cpl_ready),
       .cmd_cpl(cmd_cpl),

@@ -18,6 +18,10 @@ module tb_cpl;
   // DUT ports
   tnv_fn_ctl_t fn_ctl[Cfg.num_fn];
   logic [Cfg.num_fn-1:0] ctrl_reset;
+  logic [Cfg.num_fn-1:0] fn_stop;
+  logic seq_done_valid;
+  tnv_seq_t seq_done;
+  logic [Cfg.num_fn-1:0] cpl_fn_busy;
   logic cmd_cpl_valid;
   logic cmd_cpl_ready;
   tnv_cpl_req_t cmd_cpl;
@@ -56,6 +60,10 @@ module tb_cpl;
       .rst_n(rst_n),
       .fn_ctl(fn_ctl),
       .ctrl_reset(ctrl_reset),
+      .fn_stop(fn_stop),
+      .seq_done_valid(seq_done_valid),
+      .seq_done(seq_done),
+      .cpl_fn_busy(cpl_fn_busy),
       .cmd_cpl_valid(cmd_cpl_valid),
       .cmd_cpl_ready(cmd_cpl_ready),
       .cmd_cpl(cmd_cpl),
@@ -550,6 +558,9 @@ module tb_cpl;
     cycle = 0;
     rst_n = 1'b0;
     ctrl_reset = '0;
+    fn_stop = '0;
+    seq_done_valid = 1'b0;
+    seq_done = '0;
     fn_ctl[0] = '{en: 1'b1, rdy: 1'b1, ams: '0, iosqes: 4'd6, iocqes: 4'd4, shn: '0};
     cfs_pulses = 0;
     mmio_valid = 1'b0;
@@ -737,6 +748,87 @@ module tb_cpl;
     check(cfs_pulses == n + 1, "CFS set once on a write error");
     hwr_err_at = -1;
     finish_test("write_error_cfs", fails_at_start);
+
+    // The busy level follows completions in flight and host writes held
+    fails_at_start = checks_failed;
+    wait_idle();
+    check(!cpl_fn_busy[0], "not busy when idle");
+    hwr_ready_pct = 0;
+    complete_cmd(1, 1'b0, 1'b0);
+    repeat (40) @(posedge clk);
+    check(cpl_fn_busy[0], "busy while an entry waits for the host write channel");
+    hwr_ready_pct = 70;
+    wait_idle();
+    repeat (10) @(posedge clk);
+    check(!cpl_fn_busy[0], "not busy once the entry and its message are written");
+    finish_test("busy_level", fails_at_start);
+
+    // A stopped function loses its entries and messages, and its tags come back
+    fails_at_start = checks_failed;
+    wait_idle();
+    n = cqes_seen;
+    start = longint'(msgs_seen);
+    @(posedge clk);
+    fn_stop[0] <= 1'b1;
+    for (int i = 0; i < 6; i++) complete_cmd(1 + (i % 3), i[0], 1'b0);
+    wait_idle();
+    repeat (10) @(posedge clk);
+    check(cqes_seen == n, "no entry of a stopped function");
+    check(longint'(msgs_seen) == start, "no message of a stopped function");
+    check(!cpl_fn_busy[0], "not busy once the dropped completions are gone");
+    for (int t = 0; t < Cfg.num_tags; t++) begin
+      if (tag_out.exists(t)) check(!tag_out[t], $sformatf("tag %0d not freed", t));
+    end
+    by_tag.delete();
+    for (int c = 0; c < NumCq; c++) cq_reserved[c] = 0;
+    @(posedge clk);
+    fn_stop[0] <= 1'b0;
+    complete_cmd(1, 1'b0, 1'b0);
+    wait_idle();
+    check(cqes_seen == n + 1, "entries written again once the stop ends");
+    finish_test("stopped_drop", fails_at_start);
+
+    // FLR register reset: the function's table entries, masks, pending bits,
+    // MSI-X Enable and Function Mask return to reset values, while busy is high
+    fails_at_start = checks_failed;
+    set_mask(2, 1'b1);
+    complete_cmd(2, 1'b0, 1'b0);
+    wait_idle();
+    mmio_read(16'h6000, rd);
+    check(rd == 32'h4, $sformatf("PBA %h before the FLR, expected bit 2", rd));
+    mmio_write(16'h4000 + 16'(40 * 16), 32'hFEE0_1230);
+    mmio_write(16'h4008 + 16'(64 * 16), 32'h0000_B064);
+    mmio_write(16'h400C + 16'(64 * 16), 32'h0);
+    @(posedge clk);
+    fn_stop[0] <= 1'b1;
+    seq_done_valid <= 1'b1;
+    seq_done <= '{kind: SeqFlr, fn: '0};
+    @(posedge clk);
+    seq_done_valid <= 1'b0;
+    @(posedge clk);
+    check(cpl_fn_busy[0], "busy while the FLR clear runs");
+    n = 0;
+    while (cpl_fn_busy[0] && n < 1000) begin
+      @(posedge clk);
+      n++;
+    end
+    check(n >= 60, $sformatf("FLR clear took %0d cycles, one a vector expected", n));
+    check(!cpl_fn_busy[0], "FLR clear ends");
+    @(posedge clk);
+    fn_stop[0] <= 1'b0;
+    msix_on = 1'b0;
+    fn_masked = 1'b0;
+    for (int c = 0; c < NumCq; c++) begin
+      vec_masked[c] = 1'b1;
+      pend_model[c] = 1'b0;
+    end
+    check_table_reset();
+    n = msgs_seen;
+    complete_cmd(1, 1'b0, 1'b0);
+    wait_idle();
+    mmio_read(16'h6000, rd);
+    check(rd == 32'h0 && msgs_seen == n, "MSI-X Enable clear after the FLR");
+    finish_test("flr_clears_msix", fails_at_start);
 
     // Throughput with no back-pressure
     fails_at_start = checks_failed;

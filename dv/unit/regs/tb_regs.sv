@@ -28,7 +28,13 @@ module tb_regs;
   logic event_ready;
   tnv_event_t event_out;
   tnv_fn_ctl_t fn_ctl[Cfg.num_fn];
-  logic [Cfg.num_fn-1:0] ctrl_reset;
+  logic seq_req_valid;
+  logic seq_req_ready;
+  tnv_seq_t seq_req;
+  logic seq_done_valid;
+  tnv_seq_t seq_done;
+  logic [Cfg.num_fn-1:0] fn_flr;
+  logic [Cfg.num_fn-1:0] fn_stop;
   logic cfs_set_all;
   logic cfs_set_valid;
   logic [FnW-1:0] cfs_set_fn;
@@ -54,7 +60,13 @@ module tb_regs;
       .event_ready(event_ready),
       .event_out(event_out),
       .fn_ctl(fn_ctl),
-      .ctrl_reset(ctrl_reset),
+      .seq_req_valid(seq_req_valid),
+      .seq_req_ready(seq_req_ready),
+      .seq_req(seq_req),
+      .seq_done_valid(seq_done_valid),
+      .seq_done(seq_done),
+      .fn_flr(fn_flr),
+      .fn_stop(fn_stop),
       .cfs_set_all(cfs_set_all),
       .cfs_set_valid(cfs_set_valid),
       .cfs_set_fn(cfs_set_fn)
@@ -204,20 +216,51 @@ module tb_regs;
     end
   end
 
-  // Event sink and reset pulses
+  // Event sink
   tnv_event_t events[$];
   int event_ready_pct;
-  int ctrl_resets;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_ready <= 1'b0;
     end else begin
       if (event_valid && event_ready) events.push_back(event_out);
-      if (ctrl_reset[0]) ctrl_resets++;
       event_ready <= ($urandom_range(99) < event_ready_pct);
     end
   end
+
+  // Reset unit stand-in: takes sequence requests and sends done reports when
+  // a test asks for them
+  tnv_seq_t seq_reqs[$];
+  longint seq_req_at[$];
+  int seq_ready_pct;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_req_ready <= 1'b0;
+    end else begin
+      if (seq_req_valid && seq_req_ready) begin
+        seq_reqs.push_back(seq_req);
+        seq_req_at.push_back(cycle);
+      end
+      seq_req_ready <= ($urandom_range(99) < seq_ready_pct);
+    end
+  end
+
+  task automatic send_done(input tnv_seq_e kind);
+    // tnv_rst has cleared the function's queues by the time it reports a reset
+    if (kind != SeqShutdown) begin
+      for (int q = 0; q < NumQueues; q++) begin
+        sq_valid[q] = 1'b0;
+        cq_valid[q] = 1'b0;
+      end
+    end
+    @(posedge clk);
+    seq_done_valid <= 1'b1;
+    seq_done <= '{kind: kind, fn: '0};
+    @(posedge clk);
+    seq_done_valid <= 1'b0;
+  endtask
 
   // AXI-Lite master
   longint w_taken_at;
@@ -302,7 +345,7 @@ module tb_regs;
   task automatic finish_test(input string name, input int failed_at_start);
     if (checks_failed == failed_at_start) begin
       tests_passed++;
-      $display("tb_regs: PASS %s", name);
+      $display("tb_regs: PASS %s at cycle %0d", name, cycle);
     end else begin
       tests_failed++;
       $display("tb_regs: FAIL %s", name);
@@ -338,11 +381,15 @@ module tb_regs;
     cfs_set_all = 1'b0;
     cfs_set_valid = 1'b0;
     cfs_set_fn = '0;
+    seq_done_valid = 1'b0;
+    seq_done = '0;
+    fn_flr = '0;
+    fn_stop = '0;
+    seq_ready_pct = 70;
     qop_ready_pct = 80;
     result_latency = ResultLatency;
     event_ready_pct = 80;
     create_fail = 1'b0;
-    ctrl_resets = 0;
     for (int q = 0; q < NumQueues; q++) begin
       sq_valid[q] = 1'b0;
       cq_valid[q] = 1'b0;
@@ -593,20 +640,26 @@ module tb_regs;
     rd_expect(16'h0028, 32'h7777_7000);
     finish_test("read_first", failed_at_start);
 
-    // Controller reset clears every queue number once, then RDY falls
+    // Controller reset: the write asks tnv_rst for the sequence, the function
+    // drains with EN 0 and RDY 1, and RDY falls only at the done report
     failed_at_start = checks_failed;
-    n = ctrl_resets;
+    n = ops.size();
+    seq_reqs.delete();
     wr(16'h0014, 32'h0046_0800);
     check(!fn_ctl[0].en, "EN falls at the write");
+    check(seq_reqs.size() == 1 && seq_reqs[0].kind == SeqDisable && seq_reqs[0].fn == '0,
+          "one disable request");
     wr(16'h1000, 32'h2);
     wr(16'h0014, 32'h0046_0801);
+    repeat (50) @(posedge clk);
+    rd_expect(16'h001C, 32'h1);
+    check(fn_ctl[0].rdy && !fn_ctl[0].en, "RDY held while the reset drains");
+    send_done(SeqDisable);
     wait_ready(1'b0);
     settle();
     rd_expect(16'h0014, 32'h0046_0800);
-    check(ctrl_resets == n + 1, "one controller reset pulse");
-    for (int q = 0; q < NumQueues; q++) begin
-      check(clears[q] == 1, $sformatf("queue %0d cleared %0d times", q, clears[q]));
-    end
+    check(ops.size() == n, "no queue operation from the registers during a reset");
+    check(seq_reqs.size() == 1, "EN written during the drain starts nothing");
     check(events.size() == 0, "no event for a doorbell during the drain");
     finish_test("controller_reset", failed_at_start);
 
@@ -618,12 +671,11 @@ module tb_regs;
     rd_expect(16'h001C, 32'h2);
     check(ops.size() == n, "nothing created for a bad CC");
     n = ops.size();
-    first_op = longint'(ctrl_resets);
+    seq_reqs.delete();
     wr(16'h0014, 32'h0046_0800);
     rd_expect(16'h001C, 32'h0);
     settle();
-    check(ops.size() == n && longint'(ctrl_resets) == first_op,
-          "no reset sequence after a refused enable");
+    check(ops.size() == n && seq_reqs.size() == 0, "no reset sequence after a refused enable");
     wr(16'h0024, 32'h000F_0000);
     wr(16'h0014, 32'h0046_0801);
     settle();
@@ -642,20 +694,34 @@ module tb_regs;
     rd_expect(16'h001C, 32'h0);
     finish_test("create_failure", failed_at_start);
 
-    // Shutdown and fatal status inputs
+    // Shutdown: SHST is 01b from the write until tnv_rst reports it done
     failed_at_start = checks_failed;
     enable(12'd7, 12'd7);
     wait_ready(1'b1);
+    seq_reqs.delete();
     wr(16'h0014, 32'h0046_4801);
-    rd_expect(16'h001C, 32'h9);
+    rd_expect(16'h001C, 32'h5);
     check(fn_ctl[0].shn == 2'b01, "SHN output");
+    check(seq_reqs.size() == 1 && seq_reqs[0].kind == SeqShutdown, "one shutdown request");
+    repeat (100) @(posedge clk);
+    rd_expect(16'h001C, 32'h5);
+    wr(16'h0014, 32'h0046_8801);
+    check(seq_reqs.size() == 1, "a second SHN write starts nothing");
+    send_done(SeqShutdown);
+    rd_expect(16'h001C, 32'h9);
+    wr(16'h1000, 32'h1);
+    settle();
+    check(ops.size() > 0 && ops[$].op == QopSqDoorbell, "doorbells still applied after a shutdown");
     @(posedge clk);
     cfs_set_valid <= 1'b1;
     cfs_set_fn <= '0;
     @(posedge clk);
     cfs_set_valid <= 1'b0;
     rd_expect(16'h001C, 32'hB);
-    wr(16'h0014, 32'h0046_0800);
+    wr(16'h0014, 32'h0046_8800);
+    check(seq_reqs.size() == 2 && seq_reqs[1].kind == SeqDisable, "disable after the shutdown");
+    rd_expect(16'h001C, 32'hB);
+    send_done(SeqDisable);
     wait_ready(1'b0);
     rd_expect(16'h001C, 32'h0);
     @(posedge clk);
@@ -663,7 +729,111 @@ module tb_regs;
     @(posedge clk);
     cfs_set_all <= 1'b0;
     rd_expect(16'h001C, 32'h2);
+    wr(16'h0014, 32'h0046_0811);
+    wr(16'h0014, 32'h0046_0800);
+    rd_expect(16'h001C, 32'h0);
     finish_test("shutdown_and_cfs", failed_at_start);
+
+    // A write that clears EN and sets SHN together asks for the reset only
+    failed_at_start = checks_failed;
+    enable(12'd7, 12'd7);
+    wait_ready(1'b1);
+    seq_reqs.delete();
+    wr(16'h0014, 32'h0046_4800);
+    check(seq_reqs.size() == 1 && seq_reqs[0].kind == SeqDisable, "reset takes over");
+    rd_expect(16'h001C, 32'h5);
+    send_done(SeqDisable);
+    wait_ready(1'b0);
+    rd_expect(16'h001C, 32'h0);
+    finish_test("disable_with_shutdown", failed_at_start);
+
+    // A CC write waits for tnv_rst to take its request
+    failed_at_start = checks_failed;
+    wr(16'h0014, 32'h0046_0800);
+    enable(12'd7, 12'd7);
+    wait_ready(1'b1);
+    seq_reqs.delete();
+    seq_ready_pct = 0;
+    fork
+      wr(16'h0014, 32'h0046_0800);
+      begin
+        repeat (60) @(posedge clk);
+        check(seq_reqs.size() == 0 && seq_req_valid && seq_req.kind == SeqDisable,
+              "request held while tnv_rst is not ready");
+        check(!s_axil_rsp.b_valid, "no write response before the request is taken");
+        seq_ready_pct = 100;
+      end
+    join
+    check(seq_reqs.size() == 1, "request taken once");
+    seq_ready_pct = 70;
+    send_done(SeqDisable);
+    wait_ready(1'b0);
+    finish_test("seq_backpressure", failed_at_start);
+
+    // FLR: every access of the function gets SLVERR with no effect, and the
+    // done report returns every register to its reset value
+    failed_at_start = checks_failed;
+    enable(12'd7, 12'd7);
+    wait_ready(1'b1);
+    wr(16'h0014, 32'h0046_4801);
+    seq_reqs.delete();
+    @(posedge clk);
+    fn_flr[0] <= 1'b1;
+    fn_stop[0] <= 1'b1;
+    n = ops.size();
+    first_op = longint'(mmio_seen.size());
+    axil_read('0, 16'h0014, data, resp);
+    check(resp == AxiRespSlverr && data == '0, "CC read in FLR gets SLVERR and 0");
+    axil_read('0, 16'h0000, data, resp);
+    check(resp == AxiRespSlverr && data == '0, "CAP read in FLR gets SLVERR and 0");
+    axil_write('0, 16'h0024, 32'h0003_0003, 4'hF, resp);
+    check(resp == AxiRespSlverr, "AQA write in FLR gets SLVERR");
+    axil_write('0, 16'h0014, 32'h0046_0800, 4'hF, resp);
+    check(resp == AxiRespSlverr, "CC write in FLR gets SLVERR");
+    axil_write('0, 16'h1000, 32'h1, 4'hF, resp);
+    check(resp == AxiRespSlverr, "doorbell in FLR gets SLVERR");
+    axil_write('0, 16'h4000, 32'h1, 4'hF, resp);
+    check(resp == AxiRespSlverr, "MSI-X write in FLR gets SLVERR");
+    axil_read('0, 16'h6000, data, resp);
+    check(resp == AxiRespSlverr && data == '0, "PBA read in FLR gets SLVERR");
+    settle();
+    check(ops.size() == n, "no queue operation in FLR");
+    check(mmio_seen.size() == int'(first_op), "no MMIO access in FLR");
+    check(seq_reqs.size() == 0, "no sequence request in FLR");
+    check(fn_ctl[0].en, "CC kept until the register reset");
+    send_done(SeqFlr);
+    @(posedge clk);
+    fn_flr[0] <= 1'b0;
+    fn_stop[0] <= 1'b0;
+    rd_expect(16'h0014, 32'h0);
+    rd_expect(16'h001C, 32'h0);
+    rd_expect(16'h0024, 32'h0);
+    rd_expect(16'h0028, 32'h0);
+    rd_expect(16'h002C, 32'h0);
+    rd_expect(16'h0030, 32'h0);
+    rd_expect(16'h0034, 32'h0);
+    check(!fn_ctl[0].en && !fn_ctl[0].rdy && fn_ctl[0].shn == 2'b00, "function control reset");
+    enable(12'd7, 12'd7);
+    wait_ready(1'b1);
+    finish_test("flr", failed_at_start);
+
+    // Doorbells are ignored while the function is stopped
+    failed_at_start = checks_failed;
+    settle();
+    n = ops.size();
+    @(posedge clk);
+    fn_stop[0] <= 1'b1;
+    wr(16'h1000, 32'h1);
+    wr(16'h1000 + 16'(65 * 8), 32'h1);
+    settle();
+    check(ops.size() == n, "no operation for a doorbell of a stopped function");
+    check(events.size() == 0, "no event for a doorbell of a stopped function");
+    @(posedge clk);
+    fn_stop[0] <= 1'b0;
+    wr(16'h1000, 32'h1);
+    settle();
+    check(ops.size() == n + 1, "doorbells applied again");
+    finish_test("stopped_doorbells", failed_at_start);
 
     $display("tb_regs: %0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0 || checks_failed != 0) $fatal(1, "tb_regs: failures");

@@ -1,0 +1,564 @@
+// Controller reset, shutdown and FLR of each function, and the Abort and SQ
+// deletion search. Every function runs its own small state machine, which
+// stops the function's traffic, waits for the units' busy levels to drop,
+// exchanges FLUSH or SHUTDOWN with the back end and clears its queues. The
+// queue clears, the back-end messages and the done reports are shared and
+// taken by one function at a time.
+module tnv_rst
+  import tnv_pkg::*;
+#(
+    parameter tnv_cfg_t Cfg = TNV_CLIENT
+) (
+    input logic clk,
+    input logic rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // only CC.EN is watched
+    input tnv_fn_ctl_t fn_ctl[Cfg.num_fn],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic seq_req_valid,
+    output logic seq_req_ready,
+    input tnv_seq_t seq_req,
+    output logic seq_done_valid,
+    output tnv_seq_t seq_done,
+    output logic [Cfg.num_fn-1:0] fn_flr,
+    output logic [Cfg.num_fn-1:0] ctrl_reset,
+    output logic [Cfg.num_fn-1:0] fn_stop,
+    output logic [Cfg.num_fn-1:0] fn_quiesce,
+    output logic [Cfg.num_fn-1:0] fn_gate,
+    input logic [Cfg.num_fn-1:0] cmd_fn_busy,
+    input logic [Cfg.num_fn-1:0] be_fn_xfer,
+    input logic [Cfg.num_fn-1:0] be_fn_tags,
+    input logic [Cfg.num_fn-1:0] cpl_fn_busy,
+    input logic [Cfg.num_fn-1:0] dma_fn_busy,
+    output logic seq_msg_valid,
+    input logic seq_msg_ready,
+    output tnv_seq_msg_t seq_msg,
+    input logic seq_evt_valid,
+    input tnv_seq_evt_t seq_evt,
+    output logic qop_valid,
+    input logic qop_ready,
+    output tnv_qop_t qop,
+    input logic qres_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // results carry fields for every unit
+    input tnv_qres_t qres,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic tagtab_valid,
+    input tnv_tagtab_t tagtab,
+    input logic tag_free_valid,
+    input logic [TagW-1:0] tag_free,
+    input logic kill_req_valid,
+    output logic kill_req_ready,
+    input tnv_kill_req_t kill_req,
+    output logic kill_rsp_valid,
+    output tnv_kill_rsp_t kill_rsp,
+    output logic kill_tag_valid,
+    input logic kill_tag_ready,
+    output tnv_kill_tag_t kill_tag,
+    input logic kill_tag_rsp_valid,
+    input tnv_kill_tag_rsp_t kill_tag_rsp
+);
+
+  localparam int unsigned NumFn = Cfg.num_fn;
+  localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
+  localparam int unsigned IoPerFn = (Cfg.num_q - Cfg.num_fn) / Cfg.num_fn;
+  localparam int unsigned IdxW = 11;
+  localparam int unsigned InflightW = 4;
+  localparam int unsigned ArbN = (NumFn > 1) ? NumFn : 2;
+
+  // Busy levels must stay low this many cycles in a row before a step ends.
+  // This covers hand-offs between units, where one level falls a cycle or
+  // two before the next unit's rises, and work already started when fn_stop
+  // or fn_quiesce rose.
+  localparam int unsigned QuietCycles = 16;
+  localparam int unsigned QuietW = $clog2(QuietCycles);
+
+  typedef enum logic [3:0] {
+    FsIdle,
+    FsShnDrain,
+    FsShnMsg,
+    FsShnWait,
+    FsShnDone,
+    FsStop,
+    FsFlush,
+    FsFlushWait,
+    FsDrain,
+    FsClearWait,
+    FsClearRun,
+    FsDone,
+    FsFlrRegs,
+    FsFlrMsg,
+    FsFlrSent
+  } fn_state_e;
+
+  // Per-function state
+  fn_state_e st[NumFn];
+  fn_state_e st_next[NumFn];
+  logic [NumFn-1:0] in_reset;
+  logic [NumFn-1:0] in_shn;
+  logic [NumFn-1:0] is_flr;
+  logic [NumFn-1:0] flr_q;
+  logic [NumFn-1:0] shn_sent;
+  logic [NumFn-1:0] shn_hold;
+  logic [NumFn-1:0] gate_q;
+  logic [NumFn-1:0] ctrl_reset_q;
+  logic [NumFn-1:0] en_q;
+  logic [QuietW-1:0] quiet[NumFn];
+  logic [NumFn-1:0] quiet_busy;
+  logic [NumFn-1:0] quiet_done;
+
+  // Busy levels, registered
+  logic [NumFn-1:0] cmd_busy_q;
+  logic [NumFn-1:0] xfer_busy_q;
+  logic [NumFn-1:0] tags_busy_q;
+  logic [NumFn-1:0] cpl_busy_q;
+  logic [NumFn-1:0] dma_busy_q;
+  logic [NumFn-1:0] any_busy;
+
+  // Starts and back-end events
+  logic [NumFn-1:0] req_dis;
+  logic [NumFn-1:0] req_shn;
+  logic [NumFn-1:0] evt_flr;
+  logic [NumFn-1:0] evt_flush_done;
+  logic [NumFn-1:0] evt_shn_done;
+  logic [NumFn-1:0] reset_start;
+  logic [NumFn-1:0] restart;
+
+  // Back-end messages
+  logic [NumFn-1:0] msg_want;
+  logic [NumFn-1:0] msg_grant;
+  /* verilator lint_off UNUSEDSIGNAL */  // the arbiters are two wide for one function
+  logic [ArbN-1:0] msg_grant_pad;
+  logic [ArbN-1:0] done_grant_pad;
+  logic [ArbN-1:0] clr_grant_pad;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [FnIdxW-1:0] msg_idx;
+  logic msg_any;
+  logic msg_free;
+  logic msg_load;
+  logic msg_taken;
+  logic msg_valid_q;
+  tnv_seq_msg_t msg_q;
+  tnv_be_req_kind_e msg_kind;
+
+  // Done reports
+  logic [NumFn-1:0] done_want;
+  logic [NumFn-1:0] done_grant;
+  logic [FnIdxW-1:0] done_idx;
+  logic done_any;
+  logic done_valid_q;
+  tnv_seq_t done_q;
+  tnv_seq_e done_kind;
+
+  // Queue clears
+  logic [NumFn-1:0] clr_want;
+  logic [NumFn-1:0] clr_grant;
+  logic [FnIdxW-1:0] clr_pick;
+  logic clr_any;
+  logic clr_start;
+  logic clr_busy;
+  logic [FnW-1:0] clr_fn;
+  logic [IdxW-1:0] clr_idx;
+  logic clr_issued;
+  logic clr_issue;
+  logic clr_res;
+  logic clr_finish;
+  logic [InflightW-1:0] clr_inflight;
+  logic qop_free;
+  logic qop_valid_q;
+  tnv_qop_t qop_q;
+
+  function automatic logic [QidW-1:0] global_q(input logic [FnW-1:0] f,
+                                               input logic [IdxW-1:0] i);
+    if (i == '0) return QidW'(f);
+    return QidW'(NumFn) + QidW'(f) * QidW'(IoPerFn) + QidW'(i) - QidW'(1);
+  endfunction
+
+  // Busy inputs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_busy_q  <= '0;
+      xfer_busy_q <= '0;
+      tags_busy_q <= '0;
+      cpl_busy_q  <= '0;
+      dma_busy_q  <= '0;
+    end else begin
+      cmd_busy_q  <= cmd_fn_busy;
+      xfer_busy_q <= be_fn_xfer;
+      tags_busy_q <= be_fn_tags;
+      cpl_busy_q  <= cpl_fn_busy;
+      dma_busy_q  <= dma_fn_busy;
+    end
+  end
+
+  assign any_busy = cmd_busy_q | xfer_busy_q | tags_busy_q | cpl_busy_q | dma_busy_q;
+
+  // Requests and events per function
+  assign seq_req_ready = 1'b1;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      req_dis[f] = seq_req_valid && (seq_req.fn == FnW'(f)) && (seq_req.kind == SeqDisable);
+      req_shn[f] = seq_req_valid && (seq_req.fn == FnW'(f)) && (seq_req.kind == SeqShutdown);
+      evt_flr[f] = seq_evt_valid && (seq_evt.fn == FnW'(f)) && (seq_evt.kind == BeFlrRequest);
+      evt_flush_done[f] = seq_evt_valid && (seq_evt.fn == FnW'(f))
+                          && (seq_evt.kind == BeFlushDone);
+      evt_shn_done[f] = seq_evt_valid && (seq_evt.fn == FnW'(f))
+                        && (seq_evt.kind == BeShutdownDone);
+
+      in_reset[f] = st[f] inside {FsStop, FsFlush, FsFlushWait, FsDrain, FsClearWait, FsClearRun,
+                                  FsDone, FsFlrRegs, FsFlrMsg, FsFlrSent};
+      in_shn[f] = st[f] inside {FsShnDrain, FsShnMsg, FsShnWait, FsShnDone};
+
+      // An FLR of a function already in FLR is ignored, and so is a disable
+      // while a reset runs. A reset that finds the function between its drain
+      // and its done report starts over, which only an FLR can do.
+      reset_start[f] = (evt_flr[f] && !flr_q[f]) || (req_dis[f] && !in_reset[f]);
+      restart[f] = reset_start[f] && (!in_reset[f] || st[f] == FsDone);
+    end
+  end
+
+  // Quiet windows
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      unique case (st[f])
+        FsStop: quiet_busy[f] = xfer_busy_q[f] || dma_busy_q[f];
+        FsShnDrain, FsDrain, FsFlrRegs: quiet_busy[f] = any_busy[f];
+        default: quiet_busy[f] = 1'b1;
+      endcase
+      quiet_done[f] = !quiet_busy[f] && (quiet[f] == QuietW'(QuietCycles - 1));
+    end
+  end
+
+  // Next state of every function
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      st_next[f] = st[f];
+      unique case (st[f])
+        FsIdle: if (req_shn[f]) st_next[f] = FsShnDrain;
+        FsShnDrain: if (quiet_done[f]) st_next[f] = FsShnMsg;
+        FsShnMsg: if (msg_load && msg_grant[f]) st_next[f] = FsShnWait;
+        FsShnWait: if (evt_shn_done[f]) st_next[f] = FsShnDone;
+        FsShnDone: if (done_any && done_grant[f]) st_next[f] = FsIdle;
+        FsStop: if (quiet_done[f]) st_next[f] = FsFlush;
+        FsFlush: if (msg_load && msg_grant[f]) st_next[f] = FsFlushWait;
+        FsFlushWait: if (evt_flush_done[f]) st_next[f] = FsDrain;
+        FsDrain: if (quiet_done[f]) st_next[f] = FsClearWait;
+        FsClearWait: if (clr_start && clr_grant[f]) st_next[f] = FsClearRun;
+        FsClearRun: if (clr_finish && clr_fn == FnW'(f)) st_next[f] = FsDone;
+        FsDone: if (done_any && done_grant[f]) st_next[f] = is_flr[f] ? FsFlrRegs : FsIdle;
+        FsFlrRegs: if (quiet_done[f]) st_next[f] = FsFlrMsg;
+        FsFlrMsg: if (msg_load && msg_grant[f]) st_next[f] = FsFlrSent;
+        FsFlrSent: begin
+          if (msg_taken && msg_q.fn == FnW'(f) && msg_q.kind == BeFlrDone) st_next[f] = FsIdle;
+        end
+        default: st_next[f] = FsIdle;
+      endcase
+      if (restart[f]) st_next[f] = FsStop;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        st[f] <= FsIdle;
+        quiet[f] <= '0;
+      end
+      is_flr <= '0;
+      flr_q <= '0;
+      shn_sent <= '0;
+      shn_hold <= '0;
+      gate_q <= '0;
+      ctrl_reset_q <= '0;
+      en_q <= '0;
+    end else begin
+      gate_q <= fn_stop;
+      ctrl_reset_q <= reset_start;
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        st[f] <= st_next[f];
+        en_q[f] <= fn_ctl[f].en;
+
+        if (st_next[f] != st[f] || quiet_busy[f]) quiet[f] <= '0;
+        else if (quiet[f] != QuietW'(QuietCycles - 1)) quiet[f] <= quiet[f] + 1'b1;
+
+        if (evt_flr[f] && !flr_q[f]) begin
+          is_flr[f] <= 1'b1;
+          flr_q[f] <= 1'b1;
+        end else if (restart[f]) begin
+          is_flr[f] <= 1'b0;
+        end else if (st_next[f] == FsIdle) begin
+          is_flr[f] <= 1'b0;
+          flr_q[f] <= 1'b0;
+        end
+
+        if (msg_load && msg_grant[f] && st[f] == FsShnMsg) shn_sent[f] <= 1'b1;
+        else if (evt_shn_done[f]) shn_sent[f] <= 1'b0;
+
+        // Fetch stays stopped after a shutdown until a reset ends or the
+        // function is enabled again
+        if (st[f] == FsShnDone && st_next[f] == FsIdle) shn_hold[f] <= 1'b1;
+        else if (in_reset[f] && st_next[f] == FsIdle) shn_hold[f] <= 1'b0;
+        else if (fn_ctl[f].en && !en_q[f]) shn_hold[f] <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      fn_stop[f] = in_reset[f];
+      fn_quiesce[f] = in_reset[f] || in_shn[f] || shn_hold[f];
+    end
+  end
+
+  assign fn_flr = flr_q;
+  assign fn_gate = gate_q;
+  assign ctrl_reset = ctrl_reset_q;
+
+  // Back-end messages, one function at a time
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      msg_want[f] = st[f] inside {FsFlush, FsShnMsg, FsFlrMsg};
+      done_want[f] = (st[f] == FsShnDone) || (st[f] == FsDone && !shn_sent[f]);
+      clr_want[f] = (st[f] == FsClearWait);
+    end
+  end
+
+  tnv_rr_arb #(
+      .N(ArbN)
+  ) u_msg_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(ArbN'(msg_want)),
+      .advance(msg_load),
+      .grant(msg_grant_pad),
+      .grant_idx(msg_idx),
+      .grant_valid(msg_any)
+  );
+
+  assign msg_grant = msg_grant_pad[NumFn-1:0];
+
+  assign msg_free = !msg_valid_q || seq_msg_ready;
+  assign msg_load = msg_any && msg_free;
+  assign msg_taken = msg_valid_q && seq_msg_ready;
+
+  always_comb begin
+    msg_kind = BeFlush;
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      if (msg_idx == FnIdxW'(f) && st[f] == FsShnMsg) msg_kind = BeShutdown;
+      if (msg_idx == FnIdxW'(f) && st[f] == FsFlrMsg) msg_kind = BeFlrDone;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msg_valid_q <= 1'b0;
+      msg_q <= '{kind: BeFlush, fn: '0};
+    end else if (msg_free) begin
+      msg_valid_q <= msg_any;
+      if (msg_any) begin
+        msg_q.kind <= msg_kind;
+        msg_q.fn <= FnW'(msg_idx);
+      end
+    end
+  end
+
+  assign seq_msg_valid = msg_valid_q;
+  assign seq_msg = msg_q;
+
+  // Done reports to tnv_regs
+  tnv_rr_arb #(
+      .N(ArbN)
+  ) u_done_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(ArbN'(done_want)),
+      .advance(1'b1),
+      .grant(done_grant_pad),
+      .grant_idx(done_idx),
+      .grant_valid(done_any)
+  );
+
+  assign done_grant = done_grant_pad[NumFn-1:0];
+
+  always_comb begin
+    done_kind = SeqDisable;
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      if (done_idx == FnIdxW'(f)) begin
+        if (st[f] == FsShnDone) done_kind = SeqShutdown;
+        else if (is_flr[f]) done_kind = SeqFlr;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_valid_q <= 1'b0;
+      done_q <= '{kind: SeqDisable, fn: '0};
+    end else begin
+      done_valid_q <= done_any;
+      if (done_any) begin
+        done_q.kind <= done_kind;
+        done_q.fn <= FnW'(done_idx);
+      end
+    end
+  end
+
+  assign seq_done_valid = done_valid_q;
+  assign seq_done = done_q;
+
+  // Queue clears: every SQ and CQ number of the function, one a cycle
+  tnv_rr_arb #(
+      .N(ArbN)
+  ) u_clr_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(ArbN'(clr_want)),
+      .advance(clr_start),
+      .grant(clr_grant_pad),
+      .grant_idx(clr_pick),
+      .grant_valid(clr_any)
+  );
+
+  assign clr_grant = clr_grant_pad[NumFn-1:0];
+
+  assign clr_start = clr_any && !clr_busy;
+  assign qop_free = !qop_valid_q || qop_ready;
+  assign clr_issue = clr_busy && !clr_issued && qop_free;
+  assign clr_res = qres_valid && (qres.src == QsrcRst) && (qres.op == QopClear);
+  assign clr_finish = clr_busy && clr_issued && !qop_valid_q && (clr_inflight == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clr_busy <= 1'b0;
+      clr_fn <= '0;
+      clr_idx <= '0;
+      clr_issued <= 1'b0;
+      clr_inflight <= '0;
+      qop_valid_q <= 1'b0;
+      qop_q <= '0;
+    end else begin
+      if (clr_start) begin
+        clr_busy <= 1'b1;
+        clr_fn <= FnW'(clr_pick);
+        clr_idx <= '0;
+        clr_issued <= 1'b0;
+      end else if (clr_finish) begin
+        clr_busy <= 1'b0;
+      end
+
+      if (clr_issue) begin
+        clr_idx <= clr_idx + 1'b1;
+        if (clr_idx == IdxW'(IoPerFn)) clr_issued <= 1'b1;
+      end
+
+      if (qop_free) begin
+        qop_valid_q <= clr_issue;
+        if (clr_issue) begin
+          qop_q <= '0;
+          qop_q.op <= QopClear;
+          qop_q.sq <= global_q(clr_fn, clr_idx);
+          qop_q.cq <= global_q(clr_fn, clr_idx);
+          qop_q.fn <= clr_fn;
+          qop_q.tag <= TagW'(clr_fn);
+        end
+      end
+
+      if ((qop_valid_q && qop_ready) && !clr_res) clr_inflight <= clr_inflight + 1'b1;
+      else if (!(qop_valid_q && qop_ready) && clr_res) clr_inflight <= clr_inflight - 1'b1;
+    end
+  end
+
+  assign qop_valid = qop_valid_q;
+  assign qop = qop_q;
+
+  // Abort and SQ deletion
+  tnv_rst_kill #(
+      .Cfg(Cfg)
+  ) u_kill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tagtab_valid(tagtab_valid),
+      .tagtab(tagtab),
+      .tag_free_valid(tag_free_valid),
+      .tag_free(tag_free),
+      .kill_req_valid(kill_req_valid),
+      .kill_req_ready(kill_req_ready),
+      .kill_req(kill_req),
+      .kill_rsp_valid(kill_rsp_valid),
+      .kill_rsp(kill_rsp),
+      .kill_tag_valid(kill_tag_valid),
+      .kill_tag_ready(kill_tag_ready),
+      .kill_tag(kill_tag),
+      .kill_tag_rsp_valid(kill_tag_rsp_valid),
+      .kill_tag_rsp(kill_tag_rsp)
+  );
+
+`ifndef SYNTHESIS
+  // Sequences started and not yet reported, per function
+  logic [NumFn-1:0] dis_open;
+  logic [NumFn-1:0] shn_open;
+  logic [NumFn-1:0] flr_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dis_open <= '0;
+      shn_open <= '0;
+      flr_open <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        if (req_dis[f] && !in_reset[f]) dis_open[f] <= 1'b1;
+        else if (seq_done_valid && seq_done.fn == FnW'(f)) dis_open[f] <= 1'b0;
+        if (req_shn[f] && st[f] == FsIdle) shn_open[f] <= 1'b1;
+        else if (seq_done_valid && seq_done.fn == FnW'(f) && seq_done.kind == SeqShutdown) begin
+          shn_open[f] <= 1'b0;
+        end
+        if (evt_flr[f] && !flr_q[f]) flr_open[f] <= 1'b1;
+        else if (seq_done_valid && seq_done.fn == FnW'(f) && seq_done.kind == SeqFlr) begin
+          flr_open[f] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_qop_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qop_valid && !qop_ready |=> qop_valid && $stable(
+      qop
+  ));
+  a_msg_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_msg_valid && !seq_msg_ready |=> seq_msg_valid && $stable(
+      seq_msg
+  ));
+  a_clear_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) clr_res |-> clr_inflight != '0);
+  a_done_disable_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_done_valid && seq_done.kind == SeqDisable |-> dis_open[FnIdxW'(seq_done.fn)]);
+  a_done_shutdown_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_done_valid && seq_done.kind == SeqShutdown |-> shn_open[FnIdxW'(seq_done.fn)]);
+  a_done_flr_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_done_valid && seq_done.kind == SeqFlr |-> flr_open[FnIdxW'(seq_done.fn)]);
+  a_one_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n) (in_reset & in_shn) == '0);
+  a_flush_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_evt_valid && seq_evt.kind == BeFlushDone
+      |-> st[FnIdxW'(seq_evt.fn)] == FsFlushWait);
+  a_shutdown_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_evt_valid && seq_evt.kind == BeShutdownDone |-> shn_sent[FnIdxW'(seq_evt.fn)]);
+  a_gate_follows_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) fn_gate == $past(fn_stop));
+  a_stop_quiesces :
+  assert property (@(posedge clk) disable iff (!rst_n) (fn_stop & ~fn_quiesce) == '0);
+  a_flr_stops :
+  assert property (@(posedge clk) disable iff (!rst_n) (fn_flr & ~fn_stop) == '0);
+  a_ctrl_reset_starts :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctrl_reset & ~fn_stop) == '0);
+  a_clear_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clr_busy |-> st[FnIdxW'(clr_fn)] == FsClearRun);
+`endif
+
+endmodule
