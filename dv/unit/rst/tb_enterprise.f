@@ -1,0 +1,2 @@
++define+TB_RST_ENTERPRISE
+-f dv/unit/rst/tb.f
