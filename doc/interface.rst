@@ -770,8 +770,8 @@ Resets and shutdown
 and leave the others running. Controller reset and FLR follow one rule: the
 function's traffic is stopped and drained before CSTS.RDY clears or FLR_DONE
 is sent, as the NVM Express Base Specification, Revision 2.0, section
-Controller Reset requires. Only the sequences with no traffic in flight are
-built so far (see `Not yet built`_).
+Controller Reset requires. A function runs one sequence at a time, and the
+sequences of different functions run side by side.
 
 Enable
 ~~~~~~
@@ -814,8 +814,9 @@ While the reset drains (CC.EN 0, CSTS.RDY 1) the EN bit of a CC write is
 ignored and the other CC fields follow the usual rules. The steps are:
 
 1. From the cycle after the CC write is taken, doorbells of the function are
-   ignored, nothing more is fetched for it, no COMMAND or ADMIN is sent for
-   it, and its CQEs and MSI-X messages are dropped.
+   ignored. From the cycle after that, nothing more is fetched for it, no
+   COMMAND or ADMIN is sent for it, and its CQEs and MSI-X messages that have
+   not yet reached the host write channel are dropped.
 2. The block raises no ``ar_valid`` or ``aw_valid`` for a new host transaction
    of the function later than two cycles after the CC write is taken. An AR
    or AW already presented completes its handshake, and every AW taken gets
@@ -824,10 +825,11 @@ ignored and the other CC fields follow the usual rules. The steps are:
    nonzero status once its host and buffer transactions have their
    responses. Its status is not specified further, because no CQE is
    written for the function.
-4. When every such TRANSFER_DONE is sent, the block sends FLUSH for the
-   function. The back end answers FLUSH_DONE once it will send no further
-   GRANT or DONE for that function's tags and use none of their buffers.
-   The block then frees every tag of the function still held.
+4. When every such TRANSFER_DONE is sent and every host transaction of the
+   function has its response, the block sends FLUSH for the function. The
+   back end answers FLUSH_DONE once it will send no further GRANT or DONE
+   for that function's tags and use none of their buffers. The block then
+   frees every tag of the function still held.
 5. The function's SQs and CQs are deleted, its outstanding AERs, pending
    events and event masks are discarded, and its features return to their
    defaults. CSTS.CFS and CSTS.SHST clear. CC, AQA, ASQ, ACQ, the MSI-X table
@@ -835,7 +837,15 @@ ignored and the other CC fields follow the usual rules. The steps are:
 6. CSTS.RDY clears.
 
 A DONE for one of the function's tags that arrives during the drain is taken
-and frees the tag, and no CQE is written for it.
+and frees the tag, and no CQE is written for it. The same steps end a
+controller reset after a back-end protocol fault has set CSTS.CFS. A tag
+whose DONE was dropped is freed at FLUSH_DONE, so CSTS.RDY still clears.
+
+Each wait of steps 3 to 5 ends only after the function has been idle for 16
+cycles in a row, so a sequence takes some tens of cycles even for an idle
+function. For example, a reset of a function with nothing in flight sends
+FLUSH about 20 cycles after the CC write, and CSTS.RDY clears about 20
+cycles after FLUSH_DONE plus one cycle per queue of the function.
 
 Shutdown
 ~~~~~~~~
@@ -844,18 +854,22 @@ A CC write that changes SHN from 00b to 01b (normal) or 10b (abrupt) starts a
 shutdown. The two kinds are handled the same way. CSTS.SHST becomes 01b at
 once. Nothing more is fetched for the function, while doorbells are still
 checked and applied and commands already fetched run to their CQEs and MSI-X
-messages. When the function has no command in flight (outstanding AERs do not
+messages. When the function has no command in flight, judged over the same
+16-cycle window as the waits of a controller reset (outstanding AERs do not
 count), the block sends SHUTDOWN for it, and at the back end's SHUTDOWN_DONE
-CSTS.SHST becomes 10b. A shutdown started while CSTS.RDY is 0 sends SHUTDOWN
-at once.
+CSTS.SHST becomes 10b. A shutdown started while CSTS.RDY is 0, or with
+nothing in flight, sends SHUTDOWN within 24 cycles of the CC write.
 
 Fetch stays stopped after the shutdown completes. CSTS.SHST returns to 00b
 only at the end of a controller reset or at the next enabling write, as the
 NVM Express Base Specification, Revision 2.0, section Shutdown describes.
 Further SHN writes during or after the shutdown change the field and nothing
-else. A controller reset or FLR that starts during a shutdown takes over. If
+else, and so does an SHN write during a controller reset (CSTS.SHST reads 01b
+until the reset ends). A controller reset or FLR that starts during a
+shutdown takes over, and no SHUTDOWN is sent if it was not sent yet. If
 SHUTDOWN was already sent, the reset waits for SHUTDOWN_DONE before its own
-step 6 (or FLR_DONE).
+step 6 (or FLR_DONE). A CC write that clears EN and sets SHN together starts
+the reset, with CSTS.SHST at 01b until the reset ends.
 
 Function level reset
 ~~~~~~~~~~~~~~~~~~~~
@@ -867,7 +881,10 @@ those of a controller reset (whatever CC.EN was), then every BAR0 register of
 the function returns to its reset value, including CC, AQA, ASQ, ACQ, the
 MSI-X table and the PBA, and MSI-X Enable and Function Mask of the function
 clear. Last, the block sends FLR_DONE. An FLR_REQUEST for a function already
-in FLR is ignored.
+in FLR is ignored. An FLR_REQUEST during a controller reset of the function
+turns that reset into the FLR, and the register reset takes the place of
+step 6. If the reset has already cleared the function's queues, the FLR runs
+again from step 1 and sends a second FLUSH.
 
 Reset summary
 ~~~~~~~~~~~~~
@@ -1735,10 +1752,13 @@ The present RTL does not yet do the following. Each is specified above as the
 rule that the later RTL meets, and tests of it stand in the known-issues list
 until it lands.
 
-* Controller reset with commands in flight (disable under traffic), including
-  the host request gate, the drain and the FLUSH and FLUSH_DONE exchange.
-* Shutdown (CC.SHN, CSTS.SHST, SHUTDOWN and SHUTDOWN_DONE).
-* FLR (FLR_REQUEST, SLVERR during FLR, FLR_DONE).
+* The back-end half of controller reset, shutdown and FLR: FLUSH, SHUTDOWN
+  and FLR_DONE on ``be_req``, FLUSH_DONE, SHUTDOWN_DONE and FLR_REQUEST on
+  ``be_rsp``, the freeing of held tags at FLUSH_DONE, and the stop of fetch
+  and of COMMAND and ADMIN for a function in reset. The sequences themselves
+  run, with doorbells ignored, CQEs and MSI-X messages dropped, the host
+  request gate, the queue clears and the CSTS updates, but they do not yet
+  wait for commands in flight.
 * Abort of a live command, and the Command Aborted due to SQ Deletion status
   for commands of a deleted SQ. Until then Abort completes with DW0 bit 0
   set and touches nothing, and the commands of a deleted SQ run to their

@@ -24,14 +24,20 @@ Features not yet built
        per function in ``tnv_cpl`` and ``tnv_cmd``, FN_CONFIG is applied only
        by ``tnv_cmd``, and an FN_CONFIG for a ready function is not detected
        as a protocol fault.
-   * - ``tnv_rst`` (Abort, controller reset and FLR under traffic, shutdown)
-     - absent. Abort completes with DW0 bit 0 set (not aborted). CC.EN may
-       only be cleared with no command in flight. CSTS.SHST reaches 10b one
-       cycle after the CC.SHN write instead of after SHUTDOWN_DONE. FLR,
-       FLUSH, SHUTDOWN and FLR_DONE are never sent, so every FLUSH_DONE and
-       SHUTDOWN_DONE is taken as a protocol fault, and FLR_REQUEST is ignored.
-       The reset sequence after a back-end tag fault (design review DR-18)
-       therefore does not exist yet.
+   * - reset sequences under traffic
+     - ``tnv_rst`` runs controller reset, shutdown and FLR, but in
+       ``tnv_top`` the busy levels of ``tnv_cmd``, ``tnv_be`` and
+       ``tnv_dma`` are tied low, FLUSH and SHUTDOWN are answered inside the
+       top instead of on ``be_req``, FLR_REQUEST has no source, and
+       ``fn_stop`` and ``fn_quiesce`` reach only ``tnv_regs``, ``tnv_cpl``
+       and (as ``fn_gate``) ``tnv_dma``. A reset therefore does not wait for
+       commands in flight, and no FLUSH, SHUTDOWN or FLR_DONE leaves the
+       block, so every FLUSH_DONE and SHUTDOWN_DONE is still a protocol fault.
+       These ties go when the units get their ports.
+   * - Abort and SQ deletion of live commands
+     - the search in ``tnv_rst`` is built and tested at unit level, but
+       ``tnv_cmd`` and ``tnv_be`` have no ``kill_req`` or ``kill_tag`` ports
+       yet, so Abort completes with DW0 bit 0 set and touches nothing.
    * - SGL walks
      - a command with PSDT 01b or 10b ends its walk at once with Invalid
        Field in Command. The limits of four walks chasing segments (DR-9) and
@@ -132,6 +138,25 @@ Weaknesses
 - ``tnv_be`` has a combinational path from the tag information RAM through a
   ``num_tags``-wide select into ``xdone_ready``. A Compare that gets DONE
   without a GRANT fails its fused Write even when the DONE status is success.
+- ``fn_flr`` falls in the cycle after ``tnv_rst`` hands FLR_DONE to
+  ``tnv_be``. If ``tnv_be`` holds FLR_DONE in a queue before ``be_req``, an
+  access in between is served with OKAY although the specification gives
+  SLVERR until FLR_DONE is taken.
+- ``tnv_rst`` learns nothing from ``tnv_be`` about commands that never reach
+  it, so an Abort of a command that ``tnv_cmd`` executes itself (an AER, a
+  queue command, or the Abort itself) waits for 64 tries 16 cycles apart,
+  about 1,100 cycles, before it answers not aborted. A deletion that meets
+  such a tag waits the same.
+- An FLR that starts while ``tnv_regs`` is still creating the function's
+  admin queues relies on the creation ending within the first quiet window
+  of the FLR (16 cycles). A queue context channel held off longer than that
+  could let the creation land after the queue clears and leave the admin
+  queue pair valid after the FLR. No test drives this case.
+- The reset and shutdown waits of ``tnv_rst`` trust each unit to raise its
+  busy level within 8 cycles of ``fn_stop`` or ``fn_quiesce``, and hand-offs
+  between units to leave the levels low for fewer than 8 cycles. The unit
+  testbench checks ``tnv_rst`` against this rule, and no test checks the
+  other units against it yet.
 - The synthesis lint warns of reads that can pass the end of arrays whose
   depth is not a power of two (RAM wrappers of 65 and 544 words, the ``qop``
   array of ``tnv_qctx``, per-function arrays of ``tnv_arb``).

@@ -230,12 +230,130 @@ Registers and events
 --------------------
 
 ``tnv_regs`` drives ``fn_ctl`` for every function (CC.EN, CSTS.RDY, CC.AMS,
-CC.IOSQES, CC.IOCQES, CC.SHN) and pulses ``ctrl_reset`` of a function when its
-controller reset starts, so that units drop the function's per-function state.
-MSI-X table and PBA accesses go from ``tnv_regs`` to ``tnv_cpl`` as
+CC.IOSQES, CC.IOCQES, CC.SHN). MSI-X table and PBA accesses go from ``tnv_regs`` to ``tnv_cpl`` as
 ``tnv_mmio_req_t`` with the BAR0 offset, and every accepted access gets one
 ``mmio_rsp_valid`` pulse. Events raised by the doorbell checks go from
 ``tnv_regs`` to ``tnv_cmd`` as ``tnv_event_t``, and events raised by firmware
 come the same way from ``tnv_be``. ``tnv_be`` pulses ``cfs_set_all`` on a
 back-end protocol fault, and ``tnv_cpl`` pulses ``cfs_set_valid`` with the
 function whose entry or message write failed.
+
+Resets, Abort and deletion
+--------------------------
+
+``tnv_rst`` runs controller reset, shutdown and FLR for each function, and
+the Abort and SQ deletion search. ``tnv_regs`` asks for a reset or shutdown on
+``seq_req`` (``tnv_seq_t``) when the CC write is decoded, and holds the write's
+response until the request is taken. Firmware's FLR_REQUEST comes from
+``tnv_be`` on ``seq_evt``. Every function has its own state machine, so the
+sequences of different functions overlap, and one function runs one sequence
+at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - signal
+     - to
+     - meaning
+   * - ``ctrl_reset[f]``
+     - all
+     - pulse one cycle after a reset or FLR of f starts. Units drop f's
+       AERs, pending events, masks, features and arbiter state.
+   * - ``fn_stop[f]``
+     - all
+     - level from the cycle after the request until the sequence ends.
+       Doorbells of f are ignored, nothing is fetched, SQEs of f still
+       arriving are dropped with their tags and credits returned, no COMMAND
+       or ADMIN of f is sent, and CQEs and MSI-X messages of f are dropped
+       with their tags freed.
+   * - ``fn_gate[f]``
+     - ``tnv_dma``
+     - ``fn_stop`` one cycle later. No new host AR or AW of f from then on.
+       Gated reads complete locally with error beats, gated writes swallow
+       their W beats and report an error.
+   * - ``fn_quiesce[f]``
+     - ``tnv_arb``
+     - nothing fetched for f. High with ``fn_stop`` and during a shutdown,
+       and kept after a shutdown completes until a reset of f ends or CC.EN
+       of f rises.
+   * - ``fn_flr[f]``
+     - ``tnv_regs``
+     - level from the cycle after FLR_REQUEST reaches ``tnv_rst`` until
+       FLR_DONE is taken on ``seq_msg``. Every BAR0 access to f gets SLVERR.
+   * - ``seq_done``
+     - ``tnv_regs``, ``tnv_cpl``
+     - pulse at the end of a sequence. Disable clears CSTS.RDY, CFS and
+       SHST, Shutdown sets SHST to 10b, and Flr returns every BAR0 register
+       of f to reset. At Flr, ``tnv_cpl`` also clears f's MSI-X entries one
+       a cycle, sets its vector masks and clears its pending bits, MSI-X
+       Enable and Function Mask, and holds ``cpl_fn_busy[f]`` meanwhile.
+
+Each unit reports a busy level per function: ``cmd_fn_busy`` (a fetch, SQE,
+decoded command or completion request of f not yet handed on),
+``be_fn_xfer`` (a granted tag of f without TRANSFER_DONE), ``be_fn_tags`` (a
+tag of f in use at the back end or in its queue), ``cpl_fn_busy`` (a
+completion, host write or MSI-X message of f in ``tnv_cpl``, or its FLR clear)
+and ``dma_fn_busy`` (a host read or write of f without its response).
+``tnv_rst`` registers them and ends a wait only after the levels it watches
+have been low for 16 cycles in a row. A unit must therefore raise its level
+within 8 cycles of ``fn_stop`` or ``fn_quiesce`` for work it took before,
+and a hand-off between units may leave both levels low for a few cycles,
+but never for 8.
+
+A reset or FLR of f goes through these steps. After the request, FLUSH waits
+for ``be_fn_xfer`` and ``dma_fn_busy`` of f. After FLUSH_DONE every level of
+f must be low, and then the queue clears run: one ``QopClear`` a cycle on
+source ``QsrcRst`` for the admin pair and every I/O queue number of f (see
+`Numbering`_, with the even split of queues per function until the function
+manager exists), naming each number as both SQ and CQ, for one function at a
+time. When the last
+result is back, and SHUTDOWN_DONE has come if SHUTDOWN was sent, the done
+report goes out. An FLR then waits for every level again, which covers the
+MSI-X clear, and sends FLR_DONE. A shutdown waits for every level of f to be
+low, sends SHUTDOWN and reports at SHUTDOWN_DONE.
+
+These rules settle what the specification leaves to the design:
+
+- A shutdown request for a function in reset is dropped. A disable request
+  for a function in reset cannot come, since EN is held while it drains.
+- An FLR during a reset of the same function turns it into the FLR in
+  place, with a second ``ctrl_reset`` pulse. If the reset had reached its
+  done report, the FLR starts over from the first step.
+- ``tnv_be`` shows ``seq_evt`` at most one cycle after it takes the
+  ``be_rsp`` message, and takes a ``seq_msg`` in the cycle its message is
+  taken on ``be_req``, so that ``fn_flr`` follows the FLR window of the
+  specification.
+
+Abort and SQ deletion come from ``tnv_cmd``'s admin executor on ``kill_req``
+(``tnv_kill_req_t``, ``sq`` global), one at a time, and are answered once on
+``kill_rsp``. ``tnv_rst`` keeps a live bit and an 8-bit hash of (SQ, CID) per
+tag in flops, written from ``tagtab`` and cleared at ``tag_free``, and its own
+copy of the tag table in a ``tnv_ram_1r1w``. An Abort takes the live tags
+whose hash matches, a deletion every live tag. The candidates are scanned 32
+tags a cycle, and each one found is read from the copy and confirmed on SQ,
+function and, for an Abort, CID. Every confirmed target goes to ``tnv_be`` as
+``kill_tag`` with Command Abort Requested or Command Aborted due to SQ
+Deletion, and ``tnv_be`` answers ``kill_tag_rsp`` as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - result
+     - meaning and what ``tnv_rst`` does
+   * - ``KillMarked``
+     - the COMMAND was not sent yet, or the tag waits for its GRANT.
+       ``tnv_be`` completes it with the status. Counts as a hit.
+   * - ``KillLate``
+     - the transfer started or is done. Not a hit.
+   * - ``KillUnknown``
+     - ``tnv_be`` has not received the command. Asked again 16 cycles
+       later, until the tag is freed or 64 tries have been made, after
+       which it counts as late. Commands that ``tnv_cmd`` executes itself,
+       the Abort among them, end this way.
+
+An Abort stops at its first confirmed target and answers ``hit`` when it was
+marked. A deletion asks for every live tag of the SQ and answers ``hit`` when
+any was marked. A tag freed or allocated again after it became a candidate is
+skipped.
