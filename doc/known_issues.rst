@@ -81,8 +81,12 @@ Targets and checks not yet met or run
        order proof closed on ``tnv_be`` before its fused-pair hold was added
        and is undecided on the present RTL after 33 minutes. The ``tnv_cpl``
        half of the completion proof is not written, and "no host request
-       after enable falls" (bounded, depth 48) cannot be proved before the
-       reset sequencer exists. The queue context proof assumes that UNRESERVE
+       after enable falls" (bounded, depth 48, on the whole top with the
+       ties of ``tnv_top``) fails at step 36. A fetch read that
+       ``tnv_dma`` loads into its AR register in the cycle before
+       ``fn_gate`` rises shows ``ar_valid`` three cycles after the CC write
+       is taken, one cycle past the window of step 2 of the controller
+       reset. The queue context proof assumes that UNRESERVE
        gives back only a reservation no command holds, so the real AER flow
        is outside it. Three planted faults of the proof set were not rerun at
        the depth they need.

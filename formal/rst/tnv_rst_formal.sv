@@ -71,25 +71,29 @@ module tnv_rst_formal
       .be_rsp(be_rsp)
   );
 
-  // CC.EN as the host last wrote it, taken at the write response
+  // CC.EN as the host last wrote it, taken at the write response. The slave
+  // decodes dword addresses, takes AW and W together, and a write without
+  // strobe 0 keeps EN.
   logic aw_cc_q;
   logic w_en_q;
+  logic en_model;
   logic en_cleared;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_cc_q <= 1'b0;
       w_en_q <= 1'b0;
+      en_model <= 1'b0;
       en_cleared <= 1'b0;
     end else begin
       if (s_axil_req.aw_valid && s_axil_rsp.aw_ready) begin
-        aw_cc_q <= (s_axil_req.aw.addr == OffCc) && (s_axil_req.aw.user == '0);
-      end
-      if (s_axil_req.w_valid && s_axil_rsp.w_ready && s_axil_req.w_strb[0]) begin
-        w_en_q <= s_axil_req.w_data[0];
+        aw_cc_q <= ({s_axil_req.aw.addr[AxilAddrW-1:2], 2'b00} == OffCc)
+                   && (s_axil_req.aw.user == '0);
+        w_en_q <= s_axil_req.w_strb[0] ? s_axil_req.w_data[0] : en_model;
       end
       if (s_axil_rsp.b_valid && s_axil_req.b_ready && s_axil_rsp.b_resp == AxiRespOkay &&
           aw_cc_q) begin
+        en_model <= w_en_q;
         en_cleared <= !w_en_q;
       end
     end
