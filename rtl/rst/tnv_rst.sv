@@ -61,7 +61,7 @@ module tnv_rst
   localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
   localparam int unsigned IoPerFn = (Cfg.num_q - Cfg.num_fn) / Cfg.num_fn;
   localparam int unsigned IdxW = 11;
-  localparam int unsigned InflightW = 4;
+  localparam int unsigned InflightW = 8;
   localparam int unsigned ArbN = (NumFn > 1) ? NumFn : 2;
 
   // Busy levels must stay low this many cycles in a row before a step ends.
@@ -530,6 +530,9 @@ module tnv_rst
   ));
   a_clear_expected :
   assert property (@(posedge clk) disable iff (!rst_n) clr_res |-> clr_inflight != '0);
+  a_clear_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qop_valid && qop_ready |-> clr_inflight != '1);
   a_done_disable_requested :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_done_valid && seq_done.kind == SeqDisable |-> dis_open[FnIdxW'(seq_done.fn)]);
