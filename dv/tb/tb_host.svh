@@ -410,6 +410,7 @@ class tb_host;
     tb_region r = regions.find(line_addr, 0);
     tb_sq_state s;
     int unsigned slot;
+    if (regions.payload_line(line_addr)) host_r_payload_beats++;
     if (r == null || r.kind != RegionSq || !sqs.exists(r.owner)) return;
     s = sqs[r.owner];
     slot = (line_addr - s.base) / 64;
@@ -569,6 +570,7 @@ class tb_host;
       return;
     end
     if (!c.succeeded() || !c.check_data) return;
+    if (c.meta_len != 0) check_meta(c);
     case (c.sqe.opc)
       tnv_pkg::OpcRead: check_host_data(c, model.ns[c.sqe.nsid]);
       tnv_pkg::OpcWrite: begin
@@ -597,6 +599,10 @@ class tb_host;
       foreach (exp[i]) exp[i] = tb_model::firmware_byte(c.sqe, i);
     end
     foreach (c.seg_addr[s]) begin
+      if (s < c.seg_bucket.size() && c.seg_bucket[s]) begin
+        pos += c.seg_len[s];
+        continue;
+      end
       for (int unsigned i = 0; i < c.seg_len[s]; i++) begin
         byte unsigned got = mem.read_byte(c.seg_addr[s] + i);
         if (got != exp[pos]) begin
@@ -608,6 +614,26 @@ class tb_host;
     end
     check(bad == 0, $sformatf("%s: %0d of %0d data bytes wrong, first at byte %0d", c.describe(), bad,
                               c.nbytes, first_bad));
+  endfunction
+
+  // Separate metadata: a Read's host buffers against the model, a Write's bytes into the model and the media
+  function void check_meta(tb_cmd c);
+    tb_ns_data ns = model.ns[c.sqe.nsid];
+    longint unsigned key = c.slba() * ns.ms;
+    longint unsigned pos = 0;
+    int unsigned bad = 0;
+    foreach (c.meta_addr[s]) begin
+      for (longint unsigned i = 0; i < c.meta_seg_len[s]; i++) begin
+        if (c.sqe.opc == tnv_pkg::OpcRead) begin
+          if (mem.read_byte(c.meta_addr[s] + i) != ns.get_meta(key + pos)) bad++;
+        end else if (c.sqe.opc == tnv_pkg::OpcWrite) ns.meta[key + pos] = c.meta_wdata[pos];
+        pos++;
+      end
+    end
+    if (c.sqe.opc == tnv_pkg::OpcWrite && be_store.exists(c.sqe.nsid))
+      for (longint unsigned i = 0; i < c.meta_len; i++)
+        if (be_store[c.sqe.nsid].get_meta(key + i) != ns.get_meta(key + i)) bad++;
+    check(bad == 0 && pos == c.meta_len, $sformatf("%s: %0d of %0d metadata bytes wrong", c.describe(), bad, c.meta_len));
   endfunction
 
   function void check_store(int nsid, longint unsigned off, longint unsigned n, string what);
@@ -627,7 +653,7 @@ class tb_host;
   function void release_cmd(tb_cmd c);
     foreach (c.region_ids[i]) regions.remove(c.region_ids[i]);
     c.region_ids.delete();
-    foreach (c.seg_addr[i]) mem.forget(c.seg_addr[i], c.seg_len[i]);
+    foreach (c.seg_addr[i]) if (!(i < c.seg_bucket.size() && c.seg_bucket[i])) mem.forget(c.seg_addr[i], c.seg_len[i]);
   endfunction
 
   // Waiting

@@ -1,9 +1,9 @@
 // Host-to-buffer mover.
 // Segments are taken as soon as the read engine accepts their host reads, so
 // reads run well ahead of the data. An order queue then feeds the aligner from
-// the reorder buffer, from a zero source for bit buckets, or with a bare flush
-// for a walk error. A transfer is reported once the buffer port has every write
-// response of it.
+// the reorder buffer, or with a bare flush for a walk error or for the step
+// from the data to the metadata region. A transfer is reported once the buffer
+// port has every write response of it.
 module tnv_dma_h2b
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -42,16 +42,15 @@ module tnv_dma_h2b
   localparam int unsigned OrderDepth = 8;
   localparam int unsigned PendDepth = 4;
 
-  typedef enum logic [1:0] {
-    FromHost  = 2'd0,
-    FromZero  = 2'd1,
-    FlushOnly = 2'd2
+  typedef enum logic {
+    FromHost  = 1'b0,
+    FlushOnly = 1'b1
   } source_e;
 
   typedef struct packed {
     source_e source;
-    logic [LenW-1:0] len;
     logic start;
+    logic cut;
     logic finish;
     logic [TagW-1:0] tag;
     tnv_status_t status;
@@ -65,33 +64,42 @@ module tnv_dma_h2b
   logic order_pop;
   logic [$clog2(OrderDepth+1)-1:0] order_count;
   logic host_read;
-  logic skip;
   logic take_seg;
+  logic cut;
+  logic meta_open_q;
 
-  assign host_read = !seg.bucket && !seg.err && !seg.meta && (seg.len != '0);
-  assign skip = seg.meta && !seg.last;
-  assign take_seg = seg_valid && (order_ready || skip) && (!host_read || rd_req_ready) &&
+  // The first metadata segment waits a cycle behind a flush of the data's last beat
+  assign cut = seg_valid && seg.meta && !seg.err && !meta_open_q;
+  assign host_read = !seg.err && (seg.len != '0);
+  assign take_seg = seg_valid && !cut && order_ready && (!host_read || rd_req_ready) &&
       (!seg.first || breq_ready);
   assign seg_ready = take_seg;
 
-  assign rd_req_valid = seg_valid && host_read && (order_ready || skip) &&
+  assign rd_req_valid = seg_valid && !cut && host_read && order_ready &&
       (!seg.first || breq_ready);
   assign rd_req = '{addr: seg.addr, len: seg.len, fn: xfer.fn, ctx: CtxW'(seg.tag)};
 
-  assign breq_valid = seg_valid && seg.first && (order_ready || skip) &&
+  assign breq_valid = seg_valid && !cut && seg.first && order_ready &&
       (!host_read || rd_req_ready);
-  assign breq = '{addr: xfer.buf_addr, beats: BeatsW'((xfer.len + 32'd63) >> 6)};
+  assign breq = '{addr: xfer.buf_addr, beats: region_beats(xfer)};
 
-  // Separate metadata is not carried yet, so its segments move no bytes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_open_q <= 1'b0;
+    end else if (cut && order_ready) begin
+      meta_open_q <= 1'b1;
+    end else if (take_seg && seg.last) begin
+      meta_open_q <= 1'b0;
+    end
+  end
+
   always_comb begin
-    order_in.len = seg.len;
     order_in.start = seg.first;
-    order_in.finish = seg.last;
+    order_in.cut = cut;
+    order_in.finish = seg.last && !cut;
     order_in.tag = seg.tag;
     order_in.status = seg.err ? seg.status : '0;
-    if (host_read) order_in.source = FromHost;
-    else if (seg.bucket && !seg.err && (seg.len != '0)) order_in.source = FromZero;
-    else order_in.source = FlushOnly;
+    order_in.source = (host_read && !cut) ? FromHost : FlushOnly;
   end
 
   tnv_fifo #(
@@ -101,7 +109,7 @@ module tnv_dma_h2b
       .clk(clk),
       .rst_n(rst_n),
       .clear(1'b0),
-      .in_valid(take_seg && !skip),
+      .in_valid(take_seg || (cut && order_ready)),
       .in_ready(order_ready),
       .in_data(order_in),
       .out_valid(order_valid),
@@ -111,21 +119,11 @@ module tnv_dma_h2b
   );
 
   // Aligner input
-  logic [LenW-1:0] zero_done;
-  logic [LenW-1:0] zero_left;
-  logic zero_first;
-  logic [6:0] zero_count;
-  logic zero_last;
   logic al_valid;
   logic al_ready;
   dma_hbeat_t al_beat;
   logic al_take;
   logic pend_ready;
-
-  assign zero_left  = order_head.len - zero_done;
-  assign zero_count = (zero_left < LenW'(64)) ? 7'(zero_left) : 7'd64;
-  assign zero_last  = (zero_left <= LenW'(64));
-  assign zero_first = (zero_done == '0);
 
   always_comb begin
     al_valid  = 1'b0;
@@ -140,35 +138,21 @@ module tnv_dma_h2b
           al_beat.first_byte = rob_beat.first_byte;
           al_beat.byte_count = rob_beat.byte_count;
           al_beat.start = order_head.start && rob_beat.first;
-          al_beat.flush = order_head.finish && rob_beat.last;
+          al_beat.finish = order_head.finish && rob_beat.last;
           rob_ready = al_ready && pend_ready;
           order_pop = al_take && rob_beat.last;
-        end
-        FromZero: begin
-          al_valid = 1'b1;
-          al_beat.byte_count = zero_count;
-          al_beat.start = order_head.start && zero_first;
-          al_beat.flush = order_head.finish && zero_last;
-          order_pop = al_take && zero_last;
         end
         default: begin
           al_valid = 1'b1;
           al_beat.start = order_head.start;
-          al_beat.flush = order_head.finish;
+          al_beat.flush = order_head.cut;
+          al_beat.finish = order_head.finish;
           order_pop = al_take;
         end
       endcase
     end
   end
   assign al_take = al_valid && al_ready && pend_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zero_done <= '0;
-    end else if (al_take && order_head.source == FromZero) begin
-      zero_done <= zero_last ? '0 : zero_done + LenW'(64);
-    end
-  end
 
   // First error of the transfer, in stream order
   tnv_status_t status_q;
@@ -207,7 +191,7 @@ module tnv_dma_h2b
       .clk(clk),
       .rst_n(rst_n),
       .clear(1'b0),
-      .in_valid(al_take && al_beat.flush),
+      .in_valid(al_take && al_beat.finish),
       .in_ready(pend_ready),
       .in_data(pend_in),
       .out_valid(pend_valid),
@@ -251,6 +235,11 @@ module tnv_dma_h2b
   assign idle = (order_count == '0) && (pend_count == '0) && !pi_valid;
 
 `ifndef SYNTHESIS
+  a_region_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_valid |-> xfer.len <= MaxRegionBytes && xfer.meta_len <= MaxRegionBytes);
+  a_no_bucket :
+  assert property (@(posedge clk) disable iff (!rst_n) seg_valid |-> !seg.bucket);
   a_seg_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       seg_valid && !seg_ready |=> seg_valid && $stable(

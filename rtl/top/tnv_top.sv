@@ -53,9 +53,7 @@ module tnv_top
   logic [Cfg.num_fn-1:0] fn_gate;
   logic [Cfg.num_fn-1:0] fn_stop;
   logic [Cfg.num_fn-1:0] fn_flr;
-  /* verilator lint_off UNUSEDSIGNAL */  // tnv_arb has no fn_quiesce input yet
   logic [Cfg.num_fn-1:0] fn_quiesce;
-  /* verilator lint_on UNUSEDSIGNAL */
   tnv_arb_weights_t arb_weights[Cfg.num_fn];
   logic cfs_set_all;
   logic cfs_set_valid;
@@ -183,14 +181,13 @@ module tnv_top
       .rst_n_out(core_rst_n)
   );
 
-  // Temporary ties until tnv_cmd, tnv_be and tnv_dma have their reset and
-  // Abort ports: no busy levels and no Abort requests, and FLUSH and SHUTDOWN
+  // Temporary ties until tnv_cmd and tnv_be have their reset and Abort
+  // ports: no busy levels and no Abort requests, and FLUSH and SHUTDOWN
   // answered here a cycle later in place of the back end. FLR_DONE is dropped,
   // since no FLR_REQUEST can arrive yet.
   assign cmd_fn_busy = '0;
   assign be_fn_xfer = '0;
   assign be_fn_tags = '0;
-  assign dma_fn_busy = '0;
   assign kill_req_valid = 1'b0;
   assign kill_req = '0;
   assign kill_tag_ready = 1'b0;
@@ -312,6 +309,7 @@ module tnv_top
       .fn_ctl(fn_ctl),
       .arb_weights(arb_weights),
       .ctrl_reset(ctrl_reset),
+      .fn_quiesce(fn_quiesce),
       .qop_valid(qop_valid[QsrcArb]),
       .qop_ready(qop_ready[QsrcArb]),
       .qop(qop[QsrcArb]),
@@ -463,6 +461,7 @@ module tnv_top
       .m_axi_buf_req(m_axi_buf_req),
       .m_axi_buf_rsp(m_axi_buf_rsp),
       .fn_gate(fn_gate),
+      .dma_fn_busy(dma_fn_busy),
       .fetch_valid(fetch_valid),
       .fetch_ready(fetch_ready),
       .fetch_req(fetch_req),
