@@ -455,9 +455,10 @@ at a time.
        with their tags freed.
    * - ``fn_gate[f]``
      - ``tnv_dma``
-     - ``fn_stop`` one cycle later. No new host AR or AW of f from then on.
-       Gated reads complete locally with error beats, gated writes swallow
-       their W beats and report an error.
+     - the same level as ``fn_stop``, two cycles after the CC write is taken
+       on ``s_axil``. Since ``tnv_dma`` may still raise a piece it took the
+       cycle before, this is the latest rise that keeps step 2 of the
+       controller reset.
    * - ``fn_quiesce[f]``
      - ``tnv_arb``
      - nothing fetched for f. High with ``fn_stop`` and during a shutdown,

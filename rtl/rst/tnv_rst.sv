@@ -98,7 +98,6 @@ module tnv_rst
   logic [NumFn-1:0] flr_q;
   logic [NumFn-1:0] shn_sent;
   logic [NumFn-1:0] shn_hold;
-  logic [NumFn-1:0] gate_q;
   logic [NumFn-1:0] ctrl_reset_q;
   logic [NumFn-1:0] en_q;
   logic [QuietW-1:0] quiet[NumFn];
@@ -266,11 +265,9 @@ module tnv_rst
       flr_q <= '0;
       shn_sent <= '0;
       shn_hold <= '0;
-      gate_q <= '0;
       ctrl_reset_q <= '0;
       en_q <= '0;
     end else begin
-      gate_q <= fn_stop;
       ctrl_reset_q <= reset_start;
       for (int unsigned f = 0; f < NumFn; f++) begin
         st[f] <= st_next[f];
@@ -309,7 +306,9 @@ module tnv_rst
   end
 
   assign fn_flr = flr_q;
-  assign fn_gate = gate_q;
+  // The host gate rises with fn_stop. tnv_dma may still raise a piece it took
+  // in the cycle before, which is the last one step 2 of the reset allows.
+  assign fn_gate = fn_stop;
   assign ctrl_reset = ctrl_reset_q;
 
   // Back-end messages, one function at a time
@@ -551,8 +550,6 @@ module tnv_rst
   a_shutdown_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_evt_valid && seq_evt.kind == BeShutdownDone |-> shn_sent[FnIdxW'(seq_evt.fn)]);
-  a_gate_follows_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) fn_gate == $past(fn_stop));
   a_stop_quiesces :
   assert property (@(posedge clk) disable iff (!rst_n) (fn_stop & ~fn_quiesce) == '0);
   a_flr_stops :

@@ -13,7 +13,7 @@
     repeat (3) @(posedge clk);
     check(stop_rose_at[f] == taken + 1, $sformatf("fn_stop rose %0d cycles after the request",
                                                    stop_rose_at[f] - taken));
-    check(gate_rose_at[f] == taken + 2, $sformatf("fn_gate rose %0d cycles after the request",
+    check(gate_rose_at[f] == taken + 1, $sformatf("fn_gate rose %0d cycles after the request",
                                                    gate_rose_at[f] - taken));
     check(fn_quiesce[f] && !fn_flr[f], "quiesce without FLR");
     check(ctrl_resets[f] == 1, $sformatf("%0d ctrl_reset pulses", ctrl_resets[f]));
