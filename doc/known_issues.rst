@@ -25,12 +25,12 @@ Features not yet built
        as a protocol fault.
    * - reset sequences under traffic
      - ``tnv_rst`` runs controller reset, shutdown and FLR, but in
-       ``tnv_top`` the busy levels of ``tnv_cmd``, ``tnv_be`` and
-       ``tnv_dma`` are tied low, FLUSH and SHUTDOWN are answered inside the
-       top instead of on ``be_req``, FLR_REQUEST has no source, and
-       ``fn_stop`` and ``fn_quiesce`` reach only ``tnv_regs``, ``tnv_cpl``
-       and (as ``fn_gate``) ``tnv_dma``. A reset therefore does not wait for
-       commands in flight, and no FLUSH, SHUTDOWN or FLR_DONE leaves the
+       ``tnv_top`` the busy levels of ``tnv_cmd`` and ``tnv_be`` are tied
+       low, FLUSH and SHUTDOWN are answered inside the top instead of on
+       ``be_req``, FLR_REQUEST has no source, and ``fn_stop`` reaches
+       neither ``tnv_cmd`` nor ``tnv_be``. A reset therefore waits only for
+       the host transactions and completions of the function, not for its
+       commands at the back end, and no FLUSH, SHUTDOWN or FLR_DONE leaves the
        block, so every FLUSH_DONE and SHUTDOWN_DONE is still a protocol fault.
        These ties go when the units get their ports.
    * - Abort and SQ deletion of live commands
