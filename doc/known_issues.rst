@@ -6,6 +6,61 @@ measured, every failing test and every weakness found by a test, a model, a
 proof attempt or by reasoning. A test named here runs in ``make test`` and its
 failure does not fail CI while it is listed in dv/tests/known_failures.txt.
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - why it fails
+   * - reset_inflight_enterprise
+     - a COMMAND of function 0 is presented by ``tnv_be`` after the
+       function's reset began.
+   * - flr_traffic, fn_flr_enterprise
+     - the testbench checks the read data of a write refused during FLR,
+       which holds the write data, so every refused write is reported
+       although it gets SLVERR. In flr_traffic a TRANSFER_DONE with success
+       also leaves ``tnv_be`` after the FLR began. fn_flr_enterprise also
+       meets the absent function manager, below.
+   * - abort_before_be
+     - an Abort whose target has not yet reached ``tnv_be`` answers DW0 1,
+       and the target runs to success. ``tnv_rst`` gets ``KillUnknown`` and
+       asks again 16 cycles later. Why the later tries do not mark the
+       target has not been found yet.
+   * - delete_sq_inflight, delete_sq_inflight_enterprise
+     - the second deletion of the test (SQ 3, four Reads held by a back end
+       that answers after 3,000 cycles) expects success for the Reads, but
+       the specification gives Command Aborted due to SQ Deletion to
+       commands that have not started their transfer, which is what they
+       get. The test passed before the search was connected.
+   * - corrupt_sgl_ci, corrupt_sgl_ci_enterprise, sgl_admin_beside
+     - a Get Log Page (64 bytes to the host) waits behind SGL and PRP
+       commands on eight queues for longer than the testbench's stall limit
+       of 60,000 cycles, while the I/O commands keep completing. It is not
+       lost: with ``+stall_cycles=400000`` both client tests pass, and the
+       slowest Get Log Page of sgl_admin_beside takes 63,783 cycles (seed 1).
+       Beside PRP commands alone the same one takes about 24,000 cycles.
+   * - sgl_mover_park, sgl_mover_park_enterprise
+     - the PRP Writes beside SGL Writes that chain 64 segments do not
+       complete, so no parking is seen.
+   * - sgl_loop_walks_enterprise
+     - with 16 looping SGLs from one function, the function's other SQ never
+       frees a slot. The client build, with 16 walks a function instead of
+       8, passes.
+   * - reg_reset_enterprise, queue_create_delete_enterprise,
+       arb_rr_enterprise, arb_wrr_enterprise
+     - ``tnv_fn`` is absent. The static split gives function 0 only 16 I/O
+       queues and 17 vectors instead of the 64 and 65 of the FN_CONFIG
+       default, so MSI-X entries 17 to 64 read as unowned and SQs 17 to 64
+       are created but never fetched. Function 1 answers OKAY although it is
+       not valid.
+   * - fn_reset_enterprise
+     - the absent function manager above. Function 1's queue numbers come
+       from the static split, so its Create I/O queue commands fail after its
+       reset.
+
 Features not yet built
 ----------------------
 
@@ -20,62 +75,23 @@ Features not yet built
        movers keep a pass-through stage where it goes.
    * - ``tnv_fn`` (function manager)
      - absent. The enterprise build uses a static split of queues and vectors
-       per function in ``tnv_cpl`` and ``tnv_cmd``, FN_CONFIG is applied only
-       by ``tnv_cmd``, and an FN_CONFIG for a ready function is not detected
-       as a protocol fault.
-   * - reset sequences under traffic
-     - ``tnv_rst`` runs controller reset, shutdown and FLR, but in
-       ``tnv_top`` the busy levels of ``tnv_cmd`` and ``tnv_be`` are tied
-       low, FLUSH and SHUTDOWN are answered inside the top instead of on
-       ``be_req``, FLR_REQUEST has no source, and ``fn_stop`` reaches
-       neither ``tnv_cmd`` nor ``tnv_be``. A reset therefore waits only for
-       the host transactions and completions of the function, not for its
-       commands at the back end, and no FLUSH, SHUTDOWN or FLR_DONE leaves the
-       block, so every FLUSH_DONE and SHUTDOWN_DONE is still a protocol fault.
-       These ties go when the units get their ports.
-   * - Abort and SQ deletion of live commands
-     - the search in ``tnv_rst`` is built and tested at unit level, but
-       ``tnv_cmd`` and ``tnv_be`` have no ``kill_req`` or ``kill_tag`` ports
-       yet, so Abort completes with DW0 bit 0 set and touches nothing.
-   * - SGL walks
-     - a command with PSDT 01b or 10b ends its walk at once with Invalid
-       Field in Command. The limits of four walks chasing segments (DR-9) and
-       256 descriptors per command, and the parking of a mover whose next
-       segment is not ready (DR-14), come with SGL.
+       per function in ``tnv_cpl`` and ``tnv_cmd``, and FN_CONFIG is applied
+       only by ``tnv_cmd``.
+   * - mover parking (DR-14)
+     - a mover whose next segment is not ready waits for it instead of
+       serving another command (sgl_mover_park).
+   * - SGL for admin commands
+     - ``tnv_cmd`` passes PSDT through for admin commands, so an admin
+       command with PSDT 01b or 10b is walked as an SGL rather than with PRP1
+       and PRP2 until ``tnv_cmd`` clears PSDT for them.
    * - separate metadata
-     - MPTR is ignored and no metadata segment is produced.
-   * - interrupt coalescing
-     - Set Features Interrupt Coalescing and Interrupt Vector Configuration
-       are stored in ``tnv_cmd`` but reach no vector, and every completion
-       sends its message at once.
+     - walked and moved as plain bytes, without protection information. The
+       client build has no metadata, so only the ``tnv_dptr`` and
+       ``tnv_dma`` unit testbenches run it.
    * - per-function command quota
      - ``tnv_arb`` has no port for the quotas, and the admin tag reserve of
        ``num_fn`` tags is shared by all functions rather than held per
        function.
-
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - tests
-     - reason
-   * - sgl_rw, sgl_limits, sgl_self_segment, sgl_invalid, sgl_compare,
-       sgl_fused, random_mix_sgl, corrupt_sgl_ci, sgl_loop_walks
-     - SGL walks are not built, so every command with PSDT 01b completes
-       with Invalid Field in Command
-   * - sgl_mover_park
-     - SGL walks and mover parking are not built, so the SGL Writes end at
-       once and nothing is parked
-   * - perf_write_128k
-     - SGL walks are not built, so the SGL Writes move no payload. The PRP
-       share passes (93.7 %, seed 1).
-   * - sgl_meta
-     - written for the enterprise build, which does not move separate
-       metadata yet. It is not in the test list until the list can name a
-       build, since the client build has no metadata.
 
 Targets and checks not yet met or run
 -------------------------------------
@@ -88,51 +104,72 @@ Targets and checks not yet met or run
      - state
    * - performance targets in the enterprise build
      - the targets are stated for the enterprise build with 32 queues at
-       depth 32. The top-level testbench runs the client build only, so the
-       figures in the README are client figures with fewer queues.
+       depth 32. ``perf_idle_latency`` and ``perf_read_4k`` run on both
+       builds with at most 8 queues, so the figures in the README are client
+       figures with fewer queues.
    * - 128 KiB write payload share
-     - 90 % in the ``tnv_dma`` testbench, whose writes make no PRP list
-       reads. At the top level perf_write_128k measures 93.7 % for PRP lists
-       (``make test``, seed 1), and the SGL half waits for SGL walks.
+     - 90 % with PRPs and no list reads, and 92 % with 4 KiB SGL data blocks
+       and a 512-byte descriptor read per command, in the ``tnv_dma``
+       testbench (``make test``, ``unit_dma``). At the top level
+       perf_write_128k measures 96.2 % on SGLs of 4 KiB data blocks and
+       93.8 % on PRP lists (``make test``, seed 1).
    * - enterprise build tests
-     - lint and elaboration run on it, and the ``tnv_arb`` unit testbench
-       has an enterprise variant. No top-level test runs it.
+     - the top-level tests of the main path run on it with function 0 only,
+       and ``fn_reset`` and ``fn_flr`` add function 1. Protection
+       information and metadata are not exercised, and no test runs more
+       than two functions.
    * - formal proofs
      - ``make formal`` runs outside CI and fails. The queue context proof
        (three queues of four entries, k-induction at depth 5), the tag pool
        proof (four tags, depth 6) and the queue context half of "one entry
        per command, never into a full CQ" (depth 5) close. The back-end tag
-       order proof closed on ``tnv_be`` before its fused-pair hold was added
-       and is undecided on the present RTL after 33 minutes. The ``tnv_cpl``
+       order proof closes at two tags (k-induction, depth 8) with the reset
+       sequencer idle. At four tags its induction step fails on the release
+       queue bound, so the room of that queue with more than one fused pair
+       in flight is checked only by simulation assertions. The ``tnv_cpl``
        half of the completion proof is not written, and "no host request
-       after enable falls" (bounded, depth 48, on the whole top with the
-       ties of ``tnv_top``) fails at step 36. A fetch read that
-       ``tnv_dma`` loads into its AR register in the cycle before
-       ``fn_gate`` rises shows ``ar_valid`` three cycles after the CC write
-       is taken, one cycle past the window of step 2 of the controller
-       reset. The queue context proof assumes that UNRESERVE
-       gives back only a reservation no command holds, so the real AER flow
+       after enable falls" (bounded, depth 48, on the whole top) found a
+       counterexample at step 36 while ``fn_gate`` rose a cycle after
+       ``fn_stop``: a fetch read loaded into the AR register of ``tnv_dma``
+       the cycle before the gate rose came out one cycle past the window of
+       step 2 of the controller reset. With the gate rising together with
+       ``fn_stop``, and before ``tnv_cmd`` and ``tnv_be`` were connected to
+       ``tnv_rst``, it found no counterexample in steps 0 to 46, and step 47
+       was stopped unsolved after 45 minutes. It has not been rerun on the
+       present RTL, and ``make formal`` still lists it as pending. The queue
+       context proof assumes that UNRESERVE gives back only a reservation no
+       command holds, so the real AER flow
        is outside it. Three planted faults of the proof set were not rerun at
        the depth they need.
    * - coverage, layout
      - ``make coverage`` does not exist yet. ``make pnr``, equivalence of
        routed netlists and the gate-level test from X have not been run.
    * - timing
-     - synthesis at the slow corner meets 3000 ps only by the layout
-       estimate, with little margin (4 to 64 ps on qctx, arb, cmd, dma and
-       the client top). The ideal-clock timing of the same netlists misses by
-       up to 118 ps in the enterprise top, on the ``tnv_arb`` tag credit loop,
-       the ``tnv_qctx`` compute stage, the ``tnv_cmd`` fetch table searches and
-       the ``tnv_dma`` request splitter. RAM wrappers are synthesized as
-       flops cut to one word rather than macros, so RAM timing is not in
-       these figures.
+     - synthesis (``make synth``, the Synthesis section of the README) meets
+       3000 ps by the layout estimate on every unit and top. With an ideal
+       clock and wires by fan-out, ``tnv_regs``, ``tnv_qctx``, ``tnv_arb`` and
+       ``tnv_be`` meet it, and ``tnv_cmd`` (-100.6 ps), ``tnv_dptr``
+       (-893.6 ps), ``tnv_dma`` (-128.1 ps), ``tnv_cpl`` (-55.9 ps) and both
+       tops miss. In both tops the 200 worst endpoints lie in ``tnv_dptr``
+       (-2575.7 ps in the enterprise top), on a path from a ``tnv_dma``
+       RAM read. Synthesis sizes gates and builds adders for its layout
+       estimate, so a path that it rates as just met can miss by 100 to
+       200 ps with an ideal clock. The layout has not been run.
    * - RAM macros
-     - the ``TNV_ASAP7_MACROS`` branch of the RAM wrappers has no committed
-       test of the one-port wrapper, and assumes that a macro's read data
-       holds during a write and while not read.
+     - the platform's Verilog views of ``fakeram7_256x256`` and
+       ``fakeram7_256x32`` OR the write data into the stored word, and its
+       view of ``fakeregfile_128x64`` has one port against the two of its
+       Liberty. A gate-level simulation must therefore use our models of
+       the macros. None has been run.
 
 Weaknesses
 ----------
+
+- In the enterprise build one function's looping SGLs can hold all 8 of its
+  walks, four chasing and four waiting, so its PRP commands wait until the
+  loops end. sgl_loop_walks, run by hand on the enterprise build (seed 1),
+  stops when its PRP queue frees no slot for 60,000 cycles. The client
+  build passes, and the specification's caps do not promise more.
 
 - The Murphi model of the context pipeline has one CQ, because a second CQ
   did not finish. A CQ number changed by a CreateSq ahead is checked only by
@@ -150,27 +187,52 @@ Weaknesses
   CONSUME, since stalling the last stage could hold back the refetched SQE
   that the CONSUME needs. Up to 4 fused commands can wait for a refetched
   partner, and a fifth completes with Missing Fused Command. Only 8 Delete
-  I/O SQ commands can wait at once. ``tnv_cmd.sv`` is 880 lines, about 320 of
-  them ports and instances.
+  I/O SQ commands can wait at once.
+- ``tnv_cmd`` reads no SQE of a stopped function again, and relies on
+  ``tnv_arb`` taking the refetches it asked for before the stop.
 - ``tnv_cpl`` lets reserve requests (AER completions) hold at most 4 of its 8
   slots, so a fifth parked one blocks ``tnv_cmd``'s completion channel. MSI-X
   table accesses wait out the table clearing sweep after reset (65 cycles in
   the client build, 544 in the enterprise build).
-- ``tnv_dptr`` caps every function at 8 walks in every build, so the
-  one-function client build uses only 8 of its 16 walks.
-- ``tnv_dma`` writes a bit bucket of a host-to-buffer walk to the buffer as
-  zeros, and an AR or AW already in its output register when the function
-  gate rises still goes out.
+- Every segment is its own buffer region in ``tnv_dma``, so a buffer beat
+  shared by two segments (a segment boundary that is not 64-byte aligned) is
+  written or read twice, once for each. The channel to a mover parks a walk
+  whenever it has no segment ready, even for one cycle, so walks switch more
+  often than they need to.
+- The buffer-to-host mover starts a walk's next transfer only after the last
+  beat of the walk's previous transfer has left its aligner.
+- Mutant M19 (``tnv_dma_h2b``, the aligner input valid while the order queue
+  is empty) survives and is accepted: the item then offered has no byte, no
+  segment start and no flush, so the aligner's state does not change.
 - ``tnv_qctx`` trusts its requesters:
   a POST without a reservation, or a REWIND after its slot's POST, is caught
   only by simulation assertions.
-- ``tnv_be`` has a combinational path from the tag information RAM through a
-  ``num_tags``-wide select into ``xdone_ready``. A Compare that gets DONE
-  without a GRANT fails its fused Write even when the DONE status is success.
+- In ``tnv_be`` a Compare that gets DONE without a GRANT fails its fused Write
+  even when the DONE status is success. A half of a fused pair that is still
+  in the output register answers a kill with ``KillUnknown``, so it is marked
+  only on a later try once sent, and a fused half without data may by then be
+  ``KillLate``. The walk after FLUSH_DONE takes ``num_tags`` cycles (1,024 in
+  the enterprise build) whatever the number of tags held, and two FLUSH_DONEs
+  during one walk restart it.
+- ``tnv_arb`` picks nothing in a cycle in which any function's CC.EN,
+  CSTS.RDY, CC.SHN, CC.AMS, ``fn_quiesce`` or ``ctrl_reset`` changes, and its
+  pick sees the tag credits of the cycle before, so a FETCH limit can fall
+  short of the free tags by those returned in the last cycle. A pair fetch
+  split at the wrap sends its first read a cycle late.
+- Interrupt coalescing keeps its counts in two copies of a 16-bit state
+  RAM, one read by the entries and one by the scan. On the ASAP7 macros they
+  use 16 of every 64 bits and take 10 of the 27 macro tiles that
+  ``make synth-tnv_cpl`` gives the unit. Packing four vectors into a word
+  needs a write mask in the RAM wrapper. Its scan compares 8-bit tick numbers, so a vector
+  that the scan could not visit for 256 ticks (25.6 ms) would wait another
+  256. The scan's forwarding of a state write from the cycle before is not
+  reached by the ``tnv_cpl_coal`` testbench, whose requests stay clear of the
+  passes after each tick. In the enterprise build the coalescing vectors map
+  to functions by the static split, as the MSI-X table does.
 - ``fn_flr`` falls in the cycle after ``tnv_rst`` hands FLR_DONE to
-  ``tnv_be``. If ``tnv_be`` holds FLR_DONE in a queue before ``be_req``, an
-  access in between is served with OKAY although the specification gives
-  SLVERR until FLR_DONE is taken.
+  ``tnv_be``, which holds FLR_DONE in its output register until ``be_req``
+  takes it. An access in between is served with OKAY although the
+  specification gives SLVERR until FLR_DONE is taken.
 - ``tnv_rst`` learns nothing from ``tnv_be`` about commands that never reach
   it, so an Abort of a command that ``tnv_cmd`` executes itself (an AER, a
   queue command, or the Abort itself) waits for 64 tries 16 cycles apart,

@@ -2,11 +2,13 @@
 // reads the vector's table entry and sends its message, or sets the pending
 // bit when the vector, its function or MSI-X itself is off. A scan over the
 // pending bits, one group of 32 vectors a cycle, sends what an unmask opened.
-// An FLR clears the function's entries one a cycle through the RAM port.
+// Requests leave their queue through interrupt coalescing. An FLR clears the
+// function's entries one a cycle through the RAM port.
 module tnv_cpl_msix
   import tnv_pkg::*;
 #(
-    parameter tnv_cfg_t Cfg = TNV_CLIENT
+    parameter tnv_cfg_t Cfg = TNV_CLIENT,
+    parameter int unsigned CoalTickCycles = 33300
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +25,8 @@ module tnv_cpl_msix
     output logic mmio_rsp_valid,
     output tnv_mmio_rsp_t mmio_rsp,
     input logic [Cfg.num_fn-1:0] fn_live,
+    input logic [15:0] coalesce[Cfg.num_fn],
+    input logic [Cfg.num_vec-1:0] vec_cd,
     input logic flr_valid,
     input logic [FnW-1:0] flr_fn,
     output logic [Cfg.num_fn-1:0] fn_busy,
@@ -59,12 +63,8 @@ module tnv_cpl_msix
   localparam logic [1:0] DwData = 2'd2;
   localparam logic [1:0] DwControl = 2'd3;
 
-  // Table word, with places for the coalescing state
+  // Table word
   typedef struct packed {
-    logic coal_disable;
-    logic [7:0] coal_time;
-    logic [7:0] coal_thresh;
-    logic [7:0] coal_count;
     logic [31:0] msg_data;
     logic [31:0] addr_hi;
     logic [29:0] addr_lo;
@@ -125,13 +125,15 @@ module tnv_cpl_msix
   logic [NumVec-1:0] flr_vec;
   logic [RaiseCntW-1:0] raise_cnt[NumFn];
 
-  // Interrupt requests
-  logic rq_valid;
-  logic rq_ready;
+  // Interrupt requests, queued and after coalescing
+  logic q_valid;
+  logic q_ready;
   raise_t raise_in;
   /* verilator lint_off UNUSEDSIGNAL */  // vector numbers stay below num_vec
-  raise_t rq_head;
+  raise_t q_head;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic rq_valid;
+  logic rq_ready;
   logic [VecIdxW-1:0] rq_vec;
   logic rq_on;
   logic rq_open;
@@ -270,8 +272,8 @@ module tnv_cpl_msix
     end
   end
 
-  // Table contents are cleared after reset so that the coalescing fields
-  // start defined. Accesses to the RAM wait until the sweep ends.
+  // Table contents are cleared after reset to their reset values. Accesses
+  // to the RAM wait until the sweep ends.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_active <= 1'b1;
@@ -296,26 +298,26 @@ module tnv_cpl_msix
       .in_valid(raise_valid),
       .in_ready(raise_ready),
       .in_data(raise_in),
-      .out_valid(rq_valid),
-      .out_ready(rq_ready),
-      .out_data(rq_head),
+      .out_valid(q_valid),
+      .out_ready(q_ready),
+      .out_data(q_head),
       .count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign rq_vec = VecIdxW'(rq_head.vec);
-
-  // Requests of each function still in the queue, for its busy level
+  // Requests of each function still queued or on their way to a message, for
+  // its busy level. Coalescing state is not counted, since it ends with the
+  // function's live state.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned f = 0; f < NumFn; f++) raise_cnt[f] <= '0;
     end else begin
       for (int unsigned f = 0; f < NumFn; f++) begin
         if ((raise_valid && raise_ready && raise_fn == FnW'(f))
-            && !(rq_valid && rq_ready && rq_head.fn == FnW'(f))) begin
+            && !(q_valid && q_ready && q_head.fn == FnW'(f))) begin
           raise_cnt[f] <= raise_cnt[f] + 1'b1;
         end else if (!(raise_valid && raise_ready && raise_fn == FnW'(f))
-                     && (rq_valid && rq_ready && rq_head.fn == FnW'(f))) begin
+                     && (q_valid && q_ready && q_head.fn == FnW'(f))) begin
           raise_cnt[f] <= raise_cnt[f] - 1'b1;
         end
       end
@@ -325,10 +327,28 @@ module tnv_cpl_msix
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
       fn_busy[f] = (raise_cnt[f] != '0) || flr_pend[f] || (flr_active && flr_cur == FnIdxW'(f))
+                   || (rq_valid && vec_fn_tab[rq_vec] == FnW'(f))
                    || (rd_valid_q && vec_fn_tab[rd_vec_q] == FnW'(f))
                    || (msg_valid_q && msg_q.fn == FnW'(f));
     end
   end
+
+  tnv_cpl_coal #(
+      .Cfg(Cfg),
+      .TickCycles(CoalTickCycles)
+  ) u_coal (
+      .clk(clk),
+      .rst_n(rst_n),
+      .coalesce(coalesce),
+      .vec_cd(vec_cd),
+      .fn_live(fn_live_q),
+      .in_valid(q_valid),
+      .in_ready(q_ready),
+      .in_vec(VecIdxW'(q_head.vec)),
+      .out_valid(rq_valid),
+      .out_ready(rq_ready),
+      .out_vec(rq_vec)
+  );
   assign rq_on = vec_on_pad[rq_vec];
   assign rq_open = vec_open_pad[rq_vec];
 

@@ -98,6 +98,8 @@ module tnv_rst
   logic [NumFn-1:0] flr_q;
   logic [NumFn-1:0] shn_sent;
   logic [NumFn-1:0] shn_hold;
+  logic [NumFn-1:0] shn_released;
+  logic [NumFn-1:0] en_rise;
   logic [NumFn-1:0] ctrl_reset_q;
   logic [NumFn-1:0] en_q;
   logic [QuietW-1:0] quiet[NumFn];
@@ -236,7 +238,7 @@ module tnv_rst
         FsShnDrain: if (quiet_done[f]) st_next[f] = FsShnMsg;
         FsShnMsg: if (msg_load && msg_grant[f]) st_next[f] = FsShnWait;
         FsShnWait: if (evt_shn_done[f]) st_next[f] = FsShnDone;
-        FsShnDone: if (done_any && done_grant[f]) st_next[f] = FsIdle;
+        FsShnDone: if (shn_released[f] || (done_any && done_grant[f])) st_next[f] = FsIdle;
         FsStop: if (quiet_done[f]) st_next[f] = FsFlush;
         FsFlush: if (msg_load && msg_grant[f]) st_next[f] = FsFlushWait;
         FsFlushWait: if (evt_flush_done[f]) st_next[f] = FsDrain;
@@ -265,6 +267,7 @@ module tnv_rst
       flr_q <= '0;
       shn_sent <= '0;
       shn_hold <= '0;
+      shn_released <= '0;
       ctrl_reset_q <= '0;
       en_q <= '0;
     end else begin
@@ -290,18 +293,28 @@ module tnv_rst
         else if (evt_shn_done[f]) shn_sent[f] <= 1'b0;
 
         // Fetch stays stopped after a shutdown until a reset ends or the
-        // function is enabled again
-        if (st[f] == FsShnDone && st_next[f] == FsIdle) shn_hold[f] <= 1'b1;
-        else if (in_reset[f] && st_next[f] == FsIdle) shn_hold[f] <= 1'b0;
-        else if (fn_ctl[f].en && !en_q[f]) shn_hold[f] <= 1'b0;
+        // function is enabled again. An enable while the shutdown still runs
+        // releases fetch at once, and the shutdown then ends unreported,
+        // since CSTS.SHST went back to 00b at the enabling write.
+        if (st[f] == FsShnDone && st_next[f] == FsIdle) begin
+          shn_hold[f] <= !shn_released[f] && !en_rise[f];
+        end else if (in_reset[f] && st_next[f] == FsIdle) begin
+          shn_hold[f] <= 1'b0;
+        end else if (en_rise[f]) begin
+          shn_hold[f] <= 1'b0;
+        end
+
+        if (st[f] == FsIdle) shn_released[f] <= 1'b0;
+        else if (in_shn[f] && en_rise[f]) shn_released[f] <= 1'b1;
       end
     end
   end
 
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
+      en_rise[f] = fn_ctl[f].en && !en_q[f];
       fn_stop[f] = in_reset[f];
-      fn_quiesce[f] = in_reset[f] || in_shn[f] || shn_hold[f];
+      fn_quiesce[f] = in_reset[f] || (in_shn[f] && !shn_released[f]) || shn_hold[f];
     end
   end
 
@@ -315,7 +328,8 @@ module tnv_rst
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
       msg_want[f] = st[f] inside {FsFlush, FsShnMsg, FsFlrMsg};
-      done_want[f] = (st[f] == FsShnDone) || (st[f] == FsDone && !shn_sent[f]);
+      done_want[f] = (st[f] == FsShnDone && !shn_released[f])
+                     || (st[f] == FsDone && !shn_sent[f]);
       clr_want[f] = (st[f] == FsClearWait);
     end
   end

@@ -55,9 +55,28 @@ module tnv_top
   logic [Cfg.num_fn-1:0] fn_flr;
   logic [Cfg.num_fn-1:0] fn_quiesce;
   tnv_arb_weights_t arb_weights[Cfg.num_fn];
+  logic [15:0] coalesce[Cfg.num_fn];
+  logic [Cfg.num_vec-1:0] vec_cd;
   logic cfs_set_all;
   logic cfs_set_valid;
   logic [FnW-1:0] cfs_set_fn;
+
+  // Sequences of tnv_rst and their busy levels
+  logic seq_req_valid;
+  logic seq_req_ready;
+  tnv_seq_t seq_req;
+  logic seq_done_valid;
+  tnv_seq_t seq_done;
+  logic seq_msg_valid;
+  logic seq_msg_ready;
+  tnv_seq_msg_t seq_msg;
+  logic seq_evt_valid;
+  tnv_seq_evt_t seq_evt;
+  logic [Cfg.num_fn-1:0] cmd_fn_busy;
+  logic [Cfg.num_fn-1:0] be_fn_xfer;
+  logic [Cfg.num_fn-1:0] be_fn_tags;
+  logic [Cfg.num_fn-1:0] cpl_fn_busy;
+  logic [Cfg.num_fn-1:0] dma_fn_busy;
 
   // Register side channels
   logic mmio_valid;
@@ -145,32 +164,15 @@ module tnv_top
   logic hwr_rsp_valid;
   tnv_hwr_rsp_t hwr_rsp;
 
-  // Resets, shutdown, Abort and deletion
-  logic seq_req_valid;
-  logic seq_req_ready;
-  tnv_seq_t seq_req;
-  logic seq_done_valid;
-  tnv_seq_t seq_done;
-  logic [Cfg.num_fn-1:0] cmd_fn_busy;
-  logic [Cfg.num_fn-1:0] be_fn_xfer;
-  logic [Cfg.num_fn-1:0] be_fn_tags;
-  logic [Cfg.num_fn-1:0] cpl_fn_busy;
-  logic [Cfg.num_fn-1:0] dma_fn_busy;
-  logic seq_msg_valid;
-  logic seq_msg_ready;
-  tnv_seq_msg_t seq_msg;
-  logic seq_evt_valid;
-  tnv_seq_evt_t seq_evt;
+  // Abort and deletion
   logic kill_req_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // tnv_cmd and tnv_be have no Abort ports yet
   logic kill_req_ready;
+  tnv_kill_req_t kill_req;
   logic kill_rsp_valid;
   tnv_kill_rsp_t kill_rsp;
   logic kill_tag_valid;
-  tnv_kill_tag_t kill_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  tnv_kill_req_t kill_req;
   logic kill_tag_ready;
+  tnv_kill_tag_t kill_tag;
   logic kill_tag_rsp_valid;
   tnv_kill_tag_rsp_t kill_tag_rsp;
 
@@ -180,31 +182,6 @@ module tnv_top
       .rst_n_in(rst_n),
       .rst_n_out(core_rst_n)
   );
-
-  // Temporary ties until tnv_cmd and tnv_be have their reset and Abort
-  // ports: no busy levels and no Abort requests, and FLUSH and SHUTDOWN
-  // answered here a cycle later in place of the back end. FLR_DONE is dropped,
-  // since no FLR_REQUEST can arrive yet.
-  assign cmd_fn_busy = '0;
-  assign be_fn_xfer = '0;
-  assign be_fn_tags = '0;
-  assign kill_req_valid = 1'b0;
-  assign kill_req = '0;
-  assign kill_tag_ready = 1'b0;
-  assign kill_tag_rsp_valid = 1'b0;
-  assign kill_tag_rsp = '0;
-  assign seq_msg_ready = 1'b1;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      seq_evt_valid <= 1'b0;
-      seq_evt <= '{kind: BeFlushDone, fn: '0};
-    end else begin
-      seq_evt_valid <= seq_msg_valid && (seq_msg.kind inside {BeFlush, BeShutdown});
-      seq_evt.kind <= (seq_msg.kind == BeShutdown) ? BeShutdownDone : BeFlushDone;
-      seq_evt.fn <= seq_msg.fn;
-    end
-  end
 
   tnv_rst #(
       .Cfg(Cfg)
@@ -333,7 +310,11 @@ module tnv_top
       .rst_n(core_rst_n),
       .fn_ctl(fn_ctl),
       .ctrl_reset(ctrl_reset),
+      .fn_stop(fn_stop),
+      .cmd_fn_busy(cmd_fn_busy),
       .arb_weights(arb_weights),
+      .coalesce(coalesce),
+      .vec_cd(vec_cd),
       .sqe_valid(sqe_valid),
       .sqe_ready(sqe_ready),
       .sqe_beat(sqe_beat),
@@ -377,7 +358,12 @@ module tnv_top
       .event_ack_valid(event_ack_valid),
       .event_ack_ready(event_ack_ready),
       .event_ack_fn(event_ack_fn),
-      .event_ack_dw0(event_ack_dw0)
+      .event_ack_dw0(event_ack_dw0),
+      .kill_req_valid(kill_req_valid),
+      .kill_req_ready(kill_req_ready),
+      .kill_req(kill_req),
+      .kill_rsp_valid(kill_rsp_valid),
+      .kill_rsp(kill_rsp)
   );
 
   tnv_be #(
@@ -420,7 +406,21 @@ module tnv_top
       .event_ack_ready(event_ack_ready),
       .event_ack_fn(event_ack_fn),
       .event_ack_dw0(event_ack_dw0),
-      .cfs_set_all(cfs_set_all)
+      .cfs_set_all(cfs_set_all),
+      .fn_ctl(fn_ctl),
+      .fn_stop(fn_stop),
+      .seq_msg_valid(seq_msg_valid),
+      .seq_msg_ready(seq_msg_ready),
+      .seq_msg(seq_msg),
+      .seq_evt_valid(seq_evt_valid),
+      .seq_evt(seq_evt),
+      .be_fn_xfer(be_fn_xfer),
+      .be_fn_tags(be_fn_tags),
+      .kill_tag_valid(kill_tag_valid),
+      .kill_tag_ready(kill_tag_ready),
+      .kill_tag(kill_tag),
+      .kill_tag_rsp_valid(kill_tag_rsp_valid),
+      .kill_tag_rsp(kill_tag_rsp)
   );
 
   tnv_dptr #(
@@ -532,6 +532,8 @@ module tnv_top
       .msix_ctl_valid(msix_ctl_valid),
       .msix_ctl_fn(msix_ctl_fn),
       .msix_ctl(msix_ctl),
+      .coalesce(coalesce),
+      .vec_cd(vec_cd),
       .cfs_set_valid(cfs_set_valid),
       .cfs_set_fn(cfs_set_fn)
   );

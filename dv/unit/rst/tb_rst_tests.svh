@@ -97,6 +97,26 @@
     check(dones.size() == 2 && dones[1].kind == SeqDisable, "disable after a shutdown");
     repeat (3) @(posedge clk);
     check(!fn_quiesce[f], "a reset ends the stop after a shutdown");
+
+    // An enable while the shutdown still waits for SHUTDOWN_DONE lets fetch
+    // run at once, and the late SHUTDOWN_DONE reports nothing
+    clear_records();
+    hold_shutdown_done = 1'b1;
+    fn_ctl[f].en = 1'b0;
+    request(SeqShutdown, f);
+    wait_msg(BeShutdown, f, QuietCycles + 10);
+    fn_ctl[f].en = 1'b1;
+    repeat (3) @(posedge clk);
+    check(!fn_quiesce[f], "an enable during the shutdown lets fetch run");
+    hold_shutdown_done = 1'b0;
+    repeat (100) @(posedge clk);
+    check(dones.size() == 0, "no shutdown report after the enable");
+    check(!fn_quiesce[f] && !fn_stop[f], "fetch still runs after SHUTDOWN_DONE");
+    request(SeqShutdown, f);
+    wait_done(f, 500);
+    check(dones.size() == 1 && dones[0].kind == SeqShutdown, "the next shutdown runs as usual");
+    request(SeqDisable, f);
+    wait_done(f, 2000);
     finish_test($sformatf("shutdown_fn%0d", f), fails_at_start);
   endtask
 
