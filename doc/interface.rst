@@ -868,7 +868,9 @@ SHUTDOWN within 24 cycles of the CC write.
 
 Fetch stays stopped after the shutdown completes. CSTS.SHST returns to 00b
 only at the end of a controller reset or at the next enabling write, as the
-NVM Express Base Specification, Revision 2.0, section Shutdown describes.
+NVM Express Base Specification, Revision 2.0, section Shutdown describes. An
+enabling write while the shutdown still runs lets fetch run again at once,
+and a later SHUTDOWN_DONE leaves CSTS.SHST at 00b.
 Further SHN writes during or after the shutdown change the field and nothing
 else, and so does an SHN write during a controller reset (CSTS.SHST reads 01b
 until the reset ends). A controller reset or FLR that starts during a

@@ -623,6 +623,8 @@ low, sends SHUTDOWN and reports at SHUTDOWN_DONE.
 
 These rules settle what the specification leaves to the design:
 
+- A rise of CC.EN during a shutdown drops ``fn_quiesce`` at once, and the
+  shutdown then ends at SHUTDOWN_DONE without a done report.
 - A shutdown request for a function in reset is dropped. A disable request
   for a function in reset cannot come, since EN is held while it drains.
 - An FLR during a reset of the same function turns it into the FLR in
