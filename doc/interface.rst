@@ -770,8 +770,8 @@ Resets and shutdown
 and leave the others running. Controller reset and FLR follow one rule: the
 function's traffic is stopped and drained before CSTS.RDY clears or FLR_DONE
 is sent, as the NVM Express Base Specification, Revision 2.0, section
-Controller Reset requires. Only the sequences with no traffic in flight are
-built so far (see `Not yet built`_).
+Controller Reset requires. A function runs one sequence at a time, and the
+sequences of different functions run side by side.
 
 Enable
 ~~~~~~
@@ -814,8 +814,9 @@ While the reset drains (CC.EN 0, CSTS.RDY 1) the EN bit of a CC write is
 ignored and the other CC fields follow the usual rules. The steps are:
 
 1. From the cycle after the CC write is taken, doorbells of the function are
-   ignored, nothing more is fetched for it, no COMMAND or ADMIN is sent for
-   it, and its CQEs and MSI-X messages are dropped. A message already
+   ignored. From the cycle after that, nothing more is fetched for it, no
+   COMMAND or ADMIN is sent for it, and its CQEs and MSI-X messages that have
+   not yet reached the host write channel are dropped. A message already
    presented on ``be_req`` when the write is taken keeps its payload until its
    handshake, as the valid-ready rule requires.
 2. The block raises no ``ar_valid`` or ``aw_valid`` for a new host transaction
@@ -827,10 +828,11 @@ ignored and the other CC fields follow the usual rules. The steps are:
    responses. Only a TRANSFER_DONE presented before the CC write was taken
    can still carry success. Its status is not specified further, because no
    CQE is written for the function.
-4. When every such TRANSFER_DONE is sent, the block sends FLUSH for the
-   function. The back end answers FLUSH_DONE once it will send no further
-   GRANT or DONE for that function's tags and use none of their buffers.
-   The block then frees every tag of the function still held.
+4. When every such TRANSFER_DONE is sent and every host transaction of the
+   function has its response, the block sends FLUSH for the function. The
+   back end answers FLUSH_DONE once it will send no further GRANT or DONE
+   for that function's tags and use none of their buffers. The block then
+   frees every tag of the function still held.
 5. The function's SQs and CQs are deleted, its outstanding AERs, pending
    events and event masks are discarded, and its features return to their
    defaults. CSTS.CFS and CSTS.SHST clear. CC, AQA, ASQ, ACQ, the MSI-X table
@@ -838,7 +840,15 @@ ignored and the other CC fields follow the usual rules. The steps are:
 6. CSTS.RDY clears.
 
 A DONE for one of the function's tags that arrives during the drain is taken
-and frees the tag, and no CQE is written for it.
+and frees the tag, and no CQE is written for it. The same steps end a
+controller reset after a back-end protocol fault has set CSTS.CFS. A tag
+whose DONE was dropped is freed at FLUSH_DONE, so CSTS.RDY still clears.
+
+Each wait of steps 3 to 5 ends only after the function has been idle for 16
+cycles in a row, so a sequence takes some tens of cycles even for an idle
+function. For example, a reset of a function with nothing in flight sends
+FLUSH about 20 cycles after the CC write, and CSTS.RDY clears about 20
+cycles after FLUSH_DONE plus one cycle per queue of the function.
 
 Shutdown
 ~~~~~~~~
@@ -847,19 +857,27 @@ A CC write that changes SHN from 00b to 01b (normal) or 10b (abrupt) starts a
 shutdown. The two kinds are handled the same way. CSTS.SHST becomes 01b at
 once. Nothing more is fetched for the function, while doorbells are still
 checked and applied and commands already fetched run to their CQEs and MSI-X
-messages. As in step 2 of `Controller reset`_, no SQE read of the function is
-presented later than two cycles after the SHN write is taken. When the
-function has no command in flight (outstanding AERs do not count), the block
-sends SHUTDOWN for it, and at the back end's SHUTDOWN_DONE CSTS.SHST becomes
-10b. A shutdown started while CSTS.RDY is 0 sends SHUTDOWN at once.
+messages. The block starts no fetch of the function later than two cycles
+after the SHN write is taken. A fetch started before then runs to its end, so
+its SQE read may still be presented after that. When the function has no
+command in flight, judged over the same 16-cycle window as the waits of a
+controller reset (outstanding AERs do not count), the block sends SHUTDOWN
+for it, and at the back end's SHUTDOWN_DONE CSTS.SHST becomes 10b. A
+shutdown started while CSTS.RDY is 0, or with nothing in flight, sends
+SHUTDOWN within 24 cycles of the CC write.
 
 Fetch stays stopped after the shutdown completes. CSTS.SHST returns to 00b
 only at the end of a controller reset or at the next enabling write, as the
-NVM Express Base Specification, Revision 2.0, section Shutdown describes.
+NVM Express Base Specification, Revision 2.0, section Shutdown describes. An
+enabling write while the shutdown still runs lets fetch run again at once,
+and a later SHUTDOWN_DONE leaves CSTS.SHST at 00b.
 Further SHN writes during or after the shutdown change the field and nothing
-else. A controller reset or FLR that starts during a shutdown takes over. If
+else, and so does an SHN write during a controller reset (CSTS.SHST reads 01b
+until the reset ends). A controller reset or FLR that starts during a
+shutdown takes over, and no SHUTDOWN is sent if it was not sent yet. If
 SHUTDOWN was already sent, the reset waits for SHUTDOWN_DONE before its own
-step 6 (or FLR_DONE). If it was not, it is never sent for that shutdown.
+step 6 (or FLR_DONE). A CC write that clears EN and sets SHN together starts
+the reset, with CSTS.SHST at 01b until the reset ends.
 
 Function level reset
 ~~~~~~~~~~~~~~~~~~~~
@@ -871,7 +889,10 @@ those of a controller reset (whatever CC.EN was), then every BAR0 register of
 the function returns to its reset value, including CC, AQA, ASQ, ACQ, the
 MSI-X table and the PBA, and MSI-X Enable and Function Mask of the function
 clear. Last, the block sends FLR_DONE. An FLR_REQUEST for a function already
-in FLR is ignored.
+in FLR is ignored. An FLR_REQUEST during a controller reset of the function
+turns that reset into the FLR, and the register reset takes the place of
+step 6. If the reset has already cleared the function's queues, the FLR runs
+again from step 1 and sends a second FLUSH.
 
 Reset summary
 ~~~~~~~~~~~~~
@@ -1949,15 +1970,6 @@ The present RTL does not yet do the following. Each is specified above as the
 rule that the later RTL meets, and tests of it stand in the known-issues list
 until it lands.
 
-* Controller reset with commands in flight (disable under traffic), including
-  the host request gate, the drain and the FLUSH and FLUSH_DONE exchange.
-* Shutdown (CC.SHN, CSTS.SHST, SHUTDOWN and SHUTDOWN_DONE).
-* FLR (FLR_REQUEST, SLVERR during FLR, FLR_DONE).
-* The search for Abort and deletion targets at the back end. Until it is
-  in, Abort completes with DW0 bit 0 set and touches nothing, and commands
-  of a deleted SQ that reached the back end run to their own CQEs before the
-  Delete completes. Commands of the SQ decoded after the Delete already
-  complete with Command Aborted due to SQ Deletion.
 * Protection information (enterprise).
 * The function manager (enterprise): FN_CONFIG, per-function queue and
   vector ranges, tag quotas.

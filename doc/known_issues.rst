@@ -15,17 +15,26 @@ Failing tests
 
    * - test
      - why it fails
-   * - reset_inflight, reset_inflight_enterprise, reset_after_fault,
-       shutdown_traffic, shutdown_reset, flr_traffic
-     - ``tnv_rst`` is absent. COMMANDs are still sent after CC.EN is
-       cleared, CSTS.RDY clears without FLUSH and FLUSH_DONE, SHST reaches
-       10b at once with no SHUTDOWN, and FLR_REQUEST is ignored.
-   * - abort_before_be, abort_at_be, abort_shared_cq
-     - Abort of a live command is not built. The target runs to success and
-       Abort returns DW0 1.
-   * - delete_sq_abort
-     - the commands of a deleted SQ run to success instead of ending with
-       Command Aborted due to SQ Deletion.
+   * - reset_inflight_enterprise
+     - a COMMAND of function 0 is presented by ``tnv_be`` after the
+       function's reset began.
+   * - flr_traffic, fn_flr_enterprise
+     - the testbench checks the read data of a write refused during FLR,
+       which holds the write data, so every refused write is reported
+       although it gets SLVERR. In flr_traffic a TRANSFER_DONE with success
+       also leaves ``tnv_be`` after the FLR began. fn_flr_enterprise also
+       meets the absent function manager, below.
+   * - abort_before_be
+     - an Abort whose target has not yet reached ``tnv_be`` answers DW0 1,
+       and the target runs to success. ``tnv_rst`` gets ``KillUnknown`` and
+       asks again 16 cycles later. Why the later tries do not mark the
+       target has not been found yet.
+   * - delete_sq_inflight, delete_sq_inflight_enterprise
+     - the second deletion of the test (SQ 3, four Reads held by a back end
+       that answers after 3,000 cycles) expects success for the Reads, but
+       the specification gives Command Aborted due to SQ Deletion to
+       commands that have not started their transfer, which is what they
+       get. The test passed before the search was connected.
    * - corrupt_sgl_ci, corrupt_sgl_ci_enterprise, sgl_admin_beside
      - a Get Log Page (64 bytes to the host) waits behind SGL and PRP
        commands on eight queues for longer than the testbench's stall limit
@@ -47,9 +56,10 @@ Failing tests
        default, so MSI-X entries 17 to 64 read as unowned and SQs 17 to 64
        are created but never fetched. Function 1 answers OKAY although it is
        not valid.
-   * - fn_reset_enterprise, fn_flr_enterprise
-     - both of the above. Function 1 keeps its queues through its controller
-       reset, and its FLR_REQUEST is ignored.
+   * - fn_reset_enterprise
+     - the absent function manager above. Function 1's queue numbers come
+       from the static split, so its Create I/O queue commands fail after its
+       reset.
 
 Features not yet built
 ----------------------
@@ -67,14 +77,6 @@ Features not yet built
      - absent. The enterprise build uses a static split of queues and vectors
        per function in ``tnv_cpl`` and ``tnv_cmd``, and FN_CONFIG is applied
        only by ``tnv_cmd``.
-   * - ``tnv_rst`` (Abort, controller reset and FLR under traffic, shutdown)
-     - absent. Abort completes with DW0 bit 0 set (not aborted). CC.EN may
-       only be cleared with no command in flight. CSTS.SHST reaches 10b one
-       cycle after the CC.SHN write instead of after SHUTDOWN_DONE. FLR,
-       FLUSH, SHUTDOWN and FLR_DONE are never sent, so every FLUSH_DONE and
-       SHUTDOWN_DONE is taken as a protocol fault, and FLR_REQUEST is ignored.
-       The reset sequence after a back-end tag fault (design review DR-18)
-       therefore does not exist yet. The tests of these sequences fail.
    * - mover parking (DR-14)
      - a mover whose next segment is not ready waits for it instead of
        serving another command (sgl_mover_park).
@@ -129,9 +131,17 @@ Targets and checks not yet met or run
        queue bound, so the room of that queue with more than one fused pair
        in flight is checked only by simulation assertions. The ``tnv_cpl``
        half of the completion proof is not written, and "no host request
-       after enable falls" (bounded, depth 48) cannot be proved before the
-       reset sequencer exists. The queue context proof assumes that UNRESERVE
-       gives back only a reservation no command holds, so the real AER flow
+       after enable falls" (bounded, depth 48, on the whole top) found a
+       counterexample at step 36 while ``fn_gate`` rose a cycle after
+       ``fn_stop``: a fetch read loaded into the AR register of ``tnv_dma``
+       the cycle before the gate rose came out one cycle past the window of
+       step 2 of the controller reset. With the gate rising together with
+       ``fn_stop``, and before ``tnv_cmd`` and ``tnv_be`` were connected to
+       ``tnv_rst``, it found no counterexample in steps 0 to 46, and step 47
+       was stopped unsolved after 45 minutes. It has not been rerun on the
+       present RTL, and ``make formal`` still lists it as pending. The queue
+       context proof assumes that UNRESERVE gives back only a reservation no
+       command holds, so the real AER flow
        is outside it. Three planted faults of the proof set were not rerun at
        the depth they need.
    * - coverage, layout
@@ -181,9 +191,7 @@ Weaknesses
   partner, and a fifth completes with Missing Fused Command. Only 8 Delete
   I/O SQ commands can wait at once.
 - ``tnv_cmd`` reads no SQE of a stopped function again, and relies on
-  ``tnv_arb`` taking the refetches it asked for before the stop. In this build
-  ``tnv_top`` ties ``fn_stop`` low and answers every Abort or deletion search
-  as finding nothing, until ``tnv_rst`` is in.
+  ``tnv_arb`` taking the refetches it asked for before the stop.
 - ``tnv_cpl`` lets reserve requests (AER completions) hold at most 4 of its 8
   slots, so a fifth parked one blocks ``tnv_cmd``'s completion channel. MSI-X
   table accesses wait out the table clearing sweep after reset (65 cycles in
@@ -212,8 +220,7 @@ Weaknesses
   CSTS.RDY, CC.SHN, CC.AMS, ``fn_quiesce`` or ``ctrl_reset`` changes, and its
   pick sees the tag credits of the cycle before, so a FETCH limit can fall
   short of the free tags by those returned in the last cycle. A pair fetch
-  split at the wrap sends its first read a cycle late. ``fn_quiesce`` is
-  tied low in ``tnv_top`` until the reset sequencer drives it.
+  split at the wrap sends its first read a cycle late.
 - ``tnv_arb`` also picks nothing in the cycle after ``fn_map`` changes, and
   takes Set Features weights and bursts a cycle late. A function's tag counts
   see a returned credit two cycles after ``tag_return``, and its admin reserve
@@ -238,6 +245,25 @@ Weaknesses
   reached by the ``tnv_cpl_coal`` testbench, whose requests stay clear of the
   passes after each tick. In the enterprise build the coalescing vectors map
   to functions by the static split, as the MSI-X table does.
+- ``fn_flr`` falls in the cycle after ``tnv_rst`` hands FLR_DONE to
+  ``tnv_be``, which holds FLR_DONE in its output register until ``be_req``
+  takes it. An access in between is served with OKAY although the
+  specification gives SLVERR until FLR_DONE is taken.
+- ``tnv_rst`` learns nothing from ``tnv_be`` about commands that never reach
+  it, so an Abort of a command that ``tnv_cmd`` executes itself (an AER, a
+  queue command, or the Abort itself) waits for 64 tries 16 cycles apart,
+  about 1,100 cycles, before it answers not aborted. A deletion that meets
+  such a tag waits the same.
+- An FLR that starts while ``tnv_regs`` is still creating the function's
+  admin queues relies on the creation ending within the first quiet window
+  of the FLR (16 cycles). A queue context channel held off longer than that
+  could let the creation land after the queue clears and leave the admin
+  queue pair valid after the FLR. No test drives this case.
+- The reset and shutdown waits of ``tnv_rst`` trust each unit to raise its
+  busy level within 8 cycles of ``fn_stop`` or ``fn_quiesce``, and hand-offs
+  between units to leave the levels low for fewer than 8 cycles. The unit
+  testbench checks ``tnv_rst`` against this rule, and no test checks the
+  other units against it yet.
 - The synthesis lint warns of reads that can pass the end of arrays whose
   depth is not a power of two (RAM wrappers of 65 and 544 words, the ``qop``
   array of ``tnv_qctx``, per-function arrays of ``tnv_arb``).

@@ -42,9 +42,7 @@ module tnv_top
 
   // Queue context operations
   logic [NumSrc-1:0] qop_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // the reset sequencer's ready has no reader until that unit is built
   logic [NumSrc-1:0] qop_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   tnv_qop_t qop[NumSrc];
   logic qres_valid;
   tnv_qres_t qres;
@@ -53,9 +51,9 @@ module tnv_top
   tnv_fn_ctl_t fn_ctl[Cfg.num_fn];
   logic [Cfg.num_fn-1:0] ctrl_reset;
   logic [Cfg.num_fn-1:0] fn_gate;
-  /* verilator lint_off UNUSEDSIGNAL */  // for the reset sequencer's drain
-  logic [Cfg.num_fn-1:0] dma_fn_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Cfg.num_fn-1:0] fn_stop;
+  logic [Cfg.num_fn-1:0] fn_flr;
+  logic [Cfg.num_fn-1:0] fn_quiesce;
   tnv_arb_weights_t arb_weights[Cfg.num_fn];
   logic [15:0] coalesce[Cfg.num_fn];
   logic [Cfg.num_vec-1:0] vec_cd;
@@ -63,28 +61,22 @@ module tnv_top
   logic cfs_set_valid;
   logic [FnW-1:0] cfs_set_fn;
 
-  // Back end and reset sequencer. Driven as idle until the sequencer is in.
-  logic [Cfg.num_fn-1:0] fn_stop;
+  // Sequences of tnv_rst and their busy levels
+  logic seq_req_valid;
+  logic seq_req_ready;
+  tnv_seq_t seq_req;
+  logic seq_done_valid;
+  tnv_seq_t seq_done;
   logic seq_msg_valid;
-  tnv_seq_msg_t seq_msg;
-  logic kill_tag_valid;
-  tnv_kill_tag_t kill_tag;
-  /* verilator lint_off UNUSEDSIGNAL */  // no reader until the reset sequencer is built
   logic seq_msg_ready;
+  tnv_seq_msg_t seq_msg;
   logic seq_evt_valid;
   tnv_seq_evt_t seq_evt;
+  logic [Cfg.num_fn-1:0] cmd_fn_busy;
   logic [Cfg.num_fn-1:0] be_fn_xfer;
   logic [Cfg.num_fn-1:0] be_fn_tags;
-  logic kill_tag_ready;
-  logic kill_tag_rsp_valid;
-  tnv_kill_tag_rsp_t kill_tag_rsp;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign fn_stop = '0;
-  assign seq_msg_valid = 1'b0;
-  assign seq_msg = '0;
-  assign kill_tag_valid = 1'b0;
-  assign kill_tag = '0;
+  logic [Cfg.num_fn-1:0] cpl_fn_busy;
+  logic [Cfg.num_fn-1:0] dma_fn_busy;
 
   // Register side channels
   logic mmio_valid;
@@ -174,17 +166,17 @@ module tnv_top
   logic hwr_rsp_valid;
   tnv_hwr_rsp_t hwr_rsp;
 
-  // Resets, Abort and deletion
-  /* verilator lint_off UNUSEDSIGNAL */  // read by tnv_rst once it is in
-  logic [Cfg.num_fn-1:0] cmd_fn_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Abort and deletion
   logic kill_req_valid;
   logic kill_req_ready;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the kind is answered until tnv_rst is in
   tnv_kill_req_t kill_req;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic kill_rsp_valid;
   tnv_kill_rsp_t kill_rsp;
+  logic kill_tag_valid;
+  logic kill_tag_ready;
+  tnv_kill_tag_t kill_tag;
+  logic kill_tag_rsp_valid;
+  tnv_kill_tag_rsp_t kill_tag_rsp;
 
   // Reset
   tnv_rst_sync u_rst_sync (
@@ -193,24 +185,52 @@ module tnv_top
       .rst_n_out(core_rst_n)
   );
 
-  // Sequences of tnv_rst are not in this build yet
-  assign qop_valid[QsrcRst] = 1'b0;
-  assign qop[QsrcRst] = '0;
-  assign fn_gate = '0;
-
-  // Until tnv_rst searches for Abort and deletion targets, every request is
-  // answered a cycle later as finding none
-  assign kill_req_ready = 1'b1;
-
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      kill_rsp_valid <= 1'b0;
-      kill_rsp <= '{kind: KillAbort, hit: 1'b0};
-    end else begin
-      kill_rsp_valid <= kill_req_valid;
-      kill_rsp <= '{kind: kill_req.kind, hit: 1'b0};
-    end
-  end
+  tnv_rst #(
+      .Cfg(Cfg)
+  ) u_rst (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .fn_ctl(fn_ctl),
+      .seq_req_valid(seq_req_valid),
+      .seq_req_ready(seq_req_ready),
+      .seq_req(seq_req),
+      .seq_done_valid(seq_done_valid),
+      .seq_done(seq_done),
+      .fn_flr(fn_flr),
+      .ctrl_reset(ctrl_reset),
+      .fn_stop(fn_stop),
+      .fn_quiesce(fn_quiesce),
+      .fn_gate(fn_gate),
+      .cmd_fn_busy(cmd_fn_busy),
+      .be_fn_xfer(be_fn_xfer),
+      .be_fn_tags(be_fn_tags),
+      .cpl_fn_busy(cpl_fn_busy),
+      .dma_fn_busy(dma_fn_busy),
+      .seq_msg_valid(seq_msg_valid),
+      .seq_msg_ready(seq_msg_ready),
+      .seq_msg(seq_msg),
+      .seq_evt_valid(seq_evt_valid),
+      .seq_evt(seq_evt),
+      .qop_valid(qop_valid[QsrcRst]),
+      .qop_ready(qop_ready[QsrcRst]),
+      .qop(qop[QsrcRst]),
+      .qres_valid(qres_valid),
+      .qres(qres),
+      .tagtab_valid(tagtab_valid),
+      .tagtab(tagtab),
+      .tag_free_valid(tag_free_valid),
+      .tag_free(tag_free),
+      .kill_req_valid(kill_req_valid),
+      .kill_req_ready(kill_req_ready),
+      .kill_req(kill_req),
+      .kill_rsp_valid(kill_rsp_valid),
+      .kill_rsp(kill_rsp),
+      .kill_tag_valid(kill_tag_valid),
+      .kill_tag_ready(kill_tag_ready),
+      .kill_tag(kill_tag),
+      .kill_tag_rsp_valid(kill_tag_rsp_valid),
+      .kill_tag_rsp(kill_tag_rsp)
+  );
 
   tnv_regs #(
       .Cfg(Cfg),
@@ -235,7 +255,13 @@ module tnv_top
       .event_ready(reg_event_ready),
       .event_out(reg_event),
       .fn_ctl(fn_ctl),
-      .ctrl_reset(ctrl_reset),
+      .seq_req_valid(seq_req_valid),
+      .seq_req_ready(seq_req_ready),
+      .seq_req(seq_req),
+      .seq_done_valid(seq_done_valid),
+      .seq_done(seq_done),
+      .fn_flr(fn_flr),
+      .fn_stop(fn_stop),
       .cfs_set_all(cfs_set_all),
       .cfs_set_valid(cfs_set_valid),
       .cfs_set_fn(cfs_set_fn)
@@ -275,8 +301,7 @@ module tnv_top
       .fn_ctl(fn_ctl),
       .arb_weights(arb_weights),
       .ctrl_reset(ctrl_reset),
-      // Driven by the reset sequencer once it is in the design
-      .fn_quiesce('0),
+      .fn_quiesce(fn_quiesce),
       .fn_map(fn_map),
       .qop_valid(qop_valid[QsrcArb]),
       .qop_ready(qop_ready[QsrcArb]),
@@ -495,6 +520,10 @@ module tnv_top
       .rst_n(core_rst_n),
       .fn_ctl(fn_ctl),
       .ctrl_reset(ctrl_reset),
+      .fn_stop(fn_stop),
+      .seq_done_valid(seq_done_valid),
+      .seq_done(seq_done),
+      .cpl_fn_busy(cpl_fn_busy),
       .cmd_cpl_valid(cmd_cpl_valid),
       .cmd_cpl_ready(cmd_cpl_ready),
       .cmd_cpl(cmd_cpl),
