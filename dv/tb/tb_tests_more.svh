@@ -687,7 +687,12 @@
     // nor while its SQ is being deleted with commands in flight
     knobs.be_latency = 3000;
     knobs.be_jitter = 0;
-    for (int i = 0; i < 4; i++) host.submit(tb_build::read(1, 8000 + i, 1), 3);
+    // Reads still waiting at the back end end with Command Aborted due to SQ Deletion
+    for (int i = 0; i < 4; i++) begin
+      tb_cmd r = tb_build::read(1, 8000 + i, 1);
+      r.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortSqDeleted);
+      host.submit(r, 3);
+    end
     wait_cycles(1500);
     del = tb_build::delete_q(1, 3);
     delcq = tb_build::delete_q(0, 3);

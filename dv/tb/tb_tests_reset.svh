@@ -364,7 +364,7 @@
       t_req = be.t_flr_request.exists(h.fn) ? be.t_flr_request[h.fn] : 0;
       t_done = be.t_flr_done.exists(h.fn) ? be.t_flr_done[h.fn] : 0;
       if (t_req != 0 && op.t_a > t_req && (t_done == 0 || op.t_a < t_done)) begin
-        check(op.resp == tnv_pkg::AxiRespSlverr && op.data == 0,
+        check(op.resp == tnv_pkg::AxiRespSlverr && (is_write || op.data == 0),
               $sformatf("function %0d in FLR: %s of %04h answered %0d data %08h, expected SLVERR and 0", h.fn,
                         is_write ? "write" : "read", op.addr, op.resp, op.data));
         refused++;
