@@ -159,6 +159,7 @@ class tb_tests;
         bit found;
         run_sgl(name, found);
         if (!found) run_coal(name, found);
+        if (!found) run_perf(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase
@@ -1360,4 +1361,5 @@ class tb_tests;
   `include "tb_tests_reset.svh"
   `include "tb_tests_sgl.svh"
   `include "tb_tests_coal.svh"
+  `include "tb_tests_perf.svh"
 endclass
