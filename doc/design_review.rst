@@ -41,7 +41,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - The Compare is dropped and the fetch head rewound if no later fetch is
        in flight. The SQ's next fetch takes both SQEs with two credits. Pairs
        on a 2-entry CQ complete with Missing Fused Command.
-     - fused_block_boundary, fused_wrap, fused_eight_sq, fused_missing, fused_cq2; queue protocol model. Reset, shutdown and deletion while a pair is split: not yet covered, since the reset sequencer is not built
+     - fused_block_boundary, fused_wrap, fused_eight_sq, fused_missing, fused_cq2; queue protocol model. Reset, shutdown and deletion while a pair is split: not yet covered
    * - DR-3
      - A Compare read its host data through the reorder buffer while the
        read-direction PI path belonged to a Read waiting for a PRP list beat
@@ -77,7 +77,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - A tag is freed only after its DONE or before its COMMAND. A marked tag
        skips its walk at the GRANT, sends a failed TRANSFER_DONE and
        completes at its DONE.
-     - be_tag_fault; tnv_be unit testbench (message order, injected faults). Abort at each stage: not yet covered, since Abort is not built
+     - be_tag_fault, abort_at_be, abort_in_transfer, abort_shared_cq; tnv_be unit testbench (message order, injected faults, kills in every tag state). abort_before_be fails (see the known issues)
    * - DR-7
      - A controller reset freed a tag while its mover still had payload reads
        draining into a buffer that the back end had given to another
@@ -87,7 +87,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - Gated host requests complete locally with an error. TRANSFER_DONE
        waits until the walk and mover have released the tag and every
        transaction of the tag has its response.
-     - tnv_dma unit testbench (gated function). The top-level case with 500 commands in flight: not yet covered, since the reset sequencer is not built
+     - reset_inflight (500 commands in flight); tnv_dma unit testbench (gated function). reset_inflight_enterprise fails (see the known issues)
    * - DR-8
      - The queue context pipeline forwarded only from its compute and write
        stages, but with the RAM read two or three stages ahead of the write
@@ -105,14 +105,14 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - high
      - At most 8 walks per function, and at most 4 walks chasing segments
        with no data segment ready.
-     - not yet covered, since SGL is not built
+     - sgl_loop_walks; tnv_dptr unit testbench (looping SGLs of two functions, at most four walks reading segments)
    * - DR-10
      - With two descriptor beats per walk, 128 KiB writes built from 4 KiB
        SGL data blocks kept only 82% of host read beats carrying payload,
        because a descriptor read returns behind about 400 cycles of payload.
      - medium
      - Four descriptor beats per walk, refilled while two are free.
-     - tnv_dma unit testbench (128 KiB writes, 90 % payload, PRP without list reads). The top-level measurement with lists and SGLs: not yet covered
+     - perf_write_128k (PRP lists and 4 KiB SGL data blocks); tnv_dma unit testbench
    * - DR-11
      - The fetch sizing loop (a five-input minimum, the head add, then the
        bypass) came to about 4.2 ns against a 3.0 ns cycle.
@@ -128,7 +128,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - A hash of SQ number and CID per tag, kept in flops, is compared in one
        cycle, and each candidate is confirmed by one read. The tag table is
        1R1W.
-     - not yet covered, since Abort is not built. The per-tag hash is kept in tnv_cpl
+     - tnv_rst unit testbench (hit, late, retry after unknown, deletion scans); abort_at_be, abort_shared_cq. The per-tag hash is kept in tnv_rst
    * - DR-13
      - Two fused pairs on the same LBAs. Their COMMAND messages reached the
        back end separately, so the second Compare could read the media
@@ -150,7 +150,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - A command may use 256 descriptors in all, zero-length data blocks
        included, and the next one ends the walk with an SGL error. A mover
        whose next segment is not ready parks the command and serves another.
-     - not yet covered, since SGL is not built
+     - sgl_limits, sgl_self_segment, sgl_mover_park; tnv_dptr and tnv_dma unit testbenches (parked walks beside a PRP walk)
    * - DR-15
      - One bad beat in an SQE fetch read failed all of its up to eight SQEs
        with Data Transfer Error and CID FFFFh. Good commands never ran and the
@@ -190,7 +190,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
        answers FLUSH_DONE once it will send no further message and use no
        buffer for that function's old tags, and the block then frees every
        tag still held.
-     - not yet covered, since the reset sequencer is not built
+     - reset_after_fault; tnv_be and tnv_rst unit testbenches
    * - DR-19
      - Found by the 20,000-command random run, after the plan reviews. A
        Compare still takes its host data through the in-order reorder
