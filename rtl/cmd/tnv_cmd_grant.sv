@@ -97,7 +97,7 @@ module tnv_cmd_grant
     xfer_push_data.tag = g2.tag;
     xfer_push_data.fn = rdata.fn;
     xfer_push_data.dir = rdata.dir;
-    xfer_push_data.psdt = rdata.sqe.psdt;
+    xfer_push_data.psdt = rdata.admin ? 2'b00 : rdata.sqe.psdt;
     xfer_push_data.dptr1 = rdata.sqe.dptr1;
     xfer_push_data.dptr2 = rdata.sqe.dptr2;
     xfer_push_data.mptr = rdata.sqe.mptr;
