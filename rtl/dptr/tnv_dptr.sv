@@ -91,13 +91,16 @@ module tnv_dptr
 
   // Walk start
   logic [NumWalks-1:0] free_walks;
+  logic [NumWalks-1:0] free_first;
   logic [WalkW-1:0] free_walk;
   logic start_take;
   logic start_valid_q;
   logic [WalkW-1:0] start_walk_q;
+  logic [NumWalks-1:0] start_hold_q;
   tnv_xfer_t start_xfer_q;
 
   assign free_walks = ~active_q;
+  assign free_first = free_walks & ~(free_walks - 1'b1);
 
   always_comb begin
     free_walk = '0;
@@ -167,8 +170,10 @@ module tnv_dptr
     if (!rst_n) begin
       start_valid_q <= 1'b0;
       start_walk_q  <= '0;
+      start_hold_q  <= '0;
     end else begin
       start_valid_q <= start_take;
+      start_hold_q  <= start_take ? free_first : '0;
       if (start_take) start_walk_q <= free_walk;
     end
   end
@@ -223,13 +228,12 @@ module tnv_dptr
   logic step_valid;
   logic b_valid_q;
   logic [WalkW-1:0] b_walk_q;
+  logic [NumWalks-1:0] b_hold_q;
   logic [DataW-1:0] ram_rdata;
 
   always_comb begin
     for (int unsigned w = 0; w < NumWalks; w++) begin
-      step_ready[w] = active_q[w] && !seg_valid_q[w] &&
-          !(start_valid_q && start_walk_q == WalkW'(w)) &&
-          !(b_valid_q && b_walk_q == WalkW'(w));
+      step_ready[w] = active_q[w] && !seg_valid_q[w] && !start_hold_q[w] && !b_hold_q[w];
       case (ctx_q[w].state)
         WalkFirst, WalkSecond, WalkError, WalkSgl1, WalkMeta, WalkMetaSgl: ;
         WalkList, WalkSgl: step_ready[w] = step_ready[w] && (used_q[w] > pending_q[w]);
@@ -253,6 +257,46 @@ module tnv_dptr
   // The picked walk's state goes to stage B in registers. Nothing else
   // changes it meanwhile: a walk in stage B or just started is not picked,
   // and beats only fill slots behind the head.
+  //
+  // We select with the one-hot grant rather than its index, and each walk's
+  // head slot fields are looked up ahead of the grant, to keep the arbiter
+  // and the wide selects within one cycle.
+  logic [EntryW-1:0] head_entry[NumWalks];
+  logic [EntryW-1:0] head_last[NumWalks];
+  logic [NumWalks-1:0] head_err;
+  walk_ctx_t step_ctx;
+  tnv_xfer_t step_xfer;
+  logic step_started;
+  logic [SlotW-1:0] step_head;
+  logic [EntryW-1:0] step_entry;
+  logic [EntryW-1:0] step_last;
+  logic step_err;
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWalks; w++) begin
+      head_entry[w] = slot_next_q[w][head_q[w]];
+      head_last[w] = slot_last_q[w][head_q[w]];
+      head_err[w] = slot_err_q[w][head_q[w]];
+    end
+  end
+
+  always_comb begin
+    step_ctx = '0;
+    step_xfer = '0;
+    step_head = '0;
+    step_entry = '0;
+    step_last = '0;
+    for (int unsigned w = 0; w < NumWalks; w++) begin
+      step_ctx = walk_ctx_t'(step_ctx | (ctx_q[w] & {$bits(walk_ctx_t){step_grant[w]}}));
+      step_xfer = tnv_xfer_t'(step_xfer | (xfer_q[w] & {$bits(tnv_xfer_t){step_grant[w]}}));
+      step_head = step_head | (head_q[w] & {SlotW{step_grant[w]}});
+      step_entry = step_entry | (head_entry[w] & {EntryW{step_grant[w]}});
+      step_last = step_last | (head_last[w] & {EntryW{step_grant[w]}});
+    end
+    step_started = |(started_q & step_grant);
+    step_err = |(head_err & step_grant);
+  end
+
   walk_ctx_t b_ctx_q;
   tnv_xfer_t b_xfer_q;
   logic b_started_q;
@@ -265,21 +309,23 @@ module tnv_dptr
     if (!rst_n) begin
       b_valid_q <= 1'b0;
       b_walk_q  <= '0;
+      b_hold_q  <= '0;
     end else begin
       b_valid_q <= step_valid;
+      b_hold_q  <= step_grant;
       if (step_valid) b_walk_q <= step_idx;
     end
   end
 
   always_ff @(posedge clk) begin
     if (step_valid) begin
-      b_ctx_q <= ctx_q[step_idx];
-      b_xfer_q <= xfer_q[step_idx];
-      b_started_q <= started_q[step_idx];
-      b_head_q <= head_q[step_idx];
-      b_entry_idx_q <= slot_next_q[step_idx][head_q[step_idx]];
-      b_slot_last_q <= slot_last_q[step_idx][head_q[step_idx]];
-      b_slot_err_q <= slot_err_q[step_idx][head_q[step_idx]];
+      b_ctx_q <= step_ctx;
+      b_xfer_q <= step_xfer;
+      b_started_q <= step_started;
+      b_head_q <= step_head;
+      b_entry_idx_q <= step_entry;
+      b_slot_last_q <= step_last;
+      b_slot_err_q <= step_err;
     end
   end
 
@@ -336,7 +382,7 @@ module tnv_dptr
   ) u_desc (
       .clk(clk),
       .re(step_valid),
-      .raddr({step_idx, head_q[step_idx]}),
+      .raddr({step_idx, step_head}),
       .rdata(ram_rdata),
       .we(beat_take),
       .waddr({beat_walk, beat_slot}),
@@ -413,7 +459,7 @@ module tnv_dptr
       fits = ListW'(fetch_addr_q[w][5:3]) + fetch_left_q[w];
       fetch_want[w] = active_q[w] && (fetch_left_q[w] != '0) &&
           (ctx_q[w].state != WalkEnd) && (!chase_q[w] || token_q[w] || chase_room) &&
-          !(start_valid_q && start_walk_q == WalkW'(w)) &&
+          !start_hold_q[w] &&
           ((free >= SlotCountW'(2)) || ((free != '0) && (fits <= (ListW'(free) << EntryW))));
     end
   end
@@ -736,6 +782,10 @@ module tnv_dptr
   a_stage_b_current :
   assert property (@(posedge clk) disable iff (!rst_n)
       b_valid_q |-> b_ctx_q == ctx_q[bw] && b_head_q == head_q[bw] && b_started_q == started_q[bw]);
+  a_holds_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_hold_q == (b_valid_q ? NumWalks'(1) << b_walk_q : '0) &&
+      start_hold_q == (start_valid_q ? NumWalks'(1) << start_walk_q : '0));
   a_seg_walk_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
       seg_walks_q <= SegWalkW'(SegWalkCap) && 32'(seg_walks_q) == $countones(seg_walk_q));
