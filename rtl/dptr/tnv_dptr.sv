@@ -438,6 +438,7 @@ module tnv_dptr
   logic fetch_load;
   logic fetch_held_q;
   logic [WalkW-1:0] fetch_idx;
+  logic [NumWalks-1:0] fetch_sel_q;
   logic fetch_in_ready;
   logic fetch_take;
   logic [SlotCountW-1:0] fetch_free;
@@ -492,13 +493,37 @@ module tnv_dptr
     if (!rst_n) begin
       fetch_held_q <= 1'b0;
       fetch_idx <= '0;
+      fetch_sel_q <= '0;
     end else begin
       if (fetch_load) begin
         fetch_held_q <= 1'b1;
         fetch_idx <= fetch_pick;
+        fetch_sel_q <= fetch_grant;
       end else if (fetch_take || !fetch_want[fetch_idx]) begin
         fetch_held_q <= 1'b0;
       end
+    end
+  end
+
+  // Held walk's state, selected by the registered one-hot pick
+  logic [HaddrW-1:3] fetch_addr;
+  logic [ListW-1:0] fetch_left;
+  logic [SlotCountW-1:0] fetch_used;
+  logic [SlotW-1:0] fetch_tail;
+  logic [FnW-1:0] fetch_fn;
+
+  always_comb begin
+    fetch_addr = '0;
+    fetch_left = '0;
+    fetch_used = '0;
+    fetch_tail = '0;
+    fetch_fn = '0;
+    for (int unsigned w = 0; w < NumWalks; w++) begin
+      fetch_addr = fetch_addr | (fetch_addr_q[w] & {(HaddrW - 3){fetch_sel_q[w]}});
+      fetch_left = fetch_left | (fetch_left_q[w] & {ListW{fetch_sel_q[w]}});
+      fetch_used = fetch_used | (used_q[w] & {SlotCountW{fetch_sel_q[w]}});
+      fetch_tail = fetch_tail | (tail_q[w] & {SlotW{fetch_sel_q[w]}});
+      fetch_fn = fetch_fn | (xfer_q[w].fn & {FnW{fetch_sel_q[w]}});
     end
   end
 
@@ -508,23 +533,22 @@ module tnv_dptr
   logic [ListW-1:0] fetch_page_room;
   logic [HaddrW-1:3] fetch_next_addr;
 
-  assign fetch_free = SlotCountW'(Slots) - used_q[fetch_idx];
-  assign fetch_slot_room = (ListW'(fetch_free) << EntryW) - ListW'(fetch_addr_q[fetch_idx][5:3]);
-  assign fetch_page_room = ListW'(PageEntries) - ListW'(fetch_addr_q[fetch_idx][PageW-1:3]);
+  assign fetch_free = SlotCountW'(Slots) - fetch_used;
+  assign fetch_slot_room = (ListW'(fetch_free) << EntryW) - ListW'(fetch_addr[5:3]);
+  assign fetch_page_room = ListW'(PageEntries) - ListW'(fetch_addr[PageW-1:3]);
   assign fetch_room = (fetch_page_room < fetch_slot_room) ? fetch_page_room : fetch_slot_room;
-  assign fetch_entries = (fetch_left_q[fetch_idx] < fetch_room) ? fetch_left_q[fetch_idx] :
-      fetch_room;
-  assign fetch_next_addr = fetch_addr_q[fetch_idx] + (HaddrW - 3)'(fetch_entries);
-  assign fetch_span = ListW'(fetch_addr_q[fetch_idx][5:3]) + fetch_entries + ListW'(7);
+  assign fetch_entries = (fetch_left < fetch_room) ? fetch_left : fetch_room;
+  assign fetch_next_addr = fetch_addr + (HaddrW - 3)'(fetch_entries);
+  assign fetch_span = ListW'(fetch_addr[5:3]) + fetch_entries + ListW'(7);
   assign fetch_beats = SlotCountW'(fetch_span >> 3);
   assign fetch_take = fetch_held_q && fetch_want[fetch_idx] && fetch_in_ready;
 
   always_comb begin
     fetch_req = '0;
-    fetch_req.addr = {fetch_addr_q[fetch_idx], 3'b000};
+    fetch_req.addr = {fetch_addr, 3'b000};
     fetch_req.len = LenW'(fetch_entries) << 3;
-    fetch_req.fn = xfer_q[fetch_idx].fn;
-    fetch_req.ctx = CtxW'({fetch_idx, tail_q[fetch_idx]});
+    fetch_req.fn = fetch_fn;
+    fetch_req.ctx = CtxW'({fetch_idx, fetch_tail});
   end
 
   tnv_skid #(
@@ -568,7 +592,7 @@ module tnv_dptr
       logic alloc;
       logic fill;
       logic free;
-      alloc = fetch_take && fetch_idx == WalkW'(w);
+      alloc = fetch_take && fetch_sel_q[w];
       fill = beat_take && beat_walk == WalkW'(w);
       free = b_valid_q && bw == WalkW'(w) && b_slot_done;
       used_next[w] = used_q[w] + (alloc ? fetch_beats : '0) - SlotCountW'(free);
@@ -649,7 +673,7 @@ module tnv_dptr
         end
 
         // Chase tokens, taken with a chasing walk's read and given back with its data
-        if (fetch_take && fetch_idx == WalkW'(w) && chase_q[w]) token_q[w] <= 1'b1;
+        if (fetch_take && fetch_sel_q[w] && chase_q[w]) token_q[w] <= 1'b1;
         if (!chase_q[w] || !active_q[w]) token_q[w] <= 1'b0;
 
         if (h2b_take[w] || b2h_take[w]) seg_valid_q[w] <= 1'b0;
@@ -659,9 +683,9 @@ module tnv_dptr
         end
 
         // Descriptor request issued
-        if (fetch_take && fetch_idx == WalkW'(w)) begin
+        if (fetch_take && fetch_sel_q[w]) begin
           fetch_addr_q[w] <= fetch_next_addr;
-          fetch_left_q[w] <= fetch_left_q[w] - fetch_entries;
+          fetch_left_q[w] <= fetch_left - fetch_entries;
           tail_q[w] <= tail_q[w] + SlotW'(fetch_beats);
         end
 
@@ -786,6 +810,9 @@ module tnv_dptr
   assert property (@(posedge clk) disable iff (!rst_n)
       b_hold_q == (b_valid_q ? NumWalks'(1) << b_walk_q : '0) &&
       start_hold_q == (start_valid_q ? NumWalks'(1) << start_walk_q : '0));
+  a_fetch_sel_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_held_q |-> fetch_sel_q == NumWalks'(1) << fetch_idx);
   a_seg_walk_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
       seg_walks_q <= SegWalkW'(SegWalkCap) && 32'(seg_walks_q) == $countones(seg_walk_q));
