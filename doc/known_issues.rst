@@ -15,23 +15,51 @@ Failing tests
 
    * - test
      - why it fails
-   * - reg_reset_enterprise, queue_create_delete_enterprise,
-       arb_rr_enterprise, arb_wrr_enterprise, fn_reset_enterprise,
-       fn_flr_enterprise, perf_read_4k_q32_enterprise
-     - the function manager is not in the design, so the enterprise build
-       splits queues and vectors evenly between functions. Function 0 has
-       16 I/O queues and 17 vectors instead of the 64 and 65 of the FN_CONFIG
-       default, and function 1 answers OKAY although it is not valid.
    * - reset_inflight_enterprise
      - a COMMAND of function 0 is presented by ``tnv_be`` after the
        function's reset began.
-   * - flr_traffic
-     - a TRANSFER_DONE with success leaves ``tnv_be`` after the FLR began.
+   * - flr_traffic, fn_flr_enterprise
+     - the testbench checks the read data of a write refused during FLR,
+       which holds the write data, so every refused write is reported
+       although it gets SLVERR. In flr_traffic a TRANSFER_DONE with success
+       also leaves ``tnv_be`` after the FLR began. fn_flr_enterprise also
+       meets the absent function manager, below.
    * - abort_before_be
      - an Abort whose target has not yet reached ``tnv_be`` answers DW0 1,
        and the target runs to success. ``tnv_rst`` gets ``KillUnknown`` and
        asks again 16 cycles later. Why the later tries do not mark the
        target has not been found yet.
+   * - delete_sq_inflight, delete_sq_inflight_enterprise
+     - the second deletion of the test (SQ 3, four Reads held by a back end
+       that answers after 3,000 cycles) expects success for the Reads, but
+       the specification gives Command Aborted due to SQ Deletion to
+       commands that have not started their transfer, which is what they
+       get. The test passed before the search was connected.
+   * - corrupt_sgl_ci, corrupt_sgl_ci_enterprise, sgl_admin_beside
+     - a Get Log Page (64 bytes to the host) waits behind SGL and PRP
+       commands on eight queues for longer than the testbench's stall limit
+       of 60,000 cycles, while the I/O commands keep completing. It is not
+       lost: with ``+stall_cycles=400000`` both client tests pass, and the
+       slowest Get Log Page of sgl_admin_beside takes 63,783 cycles (seed 1).
+       Beside PRP commands alone the same one takes about 24,000 cycles.
+   * - sgl_mover_park, sgl_mover_park_enterprise
+     - the PRP Writes beside SGL Writes that chain 64 segments do not
+       complete, so no parking is seen.
+   * - sgl_loop_walks_enterprise
+     - with 16 looping SGLs from one function, the function's other SQ never
+       frees a slot. The client build, with 16 walks a function instead of
+       8, passes.
+   * - reg_reset_enterprise, queue_create_delete_enterprise,
+       arb_rr_enterprise, arb_wrr_enterprise
+     - ``tnv_fn`` is absent. The static split gives function 0 only 16 I/O
+       queues and 17 vectors instead of the 64 and 65 of the FN_CONFIG
+       default, so MSI-X entries 17 to 64 read as unowned and SQs 17 to 64
+       are created but never fetched. Function 1 answers OKAY although it is
+       not valid.
+   * - fn_reset_enterprise
+     - the absent function manager above. Function 1's queue numbers come
+       from the static split, so its Create I/O queue commands fail after its
+       reset.
 
 Features not yet built
 ----------------------
@@ -42,15 +70,31 @@ Features not yet built
 
    * - feature
      - state
-   * - protection information in the movers (enterprise)
-     - ``tnv_pi`` is built and passes its own testbench (``unit_pi``), but the
-       movers do not hold it yet. The enterprise build therefore checks and
-       inserts no protection information, and separate metadata moves as
-       plain bytes.
+   * - ``tnv_pi`` (protection information)
+     - absent, so the enterprise build has no PI and no metadata path. The
+       movers keep a pass-through stage where it goes.
    * - ``tnv_fn`` (function manager)
-     - absent. The enterprise build splits queues and vectors evenly between
-       functions, ``tnv_top`` gives every function a tag quota of
-       ``num_tags``, and FN_CONFIG reaches only ``tnv_cmd``.
+     - absent. The enterprise build uses a static split of queues and vectors
+       per function in ``tnv_cpl`` and ``tnv_cmd``, and FN_CONFIG is applied
+       only by ``tnv_cmd``.
+   * - mover parking (DR-14)
+     - a mover whose next segment is not ready waits for it instead of
+       serving another command (sgl_mover_park).
+   * - SGL for admin commands
+     - ``tnv_cmd`` passes PSDT through for admin commands, so an admin
+       command with PSDT 01b or 10b is walked as an SGL rather than with PRP1
+       and PRP2 until ``tnv_cmd`` clears PSDT for them.
+   * - separate metadata
+     - walked and moved as plain bytes, without protection information. The
+       client build has no metadata, so only the ``tnv_dptr`` and
+       ``tnv_dma`` unit testbenches run it.
+   * - per-function command quota
+     - ``tnv_arb`` enforces the quotas and the per-function admin tag reserve
+       from its ``fn_map`` input. Until ``tnv_fn`` drives it, ``tnv_top`` makes
+       every function valid with a quota of ``num_tags``, to match the static
+       split of queues and vectors. An FN_CONFIG therefore changes no quota
+       yet, and only the ``tnv_arb`` unit testbench runs functions with
+       different quotas.
 
 Targets and checks not yet met or run
 -------------------------------------
@@ -62,40 +106,63 @@ Targets and checks not yet met or run
    * - item
      - state
    * - performance targets in the enterprise build
-     - perf_read_4k_q32 meets the 72-cycle target on the client build
-       (65.0 cycles a command) and fails on the enterprise build, whose
-       function 0 has 16 I/O queues without the function manager. The other
-       targets are met on both builds (README, Measured results). No
-       top-level run has protection information or more than two functions.
+     - the targets are stated for the enterprise build with 32 queues at
+       depth 32. ``perf_idle_latency`` and ``perf_read_4k`` run on both
+       builds with at most 8 queues, so the figures in the README are client
+       figures with fewer queues.
+   * - 128 KiB write payload share
+     - 90 % with PRPs and no list reads, and 92 % with 4 KiB SGL data blocks
+       and a 512-byte descriptor read per command, in the ``tnv_dma``
+       testbench (``make test``, ``unit_dma``). At the top level
+       perf_write_128k measures 96.2 % on SGLs of 4 KiB data blocks and
+       93.8 % on PRP lists (``make test``, seed 1).
+   * - enterprise build tests
+     - the top-level tests of the main path run on it with function 0 only,
+       and ``fn_reset`` and ``fn_flr`` add function 1. Protection
+       information and metadata are not exercised, and no test runs more
+       than two functions.
    * - formal proofs
      - ``make formal`` runs outside CI and fails. The queue context proof
        (three queues of four entries, k-induction at depth 5), the tag pool
        proof (four tags, depth 6) and the queue context half of "one entry
        per command, never into a full CQ" (depth 5) close. The back-end tag
        order proof closes at two tags (k-induction, depth 8) with the reset
-       sequencer idle, and at four tags its induction step fails on the
-       release queue bound. The ``tnv_cpl`` half of the completion proof is
-       not written. "No host request after enable falls" (bounded, depth 48,
-       on the whole top) found a counterexample at step 36 while the host
-       gate rose a cycle after ``fn_stop``. With the gate rising together
-       with ``fn_stop``, and before ``tnv_cmd`` and ``tnv_be`` were connected
-       to ``tnv_rst``, it found none in steps 0 to 46, and step 47 was stopped
-       unsolved after 45 minutes. It has not been rerun on the present RTL.
+       sequencer idle. At four tags its induction step fails on the release
+       queue bound, so the room of that queue with more than one fused pair
+       in flight is checked only by simulation assertions. The ``tnv_cpl``
+       half of the completion proof is not written, and "no host request
+       after enable falls" (bounded, depth 48, on the whole top) found a
+       counterexample at step 36 while ``fn_gate`` rose a cycle after
+       ``fn_stop``: a fetch read loaded into the AR register of ``tnv_dma``
+       the cycle before the gate rose came out one cycle past the window of
+       step 2 of the controller reset. With the gate rising together with
+       ``fn_stop``, and before ``tnv_cmd`` and ``tnv_be`` were connected to
+       ``tnv_rst``, it found no counterexample in steps 0 to 46, and step 47
+       was stopped unsolved after 45 minutes. It has not been rerun on the
+       present RTL, and ``make formal`` still lists it as pending. The queue
+       context proof assumes that UNRESERVE gives back only a reservation no
+       command holds, so the real AER flow
+       is outside it. Three planted faults of the proof set were not rerun at
+       the depth they need.
    * - coverage, layout
      - ``make coverage`` does not exist yet. ``make pnr``, equivalence of
        routed netlists and the gate-level test from X have not been run.
    * - timing
-     - see the Synthesis section of the README (``make synth``). Every unit
-       and top meets 3000 ps by the layout estimate. By ideal-clock timing
-       TIMING_MISSES
+     - synthesis (``make synth``, the Synthesis section of the README) meets
+       3000 ps by the layout estimate on every unit and top. With an ideal
+       clock and wires by fan-out, ``tnv_regs``, ``tnv_qctx``, ``tnv_arb``,
+       ``tnv_cmd`` and ``tnv_be`` meet it, and ``tnv_dptr`` (-893.6 ps),
+       ``tnv_dma`` (-128.1 ps), ``tnv_cpl`` (-55.9 ps) and both tops miss.
+       In both tops the 200 worst endpoints lie in ``tnv_dptr`` (-2575.7 ps
+       in the enterprise top), on a path from a ``tnv_dma`` RAM read. Synthesis sizes gates and builds adders for its layout
+       estimate, so a path that it rates as just met can miss by 100 to
+       200 ps with an ideal clock. The layout has not been run.
    * - RAM macros
      - the platform's Verilog views of ``fakeram7_256x256`` and
        ``fakeram7_256x32`` OR the write data into the stored word, and its
        view of ``fakeregfile_128x64`` has one port against the two of its
        Liberty. A gate-level simulation must therefore use our models of
        the macros. None has been run.
-   * - mutants
-     - the table holds 28 rows. Rows of ``tnv_fn`` are drawn when it lands.
 
 Weaknesses
 ----------
@@ -117,11 +184,6 @@ Weaknesses
   SQ's command goes out before its CONSUME) are enforced in ``tnv_cmd`` and
   shown by its unit testbench only. Neither has a top-level test, and the
   model has not been rerun against the RTL.
-- Admin commands walk PRP1 and PRP2 whatever PSDT holds, and no test sends
-  an admin command with PSDT 01b or 10b.
-- Several timing changes (in ``tnv_cmd``, ``tnv_dma`` and ``tnv_qctx``) keep
-  the behaviour and have no test of their own. The synthesis figures and the
-  unchanged unit and top-level tests are their only evidence.
 - ``tnv_cmd`` holds the completions of deleting SQs in a buffer of 8. When it
   is full and another one comes, the oldest leaves without waiting for its
   CONSUME, since stalling the last stage could hold back the refetched SQE
@@ -202,3 +264,6 @@ Weaknesses
   between units to leave the levels low for fewer than 8 cycles. The unit
   testbench checks ``tnv_rst`` against this rule, and no test checks the
   other units against it yet.
+- The synthesis lint warns of reads that can pass the end of arrays whose
+  depth is not a power of two (RAM wrappers of 65 and 544 words, the ``qop``
+  array of ``tnv_qctx``, per-function arrays of ``tnv_arb``).

@@ -652,9 +652,9 @@ These rules settle what the specification leaves to the design:
   place, with a second ``ctrl_reset`` pulse. If the reset had reached its
   done report, the FLR starts over from the first step.
 - ``tnv_be`` shows ``seq_evt`` at most one cycle after it takes the
-  ``be_rsp`` message. It takes a ``seq_msg`` into an input register one
-  cycle before the message can be presented on ``be_req``, so ``fn_flr``
-  falls a few cycles before FLR_DONE is taken (see the known issues).
+  ``be_rsp`` message, and takes a ``seq_msg`` in the cycle its message is
+  taken on ``be_req``, so that ``fn_flr`` follows the FLR window of the
+  specification.
 
 Abort and SQ deletion come from ``tnv_cmd``'s admin executor on ``kill_req``
 (``tnv_kill_req_t``, ``sq`` global), one at a time, and are answered once on
