@@ -191,24 +191,6 @@ module tnv_be
   logic release_pick;
   logic kill_td_pick;
 
-  // Sequence message register. The port's valid would otherwise reach the
-  // kill and completion logic through the arbiter, which does not fit the
-  // clock, so a message waits here one cycle before it competes.
-  logic seq_valid_q;
-  tnv_seq_msg_t seq_q;
-
-  assign seq_msg_ready = enable_q && (!seq_valid_q || seq_pick);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_valid_q <= 1'b0;
-      seq_q <= '0;
-    end else if (seq_msg_ready) begin
-      seq_valid_q <= seq_msg_valid;
-      seq_q <= seq_msg;
-    end
-  end
-
   // Sequence messages go first, since they are rare and tnv_rst waits on
   // them. Released Writes and killed tags go ahead of the stage, all as
   // transfer ends. The command side looks only at the stage's valid, to keep
@@ -216,10 +198,11 @@ module tnv_be
   assign xd_send = xd_valid_q && !xd_hold && !xd_wait;
   assign td_waiting = release_valid || kill_td_valid || xd_valid_q;
   assign td_valid = release_valid || kill_td_valid || xd_send;
-  assign seq_pick = seq_valid_q && enable_q && out_in_ready && !pair_lock_q;
+  assign seq_pick = seq_msg_valid && enable_q && out_in_ready && !pair_lock_q;
+  assign seq_msg_ready = seq_pick;
   assign be_cmd_ready = enable_q && out_in_ready &&
-      (pair_lock_q || (!seq_valid_q && (!td_waiting || !prefer_xdone_q)));
-  assign td_pick = td_valid && out_in_ready && !pair_lock_q && !seq_valid_q &&
+      (pair_lock_q || (!seq_msg_valid && (!td_waiting || !prefer_xdone_q)));
+  assign td_pick = td_valid && out_in_ready && !pair_lock_q && !seq_msg_valid &&
       (!be_cmd_valid || prefer_xdone_q);
   assign release_pick = td_pick && release_valid;
   assign kill_td_pick = td_pick && !release_valid && kill_td_valid;
@@ -227,15 +210,15 @@ module tnv_be
   assign take_cmd = be_cmd_valid && be_cmd_ready;
   // Event acknowledgements take the output only when nothing else wants it
   assign ack_pick = event_ack_valid && enable_q && out_in_ready && !pair_lock_q &&
-      !seq_valid_q && !be_cmd_valid && !td_valid;
+      !seq_msg_valid && !be_cmd_valid && !td_valid;
   assign event_ack_ready = ack_pick;
   assign out_in_valid = seq_pick || take_cmd || td_pick || ack_pick;
 
   always_comb begin
     out_in = '0;
     if (seq_pick) begin
-      out_in.kind = seq_q.kind;
-      out_in.fn   = seq_q.fn;
+      out_in.kind = seq_msg.kind;
+      out_in.fn   = seq_msg.fn;
     end else if (take_cmd) begin
       out_in.kind = be_cmd.admin ? BeAdmin : BeCommand;
       out_in.tag = be_cmd.tag;
@@ -293,11 +276,6 @@ module tnv_be
   logic kill_queued;
   logic kill_shown;
   logic kill_shown_xfer;
-  logic kill_cmd;
-
-  // A kill of the command taken in this cycle. It is compared on be_cmd
-  // rather than on the arbiter's output to keep the arbiter off the kill path.
-  assign kill_cmd = kill_take && take_cmd && !be_cmd.linked && (be_cmd.tag == kill_tag.tag);
 
   tnv_be_out #(
       .data_t(out_msg_t),
@@ -313,7 +291,6 @@ module tnv_be
       .in_command(take_cmd),
       .in_linked(out_in.linked),
       .in_xfer(out_in.xfer),
-      .in_kill(kill_cmd),
       .out_valid(out_valid),
       .out_ready(be_req_ready),
       .out_data(out_msg),
@@ -591,9 +568,7 @@ module tnv_be
 
   assign kill_hit_rsp = kill_mark && (kill_index == rsp_tag);
   assign drop_ready = !done_s1;
-  // A head entry dropped as a kill hits it is always marked, so the tag
-  // compare alone picks the new status
-  assign drop_deletion = (kill_take && kill_tag.tag == out_tag) ? kill_deletion :
+  assign drop_deletion = (kill_mark && kill_index == send_tag) ? kill_deletion :
       kill_del_q[send_tag];
 
   tnv_be_post #(
@@ -858,10 +833,6 @@ module tnv_be
   assert property (@(posedge clk) disable iff (!rst_n)
       kill_take |-> (kill_tag.status.sc == ScAbortRequested || kill_deletion) &&
       kill_tag.status.sct == SctGeneric);
-
-  a_drop_kill_marked :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      drop && drop_killed && kill_take && kill_tag.tag == out_tag |-> kill_mark);
 
   // Sequence messages
   a_seq_kind :

@@ -19,7 +19,6 @@ module tnv_be_out
     input logic in_command,
     input logic in_linked,
     input logic in_xfer,
-    input logic in_kill,
     output logic out_valid,
     input logic out_ready,
     output data_t out_data,
@@ -91,7 +90,7 @@ module tnv_be_out
       (main_meta.tag == kill_tag);
   assign kill_spare = kill_valid && spare_full && spare_meta.command && !spare_meta.linked &&
       (spare_meta.tag == kill_tag);
-  assign kill_in = in_kill;
+  assign kill_in = kill_valid && push && in_command && !in_linked && (in_tag == kill_tag);
   assign kill_shown = kill_main && out_valid;
   assign kill_shown_xfer = main_meta.xfer;
   assign kill_queued = (kill_main && !out_valid) || kill_spare || kill_in;
@@ -145,9 +144,6 @@ module tnv_be_out
   assert property (@(posedge clk) disable iff (!rst_n) shown_q |-> !head_drop);
   a_one_exit :
   assert property (@(posedge clk) disable iff (!rst_n) !(out_valid && head_drop));
-  a_kill_in_match :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_kill |-> kill_valid && push && in_command && !in_linked && in_tag == kill_tag);
   a_kill_one_entry :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({kill_main, kill_spare, kill_in}));
 `endif

@@ -950,53 +950,6 @@ module tb_be;
     check(cpl_status[b] == deleted, "queued case: completion status");
   endtask
 
-  // A kill in the cycle its command is taken from be_cmd is marked, and the
-  // command is freed with the kill status without reaching be_req
-  task automatic kill_at_take_case();
-    int t;
-    tnv_status_t status;
-    status = '0;
-    status.sct = SctGeneric;
-    status.sc = ScAbortRequested;
-    issue_cmd(1'b1, 20, 1'b0, t);
-    expect_free[t] = 1'b1;
-    free_status[t] = status;
-    @(negedge clk);
-    while (!(be_cmd_valid && be_cmd.tag == TagW'(t))) @(negedge clk);
-    check(be_cmd_ready, "kill at take: command taken in the kill's cycle");
-    kill_tag_valid = 1'b1;
-    kill_tag.tag = TagW'(t);
-    kill_tag.status = status;
-    @(posedge clk);
-    #0.1;
-    kill_tag_valid = 1'b0;
-    @(posedge clk);
-    #0.1;
-    check(kill_tag_rsp_valid && kill_tag_rsp.tag == TagW'(t) && kill_tag_rsp.res == KillMarked,
-          "kill at take: marked");
-    killed[t] = 1'b1;
-    kill_stat[t] = status;
-    wait_pool(t, "kill at take: freed");
-    check(cpl_status[t] == status, "kill at take: completion status");
-  endtask
-
-  // A sequence message is registered before it competes for the output, so
-  // its valid must not change be_cmd_ready in the cycle it rises. The valid
-  // falls again before the edge, so nothing is taken.
-  task automatic seq_port_case();
-    @(negedge clk);
-    check(be_cmd_ready, "seq port: be_cmd_ready high while idle");
-    seq_msg_valid = 1'b1;
-    seq_msg.kind = BeFlush;
-    seq_msg.fn = '0;
-    #0.1;
-    check(be_cmd_ready, "seq port: seq_msg_valid leaves be_cmd_ready alone in its cycle");
-    seq_msg_valid = 1'b0;
-    seq_msg = '0;
-    repeat (4) @(posedge clk);
-    check(!be_req_valid, "seq port: nothing sent");
-  endtask
-
   // Stop, FLUSH, walk, SHUTDOWN and FLR of function 0
   task automatic reset_case();
     int x;
@@ -1216,8 +1169,6 @@ module tb_be;
       xdone_buffer_case();
       $display("tb_be: kills at cycle %0d", cycle);
       kill_case();
-      kill_at_take_case();
-      seq_port_case();
       $display("tb_be: reset sequence messages at cycle %0d", cycle);
       reset_case();
 
