@@ -1090,8 +1090,15 @@ function 0 valid with ``io_q_base`` 0, ``io_q_count`` 64, ``vec_base`` 0,
 ``vec_count`` 65 and ``tag_quota`` 1024, and every other function not valid.
 Firmware sends FN_CONFIG for a function only while its CSTS.RDY is 0, and
 keeps the ranges of different functions apart, which the block does not
-check. ``vec_count`` counts vector 0 and is at most 512. A namespace change
-applies to every command decoded after the NS_CONFIG is taken.
+check. ``vec_count`` counts vector 0 and is at most 512, ``io_q_count`` is at
+least 1 for a valid function, and ``io_q_base + io_q_count`` and ``vec_base +
+vec_count`` stay within the pool (512 queues, 544 vectors). An FN_CONFIG
+applies to every BAR0 access, doorbell and command taken three cycles or more
+after the message is taken. FN_CONFIG with ``valid`` 0 makes the function
+absent: its BAR0 answers SLVERR and it owns no queue or vector. A vector that
+moves to another function keeps its MSI-X table entry, mask and pending bit,
+so firmware resets the old owner (FLR) first when that matters. A namespace
+change applies to every command decoded after the NS_CONFIG is taken.
 
 Per-tag order
 ~~~~~~~~~~~~~
@@ -1870,5 +1877,5 @@ until it lands.
   256 descriptors per command.
 * Protection information (enterprise).
 * Interrupt coalescing. Every CQE sends its own message.
-* The function manager (enterprise): FN_CONFIG, per-function queue and
-  vector ranges, tag quotas.
+* Per-function tag quotas (enterprise). FN_CONFIG carries ``tag_quota``,
+  which no unit applies yet.

@@ -18,11 +18,6 @@ Features not yet built
    * - ``tnv_pi`` (protection information)
      - absent, so the enterprise build has no PI and no metadata path. The
        movers keep a pass-through stage where it goes.
-   * - ``tnv_fn`` (function manager)
-     - absent. The enterprise build uses a static split of queues and vectors
-       per function in ``tnv_cpl`` and ``tnv_cmd``, FN_CONFIG is applied only
-       by ``tnv_cmd``, and an FN_CONFIG for a ready function is not detected
-       as a protocol fault.
    * - ``tnv_rst`` (Abort, controller reset and FLR under traffic, shutdown)
      - absent. Abort completes with DW0 bit 0 set (not aborted). CC.EN may
        only be cleared with no command in flight. CSTS.SHST reaches 10b one
@@ -43,9 +38,9 @@ Features not yet built
        are stored in ``tnv_cmd`` but reach no vector, and every completion
        sends its message at once.
    * - per-function command quota
-     - ``tnv_arb`` has no port for the quotas, and the admin tag reserve of
-       ``num_fn`` tags is shared by all functions rather than held per
-       function.
+     - ``tnv_fn`` gives ``tag_quota`` in ``fn_map``, but ``tnv_arb`` has no
+       port for it yet, and the admin tag reserve of ``num_fn`` tags is shared
+       by all functions rather than held per function.
 
 Failing tests
 -------------

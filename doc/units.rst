@@ -18,6 +18,96 @@ build there is one function, so I/O queue y is number y. MSI-X vector v of
 function f is global vector ``vec_base(f) + v``, which is v in the client build.
 Tags run from 0 to ``num_tags - 1``.
 
+Every unit takes the ranges from ``fn_map`` (below) and computes the numbers
+with the functions of ``tnv_fn_pkg``, so that no two units can disagree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - function
+     - result
+   * - ``fn_global_q(num_fn, entry, f, y)``
+     - global queue number of queue id y of function f
+   * - ``fn_io_q_owned(entry, y)``
+     - 1 when the entry is valid and 1 <= y <= ``io_q_count``
+   * - ``fn_local_q(num_fn, entry, q)``
+     - the queue id that function's host uses for global queue q (0 for an
+       admin queue), as written in the CQE's SQID
+   * - ``fn_global_vec(entry, v)``
+     - pool entry ``vec_base + v``
+   * - ``fn_vec_owned(entry, v)``
+     - 1 when the entry is valid and v < ``vec_count``
+   * - ``fn_reset_entry(cfg, f)``
+     - the entry of function f after ``rst_n``
+
+Function manager
+----------------
+
+``tnv_fn`` exists in the enterprise build only. It keeps one ``tnv_be_fn_t``
+per function, as the last FN_CONFIG for that function gave it, and drives the
+table as the flop array ``fn_map[num_fn]``. Beside it sits ``vec_owner``, the
+function that owns each global vector, which ``tnv_cpl`` needs for its pending
+scan. An FN_CONFIG is taken into a register in the cycle after ``tnv_be``
+shows it, and both tables change in the cycle after that. In the client build
+``tnv_top`` drives ``fn_map`` and ``vec_owner`` with the reset values for good,
+so the numbering above is the identity.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - port
+     - kind
+     - content
+   * - ``fn_cfg_valid``, ``fn_cfg_fn``, ``fn_cfg``
+     - pulse
+     - an FN_CONFIG from ``tnv_be``
+   * - ``fn_ctl``
+     - level
+     - CSTS.RDY of every function, from ``tnv_regs``
+   * - ``fn_map``
+     - level
+     - ``tnv_be_fn_t`` of every function, reserved bits zero
+   * - ``vec_owner``
+     - level
+     - ``tnv_vec_owner_t`` (``valid``, ``fn``) of every global vector
+   * - ``cfg_fault``
+     - pulse
+     - an FN_CONFIG for a function whose CSTS.RDY is 1 was dropped.
+       ``tnv_top`` ORs it into ``cfs_set_all``.
+
+A vector inside the new range of the configured function is given to it, and
+a vector that the function owned outside its new range is released, so an
+FN_CONFIG with ``valid`` 0 releases every vector of the function. A vector
+keeps its MSI-X table entry, mask and pending bit when it changes hands.
+
+The units use the map as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - unit
+     - use
+   * - ``tnv_regs``
+     - an access to a function whose entry is not valid gets SLVERR. A
+       doorbell to queue id y with ``fn_io_q_owned`` false is an absent queue
+       (Invalid Doorbell Register). The enable sequence creates the admin CQ on
+       ``vec_base``, and a disable clears queue ids 0 to ``io_q_count``.
+   * - ``tnv_cmd``
+     - Create and Delete I/O queue check the queue ids against
+       ``io_q_count``, the interrupt vector of Create I/O CQ and Interrupt
+       Vector Configuration against ``vec_count``, and Number of Queues
+       reports ``io_q_count`` - 1.
+   * - ``tnv_cpl``
+     - the CQE's SQID comes from ``fn_local_q``. An MSI-X table access of
+       function f reaches pool entry ``vec_base + v`` when ``fn_vec_owned``,
+       and a PBA dword i gives the pending bits of the function's vectors
+       32i to 32i + 31, with zeros past ``vec_count``. Each interrupt request
+       carries its function, and the pending scan looks up ``vec_owner`` for
+       the 32 vectors of the group in turn.
+
 Queue context operations
 ------------------------
 

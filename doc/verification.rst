@@ -62,6 +62,13 @@ Unit testbenches
    * - ``tnv_cpl``
      - posts, reservations and the per-CQ stall, the MSI-X table and PBA,
        table reset values
+   * - ``tnv_fn``
+     - the reset table, two functions with their own ranges, an FN_CONFIG
+       for a ready function, shrinking and removing a function, messages back
+       to back, the last vectors of the pool, 300 random layouts checked
+       against a search of the reference table, and the numbering functions
+       of ``tnv_fn_pkg`` against their definitions, the client identity
+       included
 
 Top-level tests
 ---------------

@@ -1,4 +1,5 @@
 rtl/common/tnv_pkg.sv
+rtl/fn/tnv_fn_pkg.sv
 rtl/common/tnv_fifo.sv
 rtl/common/tnv_skid.sv
 rtl/common/tnv_rr_arb.sv

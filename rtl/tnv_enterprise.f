@@ -45,5 +45,6 @@ rtl/dma/tnv_dma_b2h.sv
 rtl/dma/tnv_dma.sv
 rtl/cpl/tnv_cpl_msix.sv
 rtl/cpl/tnv_cpl.sv
+rtl/fn/tnv_fn.sv
 rtl/top/tnv_top.sv
 rtl/top/tnv_enterprise_top.sv

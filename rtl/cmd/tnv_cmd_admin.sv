@@ -14,11 +14,9 @@ module tnv_cmd_admin
     input tnv_fn_ctl_t fn_ctl[Cfg.num_fn],
     input logic [Cfg.num_fn-1:0] ctrl_reset,
 
-    // Function ranges from firmware
-    input logic fn_cfg_valid,
-    input logic [FnW-1:0] fn_cfg_fn,
+    // Function ranges
     /* verilator lint_off UNUSEDSIGNAL */  // tag quota and reserved bits belong elsewhere
-    input tnv_be_fn_t fn_cfg,
+    input tnv_be_fn_t fn_map[Cfg.num_fn],
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Commands from the decode stage
@@ -51,8 +49,6 @@ module tnv_cmd_admin
   localparam int unsigned QIdxW = $clog2(Cfg.num_q);
 
   // Ranges of function 0 out of reset; other functions wait for firmware
-  localparam int unsigned IoQueuesFirst = 64;
-  localparam int unsigned VectorsFirst = 65;
 
   localparam int unsigned ParkDepth = 8;
   localparam int unsigned ParkIdxW = $clog2(ParkDepth);
@@ -122,37 +118,21 @@ module tnv_cmd_admin
     end
   end
 
-  // Function ranges; the client build has only its fixed one
-  logic [QidW-1:0] io_first[Cfg.num_fn];
-  logic [QidW-1:0] io_count[Cfg.num_fn];
-  logic [VecW-1:0] vec_first[Cfg.num_fn];
-  logic [VecW-1:0] vec_count[Cfg.num_fn];
+  // Function ranges from the function map
   logic [Cfg.num_fn-1:0] io_created;
+  /* verilator lint_off UNUSEDSIGNAL */  // tag quota and reserved bits belong elsewhere
+  tnv_be_fn_t cur_map;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [QidW-1:0] cur_io_first;
   logic [QidW-1:0] cur_io_count;
   logic [VecW-1:0] cur_vec_first;
   logic [VecW-1:0] cur_vec_count;
 
-  assign cur_io_first  = (32'(cur.fn) < Cfg.num_fn) ? io_first[FnIdxW'(cur.fn)] : '0;
-  assign cur_io_count  = (32'(cur.fn) < Cfg.num_fn) ? io_count[FnIdxW'(cur.fn)] : '0;
-  assign cur_vec_first = (32'(cur.fn) < Cfg.num_fn) ? vec_first[FnIdxW'(cur.fn)] : '0;
-  assign cur_vec_count = (32'(cur.fn) < Cfg.num_fn) ? vec_count[FnIdxW'(cur.fn)] : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
-        io_first[f]  <= '0;
-        io_count[f]  <= (f == 0) ? QidW'(IoQueuesFirst) : '0;
-        vec_first[f] <= '0;
-        vec_count[f] <= (f == 0) ? VecW'(VectorsFirst) : '0;
-      end
-    end else if (Cfg.has_fn && fn_cfg_valid && 32'(fn_cfg_fn) < Cfg.num_fn) begin
-      io_first[FnIdxW'(fn_cfg_fn)]  <= fn_cfg.io_q_base;
-      io_count[FnIdxW'(fn_cfg_fn)]  <= fn_cfg.valid ? fn_cfg.io_q_count : '0;
-      vec_first[FnIdxW'(fn_cfg_fn)] <= fn_cfg.vec_base;
-      vec_count[FnIdxW'(fn_cfg_fn)] <= fn_cfg.valid ? fn_cfg.vec_count : '0;
-    end
-  end
+  assign cur_map = (32'(cur.fn) < Cfg.num_fn) ? fn_map[FnIdxW'(cur.fn)] : '0;
+  assign cur_io_first = cur_map.io_q_base;
+  assign cur_io_count = cur_map.valid ? cur_map.io_q_count : '0;
+  assign cur_vec_first = cur_map.vec_base;
+  assign cur_vec_count = cur_map.valid ? cur_map.vec_count : '0;
 
   // Queues created here, so the Create and Delete checks keep their order
   logic [Cfg.num_q-1:0] sq_exists;

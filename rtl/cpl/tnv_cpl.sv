@@ -6,6 +6,7 @@
 // parks the slot until a CQ head doorbell returns credit to that CQ.
 module tnv_cpl
   import tnv_pkg::*;
+  import tnv_fn_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT
 ) (
@@ -13,6 +14,8 @@ module tnv_cpl
     input logic rst_n,
     input tnv_fn_ctl_t fn_ctl[Cfg.num_fn],
     input logic [Cfg.num_fn-1:0] ctrl_reset,
+    input tnv_be_fn_t fn_map[Cfg.num_fn],
+    input tnv_vec_owner_t vec_owner[Cfg.num_vec],
     input logic cmd_cpl_valid,
     output logic cmd_cpl_ready,
     input tnv_cpl_req_t cmd_cpl,
@@ -52,7 +55,6 @@ module tnv_cpl
   localparam int unsigned NumFn = Cfg.num_fn;
   localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
   localparam int unsigned FnPad = 2 ** FnIdxW;
-  localparam int unsigned IoPerFn = (Cfg.num_q - Cfg.num_fn) / Cfg.num_fn;
   localparam int unsigned NumTags = Cfg.num_tags;
   localparam int unsigned TagIdxW = $clog2(NumTags);
   localparam int unsigned NumSlots = 8;
@@ -88,6 +90,7 @@ module tnv_cpl
   logic [QidW-1:0] sq[NumSlots];
   logic [CidW-1:0] cid[NumSlots];
   logic [FnW-1:0] fn[NumSlots];
+  logic [15:0] slot_sqid[NumSlots];
   logic [31:0] dw0[NumSlots];
   tnv_status_t status[NumSlots];
   logic [QidW-1:0] cq[NumSlots];
@@ -168,9 +171,8 @@ module tnv_cpl
   logic cfs_set_valid_q;
   logic [FnW-1:0] cfs_set_fn_q;
 
-  function automatic logic [15:0] local_sq(input logic [QidW-1:0] q, input logic [FnW-1:0] f);
-    if (32'(q) < NumFn) return 16'h0;
-    return 16'(q) - 16'(NumFn) - 16'(f) * 16'(IoPerFn) + 16'h1;
+  function automatic logic [15:0] local_sq(input logic [QidW-1:0] q, input tnv_be_fn_t entry);
+    return fn_local_q(NumFn, entry, q);
   endfunction
 
   function automatic logic [HashW-1:0] sq_cid_hash(input logic [QidW-1:0] q,
@@ -362,11 +364,16 @@ module tnv_cpl
       .grant_valid(ent_any)
   );
 
+  // Queue id of each slot as its function numbers it
+  for (genvar s = 0; s < NumSlots; s++) begin : g_sqid
+    assign slot_sqid[s] = local_sq(sq[s], fn_map[FnIdxW'(fn[s])]);
+  end
+
   always_comb begin
     cqe.dw0 = dw0[ent_slot];
     cqe.dw1 = '0;
     cqe.sqhd = sqhd[ent_slot];
-    cqe.sqid = local_sq(sq[ent_slot], fn[ent_slot]);
+    cqe.sqid = slot_sqid[ent_slot];
     cqe.cid = cid[ent_slot];
     cqe.phase = phase[ent_slot];
     cqe.status = status[ent_slot];
@@ -535,6 +542,7 @@ module tnv_cpl
       .rst_n(rst_n),
       .raise_valid(raise_valid),
       .raise_ready(raise_ready),
+      .raise_fn(fn[ent_slot]),
       .raise_vec(vec[ent_slot]),
       .msg_valid(msg_valid),
       .msg_ready(msg_ready),
@@ -545,6 +553,8 @@ module tnv_cpl
       .mmio_rsp_valid(mmio_rsp_valid),
       .mmio_rsp(mmio_rsp),
       .fn_live(fn_live[NumFn-1:0]),
+      .fn_map(fn_map),
+      .vec_owner(vec_owner),
       .msix_ctl_valid(msix_ctl_valid),
       .msix_ctl_fn(msix_ctl_fn),
       .msix_ctl(msix_ctl)

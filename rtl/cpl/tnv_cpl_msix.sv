@@ -4,6 +4,7 @@
 // pending bits, one group of 32 vectors a cycle, sends what an unmask opened.
 module tnv_cpl_msix
   import tnv_pkg::*;
+  import tnv_fn_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT
 ) (
@@ -11,6 +12,7 @@ module tnv_cpl_msix
     input logic rst_n,
     input logic raise_valid,
     output logic raise_ready,
+    input logic [FnW-1:0] raise_fn,
     input logic [VecW-1:0] raise_vec,
     output logic msg_valid,
     input logic msg_ready,
@@ -21,6 +23,10 @@ module tnv_cpl_msix
     output logic mmio_rsp_valid,
     output tnv_mmio_rsp_t mmio_rsp,
     input logic [Cfg.num_fn-1:0] fn_live,
+    /* verilator lint_off UNUSEDSIGNAL */  // queue ranges and tag quota are for other units
+    input tnv_be_fn_t fn_map[Cfg.num_fn],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input tnv_vec_owner_t vec_owner[Cfg.num_vec],
     input logic msix_ctl_valid,
     input logic [FnW-1:0] msix_ctl_fn,
     /* verilator lint_off UNUSEDSIGNAL */  // only the enable and function mask are used
@@ -30,7 +36,6 @@ module tnv_cpl_msix
 
   localparam int unsigned NumFn = Cfg.num_fn;
   localparam int unsigned NumVec = Cfg.num_vec;
-  localparam int unsigned VecPerFn = Cfg.num_vec / Cfg.num_fn;
   localparam int unsigned VecIdxW = $clog2(NumVec);
   localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
   localparam int unsigned FnPad = 2 ** FnIdxW;
@@ -39,7 +44,7 @@ module tnv_cpl_msix
   localparam int unsigned NumGroups = (NumVec + GroupSize - 1) / GroupSize;
   localparam int unsigned GroupW = (NumGroups > 1) ? $clog2(NumGroups) : 1;
   localparam int unsigned GroupPad = 2 ** GroupW;
-  localparam int unsigned PbaWords = (VecPerFn + GroupSize - 1) / GroupSize;
+  localparam int unsigned PbaShiftW = VecW + 1;
   localparam int unsigned RaiseDepth = 4;
   localparam int unsigned LocalVecW = 9;
 
@@ -76,6 +81,11 @@ module tnv_cpl_msix
     KindPba
   } mm_kind_e;
 
+  typedef struct packed {
+    logic [FnW-1:0] fn;
+    logic [VecW-1:0] vec;
+  } raise_t;
+
   // Vector state in flops
   logic [NumVec-1:0] vmask;
   logic [NumVec-1:0] pend;
@@ -83,13 +93,10 @@ module tnv_cpl_msix
   logic [NumFn-1:0] fn_mask;
   logic [NumFn-1:0] fn_on;
   logic [NumFn-1:0] fn_open;
-  logic [NumVec-1:0] vec_fn_on;
-  logic [NumVec-1:0] vec_fn_open;
-  logic [NumVec-1:0] vec_open;
-  logic [VecPad-1:0] vec_on_pad;
-  logic [FnW-1:0] vec_fn_tab[VecPad];
-  logic [VecPad-1:0] vec_open_pad;
+  logic [FnPad-1:0] fn_on_pad;
+  logic [FnPad-1:0] fn_open_pad;
   logic [VecPad-1:0] vmask_pad;
+  tnv_vec_owner_t owner_pad[GroupPad*GroupSize];
 
   // RAM port
   logic ram_req;
@@ -106,9 +113,10 @@ module tnv_cpl_msix
   logic rq_valid;
   logic rq_ready;
   /* verilator lint_off UNUSEDSIGNAL */  // vector numbers stay below num_vec
-  logic [VecW-1:0] rq_vec_full;
+  raise_t rq_full;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [VecIdxW-1:0] rq_vec;
+  logic [FnIdxW-1:0] rq_fn;
   logic rq_on;
   logic rq_open;
   logic rd_ok;
@@ -116,18 +124,22 @@ module tnv_cpl_msix
   logic rd_scan;
   logic rd_valid_q;
   logic [VecIdxW-1:0] rd_vec_q;
+  logic [FnIdxW-1:0] rd_fn_q;
   logic msg_valid_q;
   tnv_hwr_req_t msg_q;
   logic land_on;
   logic land_open;
 
   // Pending scan
-  logic [GroupPad*GroupSize-1:0] scan_bits;
+  logic [GroupPad*GroupSize-1:0] pend_pad;
   logic [GroupW-1:0] scan_grp;
   logic [GroupSize-1:0] scan_cand;
+  logic [GroupSize-1:0] scan_open;
+  logic [FnIdxW-1:0] scan_fn[GroupSize];
   logic [4:0] scan_pos;
   logic scan_valid_q;
   logic [VecIdxW-1:0] scan_vec_q;
+  logic [FnIdxW-1:0] scan_fn_q;
 
   // Pending bit updates
   logic set_a_valid;
@@ -140,14 +152,17 @@ module tnv_cpl_msix
   mm_kind_e mm_kind;
   logic [VecIdxW-1:0] mm_vec;
   logic [1:0] mm_dword;
-  logic [FnIdxW-1:0] mm_fn;
   logic mm_write;
   logic [AxilDataW-1:0] mm_wdata;
   logic [AxilDataW/8-1:0] mm_wstrb;
-  logic [9:0] mm_pba_word;
+  logic [PbaShiftW-1:0] mm_pba_first;
+  logic [5:0] mm_pba_count;
   mm_kind_e acc_kind;
+  tnv_be_fn_t acc_map;
   logic [LocalVecW-1:0] acc_local;
   logic [VecIdxW-1:0] acc_vec;
+  logic [14:0] acc_pba_local;
+  logic [15:0] acc_pba_left;
   logic mm_ram;
   logic [AxilDataW-1:0] mm_wmask;
   logic [AxilDataW-1:0] mm_field;
@@ -155,30 +170,27 @@ module tnv_cpl_msix
   entry_t mm_entry;
   entry_t mm_entry_q;
   logic [AxilDataW-1:0] pba_word;
-  logic [PbaWords*GroupSize-1:0] fn_pend[FnPad];
+  logic [VecPad+GroupSize-1:0] pba_shifted;
   logic mmio_rsp_valid_q;
   logic [AxilDataW-1:0] mmio_rdata_q;
 
-  // Function of each vector and whether its messages may go out
-  // Reads of the padded copies stay inside the arrays for any index
-  for (genvar v = 0; v < VecPad; v++) begin : g_vec_fn
-    assign vec_fn_tab[v] = (v < NumVec) ? FnW'(v / VecPerFn) : '0;
-  end
-
-  for (genvar v = 0; v < NumVec; v++) begin : g_vec
-    assign vec_fn_on[v]   = fn_on[v/VecPerFn];
-    assign vec_fn_open[v] = fn_open[v/VecPerFn];
-  end
-
-  // A vector is on while MSI-X is enabled and the controller is live, and
-  // open when no mask is set as well. Requests for a vector that is off are
-  // dropped, and those for a closed one set its pending bit.
+  // A vector is on while MSI-X of its function is enabled and the controller
+  // is live, and open when no mask is set as well. Requests for a vector that
+  // is off are dropped, and those for a closed one set its pending bit.
+  // Reads of the padded copies stay inside the arrays for any index.
   assign fn_on = msix_en & fn_live_q;
   assign fn_open = fn_on & ~fn_mask;
-  assign vec_open = vec_fn_open & ~vmask;
-  assign vec_open_pad = VecPad'(vec_open);
-  assign vec_on_pad = VecPad'(vec_fn_on);
+  assign fn_on_pad = FnPad'(fn_on);
+  assign fn_open_pad = FnPad'(fn_open);
   assign vmask_pad = VecPad'(vmask);
+
+  for (genvar v = 0; v < GroupPad * GroupSize; v++) begin : g_owner
+    if (v < NumVec) begin : g_used
+      assign owner_pad[v] = vec_owner[v];
+    end else begin : g_unused
+      assign owner_pad[v] = '0;
+    end
+  end
 
   // The live state is taken a cycle late to keep the reset inputs off the
   // RAM path. The completion slots drop a dead function's entries at once.
@@ -216,7 +228,7 @@ module tnv_cpl_msix
   // Interrupt request queue
   /* verilator lint_off PINCONNECTEMPTY */  // the fill level is not needed
   tnv_fifo #(
-      .data_t(logic [VecW-1:0]),
+      .data_t(raise_t),
       .Depth (RaiseDepth)
   ) u_raise_fifo (
       .clk(clk),
@@ -224,25 +236,26 @@ module tnv_cpl_msix
       .clear(1'b0),
       .in_valid(raise_valid),
       .in_ready(raise_ready),
-      .in_data(raise_vec),
+      .in_data('{fn: raise_fn, vec: raise_vec}),
       .out_valid(rq_valid),
       .out_ready(rq_ready),
-      .out_data(rq_vec_full),
+      .out_data(rq_full),
       .count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign rq_vec = VecIdxW'(rq_vec_full);
-  assign rq_on = vec_on_pad[rq_vec];
-  assign rq_open = vec_open_pad[rq_vec];
+  assign rq_vec = VecIdxW'(rq_full.vec);
+  assign rq_fn = FnIdxW'(rq_full.fn);
+  assign rq_on = fn_on_pad[rq_fn];
+  assign rq_open = fn_open_pad[rq_fn] && !vmask_pad[rq_vec];
 
   // Message reads, one at a time, land in the message register
   assign rd_ok = !init_active && !mm_ram && !rd_valid_q && (!msg_valid_q || msg_ready);
   assign rd_raise = rq_valid && rq_open && rd_ok;
   assign rd_scan = scan_valid_q && rd_ok && !(rq_valid && rq_open);
   assign rq_ready = !rq_open || rd_ok;
-  assign land_on = vec_on_pad[rd_vec_q];
-  assign land_open = vec_open_pad[rd_vec_q];
+  assign land_on = fn_on_pad[rd_fn_q];
+  assign land_open = fn_open_pad[rd_fn_q] && !vmask_pad[rd_vec_q];
 
   assign set_a_valid = rq_valid && rq_on && !rq_open;
   assign set_a_vec = rq_vec;
@@ -253,12 +266,18 @@ module tnv_cpl_msix
     if (!rst_n) begin
       rd_valid_q <= 1'b0;
       rd_vec_q <= '0;
+      rd_fn_q <= '0;
       msg_valid_q <= 1'b0;
       msg_q <= '0;
     end else begin
       rd_valid_q <= rd_raise || rd_scan;
-      if (rd_raise) rd_vec_q <= rq_vec;
-      else if (rd_scan) rd_vec_q <= scan_vec_q;
+      if (rd_raise) begin
+        rd_vec_q <= rq_vec;
+        rd_fn_q  <= rq_fn;
+      end else if (rd_scan) begin
+        rd_vec_q <= scan_vec_q;
+        rd_fn_q  <= scan_fn_q;
+      end
 
       // A vector masked while its entry was read keeps the message pending
       if (rd_valid_q && land_open) begin
@@ -266,7 +285,7 @@ module tnv_cpl_msix
         msg_q.addr <= {ram_rdata.addr_hi, ram_rdata.addr_lo, 2'b00};
         msg_q.data <= CqeW'(ram_rdata.msg_data);
         msg_q.msi <= 1'b1;
-        msg_q.fn <= vec_fn_tab[rd_vec_q];
+        msg_q.fn <= FnW'(rd_fn_q);
       end else if (msg_ready) begin
         msg_valid_q <= 1'b0;
       end
@@ -291,9 +310,18 @@ module tnv_cpl_msix
     end
   end
 
-  // Pending scan
-  assign scan_bits = (GroupPad * GroupSize)'(pend & vec_open);
-  assign scan_cand = scan_bits[scan_grp*GroupSize+:GroupSize];
+  // Pending scan. Only the group in turn looks up its owners' state.
+  assign pend_pad = (GroupPad * GroupSize)'(pend);
+
+  always_comb begin
+    for (int unsigned i = 0; i < GroupSize; i++) begin
+      scan_fn[i] = FnIdxW'(owner_pad[scan_grp*GroupSize+i].fn);
+      scan_open[i] = owner_pad[scan_grp*GroupSize+i].valid && fn_open_pad[scan_fn[i]]
+                     && !vmask_pad[VecIdxW'(scan_grp*GroupSize+i)];
+    end
+  end
+
+  assign scan_cand = pend_pad[scan_grp*GroupSize+:GroupSize] & scan_open;
 
   always_comb begin
     scan_pos = '0;
@@ -307,12 +335,14 @@ module tnv_cpl_msix
       scan_grp <= '0;
       scan_valid_q <= 1'b0;
       scan_vec_q <= '0;
+      scan_fn_q <= '0;
     end else if (rd_scan) begin
       scan_valid_q <= 1'b0;
     end else if (!scan_valid_q) begin
       if (scan_cand != '0) begin
         scan_valid_q <= 1'b1;
         scan_vec_q   <= VecIdxW'({scan_grp, scan_pos});
+        scan_fn_q    <= scan_fn[scan_pos];
       end else if (scan_grp == GroupW'(NumGroups - 1)) begin
         scan_grp <= '0;
       end else begin
@@ -321,12 +351,16 @@ module tnv_cpl_msix
     end
   end
 
-  // MMIO decode
+  // MMIO decode. An entry or pending bit past the function's vectors reads 0.
+  assign acc_map = fn_map[FnIdxW'(mmio_req.fn)];
+
   always_comb begin
     acc_local = mmio_req.addr[12:4];
-    acc_vec   = VecIdxW'(VecW'(mmio_req.fn) * VecW'(VecPerFn) + VecW'(acc_local));
+    acc_vec = VecIdxW'(fn_global_vec(acc_map, 16'(acc_local)));
+    acc_pba_local = {mmio_req.addr[11:2], 5'h00};
+    acc_pba_left = 16'(acc_map.vec_count) - 16'(acc_pba_local);
     if (mmio_req.addr[15:13] == 3'b010) begin
-      if (32'(acc_local) >= VecPerFn) acc_kind = KindNone;
+      if (!fn_vec_owned(acc_map, 16'(acc_local))) acc_kind = KindNone;
       else if (mmio_req.addr[3:2] == DwControl) acc_kind = KindControl;
       else acc_kind = KindTable;
     end else if (mmio_req.addr[15:12] == 4'h6) begin
@@ -336,18 +370,11 @@ module tnv_cpl_msix
     end
   end
 
-  for (genvar f = 0; f < FnPad; f++) begin : g_fn_pend
-    if (f < NumFn) begin : g_used
-      assign fn_pend[f] = (PbaWords * GroupSize)'(pend[f*VecPerFn+:VecPerFn]);
-    end else begin : g_unused
-      assign fn_pend[f] = '0;
-    end
-  end
+  assign pba_shifted = (VecPad + GroupSize)'(pend) >> mm_pba_first;
 
   always_comb begin
-    pba_word = '0;
-    for (int unsigned w = 0; w < PbaWords; w++) begin
-      if (mm_pba_word == 10'(w)) pba_word = fn_pend[mm_fn][w*GroupSize+:GroupSize];
+    for (int unsigned j = 0; j < GroupSize; j++) begin
+      pba_word[j] = pba_shifted[j] && (6'(j) < mm_pba_count);
     end
   end
 
@@ -379,11 +406,11 @@ module tnv_cpl_msix
       mm_kind <= KindNone;
       mm_vec <= '0;
       mm_dword <= '0;
-      mm_fn <= '0;
       mm_write <= 1'b0;
       mm_wdata <= '0;
       mm_wstrb <= '0;
-      mm_pba_word <= '0;
+      mm_pba_first <= '0;
+      mm_pba_count <= '0;
       mm_entry_q <= '0;
       mmio_rsp_valid_q <= 1'b0;
       mmio_rdata_q <= '0;
@@ -392,14 +419,16 @@ module tnv_cpl_msix
       unique case (mm_state)
         MmIdle: begin
           if (mmio_valid) begin
-            mm_fn <= FnIdxW'(mmio_req.fn);
             mm_write <= mmio_req.write;
             mm_wdata <= mmio_req.wdata;
             mm_wstrb <= mmio_req.wstrb;
             mm_kind <= acc_kind;
             mm_vec <= acc_vec;
             mm_dword <= mmio_req.addr[3:2];
-            mm_pba_word <= mmio_req.addr[11:2];
+            mm_pba_first <= PbaShiftW'(acc_map.vec_base) + PbaShiftW'(acc_pba_local);
+            if (!acc_map.valid || acc_pba_local >= 15'(acc_map.vec_count)) mm_pba_count <= '0;
+            else if (acc_pba_left >= 16'(GroupSize)) mm_pba_count <= 6'(GroupSize);
+            else mm_pba_count <= 6'(acc_pba_left);
             mm_state <= (acc_kind == KindTable) ? MmRamRead : MmSimple;
           end
         end

@@ -5,6 +5,7 @@
 // rises, and clearing it clears every queue of the function before RDY falls.
 module tnv_regs
   import tnv_pkg::*;
+  import tnv_fn_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT,
     parameter type axil_req_t = tnv_axil_req_t,
@@ -31,6 +32,9 @@ module tnv_regs
     output tnv_event_t event_out,
     output tnv_fn_ctl_t fn_ctl[Cfg.num_fn],
     output logic [Cfg.num_fn-1:0] ctrl_reset,
+    /* verilator lint_off UNUSEDSIGNAL */  // vectors and tag quota are for other units
+    input tnv_be_fn_t fn_map[Cfg.num_fn],
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic cfs_set_all,
     input logic cfs_set_valid,
     input logic [FnW-1:0] cfs_set_fn
@@ -38,10 +42,6 @@ module tnv_regs
 
   localparam int unsigned NumFn = Cfg.num_fn;
   localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
-
-  // Queue ranges are split evenly between functions until the function
-  // manager hands them out.
-  localparam int unsigned IoPerFn = (Cfg.num_q - Cfg.num_fn) / Cfg.num_fn;
 
   localparam int unsigned DbIdxW = 11;
   localparam int unsigned EventDepth = 8;
@@ -129,6 +129,7 @@ module tnv_regs
   logic [AxilAddrW-1:0] acc_reg;
   logic acc_fn_bad;
   logic [FnIdxW-1:0] fidx;
+  tnv_be_fn_t cur_map;
   cc_t cur_cc;
   logic cur_rdy;
   logic cur_cfs;
@@ -195,12 +196,6 @@ module tnv_regs
   logic seq_done_dis;
   logic [NumFn-1:0] ctrl_reset_q;
 
-  function automatic logic [QidW-1:0] global_q(input logic [FnW-1:0] fn,
-                                               input logic [DbIdxW-1:0] idx);
-    if (idx == '0) return QidW'(fn);
-    return QidW'(NumFn) + QidW'(fn) * QidW'(IoPerFn) + QidW'(idx) - QidW'(1);
-  endfunction
-
   function automatic logic [AxilDataW-1:0] strobe_mask(input logic [AxilDataW/8-1:0] strb);
     logic [AxilDataW-1:0] mask;
     for (int unsigned i = 0; i < AxilDataW / 8; i++) mask[8*i+:8] = {8{strb[i]}};
@@ -262,8 +257,10 @@ module tnv_regs
   end
 
   assign acc_reg = {acc_addr[AxilAddrW-1:2], 2'b00};
-  assign acc_fn_bad = (32'(acc_fn) >= NumFn);
-  assign fidx = acc_fn_bad ? '0 : FnIdxW'(acc_fn);
+  // A function that firmware has not made valid is absent like one past num_fn
+  assign fidx = (32'(acc_fn) >= NumFn) ? '0 : FnIdxW'(acc_fn);
+  assign cur_map = fn_map[fidx];
+  assign acc_fn_bad = (32'(acc_fn) >= NumFn) || !cur_map.valid;
   assign wmask = strobe_mask(acc_strb);
   assign wval = acc_data & wmask;
 
@@ -293,7 +290,7 @@ module tnv_regs
   assign db_idx = DbIdxW'((acc_addr - OffDoorbell) >> 3);
   assign db_is_cq = acc_addr[2];
   assign db_live = cur_cc.en && cur_rdy;
-  assign db_absent = (db_idx > DbIdxW'(IoPerFn));
+  assign db_absent = (db_idx != '0) && !fn_io_q_owned(cur_map, 16'(db_idx));
 
   // Register read
   always_comb begin
@@ -426,8 +423,8 @@ module tnv_regs
   always_comb begin
     db_qop = '0;
     db_qop.op = db_is_cq ? QopCqDoorbell : QopSqDoorbell;
-    db_qop.sq = global_q(acc_fn, db_idx);
-    db_qop.cq = global_q(acc_fn, db_idx);
+    db_qop.sq = fn_global_q(NumFn, cur_map, acc_fn, 16'(db_idx));
+    db_qop.cq = fn_global_q(NumFn, cur_map, acc_fn, 16'(db_idx));
     db_qop.fn = acc_fn;
     db_qop.value = wval[QptrW-1:0];
     db_qop.tag = TagW'(acc_fn);
@@ -548,6 +545,7 @@ module tnv_regs
       .start_acq(cur_acq),
       .start_asqs(cur_aqa.asqs),
       .start_acqs(cur_aqa.acqs),
+      .start_map(cur_map),
       .busy(seq_busy),
       .qop_want(seq_wants_qop),
       .qop_take(seq_load),

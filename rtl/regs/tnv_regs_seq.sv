@@ -4,6 +4,7 @@
 // done when the last clear has its result.
 module tnv_regs_seq
   import tnv_pkg::*;
+  import tnv_fn_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT
 ) (
@@ -16,6 +17,9 @@ module tnv_regs_seq
     input logic [63:12] start_acq,
     input logic [11:0] start_asqs,
     input logic [11:0] start_acqs,
+    /* verilator lint_off UNUSEDSIGNAL */  // the tag quota is not used here
+    input tnv_be_fn_t start_map,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic busy,
     output logic qop_want,
     input logic qop_take,
@@ -31,8 +35,6 @@ module tnv_regs_seq
 );
 
   localparam int unsigned NumFn = Cfg.num_fn;
-  localparam int unsigned IoPerFn = (Cfg.num_q - Cfg.num_fn) / Cfg.num_fn;
-  localparam int unsigned VecPerFn = Cfg.num_vec / Cfg.num_fn;
   localparam int unsigned IdxW = 11;
   localparam int unsigned ClearCntW = 8;
   localparam logic [1:0] PrioUrgent = 2'b00;
@@ -55,13 +57,9 @@ module tnv_regs_seq
   logic [63:12] acq_q;
   logic [11:0] asqs_q;
   logic [11:0] acqs_q;
+  tnv_be_fn_t map_q;
   logic clear_issue;
   logic clear_res;
-
-  function automatic logic [QidW-1:0] global_q(input logic [FnW-1:0] f, input logic [IdxW-1:0] i);
-    if (i == '0) return QidW'(f);
-    return QidW'(NumFn) + QidW'(f) * QidW'(IoPerFn) + QidW'(i) - QidW'(1);
-  endfunction
 
   assign busy = (state != SeqIdle);
   assign qop_want = state inside {SeqCreateCq, SeqCreateSq, SeqClear};
@@ -77,7 +75,7 @@ module tnv_regs_seq
         qop.cq = QidW'(fn_q);
         qop.base = {acq_q, 12'h000};
         qop.qsize_m1 = QptrW'(acqs_q);
-        qop.vec = VecW'(fn_q) * VecW'(VecPerFn);
+        qop.vec = fn_global_vec(map_q, 16'h0);
         qop.ien = 1'b1;
       end
       SeqCreateSq: begin
@@ -90,8 +88,8 @@ module tnv_regs_seq
       end
       default: begin
         qop.op = QopClear;
-        qop.sq = global_q(fn_q, idx);
-        qop.cq = global_q(fn_q, idx);
+        qop.sq = fn_global_q(NumFn, map_q, fn_q, 16'(idx));
+        qop.cq = fn_global_q(NumFn, map_q, fn_q, 16'(idx));
       end
     endcase
   end
@@ -115,6 +113,7 @@ module tnv_regs_seq
       acq_q <= '0;
       asqs_q <= '0;
       acqs_q <= '0;
+      map_q <= '0;
     end else begin
       if (clear_issue && !clear_res) clear_inflight <= clear_inflight + 1'b1;
       else if (!clear_issue && clear_res) clear_inflight <= clear_inflight - 1'b1;
@@ -127,6 +126,7 @@ module tnv_regs_seq
           acq_q <= start_acq;
           asqs_q <= start_asqs;
           acqs_q <= start_acqs;
+          map_q <= start_map;
           if (start_en) state <= SeqCreateCq;
           else if (start_dis) state <= SeqClear;
         end
@@ -141,7 +141,7 @@ module tnv_regs_seq
         SeqClear: begin
           if (qop_take) begin
             idx <= idx + 1'b1;
-            if (idx == IdxW'(IoPerFn)) state <= SeqDrain;
+            if (idx == IdxW'(map_q.io_q_count)) state <= SeqDrain;
           end
         end
         SeqDrain: if (clear_inflight == '0) state <= SeqIdle;

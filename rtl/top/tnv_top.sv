@@ -4,6 +4,7 @@
 // and tnv_cpl posts the completion entry and MSI-X message on the host write ID.
 module tnv_top
   import tnv_pkg::*;
+  import tnv_fn_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT,
     parameter type axil_req_t = tnv_axil_req_t,
@@ -57,6 +58,10 @@ module tnv_top
   logic [Cfg.num_fn-1:0] dma_fn_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   tnv_arb_weights_t arb_weights[Cfg.num_fn];
+  tnv_be_fn_t fn_map[Cfg.num_fn];
+  tnv_vec_owner_t vec_owner[Cfg.num_vec];
+  logic fn_cfg_fault;
+  logic be_cfs_set_all;
   logic cfs_set_all;
   logic cfs_set_valid;
   logic [FnW-1:0] cfs_set_fn;
@@ -97,9 +102,11 @@ module tnv_top
   tnv_grant_t grant;
   logic ns_wr_valid;
   tnv_be_ns_t ns_wr;
+  /* verilator lint_off UNUSEDSIGNAL */  // the client build has no function manager
   logic fn_cfg_valid;
   logic [FnW-1:0] fn_cfg_fn;
   tnv_be_fn_t fn_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic event_ack_valid;
   logic event_ack_ready;
   logic [FnW-1:0] event_ack_fn;
@@ -159,6 +166,34 @@ module tnv_top
   assign qop[QsrcRst] = '0;
   assign fn_gate = '0;
 
+  // Function map. The client build has one function that owns the whole
+  // controller, so its map is the reset entry for good.
+  if (Cfg.has_fn) begin : g_fn
+    tnv_fn #(
+        .Cfg(Cfg)
+    ) u_fn (
+        .clk(clk),
+        .rst_n(core_rst_n),
+        .fn_cfg_valid(fn_cfg_valid),
+        .fn_cfg_fn(fn_cfg_fn),
+        .fn_cfg(fn_cfg),
+        .fn_ctl(fn_ctl),
+        .fn_map(fn_map),
+        .vec_owner(vec_owner),
+        .cfg_fault(fn_cfg_fault)
+    );
+  end else begin : g_fn_fixed
+    for (genvar f = 0; f < Cfg.num_fn; f++) begin : g_map
+      assign fn_map[f] = fn_reset_entry(Cfg, f);
+    end
+    for (genvar v = 0; v < Cfg.num_vec; v++) begin : g_owner
+      assign vec_owner[v] = vec_reset_owner(Cfg, v);
+    end
+    assign fn_cfg_fault = 1'b0;
+  end
+
+  assign cfs_set_all = be_cfs_set_all || fn_cfg_fault;
+
   tnv_regs #(
       .Cfg(Cfg),
       .axil_req_t(axil_req_t),
@@ -183,6 +218,7 @@ module tnv_top
       .event_out(reg_event),
       .fn_ctl(fn_ctl),
       .ctrl_reset(ctrl_reset),
+      .fn_map(fn_map),
       .cfs_set_all(cfs_set_all),
       .cfs_set_valid(cfs_set_valid),
       .cfs_set_fn(cfs_set_fn)
@@ -272,9 +308,7 @@ module tnv_top
       .fw_event(fw_event),
       .ns_wr_valid(ns_wr_valid),
       .ns_wr(ns_wr),
-      .fn_cfg_valid(fn_cfg_valid),
-      .fn_cfg_fn(fn_cfg_fn),
-      .fn_cfg(fn_cfg),
+      .fn_map(fn_map),
       .event_ack_valid(event_ack_valid),
       .event_ack_ready(event_ack_ready),
       .event_ack_fn(event_ack_fn),
@@ -321,7 +355,7 @@ module tnv_top
       .event_ack_ready(event_ack_ready),
       .event_ack_fn(event_ack_fn),
       .event_ack_dw0(event_ack_dw0),
-      .cfs_set_all(cfs_set_all)
+      .cfs_set_all(be_cfs_set_all)
   );
 
   tnv_dptr #(
@@ -401,6 +435,8 @@ module tnv_top
       .rst_n(core_rst_n),
       .fn_ctl(fn_ctl),
       .ctrl_reset(ctrl_reset),
+      .fn_map(fn_map),
+      .vec_owner(vec_owner),
       .cmd_cpl_valid(cmd_cpl_valid),
       .cmd_cpl_ready(cmd_cpl_ready),
       .cmd_cpl(cmd_cpl),

@@ -11,6 +11,9 @@ module tb_cmd;
 
   tnv_fn_ctl_t fn_ctl[Cfg.num_fn];
   logic [Cfg.num_fn-1:0] ctrl_reset;
+  tnv_be_fn_t fn_map[Cfg.num_fn];
+
+  assign fn_map[0] = tnv_fn_pkg::fn_reset_entry(Cfg, 0);
   tnv_arb_weights_t arb_weights[Cfg.num_fn];
   logic sqe_valid;
   logic sqe_ready;
@@ -96,9 +99,7 @@ module tb_cmd;
       .fw_event(fw_event),
       .ns_wr_valid(ns_wr_valid),
       .ns_wr(ns_wr),
-      .fn_cfg_valid(1'b0),
-      .fn_cfg_fn('0),
-      .fn_cfg('0),
+      .fn_map(fn_map),
       .event_ack_valid(event_ack_valid),
       .event_ack_ready(1'b1),
       .event_ack_fn(),

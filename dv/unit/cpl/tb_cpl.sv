@@ -18,6 +18,13 @@ module tb_cpl;
   // DUT ports
   tnv_fn_ctl_t fn_ctl[Cfg.num_fn];
   logic [Cfg.num_fn-1:0] ctrl_reset;
+  tnv_be_fn_t fn_map[Cfg.num_fn];
+  tnv_fn_pkg::tnv_vec_owner_t vec_owner[Cfg.num_vec];
+
+  assign fn_map[0] = tnv_fn_pkg::fn_reset_entry(Cfg, 0);
+  for (genvar v = 0; v < Cfg.num_vec; v++) begin : g_owner
+    assign vec_owner[v] = tnv_fn_pkg::vec_reset_owner(Cfg, v);
+  end
   logic cmd_cpl_valid;
   logic cmd_cpl_ready;
   tnv_cpl_req_t cmd_cpl;
@@ -56,6 +63,8 @@ module tb_cpl;
       .rst_n(rst_n),
       .fn_ctl(fn_ctl),
       .ctrl_reset(ctrl_reset),
+      .fn_map(fn_map),
+      .vec_owner(vec_owner),
       .cmd_cpl_valid(cmd_cpl_valid),
       .cmd_cpl_ready(cmd_cpl_ready),
       .cmd_cpl(cmd_cpl),

@@ -29,6 +29,9 @@ module tb_regs;
   tnv_event_t event_out;
   tnv_fn_ctl_t fn_ctl[Cfg.num_fn];
   logic [Cfg.num_fn-1:0] ctrl_reset;
+  tnv_be_fn_t fn_map[Cfg.num_fn];
+
+  assign fn_map[0] = tnv_fn_pkg::fn_reset_entry(Cfg, 0);
   logic cfs_set_all;
   logic cfs_set_valid;
   logic [FnW-1:0] cfs_set_fn;
@@ -55,6 +58,7 @@ module tb_regs;
       .event_out(event_out),
       .fn_ctl(fn_ctl),
       .ctrl_reset(ctrl_reset),
+      .fn_map(fn_map),
       .cfs_set_all(cfs_set_all),
       .cfs_set_valid(cfs_set_valid),
       .cfs_set_fn(cfs_set_fn)
