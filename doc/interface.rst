@@ -815,14 +815,17 @@ ignored and the other CC fields follow the usual rules. The steps are:
 
 1. From the cycle after the CC write is taken, doorbells of the function are
    ignored, nothing more is fetched for it, no COMMAND or ADMIN is sent for
-   it, and its CQEs and MSI-X messages are dropped.
+   it, and its CQEs and MSI-X messages are dropped. A message already
+   presented on ``be_req`` when the write is taken keeps its payload until its
+   handshake, as the valid-ready rule requires.
 2. The block raises no ``ar_valid`` or ``aw_valid`` for a new host transaction
    of the function later than two cycles after the CC write is taken. An AR
    or AW already presented completes its handshake, and every AW taken gets
    its W beats.
 3. Every tag of the function that has a GRANT gets TRANSFER_DONE with a
    nonzero status once its host and buffer transactions have their
-   responses. Its status is not specified further, because no CQE is
+   responses. Only a TRANSFER_DONE presented before the CC write was taken
+   can still carry success. Its status is not specified further, because no CQE is
    written for the function.
 4. When every such TRANSFER_DONE is sent, the block sends FLUSH for the
    function. The back end answers FLUSH_DONE once it will send no further
@@ -844,7 +847,8 @@ A CC write that changes SHN from 00b to 01b (normal) or 10b (abrupt) starts a
 shutdown. The two kinds are handled the same way. CSTS.SHST becomes 01b at
 once. Nothing more is fetched for the function, while doorbells are still
 checked and applied and commands already fetched run to their CQEs and MSI-X
-messages. When the function has no command in flight (outstanding AERs do not
+messages. As in step 2 of `Controller reset`_, no SQE read of the function is
+presented later than two cycles after the SHN write is taken. When the function has no command in flight (outstanding AERs do not
 count), the block sends SHUTDOWN for it, and at the back end's SHUTDOWN_DONE
 CSTS.SHST becomes 10b. A shutdown started while CSTS.RDY is 0 sends SHUTDOWN
 at once.
@@ -855,7 +859,7 @@ NVM Express Base Specification, Revision 2.0, section Shutdown describes.
 Further SHN writes during or after the shutdown change the field and nothing
 else. A controller reset or FLR that starts during a shutdown takes over. If
 SHUTDOWN was already sent, the reset waits for SHUTDOWN_DONE before its own
-step 6 (or FLR_DONE).
+step 6 (or FLR_DONE). If it was not, it is never sent for that shutdown.
 
 Function level reset
 ~~~~~~~~~~~~~~~~~~~~
@@ -999,7 +1003,10 @@ Buffer reads (Read, Compare, admin data to the host) and buffer writes
 INCR bursts of 1 to 64 beats on 64-byte aligned addresses, never crossing a
 4 KiB boundary. Reads return in order. Writes have ``w.strb`` set for exactly
 the transfer's bytes. A region's last beat can be partial, and the gap
-before the metadata region is never written. The block touches only the
+before the metadata region is never written. A beat that holds the end of
+one host segment and the start of the next (a PRP page or SGL data block
+boundary that is not 64-byte aligned) may be read twice, or written twice
+with disjoint strobes, once for each segment. The block touches only the
 regions of granted transfers, and none after the transfer's TRANSFER_DONE.
 A buffer response of SLVERR or DECERR fails the command with Internal Error.
 A Write's data is all in the buffer, with OKAY responses, when its successful
@@ -1119,6 +1126,17 @@ and the command then completes with the DONE status. The CQE of a command
 that reached the back end carries the TRANSFER_DONE status if that was an
 error, else the DONE status, and always the DONE's ``dw0``.
 
+Abort and Delete I/O SQ can cut a command short. A command killed before its
+COMMAND is sent never reaches the back end, and its CQE carries Command Abort
+Requested or Command Aborted due to SQ Deletion with DW0 0. The halves of a
+fused pair are killed only once both are sent, so the pair stays whole. A
+command killed while it waits for its GRANT keeps its order above: at the
+GRANT the block moves no data and sends TRANSFER_DONE with the kill status at
+once, and the CQE carries that status with the DONE's ``dw0``. If the DONE
+comes without a GRANT, the CQE carries the kill status too. A command whose
+transfer has started, or that moves no data and was already sent, is not
+killed.
+
 Protocol faults
 ~~~~~~~~~~~~~~~
 
@@ -1130,6 +1148,9 @@ These back-end responses are protocol faults:
 * a DONE for a tag not in use, or for a granted tag whose TRANSFER_DONE has
   not yet been sent
 * a FLUSH_DONE or SHUTDOWN_DONE for a function with none outstanding
+* a GRANT for a tag of a function after FLUSH was sent for it and until its
+  tags are freed after FLUSH_DONE (a GRANT taken in the cycle FLUSH is taken
+  is still accepted)
 * a message naming a function of ``num_fn`` or more, an FN_CONFIG for a
   function whose CSTS.RDY is 1, or a kind above 9
 
@@ -1153,13 +1174,29 @@ TRANSFER_DONE carries Command Aborted due to Failed Fused Command and the
 back end must not commit it. The block does not compare the two commands'
 LBA ranges.
 
+Function resets
+~~~~~~~~~~~~~~~
+
+FLUSH, SHUTDOWN and FLR_DONE carry only ``fn``, and the block keeps at most
+one FLUSH and one SHUTDOWN outstanding per function. A COMMAND or ADMIN that
+is already presented on ``be_req`` when its function stops stays there until
+it is taken, because a valid is never withdrawn. It still goes out ahead of
+the function's FLUSH, so FLUSH covers it.
+
+FLUSH is sent only after the TRANSFER_DONE of every granted tag of the
+function. Between FLUSH and FLUSH_DONE the back end may still send DONE for
+the function's tags, which frees them as usual. At FLUSH_DONE the block frees
+every tag of the function that is still waiting for a GRANT or a DONE, one tag
+a cycle, so this takes up to ``num_tags`` cycles. No CQE is written for them.
+
 Back-end obligations
 ~~~~~~~~~~~~~~~~~~~~
 
 The back-end model answers every COMMAND and ADMIN with exactly one DONE,
 waits for TRANSFER_DONE before the DONE of a granted tag, answers every FLUSH
-with FLUSH_DONE and every SHUTDOWN with SHUTDOWN_DONE, and takes ``be_req``
-without waiting for ``be_rsp_ready``. Messages of different tags and different
+with FLUSH_DONE and every SHUTDOWN with SHUTDOWN_DONE, sends no GRANT for a
+function between FLUSH and FLUSH_DONE, and takes ``be_req`` without waiting
+for ``be_rsp_ready``. Messages of different tags and different
 functions may be answered in any order.
 
 I/O commands
@@ -1353,8 +1390,9 @@ The enterprise build will check and make protection information as the NVM
 Express NVM Command Set Specification, Revision 1.0, section End-to-end Data
 Protection describes, for types 1 to 3 with 8 or 16 bytes of metadata,
 extended or separate, and PI first or last. The unit exists (``tnv_pi``) but
-the movers do not hold it yet. These are the rules the specification leaves
-to us.
+the movers do not hold it yet. The rules below are the ones tests need,
+including the choices the specification leaves to us (the order of the checks
+within a block, DNR, and the reference tag made for type 3).
 
 * A block whose PI has application tag FFFFh (types 1 and 2), or application
   tag FFFFh and reference tag FFFFFFFFh (type 3), is not checked. Other
@@ -1368,7 +1406,8 @@ to us.
   no reference tag check.
 * With PRACT set and MS 8 a Write's PI is made with the guard of the data,
   the LBAT value and the expected reference tag, which for type 3 is ILBRT
-  for every block. With MS 16 the PI comes from the host and is checked.
+  for every block, and a Read's PI is checked and not sent to the host. With
+  MS 16 the PI moves to and from the host and is checked.
 * Compare checks the PI of its buffer data as a Read does.
 
 Admin commands
@@ -1767,9 +1806,9 @@ Where requests meet
        skips its transfer at the GRANT (TRANSFER_DONE with Command Abort
        Requested) and completes at its DONE with Command Abort Requested.
        In both cases Abort returns DW0 bit 0 clear. A target in its transfer
-       or already completed is not touched and Abort returns DW0 bit 0 set.
-       An Abort names a command by SQID and CID. Until built, Abort never
-       touches its target.
+       or already completed is not touched and Abort returns DW0 bit 0 set,
+       as does an Abort that names no open command. An Abort names a command
+       by SQID and CID. Until built, Abort never touches its target.
    * - Delete I/O SQ and its commands in flight
      - the same two check points as Abort, with Command Aborted due to SQ
        Deletion. The Delete's CQE follows the last CQE of the SQ.
@@ -1847,9 +1886,9 @@ SQE read errors
    usual.
 
 Completions of a deleting SQ
-   A command of an SQ being deleted that the block completes itself (a
-   failed check, a missing partner or a fetch error) has its CQE written only
-   after the consumed head has moved past its slot. The Delete, which
+   A command of an SQ being deleted that the block completes itself (every
+   command decoded after the Delete, and an SQE whose reads failed) has its
+   CQE written only after the consumed head has moved past its slot. The Delete, which
    completes after the SQ's last CQE, then never leaves a consumed head
    update behind it.
 
@@ -1869,12 +1908,11 @@ until it lands.
   the host request gate, the drain and the FLUSH and FLUSH_DONE exchange.
 * Shutdown (CC.SHN, CSTS.SHST, SHUTDOWN and SHUTDOWN_DONE).
 * FLR (FLR_REQUEST, SLVERR during FLR, FLR_DONE).
-* Abort of a live command, and the Command Aborted due to SQ Deletion status
-  for commands of a deleted SQ. Until then Abort completes with DW0 bit 0
-  set and touches nothing, and the commands of a deleted SQ run to their
-  own CQEs before the Delete completes.
-* SGL data pointers (PSDT 01b and 10b), with the limits of 64 segments and
-  256 descriptors per command.
+* The search for Abort and deletion targets at the back end. Until it is
+  in, Abort completes with DW0 bit 0 set and touches nothing, and commands
+  of a deleted SQ that reached the back end run to their own CQEs before the
+  Delete completes. Commands of the SQ decoded after the Delete already
+  complete with Command Aborted due to SQ Deletion.
 * Protection information (enterprise).
 * Interrupt coalescing. Every CQE sends its own message.
 * Per-function tag quotas (enterprise). FN_CONFIG carries ``tag_quota``,

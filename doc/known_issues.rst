@@ -6,6 +6,51 @@ measured, every failing test and every weakness found by a test, a model, a
 proof attempt or by reasoning. A test named here runs in ``make test`` and its
 failure does not fail CI while it is listed in dv/tests/known_failures.txt.
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - why it fails
+   * - reset_inflight, reset_inflight_enterprise, reset_after_fault,
+       shutdown_traffic, shutdown_reset, flr_traffic
+     - ``tnv_rst`` is absent. COMMANDs are still sent after CC.EN is
+       cleared, CSTS.RDY clears without FLUSH and FLUSH_DONE, SHST reaches
+       10b at once with no SHUTDOWN, and FLR_REQUEST is ignored.
+   * - abort_before_be, abort_at_be, abort_shared_cq
+     - Abort of a live command is not built. The target runs to success and
+       Abort returns DW0 1.
+   * - delete_sq_abort
+     - the commands of a deleted SQ run to success instead of ending with
+       Command Aborted due to SQ Deletion.
+   * - corrupt_sgl_ci, corrupt_sgl_ci_enterprise, sgl_admin_beside
+     - a Get Log Page (64 bytes to the host) waits behind SGL and PRP
+       commands on eight queues for longer than the testbench's stall limit
+       of 60,000 cycles, while the I/O commands keep completing. It is not
+       lost: with ``+stall_cycles=400000`` both client tests pass, and the
+       slowest Get Log Page of sgl_admin_beside takes 63,783 cycles (seed 1).
+       Beside PRP commands alone the same one takes about 24,000 cycles.
+   * - sgl_mover_park, sgl_mover_park_enterprise
+     - the PRP Writes beside SGL Writes that chain 64 segments do not
+       complete, so no parking is seen.
+   * - sgl_loop_walks_enterprise
+     - with 16 looping SGLs from one function, the function's other SQ never
+       frees a slot. The client build, with 16 walks a function instead of
+       8, passes.
+   * - reg_reset_enterprise, queue_create_delete_enterprise,
+       arb_rr_enterprise, arb_wrr_enterprise
+     - ``tnv_fn`` is absent. The static split gives function 0 only 16 I/O
+       queues and 17 vectors instead of the 64 and 65 of the FN_CONFIG
+       default, so MSI-X entries 17 to 64 read as unowned and SQs 17 to 64
+       are created but never fetched. Function 1 answers OKAY although it is
+       not valid.
+   * - fn_reset_enterprise, fn_flr_enterprise
+     - both of the above. Function 1 keeps its queues through its controller
+       reset, and its FLR_REQUEST is ignored.
+
 Features not yet built
 ----------------------
 
@@ -25,14 +70,18 @@ Features not yet built
        FLUSH, SHUTDOWN and FLR_DONE are never sent, so every FLUSH_DONE and
        SHUTDOWN_DONE is taken as a protocol fault, and FLR_REQUEST is ignored.
        The reset sequence after a back-end tag fault (design review DR-18)
-       therefore does not exist yet.
-   * - SGL walks
-     - a command with PSDT 01b or 10b ends its walk at once with Invalid
-       Field in Command. The limits of four walks chasing segments (DR-9) and
-       256 descriptors per command, and the parking of a mover whose next
-       segment is not ready (DR-14), come with SGL.
+       therefore does not exist yet. The tests of these sequences fail.
+   * - mover parking (DR-14)
+     - a mover whose next segment is not ready waits for it instead of
+       serving another command (sgl_mover_park).
+   * - SGL for admin commands
+     - ``tnv_cmd`` passes PSDT through for admin commands, so an admin
+       command with PSDT 01b or 10b is walked as an SGL rather than with PRP1
+       and PRP2 until ``tnv_cmd`` clears PSDT for them.
    * - separate metadata
-     - MPTR is ignored and no metadata segment is produced.
+     - walked and moved as plain bytes, without protection information. The
+       client build has no metadata, so only the ``tnv_dptr`` and
+       ``tnv_dma`` unit testbenches run it.
    * - interrupt coalescing
      - Set Features Interrupt Coalescing and Interrupt Vector Configuration
        are stored in ``tnv_cmd`` but reach no vector, and every completion
@@ -41,30 +90,6 @@ Features not yet built
      - ``tnv_fn`` gives ``tag_quota`` in ``fn_map``, but ``tnv_arb`` has no
        port for it yet, and the admin tag reserve of ``num_fn`` tags is shared
        by all functions rather than held per function.
-
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - tests
-     - reason
-   * - sgl_rw, sgl_limits, sgl_self_segment, sgl_invalid, sgl_compare,
-       sgl_fused, random_mix_sgl, corrupt_sgl_ci, sgl_loop_walks
-     - SGL walks are not built, so every command with PSDT 01b completes
-       with Invalid Field in Command
-   * - sgl_mover_park
-     - SGL walks and mover parking are not built, so the SGL Writes end at
-       once and nothing is parked
-   * - perf_write_128k
-     - SGL walks are not built, so the SGL Writes move no payload. The PRP
-       share passes (93.7 %, seed 1).
-   * - sgl_meta
-     - written for the enterprise build, which does not move separate
-       metadata yet. It is not in the test list until the list can name a
-       build, since the client build has no metadata.
 
 Targets and checks not yet met or run
 -------------------------------------
@@ -77,22 +102,29 @@ Targets and checks not yet met or run
      - state
    * - performance targets in the enterprise build
      - the targets are stated for the enterprise build with 32 queues at
-       depth 32. The top-level testbench runs the client build only, so the
-       figures in the README are client figures with fewer queues.
+       depth 32. ``perf_idle_latency`` and ``perf_read_4k`` run on both
+       builds with at most 8 queues, so the figures in the README are client
+       figures with fewer queues.
    * - 128 KiB write payload share
-     - 90 % in the ``tnv_dma`` testbench, whose writes make no PRP list
-       reads. At the top level perf_write_128k measures 93.7 % for PRP lists
-       (``make test``, seed 1), and the SGL half waits for SGL walks.
+     - 90 % with PRPs and no list reads, and 92 % with 4 KiB SGL data blocks
+       and a 512-byte descriptor read per command, in the ``tnv_dma``
+       testbench (``make test``, ``unit_dma``). At the top level
+       perf_write_128k measures 96.2 % on SGLs of 4 KiB data blocks and
+       93.8 % on PRP lists (``make test``, seed 1).
    * - enterprise build tests
-     - lint and elaboration run on it, and the ``tnv_arb`` unit testbench
-       has an enterprise variant. No top-level test runs it.
+     - the top-level tests of the main path run on it with function 0 only,
+       and ``fn_reset`` and ``fn_flr`` add function 1. Protection
+       information and metadata are not exercised, and no test runs more
+       than two functions.
    * - formal proofs
      - ``make formal`` runs outside CI and fails. The queue context proof
        (three queues of four entries, k-induction at depth 5), the tag pool
        proof (four tags, depth 6) and the queue context half of "one entry
        per command, never into a full CQ" (depth 5) close. The back-end tag
-       order proof closed on ``tnv_be`` before its fused-pair hold was added
-       and is undecided on the present RTL after 33 minutes. The ``tnv_cpl``
+       order proof closes at two tags (k-induction, depth 8) with the reset
+       sequencer idle. At four tags its induction step fails on the release
+       queue bound, so the room of that queue with more than one fused pair
+       in flight is checked only by simulation assertions. The ``tnv_cpl``
        half of the completion proof is not written, and "no host request
        after enable falls" (bounded, depth 48) cannot be proved before the
        reset sequencer exists. The queue context proof assumes that UNRESERVE
@@ -108,9 +140,12 @@ Targets and checks not yet met or run
        the client top). The ideal-clock timing of the same netlists misses by
        up to 118 ps in the enterprise top, on the ``tnv_arb`` tag credit loop,
        the ``tnv_qctx`` compute stage, the ``tnv_cmd`` fetch table searches and
-       the ``tnv_dma`` request splitter. RAM wrappers are synthesized as
-       flops cut to one word rather than macros, so RAM timing is not in
-       these figures.
+       the ``tnv_dma`` request splitter. The ``tnv_cmd`` searches have been
+       restructured since, and ``make synth-tnv_cmd`` now reports 202 ps of
+       ideal-clock slack and 35 ps by the layout estimate for the unit in
+       the client configuration, but the enterprise top has not been
+       synthesized again. RAM wrappers are synthesized as flops cut to one
+       word rather than macros, so RAM timing is not in these figures.
    * - RAM macros
      - the ``TNV_ASAP7_MACROS`` branch of the RAM wrappers has no committed
        test of the one-port wrapper, and assumes that a macro's read data
@@ -118,6 +153,12 @@ Targets and checks not yet met or run
 
 Weaknesses
 ----------
+
+- In the enterprise build one function's looping SGLs can hold all 8 of its
+  walks, four chasing and four waiting, so its PRP commands wait until the
+  loops end. sgl_loop_walks, run by hand on the enterprise build (seed 1),
+  stops when its PRP queue frees no slot for 60,000 cycles. The client
+  build passes, and the specification's caps do not promise more.
 
 - The Murphi model of the context pipeline has one CQ, because a second CQ
   did not finish. A CQ number changed by a CreateSq ahead is checked only by
@@ -135,23 +176,37 @@ Weaknesses
   CONSUME, since stalling the last stage could hold back the refetched SQE
   that the CONSUME needs. Up to 4 fused commands can wait for a refetched
   partner, and a fifth completes with Missing Fused Command. Only 8 Delete
-  I/O SQ commands can wait at once. ``tnv_cmd.sv`` is 880 lines, about 320 of
-  them ports and instances.
+  I/O SQ commands can wait at once. A Compare left without a partner by a
+  REWIND that did nothing completes without waiting for its CONSUME, even on
+  a deleting SQ.
+- ``tnv_cmd`` reads no SQE of a stopped function again, and relies on
+  ``tnv_arb`` taking the refetches it asked for before the stop. In this build
+  ``tnv_top`` ties ``fn_stop`` low and answers every Abort or deletion search
+  as finding nothing, until ``tnv_rst`` is in.
 - ``tnv_cpl`` lets reserve requests (AER completions) hold at most 4 of its 8
   slots, so a fifth parked one blocks ``tnv_cmd``'s completion channel. MSI-X
   table accesses wait out the table clearing sweep after reset (65 cycles in
   the client build, 544 in the enterprise build).
-- ``tnv_dptr`` caps every function at 8 walks in every build, so the
-  one-function client build uses only 8 of its 16 walks.
-- ``tnv_dma`` writes a bit bucket of a host-to-buffer walk to the buffer as
-  zeros, and an AR or AW already in its output register when the function
-  gate rises still goes out.
+- Every segment is its own buffer region in ``tnv_dma``, so a buffer beat
+  shared by two segments (a segment boundary that is not 64-byte aligned) is
+  written or read twice, once for each. The channel to a mover parks a walk
+  whenever it has no segment ready, even for one cycle, so walks switch more
+  often than they need to.
+- The buffer-to-host mover starts a walk's next transfer only after the last
+  beat of the walk's previous transfer has left its aligner.
+- Mutant M19 (``tnv_dma_h2b``, the aligner input valid while the order queue
+  is empty) survives and is accepted: the item then offered has no byte, no
+  segment start and no flush, so the aligner's state does not change.
 - ``tnv_qctx`` trusts its requesters:
   a POST without a reservation, or a REWIND after its slot's POST, is caught
   only by simulation assertions.
-- ``tnv_be`` has a combinational path from the tag information RAM through a
-  ``num_tags``-wide select into ``xdone_ready``. A Compare that gets DONE
-  without a GRANT fails its fused Write even when the DONE status is success.
+- In ``tnv_be`` a Compare that gets DONE without a GRANT fails its fused Write
+  even when the DONE status is success. A half of a fused pair that is still
+  in the output register answers a kill with ``KillUnknown``, so it is marked
+  only on a later try once sent, and a fused half without data may by then be
+  ``KillLate``. The walk after FLUSH_DONE takes ``num_tags`` cycles (1,024 in
+  the enterprise build) whatever the number of tags held, and two FLUSH_DONEs
+  during one walk restart it.
 - The synthesis lint warns of reads that can pass the end of arrays whose
   depth is not a power of two (RAM wrappers of 65 and 544 words, the ``qop``
   array of ``tnv_qctx``, per-function arrays of ``tnv_arb``).

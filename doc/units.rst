@@ -340,12 +340,37 @@ length comes with the GRANT). ``tnv_be`` hands every accepted GRANT back to
 ``tnv_cmd`` as ``tnv_grant_t``. ``tnv_cmd`` then reads the command table and
 starts the walk with ``tnv_xfer_t`` on the transfer channel to ``tnv_dptr``.
 
+``tnv_cmd``'s admin executor asks ``tnv_rst`` to search for the target of an
+Abort on ``kill_req`` (``tnv_kill_req_t`` with ``KillAbort``, the SQID turned
+into its global queue number and the CID) and completes the Abort with DW0
+bit 0 clear when ``kill_rsp`` reports a hit. SQID 0 is the function's admin
+SQ, whose global number is the function's own. An SQID above the function's
+I/O queue count is not searched for. A Delete I/O SQ marks the SQ deleting
+once its checks pass. When its DELETE SQ operation finds commands in flight,
+it sends ``KillSqDelete`` and is parked after the answer, and a last POST that
+came during the search counts. From the mark on, every command of the SQ
+that ``tnv_cmd`` decodes completes with Command Aborted due to SQ Deletion and
+never reaches the back end, and the mark is removed when the Delete
+completes.
+
+While ``fn_stop`` of a function is high, ``tnv_cmd`` drops that function's
+SQEs in the last stage, with their credits returned and no tag, COMMAND,
+ADMIN or completion. A failed SQE read of the function is not read again,
+since its reads are gated, so ``tnv_arb`` has to keep taking refetches of a
+quiesced function for the fetch table to empty. ``cmd_fn_busy`` is a register
+of the OR of the fetch table entries, the check stages, the admin executor
+with its parked Deletes, the late completions and the entries of each output
+queue, by function.
+
 ``tnv_dptr`` presents segments on one channel per mover: host to buffer for
 Write, Dataset Management and admin data out, buffer to host for Read, Compare
 and admin data in. ``h2b_xfer`` and ``b2h_xfer`` carry the transfer record of
-the walk that owns the segment shown, valid with it. Once the first segment of
-a walk is taken, the channel shows only that walk's segments until its last.
-A segment gives ``addr`` and ``len`` in bytes. ``bucket`` marks an SGL bit
+the walk that owns the segment shown, valid with it. Each walk's segments
+come in order, from the one with ``first`` to the one with ``last``, but
+segments of different walks may interleave at segment boundaries. The
+channel stays on the walk it last served while that walk has a segment
+ready, and when it has none, the walk is parked and the channel serves any
+walk whose segment is ready. A segment gives ``addr`` and ``len`` in bytes. ``bucket`` marks an SGL bit
 bucket, which comes only on the buffer-to-host channel: its buffer bytes are
 read and dropped, and nothing is written to the host. ``meta`` marks a
 separate metadata segment. A walk error is shown as a last segment with
@@ -367,6 +392,18 @@ shows a data segment, and a chasing walk issues its descriptor reads only
 while it holds one of ``Cfg.chase_walks`` chase tokens. Descriptor reads
 (``drd_req``) carry the walk and its first beat slot in ``ctx``, ask for
 whole 8-byte entries, and never cross a 4 KiB page.
+
+Both movers keep, per walk number, the offsets of the data and metadata
+moved so far, so every segment is its own buffer region: it starts at its
+offset's lane of the beat that holds it and ends with its last byte, and
+two segments that share a beat write or read it once each. The transfer's
+status is kept per walk too, as the first error in the walk's segment order.
+This per-walk state is also where ``tnv_pi`` will keep its running state
+(block count, reference tag, partial guard), taken at a segment's first beat
+and given back at its last, so that a parked command resumes with it. The
+buffer-to-host mover starts a walk's next transfer only after the previous
+one's last beat has left the aligner, and holds at most 16 transfers between
+their first segment and their transfer end token.
 
 ``tnv_dma`` reports the end of each transfer to ``tnv_be`` as ``tnv_xdone_t``
 once the walk and mover have released the tag and every host and buffer
@@ -433,8 +470,8 @@ read only when the transfer has no metadata, and such a transfer (MS 0, or a
 transfer that is not a block transfer at all) passes unchanged at any length.
 A host stream with metadata interleaved holds each block's data followed by
 its metadata, so with 4096 + 8 byte blocks block n starts 8n bytes into a
-beat. With PRACT set and MS 8 the host moves no metadata at all: the unit
-makes the PI on a Write and drops it after the checks on a Read.
+beat. With PRACT set and MS 8 the host moves no metadata at all. The unit
+then makes the PI on a Write and drops it after the checks on a Read.
 
 The data and metadata streams on each side move together, and a mover must
 not hold one back until the other is done. On a Read the metadata beat of a
@@ -443,12 +480,13 @@ a Write the mover has to keep taking ``out_md`` beats while it takes ``out``
 beats, because the unit holds at most two metadata beats before the data
 stops too.
 
-The ``in`` beat with ``last`` ends the transfer in the unit. A transfer cut
-short checks only its whole blocks. ``done`` gives success, or the first
-failure with its block index counted from zero within the transfer, and it
-can come a few cycles before the last output beats, so the mover ends the
-transfer once it has both. ``fail`` pulses one cycle after the failing block
-is checked, which lets the mover stop early.
+The ``in`` beat with ``last`` ends the transfer in the unit. ``done`` gives
+success, or the first failure with its block index counted from zero within
+the transfer, and it can come a few cycles before the last output beats, so
+the mover ends the transfer once it has both. ``fail`` pulses one cycle after
+the failing block is checked. A mover that stops the transfer there parks the
+unit and starts its next transfer, which drops the stopped one without a
+``done``.
 
 The unit takes and gives one beat a cycle on every stream. An extended host
 stream keeps its 64 bytes a cycle across block boundaries, while the data
@@ -469,9 +507,7 @@ and which is committed with it. Synthesis of ``tnv_pi`` at the 3.0 ns slow
 corner gives 35,907 cells and 5,602 um2. The worst slack in the layout
 estimate is 52 ps, on a path from the ``in`` port (the constraints put 40% of
 the period ahead of every input), and register-to-register paths have
-1,060 ps. The figures come from ``make synth-tnv_pi SYNTH_UNITS=pi
-synth_file_list=rtl/tnv_enterprise.f``, since the unit is only in the
-enterprise file list.
+1,060 ps. The figures come from ``make synth-tnv_pi``.
 
 To park, the mover raises ``park``. The unit then takes no input beat, and
 the mover may take back a beat it offered. Once ``quiet`` is high, every
@@ -484,6 +520,83 @@ the mover drops ``park`` after it. For example, a Write parked in the middle
 of block 5 of an extended transfer resumes with the part of block 5 it had
 already split and its partial CRC, and the host stream picks up at the next
 beat.
+Back end in resets and kills
+----------------------------
+
+``tnv_be`` takes part in the sequences of ``tnv_rst`` through the ports below.
+All are per function (``num_fn`` bits wide) or single channels, and levels
+reflect every handshake up to the previous clock edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - port
+     - direction
+     - meaning
+   * - ``fn_ctl``
+     - in
+     - CSTS.RDY of each function, for the FN_CONFIG fault check
+   * - ``fn_stop``
+     - in
+     - level. A COMMAND or ADMIN of the function that is not yet presented on
+       ``be_req`` is dropped, and its tag is freed with a completion request
+       that ``tnv_cpl`` discards. GRANT, DONE and TRANSFER_DONE go on.
+   * - ``seq_msg_valid``, ``seq_msg_ready``, ``seq_msg``
+     - in
+     - FLUSH, SHUTDOWN or FLR_DONE for ``fn``, sent ahead of every other
+       message except the second half of a fused pair
+   * - ``seq_evt_valid``, ``seq_evt``
+     - out
+     - pulse in the cycle after FLUSH_DONE, SHUTDOWN_DONE or FLR_REQUEST is
+       taken and passes the fault checks
+   * - ``be_fn_xfer``
+     - out
+     - the function has a tag whose GRANT was taken and whose TRANSFER_DONE
+       was not yet sent
+   * - ``be_fn_tags``
+     - out
+     - the function has a tag taken on ``be_cmd`` whose completion request
+       was not yet taken by ``tnv_cpl``, or the walk after its FLUSH_DONE is
+       still running
+   * - ``kill_tag_valid``, ``kill_tag_ready``, ``kill_tag``
+     - in
+     - a tag to kill with its status, taken in any cycle after reset
+   * - ``kill_tag_rsp_valid``, ``kill_tag_rsp``
+     - out
+     - pulse in the cycle after the kill is taken, with the result below
+
+The result of a kill is decided against the tag's state in the cycle the kill
+is taken, so a GRANT, DONE or COMMAND of the same tag in that cycle is seen on
+the right side of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - state of the tag in ``tnv_be``
+     - result
+     - what follows
+   * - COMMAND or ADMIN in the output register, not presented, not fused
+     - ``KillMarked``
+     - never sent, completed with the kill status and DW0 0
+   * - COMMAND presented on ``be_req`` in that cycle
+     - ``KillMarked`` if it moves data, else ``KillLate``
+     - as for a tag waiting for its GRANT
+   * - waiting for its GRANT
+     - ``KillMarked``
+     - at the GRANT, no walk and TRANSFER_DONE with the kill status. At the
+       DONE, completed with the kill status and the DONE's DW0.
+   * - granted, or waiting for DONE
+     - ``KillLate``
+     - runs as usual
+   * - not taken from ``be_cmd`` yet, DONE already taken, or a fused half
+       not yet sent
+     - ``KillUnknown``
+     - ``tnv_rst`` tries again later, and a ``tag_free`` of the tag ends it
+
+``tnv_be`` keeps one bit per tag for which of the two kill statuses applies,
+and sends the status with DNR, More and CRD clear.
 
 Completions
 -----------

@@ -3,9 +3,9 @@ Verification
 
 We check the block at three levels. The hardest units have testbenches of
 their own, each with a behavioral model of its neighbours and of the rules in
-the unit interfaces. The whole client build runs in the top-level testbench,
-whose reference model, host memory, back end and data buffer models were
-written from the interface specification alone, without reading RTL. Around
+the unit interfaces. Both builds run in the top-level testbench, whose
+reference model, host memory, back end and data buffer models were written
+from the interface specification alone, without reading RTL. Around
 both sit the Murphi models of the queue protocol and context pipeline, the
 SymbiYosys proofs, and the mutants, one-line faults that each test must catch.
 
@@ -51,7 +51,11 @@ Unit testbenches
        queue, credit balance
    * - ``tnv_be``
      - 3,000 commands with injected protocol faults of every kind, tags at
-       the limit, fused pairs in every order, reset in traffic
+       the limit, fused pairs in every order, transfer ends buffered while
+       ``be_req`` is held, kills in every tag state, a stopped function with
+       FLUSH, the tag walk, SHUTDOWN and FLR messages, FN_CONFIG while ready,
+       reset in traffic, and in the enterprise variant a second function
+       running while the first is stopped
    * - ``tnv_dptr``
      - PRP1 at every dword offset, lists of 2 to 1,030 entries, chaining on a
        page's last entry, every offset error, 16 walks at once
@@ -72,6 +76,19 @@ Unit testbenches
 
 Top-level tests
 ---------------
+
+Each line of dv/tests/list.txt names a test, a seed and the builds it runs on
+(client, enterprise or both). The tests of the main path run on both builds
+with their first seed. A run on the enterprise build is reported with the suffix
+``_enterprise`` (``smoke_enterprise``), and so are its measurements. The
+enterprise testbench keeps the specification's FN_CONFIG default, so
+function 0 has 64 I/O queues, 65 vectors and 1,024 tags. Its namespaces have
+no metadata until protection information is built, except the one that
+``sgl_meta`` adds. Further seeds, the full ``corrupt_20k`` run and most of the
+reset, Abort and fetch tests run on the client build only, to keep ``make
+test`` short. ``fn_reset`` and ``fn_flr`` need a second function and
+``sgl_meta`` a namespace with metadata, so they run on the enterprise build
+only.
 
 .. list-table::
    :header-rows: 1
@@ -108,6 +125,27 @@ Top-level tests
        corrupted, bad doorbells and host read errors
    * - reset_traffic
      - ``rst_n`` in mid-traffic
+   * - reset_inflight, reset_after_fault
+     - CC.EN cleared with 500 commands open, and after a DONE sent ahead of
+       its TRANSFER_DONE has set CSTS.CFS and left a tag held. A new enable
+       then runs more commands than there are tags.
+   * - shutdown_traffic, shutdown_reset
+     - normal shutdown under traffic with doorbells rung during it, and a
+       controller reset that takes over a shutdown before SHUTDOWN and while
+       SHUTDOWN_DONE is held
+   * - flr_traffic, fn_reset, fn_flr
+     - FLR under traffic with a second FLR_REQUEST during it, and a
+       controller reset or FLR of function 1 while function 0 runs traffic
+   * - abort_before_be, abort_at_be, abort_in_transfer, abort_shared_cq
+     - Abort of a target held inside the block (``be_req`` held low), waiting
+       for its GRANT, in its transfer, and on a CQ of 8 entries shared by
+       eight SQs that the host holds full
+   * - delete_sq_abort
+     - Delete I/O SQ with commands at the back end and with commands in
+       their transfer
+   * - fetch_bad_sq, fused_refetch
+     - 4 KiB reads beside an SQ whose SQE reads always fail, and fused pairs
+       whose Compare or Write beat fails once
    * - perf_idle_latency, perf_read_4k
      - the latency and throughput figures of the README
    * - sgl_rw, sgl_compare, sgl_fused
@@ -119,6 +157,10 @@ Top-level tests
      - 64 segments and 256 descriptors and one past each, segments that
        point to themselves, and every invalid descriptor case with its
        status, each followed by a good command
+   * - sgl_admin_beside
+     - Get Log Page commands one after another beside 1,500 SGL and PRP
+       commands on eight queues, each within the stall limit, with the
+       slowest printed
    * - sgl_loop_walks
      - 16 looping SGLs beside PRP reads. No more than four of them may have
        a segment read outstanding at once, which is how the chasing walk cap
@@ -142,6 +184,24 @@ queues, that
 SQHD never passes a slot whose SQE has not returned, that every command gets
 exactly one completion entry and never into a full CQ, that each MSI-X
 message follows its entry, and that data is exact.
+
+The reset tests start their checks in the cycle the CC write or FLR_REQUEST
+is taken. A concurrent assertion in ``tb_top`` refuses any AR or AW of that
+function first presented more than two cycles later, and the back-end model
+refuses a COMMAND or ADMIN of the function, or a TRANSFER_DONE with success,
+first presented after that cycle. At FLUSH it refuses any granted tag of
+the function still without TRANSFER_DONE. It then answers FLUSH_DONE, drops
+the GRANTs it has not yet presented and holds the function's tags until
+FLUSH_DONE is taken, so that a tag used again too early is caught. CSTS.RDY
+may read 0 only after FLUSH_DONE has been taken.
+
+An aborted target must end with the status of its Abort or deletion and
+DNR 0. When it reached the back end, its TRANSFER_DONE carries that status
+if it was granted, its CQE follows its DONE with the DONE's DW0, and no
+data of it reaches the host. ``fetch_bad_sq`` measures the 4 KiB read rate
+of the good SQ alone and beside the failing one, and requires it to keep at
+least half of its rate alone (``fetch_bad_sq_good_share_pct`` of 50 or
+more in ``make test``).
 
 SGL model and data-path measurements
 ------------------------------------
@@ -180,11 +240,8 @@ interface specification and their tests will come with the units.
 
 - SGL: 16 looping SGLs from one function while another function runs, on
   the enterprise build.
-- Reset sequencer: CC.EN cleared with 500 commands in flight while another
-  function runs, FLR and shutdown under traffic, controller reset after a
-  back-end tag fault (the FLUSH and FLUSH_DONE exchange), Abort at every stage
-  of a command, a CQ shared by eight SQs filling while an Abort targets one of
-  its commands, reset and deletion while a fused pair is split.
+- Reset sequencer: reset, Abort and deletion while a fused pair is split,
+  and a shutdown or FLR of one function while another is reset.
 - Protection information: a reference tag miss on the last block of a
   128 KiB transfer, every PI type with extended and separate metadata.
 - Enterprise build: the performance targets with 32 queues at depth 32, and

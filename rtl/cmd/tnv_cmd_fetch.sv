@@ -21,10 +21,12 @@ module tnv_cmd_fetch
     input tnv_qres_t qres,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [Cfg.num_q-1:0] cq_small,
+    input logic [Cfg.num_fn-1:0] fn_stop,
+    output logic [Cfg.num_fn-1:0] fn_busy,
 
     // SQE beat being accepted
     input logic beat_take,
-    /* verilator lint_off UNUSEDSIGNAL */  // the function comes with the entry
+    /* verilator lint_off UNUSEDSIGNAL */  // the slot is checked against the entry
     input tnv_fetch_ctx_t beat_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic beat_err,
@@ -56,6 +58,7 @@ module tnv_cmd_fetch
     input logic link_take,
     input logic [EntW-1:0] link_take_entry,
     input logic [QidW-1:0] query_sq,
+    input logic [QidW-1:0] busy_sq,
     input logic [EntW-1:0] query_entry,
     input logic [OffW-1:0] query_off,
     output logic query_later,
@@ -79,6 +82,7 @@ module tnv_cmd_fetch
     output logic orphan_valid,
     input logic orphan_ready,
     output logic [TagW-1:0] orphan_tag,
+    output logic [FnW-1:0] orphan_fn,
 
     // Table entry released
     output logic entry_free,
@@ -104,7 +108,7 @@ module tnv_cmd_fetch
   localparam int unsigned SlotsW = Cfg.fetch_max;
   localparam int unsigned QIdxW = $clog2(Cfg.num_q);
   localparam int unsigned CntW = OffW + 1;
-  localparam int unsigned PendDepth = 8;
+  localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
 
   typedef enum logic [1:0] {
     RwIdle,
@@ -112,11 +116,6 @@ module tnv_cmd_fetch
     RwDrop,
     RwOrphan
   } rw_state_e;
-
-  typedef struct packed {
-    logic [EntW-1:0] entry;
-    logic [OffW-1:0] off;
-  } pend_t;
 
   // Entry storage
   logic [NumEnt-1:0] ent_valid;
@@ -209,14 +208,9 @@ module tnv_cmd_fetch
   logic [QptrW-1:0] rx_expect_slot;
   logic rx_match;
   logic pend_valid;
-  pend_t pend_head;
+  logic [EntW-1:0] pend_entry;
+  logic [OffW-1:0] pend_off;
   logic pend_pop;
-  logic pend_push;
-  pend_t pend_push_data;
-  logic pend_in_ready;
-  logic [$clog2(PendDepth+1)-1:0] pend_count_unused;
-  logic [EntW-1:0] refetch_entry;
-  logic [OffW-1:0] refetch_off;
 
   assign rx_expect_slot = (ent_wrap[rx_ptr] && rx_off != '0) ? '0
       : ent_slot[rx_ptr] + QptrW'(rx_off);
@@ -224,11 +218,16 @@ module tnv_cmd_fetch
       && beat_ctx.sq == ent_sq[rx_ptr] && beat_ctx.slot == rx_expect_slot;
 
   assign beat_normal = rx_match;
-  assign beat_entry = rx_match ? rx_ptr : pend_head.entry;
-  assign beat_off = rx_match ? rx_off : pend_head.off;
+  assign beat_entry = rx_match ? rx_ptr : pend_entry;
+  assign beat_off = rx_match ? rx_off : pend_off;
   assign beat_first = rx_match && rx_off == '0;
   assign beat_last = rx_match && CntW'(rx_off) == ent_count[rx_ptr] - 1'b1;
-  assign beat_retry = beat_err && (rx_match || !ent_tried[pend_head.entry][pend_head.off]);
+  // A stopped function's reads are gated, so its failed beats are final
+  logic beat_stopped;
+
+  assign beat_stopped = 32'(beat_ctx.fn) < Cfg.num_fn && fn_stop[FnIdxW'(beat_ctx.fn)];
+  assign beat_retry = beat_err && !beat_stopped
+      && (rx_match || !ent_tried[pend_entry][pend_off]);
   assign beat_at_tail = ent_at_tail[beat_entry];
   assign beat_small_cq = ent_small_cq[beat_entry];
 
@@ -271,15 +270,27 @@ module tnv_cmd_fetch
   assign query_consumed = !ent_valid[query_entry] || ent_sq[query_entry] != query_sq
       || CntW'(query_off) < ent_consumed[query_entry];
 
-  // Any REWIND of the SQ still without its result
+  // Any REWIND of the SQ still without its result, searched a cycle ahead
+  // for the SQE that the last stage holds next. A result is seen a cycle
+  // late, which only delays that SQ.
+  logic rewind_busy_next;
+  logic rewind_busy_q;
+
   always_comb begin
-    query_rewind_busy = 1'b0;
+    rewind_busy_next = rewind_start && query_sq == busy_sq;
     for (int unsigned j = 0; j < NumEnt; j++) begin
-      if (ent_valid[j] && ent_rw[j] == RwPending && ent_sq[j] == query_sq) begin
-        query_rewind_busy = 1'b1;
+      if (ent_valid[j] && ent_rw[j] == RwPending && ent_sq[j] == busy_sq) begin
+        rewind_busy_next = 1'b1;
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rewind_busy_q <= 1'b0;
+    else rewind_busy_q <= rewind_busy_next;
+  end
+
+  assign query_rewind_busy = rewind_busy_q;
 
   assign query_link_valid = ent_link[query_entry];
   assign query_link_tag   = ent_link_tag[query_entry];
@@ -320,6 +331,7 @@ module tnv_cmd_fetch
 
   assign drop_tag = ent_rw_tag[drop_entry];
   assign orphan_tag = ent_rw_tag[orphan_entry];
+  assign orphan_fn = ent_fn[orphan_entry];
   assign drop_take = drop_valid && drop_ready;
   assign orphan_take = orphan_valid && orphan_ready;
 
@@ -355,72 +367,33 @@ module tnv_cmd_fetch
     rewind_qop.tag = TagW'(rw_issue_entry);
   end
 
-  // Refetch requests, lowest entry and slot first
-  logic refetch_pick;
+  // Refetch requests and the refetches in flight
+  logic pick_load;
   logic [EntW-1:0] pick_entry;
   logic [OffW-1:0] pick_off;
-  logic [QptrW-1:0] pick_slot;
-  logic refetch_load;
-  logic refetch_sent;
 
-  always_comb begin
-    refetch_pick = 1'b0;
-    pick_entry   = '0;
-    for (int j = NumEnt - 1; j >= 0; j--) begin
-      if (ent_valid[j] && ent_need[j] != '0) begin
-        refetch_pick = 1'b1;
-        pick_entry   = EntW'(j);
-      end
-    end
-    pick_off = '0;
-    for (int s = SlotsW - 1; s >= 0; s--) begin
-      if (ent_need[pick_entry][s]) pick_off = OffW'(s);
-    end
-  end
-
-  assign pick_slot = (ent_wrap[pick_entry] && pick_off != '0) ? '0
-      : ent_slot[pick_entry] + QptrW'(pick_off);
-  assign refetch_sent = refetch_valid && refetch_ready;
-  assign refetch_load = (!refetch_valid || refetch_sent) && refetch_pick && pend_in_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refetch_valid <= 1'b0;
-      refetch_req   <= '0;
-      refetch_entry <= '0;
-      refetch_off   <= '0;
-    end else if (refetch_load) begin
-      refetch_valid <= 1'b1;
-      refetch_req.addr <= {ent_base[pick_entry], 6'b0} + HaddrW'({pick_slot, 6'b0});
-      refetch_req.count <= 4'd1;
-      refetch_req.sq <= ent_sq[pick_entry];
-      refetch_req.slot <= pick_slot;
-      refetch_req.fn <= ent_fn[pick_entry];
-      refetch_entry <= pick_entry;
-      refetch_off <= pick_off;
-    end else if (refetch_sent) begin
-      refetch_valid <= 1'b0;
-    end
-  end
-
-  // Refetches in flight, answered in issue order
-  assign pend_push = refetch_sent;
-  assign pend_push_data = '{entry: refetch_entry, off: refetch_off};
-
-  tnv_fifo #(
-      .data_t(pend_t),
-      .Depth (PendDepth)
-  ) u_pending (
+  tnv_cmd_refetch #(
+      .Cfg(Cfg)
+  ) u_refetch (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(1'b0),
-      .in_valid(pend_push),
-      .in_ready(pend_in_ready),
-      .in_data(pend_push_data),
-      .out_valid(pend_valid),
-      .out_ready(pend_pop),
-      .out_data(pend_head),
-      .count(pend_count_unused)
+      .ent_valid(ent_valid),
+      .ent_need(ent_need),
+      .ent_wrap(ent_wrap),
+      .ent_slot(ent_slot),
+      .ent_base(ent_base),
+      .ent_sq(ent_sq),
+      .ent_fn(ent_fn),
+      .pick_load(pick_load),
+      .pick_entry(pick_entry),
+      .pick_off(pick_off),
+      .pend_valid(pend_valid),
+      .pend_pop(pend_pop),
+      .pend_entry(pend_entry),
+      .pend_off(pend_off),
+      .refetch_valid(refetch_valid),
+      .refetch_ready(refetch_ready),
+      .refetch_req(refetch_req)
   );
 
   // CONSUME candidates: the oldest entry of its SQ, received and decided,
@@ -433,11 +406,14 @@ module tnv_cmd_fetch
   logic cons_any;
   logic [EntW-1:0] cons_entry;
 
+  logic [NumEnt-1:0] ent_clean;
+
   always_comb begin
     for (int unsigned j = 0; j < NumEnt; j++) begin
+      ent_clean[j] = ent_bad[j] == '0;
       cons_can[j] = ent_valid[j] && ent_first[j] && ent_received[j] && ent_settled[j]
           && ent_rw[j] == RwIdle && !ent_link[j]
-          && (ent_bad[j] == '0 || !ent_bad[j][OffW'(ent_consumed[j])]);
+          && (ent_clean[j] || !ent_bad[j][OffW'(ent_consumed[j])]);
     end
   end
 
@@ -470,9 +446,9 @@ module tnv_cmd_fetch
   assign close_count = ent_count[cons_entry] - CntW'(ent_rewound[cons_entry])
       - ent_consumed[cons_entry];
   assign part_count = first_bad - ent_consumed[cons_entry];
-  assign close = cons_any && ent_bad[cons_entry] == '0;
+  assign close = cons_any && (cons_pick & ent_clean) != '0;
   assign entry_free = close;
-  assign part = cons_any && ent_bad[cons_entry] != '0;
+  assign part = cons_any && (cons_pick & ent_clean) == '0;
   assign consume_load = close || part;
   assign consume_issue = (close && close_count != '0) || part;
   assign consume_load_entry = cons_entry;
@@ -573,21 +549,19 @@ module tnv_cmd_fetch
         end else begin
           rx_off <= rx_off + 1'b1;
         end
-        if (beat_err) begin
-          ent_need[rx_ptr][rx_off] <= 1'b1;
-          ent_bad[rx_ptr][rx_off]  <= 1'b1;
-        end
+        if (beat_err) ent_bad[rx_ptr][rx_off] <= 1'b1;
+        if (beat_retry) ent_need[rx_ptr][rx_off] <= 1'b1;
       end
 
       // Refetched beats. The slot stays bad until its SQE has been decoded, so
       // that the entry cannot close under a fused Compare still being decided.
       if (beat_take && !rx_match && beat_retry) begin
-        ent_need[pend_head.entry][pend_head.off]  <= 1'b1;
-        ent_tried[pend_head.entry][pend_head.off] <= 1'b1;
+        ent_need[pend_entry][pend_off]  <= 1'b1;
+        ent_tried[pend_entry][pend_off] <= 1'b1;
       end
       if (fix_valid) ent_bad[fix_entry][fix_off] <= 1'b0;
 
-      if (refetch_load) ent_need[pick_entry][pick_off] <= 1'b0;
+      if (pick_load) ent_need[pick_entry][pick_off] <= 1'b0;
 
       // Decode stage reports
       if (settle_valid) ent_settled[settle_entry] <= 1'b1;
@@ -630,6 +604,14 @@ module tnv_cmd_fetch
     end
   end
 
+  // Functions with an entry open
+  always_comb begin
+    fn_busy = '0;
+    for (int unsigned j = 0; j < NumEnt; j++) begin
+      if (ent_valid[j] && 32'(ent_fn[j]) < Cfg.num_fn) fn_busy[FnIdxW'(ent_fn[j])] = 1'b1;
+    end
+  end
+
 `ifndef SYNTHESIS
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) open |-> ent_valid != '1 && rx_push_ready);
@@ -641,8 +623,8 @@ module tnv_cmd_fetch
   assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> rx_match || pend_valid);
   a_refetch_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_take && !rx_match |-> ent_valid[pend_head.entry]
-      && beat_ctx.sq == ent_sq[pend_head.entry]);
+      beat_take && !rx_match |-> ent_valid[pend_entry]
+      && beat_ctx.sq == ent_sq[pend_entry]);
   a_rewind_result_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
       rw_result |-> ent_rw[rw_entry] == RwPending && rw_issued[rw_entry]);
@@ -653,11 +635,6 @@ module tnv_cmd_fetch
   assert property (@(posedge clk) disable iff (!rst_n)
       consume_valid && !consume_ready |=> consume_valid && $stable(
       consume_qop
-  ));
-  a_refetch_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      refetch_valid && !refetch_ready |=> refetch_valid && $stable(
-      refetch_req
   ));
   a_rewind_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
