@@ -40,16 +40,9 @@ Failing tests
      - with 16 looping SGLs from one function, the function's other SQ never
        frees a slot. The client build, with 16 walks a function instead of
        8, passes.
-   * - reg_reset_enterprise, queue_create_delete_enterprise,
-       arb_rr_enterprise, arb_wrr_enterprise
-     - ``tnv_fn`` is absent. The static split gives function 0 only 16 I/O
-       queues and 17 vectors instead of the 64 and 65 of the FN_CONFIG
-       default, so MSI-X entries 17 to 64 read as unowned and SQs 17 to 64
-       are created but never fetched. Function 1 answers OKAY although it is
-       not valid.
    * - fn_reset_enterprise, fn_flr_enterprise
-     - both of the above. Function 1 keeps its queues through its controller
-       reset, and its FLR_REQUEST is ignored.
+     - the reset sequencer is absent, so the controller reset of function 1
+       sends no FLUSH, and its FLR_REQUEST is ignored.
 
 Features not yet built
 ----------------------
@@ -113,9 +106,9 @@ Targets and checks not yet met or run
        93.8 % on PRP lists (``make test``, seed 1).
    * - enterprise build tests
      - the top-level tests of the main path run on it with function 0 only,
-       and ``fn_reset`` and ``fn_flr`` add function 1. Protection
-       information and metadata are not exercised, and no test runs more
-       than two functions.
+       ``fn_reset`` and ``fn_flr`` add function 1, and ``fn_isolation``
+       functions 1 and 2. Protection information and metadata are not
+       exercised, and no test runs more than three functions.
    * - formal proofs
      - ``make formal`` runs outside CI and fails. The queue context proof
        (three queues of four entries, k-induction at depth 5), the tag pool

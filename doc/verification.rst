@@ -86,9 +86,9 @@ function 0 has 64 I/O queues, 65 vectors and 1,024 tags. Its namespaces have
 no metadata until protection information is built, except the one that
 ``sgl_meta`` adds. Further seeds, the full ``corrupt_20k`` run and most of the
 reset, Abort and fetch tests run on the client build only, to keep ``make
-test`` short. ``fn_reset`` and ``fn_flr`` need a second function and
-``sgl_meta`` a namespace with metadata, so they run on the enterprise build
-only.
+test`` short. ``fn_reset``, ``fn_flr`` and ``fn_isolation`` need further
+functions and ``sgl_meta`` a namespace with metadata, so they run on the
+enterprise build only.
 
 .. list-table::
    :header-rows: 1
@@ -136,6 +136,17 @@ only.
    * - flr_traffic, fn_reset, fn_flr
      - FLR under traffic with a second FLR_REQUEST during it, and a
        controller reset or FLR of function 1 while function 0 runs traffic
+   * - fn_isolation
+     - FN_CONFIG of functions 1 (I/O queues 64 to 71 of the pool, vectors 65
+       to 73) and 2 (queues 72 to 75, vectors 74 to 78) beside function 0,
+       whose queue 40 and vector 50 lie past the 16 and 17 of an even split.
+       Reads and Writes on every function at once. Create and Delete with
+       queue ids and vectors past the allocation, Number of Queues, doorbells
+       past the allocation (queue id 9 of function 1 would be function 2's
+       queue 1), MSI-X entries and pending bits of each function, SLVERR for
+       functions 3 and 31, which are not valid, and an FN_CONFIG for a ready
+       function, which sets CSTS.CFS everywhere and changes no range. Every
+       queue runs again at the end.
    * - abort_before_be, abort_at_be, abort_in_transfer, abort_shared_cq
      - Abort of a target held inside the block (``be_req`` held low), waiting
        for its GRANT, in its transfer, and on a CQ of 8 entries shared by

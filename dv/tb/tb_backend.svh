@@ -493,6 +493,7 @@ class tb_backend;
     if (t.admin && s.opc == tb_model::OpcGetLogPage && s.cdw10[7:0] == tnv_pkg::LogPageError && !s.cdw10[15]) begin
       r = '0;
       r.kind = tnv_pkg::BeEventUnmask;
+      r.fn = t.msg.fn;
       r.payload.event_raise.event_type = tnv_pkg::AerTypeError;
       r.payload.event_raise.log_page = tnv_pkg::LogPageError;
       outq.push_back(r);

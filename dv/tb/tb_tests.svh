@@ -155,6 +155,10 @@ class tb_tests;
         if (TbEnterprise) t_fn_reset(name == "fn_flr");
         else fail($sformatf("%s needs a second function, which only the enterprise build has", name));
       end
+      "fn_isolation": begin
+        if (TbEnterprise) t_fn_isolation();
+        else fail("fn_isolation needs functions 1 and 2, which only the enterprise build has");
+      end
       default: begin
         bit found;
         run_sgl(name, found);
@@ -1358,4 +1362,5 @@ class tb_tests;
   `include "tb_tests_more.svh"
   `include "tb_tests_reset.svh"
   `include "tb_tests_sgl.svh"
+  `include "tb_tests_fn.svh"
 endclass
