@@ -40,6 +40,7 @@ module tb_fn;
   int tests_passed;
   int tests_failed;
   int faults_seen;
+  int faults_expected;
 
   // Reference table: the last accepted message of each function
   typedef struct {
@@ -71,10 +72,12 @@ module tb_fn;
       $error("tb_fn: watchdog expired at cycle %0d", cycle);
       $fatal(1, "tb_fn: hung");
     end
-    if (cfg_fault) faults_seen++;
+    if (rst_n && cfg_fault) faults_seen++;
   end
 
   task automatic finish_test(input string name, input int failed_at_start);
+    check(faults_seen == faults_expected, $sformatf(
+          "%s: %0d faults reported, %0d expected", name, faults_seen, faults_expected));
     if (checks_failed == failed_at_start) begin
       tests_passed++;
       $display("tb_fn: PASS %s", name);
@@ -141,6 +144,7 @@ module tb_fn;
     @(posedge clk);
     fn_cfg_valid <= 1'b0;
     if (!fn_ctl[f].rdy) model[f] = '{valid, io_base, io_count, vec_base, vec_count, quota};
+    else faults_expected++;
   endtask
 
   task automatic settle();
@@ -230,6 +234,7 @@ module tb_fn;
     tests_passed = 0;
     tests_failed = 0;
     faults_seen = 0;
+    faults_expected = 0;
     rst_n = 1'b0;
     fn_cfg_valid = 1'b0;
     fn_cfg_fn = '0;
