@@ -139,6 +139,12 @@ Targets and checks not yet met or run
        the client configuration, but the enterprise top has not been
        synthesized again. RAM wrappers are synthesized as flops cut to one
        word rather than macros, so RAM timing is not in these figures.
+       ``make synth-tnv_cpl`` with the function map gives 24,339 cells and
+       8,774 um2 (17,825 cells and 8,020 um2 before), 21.5 ps by the layout
+       estimate and -218.7 ps of ideal-clock slack on the path from the
+       ``ctrl_reset`` input to the queue context request (-133.1 ps before).
+       Its worst register path keeps 663 ps. ``make synth-tnv_fn`` gives
+       22,912 cells, 3,445 um2 and 1,139 ps by the layout estimate.
    * - RAM macros
      - the ``TNV_ASAP7_MACROS`` branch of the RAM wrappers has no committed
        test of the one-port wrapper, and assumes that a macro's read data
@@ -147,6 +153,13 @@ Targets and checks not yet met or run
 Weaknesses
 ----------
 
+- An FN_CONFIG taken while a function's enable sequence runs (CC.EN 1,
+  CSTS.RDY 0) is allowed by the specification and applied, but the admin CQ
+  being created keeps the vector of the ``vec_base`` read when the sequence
+  started. No test sends one at that moment.
+- ``tnv_fn`` does not check that the ranges of different functions are kept
+  apart. When two valid functions claim one vector, the later FN_CONFIG owns
+  it, and the other function's MSI-X accesses still reach its table entry.
 - In the enterprise build one function's looping SGLs can hold all 8 of its
   walks, four chasing and four waiting, so its PRP commands wait until the
   loops end. sgl_loop_walks, run by hand on the enterprise build (seed 1),
