@@ -132,8 +132,11 @@ Targets and checks not yet met or run
        3000 ps by the layout estimate on every unit and top. With an ideal
        clock and wires by fan-out, ``tnv_regs``, ``tnv_qctx``, ``tnv_arb`` and
        ``tnv_be`` meet it, and ``tnv_cmd`` (-100.6 ps), ``tnv_dptr``
-       (-893.6 ps), ``tnv_dma`` (-128.1 ps), ``tnv_cpl`` (-55.9 ps) and both
-       tops miss. In both tops the 200 worst endpoints lie in ``tnv_dptr``
+       (-893.6 ps), ``tnv_dma`` (-128.1 ps), ``tnv_cpl`` (-176.3 ps) and both
+       tops miss. The worst ``tnv_cpl`` path runs from the ``ctrl_reset``
+       input through the completion slot pick, and it missed by 55.9 ps
+       before the function map added the per-slot SQID lookup and the
+       pending scan's owner lookup. In both tops the 200 worst endpoints lie in ``tnv_dptr``
        (-2575.7 ps in the enterprise top), on a path from a ``tnv_dma``
        RAM read. Synthesis sizes gates and builds adders for its layout
        estimate, so a path that it rates as just met can miss by 100 to
