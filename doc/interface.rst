@@ -825,8 +825,8 @@ ignored and the other CC fields follow the usual rules. The steps are:
 3. Every tag of the function that has a GRANT gets TRANSFER_DONE with a
    nonzero status once its host and buffer transactions have their
    responses. Only a TRANSFER_DONE presented before the CC write was taken
-   can still carry success. Its status is not specified further, because no CQE is
-   written for the function.
+   can still carry success. Its status is not specified further, because no
+   CQE is written for the function.
 4. When every such TRANSFER_DONE is sent, the block sends FLUSH for the
    function. The back end answers FLUSH_DONE once it will send no further
    GRANT or DONE for that function's tags and use none of their buffers.
@@ -848,10 +848,10 @@ shutdown. The two kinds are handled the same way. CSTS.SHST becomes 01b at
 once. Nothing more is fetched for the function, while doorbells are still
 checked and applied and commands already fetched run to their CQEs and MSI-X
 messages. As in step 2 of `Controller reset`_, no SQE read of the function is
-presented later than two cycles after the SHN write is taken. When the function has no command in flight (outstanding AERs do not
-count), the block sends SHUTDOWN for it, and at the back end's SHUTDOWN_DONE
-CSTS.SHST becomes 10b. A shutdown started while CSTS.RDY is 0 sends SHUTDOWN
-at once.
+presented later than two cycles after the SHN write is taken. When the
+function has no command in flight (outstanding AERs do not count), the block
+sends SHUTDOWN for it, and at the back end's SHUTDOWN_DONE CSTS.SHST becomes
+10b. A shutdown started while CSTS.RDY is 0 sends SHUTDOWN at once.
 
 Fetch stays stopped after the shutdown completes. CSTS.SHST returns to 00b
 only at the end of a controller reset or at the next enabling write, as the
@@ -1581,8 +1581,9 @@ ever written into a full CQ.
 Interrupts
 ----------
 
-After it writes a CQE on a CQ with interrupts enabled, the block signals the
-CQ's vector v of function f:
+After it writes a CQE on a CQ with interrupts enabled, the block counts the
+entry on the CQ's vector v of function f. A message of v then falls due, at
+once or after coalescing (`Coalescing`_). When a message of v falls due:
 
 * With MSI-X Enable of f at 0, nothing is sent and nothing is set.
 * With Function Mask of f or the mask bit of v at 1, the pending bit of v is
@@ -1592,13 +1593,57 @@ CQ's vector v of function f:
 
 When the mask bit of a vector or the Function Mask clears and the pending bit
 is set, with MSI-X Enable 1 and the other mask clear, the message is written
-and the pending bit clears. Until coalescing is built every CQE sends its own
-message. Once it is built, a vector of an I/O CQ with CD 0 sends one message
-when THR + 1 entries have gathered or TIME x 100 us has passed since the
-first, and the admin CQ is never coalesced. These rules follow the PCI
-Express Base Specification, section MSI-X Capability and Table Structure, and
-the NVM Express Base Specification, Revision 2.0, section Interrupt
-Coalescing.
+and the pending bit clears. These rules follow the PCI Express Base
+Specification, section MSI-X Capability and Table Structure.
+
+Coalescing
+~~~~~~~~~~
+
+Set Features Interrupt Coalescing (08h) gives THR and TIME for a whole
+function, and Interrupt Vector Configuration (09h) gives CD for one vector,
+as the NVM Express Base Specification, Revision 2.0, sections Interrupt
+Coalescing and Interrupt Vector Configuration describe. A vector coalesces
+when THR and TIME of its function are both non-zero, its CD is 0, and it is
+not vector 0 of the function. Vector 0 belongs to the admin CQ and is never
+coalesced, even for an I/O CQ that shares it. Every entry on any other vector
+makes its message due at once, with no added latency.
+
+A coalescing vector counts the entries posted since its last due message.
+The next message falls due when the count reaches THR + 1, or when TIME ticks
+have passed since the first entry counted. The count then restarts at 0,
+also where the message only sets the pending bit or is dropped because MSI-X
+Enable is 0.
+
+Time is kept in ticks of 100 us (33,300 cycles) counted from ``rst_n``. The
+first entry counted takes the current tick number, and a scan that visits
+one vector per cycle makes the message due on its first visit once TIME
+ticks have passed. The message therefore falls due between (TIME - 1) x 100
+us and TIME x 100 us after the first entry, plus at most one scan pass of
+``num_vec`` cycles (65 in the client build, 544 in the enterprise build),
+longer only while the message path holds back. For example, with THR 3 and
+TIME 2 (CDW11 0000_0203h) a burst of four entries sends one message right
+after the fourth, and a lone entry counted in tick 10 sends its message in
+the scan pass that follows the start of tick 12.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - event while entries are counted
+     - result
+   * - THR or TIME set to 0, or CD set to 1
+     - the message of the counted entries falls due within one scan pass,
+       and every later entry makes its own message due
+   * - THR or TIME changed to another non-zero value
+     - the new THR applies from the next entry, the new TIME from the next
+       scan visit
+   * - the function leaves CSTS.RDY 1 or starts a controller reset or FLR
+     - the counted entries are dropped without a message
+
+The counts are kept in a RAM that the scan clears, not in reset flops.
+Coalescing of a function therefore starts within two scan passes after
+``rst_n`` or after the function is ready again, and until then every entry
+makes its own message due.
 
 Errors
 ------
@@ -1890,10 +1935,10 @@ SQE read errors
 
 Completions of a deleting SQ
    A command of an SQ being deleted that the block completes itself (every
-   command decoded after the Delete, and an SQE whose reads failed) has its
-   CQE written only after the consumed head has moved past its slot. The Delete, which
-   completes after the SQ's last CQE, then never leaves a consumed head
-   update behind it.
+   command decoded after the Delete, an SQE whose reads failed, and a Compare
+   whose partner never came) has its CQE written only after the consumed
+   head has moved past its slot. The Delete, which completes after the SQ's
+   last CQE, then never leaves a consumed head update behind it.
 
 Per-CQ stall
    A completion that finds its CQ without room waits in a stall of that CQ
@@ -1917,6 +1962,5 @@ until it lands.
   Delete completes. Commands of the SQ decoded after the Delete already
   complete with Command Aborted due to SQ Deletion.
 * Protection information (enterprise).
-* Interrupt coalescing. Every CQE sends its own message.
 * Per-function tag quotas (enterprise). FN_CONFIG carries ``tag_quota``,
   which no unit applies yet.

@@ -75,10 +75,6 @@ Features not yet built
      - walked and moved as plain bytes, without protection information. The
        client build has no metadata, so only the ``tnv_dptr`` and
        ``tnv_dma`` unit testbenches run it.
-   * - interrupt coalescing
-     - Set Features Interrupt Coalescing and Interrupt Vector Configuration
-       are stored in ``tnv_cmd`` but reach no vector, and every completion
-       sends its message at once.
    * - per-function command quota
      - ``tnv_fn`` gives ``tag_quota`` in ``fn_map``, but ``tnv_arb`` has no
        port for it yet, and the admin tag reserve of ``num_fn`` tags is shared
@@ -180,9 +176,7 @@ Weaknesses
   CONSUME, since stalling the last stage could hold back the refetched SQE
   that the CONSUME needs. Up to 4 fused commands can wait for a refetched
   partner, and a fifth completes with Missing Fused Command. Only 8 Delete
-  I/O SQ commands can wait at once. A Compare left without a partner by a
-  REWIND that did nothing completes without waiting for its CONSUME, even on
-  a deleting SQ.
+  I/O SQ commands can wait at once.
 - ``tnv_cmd`` reads no SQE of a stopped function again, and relies on
   ``tnv_arb`` taking the refetches it asked for before the stop. In this build
   ``tnv_top`` ties ``fn_stop`` low and answers every Abort or deletion search
@@ -217,3 +211,17 @@ Weaknesses
   short of the free tags by those returned in the last cycle. A pair fetch
   split at the wrap sends its first read a cycle late. ``fn_quiesce`` is
   tied low in ``tnv_top`` until the reset sequencer drives it.
+- Interrupt coalescing keeps its counts in two copies of a 16-bit state
+  RAM, one read by the entries and one by the scan. On the ASAP7 macros they
+  use 16 of every 64 bits and take 10 of the 27 macro tiles that
+  ``make synth-tnv_cpl`` gives the unit. Packing four vectors into a word
+  needs a write mask in the RAM wrapper. Its scan compares 8-bit tick numbers, so a vector
+  that the scan could not visit for 256 ticks (25.6 ms) would wait another
+  256. The scan's forwarding of a state write from the cycle before is not
+  reached by the ``tnv_cpl_coal`` testbench, whose requests stay clear of the
+  passes after each tick. Its testbench drives the function map with 17
+  vectors a function, so other layouts of FN_CONFIG reach coalescing only
+  through the top-level tests.
+- The synthesis lint warns of reads that can pass the end of arrays whose
+  depth is not a power of two (RAM wrappers of 65 and 544 words, the ``qop``
+  array of ``tnv_qctx``, per-function arrays of ``tnv_arb``).

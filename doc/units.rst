@@ -71,7 +71,8 @@ so the numbering above is the identity.
      - ``tnv_be_fn_t`` of every function, reserved bits zero
    * - ``vec_owner``
      - level
-     - ``tnv_vec_owner_t`` (``valid``, ``fn``) of every global vector
+     - ``tnv_vec_owner_t`` (``valid``, ``first``, ``fn``) of every global
+       vector, ``first`` marking the owner's vector 0
    * - ``cfg_fault``
      - pulse
      - an FN_CONFIG for a function whose CSTS.RDY is 1 was dropped.
@@ -105,8 +106,10 @@ The units use the map as follows.
        function f reaches pool entry ``vec_base + v`` when ``fn_vec_owned``,
        and a PBA dword i gives the pending bits of the function's vectors
        32i to 32i + 31, with zeros past ``vec_count``. Each interrupt request
-       carries its function, and the pending scan looks up ``vec_owner`` for
-       the 32 vectors of the group in turn.
+       finds its function in ``vec_owner``, and the pending scan looks up
+       the owners of the 32 vectors of the group in turn. Coalescing takes
+       each vector's function from ``vec_owner`` and never coalesces a
+       ``first`` vector (the function's admin vector) or one without owner.
 
 Queue context operations
 ------------------------
@@ -618,7 +621,10 @@ messages through ``tnv_dma`` as ``tnv_hwr_req_t``: a 16-byte entry at a
 16-byte aligned address, or a message of ``data[31:0]`` at a dword address
 when ``msi`` is set. ``tnv_dma`` issues them on the one host write ID after
 every data write it accepted before, and answers each with one
-``tnv_hwr_rsp_t`` in order.
+``tnv_hwr_rsp_t`` in order. ``tnv_cmd`` drives the Interrupt Coalescing
+value of every function (``coalesce``, CDW11 bits 15:0 as set) and the CD bit
+of every vector (``vec_cd``) to ``tnv_cpl`` as levels, and they take effect
+there on the next cycle.
 
 Registers and events
 --------------------

@@ -162,6 +162,7 @@ class tb_tests;
       default: begin
         bit found;
         run_sgl(name, found);
+        if (!found) run_coal(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase
@@ -1362,5 +1363,6 @@ class tb_tests;
   `include "tb_tests_more.svh"
   `include "tb_tests_reset.svh"
   `include "tb_tests_sgl.svh"
+  `include "tb_tests_coal.svh"
   `include "tb_tests_fn.svh"
 endclass

@@ -48,6 +48,8 @@ module tnv_cpl
     input logic msix_ctl_valid,
     input logic [FnW-1:0] msix_ctl_fn,
     input tnv_be_msix_t msix_ctl,
+    input logic [15:0] coalesce[Cfg.num_fn],
+    input logic [Cfg.num_vec-1:0] vec_cd,
     output logic cfs_set_valid,
     output logic [FnW-1:0] cfs_set_fn
 );
@@ -542,7 +544,6 @@ module tnv_cpl
       .rst_n(rst_n),
       .raise_valid(raise_valid),
       .raise_ready(raise_ready),
-      .raise_fn(fn[ent_slot]),
       .raise_vec(vec[ent_slot]),
       .msg_valid(msg_valid),
       .msg_ready(msg_ready),
@@ -557,7 +558,9 @@ module tnv_cpl
       .vec_owner(vec_owner),
       .msix_ctl_valid(msix_ctl_valid),
       .msix_ctl_fn(msix_ctl_fn),
-      .msix_ctl(msix_ctl)
+      .msix_ctl(msix_ctl),
+      .coalesce(coalesce),
+      .vec_cd(vec_cd)
   );
 
 `ifndef SYNTHESIS

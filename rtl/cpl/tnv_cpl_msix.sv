@@ -2,17 +2,18 @@
 // reads the vector's table entry and sends its message, or sets the pending
 // bit when the vector, its function or MSI-X itself is off. A scan over the
 // pending bits, one group of 32 vectors a cycle, sends what an unmask opened.
+// Requests leave their queue through interrupt coalescing.
 module tnv_cpl_msix
   import tnv_pkg::*;
   import tnv_fn_pkg::*;
 #(
-    parameter tnv_cfg_t Cfg = TNV_CLIENT
+    parameter tnv_cfg_t Cfg = TNV_CLIENT,
+    parameter int unsigned CoalTickCycles = 33300
 ) (
     input logic clk,
     input logic rst_n,
     input logic raise_valid,
     output logic raise_ready,
-    input logic [FnW-1:0] raise_fn,
     input logic [VecW-1:0] raise_vec,
     output logic msg_valid,
     input logic msg_ready,
@@ -27,6 +28,8 @@ module tnv_cpl_msix
     input tnv_be_fn_t fn_map[Cfg.num_fn],
     /* verilator lint_on UNUSEDSIGNAL */
     input tnv_vec_owner_t vec_owner[Cfg.num_vec],
+    input logic [15:0] coalesce[Cfg.num_fn],
+    input logic [Cfg.num_vec-1:0] vec_cd,
     input logic msix_ctl_valid,
     input logic [FnW-1:0] msix_ctl_fn,
     /* verilator lint_off UNUSEDSIGNAL */  // only the enable and function mask are used
@@ -53,12 +56,8 @@ module tnv_cpl_msix
   localparam logic [1:0] DwData = 2'd2;
   localparam logic [1:0] DwControl = 2'd3;
 
-  // Table word, with places for the coalescing state
+  // Table word
   typedef struct packed {
-    logic coal_disable;
-    logic [7:0] coal_time;
-    logic [7:0] coal_thresh;
-    logic [7:0] coal_count;
     logic [31:0] msg_data;
     logic [31:0] addr_hi;
     logic [29:0] addr_lo;
@@ -80,11 +79,6 @@ module tnv_cpl_msix
     KindControl,
     KindPba
   } mm_kind_e;
-
-  typedef struct packed {
-    logic [FnW-1:0] fn;
-    logic [VecW-1:0] vec;
-  } raise_t;
 
   // Vector state in flops
   logic [NumVec-1:0] vmask;
@@ -109,12 +103,14 @@ module tnv_cpl_msix
   logic [VecIdxW-1:0] msg_addr;
   logic [NumFn-1:0] fn_live_q;
 
-  // Interrupt requests
+  // Interrupt requests, queued and after coalescing
+  logic q_valid;
+  logic q_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // vector numbers stay below num_vec
+  logic [VecW-1:0] q_vec_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic rq_valid;
   logic rq_ready;
-  /* verilator lint_off UNUSEDSIGNAL */  // vector numbers stay below num_vec
-  raise_t rq_full;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [VecIdxW-1:0] rq_vec;
   logic [FnIdxW-1:0] rq_fn;
   logic rq_on;
@@ -213,8 +209,8 @@ module tnv_cpl_msix
     end
   end
 
-  // Table contents are cleared after reset so that the coalescing fields
-  // start defined. Accesses to the RAM wait until the sweep ends.
+  // Table contents are cleared after reset to their reset values. Accesses
+  // to the RAM wait until the sweep ends.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_active <= 1'b1;
@@ -228,7 +224,7 @@ module tnv_cpl_msix
   // Interrupt request queue
   /* verilator lint_off PINCONNECTEMPTY */  // the fill level is not needed
   tnv_fifo #(
-      .data_t(raise_t),
+      .data_t(logic [VecW-1:0]),
       .Depth (RaiseDepth)
   ) u_raise_fifo (
       .clk(clk),
@@ -236,18 +232,35 @@ module tnv_cpl_msix
       .clear(1'b0),
       .in_valid(raise_valid),
       .in_ready(raise_ready),
-      .in_data('{fn: raise_fn, vec: raise_vec}),
-      .out_valid(rq_valid),
-      .out_ready(rq_ready),
-      .out_data(rq_full),
+      .in_data(raise_vec),
+      .out_valid(q_valid),
+      .out_ready(q_ready),
+      .out_data(q_vec_full),
       .count()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign rq_vec = VecIdxW'(rq_full.vec);
-  assign rq_fn = FnIdxW'(rq_full.fn);
-  assign rq_on = fn_on_pad[rq_fn];
-  assign rq_open = fn_open_pad[rq_fn] && !vmask_pad[rq_vec];
+  tnv_cpl_coal #(
+      .Cfg(Cfg),
+      .TickCycles(CoalTickCycles)
+  ) u_coal (
+      .clk(clk),
+      .rst_n(rst_n),
+      .coalesce(coalesce),
+      .vec_cd(vec_cd),
+      .fn_live(fn_live_q),
+      .in_valid(q_valid),
+      .in_ready(q_ready),
+      .in_vec(VecIdxW'(q_vec_full)),
+      .out_valid(rq_valid),
+      .out_ready(rq_ready),
+      .out_vec(rq_vec),
+      .vec_owner(vec_owner)
+  );
+
+  assign rq_fn = FnIdxW'(owner_pad[rq_vec].fn);
+  assign rq_on = owner_pad[rq_vec].valid && fn_on_pad[rq_fn];
+  assign rq_open = rq_on && fn_open_pad[rq_fn] && !vmask_pad[rq_vec];
 
   // Message reads, one at a time, land in the message register
   assign rd_ok = !init_active && !mm_ram && !rd_valid_q && (!msg_valid_q || msg_ready);

@@ -95,6 +95,7 @@ module tnv_fn
       end else if (upd_valid) begin
         if (in_range) begin
           vec_owner[v].valid <= 1'b1;
+          vec_owner[v].first <= (VecEndW'(upd_cfg.vec_base) == VecEndW'(v));
           vec_owner[v].fn <= FnW'(upd_fn);
         end else if (vec_owner[v].fn == FnW'(upd_fn)) begin
           vec_owner[v].valid <= 1'b0;

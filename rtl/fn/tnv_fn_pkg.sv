@@ -2,9 +2,10 @@
 package tnv_fn_pkg;
   import tnv_pkg::*;
 
-  // Owner of a global MSI-X vector
+  // Owner of a global MSI-X vector, and whether it is the owner's vector 0
   typedef struct packed {
     logic valid;
+    logic first;
     logic [FnW-1:0] fn;
   } tnv_vec_owner_t;
 
@@ -34,6 +35,7 @@ package tnv_fn_pkg;
     tnv_vec_owner_t owner;
     owner = '0;
     owner.valid = (v < min_count(FnDefaultVectors, cfg.num_vec));
+    owner.first = (v == 0);
     return owner;
   endfunction
 
