@@ -128,11 +128,11 @@ Targets and checks not yet met or run
        3000 ps by the layout estimate on every unit and top. With an ideal
        clock and wires by fan-out, ``tnv_regs``, ``tnv_qctx``, ``tnv_arb`` and
        ``tnv_be`` meet it, and ``tnv_cmd`` (-100.6 ps), ``tnv_dptr``
-       (-893.6 ps), ``tnv_dma`` (-128.1 ps), ``tnv_cpl`` (-176.3 ps) and both
-       tops miss. The worst ``tnv_cpl`` path runs from the ``ctrl_reset``
-       input through the completion slot pick, and it missed by 55.9 ps
-       before the function map added the per-slot SQID lookup and the
-       pending scan's owner lookup. In both tops the 200 worst endpoints lie in ``tnv_dptr``
+       (-893.6 ps), ``tnv_dma`` (-128.1 ps) and both tops miss.
+       ``tnv_cpl`` meets it by 11.3 ps, but the same unit gave -176.5 ps in
+       another run before a small change to the coalescing enable, so its
+       ideal-clock slack on the ``ctrl_reset`` input paths moves by some
+       200 ps from one netlist to the next. In both tops the 200 worst endpoints lie in ``tnv_dptr``
        (-2575.7 ps in the enterprise top), on a path from a ``tnv_dma``
        RAM read. Synthesis sizes gates and builds adders for its layout
        estimate, so a path that it rates as just met can miss by 100 to
@@ -151,6 +151,13 @@ Weaknesses
   CSTS.RDY 0) is allowed by the specification and applied, but the admin CQ
   being created keeps the vector of the ``vec_base`` read when the sequence
   started. No test sends one at that moment.
+- The function map makes ``tnv_cpl`` more than twice as large:
+  ``make synth-tnv_cpl`` gives 52,028 cells and 14,688 um2, against 21,376
+  cells and 11,354 um2 with the static split. Most of it is the coalescing
+  enable of each of the 544 vectors, which selects its owner's state out of
+  32 functions, and the owner lookups of the MSI-X request and pending scan.
+  A table of coalescing enables kept per vector and updated when a
+  function's state changes would remove most of it.
 - ``tnv_fn`` does not check that the ranges of different functions are kept
   apart. When two valid functions claim one vector, the later FN_CONFIG owns
   it, and the other function's MSI-X accesses still reach its table entry.

@@ -57,6 +57,7 @@ module tnv_cpl_coal
   logic [FnPad-1:0] clean_pad;
   logic [FnPad-1:0] sweep_pad;
   logic [FnPad-1:0] fn_coal_pad;
+  logic [FnPad-1:0] fn_coal_on_pad;
   logic [NumVec-1:0] coal_on;
   logic [VecPad-1:0] coal_on_pad;
 
@@ -142,6 +143,7 @@ module tnv_cpl_coal
   assign clean_pad   = FnPad'(clean);
   assign sweep_pad   = FnPad'(sweep);
   assign fn_coal_pad = FnPad'(fn_coal);
+  assign fn_coal_on_pad = clean_pad & fn_coal_pad;
 
   // Admin vectors and vectors with CD set are never coalesced
   always_ff @(posedge clk or negedge rst_n) begin
@@ -149,7 +151,7 @@ module tnv_cpl_coal
       coal_on <= '0;
     end else begin
       for (int unsigned v = 0; v < NumVec; v++) begin
-        coal_on[v] <= clean_pad[vec_fn_tab[v]] && fn_coal_pad[vec_fn_tab[v]] && !vec_cd[v]
+        coal_on[v] <= fn_coal_on_pad[vec_fn_tab[v]] && !vec_cd[v]
                     && !vec_first[v];
       end
     end
