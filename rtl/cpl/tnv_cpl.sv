@@ -6,6 +6,7 @@
 // parks the slot until a CQ head doorbell returns credit to that CQ.
 module tnv_cpl
   import tnv_pkg::*;
+  import tnv_fn_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT
 ) (
@@ -17,6 +18,8 @@ module tnv_cpl
     input logic seq_done_valid,
     input tnv_seq_t seq_done,
     output logic [Cfg.num_fn-1:0] cpl_fn_busy,
+    input tnv_be_fn_t fn_map[Cfg.num_fn],
+    input tnv_vec_owner_t vec_owner[Cfg.num_vec],
     input logic cmd_cpl_valid,
     output logic cmd_cpl_ready,
     input tnv_cpl_req_t cmd_cpl,
@@ -58,7 +61,6 @@ module tnv_cpl
   localparam int unsigned NumFn = Cfg.num_fn;
   localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
   localparam int unsigned FnPad = 2 ** FnIdxW;
-  localparam int unsigned IoPerFn = (Cfg.num_q - Cfg.num_fn) / Cfg.num_fn;
   localparam int unsigned NumTags = Cfg.num_tags;
   localparam int unsigned TagIdxW = $clog2(NumTags);
   localparam int unsigned NumSlots = 8;
@@ -93,6 +95,7 @@ module tnv_cpl
   logic [QidW-1:0] sq[NumSlots];
   logic [CidW-1:0] cid[NumSlots];
   logic [FnW-1:0] fn[NumSlots];
+  logic [15:0] slot_sqid[NumSlots];
   logic [31:0] dw0[NumSlots];
   tnv_status_t status[NumSlots];
   logic [QidW-1:0] cq[NumSlots];
@@ -174,9 +177,8 @@ module tnv_cpl
   logic [NumFn-1:0] msix_busy;
   logic flr_clear;
 
-  function automatic logic [15:0] local_sq(input logic [QidW-1:0] q, input logic [FnW-1:0] f);
-    if (32'(q) < NumFn) return 16'h0;
-    return 16'(q) - 16'(NumFn) - 16'(f) * 16'(IoPerFn) + 16'h1;
+  function automatic logic [15:0] local_sq(input logic [QidW-1:0] q, input tnv_be_fn_t entry);
+    return fn_local_q(NumFn, entry, q);
   endfunction
 
   // A function that is not ready, or whose reset runs, loses its completions
@@ -354,11 +356,16 @@ module tnv_cpl
       .grant_valid(ent_any)
   );
 
+  // Queue id of each slot as its function numbers it
+  for (genvar s = 0; s < NumSlots; s++) begin : g_sqid
+    assign slot_sqid[s] = local_sq(sq[s], fn_map[FnIdxW'(fn[s])]);
+  end
+
   always_comb begin
     cqe.dw0 = dw0[ent_slot];
     cqe.dw1 = '0;
     cqe.sqhd = sqhd[ent_slot];
-    cqe.sqid = local_sq(sq[ent_slot], fn[ent_slot]);
+    cqe.sqid = slot_sqid[ent_slot];
     cqe.cid = cid[ent_slot];
     cqe.phase = phase[ent_slot];
     cqe.status = status[ent_slot];
@@ -528,7 +535,6 @@ module tnv_cpl
       .raise_valid(raise_valid),
       .raise_ready(raise_ready),
       .raise_vec(vec[ent_slot]),
-      .raise_fn(fn[ent_slot]),
       .msg_valid(msg_valid),
       .msg_ready(msg_ready),
       .msg(msg),
@@ -541,6 +547,8 @@ module tnv_cpl
       .flr_valid(flr_clear),
       .flr_fn(seq_done.fn),
       .fn_busy(msix_busy),
+      .fn_map(fn_map),
+      .vec_owner(vec_owner),
       .msix_ctl_valid(msix_ctl_valid),
       .msix_ctl_fn(msix_ctl_fn),
       .msix_ctl(msix_ctl),

@@ -6,6 +6,7 @@
 // function's entries one a cycle through the RAM port.
 module tnv_cpl_msix
   import tnv_pkg::*;
+  import tnv_fn_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT,
     parameter int unsigned CoalTickCycles = 33300
@@ -15,7 +16,6 @@ module tnv_cpl_msix
     input logic raise_valid,
     output logic raise_ready,
     input logic [VecW-1:0] raise_vec,
-    input logic [FnW-1:0] raise_fn,
     output logic msg_valid,
     input logic msg_ready,
     output tnv_hwr_req_t msg,
@@ -25,6 +25,10 @@ module tnv_cpl_msix
     output logic mmio_rsp_valid,
     output tnv_mmio_rsp_t mmio_rsp,
     input logic [Cfg.num_fn-1:0] fn_live,
+    /* verilator lint_off UNUSEDSIGNAL */  // queue ranges, tag quota and valid are for other units
+    input tnv_be_fn_t fn_map[Cfg.num_fn],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input tnv_vec_owner_t vec_owner[Cfg.num_vec],
     input logic [15:0] coalesce[Cfg.num_fn],
     input logic [Cfg.num_vec-1:0] vec_cd,
     input logic flr_valid,
@@ -39,7 +43,6 @@ module tnv_cpl_msix
 
   localparam int unsigned NumFn = Cfg.num_fn;
   localparam int unsigned NumVec = Cfg.num_vec;
-  localparam int unsigned VecPerFn = Cfg.num_vec / Cfg.num_fn;
   localparam int unsigned VecIdxW = $clog2(NumVec);
   localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
   localparam int unsigned FnPad = 2 ** FnIdxW;
@@ -48,7 +51,7 @@ module tnv_cpl_msix
   localparam int unsigned NumGroups = (NumVec + GroupSize - 1) / GroupSize;
   localparam int unsigned GroupW = (NumGroups > 1) ? $clog2(NumGroups) : 1;
   localparam int unsigned GroupPad = 2 ** GroupW;
-  localparam int unsigned PbaWords = (VecPerFn + GroupSize - 1) / GroupSize;
+  localparam int unsigned PbaShiftW = VecW + 1;
   localparam int unsigned RaiseDepth = 4;
   localparam int unsigned LocalVecW = 9;
   localparam int unsigned RaiseCntW = $clog2(RaiseDepth + 1);
@@ -94,13 +97,10 @@ module tnv_cpl_msix
   logic [NumFn-1:0] fn_mask;
   logic [NumFn-1:0] fn_on;
   logic [NumFn-1:0] fn_open;
-  logic [NumVec-1:0] vec_fn_on;
-  logic [NumVec-1:0] vec_fn_open;
-  logic [NumVec-1:0] vec_open;
-  logic [VecPad-1:0] vec_on_pad;
-  logic [FnW-1:0] vec_fn_tab[VecPad];
-  logic [VecPad-1:0] vec_open_pad;
+  logic [FnPad-1:0] fn_on_pad;
+  logic [FnPad-1:0] fn_open_pad;
   logic [VecPad-1:0] vmask_pad;
+  tnv_vec_owner_t owner_pad[GroupPad*GroupSize];
 
   // RAM port
   logic ram_req;
@@ -121,6 +121,9 @@ module tnv_cpl_msix
   logic [FnIdxW-1:0] flr_cur;
   logic [VecIdxW-1:0] flr_idx;
   logic [LocalVecW-1:0] flr_left;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the vector range and valid are read
+  tnv_be_fn_t flr_map;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic flr_go;
   logic [NumVec-1:0] flr_vec;
   logic [RaiseCntW-1:0] raise_cnt[NumFn];
@@ -135,6 +138,7 @@ module tnv_cpl_msix
   logic rq_valid;
   logic rq_ready;
   logic [VecIdxW-1:0] rq_vec;
+  logic [FnIdxW-1:0] rq_fn;
   logic rq_on;
   logic rq_open;
   logic rd_ok;
@@ -142,18 +146,22 @@ module tnv_cpl_msix
   logic rd_scan;
   logic rd_valid_q;
   logic [VecIdxW-1:0] rd_vec_q;
+  logic [FnIdxW-1:0] rd_fn_q;
   logic msg_valid_q;
   tnv_hwr_req_t msg_q;
   logic land_on;
   logic land_open;
 
   // Pending scan
-  logic [GroupPad*GroupSize-1:0] scan_bits;
+  logic [GroupPad*GroupSize-1:0] pend_pad;
   logic [GroupW-1:0] scan_grp;
   logic [GroupSize-1:0] scan_cand;
+  logic [GroupSize-1:0] scan_open;
+  logic [FnIdxW-1:0] scan_fn[GroupSize];
   logic [4:0] scan_pos;
   logic scan_valid_q;
   logic [VecIdxW-1:0] scan_vec_q;
+  logic [FnIdxW-1:0] scan_fn_q;
 
   // Pending bit updates
   logic set_a_valid;
@@ -166,14 +174,17 @@ module tnv_cpl_msix
   mm_kind_e mm_kind;
   logic [VecIdxW-1:0] mm_vec;
   logic [1:0] mm_dword;
-  logic [FnIdxW-1:0] mm_fn;
   logic mm_write;
   logic [AxilDataW-1:0] mm_wdata;
   logic [AxilDataW/8-1:0] mm_wstrb;
-  logic [9:0] mm_pba_word;
+  logic [PbaShiftW-1:0] mm_pba_first;
+  logic [5:0] mm_pba_count;
   mm_kind_e acc_kind;
+  tnv_be_fn_t acc_map;
   logic [LocalVecW-1:0] acc_local;
   logic [VecIdxW-1:0] acc_vec;
+  logic [14:0] acc_pba_local;
+  logic [15:0] acc_pba_left;
   logic mm_ram;
   logic [AxilDataW-1:0] mm_wmask;
   logic [AxilDataW-1:0] mm_field;
@@ -181,30 +192,27 @@ module tnv_cpl_msix
   entry_t mm_entry;
   entry_t mm_entry_q;
   logic [AxilDataW-1:0] pba_word;
-  logic [PbaWords*GroupSize-1:0] fn_pend[FnPad];
+  logic [VecPad+GroupSize-1:0] pba_shifted;
   logic mmio_rsp_valid_q;
   logic [AxilDataW-1:0] mmio_rdata_q;
 
-  // Function of each vector and whether its messages may go out
-  // Reads of the padded copies stay inside the arrays for any index
-  for (genvar v = 0; v < VecPad; v++) begin : g_vec_fn
-    assign vec_fn_tab[v] = (v < NumVec) ? FnW'(v / VecPerFn) : '0;
-  end
-
-  for (genvar v = 0; v < NumVec; v++) begin : g_vec
-    assign vec_fn_on[v]   = fn_on[v/VecPerFn];
-    assign vec_fn_open[v] = fn_open[v/VecPerFn];
-  end
-
-  // A vector is on while MSI-X is enabled and the controller is live, and
-  // open when no mask is set as well. Requests for a vector that is off are
-  // dropped, and those for a closed one set its pending bit.
+  // A vector is on while MSI-X of its function is enabled and the controller
+  // is live, and open when no mask is set as well. Requests for a vector that
+  // is off are dropped, and those for a closed one set its pending bit.
+  // Reads of the padded copies stay inside the arrays for any index.
   assign fn_on = msix_en & fn_live_q;
   assign fn_open = fn_on & ~fn_mask;
-  assign vec_open = vec_fn_open & ~vmask;
-  assign vec_open_pad = VecPad'(vec_open);
-  assign vec_on_pad = VecPad'(vec_fn_on);
+  assign fn_on_pad = FnPad'(fn_on);
+  assign fn_open_pad = FnPad'(fn_open);
   assign vmask_pad = VecPad'(vmask);
+
+  for (genvar v = 0; v < GroupPad * GroupSize; v++) begin : g_owner
+    if (v < NumVec) begin : g_used
+      assign owner_pad[v] = vec_owner[v];
+    end else begin : g_unused
+      assign owner_pad[v] = '0;
+    end
+  end
 
   // The live state is taken a cycle late to keep the reset inputs off the
   // RAM path. The completion slots drop a dead function's entries at once.
@@ -235,13 +243,15 @@ module tnv_cpl_msix
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) flr_hit[f] = flr_valid && (flr_fn == FnW'(f));
     for (int unsigned v = 0; v < NumVec; v++) begin
-      flr_vec[v] = flr_valid && (vec_fn_tab[v] == flr_fn);
+      flr_vec[v] = flr_valid && vec_owner[v].valid && (vec_owner[v].fn == flr_fn);
     end
     flr_pick = '0;
     for (int f = NumFn - 1; f >= 0; f--) begin
       if (flr_pend[f]) flr_pick = FnIdxW'(f);
     end
   end
+
+  assign flr_map = fn_map[flr_pick];
 
   assign flr_go = flr_active && !init_active && !mm_ram && !rd_valid_q
                   && (mm_state != MmRamData);
@@ -254,11 +264,12 @@ module tnv_cpl_msix
       flr_idx <= '0;
       flr_left <= '0;
     end else begin
+      // A function without vectors has no entries to clear
       if (!flr_active && flr_pend != '0) begin
-        flr_active <= 1'b1;
+        flr_active <= flr_map.valid && (flr_map.vec_count != '0);
         flr_cur <= flr_pick;
-        flr_idx <= VecIdxW'(VecW'(flr_pick) * VecW'(VecPerFn));
-        flr_left <= LocalVecW'(VecPerFn - 1);
+        flr_idx <= VecIdxW'(flr_map.vec_base);
+        flr_left <= LocalVecW'(flr_map.vec_count - 1'b1);
       end else if (flr_go) begin
         flr_idx <= flr_idx + 1'b1;
         flr_left <= flr_left - 1'b1;
@@ -286,7 +297,9 @@ module tnv_cpl_msix
 
   // Interrupt request queue
   /* verilator lint_off PINCONNECTEMPTY */  // the fill level is not needed
-  assign raise_in = '{fn: raise_fn, vec: raise_vec};
+  // The function is taken with the request so that the busy count of each
+  // function stays balanced if the vector changes owner while queued.
+  assign raise_in = '{fn: owner_pad[VecIdxW'(raise_vec)].fn, vec: raise_vec};
 
   tnv_fifo #(
       .data_t(raise_t),
@@ -313,10 +326,10 @@ module tnv_cpl_msix
       for (int unsigned f = 0; f < NumFn; f++) raise_cnt[f] <= '0;
     end else begin
       for (int unsigned f = 0; f < NumFn; f++) begin
-        if ((raise_valid && raise_ready && raise_fn == FnW'(f))
+        if ((raise_valid && raise_ready && raise_in.fn == FnW'(f))
             && !(q_valid && q_ready && q_head.fn == FnW'(f))) begin
           raise_cnt[f] <= raise_cnt[f] + 1'b1;
-        end else if (!(raise_valid && raise_ready && raise_fn == FnW'(f))
+        end else if (!(raise_valid && raise_ready && raise_in.fn == FnW'(f))
                      && (q_valid && q_ready && q_head.fn == FnW'(f))) begin
           raise_cnt[f] <= raise_cnt[f] - 1'b1;
         end
@@ -327,8 +340,8 @@ module tnv_cpl_msix
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
       fn_busy[f] = (raise_cnt[f] != '0) || flr_pend[f] || (flr_active && flr_cur == FnIdxW'(f))
-                   || (rq_valid && vec_fn_tab[rq_vec] == FnW'(f))
-                   || (rd_valid_q && vec_fn_tab[rd_vec_q] == FnW'(f))
+                   || (rq_valid && owner_pad[rq_vec].fn == FnW'(f))
+                   || (rd_valid_q && rd_fn_q == FnIdxW'(f))
                    || (msg_valid_q && msg_q.fn == FnW'(f));
     end
   end
@@ -347,10 +360,13 @@ module tnv_cpl_msix
       .in_vec(VecIdxW'(q_head.vec)),
       .out_valid(rq_valid),
       .out_ready(rq_ready),
-      .out_vec(rq_vec)
+      .out_vec(rq_vec),
+      .vec_owner(vec_owner)
   );
-  assign rq_on = vec_on_pad[rq_vec];
-  assign rq_open = vec_open_pad[rq_vec];
+
+  assign rq_fn = FnIdxW'(owner_pad[rq_vec].fn);
+  assign rq_on = owner_pad[rq_vec].valid && fn_on_pad[rq_fn];
+  assign rq_open = rq_on && fn_open_pad[rq_fn] && !vmask_pad[rq_vec];
 
   // Message reads, one at a time, land in the message register
   assign rd_ok = !init_active && !flr_active && !mm_ram && !rd_valid_q
@@ -358,8 +374,8 @@ module tnv_cpl_msix
   assign rd_raise = rq_valid && rq_open && rd_ok;
   assign rd_scan = scan_valid_q && rd_ok && !(rq_valid && rq_open);
   assign rq_ready = !rq_open || rd_ok;
-  assign land_on = vec_on_pad[rd_vec_q];
-  assign land_open = vec_open_pad[rd_vec_q];
+  assign land_on = fn_on_pad[rd_fn_q];
+  assign land_open = fn_open_pad[rd_fn_q] && !vmask_pad[rd_vec_q];
 
   assign set_a_valid = rq_valid && rq_on && !rq_open;
   assign set_a_vec = rq_vec;
@@ -370,12 +386,18 @@ module tnv_cpl_msix
     if (!rst_n) begin
       rd_valid_q <= 1'b0;
       rd_vec_q <= '0;
+      rd_fn_q <= '0;
       msg_valid_q <= 1'b0;
       msg_q <= '0;
     end else begin
       rd_valid_q <= rd_raise || rd_scan;
-      if (rd_raise) rd_vec_q <= rq_vec;
-      else if (rd_scan) rd_vec_q <= scan_vec_q;
+      if (rd_raise) begin
+        rd_vec_q <= rq_vec;
+        rd_fn_q  <= rq_fn;
+      end else if (rd_scan) begin
+        rd_vec_q <= scan_vec_q;
+        rd_fn_q  <= scan_fn_q;
+      end
 
       // A vector masked while its entry was read keeps the message pending
       if (rd_valid_q && land_open) begin
@@ -383,7 +405,7 @@ module tnv_cpl_msix
         msg_q.addr <= {ram_rdata.addr_hi, ram_rdata.addr_lo, 2'b00};
         msg_q.data <= CqeW'(ram_rdata.msg_data);
         msg_q.msi <= 1'b1;
-        msg_q.fn <= vec_fn_tab[rd_vec_q];
+        msg_q.fn <= FnW'(rd_fn_q);
       end else if (msg_ready) begin
         msg_valid_q <= 1'b0;
       end
@@ -411,9 +433,18 @@ module tnv_cpl_msix
     end
   end
 
-  // Pending scan
-  assign scan_bits = (GroupPad * GroupSize)'(pend & vec_open);
-  assign scan_cand = scan_bits[scan_grp*GroupSize+:GroupSize];
+  // Pending scan. Only the group in turn looks up its owners' state.
+  assign pend_pad = (GroupPad * GroupSize)'(pend);
+
+  always_comb begin
+    for (int unsigned i = 0; i < GroupSize; i++) begin
+      scan_fn[i] = FnIdxW'(owner_pad[scan_grp*GroupSize+i].fn);
+      scan_open[i] = owner_pad[scan_grp*GroupSize+i].valid && fn_open_pad[scan_fn[i]]
+                     && !vmask_pad[VecIdxW'(scan_grp*GroupSize+i)];
+    end
+  end
+
+  assign scan_cand = pend_pad[scan_grp*GroupSize+:GroupSize] & scan_open;
 
   always_comb begin
     scan_pos = '0;
@@ -427,12 +458,14 @@ module tnv_cpl_msix
       scan_grp <= '0;
       scan_valid_q <= 1'b0;
       scan_vec_q <= '0;
+      scan_fn_q <= '0;
     end else if (rd_scan) begin
       scan_valid_q <= 1'b0;
     end else if (!scan_valid_q) begin
       if (scan_cand != '0) begin
         scan_valid_q <= 1'b1;
         scan_vec_q   <= VecIdxW'({scan_grp, scan_pos});
+        scan_fn_q    <= scan_fn[scan_pos];
       end else if (scan_grp == GroupW'(NumGroups - 1)) begin
         scan_grp <= '0;
       end else begin
@@ -441,12 +474,16 @@ module tnv_cpl_msix
     end
   end
 
-  // MMIO decode
+  // MMIO decode. An entry or pending bit past the function's vectors reads 0.
+  assign acc_map = fn_map[FnIdxW'(mmio_req.fn)];
+
   always_comb begin
     acc_local = mmio_req.addr[12:4];
-    acc_vec   = VecIdxW'(VecW'(mmio_req.fn) * VecW'(VecPerFn) + VecW'(acc_local));
+    acc_vec = VecIdxW'(fn_global_vec(acc_map, 16'(acc_local)));
+    acc_pba_local = {mmio_req.addr[11:2], 5'h00};
+    acc_pba_left = 16'(acc_map.vec_count) - 16'(acc_pba_local);
     if (mmio_req.addr[15:13] == 3'b010) begin
-      if (32'(acc_local) >= VecPerFn) acc_kind = KindNone;
+      if (!fn_vec_owned(acc_map, 16'(acc_local))) acc_kind = KindNone;
       else if (mmio_req.addr[3:2] == DwControl) acc_kind = KindControl;
       else acc_kind = KindTable;
     end else if (mmio_req.addr[15:12] == 4'h6) begin
@@ -456,18 +493,11 @@ module tnv_cpl_msix
     end
   end
 
-  for (genvar f = 0; f < FnPad; f++) begin : g_fn_pend
-    if (f < NumFn) begin : g_used
-      assign fn_pend[f] = (PbaWords * GroupSize)'(pend[f*VecPerFn+:VecPerFn]);
-    end else begin : g_unused
-      assign fn_pend[f] = '0;
-    end
-  end
+  assign pba_shifted = (VecPad + GroupSize)'(pend) >> mm_pba_first;
 
   always_comb begin
-    pba_word = '0;
-    for (int unsigned w = 0; w < PbaWords; w++) begin
-      if (mm_pba_word == 10'(w)) pba_word = fn_pend[mm_fn][w*GroupSize+:GroupSize];
+    for (int unsigned j = 0; j < GroupSize; j++) begin
+      pba_word[j] = pba_shifted[j] && (6'(j) < mm_pba_count);
     end
   end
 
@@ -500,11 +530,11 @@ module tnv_cpl_msix
       mm_kind <= KindNone;
       mm_vec <= '0;
       mm_dword <= '0;
-      mm_fn <= '0;
       mm_write <= 1'b0;
       mm_wdata <= '0;
       mm_wstrb <= '0;
-      mm_pba_word <= '0;
+      mm_pba_first <= '0;
+      mm_pba_count <= '0;
       mm_entry_q <= '0;
       mmio_rsp_valid_q <= 1'b0;
       mmio_rdata_q <= '0;
@@ -513,14 +543,16 @@ module tnv_cpl_msix
       unique case (mm_state)
         MmIdle: begin
           if (mmio_valid) begin
-            mm_fn <= FnIdxW'(mmio_req.fn);
             mm_write <= mmio_req.write;
             mm_wdata <= mmio_req.wdata;
             mm_wstrb <= mmio_req.wstrb;
             mm_kind <= acc_kind;
             mm_vec <= acc_vec;
             mm_dword <= mmio_req.addr[3:2];
-            mm_pba_word <= mmio_req.addr[11:2];
+            mm_pba_first <= PbaShiftW'(acc_map.vec_base) + PbaShiftW'(acc_pba_local);
+            if (!acc_map.valid || acc_pba_local >= 15'(acc_map.vec_count)) mm_pba_count <= '0;
+            else if (acc_pba_left >= 16'(GroupSize)) mm_pba_count <= 6'(GroupSize);
+            else mm_pba_count <= 6'(acc_pba_left);
             mm_state <= (acc_kind == KindTable) ? MmRamRead : MmSimple;
           end
         end
@@ -645,7 +677,7 @@ module tnv_cpl_msix
   ));
   a_flr_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flr_go |-> vec_fn_tab[flr_idx] == FnW'(flr_cur));
+      flr_go |-> owner_pad[flr_idx].valid && owner_pad[flr_idx].fn == FnW'(flr_cur));
   a_msg_land_free :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid_q |-> !msg_valid_q || msg_ready);
 `endif

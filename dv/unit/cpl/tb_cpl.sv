@@ -22,6 +22,13 @@ module tb_cpl;
   logic seq_done_valid;
   tnv_seq_t seq_done;
   logic [Cfg.num_fn-1:0] cpl_fn_busy;
+  tnv_be_fn_t fn_map[Cfg.num_fn];
+  tnv_fn_pkg::tnv_vec_owner_t vec_owner[Cfg.num_vec];
+
+  assign fn_map[0] = tnv_fn_pkg::fn_reset_entry(Cfg, 0);
+  for (genvar v = 0; v < Cfg.num_vec; v++) begin : g_owner
+    assign vec_owner[v] = tnv_fn_pkg::vec_reset_owner(Cfg, v);
+  end
   logic cmd_cpl_valid;
   logic cmd_cpl_ready;
   tnv_cpl_req_t cmd_cpl;
@@ -69,6 +76,8 @@ module tb_cpl;
       .seq_done_valid(seq_done_valid),
       .seq_done(seq_done),
       .cpl_fn_busy(cpl_fn_busy),
+      .fn_map(fn_map),
+      .vec_owner(vec_owner),
       .cmd_cpl_valid(cmd_cpl_valid),
       .cmd_cpl_ready(cmd_cpl_ready),
       .cmd_cpl(cmd_cpl),

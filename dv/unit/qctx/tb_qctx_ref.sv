@@ -211,6 +211,7 @@ package tb_qctx_ref_pkg;
         end
 
         QopCreateSq: begin
+          res.fn = op.fn;
           if (sqs[q].valid) res.err = QerrInUse;
           else if (!cqs[c].valid) res.err = QerrNoQueue;
           else begin

@@ -35,6 +35,9 @@ module tb_regs;
   tnv_seq_t seq_done;
   logic [Cfg.num_fn-1:0] fn_flr;
   logic [Cfg.num_fn-1:0] fn_stop;
+  tnv_be_fn_t fn_map[Cfg.num_fn];
+
+  assign fn_map[0] = tnv_fn_pkg::fn_reset_entry(Cfg, 0);
   logic cfs_set_all;
   logic cfs_set_valid;
   logic [FnW-1:0] cfs_set_fn;
@@ -67,6 +70,7 @@ module tb_regs;
       .seq_done(seq_done),
       .fn_flr(fn_flr),
       .fn_stop(fn_stop),
+      .fn_map(fn_map),
       .cfs_set_all(cfs_set_all),
       .cfs_set_valid(cfs_set_valid),
       .cfs_set_fn(cfs_set_fn)
