@@ -127,6 +127,8 @@ module tnv_cpl_msix
   logic flr_go;
   logic [NumVec-1:0] flr_vec;
   logic [RaiseCntW-1:0] raise_cnt[NumFn];
+  logic raise_take_q;
+  logic [FnW-1:0] raise_take_fn_q;
 
   // Interrupt requests, queued and after coalescing
   logic q_valid;
@@ -320,16 +322,28 @@ module tnv_cpl_msix
 
   // Requests of each function still queued or on their way to a message, for
   // its busy level. Coalescing state is not counted, since it ends with the
-  // function's live state.
+  // function's live state. A request is counted a cycle after it is taken to
+  // keep the reset inputs off the counters, and the queue cannot hand it on
+  // sooner.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raise_take_q <= 1'b0;
+      raise_take_fn_q <= '0;
+    end else begin
+      raise_take_q <= raise_valid && raise_ready;
+      raise_take_fn_q <= raise_in.fn;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned f = 0; f < NumFn; f++) raise_cnt[f] <= '0;
     end else begin
       for (int unsigned f = 0; f < NumFn; f++) begin
-        if ((raise_valid && raise_ready && raise_in.fn == FnW'(f))
+        if ((raise_take_q && raise_take_fn_q == FnW'(f))
             && !(q_valid && q_ready && q_head.fn == FnW'(f))) begin
           raise_cnt[f] <= raise_cnt[f] + 1'b1;
-        end else if (!(raise_valid && raise_ready && raise_in.fn == FnW'(f))
+        end else if (!(raise_take_q && raise_take_fn_q == FnW'(f))
                      && (q_valid && q_ready && q_head.fn == FnW'(f))) begin
           raise_cnt[f] <= raise_cnt[f] - 1'b1;
         end
@@ -339,7 +353,8 @@ module tnv_cpl_msix
 
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
-      fn_busy[f] = (raise_cnt[f] != '0) || flr_pend[f] || (flr_active && flr_cur == FnIdxW'(f))
+      fn_busy[f] = (raise_cnt[f] != '0) || (raise_take_q && raise_take_fn_q == FnW'(f))
+                   || flr_pend[f] || (flr_active && flr_cur == FnIdxW'(f))
                    || (rq_valid && owner_pad[rq_vec].fn == FnW'(f))
                    || (rd_valid_q && rd_fn_q == FnIdxW'(f))
                    || (msg_valid_q && msg_q.fn == FnW'(f));
