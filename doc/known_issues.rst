@@ -113,12 +113,13 @@ Targets and checks not yet met or run
        3000 ps by the layout estimate on every unit and top. With an ideal
        clock and wires by fan-out, ``tnv_regs``, ``tnv_qctx``, ``tnv_arb``,
        ``tnv_cmd`` and ``tnv_be`` meet it, and ``tnv_dptr`` (-893.6 ps),
-       ``tnv_dma`` (-128.1 ps), ``tnv_cpl`` (-55.9 ps) and both tops miss.
-       These figures predate the merge of the function manager with the
-       reset sequencer. ``tnv_cpl`` with the function map alone met it by
-       11.3 ps, and -176.5 ps in another run before a small change to the
-       coalescing enable, so its ideal-clock slack on the ``ctrl_reset``
-       input paths moves by some 200 ps from one netlist to the next.
+       ``tnv_dma`` (-128.1 ps), ``tnv_cpl`` (-104.5 ps) and both tops miss.
+       The worst path of ``tnv_cpl`` runs from the ``ctrl_reset`` input to
+       the host write register. Its slack on these input paths has moved by
+       some 200 ps from one netlist to the next (11.3 ps with the function
+       map alone, -55.9 ps with the reset hooks alone). ``tnv_rst`` meets
+       it by 644.3 ps. ``tnv_regs`` and both tops have not been synthesized
+       since the function map met the reset sequencer.
        In both tops the 200 worst endpoints lie in ``tnv_dptr`` (-2575.7 ps
        in the enterprise top), on a path from a ``tnv_dma`` RAM read.
        Synthesis sizes gates and builds adders for its layout
@@ -139,7 +140,7 @@ Weaknesses
   being created keeps the vector of the ``vec_base`` read when the sequence
   started. No test sends one at that moment.
 - The function map makes ``tnv_cpl`` more than twice as large:
-  ``make synth-tnv_cpl`` gives 52,028 cells and 14,688 um2, against 21,376
+  ``make synth-tnv_cpl`` gives 59,819 cells and 15,691 um2, against 21,376
   cells and 11,354 um2 with the static split. Most of it is the coalescing
   enable of each of the 544 vectors, which selects its owner's state out of
   32 functions, and the owner lookups of the MSI-X request and pending scan.
