@@ -18,30 +18,13 @@ Failing tests
    * - reset_inflight_enterprise
      - a COMMAND of function 0 is presented by ``tnv_be`` after the
        function's reset began.
-   * - flr_traffic, fn_flr_enterprise
-     - the testbench checks the read data of a write refused during FLR,
-       which holds the write data, so every refused write is reported
-       although it gets SLVERR. In flr_traffic a TRANSFER_DONE with success
-       also leaves ``tnv_be`` after the FLR began. fn_flr_enterprise also
-       meets the absent function manager, below.
+   * - flr_traffic
+     - a TRANSFER_DONE with success leaves ``tnv_be`` after the FLR began.
    * - abort_before_be
      - an Abort whose target has not yet reached ``tnv_be`` answers DW0 1,
        and the target runs to success. ``tnv_rst`` gets ``KillUnknown`` and
        asks again 16 cycles later. Why the later tries do not mark the
        target has not been found yet.
-   * - delete_sq_inflight, delete_sq_inflight_enterprise
-     - the second deletion of the test (SQ 3, four Reads held by a back end
-       that answers after 3,000 cycles) expects success for the Reads, but
-       the specification gives Command Aborted due to SQ Deletion to
-       commands that have not started their transfer, which is what they
-       get. The test passed before the search was connected.
-   * - corrupt_sgl_ci, corrupt_sgl_ci_enterprise, sgl_admin_beside
-     - a Get Log Page (64 bytes to the host) waits behind SGL and PRP
-       commands on eight queues for longer than the testbench's stall limit
-       of 60,000 cycles, while the I/O commands keep completing. It is not
-       lost: with ``+stall_cycles=400000`` both client tests pass, and the
-       slowest Get Log Page of sgl_admin_beside takes 63,783 cycles (seed 1).
-       Beside PRP commands alone the same one takes about 24,000 cycles.
    * - sgl_mover_park, sgl_mover_park_enterprise
      - the PRP Writes beside SGL Writes that chain 64 segments do not
        complete, so no parking is seen.
@@ -49,17 +32,6 @@ Failing tests
      - with 16 looping SGLs from one function, the function's other SQ never
        frees a slot. The client build, with 16 walks a function instead of
        8, passes.
-   * - reg_reset_enterprise, queue_create_delete_enterprise,
-       arb_rr_enterprise, arb_wrr_enterprise
-     - ``tnv_fn`` is absent. The static split gives function 0 only 16 I/O
-       queues and 17 vectors instead of the 64 and 65 of the FN_CONFIG
-       default, so MSI-X entries 17 to 64 read as unowned and SQs 17 to 64
-       are created but never fetched. Function 1 answers OKAY although it is
-       not valid.
-   * - fn_reset_enterprise
-     - the absent function manager above. Function 1's queue numbers come
-       from the static split, so its Create I/O queue commands fail after its
-       reset.
 
 Features not yet built
 ----------------------
@@ -73,10 +45,6 @@ Features not yet built
    * - ``tnv_pi`` (protection information)
      - absent, so the enterprise build has no PI and no metadata path. The
        movers keep a pass-through stage where it goes.
-   * - ``tnv_fn`` (function manager)
-     - absent. The enterprise build uses a static split of queues and vectors
-       per function in ``tnv_cpl`` and ``tnv_cmd``, and FN_CONFIG is applied
-       only by ``tnv_cmd``.
    * - mover parking (DR-14)
      - a mover whose next segment is not ready waits for it instead of
        serving another command (sgl_mover_park).
@@ -88,13 +56,6 @@ Features not yet built
      - walked and moved as plain bytes, without protection information. The
        client build has no metadata, so only the ``tnv_dptr`` and
        ``tnv_dma`` unit testbenches run it.
-   * - per-function command quota
-     - ``tnv_arb`` enforces the quotas and the per-function admin tag reserve
-       from its ``fn_map`` input. Until ``tnv_fn`` drives it, ``tnv_top`` makes
-       every function valid with a quota of ``num_tags``, to match the static
-       split of queues and vectors. An FN_CONFIG therefore changes no quota
-       yet, and only the ``tnv_arb`` unit testbench runs functions with
-       different quotas.
 
 Targets and checks not yet met or run
 -------------------------------------
@@ -118,9 +79,9 @@ Targets and checks not yet met or run
        93.8 % on PRP lists (``make test``, seed 1).
    * - enterprise build tests
      - the top-level tests of the main path run on it with function 0 only,
-       and ``fn_reset`` and ``fn_flr`` add function 1. Protection
-       information and metadata are not exercised, and no test runs more
-       than two functions.
+       ``fn_reset`` and ``fn_flr`` add function 1, and ``fn_isolation``
+       functions 1 and 2. Protection information and metadata are not
+       exercised, and no test runs more than three functions.
    * - formal proofs
      - ``make formal`` runs outside CI and fails. The queue context proof
        (three queues of four entries, k-induction at depth 5), the tag pool
@@ -152,9 +113,16 @@ Targets and checks not yet met or run
        3000 ps by the layout estimate on every unit and top. With an ideal
        clock and wires by fan-out, ``tnv_regs``, ``tnv_qctx``, ``tnv_arb``,
        ``tnv_cmd`` and ``tnv_be`` meet it, and ``tnv_dptr`` (-893.6 ps),
-       ``tnv_dma`` (-128.1 ps), ``tnv_cpl`` (-55.9 ps) and both tops miss.
+       ``tnv_dma`` (-128.1 ps), ``tnv_cpl`` (-104.5 ps) and both tops miss.
+       The worst path of ``tnv_cpl`` runs from the ``ctrl_reset`` input to
+       the host write register. Its slack on these input paths has moved by
+       some 200 ps from one netlist to the next (11.3 ps with the function
+       map alone, -55.9 ps with the reset hooks alone). ``tnv_rst`` meets
+       it by 644.3 ps. ``tnv_regs`` and both tops have not been synthesized
+       since the function map met the reset sequencer.
        In both tops the 200 worst endpoints lie in ``tnv_dptr`` (-2575.7 ps
-       in the enterprise top), on a path from a ``tnv_dma`` RAM read. Synthesis sizes gates and builds adders for its layout
+       in the enterprise top), on a path from a ``tnv_dma`` RAM read.
+       Synthesis sizes gates and builds adders for its layout
        estimate, so a path that it rates as just met can miss by 100 to
        200 ps with an ideal clock. The layout has not been run.
    * - RAM macros
@@ -167,6 +135,25 @@ Targets and checks not yet met or run
 Weaknesses
 ----------
 
+- An FN_CONFIG taken while a function's enable sequence runs (CC.EN 1,
+  CSTS.RDY 0) is allowed by the specification and applied, but the admin CQ
+  being created keeps the vector of the ``vec_base`` read when the sequence
+  started. No test sends one at that moment.
+- The function map makes ``tnv_cpl`` more than twice as large:
+  ``make synth-tnv_cpl`` gives 59,819 cells and 15,691 um2, against 21,376
+  cells and 11,354 um2 with the static split. Most of it is the coalescing
+  enable of each of the 544 vectors, which selects its owner's state out of
+  32 functions, and the owner lookups of the MSI-X request and pending scan.
+  A table of coalescing enables kept per vector and updated when a
+  function's state changes would remove most of it.
+- The FLR clear of MSI-X entries takes the function's ``vec_base`` and
+  ``vec_count`` from ``fn_map`` when the clear starts, and the masks and
+  pending bits from ``vec_owner`` at the done report. An FN_CONFIG for the
+  function between the two would clear a different set of entries than of
+  masks. Firmware has no reason to send one during an FLR, and no test does.
+- ``tnv_fn`` does not check that the ranges of different functions are kept
+  apart. When two valid functions claim one vector, the later FN_CONFIG owns
+  it, and the other function's MSI-X accesses still reach its table entry.
 - In the enterprise build one function's looping SGLs can hold all 8 of its
   walks, four chasing and four waiting, so its PRP commands wait until the
   loops end. sgl_loop_walks, run by hand on the enterprise build (seed 1),
@@ -243,8 +230,9 @@ Weaknesses
   that the scan could not visit for 256 ticks (25.6 ms) would wait another
   256. The scan's forwarding of a state write from the cycle before is not
   reached by the ``tnv_cpl_coal`` testbench, whose requests stay clear of the
-  passes after each tick. In the enterprise build the coalescing vectors map
-  to functions by the static split, as the MSI-X table does.
+  passes after each tick. Its testbench drives the function map with 17
+  vectors a function, so other layouts of FN_CONFIG reach coalescing only
+  through the top-level tests.
 - ``fn_flr`` falls in the cycle after ``tnv_rst`` hands FLR_DONE to
   ``tnv_be``, which holds FLR_DONE in its output register until ``be_req``
   takes it. An access in between is served with OKAY although the

@@ -18,6 +18,99 @@ build there is one function, so I/O queue y is number y. MSI-X vector v of
 function f is global vector ``vec_base(f) + v``, which is v in the client build.
 Tags run from 0 to ``num_tags - 1``.
 
+Every unit takes the ranges from ``fn_map`` (below) and computes the numbers
+with the functions of ``tnv_fn_pkg``, so that no two units can disagree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - function
+     - result
+   * - ``fn_global_q(num_fn, entry, f, y)``
+     - global queue number of queue id y of function f
+   * - ``fn_io_q_owned(entry, y)``
+     - 1 when the entry is valid and 1 <= y <= ``io_q_count``
+   * - ``fn_local_q(num_fn, entry, q)``
+     - the queue id that function's host uses for global queue q (0 for an
+       admin queue), as written in the CQE's SQID
+   * - ``fn_global_vec(entry, v)``
+     - pool entry ``vec_base + v``
+   * - ``fn_vec_owned(entry, v)``
+     - 1 when the entry is valid and v < ``vec_count``
+   * - ``fn_reset_entry(cfg, f)``
+     - the entry of function f after ``rst_n``
+
+Function manager
+----------------
+
+``tnv_fn`` exists in the enterprise build only. It keeps one ``tnv_be_fn_t``
+per function, as the last FN_CONFIG for that function gave it, and drives the
+table as the flop array ``fn_map[num_fn]``. Beside it sits ``vec_owner``, the
+function that owns each global vector, which ``tnv_cpl`` needs for its pending
+scan. An FN_CONFIG is taken into a register in the cycle after ``tnv_be``
+shows it, and both tables change in the cycle after that. In the client build
+``tnv_top`` drives ``fn_map`` and ``vec_owner`` with the reset values for good,
+so the numbering above is the identity.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - port
+     - kind
+     - content
+   * - ``fn_cfg_valid``, ``fn_cfg_fn``, ``fn_cfg``
+     - pulse
+     - an FN_CONFIG from ``tnv_be``
+   * - ``fn_ctl``
+     - level
+     - CSTS.RDY of every function, from ``tnv_regs``
+   * - ``fn_map``
+     - level
+     - ``tnv_be_fn_t`` of every function, reserved bits zero
+   * - ``vec_owner``
+     - level
+     - ``tnv_vec_owner_t`` (``valid``, ``first``, ``fn``) of every global
+       vector, ``first`` marking the owner's vector 0
+   * - ``cfg_fault``
+     - pulse
+     - an FN_CONFIG for a function whose CSTS.RDY is 1 was dropped.
+       ``tnv_top`` ORs it into ``cfs_set_all``.
+
+A vector inside the new range of the configured function is given to it, and
+a vector that the function owned outside its new range is released, so an
+FN_CONFIG with ``valid`` 0 releases every vector of the function. A vector
+keeps its MSI-X table entry, mask and pending bit when it changes hands.
+
+The units use the map as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - unit
+     - use
+   * - ``tnv_regs``
+     - an access to a function whose entry is not valid gets SLVERR. A
+       doorbell to queue id y with ``fn_io_q_owned`` false is an absent queue
+       (Invalid Doorbell Register). The enable sequence creates the admin CQ on
+       ``vec_base``, and a disable clears queue ids 0 to ``io_q_count``.
+   * - ``tnv_cmd``
+     - Create and Delete I/O queue check the queue ids against
+       ``io_q_count``, the interrupt vector of Create I/O CQ and Interrupt
+       Vector Configuration against ``vec_count``, and Number of Queues
+       reports ``io_q_count`` - 1.
+   * - ``tnv_cpl``
+     - the CQE's SQID comes from ``fn_local_q``. An MSI-X table access of
+       function f reaches pool entry ``vec_base + v`` when ``fn_vec_owned``,
+       and a PBA dword i gives the pending bits of the function's vectors
+       32i to 32i + 31, with zeros past ``vec_count``. Each interrupt request
+       finds its function in ``vec_owner``, and the pending scan looks up
+       the owners of the 32 vectors of the group in turn. Coalescing takes
+       each vector's function from ``vec_owner`` and never coalesces a
+       ``first`` vector (the function's admin vector) or one without owner.
+
 Queue context operations
 ------------------------
 
@@ -82,7 +175,8 @@ SQ and CQ.
    * - ``QopCreateSq``
      - ``sq``, ``cq``, ``fn``, ``base``, ``qsize_m1``, ``prio``
      - ``QerrInUse`` when the SQ is already valid, ``QerrNoQueue`` when the CQ
-       is not valid, else created empty and attached to the CQ.
+       is not valid, else created empty and attached to the CQ. ``fn`` as
+       given, which ``tnv_arb`` keeps as the SQ's function.
    * - ``QopCreateCq``
      - ``cq``, ``fn``, ``base``, ``qsize_m1``, ``vec``, ``ien``
      - ``QerrInUse`` when the CQ is already valid, else created empty with
@@ -615,8 +709,10 @@ at a time.
      - pulse at the end of a sequence. Disable clears CSTS.RDY, CFS and
        SHST, Shutdown sets SHST to 10b, and Flr returns every BAR0 register
        of f to reset. At Flr, ``tnv_cpl`` also clears f's MSI-X entries one
-       a cycle, sets its vector masks and clears its pending bits, MSI-X
-       Enable and Function Mask, and holds ``cpl_fn_busy[f]`` meanwhile.
+       a cycle from ``vec_base`` for ``vec_count`` entries of ``fn_map[f]``,
+       sets the vector masks and clears the pending bits of the vectors that
+       ``vec_owner`` gives to f, clears MSI-X Enable and Function Mask, and
+       holds ``cpl_fn_busy[f]`` meanwhile.
 
 Each unit reports a busy level per function: ``cmd_fn_busy`` (a fetch, SQE,
 decoded command or completion request of f not yet handed on),
@@ -633,11 +729,11 @@ but never for 8.
 A reset or FLR of f goes through these steps. After the request, FLUSH waits
 for ``be_fn_xfer`` and ``dma_fn_busy`` of f. After FLUSH_DONE every level of
 f must be low, and then the queue clears run: one ``QopClear`` a cycle on
-source ``QsrcRst`` for the admin pair and every I/O queue number of f (see
-`Numbering`_, with the even split of queues per function until the function
-manager exists), naming each number as both SQ and CQ, for one function at a
-time. When the last
-result is back, and SHUTDOWN_DONE has come if SHUTDOWN was sent, the done
+source ``QsrcRst`` for queue ids 0 to ``io_q_count`` of f (see `Numbering`_,
+with the ``fn_map`` entry read when the clears of f start), naming each
+number as both SQ and CQ. The ids are sent in two rounds, as the rule on
+CLEAR above asks, for one function at a time. A function that is not valid
+has only its admin pair cleared. When the last result is back, and SHUTDOWN_DONE has come if SHUTDOWN was sent, the done
 report goes out. An FLR then waits for every level again, which covers the
 MSI-X clear, and sends FLR_DONE. A shutdown waits for every level of f to be
 low, sends SHUTDOWN and reports at SHUTDOWN_DONE.

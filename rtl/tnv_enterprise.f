@@ -57,5 +57,6 @@ rtl/cpl/tnv_cpl_msix.sv
 rtl/cpl/tnv_cpl.sv
 rtl/rst/tnv_rst_kill.sv
 rtl/rst/tnv_rst.sv
+rtl/fn/tnv_fn.sv
 rtl/top/tnv_top.sv
 rtl/top/tnv_enterprise_top.sv

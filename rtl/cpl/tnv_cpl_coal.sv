@@ -5,6 +5,7 @@
 // Every other request goes straight on in the same cycle.
 module tnv_cpl_coal
   import tnv_pkg::*;
+  import tnv_fn_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT,
     parameter int unsigned TickCycles = 33300,
@@ -20,12 +21,12 @@ module tnv_cpl_coal
     input logic [VecIdxW-1:0] in_vec,
     output logic out_valid,
     input logic out_ready,
-    output logic [VecIdxW-1:0] out_vec
+    output logic [VecIdxW-1:0] out_vec,
+    input tnv_vec_owner_t vec_owner[Cfg.num_vec]
 );
 
   localparam int unsigned NumFn = Cfg.num_fn;
   localparam int unsigned NumVec = Cfg.num_vec;
-  localparam int unsigned VecPerFn = Cfg.num_vec / Cfg.num_fn;
   localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
   localparam int unsigned FnPad = 2 ** FnIdxW;
   localparam int unsigned VecPad = 2 ** VecIdxW;
@@ -56,6 +57,7 @@ module tnv_cpl_coal
   logic [FnPad-1:0] clean_pad;
   logic [FnPad-1:0] sweep_pad;
   logic [FnPad-1:0] fn_coal_pad;
+  logic [FnPad-1:0] fn_coal_on_pad;
   logic [NumVec-1:0] coal_on;
   logic [VecPad-1:0] coal_on_pad;
 
@@ -113,11 +115,12 @@ module tnv_cpl_coal
   logic [VecIdxW-1:0] wr_vec_q;
   state_t wr_data_q;
 
-  // Vector map, as the MSI-X table lays out functions
+  // Vector map from the function map. A vector that no function owns is
+  // treated as an admin vector and never coalesced.
   for (genvar v = 0; v < VecPad; v++) begin : g_vec_map
     if (v < NumVec) begin : g_used
-      assign vec_fn_tab[v] = FnIdxW'(v / VecPerFn);
-      assign vec_first[v]  = (v % VecPerFn) == 0;
+      assign vec_fn_tab[v] = FnIdxW'(vec_owner[v].fn);
+      assign vec_first[v]  = !vec_owner[v].valid || vec_owner[v].first;
     end else begin : g_unused
       assign vec_fn_tab[v] = '0;
       assign vec_first[v]  = 1'b1;
@@ -140,6 +143,7 @@ module tnv_cpl_coal
   assign clean_pad   = FnPad'(clean);
   assign sweep_pad   = FnPad'(sweep);
   assign fn_coal_pad = FnPad'(fn_coal);
+  assign fn_coal_on_pad = clean_pad & fn_coal_pad;
 
   // Admin vectors and vectors with CD set are never coalesced
   always_ff @(posedge clk or negedge rst_n) begin
@@ -147,7 +151,7 @@ module tnv_cpl_coal
       coal_on <= '0;
     end else begin
       for (int unsigned v = 0; v < NumVec; v++) begin
-        coal_on[v] <= clean_pad[vec_fn_tab[v]] && fn_coal_pad[vec_fn_tab[v]] && !vec_cd[v]
+        coal_on[v] <= fn_coal_on_pad[vec_fn_tab[v]] && !vec_cd[v]
                     && !vec_first[v];
       end
     end

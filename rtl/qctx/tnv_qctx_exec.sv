@@ -345,6 +345,7 @@ module tnv_qctx_exec
     res.prio = sq_shown ? sq_next.prio : '0;
     res.cq_credit = cq_shown ? cq_next.credit : '0;
     if ((op.op == QopFetch) && sq.valid) res.fn = sq.fn;
+    if (op.op == QopCreateSq) res.fn = op.fn;
     if (post_fields) begin
       res.fn = sq.fn;
       res.phase = cq.phase;

@@ -2,8 +2,11 @@
 // the admin SQ, and report ready once both results are back.
 module tnv_regs_seq
   import tnv_pkg::*;
+  import tnv_fn_pkg::*;
 #(
+    /* verilator lint_off UNUSEDPARAM */  // the numbering comes from the function map
     parameter tnv_cfg_t Cfg = TNV_CLIENT
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,6 +16,9 @@ module tnv_regs_seq
     input logic [63:12] start_acq,
     input logic [11:0] start_asqs,
     input logic [11:0] start_acqs,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the vector base is used here
+    input tnv_be_fn_t start_map,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic busy,
     output logic qop_want,
     input logic qop_take,
@@ -26,7 +32,6 @@ module tnv_regs_seq
     output logic [FnW-1:0] fn
 );
 
-  localparam int unsigned VecPerFn = Cfg.num_vec / Cfg.num_fn;
   localparam logic [1:0] PrioUrgent = 2'b00;
 
   typedef enum logic [2:0] {
@@ -43,6 +48,7 @@ module tnv_regs_seq
   logic [63:12] acq_q;
   logic [11:0] asqs_q;
   logic [11:0] acqs_q;
+  tnv_be_fn_t map_q;
 
   assign busy = (state != SeqIdle);
   assign qop_want = state inside {SeqCreateCq, SeqCreateSq};
@@ -58,7 +64,7 @@ module tnv_regs_seq
         qop.cq = QidW'(fn_q);
         qop.base = {acq_q, 12'h000};
         qop.qsize_m1 = QptrW'(acqs_q);
-        qop.vec = VecW'(fn_q) * VecW'(VecPerFn);
+        qop.vec = fn_global_vec(map_q, 16'h0);
         qop.ien = 1'b1;
       end
       default: begin
@@ -86,6 +92,7 @@ module tnv_regs_seq
       acq_q <= '0;
       asqs_q <= '0;
       acqs_q <= '0;
+      map_q <= '0;
     end else begin
       unique case (state)
         SeqIdle: begin
@@ -94,6 +101,7 @@ module tnv_regs_seq
           acq_q <= start_acq;
           asqs_q <= start_asqs;
           acqs_q <= start_acqs;
+          map_q <= start_map;
           if (start_en) state <= SeqCreateCq;
         end
         SeqCreateCq: if (qop_take) state <= SeqWaitCq;

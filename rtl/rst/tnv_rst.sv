@@ -6,6 +6,7 @@
 // taken by one function at a time.
 module tnv_rst
   import tnv_pkg::*;
+  import tnv_fn_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT
 ) (
@@ -13,6 +14,7 @@ module tnv_rst
     input logic rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // only CC.EN is watched
     input tnv_fn_ctl_t fn_ctl[Cfg.num_fn],
+    input tnv_be_fn_t fn_map[Cfg.num_fn],
     /* verilator lint_on UNUSEDSIGNAL */
     input logic seq_req_valid,
     output logic seq_req_ready,
@@ -59,7 +61,6 @@ module tnv_rst
 
   localparam int unsigned NumFn = Cfg.num_fn;
   localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
-  localparam int unsigned IoPerFn = (Cfg.num_q - Cfg.num_fn) / Cfg.num_fn;
   localparam int unsigned IdxW = 11;
   localparam int unsigned InflightW = 8;
   localparam int unsigned ArbN = (NumFn > 1) ? NumFn : 2;
@@ -158,6 +159,10 @@ module tnv_rst
   logic clr_busy;
   logic [FnW-1:0] clr_fn;
   logic [IdxW-1:0] clr_idx;
+  logic [IdxW-1:0] clr_last;
+  tnv_be_fn_t clr_map;
+  tnv_be_fn_t pick_map;
+  logic clr_round;
   logic clr_issued;
   logic clr_issue;
   logic clr_res;
@@ -166,12 +171,6 @@ module tnv_rst
   logic qop_free;
   logic qop_valid_q;
   tnv_qop_t qop_q;
-
-  function automatic logic [QidW-1:0] global_q(input logic [FnW-1:0] f,
-                                               input logic [IdxW-1:0] i);
-    if (i == '0) return QidW'(f);
-    return QidW'(NumFn) + QidW'(f) * QidW'(IoPerFn) + QidW'(i) - QidW'(1);
-  endfunction
 
   // Busy inputs
   always_ff @(posedge clk or negedge rst_n) begin
@@ -417,7 +416,9 @@ module tnv_rst
   assign seq_done_valid = done_valid_q;
   assign seq_done = done_q;
 
-  // Queue clears: every SQ and CQ number of the function, one a cycle
+  // Queue clears: every SQ and CQ number of the function, one a cycle, in
+  // two rounds. The first round can leave a CQ whose number had a live SQ on
+  // another CQ, and the second round clears it.
   tnv_rr_arb #(
       .N(ArbN)
   ) u_clr_arb (
@@ -431,6 +432,7 @@ module tnv_rst
   );
 
   assign clr_grant = clr_grant_pad[NumFn-1:0];
+  assign pick_map = fn_map[clr_pick];
 
   assign clr_start = clr_any && !clr_busy;
   assign qop_free = !qop_valid_q || qop_ready;
@@ -443,6 +445,9 @@ module tnv_rst
       clr_busy <= 1'b0;
       clr_fn <= '0;
       clr_idx <= '0;
+      clr_last <= '0;
+      clr_map <= '0;
+      clr_round <= 1'b0;
       clr_issued <= 1'b0;
       clr_inflight <= '0;
       qop_valid_q <= 1'b0;
@@ -452,14 +457,22 @@ module tnv_rst
         clr_busy <= 1'b1;
         clr_fn <= FnW'(clr_pick);
         clr_idx <= '0;
+        clr_last <= pick_map.valid ? IdxW'(pick_map.io_q_count) : '0;
+        clr_map <= pick_map;
+        clr_round <= 1'b0;
         clr_issued <= 1'b0;
       end else if (clr_finish) begin
         clr_busy <= 1'b0;
       end
 
       if (clr_issue) begin
-        clr_idx <= clr_idx + 1'b1;
-        if (clr_idx == IdxW'(IoPerFn)) clr_issued <= 1'b1;
+        if (clr_idx == clr_last) begin
+          clr_idx <= '0;
+          clr_round <= 1'b1;
+          if (clr_round) clr_issued <= 1'b1;
+        end else begin
+          clr_idx <= clr_idx + 1'b1;
+        end
       end
 
       if (qop_free) begin
@@ -467,8 +480,8 @@ module tnv_rst
         if (clr_issue) begin
           qop_q <= '0;
           qop_q.op <= QopClear;
-          qop_q.sq <= global_q(clr_fn, clr_idx);
-          qop_q.cq <= global_q(clr_fn, clr_idx);
+          qop_q.sq <= fn_global_q(NumFn, clr_map, clr_fn, 16'(clr_idx));
+          qop_q.cq <= fn_global_q(NumFn, clr_map, clr_fn, 16'(clr_idx));
           qop_q.fn <= clr_fn;
           qop_q.tag <= TagW'(clr_fn);
         end

@@ -38,6 +38,21 @@ module tb_coal;
   tnv_be_msix_t msix_ctl;
   logic [15:0] coalesce[NumFn];
   logic [NumVec-1:0] vec_cd;
+  tnv_be_fn_t fn_map[NumFn];
+  tnv_fn_pkg::tnv_vec_owner_t vec_owner[NumVec];
+
+  // Every function gets VecPerFn vectors in order, as FN_CONFIG could lay them out
+  for (genvar f = 0; f < NumFn; f++) begin : g_map
+    always_comb begin
+      fn_map[f] = '0;
+      fn_map[f].vec_base = VecW'(f * VecPerFn);
+      fn_map[f].vec_count = VecW'(VecPerFn);
+      fn_map[f].valid = 1'b1;
+    end
+  end
+  for (genvar v = 0; v < NumVec; v++) begin : g_owner
+    assign vec_owner[v] = '{valid: (v < NumFn * VecPerFn), first: (v % VecPerFn == 0), fn: FnW'(v / VecPerFn)};
+  end
 
   tnv_cpl_msix #(
       .Cfg(Cfg),
@@ -57,6 +72,8 @@ module tb_coal;
       .mmio_rsp_valid(mmio_rsp_valid),
       .mmio_rsp(mmio_rsp),
       .fn_live(fn_live),
+      .fn_map(fn_map),
+      .vec_owner(vec_owner),
       .msix_ctl_valid(msix_ctl_valid),
       .msix_ctl_fn(msix_ctl_fn),
       .msix_ctl(msix_ctl),

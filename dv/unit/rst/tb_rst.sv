@@ -9,7 +9,6 @@ module tb_rst;
   localparam tnv_cfg_t Cfg = TNV_CLIENT;
 `endif
   localparam int NumFn = Cfg.num_fn;
-  localparam int IoPerFn = (Cfg.num_q - Cfg.num_fn) / Cfg.num_fn;
   localparam int NumTags = Cfg.num_tags;
   localparam int QuietCycles = 16;
   localparam int ResultLatency = 5;
@@ -22,6 +21,7 @@ module tb_rst;
 
   // DUT ports
   tnv_fn_ctl_t fn_ctl[NumFn];
+  tnv_be_fn_t fn_map[NumFn];
   logic seq_req_valid;
   logic seq_req_ready;
   tnv_seq_t seq_req;
@@ -70,6 +70,7 @@ module tb_rst;
       .clk(clk),
       .rst_n(rst_n),
       .fn_ctl(fn_ctl),
+      .fn_map(fn_map),
       .seq_req_valid(seq_req_valid),
       .seq_req_ready(seq_req_ready),
       .seq_req(seq_req),
@@ -138,10 +139,32 @@ module tb_rst;
     end
   end
 
+  // Function map: function 0 has the reset entry's 64 I/O queues, and the
+  // others 9 to 12 queues each at bases that leave gaps, unlike an even split
+  function automatic int io_count(input int f);
+    if (f == 0) return (Cfg.num_q - NumFn < 64) ? Cfg.num_q - NumFn : 64;
+    return 9 + f % 4;
+  endfunction
+
+  function automatic int io_base(input int f);
+    if (f == 0) return 0;
+    return 64 + 14 * (f - 1);
+  endfunction
+
+  for (genvar f = 0; f < NumFn; f++) begin : g_map
+    always_comb begin
+      fn_map[f] = '0;
+      fn_map[f].valid = 1'b1;
+      fn_map[f].io_q_base = QidW'(io_base(f));
+      fn_map[f].io_q_count = QidW'(io_count(f));
+      fn_map[f].tag_quota = (TagW + 1)'(NumTags);
+    end
+  end
+
   // Queue numbers of a function, as the unit interfaces number them
   function automatic int global_q(input int f, input int i);
     if (i == 0) return f;
-    return NumFn + f * IoPerFn + i - 1;
+    return NumFn + io_base(f) + i - 1;
   endfunction
 
   // Monitors
@@ -435,16 +458,18 @@ module tb_rst;
     return n;
   endfunction
 
+  // Every queue number of the function is cleared in both rounds
   function automatic void check_clears(input int f, input string what);
-    for (int i = 0; i <= IoPerFn; i++) begin
+    for (int i = 0; i <= io_count(f); i++) begin
       int q;
       q = global_q(f, i);
-      check(clears.exists(q) && clears[q] == 1,
+      check(clears.exists(q) && clears[q] == 2,
             $sformatf("%s: queue %0d of function %0d cleared %0d times", what, i, f,
                       clears.exists(q) ? clears[q] : 0));
     end
-    check(clears.num() == IoPerFn + 1, $sformatf("%s: %0d queue numbers cleared, expected %0d",
-                                                 what, clears.num(), IoPerFn + 1));
+    check(clears.num() == io_count(f) + 1,
+          $sformatf("%s: %0d queue numbers cleared, expected %0d", what, clears.num(),
+                    io_count(f) + 1));
   endfunction
 
   task automatic set_busy(input int f, input bit cmd, input bit xfer, input bit tags,

@@ -250,12 +250,16 @@
     set_busy(0, 0, 0, 0, 0, 0);
     wait_done(0, 2000);
     total = 0;
-    for (int i = 0; i <= IoPerFn; i++) begin
-      check(clears.exists(global_q(0, i)) && clears.exists(global_q(OtherFn, i)),
-            $sformatf("queue %0d of both functions cleared", i));
+    for (int i = 0; i <= io_count(0); i++) begin
+      check(clears.exists(global_q(0, i)), $sformatf("queue %0d of function 0 cleared", i));
+    end
+    for (int i = 0; i <= io_count(OtherFn); i++) begin
+      check(clears.exists(global_q(OtherFn, i)),
+            $sformatf("queue %0d of function %0d cleared", i, OtherFn));
     end
     foreach (clears[q]) total += clears[q];
-    check(total == 2 * (IoPerFn + 1), $sformatf("%0d clears for two functions", total));
+    check(total == 2 * (io_count(0) + 1) + 2 * (io_count(OtherFn) + 1),
+          $sformatf("%0d clears for two functions", total));
     check(count_msgs(BeFlush, 0) == 1 && count_msgs(BeFlush, OtherFn) == 1, "one FLUSH each");
     finish_test("two_functions", fails_at_start);
   endtask
