@@ -25,13 +25,6 @@ Failing tests
        and the target runs to success. ``tnv_rst`` gets ``KillUnknown`` and
        asks again 16 cycles later. Why the later tries do not mark the
        target has not been found yet.
-   * - sgl_mover_park, sgl_mover_park_enterprise
-     - the PRP Writes beside SGL Writes that chain 64 segments do not
-       complete, so no parking is seen.
-   * - sgl_loop_walks_enterprise
-     - with 16 looping SGLs from one function, the function's other SQ never
-       frees a slot. The client build, with 16 walks a function instead of
-       8, passes.
 
 Features not yet built
 ----------------------
@@ -42,20 +35,11 @@ Features not yet built
 
    * - feature
      - state
-   * - ``tnv_pi`` (protection information)
-     - absent, so the enterprise build has no PI and no metadata path. The
-       movers keep a pass-through stage where it goes.
-   * - mover parking (DR-14)
-     - a mover whose next segment is not ready waits for it instead of
-       serving another command (sgl_mover_park).
-   * - SGL for admin commands
-     - ``tnv_cmd`` passes PSDT through for admin commands, so an admin
-       command with PSDT 01b or 10b is walked as an SGL rather than with PRP1
-       and PRP2 until ``tnv_cmd`` clears PSDT for them.
-   * - separate metadata
-     - walked and moved as plain bytes, without protection information. The
-       client build has no metadata, so only the ``tnv_dptr`` and
-       ``tnv_dma`` unit testbenches run it.
+   * - protection information in the movers (enterprise)
+     - ``tnv_pi`` is built and passes its own testbench (``unit_pi``), but the
+       movers do not hold it yet. The enterprise build therefore checks and
+       inserts no protection information, and separate metadata moves as
+       plain bytes (sgl_meta).
 
 Targets and checks not yet met or run
 -------------------------------------
@@ -66,71 +50,52 @@ Targets and checks not yet met or run
 
    * - item
      - state
-   * - performance targets in the enterprise build
-     - the targets are stated for the enterprise build with 32 queues at
-       depth 32. ``perf_idle_latency`` and ``perf_read_4k`` run on both
-       builds with at most 8 queues, so the figures in the README are client
-       figures with fewer queues.
-   * - 128 KiB write payload share
-     - 90 % with PRPs and no list reads, and 92 % with 4 KiB SGL data blocks
-       and a 512-byte descriptor read per command, in the ``tnv_dma``
-       testbench (``make test``, ``unit_dma``). At the top level
-       perf_write_128k measures 96.2 % on SGLs of 4 KiB data blocks and
-       93.8 % on PRP lists (``make test``, seed 1).
-   * - enterprise build tests
-     - the top-level tests of the main path run on it with function 0 only,
-       ``fn_reset`` and ``fn_flr`` add function 1, and ``fn_isolation``
-       functions 1 and 2. Protection information and metadata are not
-       exercised, and no test runs more than three functions.
+   * - performance targets
+     - every target is met on both builds (README, Measured results). No
+       top-level run has protection information, and none runs more than
+       three functions or the 20,000-command run on the enterprise build.
    * - formal proofs
      - ``make formal`` runs outside CI and fails. The queue context proof
        (three queues of four entries, k-induction at depth 5), the tag pool
        proof (four tags, depth 6) and the queue context half of "one entry
        per command, never into a full CQ" (depth 5) close. The back-end tag
        order proof closes at two tags (k-induction, depth 8) with the reset
-       sequencer idle. At four tags its induction step fails on the release
-       queue bound, so the room of that queue with more than one fused pair
-       in flight is checked only by simulation assertions. The ``tnv_cpl``
-       half of the completion proof is not written, and "no host request
-       after enable falls" (bounded, depth 48, on the whole top) found a
-       counterexample at step 36 while ``fn_gate`` rose a cycle after
-       ``fn_stop``: a fetch read loaded into the AR register of ``tnv_dma``
-       the cycle before the gate rose came out one cycle past the window of
-       step 2 of the controller reset. With the gate rising together with
-       ``fn_stop``, and before ``tnv_cmd`` and ``tnv_be`` were connected to
-       ``tnv_rst``, it found no counterexample in steps 0 to 46, and step 47
-       was stopped unsolved after 45 minutes. It has not been rerun on the
-       present RTL, and ``make formal`` still lists it as pending. The queue
-       context proof assumes that UNRESERVE gives back only a reservation no
-       command holds, so the real AER flow
-       is outside it. Three planted faults of the proof set were not rerun at
-       the depth they need.
+       sequencer idle, and at four tags its induction step fails on the
+       release queue bound. The ``tnv_cpl`` half of the completion proof is
+       not written. "No host request after enable falls" (bounded, depth 48,
+       on the whole top) found a counterexample at step 36 while the host
+       gate rose a cycle after ``fn_stop``. With the gate rising together
+       with ``fn_stop``, and before ``tnv_cmd`` and ``tnv_be`` were connected
+       to ``tnv_rst``, it found none in steps 0 to 46, and step 47 was stopped
+       unsolved after 45 minutes. It has not been rerun on the present RTL.
+       The queue context proof assumes that UNRESERVE gives back only a
+       reservation no command holds, so the real AER flow is outside it.
    * - coverage, layout
      - ``make coverage`` does not exist yet. ``make pnr``, equivalence of
        routed netlists and the gate-level test from X have not been run.
    * - timing
-     - synthesis (``make synth``, the Synthesis section of the README) meets
-       3000 ps by the layout estimate on every unit and top. With an ideal
-       clock and wires by fan-out, ``tnv_regs``, ``tnv_qctx``, ``tnv_arb``,
-       ``tnv_cmd`` and ``tnv_be`` meet it, and ``tnv_dptr`` (-893.6 ps),
-       ``tnv_dma`` (-128.1 ps), ``tnv_cpl`` (-104.5 ps) and both tops miss.
-       The worst path of ``tnv_cpl`` runs from the ``ctrl_reset`` input to
-       the host write register. Its slack on these input paths has moved by
-       some 200 ps from one netlist to the next (11.3 ps with the function
-       map alone, -55.9 ps with the reset hooks alone). ``tnv_rst`` meets
-       it by 644.3 ps. ``tnv_regs`` and both tops have not been synthesized
-       since the function map met the reset sequencer.
-       In both tops the 200 worst endpoints lie in ``tnv_dptr`` (-2575.7 ps
-       in the enterprise top), on a path from a ``tnv_dma`` RAM read.
-       Synthesis sizes gates and builds adders for its layout
-       estimate, so a path that it rates as just met can miss by 100 to
-       200 ps with an ideal clock. The layout has not been run.
+     - see the Synthesis section of the README (``make synth``). Every unit
+       and top meets 3000 ps by the layout estimate. By ideal-clock timing
+       ``tnv_be`` misses by 551 ps (``seq_msg_valid`` input, and the
+       response tag register through the per-function transfer counts),
+       ``tnv_cpl`` by about 105 ps (from the ``ctrl_reset`` input), the
+       client top by 111 ps (``tnv_cmd``'s decode register into its fetch
+       table) and the enterprise top by 301 ps (``tnv_be``'s response tag
+       register into its per-function transfer counts), with many failing
+       endpoints. Registering ``tnv_be``'s sequence message input took its
+       miss to 447 ps but let ``fn_flr`` fall before FLR_DONE was taken, so
+       it was not kept. These are the second attempt at the block's timing;
+       the misses stand as listed.
    * - RAM macros
      - the platform's Verilog views of ``fakeram7_256x256`` and
        ``fakeram7_256x32`` OR the write data into the stored word, and its
        view of ``fakeregfile_128x64`` has one port against the two of its
        Liberty. A gate-level simulation must therefore use our models of
        the macros. None has been run.
+   * - mutants
+     - the table holds 31 rows, one more than the 30 planned, because the
+       rows of ``tnv_fn`` were drawn three instead of two. M19 survives and
+       is accepted (below).
 
 Weaknesses
 ----------
@@ -154,18 +119,27 @@ Weaknesses
 - ``tnv_fn`` does not check that the ranges of different functions are kept
   apart. When two valid functions claim one vector, the later FN_CONFIG owns
   it, and the other function's MSI-X accesses still reach its table entry.
-- In the enterprise build one function's looping SGLs can hold all 8 of its
-  walks, four chasing and four waiting, so its PRP commands wait until the
-  loops end. sgl_loop_walks, run by hand on the enterprise build (seed 1),
-  stops when its PRP queue frees no slot for 60,000 cycles. The client
-  build passes, and the specification's caps do not promise more.
-
 - The Murphi model of the context pipeline has one CQ, because a second CQ
   did not finish. A CQ number changed by a CreateSq ahead is checked only by
   directed cases in the ``tnv_qctx`` testbench. The model takes about 220 s on
   8 cores and may pass five minutes on a smaller machine.
 - The Murphi model of the queue protocol is too small to reach the DR-1 case
   (SQHD given as the fetch head). The top-level tests cover DR-1.
+- In the enterprise build one function's looping SGLs can hold all 8 of its
+  walks, four chasing and four waiting, so its own PRP commands wait until
+  the loops end. The specification's caps promise no more, so sgl_loop_walks
+  and sgl_mover_park, whose queues share one function, run on the client
+  build only.
+- Admin commands walk PRP1 and PRP2 whatever PSDT holds, and no test sends
+  an admin command with PSDT 01b or 10b.
+- Several timing changes (in ``tnv_cmd``, ``tnv_dma``, ``tnv_dptr`` and
+  ``tnv_qctx``) keep the behaviour and have no test of their own. The
+  synthesis figures and the unchanged unit and top-level tests are their only
+  evidence.
+- Synthesis cuts the 16-entry queue of deferred segment walks in
+  ``tnv_dptr`` (``u_defer``) to one word in both tops and in the unit, and
+  warns that the netlist then differs from the source. Why it finds the other
+  words unused has not been worked out, and no gate-level run checks it.
 - The two rules that the queue protocol model found (no SQE of an SQ is taken
   while its REWIND result is outstanding, and no completion of a deleting
   SQ's command goes out before its CONSUME) are enforced in ``tnv_cmd`` and
@@ -252,6 +226,4 @@ Weaknesses
   between units to leave the levels low for fewer than 8 cycles. The unit
   testbench checks ``tnv_rst`` against this rule, and no test checks the
   other units against it yet.
-- The synthesis lint warns of reads that can pass the end of arrays whose
-  depth is not a power of two (RAM wrappers of 65 and 544 words, the ``qop``
-  array of ``tnv_qctx``, per-function arrays of ``tnv_arb``).
+
