@@ -267,23 +267,23 @@ fails when either share is below 85 %.
 Planned cases
 -------------
 
-These cases belong to units that are not built yet. Their rules are in the
-interface specification and their tests will come with the units.
+These cases are not written yet. Their rules are in the interface
+specification.
 
 - SGL: 16 looping SGLs from one function while another function runs, on
   the enterprise build.
 - Reset sequencer: reset, Abort and deletion while a fused pair is split,
   and a shutdown or FLR of one function while another is reset.
-- Protection information: a reference tag miss on the last block of a
-  128 KiB transfer, every PI type with extended and separate metadata.
-- Enterprise build: the performance targets with 32 queues at depth 32, and
-  no function reaching another's queues or vectors.
+- Protection information at the top level, once the movers hold ``tnv_pi``:
+  a reference tag miss on the last block of a 128 KiB transfer, every PI type
+  with extended and separate metadata.
 
 Mutants and proofs
 ------------------
 
 ``make mutants`` applies the rows of dv/mutants/table.tsv, which are deliberate
-test bugs, to copies of the tree and runs each against its test. All 24 rows
-of the eight built units are caught. ``make model`` runs the two Murphi
+test bugs, to copies of the tree and runs each against its test. Every row of
+the units in dv/mutants/active_units.txt is caught, except M19, which is
+accepted as an equivalent fault (see the known issues). ``make model`` runs the two Murphi
 models, and ``make formal`` the SymbiYosys proofs, whose state is in the known
 issues.
