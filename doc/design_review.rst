@@ -119,7 +119,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - medium
      - Operands that no bypassed value changes are reduced a stage early, so
        the loop is a three-value minimum and one add.
-     - make synth on tnv_qctx (met by the layout estimate, missed by the ideal-clock timing, see the known issues)
+     - make synth-tnv_qctx (met by the layout estimate and by ideal-clock timing)
    * - DR-12
      - An Abort scanning a one-port tag table of 1,024 entries blocked
        completions for over 1,024 cycles, and reading several entries a cycle

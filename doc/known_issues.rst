@@ -78,7 +78,8 @@ Targets and checks not yet met or run
        and top meets 3000 ps by the layout estimate. By ideal-clock timing
        ``tnv_be`` misses by 551 ps (``seq_msg_valid`` input, and the
        response tag register through the per-function transfer counts),
-       ``tnv_cpl`` by about 105 ps (from the ``ctrl_reset`` input), the
+       ``tnv_cmd`` by 202 ps (from the ``fn_map`` input into the admin
+       executor), ``tnv_cpl`` by about 105 ps (from the ``ctrl_reset`` input), the
        client top by 111 ps (``tnv_cmd``'s decode register into its fetch
        table) and the enterprise top by 301 ps (``tnv_be``'s response tag
        register into its per-function transfer counts), with many failing
