@@ -117,6 +117,9 @@ Weaknesses
   pending bits from ``vec_owner`` at the done report. An FN_CONFIG for the
   function between the two would clear a different set of entries than of
   masks. Firmware has no reason to send one during an FLR, and no test does.
+- ``tnv_be`` drops an FN_CONFIG for a function whose CSTS.RDY is 1 as a
+  protocol fault, so the same check in ``tnv_fn`` never fires in the whole
+  design and is reached only by its unit testbench.
 - ``tnv_fn`` does not check that the ranges of different functions are kept
   apart. When two valid functions claim one vector, the later FN_CONFIG owns
   it, and the other function's MSI-X accesses still reach its table entry.
