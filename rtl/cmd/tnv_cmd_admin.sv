@@ -7,6 +7,7 @@
 module tnv_cmd_admin
   import tnv_pkg::*;
   import tnv_cmd_pkg::*;
+  import tnv_fn_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT
 ) (
@@ -129,13 +130,11 @@ module tnv_cmd_admin
   /* verilator lint_on UNUSEDSIGNAL */
   logic [QidW-1:0] cur_io_first;
   logic [QidW-1:0] cur_io_count;
-  logic [VecW-1:0] cur_vec_first;
   logic [VecW-1:0] cur_vec_count;
 
   assign cur_map = (32'(cur.fn) < Cfg.num_fn) ? fn_map[FnIdxW'(cur.fn)] : '0;
   assign cur_io_first = cur_map.io_q_base;
   assign cur_io_count = cur_map.valid ? cur_map.io_q_count : '0;
-  assign cur_vec_first = cur_map.vec_base;
   assign cur_vec_count = cur_map.valid ? cur_map.vec_count : '0;
 
   // Queues created here, so the Create and Delete checks keep their order
@@ -204,7 +203,7 @@ module tnv_cmd_admin
   assign coalesce_out = coalesce;
   assign vec_cd_out = vec_cd;
   assign ivc_iv = cur.cdw11[15:0];
-  assign ivc_vec = VecIdxW'(cur_vec_first + VecW'(ivc_iv));
+  assign ivc_vec = VecIdxW'(fn_global_vec(cur_map, ivc_iv));
 
   // Reads of per-function and per-queue state, guarded against indices past
   // the end of the arrays
@@ -274,7 +273,7 @@ module tnv_cmd_admin
         chk_qop.cq = q_global;
         chk_qop.base = cur.dptr1;
         chk_qop.qsize_m1 = qsize;
-        chk_qop.vec = cur_vec_first + VecW'(iv);
+        chk_qop.vec = fn_global_vec(cur_map, iv);
         chk_qop.ien = ien;
       end
       OpcCreateIoSq: begin
