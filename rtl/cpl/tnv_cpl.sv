@@ -27,7 +27,9 @@ module tnv_cpl
     output logic be_cpl_ready,
     input tnv_cpl_req_t be_cpl,
     input logic tagtab_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the route is for tnv_rst
     input tnv_tagtab_t tagtab,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic tag_free_valid,
     output logic [TagW-1:0] tag_free,
     output logic qop_valid,
