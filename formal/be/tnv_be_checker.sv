@@ -78,7 +78,8 @@ module tnv_be_checker
           wants_grant[t] <= be_cmd.xfer;
           tag_fn[t] <= be_cmd.fn;
         end
-        if (kill_tag_rsp_valid && kill_tag_rsp.res == KillMarked && kill_tag_rsp.tag == TagW'(t)) begin
+        if (kill_tag_rsp_valid && (kill_tag_rsp.res == KillMarked || kill_tag_rsp.res == KillPending)
+            && kill_tag_rsp.tag == TagW'(t)) begin
           killed[t] <= 1'b1;
         end
         if (in_use[t] && stop_all[tag_fn[t]]) stopped[t] <= 1'b1;

@@ -135,6 +135,8 @@ module tnv_be_formal
       .seq_evt(seq_evt),
       .be_fn_xfer(be_fn_xfer),
       .be_fn_tags(be_fn_tags),
+      .tag_free_valid(1'b0),
+      .tag_free('0),
       .kill_tag_valid(1'b0),
       .kill_tag_ready(kill_tag_ready),
       .kill_tag('0),

@@ -59,6 +59,8 @@ module tnv_be
     output tnv_seq_evt_t seq_evt,
     output logic [Cfg.num_fn-1:0] be_fn_xfer,
     output logic [Cfg.num_fn-1:0] be_fn_tags,
+    input logic tag_free_valid,
+    input logic [TagW-1:0] tag_free,
     input logic kill_tag_valid,
     output logic kill_tag_ready,
     input tnv_kill_tag_t kill_tag,
@@ -104,6 +106,7 @@ module tnv_be
   logic [NumTags-1:0] admin_q;
   logic [NumTags-1:0] kill_q;
   logic [NumTags-1:0] kill_del_q;
+  logic [NumTags-1:0] sent_q;
 
   // Inputs open one cycle after reset
   logic enable_q;
@@ -172,6 +175,8 @@ module tnv_be
   out_msg_t out_msg;
   logic [TagW-1:0] out_tag;
   logic [FnW-1:0] out_fn;
+  logic out_stopped;
+  tnv_status_t send_status;
   logic send;
   logic send_tagged;
   logic [TagIdxW-1:0] send_tag;
@@ -291,11 +296,13 @@ module tnv_be
       .in_command(take_cmd),
       .in_linked(out_in.linked),
       .in_xfer(out_in.xfer),
+      .in_killed(take_cmd && kill_q[be_cmd.tag[TagIdxW-1:0]]),
       .out_valid(out_valid),
       .out_ready(be_req_ready),
       .out_data(out_msg),
       .out_tag(out_tag),
       .out_fn(out_fn),
+      .out_stopped(out_stopped),
       .fn_stop(fn_stop),
       .drop_valid(drop_valid),
       .drop_ready(drop_ready),
@@ -314,6 +321,17 @@ module tnv_be
   assign send_tag = out_tag[TagIdxW-1:0];
   assign drop = drop_valid && drop_ready;
 
+  // A clean transfer end of a function whose reset has begun goes out with
+  // Data Transfer Error, as the gated movers report, unless it was shown
+  // before the reset
+  always_comb begin
+    send_status = out_msg.status;
+    if (out_msg.kind == BeTransferDone && out_stopped && out_msg.status.sct == SctGeneric &&
+        out_msg.status.sc == ScSuccess) begin
+      send_status.sc = ScDataXferError;
+    end
+  end
+
   always_comb begin
     be_req = '0;
     be_req.kind = out_msg.kind;
@@ -321,22 +339,26 @@ module tnv_be
     be_req.fn = out_msg.fn;
     be_req.linked = out_msg.linked;
     be_req.link_tag = out_msg.link_tag;
-    be_req.status = out_msg.status;
+    be_req.status = send_status;
     be_req.xfer_len = out_msg.xfer_len;
     be_req.sqe = out_msg.sqe;
   end
 
-  // Kill of one tag, decided against its state in this cycle
+  // Kill of one tag, decided against its state in this cycle. A direct tag
+  // that has not been sent or dropped yet is still on its way from tnv_cmd,
+  // so the kill is kept for it and its command is dropped when it comes.
   tag_state_e kill_state;
   tnv_kill_res_e kill_res;
   logic kill_mark;
   logic kill_deletion;
+  logic kill_freed;
 
   assign kill_tag_ready = enable_q;
   assign kill_take = kill_tag_valid && kill_tag_ready;
   assign kill_index = kill_tag.tag[TagIdxW-1:0];
   assign kill_state = tag_state_q[kill_index];
   assign kill_deletion = (kill_tag.status.sc == ScAbortSqDeleted);
+  assign kill_freed = tag_free_valid && (tag_free[TagIdxW-1:0] == kill_index);
 
   always_comb begin
     if (kill_queued) begin
@@ -346,13 +368,15 @@ module tnv_be
     end else if (kill_state == TagWaitGrant) begin
       kill_res = KillMarked;
     end else if (kill_state == TagFree) begin
-      kill_res = KillUnknown;
+      if (sent_q[kill_index] || kill_freed) kill_res = KillLate;
+      else if (kill_tag.direct) kill_res = KillPending;
+      else kill_res = KillUnknown;
     end else begin
       kill_res = KillLate;
     end
   end
 
-  assign kill_mark = kill_take && (kill_res == KillMarked);
+  assign kill_mark = kill_take && (kill_res == KillMarked || kill_res == KillPending);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -467,6 +491,7 @@ module tnv_be
       admin_q <= '0;
       kill_q <= '0;
       kill_del_q <= '0;
+      sent_q <= '0;
     end else begin
       if (send_tagged) begin
         if (out_msg.kind == BeTransferDone) begin
@@ -487,7 +512,13 @@ module tnv_be
       if (grant_fault) tag_state_q[tag_s1] <= TagWaitGrant;
       if (scan_free) tag_state_q[scan_tag] <= TagFree;
 
-      if (take_cmd) kill_q[be_cmd.tag[TagIdxW-1:0]] <= 1'b0;
+      // A tag leaves tnv_be by its COMMAND or ADMIN or by a drop, and its
+      // kill mark stays until the tag is freed
+      if ((send_tagged && out_msg.kind != BeTransferDone) || drop) sent_q[send_tag] <= 1'b1;
+      if (tag_free_valid) begin
+        sent_q[tag_free[TagIdxW-1:0]] <= 1'b0;
+        kill_q[tag_free[TagIdxW-1:0]] <= 1'b0;
+      end
       if (kill_mark) begin
         kill_q[kill_index] <= 1'b1;
         kill_del_q[kill_index] <= kill_deletion;
@@ -759,7 +790,7 @@ module tnv_be
   logic send_clean;
   logic [TagIdxW-1:0] send_partner;
 
-  assign send_clean   = (out_msg.status.sct == SctGeneric) && (out_msg.status.sc == ScSuccess);
+  assign send_clean   = (send_status.sct == SctGeneric) && (send_status.sc == ScSuccess);
   assign send_partner = shadow_partner_q[send_tag];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -827,6 +858,8 @@ module tnv_be
       tag_s1 == scan_tag));
 
   // Kills
+  a_free_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_free_valid |-> 32'(tag_free) < NumTags);
   a_kill_tag_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) kill_take |-> 32'(kill_tag.tag) < NumTags);
   a_kill_status :

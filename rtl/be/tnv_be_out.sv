@@ -19,11 +19,13 @@ module tnv_be_out
     input logic in_command,
     input logic in_linked,
     input logic in_xfer,
+    input logic in_killed,
     output logic out_valid,
     input logic out_ready,
     output data_t out_data,
     output logic [TagW-1:0] out_tag,
     output logic [FnW-1:0] out_fn,
+    output logic out_stopped,
     input logic [Cfg.num_fn-1:0] fn_stop,
     output logic drop_valid,
     input logic drop_ready,
@@ -53,6 +55,7 @@ module tnv_be_out
   logic main_killed;
   logic spare_killed;
   logic shown_q;
+  logic stopped_q;
   logic [31:0] stop_all;
   logic main_stopped;
   logic head_drop;
@@ -61,6 +64,7 @@ module tnv_be_out
   logic kill_main;
   logic kill_spare;
   logic kill_in;
+  logic push_killed;
 
   assign in_meta.tag = in_tag;
   assign in_meta.fn = in_fn;
@@ -83,6 +87,7 @@ module tnv_be_out
   assign out_data = main_data;
   assign out_tag = main_meta.tag;
   assign out_fn = main_meta.fn;
+  assign out_stopped = shown_q ? stopped_q : main_stopped;
 
   // Kill probe. An entry on show this cycle may be taken now, so it counts
   // as sent. Halves of a fused pair are never dropped here.
@@ -91,6 +96,7 @@ module tnv_be_out
   assign kill_spare = kill_valid && spare_full && spare_meta.command && !spare_meta.linked &&
       (spare_meta.tag == kill_tag);
   assign kill_in = kill_valid && push && in_command && !in_linked && (in_tag == kill_tag);
+  assign push_killed = kill_in || (push && in_command && !in_linked && in_killed);
   assign kill_shown = kill_main && out_valid;
   assign kill_shown_xfer = main_meta.xfer;
   assign kill_queued = (kill_main && !out_valid) || kill_spare || kill_in;
@@ -102,17 +108,19 @@ module tnv_be_out
       main_killed <= 1'b0;
       spare_killed <= 1'b0;
       shown_q <= 1'b0;
+      stopped_q <= 1'b0;
     end else begin
       shown_q <= out_valid && !out_ready;
+      stopped_q <= out_stopped;
       if (pop || !main_full) begin
         main_full <= spare_full || push;
         spare_full <= 1'b0;
-        main_killed <= spare_full ? (spare_killed || kill_spare) : kill_in;
+        main_killed <= spare_full ? (spare_killed || kill_spare) : push_killed;
         spare_killed <= 1'b0;
       end else begin
         if (push) begin
           spare_full   <= 1'b1;
-          spare_killed <= kill_in;
+          spare_killed <= push_killed;
         end else if (kill_spare) begin
           spare_killed <= 1'b1;
         end

@@ -411,6 +411,13 @@ module tnv_cmd_last
     tagtab.sq = c.sq;
     tagtab.cid = c.sqe.cid;
     tagtab.fn = c.fn;
+    if (finish_step || act inside {ActHold, ActWait, ActLink, ActRewind}) begin
+      tagtab.route = RouteFused;
+    end else if (act == ActBe) begin
+      tagtab.route = RouteBackEnd;
+    end else begin
+      tagtab.route = RouteLocal;
+    end
   end
 
   // Command table port. The partner's word must stay on the read port until

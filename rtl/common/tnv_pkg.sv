@@ -644,12 +644,21 @@ package tnv_pkg;
     tnv_status_t status;
   } tnv_cpl_req_t;
 
+  // Where a tagged command goes after decode: to tnv_be on its own, as a half
+  // of a fused pair, or nowhere, when tnv_cmd completes or executes it
+  typedef enum logic [1:0] {
+    RouteBackEnd = 2'd0,
+    RouteFused = 2'd1,
+    RouteLocal = 2'd2
+  } tnv_tag_route_e;
+
   // Tag table entry written at decode
   typedef struct packed {
     logic [TagW-1:0] tag;
     logic [QidW-1:0] sq;
     logic [CidW-1:0] cid;
     logic [FnW-1:0] fn;
+    tnv_tag_route_e route;
   } tnv_tagtab_t;
 
   // Register access routed from tnv_regs to another unit
@@ -741,16 +750,19 @@ package tnv_pkg;
   } tnv_kill_rsp_t;
 
   // One live tag to abort, from tnv_rst to tnv_be, and the back end state
-  // that decided it
+  // that decided it. A direct tag's command goes to tnv_be on its own, so
+  // tnv_be keeps a kill that comes before the command.
   typedef struct packed {
     logic [TagW-1:0] tag;
     tnv_status_t status;
+    logic direct;
   } tnv_kill_tag_t;
 
   typedef enum logic [1:0] {
     KillMarked = 2'd0,
     KillLate = 2'd1,
-    KillUnknown = 2'd2
+    KillUnknown = 2'd2,
+    KillPending = 2'd3
   } tnv_kill_res_e;
 
   typedef struct packed {

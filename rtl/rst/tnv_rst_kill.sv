@@ -2,7 +2,8 @@
 // per tag in flops, so an Abort starts from the few tags whose hash matches,
 // and a deletion from every live tag. Candidates are taken one at a time, a
 // group of 32 tags a cycle, and each is confirmed against our copy of the tag
-// table before tnv_be is asked to kill it.
+// table before tnv_be is asked to kill it. A tag that tnv_cmd completes
+// itself is answered here as late, without asking tnv_be.
 module tnv_rst_kill
   import tnv_pkg::*;
 #(
@@ -35,15 +36,15 @@ module tnv_rst_kill
   localparam int unsigned GroupW = (NumGroups > 1) ? $clog2(NumGroups) : 1;
   localparam int unsigned PadTags = NumGroups * GroupSize;
 
-  // A tag the back end does not know yet is asked again after RetryGap
-  // cycles. After RetryLimit tries we stop: commands that tnv_cmd executes
-  // itself (the Abort among them) never reach the back end.
+  // A fused half that tnv_be does not hold yet is asked again after RetryGap
+  // cycles. After RetryLimit tries we stop, since a half whose partner never
+  // came is completed by tnv_cmd and never reaches the back end.
   localparam int unsigned RetryGap = 16;
   localparam int unsigned RetryLimit = 64;
   localparam int unsigned GapW = $clog2(RetryGap + 1);
   localparam int unsigned TryW = $clog2(RetryLimit + 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     KsIdle,
     KsMatch,
     KsScan,
@@ -51,6 +52,7 @@ module tnv_rst_kill
     KsSend,
     KsWait,
     KsRetry,
+    KsHold,
     KsAnswer
   } kill_state_e;
 
@@ -58,6 +60,7 @@ module tnv_rst_kill
     logic [QidW-1:0] sq;
     logic [CidW-1:0] cid;
     logic [FnW-1:0]  fn;
+    tnv_tag_route_e  route;
   } tt_entry_t;
 
   localparam int unsigned TtW = $bits(tt_entry_t);
@@ -80,9 +83,11 @@ module tnv_rst_kill
   logic [TagIdxW-1:0] pick_tag;
   logic [TagIdxW-1:0] cur_tag;
   logic cur_stale;
+  logic cur_moves;
   tt_entry_t tt_rdata;
   tt_entry_t tt_wdata;
   logic confirm;
+  logic cur_direct;
   logic marked_any;
   logic found;
 
@@ -119,7 +124,7 @@ module tnv_rst_kill
   end
 
   // Tag table copy, for the confirming read
-  assign tt_wdata = '{sq: tagtab.sq, cid: tagtab.cid, fn: tagtab.fn};
+  assign tt_wdata = '{sq: tagtab.sq, cid: tagtab.cid, fn: tagtab.fn, route: tagtab.route};
 
   tnv_ram_1r1w #(
       .Depth(NumTags),
@@ -147,8 +152,13 @@ module tnv_rst_kill
   assign pick = (state == KsScan) && (slice != '0);
   assign pick_tag = TagIdxW'({grp, pos});
 
-  // A tag freed or given out again since it was picked is no target
-  assign confirm = !cur_stale && live[cur_tag] && (tt_rdata.sq == req_q.sq)
+  // A tag freed or given out again since it was picked is no target. A kill
+  // of a direct tag must not reach tnv_be after the tag is freed, since tnv_be
+  // would keep it for the tag's next command, so a free in this very cycle
+  // counts too and tnv_be takes every kill in its first cycle.
+  assign cur_moves = (tag_free_valid && TagIdxW'(tag_free) == cur_tag)
+                     || (tagtab_valid && TagIdxW'(tagtab.tag) == cur_tag);
+  assign confirm = !cur_stale && !cur_moves && live[cur_tag] && (tt_rdata.sq == req_q.sq)
                    && (tt_rdata.fn == req_q.fn)
                    && ((req_q.kind == KillSqDelete) || (tt_rdata.cid == req_q.cid));
 
@@ -162,6 +172,7 @@ module tnv_rst_kill
       grp <= '0;
       cur_tag <= '0;
       cur_stale <= 1'b0;
+      cur_direct <= 1'b0;
       marked_any <= 1'b0;
       found <= 1'b0;
       gap_cnt <= '0;
@@ -172,10 +183,7 @@ module tnv_rst_kill
       if (tagtab_valid) cand[TagIdxW'(tagtab.tag)] <= 1'b0;
       if (pick) cand[pick_tag] <= 1'b0;
 
-      if ((tag_free_valid && TagIdxW'(tag_free) == cur_tag)
-          || (tagtab_valid && TagIdxW'(tagtab.tag) == cur_tag)) begin
-        cur_stale <= 1'b1;
-      end
+      if (cur_moves) cur_stale <= 1'b1;
 
       unique case (state)
         KsIdle: begin
@@ -205,7 +213,15 @@ module tnv_rst_kill
         end
         KsCheck: begin
           tries <= '0;
-          state <= confirm ? KsSend : KsScan;
+          cur_direct <= (tt_rdata.route == RouteBackEnd);
+          if (!confirm) begin
+            state <= KsScan;
+          end else if (tt_rdata.route == RouteLocal) begin
+            found <= 1'b1;
+            state <= (req_q.kind == KillAbort) ? KsAnswer : KsScan;
+          end else begin
+            state <= KsSend;
+          end
         end
         KsSend: begin
           if (kill_tag_ready) state <= KsWait;
@@ -223,6 +239,11 @@ module tnv_rst_kill
                 found <= 1'b1;
                 state <= (req_q.kind == KillAbort) ? KsAnswer : KsScan;
               end
+              KillPending: begin
+                marked_any <= 1'b1;
+                found <= 1'b1;
+                state <= (req_q.kind == KillAbort) ? KsHold : KsScan;
+              end
               default: begin
                 gap_cnt <= GapW'(RetryGap);
                 state <= KsRetry;
@@ -231,13 +252,18 @@ module tnv_rst_kill
           end
         end
         KsRetry: begin
-          if (cur_stale || !live[cur_tag] || tries == TryW'(RetryLimit)) begin
+          if (cur_stale || cur_moves || !live[cur_tag] || tries == TryW'(RetryLimit)) begin
             state <= KsScan;
           end else if (gap_cnt == '0) begin
             state <= KsSend;
           end else begin
             gap_cnt <= gap_cnt - 1'b1;
           end
+        end
+        // An Abort answers after its target's CQE, which waits behind
+        // commands already queued for the back end
+        KsHold: begin
+          if (cur_stale || cur_moves || !live[cur_tag]) state <= KsAnswer;
         end
         KsAnswer: begin
           cand <= '0;
@@ -259,6 +285,7 @@ module tnv_rst_kill
           sct: SctGeneric,
           sc: (req_q.kind == KillAbort) ? ScAbortRequested : ScAbortSqDeleted
       };
+  assign kill_tag.direct = cur_direct;
 
   assign kill_rsp_valid = (state == KsAnswer);
   assign kill_rsp.kind = req_q.kind;

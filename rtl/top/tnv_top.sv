@@ -54,6 +54,7 @@ module tnv_top
   logic [Cfg.num_fn-1:0] fn_gate;
   logic [Cfg.num_fn-1:0] fn_stop;
   logic [Cfg.num_fn-1:0] fn_flr;
+  logic [Cfg.num_fn-1:0] fn_stop_early;
   logic [Cfg.num_fn-1:0] fn_quiesce;
   tnv_arb_weights_t arb_weights[Cfg.num_fn];
   tnv_be_fn_t fn_map[Cfg.num_fn];
@@ -207,6 +208,7 @@ module tnv_top
       .fn_flr(fn_flr),
       .ctrl_reset(ctrl_reset),
       .fn_stop(fn_stop),
+      .fn_stop_early(fn_stop_early),
       .fn_quiesce(fn_quiesce),
       .fn_gate(fn_gate),
       .cmd_fn_busy(cmd_fn_busy),
@@ -450,7 +452,7 @@ module tnv_top
       .event_ack_dw0(event_ack_dw0),
       .cfs_set_all(be_cfs_set_all),
       .fn_ctl(fn_ctl),
-      .fn_stop(fn_stop),
+      .fn_stop(fn_stop_early),
       .seq_msg_valid(seq_msg_valid),
       .seq_msg_ready(seq_msg_ready),
       .seq_msg(seq_msg),
@@ -458,6 +460,8 @@ module tnv_top
       .seq_evt(seq_evt),
       .be_fn_xfer(be_fn_xfer),
       .be_fn_tags(be_fn_tags),
+      .tag_free_valid(tag_free_valid),
+      .tag_free(tag_free),
       .kill_tag_valid(kill_tag_valid),
       .kill_tag_ready(kill_tag_ready),
       .kill_tag(kill_tag),

@@ -97,6 +97,8 @@ module tb_be;
   tnv_seq_evt_t seq_evt;
   logic [Cfg.num_fn-1:0] be_fn_xfer;
   logic [Cfg.num_fn-1:0] be_fn_tags;
+  logic tag_free_valid;
+  logic [TagW-1:0] tag_free;
   logic kill_tag_valid;
   logic kill_tag_ready;
   tnv_kill_tag_t kill_tag;
@@ -151,6 +153,8 @@ module tb_be;
       .seq_evt(seq_evt),
       .be_fn_xfer(be_fn_xfer),
       .be_fn_tags(be_fn_tags),
+      .tag_free_valid(tag_free_valid),
+      .tag_free(tag_free),
       .kill_tag_valid(kill_tag_valid),
       .kill_tag_ready(kill_tag_ready),
       .kill_tag(kill_tag),
@@ -212,6 +216,9 @@ module tb_be;
   tnv_seq_evt_t last_evt;
   bit flush_drops;
   int issue_fn;
+  int issue_tag;
+  bit hold_cpl;
+  bit kill_direct;
   int faults_sent;
   int cfs_seen;
   int ns_seen;
@@ -431,12 +438,23 @@ module tb_be;
 
   rsp_item_t rsp_now;
 
+  // Whether the function of the message on be_req was stopped when it was
+  // first shown, which turns a clean TRANSFER_DONE into Data Transfer Error
+  bit req_shown;
+  bit req_stopped;
+  bit stop_at_show;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       be_rsp_valid <= 1'b0;
       be_req_ready <= 1'b0;
       expect_partner = 1'b0;
+      req_shown = 1'b0;
+      req_stopped = 1'b0;
     end else begin
+      stop_at_show = req_shown ? req_stopped : fn_stop[be_req.fn];
+      req_shown = be_req_valid && !be_req_ready;
+      req_stopped = stop_at_show;
       // Messages from the unit
       if (be_req_valid && be_req_ready) begin
         int tag;
@@ -482,9 +500,12 @@ module tb_be;
                   "fused Write TRANSFER_DONE before its Compare's result");
             if (verdict[tag] == VerdictFail) want = FailedFused;
           end
+          // The completion request keeps the clean status, and tnv_cpl drops
+          // it for a stopped function
+          xfer_status[tag] = want;
+          if (want == '0 && stop_at_show) want.sc = ScDataXferError;
           check(be_req.status == want, "TRANSFER_DONE status");
           check(be_req.fn == cmd_fn[tag], "TRANSFER_DONE function");
-          xfer_status[tag] = want;
           td_cycle[tag] = cycle;
           td_status[tag] = be_req.status;
           if (pair_first[tag]) compare_result(tag, be_req.status == '0);
@@ -616,6 +637,10 @@ module tb_be;
   end
 
   // Completions and side outputs
+  // Tags go back to the pool as their completions are taken
+  assign tag_free_valid = cpl_valid && cpl_ready;
+  assign tag_free = cpl_req.tag;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cpl_ready <= 1'b0;
@@ -642,7 +667,7 @@ module tb_be;
         life[tag] = Pool;
         completed++;
       end
-      cpl_ready <= ($urandom_range(0, 2) != 0);
+      cpl_ready <= !hold_cpl && ($urandom_range(0, 2) != 0);
       if (fw_event_valid && fw_event_ready) events_seen++;
       fw_event_ready <= ($urandom_range(0, 1) != 0);
       if (cfs_set_all) cfs_seen++;
@@ -761,7 +786,7 @@ module tb_be;
   // One directed command on a free tag, with its GRANT or DONE delay
   task automatic issue_cmd(input bit xfer, input int delay, input bit no_grant, output int tag);
     tnv_be_cmd_t c;
-    tag = free_tag();
+    tag = (issue_tag >= 0) ? issue_tag : free_tag();
     c = make_cmd(tag, 1'b0, 1'b0, 0);
     c.admin = 1'b0;
     c.xfer = xfer;
@@ -803,6 +828,7 @@ module tb_be;
     kill_tag_valid = 1'b1;
     kill_tag.tag = TagW'(tag);
     kill_tag.status = status;
+    kill_tag.direct = kill_direct;
     @(posedge clk);
     check(kill_tag_ready, "kill taken at once");
     #0.1;
@@ -811,7 +837,7 @@ module tb_be;
     #0.1;
     check(kill_tag_rsp_valid && kill_tag_rsp.tag == TagW'(tag), "kill answered in the next cycle");
     res = kill_tag_rsp.res;
-    if (res == KillMarked) begin
+    if (res == KillMarked || res == KillPending) begin
       killed[tag] = 1'b1;
       kill_stat[tag] = status;
     end
@@ -924,11 +950,38 @@ module tb_be;
     check(res == KillLate, "kill of a command without data at the back end is late");
     wait_pool(t, "kill without data: completed");
 
-    // Not received yet
+    // Not received yet: a fused half is asked again later, and a direct tag
+    // keeps the kill and is freed with it when its command comes
     t = free_tag();
     kill(t, 1'b0, res);
-    check(res == KillUnknown, "kill of a tag not received is unknown");
+    check(res == KillUnknown, "kill of a fused half not received is unknown");
     killed[t] = 1'b0;
+    kill_direct = 1'b1;
+    kill(t, 1'b0, res);
+    kill_direct = 1'b0;
+    check(res == KillPending, "kill of a direct tag not received is pending");
+    repeat (5) @(posedge clk);
+    expect_free[t] = 1'b1;
+    free_status[t] = '0;
+    free_status[t].sc = ScAbortRequested;
+    issue_tag = t;
+    issue_cmd(1'b1, 20, 1'b0, t);
+    issue_tag = -1;
+    wait_pool(t, "pending kill: command freed when it comes");
+    check(cpl_status[t] == free_status[t], "pending kill: completed with the kill status");
+
+    // DONE taken and the tag not yet freed: late
+    hold_cpl = 1'b1;
+    issue_cmd(1'b0, 5, 1'b0, t);
+    wait_life(t, DoneSent, "kill after DONE: DONE sent");
+    repeat (10) @(posedge clk);
+    kill_direct = 1'b1;
+    kill(t, 1'b0, res);
+    kill_direct = 1'b0;
+    check(res == KillLate, "kill of a direct tag after its DONE is late");
+    @(negedge clk);
+    hold_cpl = 1'b0;
+    wait_pool(t, "kill after DONE: completed");
 
     // Queued behind a shown command: the queued one is marked and never sent
     hold_req  = 1'b1;
@@ -1062,6 +1115,7 @@ module tb_be;
     for (int f = 0; f < Cfg.num_fn; f++) fn_ctl[f] = '0;
     fn_stop = '0;
     issue_fn = 0;
+    issue_tag = -1;
     seq_msg_valid = 1'b0;
     seq_msg = '0;
     kill_tag_valid = 1'b0;

@@ -195,6 +195,25 @@ module tb_cmd;
     end
   end
 
+  // Route of every tag: a back-end command goes to tnv_be alone or as a
+  // fused half, and a command completed here never goes there
+  tnv_tag_route_e route_of[int];
+
+  // The second half of a pair can be taken in the cycle its entry is written
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (tagtab_valid) route_of[int'(tagtab.tag)] = tagtab.route;
+      if (be_cmd_valid && be_cmd_ready) begin
+        check(route_of.exists(int'(be_cmd.tag)) && route_of[int'(be_cmd.tag)] ==
+              (be_cmd.linked ? RouteFused : RouteBackEnd), "tag route of a back-end command");
+      end
+      if (cpl_valid && cpl_ready && cpl_req.has_tag) begin
+        check(route_of.exists(int'(cpl_req.tag)) && route_of[int'(cpl_req.tag)] != RouteBackEnd,
+              "tag route of a command completed in tnv_cmd");
+      end
+    end
+  end
+
   initial begin
     int cycles;
     cycles = 0;

@@ -30,6 +30,7 @@ module tb_rst;
   logic [NumFn-1:0] fn_flr;
   logic [NumFn-1:0] ctrl_reset;
   logic [NumFn-1:0] fn_stop;
+  logic [NumFn-1:0] fn_stop_early;
   logic [NumFn-1:0] fn_quiesce;
   logic [NumFn-1:0] fn_gate;
   logic [NumFn-1:0] cmd_fn_busy;
@@ -79,6 +80,7 @@ module tb_rst;
       .fn_flr(fn_flr),
       .ctrl_reset(ctrl_reset),
       .fn_stop(fn_stop),
+      .fn_stop_early(fn_stop_early),
       .fn_quiesce(fn_quiesce),
       .fn_gate(fn_gate),
       .cmd_fn_busy(cmd_fn_busy),
@@ -186,10 +188,12 @@ module tb_rst;
   longint last_clear_at;
   int ctrl_resets[NumFn];
   longint stop_rose_at[NumFn];
+  longint early_rose_at[NumFn];
   longint gate_rose_at[NumFn];
   longint flr_rose_at[NumFn];
   longint flr_fell_at[NumFn];
   logic [NumFn-1:0] stop_q;
+  logic [NumFn-1:0] early_q;
   logic [NumFn-1:0] gate_q;
   logic [NumFn-1:0] flr_q;
   longint flr_evt_at[NumFn];
@@ -204,6 +208,8 @@ module tb_rst;
       for (int f = 0; f < NumFn; f++) begin
         if (ctrl_reset[f]) ctrl_resets[f]++;
         if (fn_stop[f] && !stop_q[f]) stop_rose_at[f] = cycle;
+        if (fn_stop_early[f] && !early_q[f]) early_rose_at[f] = cycle;
+        check(!fn_stop[f] || fn_stop_early[f], $sformatf("fn_stop of %0d without fn_stop_early", f));
         if (fn_gate[f] && !gate_q[f]) gate_rose_at[f] = cycle;
         if (fn_flr[f] && !flr_q[f]) flr_rose_at[f] = cycle;
         if (!fn_flr[f] && flr_q[f]) flr_fell_at[f] = cycle;
@@ -222,6 +228,7 @@ module tb_rst;
         end
       end
       stop_q <= fn_stop;
+      early_q <= fn_stop_early;
       gate_q <= fn_gate;
       flr_q <= fn_flr;
     end else begin
@@ -322,6 +329,7 @@ module tb_rst;
   int kill_unknown[int];
   int kill_tags_seen[int];
   tnv_status_t kill_status_seen[int];
+  bit kill_direct_seen[int];
   int kill_tag_count;
   tnv_kill_tag_rsp_t krsp_q[$];
   longint krsp_due[$];
@@ -338,6 +346,7 @@ module tb_rst;
         t = int'(kill_tag.tag);
         kill_tags_seen[t] = kill_tags_seen.exists(t) ? kill_tags_seen[t] + 1 : 1;
         kill_status_seen[t] = kill_tag.status;
+        kill_direct_seen[t] = kill_tag.direct;
         kill_tag_count++;
         r.tag = kill_tag.tag;
         if (kill_unknown.exists(t) && kill_unknown[t] > 0) begin
@@ -360,11 +369,14 @@ module tb_rst;
     end
   end
 
-  // Tag table writes and frees
+  // Tag table writes and frees. Tags are fused halves unless a test says
+  // otherwise, so that the stand-in's answers alone decide.
+  tnv_tag_route_e alloc_route = RouteFused;
+
   task automatic tag_alloc(input int t, input int f, input int sq, input int cid);
     @(posedge clk);
     tagtab_valid <= 1'b1;
-    tagtab <= '{tag: TagW'(t), sq: QidW'(sq), cid: CidW'(cid), fn: FnW'(f)};
+    tagtab <= '{tag: TagW'(t), sq: QidW'(sq), cid: CidW'(cid), fn: FnW'(f), route: alloc_route};
     @(posedge clk);
     tagtab_valid <= 1'b0;
   endtask
@@ -377,6 +389,9 @@ module tb_rst;
     tag_free_valid <= 1'b0;
   endtask
 
+  longint kill_taken_at;
+  longint kill_answered_at;
+
   task automatic kill(input tnv_kill_e kind, input int f, input int sq, input int cid,
                       output tnv_kill_rsp_t rsp);
     @(posedge clk);
@@ -384,7 +399,9 @@ module tb_rst;
     kill_req <= '{kind: kind, fn: FnW'(f), sq: QidW'(sq), cid: CidW'(cid)};
     do @(posedge clk); while (!kill_req_ready);
     kill_req_valid <= 1'b0;
+    kill_taken_at = cycle;
     while (!kill_rsp_valid) @(posedge clk);
+    kill_answered_at = cycle;
     rsp = kill_rsp;
     @(posedge clk);
   endtask

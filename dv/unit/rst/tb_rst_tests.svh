@@ -13,6 +13,8 @@
     repeat (3) @(posedge clk);
     check(stop_rose_at[f] == taken + 1, $sformatf("fn_stop rose %0d cycles after the request",
                                                    stop_rose_at[f] - taken));
+    check(early_rose_at[f] == taken, $sformatf("fn_stop_early rose %0d cycles after the request",
+                                               early_rose_at[f] - taken));
     check(gate_rose_at[f] == taken + 1, $sformatf("fn_gate rose %0d cycles after the request",
                                                    gate_rose_at[f] - taken));
     check(fn_quiesce[f] && !fn_flr[f], "quiesce without FLR");
@@ -181,6 +183,8 @@
     check(flr_rose_at[f] == flr_evt_at[f] + 1, $sformatf("fn_flr rose %0d cycles after FLR_REQUEST",
                                                          flr_rose_at[f] - flr_evt_at[f]));
     check(fn_stop[f] && ctrl_resets[f] == 1, "FLR stops the function");
+    check(early_rose_at[f] == flr_evt_at[f], $sformatf(
+          "fn_stop_early rose %0d cycles after FLR_REQUEST", early_rose_at[f] - flr_evt_at[f]));
     send_flr(f);
     repeat (3) @(posedge clk);
     check(ctrl_resets[f] == 1, "a second FLR_REQUEST is ignored");
@@ -355,6 +359,46 @@
     kill(KillAbort, f, sq2, 16'h1234, rsp);
     check(!rsp.hit && kill_tags_seen.num() == 0, "same CID on another SQ is not the target");
     finish_test("abort_miss", fails_at_start);
+
+    // A command that tnv_cmd completes itself, the Abort among them, is
+    // answered at once without asking tnv_be
+    fails_at_start = checks_failed;
+    kill_tags_seen.delete();
+    alloc_route = RouteLocal;
+    tag_alloc(23, f, global_q(f, 0), 16'h0abc);
+    alloc_route = RouteFused;
+    kill_unknown[23] = 1000000;
+    kill(KillAbort, f, global_q(f, 0), 16'h0abc, rsp);
+    check(!rsp.hit && kill_tags_seen.num() == 0, "Abort of a local command asks nothing and misses");
+    $display("tb_rst: Abort of a local command answered %0d cycles after it was taken",
+             kill_answered_at - kill_taken_at);
+    check(kill_answered_at - kill_taken_at <= 40, $sformatf("Abort of a local command answered in %0d cycles",
+                                                           kill_answered_at - kill_taken_at));
+    tag_release(23);
+    finish_test("abort_local", fails_at_start);
+
+    // A direct command not yet at tnv_be: the kill is kept there, and the
+    // Abort answers a hit once the target is freed
+    fails_at_start = checks_failed;
+    kill_tags_seen.delete();
+    kill_direct_seen.delete();
+    alloc_route = RouteBackEnd;
+    tag_alloc(24, f, sq, 16'h0bcd);
+    alloc_route = RouteFused;
+    kill_res[24] = KillPending;
+    fork
+      kill(KillAbort, f, sq, 16'h0bcd, rsp);
+      begin
+        repeat (150) @(posedge clk);
+        check(!kill_rsp_valid && !kill_req_ready, "Abort of a pending target waits for its free");
+        tag_release(24);
+      end
+    join
+    check(rsp.hit, "Abort of a pending target hits");
+    check(kill_tags_seen.exists(24) && kill_tags_seen[24] == 1, "pending target asked once");
+    check(kill_direct_seen.exists(24) && kill_direct_seen[24], "kill of a direct tag says so");
+    check(kill_answered_at - kill_taken_at >= 150, "Abort answered before its target was freed");
+    finish_test("abort_pending", fails_at_start);
   endtask
 
   // SQ deletion: every live tag of the SQ, and no other, is killed once
@@ -411,6 +455,32 @@
     kill(KillSqDelete, f, global_q(f, 9), 0, rsp);
     check(!rsp.hit && kill_tags_seen.num() == 0, "deletion of an SQ with nothing in flight");
     finish_test("delete_late_and_empty", fails_at_start);
+
+    // Local commands are skipped at once, and a pending one counts as a hit
+    // without waiting for its free
+    fails_at_start = checks_failed;
+    kill_tags_seen.delete();
+    kill_direct_seen.delete();
+    sqd = global_q(f, 8);
+    alloc_route = RouteLocal;
+    tag_alloc(60, f, sqd, 16'h0160);
+    alloc_route = RouteBackEnd;
+    tag_alloc(61, f, sqd, 16'h0161);
+    alloc_route = RouteFused;
+    kill_unknown[60] = 1000000;
+    kill_res[61] = KillPending;
+    kill(KillSqDelete, f, sqd, 0, rsp);
+    check(rsp.hit, "deletion with a pending command hits");
+    $display("tb_rst: deletion with a local and a pending command answered in %0d cycles",
+             kill_answered_at - kill_taken_at);
+    check(!kill_tags_seen.exists(60), "local command of the deleted SQ not asked");
+    check(kill_tags_seen.exists(61) && kill_direct_seen[61], "direct command asked as direct");
+    // one cycle a group of 32 tags, and a few for each tag asked
+    check(kill_answered_at - kill_taken_at <= NumTags / 32 + 60,
+          $sformatf("deletion answered in %0d cycles", kill_answered_at - kill_taken_at));
+    tag_release(60);
+    tag_release(61);
+    finish_test("delete_local_pending", fails_at_start);
   endtask
 
   initial begin
