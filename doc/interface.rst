@@ -1496,9 +1496,9 @@ Delete I/O Completion Queue (04h)
    included, is attached. Otherwise the CQ is deleted at once.
 
 Abort (08h)
-   CDW10 holds SQID (15:0) and CID (31:16). It completes with success and DW0
-   bit 0 set (command not aborted). The rule that applies once Abort of live
-   commands is built is in `Where requests meet`_.
+   CDW10 holds SQID (15:0) and CID (31:16). It completes with success, with
+   DW0 bit 0 clear when its target was aborted and set when it was not (see
+   `Where requests meet`_).
 
 Asynchronous Event Request (0Ch)
    Up to four per function are outstanding (AERL 3). A fifth completes at
@@ -1742,7 +1742,7 @@ Compare Failure. Constants of the same names are in ``tnv_pkg``.
      - 07h
      - Command Abort Requested
      - 0
-     - Abort (once built)
+     - Abort
    * - 0
      - 08h
      - Command Aborted due to SQ Deletion
@@ -1874,14 +1874,18 @@ Where requests meet
      - applies to every command decoded after it. Whether a command fetched
        at the same time is decoded before or after is free.
    * - Abort and its target
-     - once built: a target whose COMMAND has not been sent completes at
-       once with Command Abort Requested. A target waiting at the back end
+     - a target whose COMMAND has not been sent is never sent and completes
+       with Command Abort Requested and DW0 0. It completes once the
+       messages queued ahead of it towards ``be_req`` have gone out, and the
+       Abort's CQE follows the target's. A target waiting at the back end
        skips its transfer at the GRANT (TRANSFER_DONE with Command Abort
        Requested) and completes at its DONE with Command Abort Requested.
        In both cases Abort returns DW0 bit 0 clear. A target in its transfer
        or already completed is not touched and Abort returns DW0 bit 0 set,
-       as does an Abort that names no open command. An Abort names a command
-       by SQID and CID. Until built, Abort never touches its target.
+       as do an Abort that names no open command and an Abort of a command
+       that the block executes itself (an admin command it does not forward,
+       the Abort itself among them). A half of a fused pair is aborted only
+       once both halves are sent. An Abort names a command by SQID and CID.
    * - Delete I/O SQ and its commands in flight
      - the same two check points as Abort, with Command Aborted due to SQ
        Deletion. The Delete's CQE follows the last CQE of the SQ.

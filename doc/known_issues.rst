@@ -9,22 +9,7 @@ failure does not fail CI while it is listed in dv/tests/known_failures.txt.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - test
-     - why it fails
-   * - reset_inflight_enterprise
-     - a COMMAND of function 0 is presented by ``tnv_be`` after the
-       function's reset began.
-   * - flr_traffic
-     - a TRANSFER_DONE with success leaves ``tnv_be`` after the FLR began.
-   * - abort_before_be
-     - an Abort whose target has not yet reached ``tnv_be`` answers DW0 1,
-       and the target runs to success. ``tnv_rst`` gets ``KillUnknown`` and
-       asks again 16 cycles later. Why the later tries do not mark the
-       target has not been found yet.
+No test fails at present.
 
 Features not yet built
 ----------------------
@@ -215,11 +200,19 @@ Weaknesses
   ``tnv_be``, which holds FLR_DONE in its output register until ``be_req``
   takes it. An access in between is served with OKAY although the
   specification gives SLVERR until FLR_DONE is taken.
-- ``tnv_rst`` learns nothing from ``tnv_be`` about commands that never reach
-  it, so an Abort of a command that ``tnv_cmd`` executes itself (an AER, a
-  queue command, or the Abort itself) waits for 64 tries 16 cycles apart,
-  about 1,100 cycles, before it answers not aborted. A deletion that meets
-  such a tag waits the same.
+- An Abort whose target is killed before it reaches ``tnv_be`` answers only
+  once the target's CQE is posted. While ``be_req`` is held, or the target's
+  CQ is full, the admin executor waits and runs no other admin command.
+  abort_before_be holds ``be_req`` this way. No test fills the target's CQ.
+- ``tnv_be`` takes the reset of a function from ``fn_stop_early``, which is
+  combinational from ``seq_req`` of ``tnv_regs`` and from ``seq_evt`` of
+  ``tnv_be`` through ``tnv_rst`` to ``be_req_valid`` and the TRANSFER_DONE
+  status. Synthesis has not been run on this path.
+- The stop of step 1 is in time only when ``tnv_regs`` raises ``seq_req`` in
+  the cycle after the CC write is taken. By reading ``tnv_regs``, a CC write
+  that waits while another function's enable runs raises it later, so a
+  COMMAND or a clean TRANSFER_DONE of the function can still be shown after
+  the write was taken. No test sends such a write.
 - An FLR that starts while ``tnv_regs`` is still creating the function's
   admin queues relies on the creation ending within the first quiet window
   of the FLR (16 cycles). A queue context channel held off longer than that

@@ -365,6 +365,15 @@ length comes with the GRANT). ``tnv_be`` hands every accepted GRANT back to
 ``tnv_cmd`` as ``tnv_grant_t``. ``tnv_cmd`` then reads the command table and
 starts the walk with ``tnv_xfer_t`` on the transfer channel to ``tnv_dptr``.
 
+The tag table entry (``tnv_tagtab_t``) carries ``route``, which tells
+``tnv_rst`` where the command goes. ``RouteBackEnd`` is a COMMAND or ADMIN
+pushed to ``be_cmd`` alone in the cycle of the write. ``RouteFused`` is a half
+of a fused pair, which goes to ``be_cmd`` with its partner or is completed by
+``tnv_cmd`` when the partner is missing. ``RouteLocal`` is a command that
+``tnv_cmd`` completes at decode or executes itself, the Abort among them, and
+it never reaches ``tnv_be``. The Compare of a pair decoded after its Write may
+be pushed to ``be_cmd`` a cycle before its entry is written.
+
 ``tnv_cmd``'s admin executor asks ``tnv_rst`` to search for the target of an
 Abort on ``kill_req`` (``tnv_kill_req_t`` with ``KillAbort``, the SQID turned
 into its global queue number and the CID) and completes the Abort with DW0
@@ -569,9 +578,12 @@ reflect every handshake up to the previous clock edge.
      - CSTS.RDY of each function, for the FN_CONFIG fault check
    * - ``fn_stop``
      - in
-     - level. A COMMAND or ADMIN of the function that is not yet presented on
-       ``be_req`` is dropped, and its tag is freed with a completion request
-       that ``tnv_cpl`` discards. GRANT, DONE and TRANSFER_DONE go on.
+     - ``fn_stop_early`` of ``tnv_rst``. A COMMAND or ADMIN of the function
+       that is not yet presented on ``be_req`` is dropped, and its tag is
+       freed with a completion request that ``tnv_cpl`` discards. A clean
+       TRANSFER_DONE that is not yet presented goes out with Data Transfer
+       Error, while the completion request keeps the mover's status. GRANT,
+       DONE and TRANSFER_DONE go on.
    * - ``seq_msg_valid``, ``seq_msg_ready``, ``seq_msg``
      - in
      - FLUSH, SHUTDOWN or FLR_DONE for ``fn``, sent ahead of every other
@@ -589,9 +601,14 @@ reflect every handshake up to the previous clock edge.
      - the function has a tag taken on ``be_cmd`` whose completion request
        was not yet taken by ``tnv_cpl``, or the walk after its FLUSH_DONE is
        still running
+   * - ``tag_free_valid``, ``tag_free``
+     - in
+     - the tag returned by ``tnv_cpl``, which ends a kill kept for the tag
    * - ``kill_tag_valid``, ``kill_tag_ready``, ``kill_tag``
      - in
-     - a tag to kill with its status, taken in any cycle after reset
+     - a tag to kill with its status, taken in any cycle after reset.
+       ``direct`` is set when the tag's command comes to ``tnv_be`` on its
+       own, not as a fused half.
    * - ``kill_tag_rsp_valid``, ``kill_tag_rsp``
      - out
      - pulse in the cycle after the kill is taken, with the result below
@@ -620,13 +637,24 @@ the right side of it.
    * - granted, or waiting for DONE
      - ``KillLate``
      - runs as usual
-   * - not taken from ``be_cmd`` yet, DONE already taken, or a fused half
-       not yet sent
+   * - DONE already taken, or dropped, and not yet freed
+     - ``KillLate``
+     - nothing
+   * - direct, not yet taken from ``be_cmd``
+     - ``KillPending``
+     - the kill is kept, and the command is dropped when it comes, completed
+       with the kill status and DW0 0
+   * - fused half not yet sent
      - ``KillUnknown``
      - ``tnv_rst`` tries again later, and a ``tag_free`` of the tag ends it
 
-``tnv_be`` keeps one bit per tag for which of the two kill statuses applies,
-and sends the status with DNR, More and CRD clear.
+``tnv_be`` keeps one bit per tag for a kill, one for which of the two kill
+statuses applies and one that the tag's command has been sent or dropped.
+The kill and sent bits clear at ``tag_free``. A kill must never reach
+``tnv_be`` for a tag that is already free, or it would be kept for the tag's
+next command. ``tnv_rst`` therefore drops a candidate freed in the cycle of
+its check, and relies on ``kill_tag_ready`` being high in every cycle after
+reset. The kill status goes out with DNR, More and CRD clear.
 
 Completions
 -----------
@@ -689,6 +717,13 @@ at a time.
        arriving are dropped with their tags and credits returned, no COMMAND
        or ADMIN of f is sent, and CQEs and MSI-X messages of f are dropped
        with their tags freed.
+   * - ``fn_stop_early[f]``
+     - ``tnv_be``
+     - ``fn_stop``, and also high in the cycle the disable request or
+       FLR_REQUEST event reaches ``tnv_rst``, which is the cycle after the CC
+       write or FLR_REQUEST is taken. ``tnv_be`` therefore shows no new
+       COMMAND and no clean TRANSFER_DONE of f from that cycle on. The path
+       from ``seq_req`` and ``seq_evt`` to ``be_req_valid`` is combinational.
    * - ``fn_gate[f]``
      - ``tnv_dma``
      - the same level as ``fn_stop``, two cycles after the CC write is taken
@@ -756,12 +791,14 @@ Abort and SQ deletion come from ``tnv_cmd``'s admin executor on ``kill_req``
 (``tnv_kill_req_t``, ``sq`` global), one at a time, and are answered once on
 ``kill_rsp``. ``tnv_rst`` keeps a live bit and an 8-bit hash of (SQ, CID) per
 tag in flops, written from ``tagtab`` and cleared at ``tag_free``, and its own
-copy of the tag table in a ``tnv_ram_1r1w``. An Abort takes the live tags
-whose hash matches, a deletion every live tag. The candidates are scanned 32
-tags a cycle, and each one found is read from the copy and confirmed on SQ,
-function and, for an Abort, CID. Every confirmed target goes to ``tnv_be`` as
-``kill_tag`` with Command Abort Requested or Command Aborted due to SQ
-Deletion, and ``tnv_be`` answers ``kill_tag_rsp`` as below.
+copy of the tag table with the route in a ``tnv_ram_1r1w``. An Abort takes
+the live tags whose hash matches, a deletion every live tag. The candidates
+are scanned 32 tags a cycle, and each one found is read from the copy and
+confirmed on SQ, function and, for an Abort, CID. A confirmed target with
+``RouteLocal`` is late at once and ``tnv_be`` is not asked. Every other
+confirmed target goes to ``tnv_be`` as ``kill_tag`` with Command Abort
+Requested or Command Aborted due to SQ Deletion, ``direct`` set for
+``RouteBackEnd``, and ``tnv_be`` answers ``kill_tag_rsp`` as below.
 
 .. list-table::
    :header-rows: 1
@@ -774,13 +811,20 @@ Deletion, and ``tnv_be`` answers ``kill_tag_rsp`` as below.
        ``tnv_be`` completes it with the status. Counts as a hit.
    * - ``KillLate``
      - the transfer started or is done. Not a hit.
+   * - ``KillPending``
+     - the command is still on its way from ``tnv_cmd``, and ``tnv_be``
+       keeps the kill for it. Counts as a hit. An Abort answers only once the
+       tag is freed, so the target's CQE is posted before the Abort's.
    * - ``KillUnknown``
-     - ``tnv_be`` has not received the command. Asked again 16 cycles
+     - a fused half that ``tnv_be`` does not hold yet. Asked again 16 cycles
        later, until the tag is freed or 64 tries have been made, after
-       which it counts as late. Commands that ``tnv_cmd`` executes itself,
-       the Abort among them, end this way.
+       which it counts as late. A half whose partner never came ends this
+       way, since ``tnv_cmd`` completes it.
 
 An Abort stops at its first confirmed target and answers ``hit`` when it was
 marked. A deletion asks for every live tag of the SQ and answers ``hit`` when
-any was marked. A tag freed or allocated again after it became a candidate is
-skipped.
+any was marked, without waiting for pending ones. A tag freed or allocated
+again after it became a candidate is skipped. In ``unit_rst`` (``make
+test``) an Abort of a local command in the first group of 32 tags is answered
+4 cycles after its request is taken, against about 1,100 cycles when every
+unknown tag was tried 64 times. A later group adds a cycle each.
