@@ -196,10 +196,6 @@ Weaknesses
   passes after each tick. Its testbench drives the function map with 17
   vectors a function, so other layouts of FN_CONFIG reach coalescing only
   through the top-level tests.
-- ``fn_flr`` falls in the cycle after ``tnv_rst`` hands FLR_DONE to
-  ``tnv_be``, which holds FLR_DONE in its output register until ``be_req``
-  takes it. An access in between is served with OKAY although the
-  specification gives SLVERR until FLR_DONE is taken.
 - An Abort whose target is killed before it reaches ``tnv_be`` answers only
   once the target's CQE is posted. While ``be_req`` is held, or the target's
   CQ is full, the admin executor waits and runs no other admin command.

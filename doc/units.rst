@@ -592,6 +592,10 @@ reflect every handshake up to the previous clock edge.
      - out
      - pulse in the cycle after FLUSH_DONE, SHUTDOWN_DONE or FLR_REQUEST is
        taken and passes the fault checks
+   * - ``flr_done_valid``, ``flr_done_fn``
+     - out
+     - pulse in the cycle FLR_DONE is taken on ``be_req``, combinational from
+       ``be_req_ready``
    * - ``be_fn_xfer``
      - out
      - the function has a tag whose GRANT was taken and whose TRANSFER_DONE
@@ -737,8 +741,9 @@ at a time.
        of f rises.
    * - ``fn_flr[f]``
      - ``tnv_regs``
-     - level from the cycle after FLR_REQUEST reaches ``tnv_rst`` until
-       FLR_DONE is taken on ``seq_msg``. Every BAR0 access to f gets SLVERR.
+     - level from the cycle after FLR_REQUEST reaches ``tnv_rst`` until the
+       end of the cycle in which FLR_DONE is taken on ``be_req``
+       (``flr_done_valid``). Every BAR0 access to f gets SLVERR.
    * - ``seq_done``
      - ``tnv_regs``, ``tnv_cpl``
      - pulse at the end of a sequence. Disable clears CSTS.RDY, CFS and
@@ -783,9 +788,10 @@ These rules settle what the specification leaves to the design:
   place, with a second ``ctrl_reset`` pulse. If the reset had reached its
   done report, the FLR starts over from the first step.
 - ``tnv_be`` shows ``seq_evt`` at most one cycle after it takes the
-  ``be_rsp`` message, and takes a ``seq_msg`` in the cycle its message is
-  taken on ``be_req``, so that ``fn_flr`` follows the FLR window of the
-  specification.
+  ``be_rsp`` message, so that ``fn_flr`` rises in the cycle after
+  FLR_REQUEST is taken. FLR_DONE may wait in ``tnv_be``'s output register
+  after ``seq_msg`` hands it over, and the FLR ends only at its
+  ``flr_done_valid``.
 
 Abort and SQ deletion come from ``tnv_cmd``'s admin executor on ``kill_req``
 (``tnv_kill_req_t``, ``sq`` global), one at a time, and are answered once on

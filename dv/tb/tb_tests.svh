@@ -144,7 +144,9 @@ class tb_tests;
       "shutdown_traffic": t_shutdown_traffic();
       "shutdown_reset": t_shutdown_reset();
       "flr_traffic": t_flr_traffic();
+      "flr_done_window": t_flr_done_window();
       "abort_before_be": t_abort_before_be();
+      "abort_local": t_abort_local();
       "abort_at_be": t_abort_at_be();
       "abort_in_transfer": t_abort_in_transfer();
       "abort_shared_cq": t_abort_shared_cq();
@@ -1367,4 +1369,5 @@ class tb_tests;
   `include "tb_tests_coal.svh"
   `include "tb_tests_perf.svh"
   `include "tb_tests_fn.svh"
+  `include "tb_tests_rst.svh"
 endclass

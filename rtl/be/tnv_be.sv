@@ -57,6 +57,8 @@ module tnv_be
     input tnv_seq_msg_t seq_msg,
     output logic seq_evt_valid,
     output tnv_seq_evt_t seq_evt,
+    output logic flr_done_valid,
+    output logic [FnW-1:0] flr_done_fn,
     output logic [Cfg.num_fn-1:0] be_fn_xfer,
     output logic [Cfg.num_fn-1:0] be_fn_tags,
     input logic tag_free_valid,
@@ -320,6 +322,11 @@ module tnv_be
                                 out_msg.kind == BeTransferDone);
   assign send_tag = out_tag[TagIdxW-1:0];
   assign drop = drop_valid && drop_ready;
+
+  // The FLR window ends as FLR_DONE is taken on be_req, not when tnv_rst
+  // hands it over
+  assign flr_done_valid = send && (out_msg.kind == BeFlrDone);
+  assign flr_done_fn = out_fn;
 
   // A clean transfer end of a function whose reset has begun goes out with
   // Data Transfer Error, as the gated movers report, unless it was shown

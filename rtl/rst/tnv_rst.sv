@@ -37,6 +37,8 @@ module tnv_rst
     output tnv_seq_msg_t seq_msg,
     input logic seq_evt_valid,
     input tnv_seq_evt_t seq_evt,
+    input logic flr_done_valid,
+    input logic [FnW-1:0] flr_done_fn,
     output logic qop_valid,
     input logic qop_ready,
     output tnv_qop_t qop,
@@ -137,7 +139,6 @@ module tnv_rst
   logic msg_any;
   logic msg_free;
   logic msg_load;
-  logic msg_taken;
   logic msg_valid_q;
   tnv_seq_msg_t msg_q;
   tnv_be_req_kind_e msg_kind;
@@ -248,9 +249,7 @@ module tnv_rst
         FsDone: if (done_any && done_grant[f]) st_next[f] = is_flr[f] ? FsFlrRegs : FsIdle;
         FsFlrRegs: if (quiet_done[f]) st_next[f] = FsFlrMsg;
         FsFlrMsg: if (msg_load && msg_grant[f]) st_next[f] = FsFlrSent;
-        FsFlrSent: begin
-          if (msg_taken && msg_q.fn == FnW'(f) && msg_q.kind == BeFlrDone) st_next[f] = FsIdle;
-        end
+        FsFlrSent: if (flr_done_valid && flr_done_fn == FnW'(f)) st_next[f] = FsIdle;
         default: st_next[f] = FsIdle;
       endcase
       if (restart[f]) st_next[f] = FsStop;
@@ -355,7 +354,6 @@ module tnv_rst
 
   assign msg_free = !msg_valid_q || seq_msg_ready;
   assign msg_load = msg_any && msg_free;
-  assign msg_taken = msg_valid_q && seq_msg_ready;
 
   always_comb begin
     msg_kind = BeFlush;
@@ -580,6 +578,9 @@ module tnv_rst
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_evt_valid && seq_evt.kind == BeFlushDone
       |-> st[FnIdxW'(seq_evt.fn)] == FsFlushWait);
+  a_flr_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flr_done_valid |-> st[FnIdxW'(flr_done_fn)] == FsFlrSent);
   a_shutdown_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_evt_valid && seq_evt.kind == BeShutdownDone |-> shn_sent[FnIdxW'(seq_evt.fn)]);

@@ -55,6 +55,8 @@ module tnv_top
   logic [Cfg.num_fn-1:0] fn_stop;
   logic [Cfg.num_fn-1:0] fn_flr;
   logic [Cfg.num_fn-1:0] fn_stop_early;
+  logic flr_done_valid;
+  logic [FnW-1:0] flr_done_fn;
   logic [Cfg.num_fn-1:0] fn_quiesce;
   tnv_arb_weights_t arb_weights[Cfg.num_fn];
   tnv_be_fn_t fn_map[Cfg.num_fn];
@@ -221,6 +223,8 @@ module tnv_top
       .seq_msg(seq_msg),
       .seq_evt_valid(seq_evt_valid),
       .seq_evt(seq_evt),
+      .flr_done_valid(flr_done_valid),
+      .flr_done_fn(flr_done_fn),
       .qop_valid(qop_valid[QsrcRst]),
       .qop_ready(qop_ready[QsrcRst]),
       .qop(qop[QsrcRst]),
@@ -458,6 +462,8 @@ module tnv_top
       .seq_msg(seq_msg),
       .seq_evt_valid(seq_evt_valid),
       .seq_evt(seq_evt),
+      .flr_done_valid(flr_done_valid),
+      .flr_done_fn(flr_done_fn),
       .be_fn_xfer(be_fn_xfer),
       .be_fn_tags(be_fn_tags),
       .tag_free_valid(tag_free_valid),

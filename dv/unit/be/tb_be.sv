@@ -97,6 +97,8 @@ module tb_be;
   tnv_seq_evt_t seq_evt;
   logic [Cfg.num_fn-1:0] be_fn_xfer;
   logic [Cfg.num_fn-1:0] be_fn_tags;
+  logic flr_done_valid;
+  logic [FnW-1:0] flr_done_fn;
   logic tag_free_valid;
   logic [TagW-1:0] tag_free;
   logic kill_tag_valid;
@@ -151,6 +153,8 @@ module tb_be;
       .seq_msg(seq_msg),
       .seq_evt_valid(seq_evt_valid),
       .seq_evt(seq_evt),
+      .flr_done_valid(flr_done_valid),
+      .flr_done_fn(flr_done_fn),
       .be_fn_xfer(be_fn_xfer),
       .be_fn_tags(be_fn_tags),
       .tag_free_valid(tag_free_valid),
@@ -455,6 +459,8 @@ module tb_be;
       stop_at_show = req_shown ? req_stopped : fn_stop[be_req.fn];
       req_shown = be_req_valid && !be_req_ready;
       req_stopped = stop_at_show;
+      check(flr_done_valid == (be_req_valid && be_req_ready && be_req.kind == BeFlrDone) &&
+            (!flr_done_valid || flr_done_fn == be_req.fn), "FLR_DONE reported as it leaves");
       // Messages from the unit
       if (be_req_valid && be_req_ready) begin
         int tag;

@@ -31,6 +31,8 @@ module tb_rst;
   logic [NumFn-1:0] ctrl_reset;
   logic [NumFn-1:0] fn_stop;
   logic [NumFn-1:0] fn_stop_early;
+  logic flr_done_valid;
+  logic [FnW-1:0] flr_done_fn;
   logic [NumFn-1:0] fn_quiesce;
   logic [NumFn-1:0] fn_gate;
   logic [NumFn-1:0] cmd_fn_busy;
@@ -93,6 +95,8 @@ module tb_rst;
       .seq_msg(seq_msg),
       .seq_evt_valid(seq_evt_valid),
       .seq_evt(seq_evt),
+      .flr_done_valid(flr_done_valid),
+      .flr_done_fn(flr_done_fn),
       .qop_valid(qop_valid),
       .qop_ready(qop_ready),
       .qop(qop),
@@ -286,11 +290,16 @@ module tb_rst;
   bit hold_shutdown_done;
   tnv_seq_evt_t evt_q[$];
   longint evt_due[$];
+  logic [FnW-1:0] flr_sent_q[$];
+  longint flr_sent_due[$];
+  longint flr_done_at;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_msg_ready <= 1'b0;
       seq_evt_valid <= 1'b0;
+      flr_done_valid <= 1'b0;
+      flr_done_fn <= '0;
       seq_evt <= '{kind: BeFlushDone, fn: '0};
     end else begin
       if (seq_msg_valid && seq_msg_ready) begin
@@ -300,7 +309,18 @@ module tb_rst;
         end else if (seq_msg.kind == BeShutdown) begin
           evt_q.push_back('{kind: BeShutdownDone, fn: seq_msg.fn});
           evt_due.push_back(cycle + shutdown_delay);
+        end else if (seq_msg.kind == BeFlrDone) begin
+          // held in tnv_be's output register until be_req takes it
+          flr_sent_q.push_back(seq_msg.fn);
+          flr_sent_due.push_back(cycle + 1 + $urandom_range(0, 20));
         end
+      end
+      flr_done_valid <= 1'b0;
+      if (flr_sent_q.size() > 0 && flr_sent_due[0] <= cycle) begin
+        flr_done_valid <= 1'b1;
+        flr_done_fn <= flr_sent_q.pop_front();
+        void'(flr_sent_due.pop_front());
+        flr_done_at = cycle + 1;
       end
       seq_msg_ready <= ($urandom_range(99) < msg_ready_pct);
       seq_evt_valid <= 1'b0;
@@ -466,6 +486,17 @@ module tb_rst;
       foreach (msgs[i]) if (msgs[i].kind == kind && msgs[i].fn == f) return;
     end
     check(0, $sformatf("no %s for function %0d in %0d cycles", kind.name(), f, limit));
+  endtask
+
+  // The FLR ends once FLR_DONE has left on be_req, some cycles after tnv_be took it
+  task automatic wait_flr_end(input int f);
+    int n;
+    n = 0;
+    while (fn_flr[f] && n < 100) begin
+      @(posedge clk);
+      n++;
+    end
+    check(!fn_flr[f], $sformatf("FLR of function %0d still open 100 cycles after FLR_DONE", f));
   endtask
 
   function automatic int count_msgs(input tnv_be_req_kind_e kind, input int f);

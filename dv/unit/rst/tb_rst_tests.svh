@@ -199,8 +199,10 @@
     if (k >= 0 && dones.size() > 0) begin
       check(msgs[k].at >= dones[0].at + longint'(flr_clear_cycles),
             "FLR_DONE waits for the MSI-X clear");
+      while (flr_done_at <= msgs[k].at) @(posedge clk);
       repeat (2) @(posedge clk);
-      check(flr_fell_at[f] == msgs[k].at + 1, "fn_flr falls when FLR_DONE is taken");
+      check(flr_fell_at[f] == flr_done_at + 1, $sformatf(
+            "fn_flr fell %0d cycles after FLR_DONE left on be_req", flr_fell_at[f] - flr_done_at));
     end
     repeat (100) @(posedge clk);
     check(count_msgs(BeFlush, f) == 1 && count_msgs(BeFlrDone, f) == 1, "one FLUSH, one FLR_DONE");
@@ -211,6 +213,7 @@
     fn_ctl[f] = '0;
     send_flr(f);
     wait_msg(BeFlrDone, f, 2000);
+    wait_flr_end(f);
     check(count_msgs(BeFlush, f) == 1 && dones.size() == 1, "FLR of a disabled function");
     check_clears(f, "FLR when disabled");
     fn_ctl[f] = '{en: 1'b1, rdy: 1'b1, ams: '0, iosqes: 4'd6, iocqes: 4'd4, shn: '0};
@@ -230,6 +233,7 @@
     check(fn_flr[f] && ctrl_resets[f] == 2, "FLR taken during the reset");
     set_busy(f, 0, 0, 0, 0, 0);
     wait_msg(BeFlrDone, f, 3000);
+    wait_flr_end(f);
     repeat (20) @(posedge clk);
     check(dones.size() == 1 && dones[0].kind == SeqFlr, "one FLR report, no disable report");
     check(count_msgs(BeFlush, f) == 1, "one FLUSH");
