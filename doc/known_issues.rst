@@ -200,6 +200,8 @@ Weaknesses
   once the target's CQE is posted. While ``be_req`` is held, or the target's
   CQ is full, the admin executor waits and runs no other admin command.
   abort_before_be holds ``be_req`` this way. No test fills the target's CQ.
+  A Delete I/O SQ that meets a command still queued for ``be_req`` kills it
+  through the same kept kill, which only ``unit_rst`` and ``unit_be`` reach.
 - ``tnv_be`` takes the reset of a function from ``fn_stop_early``, which is
   combinational from ``seq_req`` of ``tnv_regs`` and from ``seq_evt`` of
   ``tnv_be`` through ``tnv_rst`` to ``be_req_valid`` and the TRANSFER_DONE
