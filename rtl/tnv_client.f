@@ -35,6 +35,7 @@ rtl/be/tnv_be.sv
 rtl/dptr/tnv_dptr_pkg.sv
 rtl/dptr/tnv_dptr_step.sv
 rtl/dptr/tnv_dptr_chan.sv
+rtl/dptr/tnv_dptr_defer.sv
 rtl/dptr/tnv_dptr.sv
 rtl/dma/tnv_dma_pkg.sv
 rtl/dma/tnv_dma_rd.sv

@@ -35,6 +35,7 @@ rtl/be/tnv_be.sv
 rtl/dptr/tnv_dptr_pkg.sv
 rtl/dptr/tnv_dptr_step.sv
 rtl/dptr/tnv_dptr_chan.sv
+rtl/dptr/tnv_dptr_defer.sv
 rtl/dptr/tnv_dptr.sv
 rtl/pi/tnv_pi_crc_pkg.sv
 rtl/pi/tnv_pi_pkg.sv

@@ -44,6 +44,7 @@ module tnv_dptr
   localparam int unsigned SegWalkCap = NumWalks - ChaseWalks;
   localparam int unsigned SegWalkW = $clog2(NumWalks + 1);
   localparam int unsigned DeferDepth = 16;
+  localparam int unsigned FnChaseCap = (NumFn > 1) ? ChaseWalks / 2 : ChaseWalks;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the client build has one function and ignores fn
   function automatic logic [FnIdxW-1:0] fn_index(input logic [FnW-1:0] fn);
@@ -97,7 +98,6 @@ module tnv_dptr
   logic start_valid_q;
   logic [WalkW-1:0] start_walk_q;
   logic [NumWalks-1:0] start_hold_q;
-  tnv_xfer_t start_xfer_q;
 
   assign free_walks = ~active_q;
   assign free_first = free_walks & ~(free_walks - 1'b1);
@@ -111,76 +111,105 @@ module tnv_dptr
 
   // A walk whose SGL1 is a Segment or Last Segment descriptor reads its
   // first segment before it has any data. Such walks hold at most SegWalkCap
-  // contexts, so the others always find one. Beyond that they wait in a queue
-  // of their own, which keeps the transfer channel moving behind them.
+  // contexts, so the others always find one. Beyond that, or while their
+  // function is at its cap, they wait in the deferred store, which keeps the
+  // transfer channel moving behind them.
   logic [NumWalks-1:0] seg_walk_q;
   logic [SegWalkW-1:0] seg_walks_q;
   logic seg_room;
+  logic any_free;
   logic in_seg_walk;
+  logic [FnIdxW-1:0] in_fn;
   logic in_can_start;
   logic in_start;
+  logic [NumFn-1:0] fn_room;
+  logic [NumFn-1:0] fn_plain_ok;
+  logic [NumFn-1:0] fn_seg_ok;
+  logic [NumFn-1:0] fn_seg_ready;
   logic defer_push;
-  logic defer_in_ready;
-  logic defer_valid;
+  logic defer_room;
+  logic [NumFn-1:0] defer_share_room;
+  logic [NumFn-1:0] defer_waiting;
   logic defer_start;
-  tnv_xfer_t defer_head;
-  logic [$clog2(DeferDepth+1)-1:0] defer_count;
-  tnv_xfer_t start_xfer;
+  logic [FnIdxW-1:0] defer_fn;
+  tnv_xfer_t defer_xfer;
+  logic [FnIdxW-1:0] start_fn;
   logic start_is_seg;
+  logic start_deferred_q;
+  tnv_xfer_t start_in_xfer_q;
+  tnv_xfer_t start_xfer_q;
 
   function automatic logic seg_walk(input logic [1:0] psdt, input logic [3:0] sgl1_type);
     return (psdt == 2'b01 || psdt == 2'b10) &&
         (sgl1_type == SglSegment || sgl1_type == SglLastSegment);
   endfunction
 
-  logic defer_fn_room;
-  logic in_fn_room;
-
   assign seg_room = (seg_walks_q < SegWalkW'(SegWalkCap));
-  assign defer_fn_room = fn_count_q[fn_index(defer_head.fn)] < FnCountW'(WalksPerFn);
-  assign in_fn_room = fn_count_q[fn_index(xfer.fn)] < FnCountW'(WalksPerFn);
+  assign any_free = (free_walks != '0);
   assign in_seg_walk = seg_walk(xfer.psdt, xfer.dptr2[63:60]);
-  assign defer_start = enable_q && defer_valid && seg_room && (free_walks != '0) && defer_fn_room;
-  assign in_can_start = enable_q && !defer_start && (free_walks != '0) && in_fn_room &&
-      (!in_seg_walk || (seg_room && !defer_valid));
-  assign in_start = xfer_valid && in_can_start;
-  assign defer_push = xfer_valid && enable_q && in_seg_walk && !in_can_start && defer_in_ready;
-  assign xfer_ready = in_can_start || (enable_q && in_seg_walk && defer_in_ready);
-  assign start_take = in_start || defer_start;
-  assign start_xfer = defer_start ? defer_head : xfer;
-  assign start_is_seg = seg_walk(start_xfer.psdt, start_xfer.dptr2[63:60]);
+  assign in_fn = fn_index(xfer.fn);
 
-  tnv_fifo #(
-      .data_t(tnv_xfer_t),
-      .Depth (DeferDepth)
+  // Per-function decisions come from flops alone, so the transfer only
+  // selects among them. A segment walk passes the deferred walks of other
+  // functions but never one of its own.
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      fn_room[f]      = fn_count_q[f] < FnCountW'(WalksPerFn);
+      fn_plain_ok[f]  = enable_q && !defer_start && any_free && fn_room[f];
+      fn_seg_ok[f]    = fn_plain_ok[f] && seg_room && !defer_waiting[f];
+      fn_seg_ready[f] = fn_seg_ok[f] || (enable_q && defer_room && defer_share_room[f]);
+    end
+  end
+
+  assign in_can_start = in_seg_walk ? fn_seg_ok[in_fn] : fn_plain_ok[in_fn];
+  assign xfer_ready = in_seg_walk ? fn_seg_ready[in_fn] : fn_plain_ok[in_fn];
+  assign in_start = xfer_valid && in_can_start;
+  assign defer_push = xfer_valid && xfer_ready && !in_can_start;
+  assign start_take = in_start || defer_start;
+  assign start_fn = defer_start ? defer_fn : in_fn;
+  assign start_is_seg = defer_start || in_seg_walk;
+
+  tnv_dptr_defer #(
+      .Cfg  (Cfg),
+      .Depth(DeferDepth)
   ) u_defer (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(1'b0),
-      .in_valid(defer_push),
-      .in_ready(defer_in_ready),
-      .in_data(xfer),
-      .out_valid(defer_valid),
-      .out_ready(defer_start),
-      .out_data(defer_head),
-      .count(defer_count)
+      .enable(enable_q),
+      .start_room(seg_room && any_free),
+      .fn_room(fn_room),
+      .push(defer_push),
+      .push_xfer(xfer),
+      .room(defer_room),
+      .fn_share_room(defer_share_room),
+      .fn_waiting(defer_waiting),
+      .start(defer_start),
+      .start_fn(defer_fn),
+      .start_xfer(defer_xfer)
   );
 
+  // A deferred transfer's record comes from the store's RAM a cycle after the start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_valid_q <= 1'b0;
-      start_walk_q  <= '0;
-      start_hold_q  <= '0;
+      start_valid_q    <= 1'b0;
+      start_walk_q     <= '0;
+      start_hold_q     <= '0;
+      start_deferred_q <= 1'b0;
     end else begin
       start_valid_q <= start_take;
       start_hold_q  <= start_take ? free_first : '0;
-      if (start_take) start_walk_q <= free_walk;
+      if (start_take) begin
+        start_walk_q     <= free_walk;
+        start_deferred_q <= defer_start;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (start_take) start_xfer_q <= start_xfer;
+    if (in_start) start_in_xfer_q <= xfer;
   end
+
+  assign start_xfer_q = start_deferred_q ? defer_xfer : start_in_xfer_q;
 
   // First look at the pointers, one cycle after the start
   logic [PageW-1:0] start_offset;
@@ -449,8 +478,38 @@ module tnv_dptr
   tnv_hrd_req_t fetch_req;
   logic chase_room;
 
-  // Walks chasing SGL segments with no data segment ready hold a token while they read
+  // Walks chasing SGL segments with no data segment ready hold a token while
+  // they read. A function may take a token past FnChaseCap only while no
+  // chasing walk of another function waits for one. When one does, a walk
+  // of a function over FnChaseCap gives its token back at its next Segment
+  // descriptor, so that looping chains yield within one segment read and a
+  // function alone still reads with every token.
+  logic [NumWalks-1:0] same_fn[NumWalks];
+  logic [NumWalks-1:0] chase_wait;
+  logic [NumWalks-1:0] other_wait;
+  logic [NumWalks-1:0] fn_under_cap;
+  logic [NumWalks-1:0] fn_over_cap;
+  logic [NumWalks-1:0] fn_chase_room;
+  logic [NumWalks-1:0] chase_yield;
+
   assign chase_room = ($countones(token_q) < ChaseWalks);
+
+  always_comb begin
+    for (int unsigned w = 0; w < NumWalks; w++) begin
+      for (int unsigned v = 0; v < NumWalks; v++) begin
+        same_fn[w][v] = (fn_index(xfer_q[v].fn) == fn_index(xfer_q[w].fn));
+      end
+      chase_wait[w] = active_q[w] && chase_q[w] && !token_q[w] && (fetch_left_q[w] != '0) &&
+          (ctx_q[w].state != WalkEnd);
+    end
+    for (int unsigned w = 0; w < NumWalks; w++) begin
+      other_wait[w] = ((chase_wait & ~same_fn[w]) != '0);
+      fn_under_cap[w] = ($countones(token_q & same_fn[w]) < FnChaseCap);
+      fn_over_cap[w] = ($countones(token_q & same_fn[w]) > FnChaseCap);
+      fn_chase_room[w] = fn_under_cap[w] || !other_wait[w];
+      chase_yield[w] = token_q[w] && fn_over_cap[w] && other_wait[w];
+    end
+  end
 
   always_comb begin
     for (int unsigned w = 0; w < NumWalks; w++) begin
@@ -458,9 +517,8 @@ module tnv_dptr
       logic [ListW-1:0] fits;
       free = SlotCountW'(Slots) - used_q[w];
       fits = ListW'(fetch_addr_q[w][5:3]) + fetch_left_q[w];
-      fetch_want[w] = active_q[w] && (fetch_left_q[w] != '0) &&
-          (ctx_q[w].state != WalkEnd) && (!chase_q[w] || token_q[w] || chase_room) &&
-          !start_hold_q[w] &&
+      fetch_want[w] = active_q[w] && (fetch_left_q[w] != '0) && (ctx_q[w].state != WalkEnd) &&
+          (!chase_q[w] || token_q[w] || (chase_room && fn_chase_room[w])) && !start_hold_q[w] &&
           ((free >= SlotCountW'(2)) || ((free != '0) && (fits <= (ListW'(free) << EntryW))));
     end
   end
@@ -672,8 +730,10 @@ module tnv_dptr
           end
         end
 
-        // Chase tokens, taken with a chasing walk's read and given back with its data
+        // Chase tokens, taken with a chasing walk's read and given back with
+        // its data, or at a hop to let another function's walk read
         if (fetch_take && fetch_sel_q[w] && chase_q[w]) token_q[w] <= 1'b1;
+        if (b_valid_q && bw == WalkW'(w) && b_chase_set && chase_yield[w]) token_q[w] <= 1'b0;
         if (!chase_q[w] || !active_q[w]) token_q[w] <= 1'b0;
 
         if (h2b_take[w] || b2h_take[w]) seg_valid_q[w] <= 1'b0;
@@ -726,7 +786,7 @@ module tnv_dptr
 
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
-      fn_up[f]   = start_take && fn_index(start_xfer.fn) == FnIdxW'(f);
+      fn_up[f]   = start_take && start_fn == FnIdxW'(f);
       fn_down[f] = release_valid && fn_index(xfer_q[release_walk].fn) == FnIdxW'(f);
     end
   end
@@ -801,6 +861,10 @@ module tnv_dptr
         active_q[w] |-> fetch_left_q[w] <= ListW'(2 * SegDescCap));
     a_token_while_chasing :
     assert property (@(posedge clk) disable iff (!rst_n) token_q[w] |-> active_q[w]);
+    a_chase_take_share :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fetch_take && fetch_sel_q[w] && chase_q[w] && !token_q[w] |->
+        fn_under_cap[w] || !other_wait[w]);
   end
 
   a_stage_b_current :
@@ -818,9 +882,8 @@ module tnv_dptr
       seg_walks_q <= SegWalkW'(SegWalkCap) && 32'(seg_walks_q) == $countones(seg_walk_q));
   a_defer_only_seg_walks :
   assert property (@(posedge clk) disable iff (!rst_n) defer_push |-> in_seg_walk);
-  a_defer_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_start && in_seg_walk |-> defer_count == '0);
+  a_one_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !(in_start && defer_start));
   a_fill_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_take |-> beat_slot == head_q[beat_walk] + SlotW'(used_q[beat_walk] - pending_q[beat_walk]));

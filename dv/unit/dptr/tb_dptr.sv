@@ -129,6 +129,8 @@ module tb_dptr;
   bit loop_seg[longint unsigned];
   int loop_reads;
   int loop_peak;
+  int loop_tags[$];
+  int slowest;
   int meta_segments;
   logic [7:0] expect_codes[9] = '{ScInvalidSglLastSeg, ScInvalidSglCount, ScInvalidSglDataLen,
       ScInvalidSglMetaLen, ScInvalidSglType, ScSglOffsetInvalid, 8'h1E, ScDataXferError,
@@ -1163,6 +1165,47 @@ module tb_dptr;
     drain("looping SGLs");
     check(loop_peak == Cfg.chase_walks, $sformatf(
           "peak of %0d looping walks reading, cap %0d", loop_peak, Cfg.chase_walks));
+    latency_min = 1;
+    latency_max = 40;
+
+    // One function's looping SGLs fill its eight walks and its half of the
+    // deferred store, and read with every chase token while alone. Segment
+    // walks and PRP transfers of a second function still finish while the
+    // loops run.
+    latency_min = 100;
+    latency_max = 200;
+    loop_peak = 0;
+    loop_tags.delete();
+    for (int k = 0; k < 16; k++) begin
+      loop_tags.push_back(next_tag);
+      add_sgl_chain(1, 1, 1'b1, tnv_dir_e'(k % 3 + 1), 6);
+    end
+    while (send_q.size() != 0) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    slowest = 0;
+    for (int k = 0; k < 8; k++) begin
+      int start;
+      int tag;
+      int looping;
+      start = cycle;
+      tag = next_tag;
+      if (k % 2 == 0) add_sgl_hops(4, 512, tnv_dir_e'(k % 3 + 1), 7);
+      else add_xfer(0, pages(3), 0, 0, FaultNone, 7);
+      while (in_flight[tag] || send_q.size() != 0) @(posedge clk);
+      looping = 0;
+      foreach (loop_tags[i]) looping += int'(in_flight[loop_tags[i]]);
+      if (cycle - start > slowest) slowest = cycle - start;
+      check(cycle - start < 4000, $sformatf(
+            "transfer %0d of the second function took %0d cycles beside the loops", k,
+            cycle - start));
+      check(looping >= 8, $sformatf("%0d looping walks left when transfer %0d finished", looping,
+                                    k));
+    end
+    $display("tb_dptr: slowest transfer of the second function took %0d cycles", slowest);
+    drain("loops of one function beside another");
+    check(loop_peak == Cfg.chase_walks, $sformatf(
+          "peak of %0d looping walks of one function reading, cap %0d", loop_peak,
+          Cfg.chase_walks));
     latency_min = 1;
     latency_max = 40;
 
