@@ -1399,11 +1399,14 @@ buffer`_).
 A function holds at most ``fn_walks`` of the ``num_walks`` walks (16 in the
 client build, 8 in the enterprise build), and at most ``chase_walks`` (4)
 walks may be chasing segments with no data segment ready. Others wait before
-reading their next segment. Commands whose SGL1 is a Segment or Last Segment
-descriptor hold at most ``num_walks`` - ``chase_walks`` (12) walks at once.
-Up to 16 more wait in a queue of their own, in order, without holding up
-the transfers of other commands. A mover whose next segment is not ready
-parks that command and serves another.
+reading their next segment. When a walk of another function waits, a
+function chasing with more than half of them gives one up at its next
+segment. Commands whose SGL1 is a Segment or Last Segment descriptor hold at
+most ``num_walks`` - ``chase_walks`` (12) walks at once. Up to 16 more wait
+in a store of their own, at most 8 of them from one function when there are
+several. They start in order within their function, and the transfers of
+other commands pass them. A mover whose next segment is not ready parks that
+command and serves another.
 
 For example, a 4 KiB Read with SGL1 a Last Segment descriptor of 48 bytes
 naming a 1 KiB data block, a 1 KiB bit bucket and a 2 KiB data block reads

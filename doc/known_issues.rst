@@ -140,10 +140,16 @@ Weaknesses
   ``tnv_qctx``) keep the behaviour and have no test of their own. The
   synthesis figures and the unchanged unit and top-level tests are their only
   evidence.
-- Synthesis cuts the 16-entry queue of deferred segment walks in
-  ``tnv_dptr`` (``u_defer``) to one word in both tops and in the unit, and
-  warns that the netlist then differs from the source. Why it finds the other
-  words unused has not been worked out, and no gate-level run checks it.
+- ``tnv_dptr`` takes a transfer into its deferred store only while the
+  store has room and the transfer's function holds fewer than 8 entries.
+  Beyond that, as for any transfer whose function is at its walk cap,
+  ``xfer_ready`` stays low, and every transfer behind it in ``tnv_cmd``'s
+  transfer queue waits, whatever its function. A function that keeps sending
+  looping SGLs can therefore still hold up the others once it has 8 walks
+  and 8 stored transfers.
+- Two functions that chase with 2 tokens each keep them, so a third
+  function's chasing walks wait until one of those chases ends, which for a
+  looping SGL is at the 64-segment limit.
 - The two rules that the queue protocol model found (no SQE of an SQ is taken
   while its REWIND result is outstanding, and no completion of a deleting
   SQ's command goes out before its CONSUME) are enforced in ``tnv_cmd`` and

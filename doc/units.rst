@@ -410,18 +410,41 @@ segment for a zero-length data block unless it ends the walk, in which case
 the last segment has ``len`` zero.
 
 A walk takes a walk context when ``tnv_cmd`` hands it the transfer and frees
-it once its last segment is taken and its descriptor reads have returned.
-At most ``Cfg.fn_walks`` contexts hold walks of one function. A transfer
-whose SGL1 is a Segment or Last Segment descriptor takes a context only
-while fewer than ``num_walks`` - ``chase_walks`` contexts hold such walks and
-no earlier one waits. Otherwise ``tnv_dptr`` takes it into a queue of 16
-transfers and starts it later, ahead of new ones, so ``xfer_ready`` stays
-high for it while the queue has room and other transfers pass it. An SGL walk
-that follows a Segment or Last Segment descriptor is chasing until it next
-shows a data segment, and a chasing walk issues its descriptor reads only
-while it holds one of ``Cfg.chase_walks`` chase tokens. Descriptor reads
-(``drd_req``) carry the walk and its first beat slot in ``ctx``, ask for
-whole 8-byte entries, and never cross a 4 KiB page.
+it once its last segment is taken and its descriptor reads have returned. At
+most ``Cfg.fn_walks`` contexts hold walks of one function. A transfer whose
+SGL1 is a Segment or Last Segment descriptor takes a context only while
+fewer than ``num_walks`` - ``chase_walks`` contexts hold such walks and no
+earlier one of its own function waits. Otherwise ``tnv_dptr`` takes it into
+a deferred store of 16 transfers, so ``xfer_ready`` stays high for it and
+other transfers pass it. A stored transfer starts ahead of new ones as soon
+as a context is free, segment walks are under their cap and its function is
+under ``Cfg.fn_walks``, the oldest such one first. Stored transfers of one
+function therefore start in order, and a function at its walk cap never
+holds up another function's stored transfers. When there is more than one
+function, each holds at most 8 entries of the store. A segment walk that
+finds the store full, or its function's 8 entries taken, holds
+``xfer_ready`` low like any transfer whose function is at its walk cap. The
+store keeps the transfer records in a ``tnv_ram_1r1w`` of 16 words and the
+order, functions and counts in flops. We keep the records out of flops
+because the synthesis flow cuts a flop array of more than 4,096 bits, such
+as 16 transfer records, to one word whatever the logic around it uses, and
+warns that the netlist then differs from the source.
+
+An SGL walk that follows a Segment or Last Segment descriptor is chasing
+until it next shows a data segment, and a chasing walk issues its descriptor
+reads only while it holds one of ``Cfg.chase_walks`` chase tokens. With more
+than one function, a function takes a token beyond ``Cfg.chase_walks`` / 2
+only while no chasing walk of another function waits for one. When one does
+wait, a walk whose function holds more than half the tokens gives its token
+back as it steps its next Segment or Last Segment descriptor, and reads that
+segment once it has a token again. A function alone therefore reads with
+every token, and another function's chase waits for about one segment read
+of a looping chain. For example, in the enterprise build a function with 16
+looping SGLs runs 8 walks, 4 of them reading, and keeps 8 transfers in the
+store. A Segment walk of a second function starts at once, and the first
+function's next hop hands it a token. Descriptor reads (``drd_req``) carry
+the walk and its first beat slot in ``ctx``, ask for whole 8-byte entries,
+and never cross a 4 KiB page.
 
 Both movers keep, per walk number, the offsets of the data and metadata
 moved so far, so every segment is its own buffer region: it starts at its
