@@ -3,7 +3,9 @@
 // the same function and completes it through tnv_cpl, which takes a CQ entry
 // with RESERVE first because the AER gave its reservation back when it was
 // decoded. A reported event type stays masked until firmware unmasks it, and a
-// controller reset drops the function's AERs, events and masks.
+// controller reset drops the function's AERs, events and masks. A function
+// has one event completion at a time in flight, since tnv_cpl keeps one lane
+// for each function.
 module tnv_cmd_event
   import tnv_pkg::*;
 #(
@@ -37,6 +39,7 @@ module tnv_cmd_event
     output logic cpl_valid,
     input logic cpl_ready,
     output tnv_cpl_req_t cpl_req,
+    input logic [Cfg.num_fn-1:0] cpl_lane_done,
     output logic unreserve_valid,
     input logic unreserve_ready,
     output tnv_qop_t unreserve_qop,
@@ -58,6 +61,7 @@ module tnv_cmd_event
   logic [NumTypes-1:0] masked[Cfg.num_fn];
   logic [7:0] info[Cfg.num_fn][NumTypes];
   logic [7:0] log_page[Cfg.num_fn][NumTypes];
+  logic [Cfg.num_fn-1:0] in_flight;
 
   assign reg_event_ready = 1'b1;
   assign fw_event_ready  = 1'b1;
@@ -72,7 +76,7 @@ module tnv_cmd_event
 
   always_comb begin
     for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
-      fn_ready[f] = aer_count[f] != '0 && (pending[f] & ~masked[f]) != '0;
+      fn_ready[f] = aer_count[f] != '0 && (pending[f] & ~masked[f]) != '0 && !in_flight[f];
       aer_full[f] = aer_count[f] == 3'(AerMax);
     end
   end
@@ -223,6 +227,20 @@ module tnv_cmd_event
     end
   end
 
+  // Completion of each function in flight, until its lane in tnv_cpl is
+  // freed. A reset of the function leaves it set, because the completion
+  // still comes to tnv_cpl and frees the lane there.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+        if (take[f]) in_flight[f] <= 1'b1;
+        else if (cpl_lane_done[f]) in_flight[f] <= 1'b0;
+      end
+    end
+  end
+
   // Event acknowledgements
   logic [1:0] ack_count_unused;
 
@@ -285,6 +303,10 @@ module tnv_cmd_event
   for (genvar f = 0; f < Cfg.num_fn; f++) begin : g_check
     a_aer_limit :
     assert property (@(posedge clk) disable iff (!rst_n) aer_count[f] <= 3'(AerMax));
+    a_one_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) take[f] |-> !in_flight[f]);
+    a_done_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) cpl_lane_done[f] |-> in_flight[f]);
     a_reset_clears :
     assert property (@(posedge clk) disable iff (!rst_n)
         ctrl_reset[f] |=> aer_count[f] == '0 && pending[f] == '0);

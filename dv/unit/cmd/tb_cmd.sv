@@ -62,6 +62,19 @@ module tb_cmd;
   logic [31:0] ack_seen[$];
   tnv_be_ns_t ns_wr;
 
+  // Stand-in for the lanes of tnv_cpl: an event completion frees its
+  // function's lane in the cycle after it is taken
+  logic [Cfg.num_fn-1:0] cpl_lane_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_lane_done <= '0;
+    end else begin
+      cpl_lane_done <= '0;
+      if (cpl_valid && cpl_ready && cpl_req.reserve) cpl_lane_done[cpl_req.fn] <= 1'b1;
+    end
+  end
+
   tnv_cmd #(
       .Cfg(Cfg)
   ) dut (
@@ -113,6 +126,7 @@ module tb_cmd;
       .event_ack_ready(1'b1),
       .event_ack_fn(),
       .event_ack_dw0(event_ack_dw0),
+      .cpl_lane_done(cpl_lane_done),
       .kill_req_valid(kill_req_valid),
       .kill_req_ready(kill_req_ready),
       .kill_req(kill_req),
