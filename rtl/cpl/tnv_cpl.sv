@@ -2,8 +2,11 @@
 // and function from the tag table, and runs a POST on the queue contexts
 // (after a RESERVE for requests that hold no CQ entry). The POST result gives
 // the entry address, phase and SQ head. We write the entry to the host, then
-// hand the CQ's vector to the MSI-X block. A RESERVE that finds its CQ full
-// parks the slot until a CQ head doorbell returns credit to that CQ.
+// hand the CQ's vector to the MSI-X block. Requests that need a RESERVE (AER
+// completions) wait in a lane of their function instead of a slot, one per
+// function, and take a slot only to run their operations. A RESERVE that finds
+// its CQ full puts the request back in its lane until credit returns to that
+// CQ, so a full admin CQ never holds a slot or the input of another function.
 module tnv_cpl
   import tnv_pkg::*;
   import tnv_fn_pkg::*;
@@ -18,6 +21,7 @@ module tnv_cpl
     input logic seq_done_valid,
     input tnv_seq_t seq_done,
     output logic [Cfg.num_fn-1:0] cpl_fn_busy,
+    output logic [Cfg.num_fn-1:0] lane_done,
     input tnv_be_fn_t fn_map[Cfg.num_fn],
     input tnv_vec_owner_t vec_owner[Cfg.num_vec],
     input logic cmd_cpl_valid,
@@ -73,7 +77,6 @@ module tnv_cpl
     SlotLoad,
     SlotOp,
     SlotWait,
-    SlotPark,
     SlotEntry
   } slot_state_e;
 
@@ -84,6 +87,13 @@ module tnv_cpl
   } tt_entry_t;
 
   localparam int unsigned TtW = $bits(tt_entry_t);
+
+  typedef struct packed {
+    logic [QidW-1:0] sq;
+    logic [CidW-1:0] cid;
+    logic [31:0] dw0;
+    tnv_status_t status;
+  } lane_data_t;
 
   // Slots
   slot_state_e st[NumSlots];
@@ -98,7 +108,6 @@ module tnv_cpl
   logic [15:0] slot_sqid[NumSlots];
   logic [31:0] dw0[NumSlots];
   tnv_status_t status[NumSlots];
-  logic [QidW-1:0] cq[NumSlots];
   logic [HaddrW-1:0] addr[NumSlots];
   logic [NumSlots-1:0] phase;
   logic [QptrW-1:0] sqhd[NumSlots];
@@ -111,12 +120,34 @@ module tnv_cpl
   logic [NumSlots-1:0] slot_free;
   logic [SlotW-1:0] free_idx;
   logic [SlotCntW-1:0] resv_count;
-  logic [1:0] in_ok;
-  logic [1:0] in_grant;
-  logic in_grant_idx;
+  logic [2:0] in_ok;
+  logic [2:0] in_grant;
+  logic [1:0] in_grant_idx;
   logic in_any;
   logic admit;
+  logic lane_admit;
   tnv_cpl_req_t in_req;
+
+  // Reserve lanes, one per function
+  logic [FnPad-1:0] lane_valid;
+  logic [FnPad-1:0] lane_wait;
+  logic [FnPad-1:0] lane_out;
+  logic [QidW-1:0] lane_cq[FnPad];
+  lane_data_t lane_data[FnPad];
+  logic [FnPad-1:0] lane_cand;
+  logic [FnPad-1:0] lane_grant_unused;
+  logic [FnIdxW-1:0] lane_pick;
+  logic lane_any;
+  logic lane_load;
+  logic lane_req_valid;
+  tnv_cpl_req_t lane_req;
+  logic [FnPad-1:0] lane_release;
+  logic [FnPad-1:0] lane_park;
+  logic [FnIdxW-1:0] cmd_lane;
+  logic [FnIdxW-1:0] be_lane;
+  logic [FnIdxW-1:0] in_lane;
+  logic [NumSlots-1:0] to_free;
+  logic [NumSlots-1:0] to_park;
 
   // Tag table
   tt_entry_t tt_rdata;
@@ -193,7 +224,11 @@ module tnv_cpl
     end
   end
 
-  // Admission. Requests that need a RESERVE may hold at most half the slots.
+  // Admission. A request that needs a RESERVE goes to its function's lane,
+  // which must be empty, and lanes may hold at most half the slots.
+  assign cmd_lane = FnIdxW'(cmd_cpl.fn);
+  assign be_lane  = FnIdxW'(be_cpl.fn);
+
   always_comb begin
     free_idx = '0;
     for (int s = NumSlots - 1; s >= 0; s--) begin
@@ -203,14 +238,13 @@ module tnv_cpl
     for (int unsigned s = 0; s < NumSlots; s++) begin
       resv_count = resv_count + SlotCntW'(!slot_free[s] && reserve[s]);
     end
-    in_ok[0] = cmd_cpl_valid && (slot_free != '0)
-               && (!cmd_cpl.reserve || resv_count < SlotCntW'(MaxReserveSlots));
-    in_ok[1] = be_cpl_valid && (slot_free != '0)
-               && (!be_cpl.reserve || resv_count < SlotCntW'(MaxReserveSlots));
+    in_ok[0] = cmd_cpl_valid && (cmd_cpl.reserve ? !lane_valid[cmd_lane] : (slot_free != '0));
+    in_ok[1] = be_cpl_valid && (be_cpl.reserve ? !lane_valid[be_lane] : (slot_free != '0));
+    in_ok[2] = lane_req_valid && (slot_free != '0) && (resv_count < SlotCntW'(MaxReserveSlots));
   end
 
   tnv_rr_arb #(
-      .N(2)
+      .N(3)
   ) u_in_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -221,10 +255,64 @@ module tnv_cpl
       .grant_valid(in_any)
   );
 
-  assign admit = in_any;
-  assign in_req = in_grant_idx ? be_cpl : cmd_cpl;
+  always_comb begin
+    unique case (in_grant_idx)
+      2'd0: in_req = cmd_cpl;
+      2'd1: in_req = be_cpl;
+      default: in_req = lane_req;
+    endcase
+  end
+
+  assign in_lane = FnIdxW'(in_req.fn);
+  assign lane_admit = in_any && !in_grant[2] && in_req.reserve;
+  assign admit = in_any && !lane_admit;
   assign cmd_cpl_ready = in_grant[0];
   assign be_cpl_ready = in_grant[1];
+
+  // Lanes ready to run take turns into the request register
+  always_comb begin
+    for (int unsigned f = 0; f < FnPad; f++) begin
+      lane_cand[f] = lane_valid[f] && !lane_wait[f] && !lane_out[f] && fn_live[f];
+    end
+  end
+
+  if (NumFn > 1) begin : g_lane_pick
+    tnv_rr_arb #(
+        .N(FnPad)
+    ) u_lane_arb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .req(lane_cand),
+        .advance(lane_load),
+        .grant(lane_grant_unused),
+        .grant_idx(lane_pick),
+        .grant_valid(lane_any)
+    );
+  end else begin : g_lane_single
+    assign lane_grant_unused = lane_cand;
+    assign lane_pick = '0;
+    assign lane_any = lane_cand[0];
+  end
+
+  assign lane_load = lane_any && (!lane_req_valid || in_grant[2]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_req_valid <= 1'b0;
+      lane_req <= '0;
+    end else if (!lane_req_valid || in_grant[2]) begin
+      lane_req_valid <= lane_any;
+      if (lane_any) begin
+        lane_req <= '0;
+        lane_req.sq <= lane_data[lane_pick].sq;
+        lane_req.cid <= lane_data[lane_pick].cid;
+        lane_req.fn <= FnW'(lane_pick);
+        lane_req.reserve <= 1'b1;
+        lane_req.dw0 <= lane_data[lane_pick].dw0;
+        lane_req.status <= lane_data[lane_pick].status;
+      end
+    end
+  end
 
   // Tag table, written when tnv_cmd allocates the tag
   assign tt_wdata = '{sq: tagtab.sq, cid: tagtab.cid, fn: tagtab.fn};
@@ -261,7 +349,7 @@ module tnv_cpl
 
   // Operation issue. A dead slot is dropped here instead.
   assign qop_free = !qop_valid_q || qop_ready;
-  assign cpl_res  = qres_valid && (qres.src == QsrcCpl);
+  assign cpl_res = qres_valid && (qres.src == QsrcCpl);
   assign post_res = cpl_res && (qres.op == QopPost);
   assign resv_res = cpl_res && (qres.op == QopReserve);
 
@@ -333,8 +421,84 @@ module tnv_cpl
   assign credit_evt = qres_valid && (qres.op inside {QopCqDoorbell, QopRewind, QopUnreserve})
                       && (qres.err == QerrNone) && (qres.cq_credit != '0);
 
+  // Slots that end this cycle, and reserve slots that go back to their lane
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      to_park[s] = (st[s] == SlotWait) && cpl_res && (res_slot == SlotW'(s)) && resv_res
+                   && !dead[s] && (qres.err == QerrCqFull);
+      unique case (st[s])
+        SlotOp: begin
+          to_free[s] = op_drop && op_grant[s];
+        end
+        SlotWait: begin
+          to_free[s] = cpl_res && (res_slot == SlotW'(s)) && !resv_res
+              && (dead[s] || qres.err != QerrNone);
+        end
+        SlotEntry: begin
+          to_free[s] = dead[s] || ent_grant[s];
+        end
+        default: begin
+          to_free[s] = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // Lane state. A lane is freed when its request ends in a slot, or at once
+  // when its function is no longer live while it waits.
+  always_comb begin
+    for (int unsigned f = 0; f < FnPad; f++) begin
+      lane_release[f] = lane_valid[f] && !lane_out[f] && !fn_live[f];
+      lane_park[f] = 1'b0;
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (reserve[s] && fn[s] == FnW'(f)) begin
+          if (to_free[s]) lane_release[f] = 1'b1;
+          if (to_park[s]) lane_park[f] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid <= '0;
+      lane_wait  <= '0;
+      lane_out   <= '0;
+      for (int unsigned f = 0; f < FnPad; f++) begin
+        lane_cq[f]   <= '0;
+        lane_data[f] <= '0;
+      end
+    end else begin
+      for (int unsigned f = 0; f < FnPad; f++) begin
+        if (lane_wait[f] && credit_evt && qres.cq == lane_cq[f]) lane_wait[f] <= 1'b0;
+        if (lane_park[f]) begin
+          lane_wait[f] <= 1'b1;
+          lane_out[f]  <= 1'b0;
+          lane_cq[f]   <= qres.cq;
+        end
+        if (lane_load && lane_pick == FnIdxW'(f)) lane_out[f] <= 1'b1;
+        if (lane_release[f]) begin
+          lane_valid[f] <= 1'b0;
+          lane_wait[f]  <= 1'b0;
+          lane_out[f]   <= 1'b0;
+        end
+      end
+      if (lane_admit) begin
+        lane_valid[in_lane] <= 1'b1;
+        lane_wait[in_lane] <= 1'b0;
+        lane_out[in_lane] <= 1'b0;
+        lane_data[in_lane] <= '{
+            sq: in_req.sq,
+            cid: in_req.cid,
+            dw0: in_req.dw0,
+            status: in_req.status
+        };
+      end
+    end
+  end
+
   // Host writes, MSI-X messages ahead of entries
-  assign hwr_free = !hwr_valid_q || hwr_ready;
+  assign hwr_free  = !hwr_valid_q || hwr_ready;
   assign msg_ready = hwr_free;
 
   always_comb begin
@@ -408,7 +572,6 @@ module tnv_cpl
         fn[s] <= '0;
         dw0[s] <= '0;
         status[s] <= '0;
-        cq[s] <= '0;
         addr[s] <= '0;
         phase[s] <= 1'b0;
         sqhd[s] <= '0;
@@ -458,8 +621,7 @@ module tnv_cpl
                   resv_done[s] <= 1'b1;
                   st[s] <= SlotOp;
                 end else if (qres.err == QerrCqFull) begin
-                  cq[s] <= qres.cq;
-                  st[s] <= SlotPark;
+                  st[s] <= SlotFree;
                 end else begin
                   kill[s] <= 1'b1;
                   st[s]   <= SlotOp;
@@ -467,7 +629,6 @@ module tnv_cpl
               end else if (dead[s] || qres.err != QerrNone) begin
                 st[s] <= SlotFree;
               end else begin
-                cq[s] <= qres.cq;
                 addr[s] <= qres.addr;
                 phase[s] <= qres.phase;
                 sqhd[s] <= qres.sqhd;
@@ -476,9 +637,6 @@ module tnv_cpl
                 st[s] <= SlotEntry;
               end
             end
-          end
-          SlotPark: begin
-            if (dead[s] || (credit_evt && qres.cq == cq[s])) st[s] <= SlotOp;
           end
           SlotEntry: begin
             if (dead[s]) st[s] <= SlotFree;
@@ -562,11 +720,17 @@ module tnv_cpl
 
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
-      cpl_fn_busy[f] = msix_busy[f] || (hwr_valid_q && hwr_q.fn == FnW'(f));
+      cpl_fn_busy[f] = msix_busy[f] || (hwr_valid_q && hwr_q.fn == FnW'(f)) || lane_valid[f];
       for (int unsigned s = 0; s < NumSlots; s++) begin
         if (!(st[s] inside {SlotFree, SlotLoad}) && fn[s] == FnW'(f)) cpl_fn_busy[f] = 1'b1;
       end
     end
+  end
+
+  // Lanes freed, for tnv_cmd to send the function's next request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lane_done <= '0;
+    else lane_done <= lane_release[NumFn-1:0];
   end
 
 `ifndef SYNTHESIS
@@ -619,6 +783,14 @@ module tnv_cpl
   assert property (@(posedge clk) disable iff (!rst_n)
       admit && in_req.has_tag |-> !tag_held[TagIdxW'(in_req.tag)]
       || (tag_free_valid && tag_free == in_req.tag));
+  a_lane_empty_at_admit :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_admit |-> !lane_valid[in_lane]);
+  a_lane_slot_reserves :
+  assert property (@(posedge clk) disable iff (!rst_n) admit && in_grant[2] |-> in_req.reserve);
+  a_slot_no_reserve_from_input :
+  assert property (@(posedge clk) disable iff (!rst_n) admit && !in_grant[2] |-> !in_req.reserve);
+  a_reserve_slot_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) resv_count <= SlotCntW'(MaxReserveSlots));
   a_input_stable_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_cpl_valid && !cmd_cpl_ready |=> cmd_cpl_valid && $stable(

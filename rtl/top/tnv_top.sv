@@ -81,6 +81,7 @@ module tnv_top
   logic [Cfg.num_fn-1:0] be_fn_xfer;
   logic [Cfg.num_fn-1:0] be_fn_tags;
   logic [Cfg.num_fn-1:0] cpl_fn_busy;
+  logic [Cfg.num_fn-1:0] cpl_lane_done;
   logic [Cfg.num_fn-1:0] dma_fn_busy;
 
   // Register side channels
@@ -401,6 +402,7 @@ module tnv_top
       .event_ack_ready(event_ack_ready),
       .event_ack_fn(event_ack_fn),
       .event_ack_dw0(event_ack_dw0),
+      .cpl_lane_done(cpl_lane_done),
       .kill_req_valid(kill_req_valid),
       .kill_req_ready(kill_req_ready),
       .kill_req(kill_req),
@@ -546,6 +548,7 @@ module tnv_top
       .seq_done_valid(seq_done_valid),
       .seq_done(seq_done),
       .cpl_fn_busy(cpl_fn_busy),
+      .lane_done(cpl_lane_done),
       .fn_map(fn_map),
       .vec_owner(vec_owner),
       .cmd_cpl_valid(cmd_cpl_valid),
