@@ -2,8 +2,8 @@
 // at a time: Create and Delete I/O SQ and CQ through queue context operations,
 // Get and Set Features for the features kept here, and Abort, whose target is
 // searched for by tnv_rst. A Delete I/O SQ marks the SQ deleting, has its live
-// commands killed, and is parked until the SQ's last POST if commands remain,
-// so a long drain never blocks the admin commands behind it.
+// commands killed, and is parked in its SQ's own place until the SQ's last POST
+// if commands remain, so a long drain never blocks the admin commands behind it.
 module tnv_cmd_admin
   import tnv_pkg::*;
   import tnv_cmd_pkg::*;
@@ -66,11 +66,6 @@ module tnv_cmd_admin
   localparam int unsigned VecIdxW = $clog2(Cfg.num_vec);
   localparam int unsigned QIdxW = $clog2(Cfg.num_q);
 
-  // Ranges of function 0 out of reset; other functions wait for firmware
-
-  localparam int unsigned ParkDepth = 8;
-  localparam int unsigned ParkIdxW = $clog2(ParkDepth);
-
   localparam tnv_arb_weights_t ArbDefault = '{hpw: '0, mpw: '0, lpw: '0, ab: 3'b111};
 
   typedef enum logic [2:0] {
@@ -80,13 +75,14 @@ module tnv_cmd_admin
     StWait,
     StKill,
     StKillWait,
-    StCpl
+    StCpl,
+    StPark
   } state_e;
 
   state_e state;
   tnv_cmd_admin_t cur;
   logic cur_retry;
-  logic [ParkIdxW-1:0] cur_park;
+  logic cur_reset;
 
   // Command queue
   logic fifo_valid;
@@ -111,11 +107,11 @@ module tnv_cmd_admin
   );
 
   // Parked deletions
-  logic park_free;
   logic park_any_ready;
-  logic [ParkIdxW-1:0] park_pick;
-  tnv_cmd_admin_t park_pick_cmd;
-  logic [ParkDepth-1:0] park_reset;
+  logic [TagW-1:0] park_tag;
+  logic [FnW-1:0] park_fn;
+  logic [QidW-1:0] park_qid;
+  logic park_reset;
   logic [Cfg.num_fn-1:0] park_fn_busy;
   logic park_enter;
   logic park_leave;
@@ -216,6 +212,7 @@ module tnv_cmd_admin
   logic cur_io_created;
   logic q_cq_exists;
   logic q_sq_exists;
+  logic q_sq_deleting;
   logic cq_exists_named;
   logic cur_vec_cd;
 
@@ -226,6 +223,7 @@ module tnv_cmd_admin
   assign cur_io_created = (32'(cur.fn) < Cfg.num_fn) && io_created[FnIdxW'(cur.fn)];
   assign q_cq_exists = (32'(q_global) < Cfg.num_q) && cq_exists[QIdxW'(q_global)];
   assign q_sq_exists = (32'(q_global) < Cfg.num_q) && sq_exists[QIdxW'(q_global)];
+  assign q_sq_deleting = (32'(q_global) < Cfg.num_q) && sq_deleting[QIdxW'(q_global)];
   assign cq_exists_named = (32'(cq_global) < Cfg.num_q) && cq_exists[QIdxW'(cq_global)];
   assign cur_vec_cd = (32'(ivc_vec) < Cfg.num_vec) && vec_cd[ivc_vec];
 
@@ -234,7 +232,6 @@ module tnv_cmd_admin
   tnv_qop_t chk_qop;
   tnv_status_t chk_status;
   logic [31:0] chk_dw0;
-  logic chk_wait;
   logic chk_kill;
   logic set_arb;
   logic set_coalesce;
@@ -248,7 +245,6 @@ module tnv_cmd_admin
     chk_qop.tag = cur.tag;
     chk_status = '0;
     chk_dw0 = '0;
-    chk_wait = 1'b0;
     chk_kill = 1'b0;
     set_arb = 1'b0;
     set_coalesce = 1'b0;
@@ -298,10 +294,8 @@ module tnv_cmd_admin
         chk_qop.prio = qprio;
       end
       OpcDeleteIoSq: begin
-        if ((qid_bad || !q_sq_exists) && !cur_retry) begin
+        if ((qid_bad || !q_sq_exists || q_sq_deleting) && !cur_retry) begin
           chk_status = status_of(SctCmdSpecific, ScInvalidQueueId);
-        end else if (!park_free && !cur_retry) begin
-          chk_wait = 1'b1;
         end else begin
           need_qop = 1'b1;
         end
@@ -315,7 +309,7 @@ module tnv_cmd_admin
         chk_qop.cq = q_global;
       end
       OpcAbort: begin
-        chk_dw0 = 32'h1;
+        chk_dw0  = 32'h1;
         chk_kill = abort_sq_ok;
       end
       default: begin
@@ -400,7 +394,7 @@ module tnv_cmd_admin
   logic kill_park;
   logic cur_marked;
 
-  assign fifo_pop  = state == StIdle && !park_any_ready && fifo_valid;
+  assign fifo_pop = state == StIdle && !park_any_ready && fifo_valid;
   assign qop_valid = state == StQop;
   assign kill_req_valid = state == StKill;
 
@@ -409,7 +403,6 @@ module tnv_cmd_admin
       state <= StIdle;
       cur <= '0;
       cur_retry <= 1'b0;
-      cur_park <= '0;
       qop <= '0;
       kill_req <= '0;
       kill_park <= 1'b0;
@@ -421,11 +414,7 @@ module tnv_cmd_admin
       unique case (state)
         StIdle: begin
           if (park_any_ready) begin
-            cur <= park_pick_cmd;
-            cur_retry <= 1'b1;
-            cur_marked <= 1'b1;
-            cur_park <= park_pick;
-            state <= StCheck;
+            state <= StPark;
           end else if (fifo_valid) begin
             cur <= fifo_cmd;
             cur_retry <= 1'b0;
@@ -438,12 +427,10 @@ module tnv_cmd_admin
           cpl_req.has_tag <= 1'b1;
           cpl_req.tag <= cur.tag;
           cpl_req.fn <= cur.fn;
-          if (cur_retry && park_reset[cur_park]) begin
+          if (cur_retry && park_reset) begin
             cpl_req.status <= status_of(SctGeneric, ScAbortRequested);
             cpl_valid <= 1'b1;
             state <= StCpl;
-          end else if (chk_wait) begin
-            state <= StCheck;
           end else if (chk_kill) begin
             kill_req <= '{kind: KillAbort, fn: cur.fn, sq: abort_sq, cid: cur.cdw10[31:16]};
             kill_park <= 1'b0;
@@ -488,6 +475,19 @@ module tnv_cmd_admin
             state <= StCpl;
           end
         end
+        StPark: begin
+          cur <= '{
+              tag: park_tag,
+              fn: park_fn,
+              opc: OpcDeleteIoSq,
+              cdw10: 32'(park_qid),
+              cdw11: '0,
+              dptr1: '0
+          };
+          cur_retry <= 1'b1;
+          cur_marked <= 1'b1;
+          state <= StCheck;
+        end
         default: begin
           if (cpl_ready) begin
             cpl_valid <= 1'b0;
@@ -514,41 +514,65 @@ module tnv_cmd_admin
     end
   end
 
-  // Park table and deleting SQs. The SQ is marked once its Delete passes its
-  // checks and unmarked when that Delete completes.
+  // A reset of the current command's function, for a Delete parked after it
+  logic cur_fn_reset;
+
+  assign cur_fn_reset = (32'(cur.fn) < Cfg.num_fn) && ctrl_reset[FnIdxW'(cur.fn)];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cur_reset <= 1'b0;
+    else if (state == StIdle) cur_reset <= 1'b0;
+    else if (cur_fn_reset) cur_reset <= 1'b1;
+  end
+
+  // Parked Deletes
   assign park_enter = state == StKillWait && kill_rsp_valid && kill_park;
   assign park_leave = cur_retry && state == StCpl && cpl_ready;
-  assign mark = state == StCheck && cur.opc == OpcDeleteIoSq && !cur_retry && !chk_wait
-      && need_qop && chk_status == '0;
-  assign unmark = state == StCpl && cpl_ready && cur_marked;
 
-  tnv_cmd_park #(
-      .Cfg  (Cfg),
-      .Depth(ParkDepth)
+  tnv_cmd_admin_park #(
+      .Cfg(Cfg)
   ) u_park (
       .clk(clk),
       .rst_n(rst_n),
       .ctrl_reset(ctrl_reset),
+      .fn_map(fn_map),
       .qres_valid(qres_valid),
       .qres(qres),
       .enter(park_enter),
       .enter_sq(qop.sq),
-      .enter_cmd(cur),
+      .enter_tag(cur.tag),
+      .enter_fn(cur.fn),
+      .enter_qid(QidW'(cur.cdw10[15:0])),
       .enter_ready(park_post_seen || last_post),
-      .free(park_free),
+      .enter_reset(cur_reset || cur_fn_reset),
       .any_ready(park_any_ready),
-      .pick(park_pick),
-      .pick_cmd(park_pick_cmd),
       .take(state == StIdle && park_any_ready),
+      .taken_tag(park_tag),
+      .taken_fn(park_fn),
+      .taken_qid(park_qid),
+      .taken_reset(park_reset),
       .leave(park_leave),
-      .leave_slot(cur_park),
-      .reset_seen(park_reset),
-      .fn_busy(park_fn_busy),
-      .mark(mark),
-      .unmark(unmark),
-      .mark_sq(q_global),
-      .sq_deleting(sq_deleting)
+      .leave_fn(cur.fn),
+      .fn_busy(park_fn_busy)
   );
+
+  // Deleting SQs, marked once a Delete passes its checks and unmarked when
+  // that Delete completes
+  assign mark = state == StCheck && cur.opc == OpcDeleteIoSq && !cur_retry && need_qop
+      && chk_status == '0;
+  assign unmark = state == StCpl && cpl_ready && cur_marked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_deleting <= '0;
+    end else begin
+      if (mark && 32'(q_global) < Cfg.num_q) sq_deleting[QIdxW'(q_global)] <= 1'b1;
+      if (unmark && 32'(q_global) < Cfg.num_q) sq_deleting[QIdxW'(q_global)] <= 1'b0;
+      if (qres_valid && qres.op == QopClear && 32'(qres.sq) < Cfg.num_q) begin
+        sq_deleting[QIdxW'(qres.sq)] <= 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     fn_busy = park_fn_busy;
@@ -571,7 +595,7 @@ module tnv_cmd_admin
       io_created <= '0;
       for (int unsigned v = 0; v < Cfg.num_vec; v++) vec_owner[v] <= '0;
     end else begin
-      if (state == StCheck && !chk_wait && !need_qop && chk_status == '0 && !cur_retry) begin
+      if (state == StCheck && !need_qop && chk_status == '0 && !cur_retry) begin
         if (set_arb) begin
           arb_q[fn_idx] <= '{
               hpw: cur.cdw11[31:24],
@@ -638,8 +662,8 @@ module tnv_cmd_admin
   ));
   a_cpl_tagged :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_req.has_tag);
-  a_park_room :
-  assert property (@(posedge clk) disable iff (!rst_n) park_enter |-> park_free);
+  a_mark_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mark && unmark));
   a_kill_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       kill_req_valid && !kill_req_ready |=> kill_req_valid && $stable(
