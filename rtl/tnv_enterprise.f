@@ -17,7 +17,6 @@ rtl/cmd/tnv_cmd_tags.sv
 rtl/cmd/tnv_cmd_refetch.sv
 rtl/cmd/tnv_cmd_fetch.sv
 rtl/cmd/tnv_cmd_decode.sv
-rtl/cmd/tnv_cmd_park.sv
 rtl/cmd/tnv_cmd_admin_park.sv
 rtl/cmd/tnv_cmd_admin.sv
 rtl/cmd/tnv_cmd_event.sv

@@ -6,7 +6,7 @@ depth 48
 smtbmc yices
 
 [script]
-read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_fifo.sv tnv_skid.sv tnv_rr_arb.sv tnv_rst_sync.sv tnv_ram_1rw.sv tnv_ram_1r1w.sv tnv_wlast_check.sv tnv_regs_seq.sv tnv_regs.sv tnv_qctx_pkg.sv tnv_qctx_exec.sv tnv_qctx.sv tnv_arb_pkg.sv tnv_arb_min.sv tnv_arb_reads.sv tnv_arb_pick.sv tnv_arb_sq.sv tnv_arb.sv tnv_cmd_pkg.sv tnv_cmd_tags.sv tnv_cmd_refetch.sv tnv_cmd_fetch.sv tnv_cmd_decode.sv tnv_cmd_park.sv tnv_cmd_admin_park.sv tnv_cmd_admin.sv tnv_cmd_event.sv tnv_cmd_grant.sv tnv_cmd_late.sv tnv_cmd_fn_count.sv tnv_cmd_last.sv tnv_cmd_out.sv tnv_cmd.sv tnv_be_queue.sv tnv_be_fused.sv tnv_be_out.sv tnv_be_flush.sv tnv_be_post.sv tnv_be.sv tnv_dptr_pkg.sv tnv_dptr_step.sv tnv_dptr_chan.sv tnv_dptr.sv tnv_dma_pkg.sv tnv_dma_rd.sv tnv_dma_wr.sv tnv_dma_buf.sv tnv_dma_align_h2b.sv tnv_dma_align_b2h.sv tnv_dma_h2b.sv tnv_dma_b2h.sv tnv_dma.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_rst_kill.sv tnv_rst.sv tnv_top.sv tnv_rst_formal.sv --top tnv_rst_formal
+read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_fifo.sv tnv_skid.sv tnv_rr_arb.sv tnv_rst_sync.sv tnv_ram_1rw.sv tnv_ram_1r1w.sv tnv_wlast_check.sv tnv_regs_seq.sv tnv_regs.sv tnv_qctx_pkg.sv tnv_qctx_exec.sv tnv_qctx.sv tnv_arb_pkg.sv tnv_arb_min.sv tnv_arb_reads.sv tnv_arb_pick.sv tnv_arb_sq.sv tnv_arb.sv tnv_cmd_pkg.sv tnv_cmd_tags.sv tnv_cmd_refetch.sv tnv_cmd_fetch.sv tnv_cmd_decode.sv tnv_cmd_admin_park.sv tnv_cmd_admin.sv tnv_cmd_event.sv tnv_cmd_grant.sv tnv_cmd_late.sv tnv_cmd_fn_count.sv tnv_cmd_last.sv tnv_cmd_out.sv tnv_cmd.sv tnv_be_queue.sv tnv_be_fused.sv tnv_be_out.sv tnv_be_flush.sv tnv_be_post.sv tnv_be.sv tnv_dptr_pkg.sv tnv_dptr_step.sv tnv_dptr_chan.sv tnv_dptr.sv tnv_dma_pkg.sv tnv_dma_rd.sv tnv_dma_wr.sv tnv_dma_buf.sv tnv_dma_align_h2b.sv tnv_dma_align_b2h.sv tnv_dma_h2b.sv tnv_dma_b2h.sv tnv_dma.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_rst_kill.sv tnv_rst.sv tnv_top.sv tnv_rst_formal.sv --top tnv_rst_formal
 prep -top tnv_rst_formal
 memory_map
 opt -fast
@@ -37,7 +37,6 @@ opt -fast
 ../../rtl/cmd/tnv_cmd_refetch.sv
 ../../rtl/cmd/tnv_cmd_fetch.sv
 ../../rtl/cmd/tnv_cmd_decode.sv
-../../rtl/cmd/tnv_cmd_park.sv
 ../../rtl/cmd/tnv_cmd_admin_park.sv
 ../../rtl/cmd/tnv_cmd_admin.sv
 ../../rtl/cmd/tnv_cmd_event.sv
