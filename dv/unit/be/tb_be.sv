@@ -134,7 +134,7 @@ module tb_be;
       .msix_ctl_valid(msix_ctl_valid),
       .msix_ctl_fn(msix_ctl_fn),
       .msix_ctl(msix_ctl),
-      .fn_cfg_valid(),
+      .fn_cfg_valid(fn_cfg_valid),
       .fn_cfg_fn(),
       .fn_cfg(),
       .event_ack_valid(1'b0),
@@ -214,6 +214,8 @@ module tb_be;
   int issue_fn;
   int faults_sent;
   int cfs_seen;
+  logic fn_cfg_valid;
+  int fn_cfg_seen;
   int ns_seen;
   int ns_sent;
   int msix_sent;
@@ -646,6 +648,7 @@ module tb_be;
       if (fw_event_valid && fw_event_ready) events_seen++;
       fw_event_ready <= ($urandom_range(0, 1) != 0);
       if (cfs_set_all) cfs_seen++;
+      if (fn_cfg_valid) fn_cfg_seen++;
       if (seq_evt_valid) begin
         seq_evt_seen[seq_evt.kind]++;
         last_evt = seq_evt;
@@ -955,6 +958,7 @@ module tb_be;
     int x;
     int y;
     int z;
+    int n;
     int w;
     int cfs_before;
     int start;
@@ -1039,13 +1043,17 @@ module tb_be;
     check(seq_sent[BeFlrDone] == 1, "reset: FLR_DONE sent");
     check(cfs_seen == cfs_before + 2, "reset: sequence messages are no faults");
 
-    // FN_CONFIG is a fault only while the function is ready
+    // FN_CONFIG is a fault only while the function is ready, and only one
+    // that is not a fault reaches the function manager
     fn_ctl[0].rdy = 1'b1;
+    n = fn_cfg_seen;
     send_rsp(BeFnConfig, 0, 0, 1'b1);
     check(cfs_seen == cfs_before + 3, "reset: FN_CONFIG while ready is a fault");
+    check(fn_cfg_seen == n, "reset: FN_CONFIG while ready is dropped");
     fn_ctl[0].rdy = 1'b0;
     send_rsp(BeFnConfig, 0, 0, 1'b0);
     check(cfs_seen == cfs_before + 3, "reset: FN_CONFIG while not ready is taken");
+    check(fn_cfg_seen == n + 1, "reset: FN_CONFIG while not ready is passed on");
     @(negedge clk);
     fn_stop[0]  = 1'b0;
     flush_drops = 1'b0;
