@@ -2,9 +2,10 @@
 // function (its I/O queue range, vector range, tag quota and valid bit) and
 // drive the table to every unit as flops, with a table of the owner of each
 // global MSI-X vector beside it. A message is taken into a register first and
-// written the cycle after, so both tables change in the same cycle. An
-// FN_CONFIG for a function whose CSTS.RDY is 1 is a protocol fault and is
-// dropped.
+// written the cycle after, so both tables change in the same cycle. A valid
+// FN_CONFIG whose queue or vector range overlaps that of another valid
+// function is a protocol fault and is dropped. tnv_be drops an FN_CONFIG for
+// a ready function before it gets here.
 module tnv_fn
   import tnv_pkg::*;
   import tnv_fn_pkg::*;
@@ -16,7 +17,7 @@ module tnv_fn
     input logic fn_cfg_valid,
     input logic [FnW-1:0] fn_cfg_fn,
     input tnv_be_fn_t fn_cfg,
-    /* verilator lint_off UNUSEDSIGNAL */  // only CSTS.RDY is read
+    /* verilator lint_off UNUSEDSIGNAL */  // CSTS.RDY, for an assertion only
     input tnv_fn_ctl_t fn_ctl[Cfg.num_fn],
     /* verilator lint_on UNUSEDSIGNAL */
     output tnv_be_fn_t fn_map[Cfg.num_fn],
@@ -28,9 +29,10 @@ module tnv_fn
   localparam int unsigned NumVec = Cfg.num_vec;
   localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
   localparam int unsigned VecEndW = VecW + 1;
+  localparam int unsigned QEndW = QidW + 1;
 
   logic cfg_fn_ok;
-  logic cfg_fn_rdy;
+  logic cfg_overlap;
   logic cfg_take;
   logic cfg_fault_q;
 
@@ -42,14 +44,48 @@ module tnv_fn
 
   assign cfg_fn_ok = (32'(fn_cfg_fn) < NumFn);
 
+  // Ranges of the other valid functions, with a message still in the
+  // register taken as written
+  logic [  QEndW-1:0] cfg_q_lo;
+  logic [  QEndW-1:0] cfg_q_hi;
+  logic [VecEndW-1:0] cfg_vec_lo;
+  logic [VecEndW-1:0] cfg_vec_hi;
+
+  assign cfg_q_lo   = QEndW'(fn_cfg.io_q_base);
+  assign cfg_q_hi   = QEndW'(fn_cfg.io_q_base) + QEndW'(fn_cfg.io_q_count);
+  assign cfg_vec_lo = VecEndW'(fn_cfg.vec_base);
+  assign cfg_vec_hi = VecEndW'(fn_cfg.vec_base) + VecEndW'(fn_cfg.vec_count);
+
   always_comb begin
-    cfg_fn_rdy = 1'b0;
+    cfg_overlap = 1'b0;
     for (int unsigned f = 0; f < NumFn; f++) begin
-      if (fn_cfg_fn == FnW'(f)) cfg_fn_rdy = fn_ctl[f].rdy;
+      /* verilator lint_off UNUSEDSIGNAL */  // only the ranges and valid bit
+      tnv_be_fn_t other;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [QEndW-1:0] q_lo;
+      logic [QEndW-1:0] q_hi;
+      logic [VecEndW-1:0] vec_lo;
+      logic [VecEndW-1:0] vec_hi;
+
+      other  = (upd_valid && upd_fn == FnIdxW'(f)) ? upd_cfg : fn_map[f];
+      q_lo   = QEndW'(other.io_q_base);
+      q_hi   = QEndW'(other.io_q_base) + QEndW'(other.io_q_count);
+      vec_lo = VecEndW'(other.vec_base);
+      vec_hi = VecEndW'(other.vec_base) + VecEndW'(other.vec_count);
+      if (fn_cfg.valid && other.valid && fn_cfg_fn != FnW'(f)) begin
+        if (fn_cfg.io_q_count != '0 && other.io_q_count != '0 && cfg_q_lo < q_hi
+            && q_lo < cfg_q_hi) begin
+          cfg_overlap = 1'b1;
+        end
+        if (fn_cfg.vec_count != '0 && other.vec_count != '0 && cfg_vec_lo < vec_hi
+            && vec_lo < cfg_vec_hi) begin
+          cfg_overlap = 1'b1;
+        end
+      end
     end
   end
 
-  assign cfg_take = fn_cfg_valid && cfg_fn_ok && !cfg_fn_rdy;
+  assign cfg_take = fn_cfg_valid && cfg_fn_ok && !cfg_overlap;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,7 +96,7 @@ module tnv_fn
       cfg_fault_q <= 1'b0;
     end else begin
       upd_valid   <= cfg_take;
-      cfg_fault_q <= fn_cfg_valid && cfg_fn_ok && cfg_fn_rdy;
+      cfg_fault_q <= fn_cfg_valid && cfg_fn_ok && cfg_overlap;
       if (cfg_take) begin
         upd_fn <= FnIdxW'(fn_cfg_fn);
         upd_cfg <= fn_cfg;

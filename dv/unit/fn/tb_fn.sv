@@ -129,6 +129,26 @@ module tb_fn;
     end
   endfunction
 
+  // A valid message whose queue or vector range meets that of another valid
+  // function is a fault. Empty ranges meet nothing.
+  function automatic bit model_overlap(input int f, input bit valid, input int io_base,
+                                       input int io_count, input int vec_base, input int vec_count);
+    if (!valid) return 1'b0;
+    for (int g = 0; g < NumFn; g++) begin
+      if (g == f || !model[g].valid) continue;
+      if (io_count > 0 && model[g].io_count > 0 && io_base < model[g].io_base + model[g].io_count
+          && model[g].io_base < io_base + io_count) begin
+        return 1'b1;
+      end
+      if (vec_count > 0 && model[g].vec_count > 0
+          && vec_base < model[g].vec_base + model[g].vec_count
+          && model[g].vec_base < vec_base + vec_count) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic send(input int f, input bit valid, input int io_base, input int io_count,
                       input int vec_base, input int vec_count, input int quota);
     fn_cfg_valid <= 1'b1;
@@ -143,8 +163,8 @@ module tb_fn;
     fn_cfg.rsvd <= '1;
     @(posedge clk);
     fn_cfg_valid <= 1'b0;
-    if (!fn_ctl[f].rdy) model[f] = '{valid, io_base, io_count, vec_base, vec_count, quota};
-    else faults_expected++;
+    if (model_overlap(f, valid, io_base, io_count, vec_base, vec_count)) faults_expected++;
+    else model[f] = '{valid, io_base, io_count, vec_base, vec_count, quota};
   endtask
 
   task automatic settle();
@@ -179,7 +199,8 @@ module tb_fn;
     end
   endtask
 
-  // Random layout with ranges kept apart, in the order firmware would give them
+  // Random layout with ranges kept apart, in the order firmware would give
+  // them, and now and then a message that overlaps another function's ranges
   task automatic random_round(input int round);
     int f;
     int io_base;
@@ -188,39 +209,24 @@ module tb_fn;
     int vec_count;
     bit valid;
     bit busy;
-    int lo;
-    int hi;
-    ref_entry_t old;
+    bit clash;
     f = $urandom_range(NumFn - 1);
-    old = model[f];
+    clash = ($urandom_range(7) == 0);
     valid = ($urandom_range(4) != 0);
     io_count = $urandom_range(64);
     vec_count = $urandom_range(1, 65);
 
-    // Drop the old ranges of f first, then look for free room
-    model[f].valid = 1'b0;
+    // Free room for the ranges of f, its own old ranges counting as free
     io_base = 0;
     vec_base = 0;
     for (int tries = 0; tries < 50; tries++) begin
       io_base = $urandom_range(IoPool - io_count);
       vec_base = $urandom_range(NumVec - vec_count);
-      busy = 1'b0;
-      for (int g = 0; g < NumFn; g++) begin
-        if (g == f || !model[g].valid) continue;
-        lo = model[g].vec_base;
-        hi = model[g].vec_base + model[g].vec_count;
-        if (vec_base < hi && lo < vec_base + vec_count) busy = 1'b1;
-      end
-      if (!busy) break;
-      valid = 1'b0;
+      busy = model_overlap(f, 1'b1, io_base, io_count, vec_base, vec_count);
+      if (busy == clash) break;
+      if (tries == 49) valid = clash;
     end
-
-    // Now and then the function is ready, and the message is a fault
-    fn_ctl[f].rdy <= ($urandom_range(9) == 0);
-    @(posedge clk);
-    if (fn_ctl[f].rdy) model[f] = old;
     send(f, valid, io_base, io_count, vec_base, vec_count, $urandom_range(1, 1024));
-    fn_ctl[f].rdy <= 1'b0;
     settle();
     compare_all($sformatf("round %0d", round));
   endtask
@@ -278,18 +284,48 @@ module tb_fn;
     check(fn_map[1].rsvd == '0, "reserved bits dropped");
     finish_test("two_functions", failed_at_start);
 
-    // A ready function keeps its entry and the message is a fault
+    // A message whose ranges meet another valid function's is a fault and
+    // changes nothing. Ranges that only touch, and a function made not valid
+    // whatever its ranges, are taken.
     failed_at_start = checks_failed;
     faults_before   = faults_seen;
-    fn_ctl[1].rdy <= 1'b1;
-    @(posedge clk);
-    send(1, 1'b1, 200, 4, 300, 4, 8);
+    send(1, 1'b1, 84, 4, 200, 4, 8);
     settle();
-    check(faults_seen == faults_before + 1, "one fault for a ready function");
-    compare_all("ready function");
-    fn_ctl[1].rdy <= 1'b0;
+    check(faults_seen == faults_before + 1, "queues of function 2 claimed");
+    send(3, 1'b1, 300, 4, 60, 8, 8);
+    settle();
+    check(faults_seen == faults_before + 2, "vectors of function 0 claimed");
+    compare_all("overlap");
+    send(3, 1'b1, 88, 4, 91, 4, 8);
+    send(4, 1'b0, 0, 64, 0, 65, 8);
+    settle();
+    check(faults_seen == faults_before + 2, "touching ranges and a function made not valid");
+    compare_all("touching");
+    finish_test("overlap_fault", failed_at_start);
+
+    // The second of two messages in a row meets the ranges of the first
+    failed_at_start = checks_failed;
+    faults_before   = faults_seen;
+    fn_cfg_valid <= 1'b1;
+    fn_cfg_fn <= 5'd5;
+    fn_cfg <= '0;
+    fn_cfg.valid <= 1'b1;
+    fn_cfg.io_q_base <= 10'd120;
+    fn_cfg.io_q_count <= 10'd2;
+    fn_cfg.vec_base <= 10'd120;
+    fn_cfg.vec_count <= 10'd2;
     @(posedge clk);
-    finish_test("ready_fault", failed_at_start);
+    fn_cfg_fn <= 5'd6;
+    fn_cfg.io_q_base <= 10'd121;
+    fn_cfg.vec_base <= 10'd130;
+    @(posedge clk);
+    fn_cfg_valid <= 1'b0;
+    model[5] = '{1, 120, 2, 120, 2, 0};
+    faults_expected++;
+    settle();
+    check(faults_seen == faults_before + 1, "second message of a row is a fault");
+    compare_all("overlap in a row");
+    finish_test("overlap_in_a_row", failed_at_start);
 
     // Shrinking a range releases the vectors left out
     failed_at_start = checks_failed;
@@ -340,7 +376,11 @@ module tb_fn;
 
     // Random layouts
     failed_at_start = checks_failed;
+    faults_before   = faults_seen;
     for (int r = 0; r < RandomRounds; r++) random_round(r);
+    $display("tb_fn: %0d of %0d random messages were faults", faults_seen - faults_before,
+             RandomRounds);
+    check(faults_seen > faults_before, "random rounds sent overlapping messages");
     finish_test("random_layouts", failed_at_start);
 
     // Reset brings the reset table back
