@@ -82,7 +82,6 @@ module tnv_cmd_admin
   state_e state;
   tnv_cmd_admin_t cur;
   logic cur_retry;
-  logic cur_reset;
 
   // Command queue
   logic fifo_valid;
@@ -514,16 +513,28 @@ module tnv_cmd_admin
     end
   end
 
-  // A reset of the current command's function, for a Delete parked after it
-  logic cur_fn_reset;
-
-  assign cur_fn_reset = (32'(cur.fn) < Cfg.num_fn) && ctrl_reset[FnIdxW'(cur.fn)];
+  // Functions reset and not yet ready again. A Delete of such a function
+  // parks with its reset seen, since the reset sweep may have passed its SQ
+  // and the SQ's commands are dropped without a POST.
+  logic [Cfg.num_fn-1:0] fn_resetting;
+  logic [Cfg.num_fn-1:0] fn_rdy_q;
+  logic cur_fn_resetting;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cur_reset <= 1'b0;
-    else if (state == StIdle) cur_reset <= 1'b0;
-    else if (cur_fn_reset) cur_reset <= 1'b1;
+    if (!rst_n) begin
+      fn_resetting <= '0;
+      fn_rdy_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+        fn_rdy_q[f] <= fn_ctl[f].rdy;
+        if (ctrl_reset[f]) fn_resetting[f] <= 1'b1;
+        else if (fn_ctl[f].rdy && !fn_rdy_q[f]) fn_resetting[f] <= 1'b0;
+      end
+    end
   end
+
+  assign cur_fn_resetting = (32'(cur.fn) < Cfg.num_fn)
+      && (fn_resetting[FnIdxW'(cur.fn)] || ctrl_reset[FnIdxW'(cur.fn)]);
 
   // Parked Deletes
   assign park_enter = state == StKillWait && kill_rsp_valid && kill_park;
@@ -544,7 +555,7 @@ module tnv_cmd_admin
       .enter_fn(cur.fn),
       .enter_qid(QidW'(cur.cdw10[15:0])),
       .enter_ready(park_post_seen || last_post),
-      .enter_reset(cur_reset || cur_fn_reset),
+      .enter_reset(cur_fn_resetting),
       .any_ready(park_any_ready),
       .take(state == StIdle && park_any_ready),
       .taken_tag(park_tag),

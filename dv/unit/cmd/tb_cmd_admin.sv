@@ -11,7 +11,7 @@ module tb_cmd;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  int cycle = 0;
+  int   cycle = 0;
   always #5 clk = !clk;
 
   tnv_fn_ctl_t fn_ctl[Cfg.num_fn];
@@ -41,6 +41,8 @@ module tb_cmd;
   logic [Cfg.num_vec-1:0] vec_cd;
 
   // Functions 0 to 3 own 16 I/O queues and 16 vectors each
+  logic [Cfg.num_fn-1:0] fn_rdy = '1;
+
   for (genvar f = 0; f < Cfg.num_fn; f++) begin : g_map
     always_comb begin
       fn_map[f] = '0;
@@ -52,7 +54,7 @@ module tb_cmd;
         fn_map[f].vec_count = VecW'(QPerFn);
         fn_map[f].tag_quota = (TagW + 1)'(64);
         fn_map[f].valid = 1'b1;
-        fn_ctl[f] = '{en: 1'b1, rdy: 1'b1, ams: '0, iosqes: 4'd6, iocqes: 4'd4, shn: '0};
+        fn_ctl[f] = '{en: 1'b1, rdy: fn_rdy[f], ams: '0, iosqes: 4'd6, iocqes: 4'd4, shn: '0};
       end
     end
   end
@@ -197,8 +199,8 @@ module tb_cmd;
     end else begin
       cpl_ready <= $urandom_range(3) != 0;
       if (cpl_valid && cpl_ready) begin
-        check(!cpl_by_tag.exists(int'(cpl_req.tag)),
-              $sformatf("tag %0d completed twice", cpl_req.tag));
+        check(!cpl_by_tag.exists(int'(cpl_req.tag)), $sformatf(
+              "tag %0d completed twice", cpl_req.tag));
         cpl_by_tag[int'(cpl_req.tag)] = cpl_req;
       end
     end
@@ -226,14 +228,8 @@ module tb_cmd;
     int t;
     t = next_tag;
     next_tag++;
-    cmd_q.push_back('{
-        tag: TagW'(t),
-        fn: FnW'(f),
-        opc: opc,
-        cdw10: cdw10,
-        cdw11: cdw11,
-        dptr1: 64'h4000_0000
-    });
+    cmd_q.push_back('{tag: TagW'(t), fn: FnW'(f), opc: opc, cdw10: cdw10, cdw11: cdw11,
+                    dptr1: 64'h4000_0000});
     return t;
   endfunction
 
@@ -244,7 +240,9 @@ module tb_cmd;
   task automatic wait_done(input int t, input int limit, input string what);
     int n;
     n = 0;
-    while (!done(t) && n < limit) begin
+    while (!done(
+        t
+    ) && n < limit) begin
       @(posedge clk);
       n++;
     end
@@ -307,7 +305,8 @@ module tb_cmd;
     fails_at_start = checks_failed;
     t = send(0, OpcDeleteIoSq, {16'd0, 16'd3}, 32'h0);
     wait_done(t, 500, "second Delete of a deleting SQ");
-    check(has_status(t, SctCmdSpecific, ScInvalidQueueId), "second Delete: Invalid Queue Identifier");
+    check(has_status(t, SctCmdSpecific, ScInvalidQueueId),
+          "second Delete: Invalid Queue Identifier");
     finish_test("delete_twice", fails_at_start);
 
     // The last POST of one SQ completes its Delete only
@@ -331,13 +330,32 @@ module tb_cmd;
     for (int q = 1; q <= 12; q++) begin
       if (q != 5) begin
         wait_done(parked[q], 500, $sformatf("Delete of SQ %0d after the reset", q));
-        check(has_status(parked[q], SctGeneric, ScAbortRequested),
-              $sformatf("Delete of SQ %0d aborted by the reset", q));
+        check(has_status(parked[q], SctGeneric, ScAbortRequested), $sformatf(
+              "Delete of SQ %0d aborted by the reset", q));
       end
     end
     repeat (5) @(posedge clk);
     check(!fn_busy[0], "function 0 idle after its parked Deletes end");
     finish_test("reset_ends_parked", fails_at_start);
+
+    // Until the function is ready again, a Delete that finds commands in
+    // flight ends as aborted at once, since the sweep has passed its SQ
+    fails_at_start = checks_failed;
+    t = send(0, OpcDeleteIoSq, {16'd0, 16'd7}, 32'h0);
+    wait_done(t, 500, "Delete of SQ 7 after the reset");
+    check(has_status(t, SctGeneric, ScAbortRequested), "Delete of SQ 7 aborted by the reset");
+    @(posedge clk);
+    fn_rdy[0] <= 1'b0;
+    repeat (3) @(posedge clk);
+    fn_rdy[0] <= 1'b1;
+    repeat (3) @(posedge clk);
+    t = send(0, OpcDeleteIoSq, {16'd0, 16'd8}, 32'h0);
+    repeat (300) @(posedge clk);
+    check(!done(t), "Delete of SQ 8 waits once the function is ready again");
+    last_post(global_q(0, 8));
+    wait_done(t, 500, "Delete of SQ 8 after its last POST");
+    check(ok_status(t), "Delete of SQ 8 succeeds");
+    finish_test("delete_after_reset", fails_at_start);
 
     $display("tb_cmd: %0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0 || checks_failed != 0) $fatal(1, "tb_cmd: failures");
