@@ -1117,8 +1117,9 @@ all 256 tags, and ignores FN_CONFIG. The enterprise build starts with
 function 0 valid with ``io_q_base`` 0, ``io_q_count`` 64, ``vec_base`` 0,
 ``vec_count`` 65 and ``tag_quota`` 1024, and every other function not valid.
 Firmware sends FN_CONFIG for a function only while its CSTS.RDY is 0, and
-keeps the ranges of different functions apart, which the block does not
-check. ``vec_count`` counts vector 0 and is at most 512, ``io_q_count`` is at
+keeps the queue and vector ranges of valid functions apart. An FN_CONFIG
+with ``valid`` 1 whose ranges overlap those of another valid function is a
+protocol fault, so firmware moves or removes the old owner first. ``vec_count`` counts vector 0 and is at most 512, ``io_q_count`` is at
 least 1 for a valid function, and ``io_q_base + io_q_count`` and ``vec_base +
 vec_count`` stay within the pool (512 queues, 544 vectors). A function never
 has more than ``tag_quota`` commands between the fetch of their SQEs and the
@@ -1177,7 +1178,9 @@ These back-end responses are protocol faults:
   tags are freed after FLUSH_DONE (a GRANT taken in the cycle FLUSH is taken
   is still accepted)
 * a message naming a function of ``num_fn`` or more, an FN_CONFIG for a
-  function whose CSTS.RDY is 1, or a kind above 9
+  function whose CSTS.RDY is 1, an FN_CONFIG with ``valid`` 1 whose queue
+  range (``io_q_base`` to ``io_q_base + io_q_count`` - 1) or vector range
+  overlaps that of another valid function, or a kind above 9
 
 A fault drops the message and sets CSTS.CFS in every function. Nothing else
 changes, and no command is completed twice. A tag whose DONE was dropped
@@ -1483,12 +1486,14 @@ Create I/O Submission Queue (01h)
    is used when CC.AMS is 001b.
 
 Delete I/O Submission Queue (00h)
-   Invalid Queue Identifier for QID 0, QID above ``io_q_count`` or an SQ that
-   does not exist. Otherwise fetch from the SQ stops, entries not yet fetched
+   Invalid Queue Identifier for QID 0, QID above ``io_q_count``, an SQ that
+   does not exist or an SQ that an earlier Delete is deleting. Otherwise fetch from the SQ stops, entries not yet fetched
    are dropped, and doorbells to it raise Invalid Doorbell Register. Each of
    its commands in flight that has not started its transfer completes with
    Command Aborted due to SQ Deletion, and the others run to their own CQE.
-   The Delete completes with success after the SQ's last CQE.
+   The Delete completes with success after the SQ's last CQE. Deletes that
+   wait for their SQs hold up no other admin command, of their own function
+   or another, however many wait.
 
 Delete I/O Completion Queue (04h)
    Invalid Queue Identifier for QID 0, QID above ``io_q_count`` or a CQ that
@@ -1570,7 +1575,8 @@ Revision 2.0, section Asynchronous Event Request command describes.
   reads the log page with Retain Asynchronous Event cleared.
 * An AER holds no CQ entry while it waits. Its completion reserves one just
   before it is written and waits while the admin CQ is full, which holds up
-  no other CQ.
+  no other CQ and no completion of another function. The AER completions of
+  one function are written one at a time.
 * A controller reset or FLR discards the outstanding AERs without CQEs,
   together with pending events and masks.
 

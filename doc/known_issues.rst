@@ -117,12 +117,8 @@ Weaknesses
   pending bits from ``vec_owner`` at the done report. An FN_CONFIG for the
   function between the two would clear a different set of entries than of
   masks. Firmware has no reason to send one during an FLR, and no test does.
-- ``tnv_be`` drops an FN_CONFIG for a function whose CSTS.RDY is 1 as a
-  protocol fault, so the same check in ``tnv_fn`` never fires in the whole
-  design and is reached only by its unit testbench.
-- ``tnv_fn`` does not check that the ranges of different functions are kept
-  apart. When two valid functions claim one vector, the later FN_CONFIG owns
-  it, and the other function's MSI-X accesses still reach its table entry.
+- No top-level test sends an FN_CONFIG whose ranges overlap another
+  function's. The overlap fault is shown by the ``tnv_fn`` testbench only.
 - The Murphi model of the context pipeline has one CQ, because a second CQ
   did not finish. A CQ number changed by a CreateSq ahead is checked only by
   directed cases in the ``tnv_qctx`` testbench. The model takes about 220 s on
@@ -153,14 +149,25 @@ Weaknesses
   is full and another one comes, the oldest leaves without waiting for its
   CONSUME, since stalling the last stage could hold back the refetched SQE
   that the CONSUME needs. Up to 4 fused commands can wait for a refetched
-  partner, and a fifth completes with Missing Fused Command. Only 8 Delete
-  I/O SQ commands can wait at once.
+  partner, and a fifth completes with Missing Fused Command.
 - ``tnv_cmd`` reads no SQE of a stopped function again, and relies on
   ``tnv_arb`` taking the refetches it asked for before the stop.
-- ``tnv_cpl`` lets reserve requests (AER completions) hold at most 4 of its 8
-  slots, so a fifth parked one blocks ``tnv_cmd``'s completion channel. MSI-X
-  table accesses wait out the table clearing sweep after reset (65 cycles in
-  the client build, 544 in the enterprise build).
+- MSI-X table accesses in ``tnv_cpl`` wait out the table clearing sweep
+  after reset (65 cycles in the client build, 544 in the enterprise build).
+- A function's AER completions pass ``tnv_cpl`` one at a time, so a second
+  one of the same function waits in ``tnv_cmd`` while the first waits for
+  room in the admin CQ. Only the top-level test ``aer_admin_cq2`` and the
+  unit testbenches run AER completions, and no top-level test fills the
+  admin CQs of several functions at once.
+- Parked Delete I/O SQ commands are released after a reset of their function
+  by a sweep of its I/O queue range, one SQ a cycle, so the reset waits up to
+  ``io_q_count`` cycles more (64 with the default range). A Delete that parks
+  after the reset and before CSTS.RDY rises again ends as aborted whatever
+  its SQ does. No top-level test deletes an SQ with commands in flight during
+  a reset of its function.
+- The enterprise variant of the ``tnv_cmd`` testbench drives the admin
+  executor alone, so the random initial state that the test runner gives
+  ``tnv_cmd`` does not reach it there.
 - Every segment is its own buffer region in ``tnv_dma``, so a buffer beat
   shared by two segments (a segment boundary that is not 64-byte aligned) is
   written or read twice, once for each. The channel to a mover parks a walk

@@ -65,7 +65,8 @@ so the numbering above is the identity.
      - an FN_CONFIG from ``tnv_be``
    * - ``fn_ctl``
      - level
-     - CSTS.RDY of every function, from ``tnv_regs``
+     - CSTS.RDY of every function, from ``tnv_regs``, read only by the
+       assertion that the entry of a ready function never changes
    * - ``fn_map``
      - level
      - ``tnv_be_fn_t`` of every function, reserved bits zero
@@ -75,8 +76,16 @@ so the numbering above is the identity.
        vector, ``first`` marking the owner's vector 0
    * - ``cfg_fault``
      - pulse
-     - an FN_CONFIG for a function whose CSTS.RDY is 1 was dropped.
-       ``tnv_top`` ORs it into ``cfs_set_all``.
+     - a valid FN_CONFIG whose queue or vector range overlaps that of
+       another valid function was dropped. ``tnv_top`` ORs it into
+       ``cfs_set_all``.
+
+``tnv_be`` drops an FN_CONFIG for a function whose CSTS.RDY is 1, so that
+rule has one owner and ``tnv_fn`` never sees such a message. ``tnv_fn`` owns
+the overlap rule, since only it holds the table. It compares the message with
+the entry of every other function, and with a message still in its register
+as if that were written, so two overlapping messages in a row give one
+fault. Empty ranges overlap nothing.
 
 A vector inside the new range of the configured function is given to it, and
 a vector that the function owned outside its new range is released, so an
@@ -378,6 +387,19 @@ that ``tnv_cmd`` decodes completes with Command Aborted due to SQ Deletion and
 never reaches the back end, and the mark is removed when the Delete
 completes.
 
+Every I/O SQ has its own place for a parked Delete (``tnv_cmd_admin_park``),
+so any number of Deletes can wait at once and none waits for room. The
+place holds the Delete's tag, function and QID in a RAM of one word per I/O
+SQ (512 words of 25 bits in the enterprise build) and a valid, ready and
+reset bit in flops. A parked Delete whose SQ has seen its last POST runs
+DELETE SQ again ahead of new admin commands, the lowest SQ first. A
+``ctrl_reset`` of a function sweeps the function's own I/O queue range, one
+SQ a cycle, and every parked Delete found there completes with Command Abort
+Requested. A Delete that parks after the reset and before the function's
+CSTS.RDY rises again completes the same way, because the sweep may already
+have passed its SQ. A second Delete of an SQ that is being deleted fails with
+Invalid Queue Identifier, so one place per SQ is always enough.
+
 While ``fn_stop`` of a function is high, ``tnv_cmd`` drops that function's
 SQEs in the last stage, with their credits returned and no tag, COMMAND,
 ADMIN or completion. A failed SQE read of the function is not read again,
@@ -643,7 +665,31 @@ messages through ``tnv_dma`` as ``tnv_hwr_req_t``: a 16-byte entry at a
 16-byte aligned address, or a message of ``data[31:0]`` at a dword address
 when ``msi`` is set. ``tnv_dma`` issues them on the one host write ID after
 every data write it accepted before, and answers each with one
-``tnv_hwr_rsp_t`` in order. ``tnv_cmd`` drives the Interrupt Coalescing
+``tnv_hwr_rsp_t`` in order.
+
+A request with ``reserve`` waits in a lane of its own function instead of
+one of the eight slots, so it never holds up the input or another function.
+``tnv_cpl`` takes it only while that lane is empty, moves it into a slot to
+run RESERVE and POST, and puts it back in the lane when RESERVE finds the CQ
+full, until a credit result for that CQ comes. At most four slots run lane
+requests at once, which leaves four for tagged completions. A lane costs 86
+flops (the request's 73 bits, a CQ number and three state bits), 2,752 for
+the 32 functions of the enterprise build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - port
+     - kind
+     - content
+   * - ``lane_done[f]``
+     - pulse
+     - the lane of function f is empty again, its entry written or dropped.
+       ``tnv_cmd`` sends the next ``reserve`` request of f only after this
+       pulse for the one before, so a lane never refuses a request.
+
+``tnv_cmd`` drives the Interrupt Coalescing
 value of every function (``coalesce``, CDW11 bits 15:0 as set) and the CD bit
 of every vector (``vec_cd``) to ``tnv_cpl`` as levels, and they take effect
 there on the next cycle.

@@ -52,14 +52,19 @@ Unit testbenches
      - every I/O check and its precedence, fused pairing (inside a fetch,
        across fetches, REWIND passed by a FETCH), refetch of failed SQEs,
        admin commands, AERs and events, a grant that waits on the transfer
-       queue, credit balance
+       queue, credit balance. The enterprise variant drives the admin
+       executor alone: twelve parked Deletes of one function while another
+       function's admin commands complete, a second Delete of a deleting SQ,
+       the last POST of one SQ, and a reset of the function with Deletes
+       parked and after it
    * - ``tnv_be``
      - 3,000 commands with injected protocol faults of every kind, tags at
        the limit, fused pairs in every order, transfer ends buffered while
        ``be_req`` is held, kills in every tag state, a stopped function with
-       FLUSH, the tag walk, SHUTDOWN and FLR messages, FN_CONFIG while ready,
-       reset in traffic, and in the enterprise variant a second function
-       running while the first is stopped
+       FLUSH, the tag walk, SHUTDOWN and FLR messages, FN_CONFIG while ready
+       (dropped before it reaches ``tnv_fn``), reset in traffic, and in the
+       enterprise variant a second function running while the first is
+       stopped
    * - ``tnv_dptr``
      - PRP1 at every dword offset, lists of 2 to 1,030 entries, chaining on a
        page's last entry, every offset error, 16 walks at once
@@ -69,12 +74,17 @@ Unit testbenches
        Compare behind an SQE fetch, rate of 4 KiB reads and 128 KiB writes
    * - ``tnv_cpl``
      - posts, reservations and the per-CQ stall, the MSI-X table and PBA,
-       table reset values
+       table reset values. The enterprise variant parks the AER completions
+       of six functions on full admin CQs while 16 completions and two AERs
+       of two other functions pass on the same input, then wakes, stops and
+       drains the lanes
    * - ``tnv_fn``
-     - the reset table, two functions with their own ranges, an FN_CONFIG
-       for a ready function, shrinking and removing a function, messages back
-       to back, the last vectors of the pool, 300 random layouts checked
-       against a search of the reference table, and the numbering functions
+     - the reset table, two functions with their own ranges, FN_CONFIGs
+       whose queue or vector ranges overlap another function's, alone and
+       right behind the message they overlap, shrinking and removing a
+       function, messages back to back, the last vectors of the pool, 300
+       random layouts, about one in eight overlapping, checked against a
+       search of the reference table, and the numbering functions
        of ``tnv_fn_pkg`` against their definitions, the client identity
        included
    * - ``tnv_rst``
