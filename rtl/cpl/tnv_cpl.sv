@@ -148,6 +148,11 @@ module tnv_cpl
   logic [FnIdxW-1:0] in_lane;
   logic [NumSlots-1:0] to_free;
   logic [NumSlots-1:0] to_park;
+  logic [NumSlots-1:0] freed_q;
+  logic [NumSlots-1:0] parked_q;
+  logic [QidW-1:0] parked_cq_q;
+  logic parked_wake;
+  logic [FnPad-1:0] live_q;
 
   // Tag table
   tt_entry_t tt_rdata;
@@ -272,7 +277,7 @@ module tnv_cpl
   // Lanes ready to run take turns into the request register
   always_comb begin
     for (int unsigned f = 0; f < FnPad; f++) begin
-      lane_cand[f] = lane_valid[f] && !lane_wait[f] && !lane_out[f] && fn_live[f];
+      lane_cand[f] = lane_valid[f] && !lane_wait[f] && !lane_out[f] && live_q[f];
     end
   end
 
@@ -444,16 +449,36 @@ module tnv_cpl
     end
   end
 
-  // Lane state. A lane is freed when its request ends in a slot, or at once
-  // when its function is no longer live while it waits.
+  // Lane state. A lane is freed when its request ends in a slot, or when its
+  // function is no longer live while the request waits in the lane. Both are
+  // taken a cycle late, from flops, to keep the reset inputs and the slot
+  // logic off the lane registers. A slot's function is still the old one in
+  // that cycle, since a new request would write it only at its end.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freed_q <= '0;
+      parked_q <= '0;
+      parked_cq_q <= '0;
+      live_q <= '0;
+    end else begin
+      freed_q <= to_free & reserve;
+      parked_q <= to_park;
+      parked_cq_q <= qres.cq;
+      live_q <= fn_live;
+    end
+  end
+
+  // A credit result in the cycle after the RESERVE's wakes the lane at once
+  assign parked_wake = credit_evt && qres.cq == parked_cq_q;
+
   always_comb begin
     for (int unsigned f = 0; f < FnPad; f++) begin
-      lane_release[f] = lane_valid[f] && !lane_out[f] && !fn_live[f];
+      lane_release[f] = lane_valid[f] && !lane_out[f] && !live_q[f];
       lane_park[f] = 1'b0;
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        if (reserve[s] && fn[s] == FnW'(f)) begin
-          if (to_free[s]) lane_release[f] = 1'b1;
-          if (to_park[s]) lane_park[f] = 1'b1;
+        if (fn[s] == FnW'(f)) begin
+          if (freed_q[s]) lane_release[f] = 1'b1;
+          if (parked_q[s]) lane_park[f] = 1'b1;
         end
       end
     end
@@ -472,9 +497,9 @@ module tnv_cpl
       for (int unsigned f = 0; f < FnPad; f++) begin
         if (lane_wait[f] && credit_evt && qres.cq == lane_cq[f]) lane_wait[f] <= 1'b0;
         if (lane_park[f]) begin
-          lane_wait[f] <= 1'b1;
+          lane_wait[f] <= !parked_wake;
           lane_out[f]  <= 1'b0;
-          lane_cq[f]   <= qres.cq;
+          lane_cq[f]   <= parked_cq_q;
         end
         if (lane_load && lane_pick == FnIdxW'(f)) lane_out[f] <= 1'b1;
         if (lane_release[f]) begin
