@@ -158,7 +158,9 @@ Weaknesses
   one of the same function waits in ``tnv_cmd`` while the first waits for
   room in the admin CQ. Only the top-level test ``aer_admin_cq2`` and the
   unit testbenches run AER completions, and no top-level test fills the
-  admin CQs of several functions at once.
+  admin CQs of several functions at once. A lane takes the end of its slot a
+  cycle late, and the wake by a credit result in that very cycle is not
+  aimed at by any test.
 - Parked Delete I/O SQ commands are released after a reset of their function
   by a sweep of its I/O queue range, one SQ a cycle, so the reset waits up to
   ``io_q_count`` cycles more (64 with the default range). A Delete that parks
