@@ -106,6 +106,7 @@ module tnv_cpl
   logic [CidW-1:0] cid[NumSlots];
   logic [FnW-1:0] fn[NumSlots];
   logic [15:0] slot_sqid[NumSlots];
+  logic [15:0] sqid[NumSlots];
   logic [31:0] dw0[NumSlots];
   tnv_status_t status[NumSlots];
   logic [HaddrW-1:0] addr[NumSlots];
@@ -146,9 +147,9 @@ module tnv_cpl
   logic [FnIdxW-1:0] cmd_lane;
   logic [FnIdxW-1:0] be_lane;
   logic [FnIdxW-1:0] in_lane;
-  logic [NumSlots-1:0] to_free;
   logic [NumSlots-1:0] to_park;
-  logic [NumSlots-1:0] freed_q;
+  logic [NumSlots-1:0] held_q;
+  logic [NumSlots-1:0] freed;
   logic [NumSlots-1:0] parked_q;
   logic [QidW-1:0] parked_cq_q;
   logic parked_wake;
@@ -426,47 +427,36 @@ module tnv_cpl
   assign credit_evt = qres_valid && (qres.op inside {QopCqDoorbell, QopRewind, QopUnreserve})
                       && (qres.err == QerrNone) && (qres.cq_credit != '0);
 
-  // Slots that end this cycle, and reserve slots that go back to their lane
+  // Reserve slots that go back to their lane, whether or not the function
+  // is still live, since the lane itself lets go of a dead function
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
       to_park[s] = (st[s] == SlotWait) && cpl_res && (res_slot == SlotW'(s)) && resv_res
-                   && !dead[s] && (qres.err == QerrCqFull);
-      unique case (st[s])
-        SlotOp: begin
-          to_free[s] = op_drop && op_grant[s];
-        end
-        SlotWait: begin
-          to_free[s] = cpl_res && (res_slot == SlotW'(s)) && !resv_res
-              && (dead[s] || qres.err != QerrNone);
-        end
-        SlotEntry: begin
-          to_free[s] = dead[s] || ent_grant[s];
-        end
-        default: begin
-          to_free[s] = 1'b0;
-        end
-      endcase
+          && (qres.err == QerrCqFull);
     end
   end
 
-  // Lane state. A lane is freed when its request ends in a slot, or when its
-  // function is no longer live while the request waits in the lane. Both are
-  // taken a cycle late, from flops, to keep the reset inputs and the slot
-  // logic off the lane registers. A slot's function is still the old one in
-  // that cycle, since a new request would write it only at its end.
+  // Lane state. A lane is freed when its request's slot is free again without
+  // going back to the lane, or when its function is no longer live while the
+  // request waits in the lane. Both are seen a cycle late, from flops, which
+  // keeps the reset inputs and the slot arbiters off the lane registers. A
+  // slot's function is still the old one in that cycle, since a new request
+  // writes it only at the cycle's end.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      freed_q <= '0;
+      held_q <= '0;
       parked_q <= '0;
       parked_cq_q <= '0;
       live_q <= '0;
     end else begin
-      freed_q <= to_free & reserve;
+      for (int unsigned s = 0; s < NumSlots; s++) held_q[s] <= !slot_free[s] && reserve[s];
       parked_q <= to_park;
       parked_cq_q <= qres.cq;
       live_q <= fn_live;
     end
   end
+
+  assign freed = held_q & slot_free & ~parked_q;
 
   // A credit result in the cycle after the RESERVE's wakes the lane at once
   assign parked_wake = credit_evt && qres.cq == parked_cq_q;
@@ -477,7 +467,7 @@ module tnv_cpl
       lane_park[f] = 1'b0;
       for (int unsigned s = 0; s < NumSlots; s++) begin
         if (fn[s] == FnW'(f)) begin
-          if (freed_q[s]) lane_release[f] = 1'b1;
+          if (freed[s]) lane_release[f] = 1'b1;
           if (parked_q[s]) lane_park[f] = 1'b1;
         end
       end
@@ -545,7 +535,8 @@ module tnv_cpl
       .grant_valid(ent_any)
   );
 
-  // Queue id of each slot as its function numbers it
+  // Queue id of each slot as its function numbers it, kept with the POST
+  // result so that the entry path does not subtract
   for (genvar s = 0; s < NumSlots; s++) begin : g_sqid
     assign slot_sqid[s] = local_sq(sq[s], fn_map[FnIdxW'(fn[s])]);
   end
@@ -554,7 +545,7 @@ module tnv_cpl
     cqe.dw0 = dw0[ent_slot];
     cqe.dw1 = '0;
     cqe.sqhd = sqhd[ent_slot];
-    cqe.sqid = slot_sqid[ent_slot];
+    cqe.sqid = sqid[ent_slot];
     cqe.cid = cid[ent_slot];
     cqe.phase = phase[ent_slot];
     cqe.status = status[ent_slot];
@@ -600,6 +591,7 @@ module tnv_cpl
         addr[s] <= '0;
         phase[s] <= 1'b0;
         sqhd[s] <= '0;
+        sqid[s] <= '0;
         vec[s] <= '0;
         ien[s] <= 1'b0;
       end
@@ -640,13 +632,13 @@ module tnv_cpl
           SlotWait: begin
             if (cpl_res && res_slot == SlotW'(s)) begin
               if (resv_res) begin
-                if (dead[s]) begin
+                if (qres.err == QerrCqFull) begin
+                  st[s] <= SlotFree;
+                end else if (dead[s]) begin
                   st[s] <= SlotOp;
                 end else if (qres.err == QerrNone) begin
                   resv_done[s] <= 1'b1;
                   st[s] <= SlotOp;
-                end else if (qres.err == QerrCqFull) begin
-                  st[s] <= SlotFree;
                 end else begin
                   kill[s] <= 1'b1;
                   st[s]   <= SlotOp;
@@ -657,6 +649,7 @@ module tnv_cpl
                 addr[s] <= qres.addr;
                 phase[s] <= qres.phase;
                 sqhd[s] <= qres.sqhd;
+                sqid[s] <= slot_sqid[s];
                 vec[s] <= qres.vec;
                 ien[s] <= qres.ien;
                 st[s] <= SlotEntry;
