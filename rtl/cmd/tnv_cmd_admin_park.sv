@@ -5,7 +5,6 @@
 // one per cycle, which keeps the reset pulse off a compare per SQ.
 module tnv_cmd_admin_park
   import tnv_pkg::*;
-  import tnv_fn_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT,
     localparam int unsigned NumIo = Cfg.num_q - Cfg.num_fn,
@@ -164,18 +163,49 @@ module tnv_cmd_admin_park
     end
   end
 
-  // Ready Delete with the lowest SQ
-  logic [NumIo-1:0] ready_vec;
+  // Ready Delete with the lowest SQ, found by a tree of pairs so that the
+  // search is IoIdxW levels deep
+  localparam int unsigned Leaves = 2 ** IoIdxW;
 
-  assign ready_vec = park_valid & park_ready;
-  assign any_ready = ready_vec != '0;
+  logic [Leaves-1:0] ready_vec;
 
   always_comb begin
-    pick_idx = '0;
-    for (int i = NumIo - 1; i >= 0; i--) begin
-      if (ready_vec[i]) pick_idx = IoIdxW'(i);
+    ready_vec = '0;
+    ready_vec[NumIo-1:0] = park_valid & park_ready;
+  end
+
+  for (genvar level = 0; level <= IoIdxW; level++) begin : g_level
+    localparam int unsigned Nodes = Leaves >> level;
+    localparam int unsigned IdxW = (level > 0) ? level : 1;
+
+    logic [Nodes-1:0] hit;
+
+    if (level == 0) begin : g_pair
+      assign hit = ready_vec;
+    end else begin : g_pair
+      logic [IdxW-1:0] idx[Nodes];
+
+      for (genvar n = 0; n < Nodes; n++) begin : g_node
+        logic low_hit;
+        logic [IdxW-1:0] low_idx;
+        logic [IdxW-1:0] high_idx;
+
+        assign low_hit = g_level[level-1].hit[2*n];
+        if (level == 1) begin : g_first
+          assign low_idx  = 1'b0;
+          assign high_idx = 1'b1;
+        end else begin : g_upper
+          assign low_idx  = {1'b0, g_level[level-1].g_pair.idx[2*n]};
+          assign high_idx = {1'b1, g_level[level-1].g_pair.idx[2*n+1]};
+        end
+        assign hit[n] = low_hit || g_level[level-1].hit[2*n+1];
+        assign idx[n] = low_hit ? low_idx : high_idx;
+      end
     end
   end
+
+  assign any_ready = g_level[IoIdxW].hit[0];
+  assign pick_idx  = g_level[IoIdxW].g_pair.idx[0];
 
   // The Delete taken, until it leaves
 
@@ -216,6 +246,11 @@ module tnv_cmd_admin_park
       take |-> park_valid[pick_idx] && park_ready[pick_idx]);
   a_leave_taken :
   assert property (@(posedge clk) disable iff (!rst_n) leave |-> park_valid[taken_idx]);
+  a_pick_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      any_ready |-> ready_vec[pick_idx] && (ready_vec & ((Leaves'(1) << pick_idx) - 1'b1)) == '0);
+  a_none_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !any_ready |-> ready_vec == '0);
   a_no_enter_take :
   assert property (@(posedge clk) disable iff (!rst_n) !(enter && take));
 `endif
