@@ -1119,8 +1119,9 @@ function 0 valid with ``io_q_base`` 0, ``io_q_count`` 64, ``vec_base`` 0,
 Firmware sends FN_CONFIG for a function only while its CSTS.RDY is 0, and
 keeps the queue and vector ranges of valid functions apart. An FN_CONFIG
 with ``valid`` 1 whose ranges overlap those of another valid function is a
-protocol fault, so firmware moves or removes the old owner first. ``vec_count`` counts vector 0 and is at most 512, ``io_q_count`` is at
-least 1 for a valid function, and ``io_q_base + io_q_count`` and ``vec_base +
+protocol fault, so firmware moves or removes the old owner first.
+``vec_count`` counts vector 0 and is at most 512, ``io_q_count`` is at least
+1 for a valid function, and ``io_q_base + io_q_count`` and ``vec_base +
 vec_count`` stay within the pool (512 queues, 544 vectors). A function never
 has more than ``tag_quota`` commands between the fetch of their SQEs and the
 release of their tags, and one tag of its quota is kept for its admin SQ
@@ -1487,10 +1488,11 @@ Create I/O Submission Queue (01h)
 
 Delete I/O Submission Queue (00h)
    Invalid Queue Identifier for QID 0, QID above ``io_q_count``, an SQ that
-   does not exist or an SQ that an earlier Delete is deleting. Otherwise fetch from the SQ stops, entries not yet fetched
-   are dropped, and doorbells to it raise Invalid Doorbell Register. Each of
-   its commands in flight that has not started its transfer completes with
-   Command Aborted due to SQ Deletion, and the others run to their own CQE.
+   does not exist or an SQ that an earlier Delete is deleting. Otherwise
+   fetch from the SQ stops, entries not yet fetched are dropped, and
+   doorbells to it raise Invalid Doorbell Register. Each of its commands in
+   flight that has not started its transfer completes with Command Aborted
+   due to SQ Deletion, and the others run to their own CQE.
    The Delete completes with success after the SQ's last CQE. Deletes that
    wait for their SQs hold up no other admin command, of their own function
    or another, however many wait.
