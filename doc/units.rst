@@ -82,10 +82,11 @@ so the numbering above is the identity.
 
 ``tnv_be`` drops an FN_CONFIG for a function whose CSTS.RDY is 1, so that
 rule has one owner and ``tnv_fn`` never sees such a message. ``tnv_fn`` owns
-the overlap rule, since only it holds the table. It compares the message with
-the entry of every other function, and with a message still in its register
-as if that were written, so two overlapping messages in a row give one
-fault. Empty ranges overlap nothing.
+the overlap rule, since only it holds the table. It compares the message in
+its register with the entry of every other function, which already holds a
+message taken the cycle before, so of two overlapping messages in a row the
+second is the fault. The fault pulse comes in the cycle after the table
+would have changed. Empty ranges overlap nothing.
 
 A vector inside the new range of the configured function is given to it, and
 a vector that the function owned outside its new range is released, so an

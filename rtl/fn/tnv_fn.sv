@@ -4,8 +4,8 @@
 // global MSI-X vector beside it. A message is taken into a register first and
 // written the cycle after, so both tables change in the same cycle. A valid
 // FN_CONFIG whose queue or vector range overlaps that of another valid
-// function is a protocol fault and is dropped. tnv_be drops an FN_CONFIG for
-// a ready function before it gets here.
+// function is a protocol fault and is dropped there. tnv_be drops an
+// FN_CONFIG for a ready function before it gets here.
 module tnv_fn
   import tnv_pkg::*;
   import tnv_fn_pkg::*;
@@ -32,7 +32,6 @@ module tnv_fn
   localparam int unsigned QEndW = QidW + 1;
 
   logic cfg_fn_ok;
-  logic cfg_overlap;
   logic cfg_take;
   logic cfg_fault_q;
 
@@ -41,51 +40,11 @@ module tnv_fn
   logic [FnIdxW-1:0] upd_fn;
   tnv_be_fn_t upd_cfg;
   logic [VecEndW-1:0] upd_vec_end;
+  logic upd_overlap;
+  logic upd_write;
 
   assign cfg_fn_ok = (32'(fn_cfg_fn) < NumFn);
-
-  // Ranges of the other valid functions, with a message still in the
-  // register taken as written
-  logic [  QEndW-1:0] cfg_q_lo;
-  logic [  QEndW-1:0] cfg_q_hi;
-  logic [VecEndW-1:0] cfg_vec_lo;
-  logic [VecEndW-1:0] cfg_vec_hi;
-
-  assign cfg_q_lo   = QEndW'(fn_cfg.io_q_base);
-  assign cfg_q_hi   = QEndW'(fn_cfg.io_q_base) + QEndW'(fn_cfg.io_q_count);
-  assign cfg_vec_lo = VecEndW'(fn_cfg.vec_base);
-  assign cfg_vec_hi = VecEndW'(fn_cfg.vec_base) + VecEndW'(fn_cfg.vec_count);
-
-  always_comb begin
-    cfg_overlap = 1'b0;
-    for (int unsigned f = 0; f < NumFn; f++) begin
-      /* verilator lint_off UNUSEDSIGNAL */  // only the ranges and valid bit
-      tnv_be_fn_t other;
-      /* verilator lint_on UNUSEDSIGNAL */
-      logic [QEndW-1:0] q_lo;
-      logic [QEndW-1:0] q_hi;
-      logic [VecEndW-1:0] vec_lo;
-      logic [VecEndW-1:0] vec_hi;
-
-      other  = (upd_valid && upd_fn == FnIdxW'(f)) ? upd_cfg : fn_map[f];
-      q_lo   = QEndW'(other.io_q_base);
-      q_hi   = QEndW'(other.io_q_base) + QEndW'(other.io_q_count);
-      vec_lo = VecEndW'(other.vec_base);
-      vec_hi = VecEndW'(other.vec_base) + VecEndW'(other.vec_count);
-      if (fn_cfg.valid && other.valid && fn_cfg_fn != FnW'(f)) begin
-        if (fn_cfg.io_q_count != '0 && other.io_q_count != '0 && cfg_q_lo < q_hi
-            && q_lo < cfg_q_hi) begin
-          cfg_overlap = 1'b1;
-        end
-        if (fn_cfg.vec_count != '0 && other.vec_count != '0 && cfg_vec_lo < vec_hi
-            && vec_lo < cfg_vec_hi) begin
-          cfg_overlap = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign cfg_take = fn_cfg_valid && cfg_fn_ok && !cfg_overlap;
+  assign cfg_take  = fn_cfg_valid && cfg_fn_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,10 +52,8 @@ module tnv_fn
       upd_fn <= '0;
       upd_cfg <= '0;
       upd_vec_end <= '0;
-      cfg_fault_q <= 1'b0;
     end else begin
-      upd_valid   <= cfg_take;
-      cfg_fault_q <= fn_cfg_valid && cfg_fn_ok && cfg_overlap;
+      upd_valid <= cfg_take;
       if (cfg_take) begin
         upd_fn <= FnIdxW'(fn_cfg_fn);
         upd_cfg <= fn_cfg;
@@ -106,13 +63,55 @@ module tnv_fn
     end
   end
 
+  // Overlap with the ranges of the other valid functions. The table already
+  // holds a message taken the cycle before.
+  logic [  QEndW-1:0] upd_q_lo;
+  logic [  QEndW-1:0] upd_q_hi;
+  logic [VecEndW-1:0] upd_vec_lo;
+
+  assign upd_q_lo   = QEndW'(upd_cfg.io_q_base);
+  assign upd_q_hi   = QEndW'(upd_cfg.io_q_base) + QEndW'(upd_cfg.io_q_count);
+  assign upd_vec_lo = VecEndW'(upd_cfg.vec_base);
+
+  always_comb begin
+    upd_overlap = 1'b0;
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      logic [  QEndW-1:0] q_lo;
+      logic [  QEndW-1:0] q_hi;
+      logic [VecEndW-1:0] vec_lo;
+      logic [VecEndW-1:0] vec_hi;
+
+      q_lo   = QEndW'(fn_map[f].io_q_base);
+      q_hi   = QEndW'(fn_map[f].io_q_base) + QEndW'(fn_map[f].io_q_count);
+      vec_lo = VecEndW'(fn_map[f].vec_base);
+      vec_hi = VecEndW'(fn_map[f].vec_base) + VecEndW'(fn_map[f].vec_count);
+      if (upd_cfg.valid && fn_map[f].valid && upd_fn != FnIdxW'(f)) begin
+        if (upd_cfg.io_q_count != '0 && fn_map[f].io_q_count != '0 && upd_q_lo < q_hi
+            && q_lo < upd_q_hi) begin
+          upd_overlap = 1'b1;
+        end
+        if (upd_cfg.vec_count != '0 && fn_map[f].vec_count != '0 && upd_vec_lo < vec_hi
+            && vec_lo < upd_vec_end) begin
+          upd_overlap = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign upd_write = upd_valid && !upd_overlap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cfg_fault_q <= 1'b0;
+    else cfg_fault_q <= upd_valid && upd_overlap;
+  end
+
   assign cfg_fault = cfg_fault_q;
 
   // Function table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned f = 0; f < NumFn; f++) fn_map[f] <= fn_reset_entry(Cfg, f);
-    end else if (upd_valid) begin
+    end else if (upd_write) begin
       fn_map[upd_fn] <= upd_cfg;
     end
   end
@@ -128,7 +127,7 @@ module tnv_fn
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         vec_owner[v] <= vec_reset_owner(Cfg, v);
-      end else if (upd_valid) begin
+      end else if (upd_write) begin
         if (in_range) begin
           vec_owner[v].valid <= 1'b1;
           vec_owner[v].first <= (VecEndW'(upd_cfg.vec_base) == VecEndW'(v));
@@ -159,12 +158,17 @@ module tnv_fn
     assign entry = fn_map[f];
     assign rdy   = fn_ctl[f].rdy;
 
+    a_fault_dropped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        upd_valid && upd_overlap && upd_fn == FnIdxW'(f) |=> $stable(
+        entry
+    ));
     a_ready_map_stable :
     assert property (@(posedge clk) disable iff (!rst_n) rdy && $past(rdy) |-> $stable(entry));
   end
 
-  a_fault_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_fault |-> !upd_valid);
+  a_fault_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_valid && upd_overlap |=> cfg_fault);
 `endif
 
 endmodule
