@@ -78,15 +78,19 @@ Targets and checks not yet met or run
        and top meets 3000 ps by the layout estimate. By ideal-clock timing
        ``tnv_be`` misses by 551 ps (``seq_msg_valid`` input, and the
        response tag register through the per-function transfer counts),
-       ``tnv_cmd`` by 202 ps (from the ``fn_map`` input into the admin
-       executor), ``tnv_cpl`` by about 105 ps (from the ``ctrl_reset`` input), the
-       client top by 111 ps (``tnv_cmd``'s decode register into its fetch
+       ``tnv_cmd`` by 179 ps (from the ``fn_map`` input into the admin
+       executor, ``make synth-tnv_cmd``), ``tnv_cpl`` by 19 ps (from the
+       ``fn_stop`` input into the MSI-X request queue, ``make
+       synth-tnv_cpl``), the client top by 111 ps (``tnv_cmd``'s decode register into its fetch
        table) and the enterprise top by 301 ps (``tnv_be``'s response tag
        register into its per-function transfer counts), with many failing
        endpoints. Registering ``tnv_be``'s sequence message input took its
        miss to 447 ps but let ``fn_flr`` fall before FLR_DONE was taken, so
        it was not kept. These are the second attempt at the block's timing;
-       the misses stand as listed.
+       the misses stand as listed. The figures of ``tnv_cmd``, ``tnv_cpl``
+       and ``tnv_fn`` were measured after the reserve lanes, the park place
+       per SQ and the overlap check went in. Those of the tops and of the
+       README table were not measured again since.
    * - RAM macros
      - the platform's Verilog views of ``fakeram7_256x256`` and
        ``fakeram7_256x32`` OR the write data into the stored word, and its
@@ -106,8 +110,9 @@ Weaknesses
   being created keeps the vector of the ``vec_base`` read when the sequence
   started. No test sends one at that moment.
 - The function map makes ``tnv_cpl`` more than twice as large:
-  ``make synth-tnv_cpl`` gives 59,819 cells and 15,691 um2, against 21,376
-  cells and 11,354 um2 with the static split. Most of it is the coalescing
+  ``make synth-tnv_cpl`` gave 59,819 cells and 15,691 um2, against 21,376
+  cells and 11,354 um2 with the static split. The reserve lanes took it to
+  71,322 cells and 17,606 um2. Most of it is the coalescing
   enable of each of the 544 vectors, which selects its owner's state out of
   32 functions, and the owner lookups of the MSI-X request and pending scan.
   A table of coalescing enables kept per vector and updated when a
