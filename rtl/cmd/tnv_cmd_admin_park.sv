@@ -104,6 +104,9 @@ module tnv_cmd_admin_park
   logic [FnIdxW-1:0] sweep_pick;
   logic [CountW-1:0] sweep_count;
   logic [Cfg.num_fn-1:0] sweep_taken;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the I/O queue range is read
+  tnv_be_fn_t sweep_map;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     sweep_pick = '0;
@@ -115,8 +118,9 @@ module tnv_cmd_admin_park
   end
 
   assign sweep_start = !sweep_busy && (sweep_wait != '0);
-  assign sweep_count = (32'(fn_map[sweep_pick].io_q_count) > NumIo) ? CountW'(NumIo)
-      : CountW'(fn_map[sweep_pick].io_q_count);
+  assign sweep_map = (32'(sweep_pick) < Cfg.num_fn) ? fn_map[sweep_pick] : '0;
+  assign sweep_count = (32'(sweep_map.io_q_count) > NumIo) ? CountW'(NumIo)
+      : CountW'(sweep_map.io_q_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,7 +131,7 @@ module tnv_cmd_admin_park
     end else begin
       if (sweep_start) begin
         sweep_busy <= sweep_count != '0;
-        sweep_idx  <= IoIdxW'(fn_map[sweep_pick].io_q_base);
+        sweep_idx  <= IoIdxW'(sweep_map.io_q_base);
         sweep_left <= sweep_count;
       end else if (sweep_busy) begin
         sweep_idx  <= sweep_idx + 1'b1;

@@ -101,8 +101,11 @@ module tnv_fn
   assign upd_write = upd_valid && !upd_overlap;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cfg_fault_q <= 1'b0;
-    else cfg_fault_q <= upd_valid && upd_overlap;
+    if (!rst_n) begin
+      cfg_fault_q <= 1'b0;
+    end else begin
+      cfg_fault_q <= upd_valid && upd_overlap;
+    end
   end
 
   assign cfg_fault = cfg_fault_q;
