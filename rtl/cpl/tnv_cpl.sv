@@ -2,8 +2,11 @@
 // and function from the tag table, and runs a POST on the queue contexts
 // (after a RESERVE for requests that hold no CQ entry). The POST result gives
 // the entry address, phase and SQ head. We write the entry to the host, then
-// hand the CQ's vector to the MSI-X block. A RESERVE that finds its CQ full
-// parks the slot until a CQ head doorbell returns credit to that CQ.
+// hand the CQ's vector to the MSI-X block. Requests that need a RESERVE (AER
+// completions) wait in a lane of their function instead of a slot, one per
+// function, and take a slot only to run their operations. A RESERVE that finds
+// its CQ full puts the request back in its lane until credit returns to that
+// CQ, so a full admin CQ never holds a slot or the input of another function.
 module tnv_cpl
   import tnv_pkg::*;
   import tnv_fn_pkg::*;
@@ -18,6 +21,7 @@ module tnv_cpl
     input logic seq_done_valid,
     input tnv_seq_t seq_done,
     output logic [Cfg.num_fn-1:0] cpl_fn_busy,
+    output logic [Cfg.num_fn-1:0] lane_done,
     input tnv_be_fn_t fn_map[Cfg.num_fn],
     input tnv_vec_owner_t vec_owner[Cfg.num_vec],
     input logic cmd_cpl_valid,
@@ -75,7 +79,6 @@ module tnv_cpl
     SlotLoad,
     SlotOp,
     SlotWait,
-    SlotPark,
     SlotEntry
   } slot_state_e;
 
@@ -86,6 +89,13 @@ module tnv_cpl
   } tt_entry_t;
 
   localparam int unsigned TtW = $bits(tt_entry_t);
+
+  typedef struct packed {
+    logic [QidW-1:0] sq;
+    logic [CidW-1:0] cid;
+    logic [31:0] dw0;
+    tnv_status_t status;
+  } lane_data_t;
 
   // Slots
   slot_state_e st[NumSlots];
@@ -98,9 +108,9 @@ module tnv_cpl
   logic [CidW-1:0] cid[NumSlots];
   logic [FnW-1:0] fn[NumSlots];
   logic [15:0] slot_sqid[NumSlots];
+  logic [15:0] sqid[NumSlots];
   logic [31:0] dw0[NumSlots];
   tnv_status_t status[NumSlots];
-  logic [QidW-1:0] cq[NumSlots];
   logic [HaddrW-1:0] addr[NumSlots];
   logic [NumSlots-1:0] phase;
   logic [QptrW-1:0] sqhd[NumSlots];
@@ -113,12 +123,39 @@ module tnv_cpl
   logic [NumSlots-1:0] slot_free;
   logic [SlotW-1:0] free_idx;
   logic [SlotCntW-1:0] resv_count;
-  logic [1:0] in_ok;
-  logic [1:0] in_grant;
-  logic in_grant_idx;
+  logic [2:0] in_ok;
+  logic [2:0] in_grant;
+  logic [1:0] in_grant_idx;
   logic in_any;
   logic admit;
+  logic lane_admit;
   tnv_cpl_req_t in_req;
+
+  // Reserve lanes, one per function
+  logic [FnPad-1:0] lane_valid;
+  logic [FnPad-1:0] lane_wait;
+  logic [FnPad-1:0] lane_out;
+  logic [QidW-1:0] lane_cq[FnPad];
+  lane_data_t lane_data[FnPad];
+  logic [FnPad-1:0] lane_cand;
+  logic [FnPad-1:0] lane_grant_unused;
+  logic [FnIdxW-1:0] lane_pick;
+  logic lane_any;
+  logic lane_load;
+  logic lane_req_valid;
+  tnv_cpl_req_t lane_req;
+  logic [FnPad-1:0] lane_release;
+  logic [FnPad-1:0] lane_park;
+  logic [FnIdxW-1:0] cmd_lane;
+  logic [FnIdxW-1:0] be_lane;
+  logic [FnIdxW-1:0] in_lane;
+  logic [NumSlots-1:0] to_park;
+  logic [NumSlots-1:0] held_q;
+  logic [NumSlots-1:0] freed;
+  logic [NumSlots-1:0] parked_q;
+  logic [QidW-1:0] parked_cq_q;
+  logic parked_wake;
+  logic [FnPad-1:0] live_q;
 
   // Tag table
   tt_entry_t tt_rdata;
@@ -195,7 +232,11 @@ module tnv_cpl
     end
   end
 
-  // Admission. Requests that need a RESERVE may hold at most half the slots.
+  // Admission. A request that needs a RESERVE goes to its function's lane,
+  // which must be empty, and lanes may hold at most half the slots.
+  assign cmd_lane = FnIdxW'(cmd_cpl.fn);
+  assign be_lane  = FnIdxW'(be_cpl.fn);
+
   always_comb begin
     free_idx = '0;
     for (int s = NumSlots - 1; s >= 0; s--) begin
@@ -205,14 +246,13 @@ module tnv_cpl
     for (int unsigned s = 0; s < NumSlots; s++) begin
       resv_count = resv_count + SlotCntW'(!slot_free[s] && reserve[s]);
     end
-    in_ok[0] = cmd_cpl_valid && (slot_free != '0)
-               && (!cmd_cpl.reserve || resv_count < SlotCntW'(MaxReserveSlots));
-    in_ok[1] = be_cpl_valid && (slot_free != '0)
-               && (!be_cpl.reserve || resv_count < SlotCntW'(MaxReserveSlots));
+    in_ok[0] = cmd_cpl_valid && (cmd_cpl.reserve ? !lane_valid[cmd_lane] : (slot_free != '0));
+    in_ok[1] = be_cpl_valid && (be_cpl.reserve ? !lane_valid[be_lane] : (slot_free != '0));
+    in_ok[2] = lane_req_valid && (slot_free != '0) && (resv_count < SlotCntW'(MaxReserveSlots));
   end
 
   tnv_rr_arb #(
-      .N(2)
+      .N(3)
   ) u_in_arb (
       .clk(clk),
       .rst_n(rst_n),
@@ -223,10 +263,64 @@ module tnv_cpl
       .grant_valid(in_any)
   );
 
-  assign admit = in_any;
-  assign in_req = in_grant_idx ? be_cpl : cmd_cpl;
+  always_comb begin
+    unique case (in_grant_idx)
+      2'd0: in_req = cmd_cpl;
+      2'd1: in_req = be_cpl;
+      default: in_req = lane_req;
+    endcase
+  end
+
+  assign in_lane = FnIdxW'(in_req.fn);
+  assign lane_admit = in_any && !in_grant[2] && in_req.reserve;
+  assign admit = in_any && !lane_admit;
   assign cmd_cpl_ready = in_grant[0];
   assign be_cpl_ready = in_grant[1];
+
+  // Lanes ready to run take turns into the request register
+  always_comb begin
+    for (int unsigned f = 0; f < FnPad; f++) begin
+      lane_cand[f] = lane_valid[f] && !lane_wait[f] && !lane_out[f] && live_q[f];
+    end
+  end
+
+  if (NumFn > 1) begin : g_lane_pick
+    tnv_rr_arb #(
+        .N(FnPad)
+    ) u_lane_arb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .req(lane_cand),
+        .advance(lane_load),
+        .grant(lane_grant_unused),
+        .grant_idx(lane_pick),
+        .grant_valid(lane_any)
+    );
+  end else begin : g_lane_single
+    assign lane_grant_unused = lane_cand;
+    assign lane_pick = '0;
+    assign lane_any = lane_cand[0];
+  end
+
+  assign lane_load = lane_any && (!lane_req_valid || in_grant[2]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_req_valid <= 1'b0;
+      lane_req <= '0;
+    end else if (!lane_req_valid || in_grant[2]) begin
+      lane_req_valid <= lane_any;
+      if (lane_any) begin
+        lane_req <= '0;
+        lane_req.sq <= lane_data[lane_pick].sq;
+        lane_req.cid <= lane_data[lane_pick].cid;
+        lane_req.fn <= FnW'(lane_pick);
+        lane_req.reserve <= 1'b1;
+        lane_req.dw0 <= lane_data[lane_pick].dw0;
+        lane_req.status <= lane_data[lane_pick].status;
+      end
+    end
+  end
 
   // Tag table, written when tnv_cmd allocates the tag
   assign tt_wdata = '{sq: tagtab.sq, cid: tagtab.cid, fn: tagtab.fn};
@@ -263,7 +357,7 @@ module tnv_cpl
 
   // Operation issue. A dead slot is dropped here instead.
   assign qop_free = !qop_valid_q || qop_ready;
-  assign cpl_res  = qres_valid && (qres.src == QsrcCpl);
+  assign cpl_res = qres_valid && (qres.src == QsrcCpl);
   assign post_res = cpl_res && (qres.op == QopPost);
   assign resv_res = cpl_res && (qres.op == QopReserve);
 
@@ -335,8 +429,93 @@ module tnv_cpl
   assign credit_evt = qres_valid && (qres.op inside {QopCqDoorbell, QopRewind, QopUnreserve})
                       && (qres.err == QerrNone) && (qres.cq_credit != '0);
 
+  // Reserve slots that go back to their lane, whether or not the function
+  // is still live, since the lane itself lets go of a dead function
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      to_park[s] = (st[s] == SlotWait) && cpl_res && (res_slot == SlotW'(s)) && resv_res
+          && (qres.err == QerrCqFull);
+    end
+  end
+
+  // Lane state. A lane is freed when its request's slot is free again without
+  // going back to the lane, or when its function is no longer live while the
+  // request waits in the lane. Both are seen a cycle late, from flops, which
+  // keeps the reset inputs and the slot arbiters off the lane registers. A
+  // slot's function is still the old one in that cycle, since a new request
+  // writes it only at the cycle's end.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+      parked_q <= '0;
+      parked_cq_q <= '0;
+      live_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumSlots; s++) held_q[s] <= !slot_free[s] && reserve[s];
+      parked_q <= to_park;
+      parked_cq_q <= qres.cq;
+      live_q <= fn_live;
+    end
+  end
+
+  assign freed = held_q & slot_free & ~parked_q;
+
+  // A credit result in the cycle after the RESERVE's wakes the lane at once
+  assign parked_wake = credit_evt && qres.cq == parked_cq_q;
+
+  always_comb begin
+    for (int unsigned f = 0; f < FnPad; f++) begin
+      lane_release[f] = lane_valid[f] && !lane_out[f] && !live_q[f];
+      lane_park[f] = 1'b0;
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (fn[s] == FnW'(f)) begin
+          if (freed[s]) lane_release[f] = 1'b1;
+          if (parked_q[s]) lane_park[f] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid <= '0;
+      lane_wait  <= '0;
+      lane_out   <= '0;
+      for (int unsigned f = 0; f < FnPad; f++) begin
+        lane_cq[f]   <= '0;
+        lane_data[f] <= '0;
+      end
+    end else begin
+      for (int unsigned f = 0; f < FnPad; f++) begin
+        if (lane_wait[f] && credit_evt && qres.cq == lane_cq[f]) lane_wait[f] <= 1'b0;
+        if (lane_park[f]) begin
+          lane_wait[f] <= !parked_wake;
+          lane_out[f]  <= 1'b0;
+          lane_cq[f]   <= parked_cq_q;
+        end
+        if (lane_load && lane_pick == FnIdxW'(f)) lane_out[f] <= 1'b1;
+        if (lane_release[f]) begin
+          lane_valid[f] <= 1'b0;
+          lane_wait[f]  <= 1'b0;
+          lane_out[f]   <= 1'b0;
+        end
+      end
+      if (lane_admit) begin
+        lane_valid[in_lane] <= 1'b1;
+        lane_wait[in_lane] <= 1'b0;
+        lane_out[in_lane] <= 1'b0;
+        lane_data[in_lane] <= '{
+            sq: in_req.sq,
+            cid: in_req.cid,
+            dw0: in_req.dw0,
+            status: in_req.status
+        };
+      end
+    end
+  end
+
   // Host writes, MSI-X messages ahead of entries
-  assign hwr_free = !hwr_valid_q || hwr_ready;
+  assign hwr_free  = !hwr_valid_q || hwr_ready;
   assign msg_ready = hwr_free;
 
   always_comb begin
@@ -358,7 +537,8 @@ module tnv_cpl
       .grant_valid(ent_any)
   );
 
-  // Queue id of each slot as its function numbers it
+  // Queue id of each slot as its function numbers it, kept with the POST
+  // result so that the entry path does not subtract
   for (genvar s = 0; s < NumSlots; s++) begin : g_sqid
     assign slot_sqid[s] = local_sq(sq[s], fn_map[FnIdxW'(fn[s])]);
   end
@@ -367,7 +547,7 @@ module tnv_cpl
     cqe.dw0 = dw0[ent_slot];
     cqe.dw1 = '0;
     cqe.sqhd = sqhd[ent_slot];
-    cqe.sqid = slot_sqid[ent_slot];
+    cqe.sqid = sqid[ent_slot];
     cqe.cid = cid[ent_slot];
     cqe.phase = phase[ent_slot];
     cqe.status = status[ent_slot];
@@ -410,10 +590,10 @@ module tnv_cpl
         fn[s] <= '0;
         dw0[s] <= '0;
         status[s] <= '0;
-        cq[s] <= '0;
         addr[s] <= '0;
         phase[s] <= 1'b0;
         sqhd[s] <= '0;
+        sqid[s] <= '0;
         vec[s] <= '0;
         ien[s] <= 1'b0;
       end
@@ -454,14 +634,13 @@ module tnv_cpl
           SlotWait: begin
             if (cpl_res && res_slot == SlotW'(s)) begin
               if (resv_res) begin
-                if (dead[s]) begin
+                if (qres.err == QerrCqFull) begin
+                  st[s] <= SlotFree;
+                end else if (dead[s]) begin
                   st[s] <= SlotOp;
                 end else if (qres.err == QerrNone) begin
                   resv_done[s] <= 1'b1;
                   st[s] <= SlotOp;
-                end else if (qres.err == QerrCqFull) begin
-                  cq[s] <= qres.cq;
-                  st[s] <= SlotPark;
                 end else begin
                   kill[s] <= 1'b1;
                   st[s]   <= SlotOp;
@@ -469,18 +648,15 @@ module tnv_cpl
               end else if (dead[s] || qres.err != QerrNone) begin
                 st[s] <= SlotFree;
               end else begin
-                cq[s] <= qres.cq;
                 addr[s] <= qres.addr;
                 phase[s] <= qres.phase;
                 sqhd[s] <= qres.sqhd;
+                sqid[s] <= slot_sqid[s];
                 vec[s] <= qres.vec;
                 ien[s] <= qres.ien;
                 st[s] <= SlotEntry;
               end
             end
-          end
-          SlotPark: begin
-            if (dead[s] || (credit_evt && qres.cq == cq[s])) st[s] <= SlotOp;
           end
           SlotEntry: begin
             if (dead[s]) st[s] <= SlotFree;
@@ -564,11 +740,17 @@ module tnv_cpl
 
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
-      cpl_fn_busy[f] = msix_busy[f] || (hwr_valid_q && hwr_q.fn == FnW'(f));
+      cpl_fn_busy[f] = msix_busy[f] || (hwr_valid_q && hwr_q.fn == FnW'(f)) || lane_valid[f];
       for (int unsigned s = 0; s < NumSlots; s++) begin
         if (!(st[s] inside {SlotFree, SlotLoad}) && fn[s] == FnW'(f)) cpl_fn_busy[f] = 1'b1;
       end
     end
+  end
+
+  // Lanes freed, for tnv_cmd to send the function's next request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lane_done <= '0;
+    else lane_done <= lane_release[NumFn-1:0];
   end
 
 `ifndef SYNTHESIS
@@ -621,6 +803,14 @@ module tnv_cpl
   assert property (@(posedge clk) disable iff (!rst_n)
       admit && in_req.has_tag |-> !tag_held[TagIdxW'(in_req.tag)]
       || (tag_free_valid && tag_free == in_req.tag));
+  a_lane_empty_at_admit :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_admit |-> !lane_valid[in_lane]);
+  a_lane_slot_reserves :
+  assert property (@(posedge clk) disable iff (!rst_n) admit && in_grant[2] |-> in_req.reserve);
+  a_slot_no_reserve_from_input :
+  assert property (@(posedge clk) disable iff (!rst_n) admit && !in_grant[2] |-> !in_req.reserve);
+  a_reserve_slot_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) resv_count <= SlotCntW'(MaxReserveSlots));
   a_input_stable_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_cpl_valid && !cmd_cpl_ready |=> cmd_cpl_valid && $stable(
