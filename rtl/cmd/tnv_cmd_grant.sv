@@ -86,11 +86,18 @@ module tnv_cmd_grant
   // Transfer record
   logic block_cmd;
   logic [16:0] blocks;
+  logic pi_hidden;
+  logic [LenW-1:0] host_meta_len;
 
   assign lookup_nsid = rdata.sqe.nsid;
   assign block_cmd = !rdata.admin && rdata.sqe.opc != OpcDsm;
   assign blocks = {1'b0, rdata.sqe.cdw12[15:0]} + 17'd1;
   assign xfer_push = g2_valid;
+
+  // With PRACT and MS 8 the host moves no metadata, and extended metadata
+  // counts in the host data length
+  assign pi_hidden = (lookup_lbaf.pi_type != '0) && rdata.sqe.cdw12[29] && (lookup_lbaf.ms == 5'd8);
+  assign host_meta_len = (block_cmd && !pi_hidden) ? LenW'(blocks) * LenW'(lookup_lbaf.ms) : '0;
 
   always_comb begin
     xfer_push_data = '0;
@@ -102,7 +109,8 @@ module tnv_cmd_grant
     xfer_push_data.dptr2 = rdata.sqe.dptr2;
     xfer_push_data.mptr = rdata.sqe.mptr;
     xfer_push_data.len = rdata.admin ? g2.xfer_len : rdata.len;
-    xfer_push_data.meta_len = block_cmd ? LenW'(blocks) * LenW'(lookup_lbaf.ms) : '0;
+    if (block_cmd && lookup_lbaf.extended) xfer_push_data.len = rdata.len + host_meta_len;
+    xfer_push_data.meta_len = host_meta_len;
     xfer_push_data.buf_addr = g2.buf_addr;
     if (block_cmd) begin
       xfer_push_data.pi.lbaf = lookup_lbaf;

@@ -133,7 +133,13 @@ module tnv_dma
   tnv_xdone_t h2b_done;
   logic h2b_idle;
 
-  tnv_dma_h2b u_h2b (
+  logic h2b_md_valid;
+  logic h2b_md_ready;
+  dma_mdbeat_t h2b_md;
+
+  tnv_dma_h2b #(
+      .Cfg(Cfg)
+  ) u_h2b (
       .clk(clk),
       .rst_n(rst_n),
       .seg_valid(h2b_seg_valid),
@@ -152,6 +158,9 @@ module tnv_dma
       .bw_valid(h2b_bw_valid),
       .bw_ready(h2b_bw_ready),
       .bw_beat(h2b_bw),
+      .md_valid(h2b_md_valid),
+      .md_ready(h2b_md_ready),
+      .md(h2b_md),
       .bdone_valid(h2b_bdone_valid),
       .bdone_ready(h2b_bdone_ready),
       .bdone_err(h2b_bdone_err),
@@ -254,7 +263,8 @@ module tnv_dma
 
   tnv_dma_buf #(
       .buf_req_t(buf_req_t),
-      .buf_rsp_t(buf_rsp_t)
+      .buf_rsp_t(buf_rsp_t),
+      .HasMeta(Cfg.has_pi)
   ) u_buf (
       .clk(clk),
       .rst_n(rst_n),
@@ -272,6 +282,9 @@ module tnv_dma
       .wr_beat_valid(h2b_bw_valid),
       .wr_beat_ready(h2b_bw_ready),
       .wr_beat(h2b_bw),
+      .md_valid(h2b_md_valid),
+      .md_ready(h2b_md_ready),
+      .md(h2b_md),
       .wr_done_valid(h2b_bdone_valid),
       .wr_done_ready(h2b_bdone_ready),
       .wr_done_err(h2b_bdone_err),

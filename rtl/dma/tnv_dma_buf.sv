@@ -3,13 +3,16 @@
 // return in order. Writes from the host-to-buffer mover open a burst when its
 // first beat is ready, so a transfer that ends early only pads the open burst
 // with empty strobes. A token after each transfer's last burst reports the
-// transfer once all of its write responses are back.
+// transfer once all of its write responses are back. With metadata writes
+// (enterprise build) a metadata beat goes out as a burst of one between write
+// bursts.
 module tnv_dma_buf
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
 #(
     parameter type buf_req_t = tnv_buf_req_t,
-    parameter type buf_rsp_t = tnv_buf_rsp_t
+    parameter type buf_rsp_t = tnv_buf_rsp_t,
+    parameter bit HasMeta = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +30,9 @@ module tnv_dma_buf
     input logic wr_beat_valid,
     output logic wr_beat_ready,
     input dma_bwbeat_t wr_beat,
+    input logic md_valid,
+    output logic md_ready,
+    input dma_mdbeat_t md,
     output logic wr_done_valid,
     input logic wr_done_ready,
     output logic wr_done_err,
@@ -170,6 +176,17 @@ module tnv_dma_buf
   logic border_ready;
   logic border_push;
   logic border_bus;
+  logic md_open;
+  logic md_pending;
+  logic md_send;
+  logic [DataW-1:0] md_data_q;
+  logic [StrbW-1:0] md_strb_q;
+
+  // Metadata beats take the channels only between bursts, ahead of a new one
+  assign md_open = HasMeta && md_valid && !burst_open && !md_pending &&
+      (!aw_valid_q || buf_rsp.aw_ready) && border_ready;
+  assign md_send = md_pending && !aw_valid_q && w_slot_free;
+  assign md_ready = md_open;
 
   assign wq_ready = !wr_active;
   assign wr_room = 7'(PageBeats) - 7'(wr_addr[11:6]);
@@ -177,13 +194,14 @@ module tnv_dma_buf
   assign w_slot_free = !w_valid_q || buf_rsp.w_ready;
 
   assign open_burst = wr_active && !burst_open && wr_beat_valid && wr_beat.beat &&
-      (!aw_valid_q || buf_rsp.aw_ready) && border_ready;
-  assign end_empty = wr_active && !burst_open && wr_beat_valid && !wr_beat.beat && border_ready;
+      (!aw_valid_q || buf_rsp.aw_ready) && border_ready && !md_open && !md_pending;
+  assign end_empty = wr_active && !burst_open && wr_beat_valid && !wr_beat.beat && border_ready &&
+      !md_pending;
   assign send_beat = burst_open && !aw_valid_q && w_slot_free && (padding || wr_beat_valid);
   assign burst_close = send_beat && (burst_left == 7'd1);
   assign wr_beat_ready = end_empty || (send_beat && !padding);
-  assign border_push = burst_close || end_empty;
-  assign border_bus = burst_close;
+  assign border_push = burst_close || end_empty || md_send;
+  assign border_bus = burst_close || md_send;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,7 +212,11 @@ module tnv_dma_buf
       ending <= 1'b0;
       aw_valid_q <= 1'b0;
       w_valid_q <= 1'b0;
+      md_pending <= 1'b0;
     end else begin
+      if (md_open) md_pending <= 1'b1;
+      else if (md_send) md_pending <= 1'b0;
+
       if (wq_valid && wq_ready) wr_active <= 1'b1;
       else if (end_empty || (burst_close && (ending || (!padding && wr_beat.last)))) begin
         wr_active <= 1'b0;
@@ -216,8 +238,8 @@ module tnv_dma_buf
         ending  <= 1'b0;
       end
 
-      if (!aw_valid_q || buf_rsp.aw_ready) aw_valid_q <= open_burst;
-      if (w_slot_free) w_valid_q <= send_beat;
+      if (!aw_valid_q || buf_rsp.aw_ready) aw_valid_q <= open_burst || md_open;
+      if (w_slot_free) w_valid_q <= send_beat || md_send;
     end
   end
 
@@ -235,11 +257,23 @@ module tnv_dma_buf
       aw_q.len <= 8'(wr_burst - 1'b1);
       aw_q.size <= 3'd6;
       aw_q.burst <= AxiBurstIncr;
+    end else if (md_open) begin
+      aw_q.id <= '0;
+      aw_q.addr <= md.addr;
+      aw_q.len <= '0;
+      aw_q.size <= 3'd6;
+      aw_q.burst <= AxiBurstIncr;
+      md_data_q <= md.data;
+      md_strb_q <= md.strb;
     end
     if (send_beat) begin
       w_q.data <= padding ? '0 : wr_beat.data;
       w_q.strb <= padding ? '0 : wr_beat.strb;
       w_q.last <= burst_close;
+    end else if (md_send) begin
+      w_q.data <= md_data_q;
+      w_q.strb <= md_strb_q;
+      w_q.last <= 1'b1;
     end
   end
 
@@ -256,7 +290,7 @@ module tnv_dma_buf
   logic [$clog2(OrderDepth+1)-1:0] border_count;
   logic ends_now;
 
-  assign ends_now  = end_empty || ending || (!padding && wr_beat.last);
+  assign ends_now  = !md_send && (end_empty || ending || (!padding && wr_beat.last));
   assign border_in = '{bus: border_bus, ends: ends_now};
 
   tnv_fifo #(
@@ -320,7 +354,7 @@ module tnv_dma_buf
   end
 
   assign idle = (rq_count == '0) && (wq_count == '0) && (border_count == '0) && (bq_count == '0) &&
-      !rd_active && !ar_valid_q && !wr_active && !aw_valid_q && !w_valid_q;
+      !rd_active && !ar_valid_q && !wr_active && !aw_valid_q && !w_valid_q && !md_pending;
 
   always_comb begin
     buf_req = '0;
@@ -366,6 +400,13 @@ module tnv_dma_buf
       (buf_req.aw_valid |-> 32'(buf_req.aw.addr[11:6]) + 32'(buf_req.aw.len) < 64));
   a_beats_in_region :
   assert property (@(posedge clk) disable iff (!rst_n) send_beat |-> wr_rem != '0);
+  a_md_between_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n) md_send |-> !burst_open && !send_beat);
+  a_md_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      md_valid && !md_ready |=> md_valid && $stable(
+      md
+  ));
   a_b_room :
   assert property (@(posedge clk) disable iff (!rst_n) buf_rsp.b_valid |-> bq_in_ready);
   a_done_stable :

@@ -5,10 +5,14 @@
 // walks may follow each other in any order. An order queue feeds the aligner
 // from the reorder buffer, or with a bare region end for a walk error. A
 // transfer is reported once the buffer port has every write response of it.
+// In the enterprise build the protection stage behind the aligner writes the
+// buffer instead, one region for each stay of a walk.
 module tnv_dma_h2b
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
-(
+#(
+    parameter tnv_cfg_t Cfg = TNV_CLIENT
+) (
     input logic clk,
     input logic rst_n,
     input logic seg_valid,
@@ -31,6 +35,11 @@ module tnv_dma_h2b
     output logic bw_valid,
     input logic bw_ready,
     output dma_bwbeat_t bw_beat,
+    output logic md_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // metadata beats are written alone only behind tnv_pi
+    input logic md_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output dma_mdbeat_t md,
     input logic bdone_valid,
     output logic bdone_ready,
     input logic bdone_err,
@@ -116,24 +125,32 @@ module tnv_dma_h2b
 
   // Host read, buffer region and order entry of the segment, all at once
   order_t order_in;
+  // A segment's own region is not used where the protection stage writes the buffer
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic s1_breq_valid;
+  dma_breq_t s1_breq;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic order_ready;
   logic order_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // behind tnv_pi the stays, not the segments, wait for responses
   order_t order_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic order_pop;
   logic [$clog2(OrderDepth+1)-1:0] order_count;
 
   assign s1_host_read = !s1_seg_q.err && (s1_seg_q.len != '0);
   assign s1_end = OffsetW'(s1_lane) + s1_seg_q.len[OffsetW-1:0] + OffsetW'(63);
-  assign s1_go = s1_valid_q && order_ready && breq_ready && (!s1_host_read || rd_req_ready);
-  assign rd_req_valid = s1_valid_q && s1_host_read && order_ready && breq_ready;
+  assign s1_go = s1_valid_q && order_ready && (Cfg.has_pi || breq_ready) &&
+      (!s1_host_read || rd_req_ready);
+  assign rd_req_valid = s1_valid_q && s1_host_read && order_ready && (Cfg.has_pi || breq_ready);
   assign rd_req = '{addr: s1_seg_q.addr, len: s1_seg_q.len, fn: s1_fn_q, ctx: CtxW'(s1_seg_q.tag)};
-  assign breq_valid = s1_valid_q && order_ready && (!s1_host_read || rd_req_ready);
+  assign s1_breq_valid = s1_valid_q && order_ready && (!s1_host_read || rd_req_ready);
 
   always_comb begin
-    breq.addr = s1_buf_addr_q;
-    breq.skip = s1_off[OffsetW-1:6] + s1_meta_skip_q;
-    breq.beats = '0;
-    if (s1_host_read) breq.beats = BeatsW'(s1_end[OffsetW-1:6]);
+    s1_breq.addr = s1_buf_addr_q;
+    s1_breq.skip = s1_off[OffsetW-1:6] + s1_meta_skip_q;
+    s1_breq.beats = '0;
+    if (s1_host_read) s1_breq.beats = BeatsW'(s1_end[OffsetW-1:6]);
     order_in.source = s1_host_read ? FromHost : FlushOnly;
     order_in.lane = s1_host_read ? s1_lane : '0;
     order_in.first = s1_seg_q.first;
@@ -164,7 +181,7 @@ module tnv_dma_h2b
   logic al_ready;
   dma_hbeat_t al_beat;
   logic al_take;
-  logic pend_ready;
+  logic side_ready;
 
   always_comb begin
     al_valid  = 1'b0;
@@ -181,7 +198,7 @@ module tnv_dma_h2b
           al_beat.byte_count = rob_beat.byte_count;
           al_beat.start = rob_beat.first;
           al_beat.flush = rob_beat.last;
-          rob_ready = al_ready && pend_ready;
+          rob_ready = al_ready && side_ready;
           order_pop = al_take && rob_beat.last;
         end
         default: begin
@@ -193,7 +210,7 @@ module tnv_dma_h2b
       endcase
     end
   end
-  assign al_take = al_valid && al_ready && pend_ready;
+  assign al_take = al_valid && al_ready && side_ready;
 
   // First error of the segment, in stream order
   tnv_status_t seg_status_q;
@@ -232,13 +249,8 @@ module tnv_dma_h2b
   logic pend_pop;
   logic [$clog2(PendDepth+1)-1:0] pend_count;
 
-  assign pend_in = '{
-          first: order_head.first,
-          last: order_head.last,
-          walk: order_head.walk,
-          tag: order_head.tag,
-          status: seg_status_now
-      };
+  logic pend_push;
+  logic pend_room;
 
   tnv_fifo #(
       .data_t(pend_t),
@@ -247,8 +259,8 @@ module tnv_dma_h2b
       .clk(clk),
       .rst_n(rst_n),
       .clear(1'b0),
-      .in_valid(al_take && al_beat.flush),
-      .in_ready(pend_ready),
+      .in_valid(pend_push),
+      .in_ready(pend_room),
       .in_data(pend_in),
       .out_valid(pend_valid),
       .out_ready(pend_pop),
@@ -256,15 +268,16 @@ module tnv_dma_h2b
       .count(pend_count)
   );
 
-  // Aligner and the protection stage slot
+  // Aligner
   logic pi_valid;
   logic pi_ready;
   dma_bwbeat_t pi_beat;
+  logic pi_idle;
 
   tnv_dma_align_h2b u_align (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(al_valid && pend_ready),
+      .in_valid(al_valid && side_ready),
       .in_ready(al_ready),
       .in_beat(al_beat),
       .out_valid(pi_valid),
@@ -272,12 +285,110 @@ module tnv_dma_h2b
       .out_beat(pi_beat)
   );
 
-  // Protection information goes here in the enterprise build. Its running
-  // state per walk will be kept beside the walk's offsets, taken at a
-  // segment's first beat and given back at its last.
-  assign bw_valid = pi_valid;
-  assign pi_ready = bw_ready;
-  assign bw_beat = pi_beat;
+  if (Cfg.has_pi) begin : g_pi
+    // Segment records ride beside the order queue to the aligner's input
+    dma_pseg_t s1_pseg_q;
+    logic [OffsetW-1:0] s1_len_q;
+    dma_pseg_t s1_pseg;
+    dma_pseg_t pseg_head;
+
+    always_ff @(posedge clk) begin
+      if (s0_take) begin
+        s1_pseg_q.walk <= seg.walk;
+        s1_pseg_q.tag <= seg.tag;
+        s1_pseg_q.first <= seg.first;
+        s1_pseg_q.last <= seg.last;
+        s1_pseg_q.meta <= seg.meta;
+        s1_pseg_q.err <= seg.err;
+        s1_pseg_q.stream_end <= seg.last || seg.err;
+        s1_pseg_q.buf_addr <= xfer.buf_addr;
+        s1_pseg_q.data_beats <= buffer_data_beats(xfer);
+        s1_pseg_q.meta_beats <= xfer.meta_len[RegionW+5:6] + RegionW'(xfer.meta_len[5:0] != '0);
+        s1_pseg_q.ctl <= xfer.pi;
+        s1_len_q <= xfer.len[OffsetW-1:0];
+      end
+    end
+
+    logic info_ready;
+    logic stat_ready;
+    logic visit_valid;
+    dma_visit_t visit;
+
+    always_comb begin
+      s1_pseg = s1_pseg_q;
+      s1_pseg.stream_end = s1_pseg_q.stream_end ||
+          (!s1_seg_q.meta && (s1_off + s1_seg_q.len[OffsetW-1:0] == s1_len_q));
+    end
+
+    /* verilator lint_off PINCONNECTEMPTY */  // moves in step with the order queue
+    tnv_fifo #(
+        .data_t(dma_pseg_t),
+        .Depth (OrderDepth)
+    ) u_order_pi (
+        .clk(clk),
+        .rst_n(rst_n),
+        .clear(1'b0),
+        .in_valid(s1_go),
+        .in_ready(),
+        .in_data(s1_pseg),
+        .out_valid(),
+        .out_ready(order_pop),
+        .out_data(pseg_head),
+        .count()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign side_ready = (!al_beat.start || info_ready) && (!al_beat.flush || stat_ready);
+    assign pend_push = visit_valid;
+    assign pend_in = visit;
+
+    tnv_dma_h2b_pi #(
+        .Cfg(Cfg)
+    ) u_pi (
+        .clk(clk),
+        .rst_n(rst_n),
+        .info_valid(al_take && al_beat.start),
+        .info_ready(info_ready),
+        .info(pseg_head),
+        .stat_valid(al_take && al_beat.flush),
+        .stat_ready(stat_ready),
+        .stat(seg_status_now),
+        .in_valid(pi_valid),
+        .in_ready(pi_ready),
+        .in_beat(pi_beat),
+        .breq_valid(breq_valid),
+        .breq_ready(breq_ready),
+        .breq(breq),
+        .bw_valid(bw_valid),
+        .bw_ready(bw_ready),
+        .bw_beat(bw_beat),
+        .md_valid(md_valid),
+        .md_ready(md_ready),
+        .md(md),
+        .visit_valid(visit_valid),
+        .visit_ready(pend_room),
+        .visit(visit),
+        .idle(pi_idle)
+    );
+  end else begin : g_plain
+    assign side_ready = pend_room;
+    assign breq_valid = s1_breq_valid;
+    assign breq = s1_breq;
+    assign bw_valid = pi_valid;
+    assign pi_ready = bw_ready;
+    assign bw_beat = pi_beat;
+    assign md_valid = 1'b0;
+    assign md = '0;
+    assign pend_push = al_take && al_beat.flush;
+    assign pend_in = '{
+            first: order_head.first,
+            last: order_head.last,
+            walk: order_head.walk,
+            tag: order_head.tag,
+            status: seg_status_now
+        };
+    assign pi_idle = 1'b1;
+  end
 
   // Transfer status kept per walk over its segments: the first error in
   // stream order, then any buffer write error
@@ -310,7 +421,7 @@ module tnv_dma_h2b
     if (status_ok(acc_now) && buf_err_now) done.status = dma_status(SctGeneric, ScInternalError);
   end
 
-  assign idle = !s1_valid_q && (order_count == '0) && (pend_count == '0) && !pi_valid;
+  assign idle = !s1_valid_q && (order_count == '0) && (pend_count == '0) && !pi_valid && pi_idle;
 
 `ifndef SYNTHESIS
   a_region_bounded :

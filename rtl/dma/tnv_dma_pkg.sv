@@ -85,6 +85,37 @@ package tnv_dma_pkg;
     logic err;
   } dma_obeat_t;
 
+  // Metadata beat written on its own, one beat at its buffer address
+  typedef struct packed {
+    logic [BaddrW-1:0] addr;
+    logic [DataW-1:0] data;
+    logic [StrbW-1:0] strb;
+  } dma_mdbeat_t;
+
+  // Segment of the host-to-buffer stream as the protection stage sees it
+  typedef struct packed {
+    logic [WalkW-1:0] walk;
+    logic [TagW-1:0] tag;
+    logic first;
+    logic last;
+    logic meta;
+    logic err;
+    logic stream_end;
+    logic [BaddrW-1:0] buf_addr;
+    logic [RegionW-1:0] data_beats;
+    logic [RegionW-1:0] meta_beats;
+    tnv_pi_ctl_t ctl;
+  } dma_pseg_t;
+
+  // End of one stay of a walk in the protection stage
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic [WalkW-1:0] walk;
+    logic [TagW-1:0] tag;
+    tnv_status_t status;
+  } dma_visit_t;
+
   // Separate metadata goes to the buffer's metadata region, which starts at
   // the next beat after the data
 
@@ -94,6 +125,15 @@ package tnv_dma_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Beats of the buffer's data region. An extended transfer's length counts
+  // the metadata the host interleaves, which the buffer keeps apart.
+  /* verilator lint_off UNUSEDSIGNAL */  // only the lengths and the format are used
+  function automatic logic [RegionW-1:0] buffer_data_beats(input tnv_xfer_t x);
+    logic [LenW-1:0] bytes;
+    bytes = x.pi.lbaf.extended ? x.len - x.meta_len : x.len;
+    return bytes[RegionW+5:6] + RegionW'(bytes[5:0] != '0);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Byte lane i moves to lane i + shift, modulo 64
   function automatic logic [DataW-1:0] rotate_lanes(input logic [DataW-1:0] data,

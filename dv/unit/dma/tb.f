@@ -1,10 +1,18 @@
 -f rtl/tnv_common.f
+rtl/pi/tnv_pi_crc_pkg.sv
+rtl/pi/tnv_pi_pkg.sv
+rtl/pi/tnv_pi_split.sv
+rtl/pi/tnv_pi_check.sv
+rtl/pi/tnv_pi_pack.sv
+rtl/pi/tnv_pi_merge.sv
+rtl/pi/tnv_pi.sv
 rtl/dma/tnv_dma_pkg.sv
 rtl/dma/tnv_dma_rd.sv
 rtl/dma/tnv_dma_wr.sv
 rtl/dma/tnv_dma_buf.sv
 rtl/dma/tnv_dma_align_h2b.sv
 rtl/dma/tnv_dma_align_b2h.sv
+rtl/dma/tnv_dma_h2b_pi.sv
 rtl/dma/tnv_dma_h2b.sv
 rtl/dma/tnv_dma_b2h.sv
 rtl/dma/tnv_dma.sv

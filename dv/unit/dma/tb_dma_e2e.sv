@@ -1367,6 +1367,211 @@ module tb_dma_e2e
     finish_test("128 KiB write rate", e0);
   endtask
 
+  // Protection information, modelled here from the NVM Command Set rules:
+  // CRC-16 T10-DIF computed bit by bit, PI fields big-endian
+  function automatic logic [15:0] crc_t10dif(input logic [7:0] bytes[$]);
+    logic [15:0] crc;
+    crc = '0;
+    foreach (bytes[i]) begin
+      crc = crc ^ {bytes[i], 8'h00};
+      for (int b = 0; b < 8; b++) crc = crc[15] ? ((crc << 1) ^ 16'h8BB7) : (crc << 1);
+    end
+    return crc;
+  endfunction
+
+  typedef struct {
+    int unsigned pi_type;
+    int unsigned ms;
+    bit pi_first;
+    bit big;
+    bit extended;
+    bit pract;
+    int unsigned blocks;
+    logic [2:0] prchk;
+    int bad_block;
+    int unsigned bad_kind;
+  } pi_case_t;
+
+  function automatic pi_case_t random_pi_case(input bit with_errors);
+    pi_case_t c;
+    c.pi_type = 1 + $urandom % 3;
+    c.ms = ($urandom % 2) ? 16 : 8;
+    c.pi_first = $urandom % 2;
+    c.big = ($urandom % 3 == 0);
+    c.pract = (c.ms == 8) && ($urandom % 3 == 0);
+    // Separate metadata takes the checks only under PRACT with MS 8
+    c.extended = c.pract ? $urandom % 2 : 1'b1;
+    c.blocks = c.big ? 1 + $urandom % 3 : 1 + $urandom % 12;
+    c.prchk = ($urandom % 4 == 0) ? 3'($urandom) : 3'b111;
+    c.bad_block = -1;
+    c.bad_kind = 0;
+    if (with_errors && !c.pract && $urandom % 2 == 0) begin
+      int unsigned where;
+      where = $urandom % 3;
+      c.bad_block = (where == 0) ? 0 : (where == 1) ? int'(c.blocks / 2) : int'(c.blocks - 1);
+      c.bad_kind = $urandom % 3;
+    end
+    return c;
+  endfunction
+
+  // Builds the host stream of a PI Write, places it in host memory and
+  // returns the walk with the status and buffer bytes the rules give
+  function automatic Walk pi_write_walk(input pi_case_t c, input bit prp,
+                                        output logic [7:0] want_data[$],
+                                        output logic [7:0] want_md[$]);
+    Walk w;
+    int unsigned bs;
+    int unsigned host_ms;
+    int unsigned host_len;
+    logic [31:0] slba;
+    logic [31:0] ilbrt;
+    logic [15:0] lbat;
+    logic [15:0] lbatm;
+    logic [7:0] stream[$];
+    int unsigned pos;
+    bit failed_yet;
+    tnv_status_t st;
+    bs = c.big ? 4096 : 512;
+    host_ms = c.pract ? 0 : c.ms;
+    host_len = c.blocks * (bs + (c.extended ? host_ms : 0));
+    slba = $urandom;
+    ilbrt = $urandom;
+    lbat = $urandom;
+    lbatm = ($urandom % 2) ? 16'hFFFF : 16'($urandom);
+    w = make_walk(DirH2B, prp, host_len, 1'b0, 1'b0, 0);
+    w.xfer.meta_len = c.extended ? LenW'(c.blocks * host_ms) : '0;
+    w.xfer.pi.lbaf.lbads = c.big ? 4'd12 : 4'd9;
+    w.xfer.pi.lbaf.ms = 5'(c.ms);
+    w.xfer.pi.lbaf.extended = c.extended;
+    w.xfer.pi.lbaf.pi_type = 3'(c.pi_type);
+    w.xfer.pi.lbaf.pi_first = c.pi_first;
+    w.xfer.pi.pract = c.pract;
+    w.xfer.pi.prchk = c.prchk;
+    w.xfer.pi.ref_tag = ilbrt;
+    w.xfer.pi.app_tag = lbat;
+    w.xfer.pi.app_mask = lbatm;
+    w.xfer.pi.lba = slba;
+    want_data.delete();
+    want_md.delete();
+    failed_yet = 1'b0;
+    st = dma_status_tb(SctGeneric, ScSuccess);
+    for (int unsigned k = 0; k < c.blocks; k++) begin
+      logic [7:0] data[$];
+      logic [7:0] md[$];
+      logic [7:0] covered[$];
+      logic [15:0] guard;
+      logic [15:0] app;
+      logic [31:0] ref_tag;
+      logic [31:0] want_ref;
+      int unsigned pi_at;
+      for (int unsigned b = 0; b < bs; b++) data.push_back(8'($urandom));
+      for (int unsigned b = 0; b < c.ms; b++) md.push_back(8'($urandom));
+      pi_at = c.pi_first ? 0 : c.ms - 8;
+      covered = data;
+      if (c.ms == 16 && !c.pi_first) for (int b = 0; b < 8; b++) covered.push_back(md[b]);
+      want_ref = (c.pi_type == 1) ? slba + k : (c.pi_type == 2) ? ilbrt + k : ilbrt;
+      guard = crc_t10dif(covered);
+      app = c.pract ? lbat : ((16'($urandom) & ~lbatm) | (lbat & lbatm));
+      if (app == 16'hFFFF) app = 16'hFFFE;
+      ref_tag = want_ref;
+      if (c.pi_type == 3 && !c.pract) ref_tag = $urandom;
+      if (int'(k) == c.bad_block) begin
+        if (c.bad_kind == 0) guard ^= 16'h0100;
+        else if (c.bad_kind == 1) app ^= (lbatm == 16'h0000) ? 16'h0000 : (lbatm & -lbatm);
+        else if (c.pi_type != 3) ref_tag ^= 32'h10;
+      end
+      md[pi_at] = guard[15:8];
+      md[pi_at+1] = guard[7:0];
+      md[pi_at+2] = app[15:8];
+      md[pi_at+3] = app[7:0];
+      for (int b = 0; b < 4; b++) md[pi_at+4+b] = ref_tag[31-8*b-:8];
+      // Checks in the order guard, application tag, reference tag
+      if (!failed_yet) begin
+        logic [15:0] good_guard;
+        good_guard = crc_t10dif(covered);
+        if (c.prchk[2] && guard != good_guard) begin
+          st = dma_status_tb(SctMediaIntegrity, ScGuardCheck);
+          failed_yet = 1'b1;
+        end else if (c.prchk[1] && ((app ^ lbat) & lbatm) != 16'h0000) begin
+          st = dma_status_tb(SctMediaIntegrity, ScAppTagCheck);
+          failed_yet = 1'b1;
+        end else if (c.prchk[0] && c.pi_type != 3 && ref_tag != want_ref) begin
+          st = dma_status_tb(SctMediaIntegrity, ScRefTagCheck);
+          failed_yet = 1'b1;
+        end
+      end
+      foreach (data[b]) want_data.push_back(data[b]);
+      foreach (md[b]) want_md.push_back(md[b]);
+      foreach (data[b]) stream.push_back(data[b]);
+      if (c.extended && !c.pract) foreach (md[b]) stream.push_back(md[b]);
+    end
+    st.dnr = !status_ok_tb(st);
+    w.expect_status = st;
+    // Lay the stream over the walk's segments
+    pos = 0;
+    foreach (w.segs[i]) begin
+      for (int unsigned b = 0; b < w.segs[i].len; b++) host_placed[w.segs[i].addr + 64'(b)] = stream[pos+b];
+      pos += w.segs[i].len;
+    end
+    u_buffer.open_bytes(w.xfer.buf_addr, (c.blocks * bs) + c.blocks * c.ms);
+    return w;
+  endfunction
+
+  task automatic test_pi_write(input string name, input int unsigned count, input bit errors_on,
+                               input bit parked);
+    int unsigned e0;
+    int unsigned bad;
+    int unsigned fails;
+    Walk walks[$];
+    pi_case_t cases[$];
+    logic [7:0] want_data[$][$];
+    logic [7:0] want_md[$][$];
+    e0 = errors;
+    reset_env();
+    read_errors_on = 1'b0;
+    write_errors_on = 1'b0;
+    buffer_read_errors_on = 1'b0;
+    buffer_write_errors_on = 1'b0;
+    interleave = parked;
+    min_delay = 1;
+    max_delay = parked ? 80 : 20;
+    buffer_latency = 5;
+    backpressure = 1;
+    send_entries = 0;
+    for (int k = 0; k < count; k++) begin
+      logic [7:0] d[$];
+      logic [7:0] m[$];
+      pi_case_t c;
+      Walk w;
+      c = random_pi_case(errors_on);
+      w = pi_write_walk(c, $urandom % 2, d, m);
+      if (parked) w.gap = 20 + $urandom % 60;
+      walks.push_back(w);
+      cases.push_back(c);
+      want_data.push_back(d);
+      want_md.push_back(m);
+      h2b_walks.push_back(w);
+    end
+    wait_quiet(name);
+    bad = 0;
+    fails = 0;
+    foreach (walks[k]) begin
+      logic [39:0] md_base;
+      md_base = walks[k].xfer.buf_addr + 40'(want_data[k].size());
+      if (!status_ok_tb(walks[k].expect_status)) begin
+        fails++;
+      end else begin
+        foreach (want_data[k][b]) if (u_buffer.peek(walks[k].xfer.buf_addr + 40'(b)) != want_data[k][b]) bad++;
+        foreach (want_md[k][b]) if (u_buffer.peek(md_base + 40'(b)) != want_md[k][b]) bad++;
+      end
+      u_buffer.close_bytes(walks[k].xfer.buf_addr, want_data[k].size() + want_md[k].size());
+    end
+    host_placed.delete();
+    $display("tb_dma: %s, %0d Writes of which %0d fail their checks", name, walks.size(), fails);
+    check(bad == 0, $sformatf("%s: %0d buffer bytes wrong", name, bad));
+    finish_test(name, e0);
+  endtask
+
   initial begin
     finished = 1'b0;
     passed = 0;
@@ -1385,6 +1590,13 @@ module tb_dma_e2e
     if (!$value$plusargs("dma_dir=%d", only_dir)) only_dir = 0;
     if (!$value$plusargs("dma_walks=%d", mix_walks)) mix_walks = 120;
     wait (go);
+    if ($test$plusargs("pi_only")) begin
+      test_pi_write("protection information on Writes", 60, 1'b0, 1'b0);
+      test_pi_write("protection information errors on Writes", 60, 1'b1, 1'b0);
+      test_pi_write("protection information on parked Writes", 60, 1'b1, 1'b1);
+      finished = 1'b1;
+      wait (0);
+    end
     test_mix("movers end to end", 1'b0, mix_walks);
     fn_gate[GatedFn] = 1'b1;
     test_mix("movers with error responses and gating", 1'b1, mix_walks);
@@ -1406,6 +1618,9 @@ module tb_dma_e2e
     test_meta();
     test_both_ways();
     test_compare_behind_fetch();
+    test_pi_write("protection information on Writes", 60, 1'b0, 1'b0);
+    test_pi_write("protection information errors on Writes", 60, 1'b1, 1'b0);
+    test_pi_write("protection information on parked Writes", 60, 1'b1, 1'b1);
     finished = 1'b1;
   end
 

@@ -45,8 +45,12 @@ package tb_dma_pkg;
     return h;
   endfunction
 
+  // Bytes a test placed in host memory over the pattern
+  logic [7:0] host_placed[logic [63:0]];
+
   function automatic logic [7:0] host_byte(input logic [63:0] addr);
     logic [31:0] h;
+    if (host_placed.exists(addr)) return host_placed[addr];
     h = mix({addr[63:2], 2'b0});
     return h[8*addr[1:0]+:8];
   endfunction
