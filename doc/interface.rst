@@ -1414,13 +1414,13 @@ same SGL on a Write ends with SGL Descriptor Type Invalid after the first
 End-to-end data protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The enterprise build will check and make protection information as the NVM
+The enterprise build checks and makes protection information as the NVM
 Express NVM Command Set Specification, Revision 1.0, section End-to-end Data
 Protection describes, for types 1 to 3 with 8 or 16 bytes of metadata,
-extended or separate, and PI first or last. The unit exists (``tnv_pi``) but
-the movers do not hold it yet. The rules below are the ones tests need,
-including the choices the specification leaves to us (the order of the checks
-within a block, DNR, and the reference tag made for type 3).
+extended or separate, and PI first or last. The rules below are the ones
+tests need, including the choices the specification leaves to us (the order
+of the checks within a block, DNR, the reference tag made for type 3, and the
+host byte counts).
 
 * A block whose PI has application tag FFFFh (types 1 and 2), or application
   tag FFFFh and reference tag FFFFFFFFh (type 3), is not checked. Other
@@ -1437,6 +1437,21 @@ within a block, DNR, and the reference tag made for type 3).
   for every block, and a Read's PI is checked and not sent to the host. With
   MS 16 the PI moves to and from the host and is checked.
 * Compare checks the PI of its buffer data as a Read does.
+* The host moves (NLB + 1) x MS metadata bytes, none with PRACT set and MS 8
+  on a namespace with PI. With extended blocks these bytes are part of the
+  data the PRP or SGL describes, so a 4 KiB block format with MS 8 and NLB 1
+  moves 8,208 bytes from PRP1 and PRP2. The buffer's metadata region always
+  holds (NLB + 1) x MS bytes, made by the block under PRACT.
+* A Write whose PI check fails still moves all of its data to the buffer,
+  and its TRANSFER_DONE carries the PI status, so the back end discards the
+  data. A host or walk error of the same Write takes precedence.
+* A Read that fails a PI check writes no host byte of any block after the
+  failing one.
+
+For example, a type 1 Write of 8 blocks of 512 bytes, extended with MS 8 and
+SLBA 1000h, whose block 3 has reference tag 1002h completes with Reference
+Tag Check Error when PRCHK bit 26 is set, or with success when only the guard
+and application tag are checked.
 
 Admin commands
 --------------
@@ -1822,7 +1837,7 @@ Compare Failure. Constants of the same names are in ``tnv_pkg``.
      - 82h to 84h
      - Guard, Application Tag and Reference Tag Check Error
      - 1
-     - protection information (not yet built)
+     - protection information (enterprise)
    * - 2
      - 85h
      - Compare Failure
@@ -1977,4 +1992,6 @@ The present RTL does not yet do the following. Each is specified above as the
 rule that the later RTL meets, and tests of it stand in the known-issues list
 until it lands.
 
-* Protection information (enterprise).
+* Protection information (enterprise) on the buffer-to-host path (Read and
+  Compare), and the checks of separate metadata on a Write. Writes with
+  extended blocks, and Writes under PRACT with MS 8, are checked and made.

@@ -36,10 +36,14 @@ Features not yet built
    * - feature
      - state
    * - protection information in the movers (enterprise)
-     - ``tnv_pi`` is built and passes its own testbench (``unit_pi``), but the
-       movers do not hold it yet. The enterprise build therefore checks and
-       inserts no protection information, and separate metadata moves as
-       plain bytes (sgl_meta).
+     - The host-to-buffer mover holds ``tnv_pi``, and Writes with extended
+       blocks or under PRACT with MS 8 are checked and made (``unit_dma``).
+       The buffer-to-host mover does not hold it yet, so Read and Compare
+       check nothing, strip nothing, and move an extended Read's bytes from
+       the data region only. Separate metadata on a Write moves as plain
+       bytes without checks, because the walk shows it after all the data
+       while ``tnv_pi`` needs each block's metadata with the block. No
+       top-level test has protection information yet.
 
 Targets and checks not yet met or run
 -------------------------------------
@@ -100,6 +104,15 @@ Targets and checks not yet met or run
 
 Weaknesses
 ----------
+
+- ``make synth-tnv_dma`` with ``tnv_pi`` in the host-to-buffer mover gives a
+  worst slack of -1,013 ps by ideal-clock timing, on the path from the read
+  pointer of the segment record queue through the join's emit decision into
+  ``tnv_pi``'s split stage. Registering the record at the queue's head would
+  take it off that path. The layout estimate gives 50 ps.
+- A Write stay that parks in the middle of a buffer burst pads the rest of
+  the burst with empty strobes, so walks that interleave often within one
+  4 KiB page cost buffer write bandwidth. No rate test interleaves PI walks.
 
 - An FN_CONFIG taken while a function's enable sequence runs (CC.EN 1,
   CSTS.RDY 0) is allowed by the specification and applied, but the admin CQ

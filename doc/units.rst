@@ -428,12 +428,24 @@ moved so far, so every segment is its own buffer region: it starts at its
 offset's lane of the beat that holds it and ends with its last byte, and
 two segments that share a beat write or read it once each. The transfer's
 status is kept per walk too, as the first error in the walk's segment order.
-This per-walk state is also where ``tnv_pi`` will keep its running state
-(block count, reference tag, partial guard), taken at a segment's first beat
-and given back at its last, so that a parked command resumes with it. The
-buffer-to-host mover starts a walk's next transfer only after the previous
+The buffer-to-host mover starts a walk's next transfer only after the previous
 one's last beat has left the aligner, and holds at most 16 transfers between
 their first segment and their transfer end token.
+
+In the enterprise build the host-to-buffer mover joins the aligner's beats
+of a walk into one host stream and passes it through ``tnv_pi``. The data
+segments form one stream and separate metadata segments a second, and only
+the first stream of an extended format, or of a format with PI under PRACT
+and MS 8, is checked. The others pass as plain bytes. A walk stays in the
+unit until a segment of another walk arrives. We then park the unit and
+write its state with the partly joined beat (3,307 bits) into a RAM word of
+the walk (``tnv_ram_1r1w``, 16 words), and read it back when the walk
+returns. Each stay writes one buffer region, from the beats its walk has
+written so far, and closes it with an item without a beat, so a stay that
+parks in the middle of a burst pads that burst. Metadata beats go to the
+data buffer port on their own, as bursts of one beat between write bursts.
+A transfer's status is the first segment error, then the unit's result. The
+buffer-to-host mover still has no ``tnv_pi``.
 
 ``tnv_dma`` reports the end of each transfer to ``tnv_be`` as ``tnv_xdone_t``
 once the walk and mover have released the tag and every host and buffer
@@ -444,8 +456,9 @@ buffer error response, or Compare Failure.
 Protection information
 ----------------------
 
-``tnv_pi`` is the enterprise build's end-to-end protection stage. Each mover
-holds one on its buffer side, so the buffer always sees the same layout: the
+``tnv_pi`` is the enterprise build's end-to-end protection stage. The
+host-to-buffer mover holds one on its buffer side, and the buffer-to-host
+mover is to hold another, so the buffer always sees the same layout: the
 data region with every logical block starting on a beat, and the metadata
 region with MS bytes per block, packed. The host side is whatever the
 namespace format and PRACT make it. On the way to the buffer the unit splits
