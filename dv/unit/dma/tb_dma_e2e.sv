@@ -1572,6 +1572,67 @@ module tb_dma_e2e
     finish_test(name, e0);
   endtask
 
+  // Extended 4096 + 8 byte blocks with PI, eight Writes of 32 blocks: the
+  // host read beats that carry payload, over the cycles of the run
+  task automatic test_pi_write_rate();
+    int unsigned e0;
+    int unsigned bad;
+    longint unsigned first_r;
+    longint unsigned last_r;
+    int unsigned beats;
+    real share;
+    Walk walks[$];
+    logic [7:0] want_data[$][$];
+    logic [7:0] want_md[$][$];
+    e0 = errors;
+    reset_env();
+    interleave = 1'b0;
+    min_delay = 400;
+    max_delay = 400;
+    buffer_latency = 40;
+    backpressure = 0;
+    send_entries = 0;
+    for (int i = 0; i < 8; i++) begin
+      pi_case_t c;
+      logic [7:0] d[$];
+      logic [7:0] m[$];
+      c = '{pi_type: 1, ms: 8, pi_first: 1'b0, big: 1'b1, extended: 1'b1, pract: 1'b0,
+            blocks: 32, prchk: 3'b111, bad_block: -1, bad_kind: 0};
+      walks.push_back(pi_write_walk(c, 1'b1, d, m));
+      want_data.push_back(d);
+      want_md.push_back(m);
+      h2b_walks.push_back(walks[$]);
+    end
+    first_r = 0;
+    last_r  = 0;
+    beats   = 0;
+    fork
+      begin
+        while (open_walks.size() != 0) begin
+          @(posedge clk);
+          if (host_rsp.r_valid && host_req.r_ready) begin
+            if (first_r == 0) first_r = cycle;
+            last_r = cycle;
+            beats++;
+          end
+        end
+      end
+    join_none
+    wait_quiet("PI write rate");
+    bad = 0;
+    foreach (walks[k]) begin
+      foreach (want_data[k][b]) if (u_buffer.peek(walks[k].xfer.buf_addr + 40'(b)) != want_data[k][b]) bad++;
+      u_buffer.close_bytes(walks[k].xfer.buf_addr, want_data[k].size() + want_md[k].size());
+    end
+    host_placed.delete();
+    check(bad == 0, $sformatf("PI write rate: %0d buffer bytes wrong", bad));
+    share = 100.0 * real'(beats) / real'(last_r - first_r + 1);
+    $display("tb_dma: extended 4096 + 8 PI Writes, %0.1f%% of host read beat slots carry payload (target 85%%)",
+             share);
+    check(share >= 85.0, $sformatf("PI write payload share %0.1f%%", share));
+    finish_test("extended PI write rate", e0);
+  endtask
+
   initial begin
     finished = 1'b0;
     passed = 0;
@@ -1621,6 +1682,7 @@ module tb_dma_e2e
     test_pi_write("protection information on Writes", 60, 1'b0, 1'b0);
     test_pi_write("protection information errors on Writes", 60, 1'b1, 1'b0);
     test_pi_write("protection information on parked Writes", 60, 1'b1, 1'b1);
+    test_pi_write_rate();
     finished = 1'b1;
   end
 
