@@ -105,11 +105,6 @@ Targets and checks not yet met or run
 Weaknesses
 ----------
 
-- ``make synth-tnv_dma`` with ``tnv_pi`` in the host-to-buffer mover gives a
-  worst slack of -1,013 ps by ideal-clock timing, on the path from the read
-  pointer of the segment record queue through the join's emit decision into
-  ``tnv_pi``'s split stage. Registering the record at the queue's head would
-  take it off that path. The layout estimate gives 50 ps.
 - A Write stay that parks in the middle of a buffer burst pads the rest of
   the burst with empty strobes, so walks that interleave often within one
   4 KiB page cost buffer write bandwidth. No rate test interleaves PI walks.

@@ -440,7 +440,9 @@ and MS 8, is checked. The others pass as plain bytes. A walk stays in the
 unit until a segment of another walk arrives. We then park the unit and
 write its state with the partly joined beat (3,307 bits) into a RAM word of
 the walk (``tnv_ram_1r1w``, 16 words), and read it back when the walk
-returns. Each stay writes one buffer region, from the beats its walk has
+returns, one cycle later than a fresh start. The aligner's beats, the
+segment record in use and the joined beat each pass a register on the way,
+to keep the ready paths short. Each stay writes one buffer region, from the beats its walk has
 written so far, and closes it with an item without a beat, so a stay that
 parks in the middle of a burst pads that burst. Metadata beats go to the
 data buffer port on their own, as bursts of one beat between write bursts.

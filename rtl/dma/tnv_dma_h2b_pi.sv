@@ -22,9 +22,7 @@ module tnv_dma_h2b_pi
     input tnv_status_t stat,
     input logic in_valid,
     output logic in_ready,
-    /* verilator lint_off UNUSEDSIGNAL */  // an item without a beat has no strobe either
     input dma_bwbeat_t in_beat,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic breq_valid,
     input logic breq_ready,
     output dma_breq_t breq,
@@ -50,18 +48,44 @@ module tnv_dma_h2b_pi
     tnv_pi_state_t pi;
   } saved_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     Idle,
     Start,
+    Load,
     Restore,
     Region,
     Run,
+    Drain,
     Park,
     Finish,
     Close
   } state_e;
 
+  // Aligner beats enter from a register, so that the ready back into the
+  // aligner is a flop
+  logic beat_valid;
+  logic beat_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // an item without a beat has no strobe either
+  dma_bwbeat_t beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tnv_skid #(
+      .data_t(dma_bwbeat_t)
+  ) u_in (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in_valid),
+      .in_ready(in_ready),
+      .in_data(in_beat),
+      .out_valid(beat_valid),
+      .out_ready(beat_ready),
+      .out_data(beat)
+  );
+
   // Segment records and statuses, in aligner order
+  logic info_head_valid;
+  logic info_head_ready;
+  dma_pseg_t info_head;
   logic head_valid;
   logic head_pop;
   dma_pseg_t head;
@@ -80,10 +104,24 @@ module tnv_dma_h2b_pi
       .in_valid(info_valid),
       .in_ready(info_ready),
       .in_data(info),
+      .out_valid(info_head_valid),
+      .out_ready(info_head_ready),
+      .out_data(info_head),
+      .count(head_count)
+  );
+
+  // The record in use comes from a register, off the queue's read mux
+  tnv_skid #(
+      .data_t(dma_pseg_t)
+  ) u_head (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(info_head_valid),
+      .in_ready(info_head_ready),
+      .in_data(info_head),
       .out_valid(head_valid),
       .out_ready(head_pop),
-      .out_data(head),
-      .count(head_count)
+      .out_data(head)
   );
 
   tnv_fifo #(
@@ -118,6 +156,7 @@ module tnv_dma_h2b_pi
   logic pi_done_q;
   logic park_q;
   logic [NumWalks-1:0] saved_q;
+  logic [WalkW-1:0] load_walk_q;
   logic [DataW-1:0] part_data_q;
   logic [StrbW-1:0] part_strb_q;
   logic [RegionW-1:0] out_count_q[NumWalks];
@@ -162,7 +201,7 @@ module tnv_dma_h2b_pi
   ) u_saved (
       .clk(clk),
       .re(load_re),
-      .raddr(head.walk),
+      .raddr(load_walk_q),
       .rdata(load_word),
       .we(save_we),
       .waddr(cur_walk_q),
@@ -176,7 +215,7 @@ module tnv_dma_h2b_pi
   logic hidden;
   tnv_pi_ctl_t start_ctl;
 
-  assign new_seg = in_valid && !seg_open_q;
+  assign new_seg = beat_valid && !seg_open_q;
   assign other_walk = new_seg && head.walk != cur_walk_q;
   assign resume = saved_q[head.walk] && !head.first;
   assign hidden = (head.ctl.lbaf.pi_type != 3'd0) && head.ctl.pract && (head.ctl.lbaf.ms == 5'd8);
@@ -194,7 +233,7 @@ module tnv_dma_h2b_pi
   assign pi_start_valid = (state_q == Start);
   assign pi_start = '{to_buffer: 1'b1, ctl: start_ctl, lba: start_ctl.lba};
   assign pi_restore_valid = (state_q == Restore);
-  assign load_re = (state_q == Idle) && new_seg && resume;
+  assign load_re = (state_q == Load);
 
   // Join
   logic [DataW-1:0] merged_data;
@@ -203,17 +242,40 @@ module tnv_dma_h2b_pi
   logic consume;
 
   for (genvar i = 0; i < StrbW; i++) begin : g_join
-    assign merged_data[8*i+:8] = in_beat.strb[i] ? in_beat.data[8*i+:8] : part_data_q[8*i+:8];
+    assign merged_data[8*i+:8] = beat.strb[i] ? beat.data[8*i+:8] : part_data_q[8*i+:8];
   end
-  assign merged_strb = part_strb_q | in_beat.strb;
-  assign emit = merged_strb[StrbW-1] || (in_beat.last && head.stream_end);
-  assign in_ready = (state_q == Run) && !other_walk && (!emit || pi_in_ready) &&
-      (!in_beat.last || status_valid);
-  assign consume = in_valid && in_ready;
-  assign head_pop = consume && in_beat.last;
-  assign pi_in_valid = (state_q == Run) && in_valid && !other_walk && emit &&
-      (!in_beat.last || status_valid);
-  assign pi_in = '{data: merged_data, strb: merged_strb, last: in_beat.last && head.stream_end};
+  assign merged_strb = part_strb_q | beat.strb;
+  assign emit = merged_strb[StrbW-1] || (beat.last && head.stream_end);
+  logic join_valid;
+  logic join_ready;
+  tnv_pi_beat_t join_beat;
+
+  assign beat_ready = (state_q == Run) && head_valid && !other_walk && (!emit || join_ready) &&
+      (!beat.last || status_valid);
+  assign consume = beat_valid && beat_ready;
+  assign head_pop = consume && beat.last;
+  assign join_valid = (state_q == Run) && head_valid && beat_valid && !other_walk && emit &&
+      (!beat.last || status_valid);
+  assign join_beat = '{data: merged_data, strb: merged_strb, last: beat.last && head.stream_end};
+
+  // Joined beats enter the unit from a register. A stay is parked only once
+  // this register has drained into the unit, since a parked unit takes none.
+  logic join_held;
+
+  tnv_skid #(
+      .data_t(tnv_pi_beat_t)
+  ) u_join (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(join_valid),
+      .in_ready(join_ready),
+      .in_data(join_beat),
+      .out_valid(pi_in_valid),
+      .out_ready(pi_in_ready),
+      .out_data(pi_in)
+  );
+
+  assign join_held = pi_in_valid;
 
   // Output side: data beats to the stay's region, metadata beats one by one
   logic out_take;
@@ -318,7 +380,10 @@ module tnv_dma_h2b_pi
     end else begin
       unique case (state_q)
         Idle: begin
-          if (new_seg && head_valid) state_q <= resume ? Restore : Start;
+          if (new_seg && head_valid) state_q <= resume ? Load : Start;
+        end
+        Load: begin
+          state_q <= Restore;
         end
         Start: begin
           if (pi_start_ready) begin
@@ -341,14 +406,19 @@ module tnv_dma_h2b_pi
         end
         Run: begin
           if (other_walk) begin
-            state_q <= Park;
-            park_q  <= 1'b1;
-          end else if (consume && in_beat.last && head.stream_end) begin
+            state_q <= Drain;
+          end else if (consume && beat.last && head.stream_end) begin
             state_q <= Finish;
           end
           if (consume) begin
-            seg_open_q <= !in_beat.last;
+            seg_open_q <= !beat.last;
             part_strb_q <= emit ? '0 : merged_strb;
+          end
+        end
+        Drain: begin
+          if (!join_held) begin
+            state_q <= Park;
+            park_q  <= 1'b1;
           end
         end
         Park: begin
@@ -381,6 +451,7 @@ module tnv_dma_h2b_pi
   always_ff @(posedge clk) begin
     if (state_q == Idle && new_seg && head_valid) begin
       cur_walk_q <= head.walk;
+      load_walk_q <= head.walk;
       cur_tag_q <= head.tag;
       cur_first_q <= head.first && !resume;
       cur_meta_q <= head.meta;
@@ -438,8 +509,6 @@ module tnv_dma_h2b_pi
       (md_count == '0);
 
 `ifndef SYNTHESIS
-  a_record_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) new_seg |-> head_valid);
   a_bw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       bw_valid && !bw_ready |=> bw_valid && $stable(
@@ -452,7 +521,7 @@ module tnv_dma_h2b_pi
   ));
   a_one_stay_in_unit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pi_in_valid |-> state_q == Run && !park_q);
+      pi_in_valid |-> (state_q == Run || state_q == Drain || state_q == Finish) && !park_q);
   a_region_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_take && pi_out.strb != '0 |-> region_done < (cur_meta_q ? cur_meta_beats_q : cur_data_beats_q));

@@ -1398,14 +1398,14 @@ module tb_dma_e2e
     c.ms = ($urandom % 2) ? 16 : 8;
     c.pi_first = $urandom % 2;
     c.big = ($urandom % 3 == 0);
-    c.pract = (c.ms == 8) && ($urandom % 3 == 0);
+    c.pract = ($urandom % 3 == 0);
     // Separate metadata takes the checks only under PRACT with MS 8
-    c.extended = c.pract ? $urandom % 2 : 1'b1;
+    c.extended = (c.pract && c.ms == 8) ? $urandom % 2 : 1'b1;
     c.blocks = c.big ? 1 + $urandom % 3 : 1 + $urandom % 12;
     c.prchk = ($urandom % 4 == 0) ? 3'($urandom) : 3'b111;
     c.bad_block = -1;
     c.bad_kind = 0;
-    if (with_errors && !c.pract && $urandom % 2 == 0) begin
+    if (with_errors && !(c.pract && c.ms == 8) && $urandom % 2 == 0) begin
       int unsigned where;
       where = $urandom % 3;
       c.bad_block = (where == 0) ? 0 : (where == 1) ? int'(c.blocks / 2) : int'(c.blocks - 1);
@@ -1430,9 +1430,11 @@ module tb_dma_e2e
     logic [7:0] stream[$];
     int unsigned pos;
     bit failed_yet;
+    bit hidden;
     tnv_status_t st;
     bs = c.big ? 4096 : 512;
-    host_ms = c.pract ? 0 : c.ms;
+    hidden = c.pract && c.ms == 8;
+    host_ms = hidden ? 0 : c.ms;
     host_len = c.blocks * (bs + (c.extended ? host_ms : 0));
     slba = $urandom;
     ilbrt = $urandom;
@@ -1464,6 +1466,7 @@ module tb_dma_e2e
       logic [31:0] ref_tag;
       logic [31:0] want_ref;
       int unsigned pi_at;
+      bit escaped;
       for (int unsigned b = 0; b < bs; b++) data.push_back(8'($urandom));
       for (int unsigned b = 0; b < c.ms; b++) md.push_back(8'($urandom));
       pi_at = c.pi_first ? 0 : c.ms - 8;
@@ -1471,11 +1474,18 @@ module tb_dma_e2e
       if (c.ms == 16 && !c.pi_first) for (int b = 0; b < 8; b++) covered.push_back(md[b]);
       want_ref = (c.pi_type == 1) ? slba + k : (c.pi_type == 2) ? ilbrt + k : ilbrt;
       guard = crc_t10dif(covered);
-      app = c.pract ? lbat : ((16'($urandom) & ~lbatm) | (lbat & lbatm));
+      app = hidden ? lbat : ((16'($urandom) & ~lbatm) | (lbat & lbatm));
       if (app == 16'hFFFF) app = 16'hFFFE;
       ref_tag = want_ref;
-      if (c.pi_type == 3 && !c.pract) ref_tag = $urandom;
-      if (int'(k) == c.bad_block) begin
+      if (c.pi_type == 3 && !hidden) ref_tag = $urandom;
+      escaped = !hidden && ($urandom % 8 == 0);
+      if (escaped) begin
+        // Escape tags turn the checks off for the block, so a bad guard passes
+        app = 16'hFFFF;
+        if (c.pi_type == 3) ref_tag = 32'hFFFF_FFFF;
+        guard ^= 16'h0001;
+      end
+      if (int'(k) == c.bad_block && !escaped) begin
         if (c.bad_kind == 0) guard ^= 16'h0100;
         else if (c.bad_kind == 1) app ^= (lbatm == 16'h0000) ? 16'h0000 : (lbatm & -lbatm);
         else if (c.pi_type != 3) ref_tag ^= 32'h10;
@@ -1486,7 +1496,7 @@ module tb_dma_e2e
       md[pi_at+3] = app[7:0];
       for (int b = 0; b < 4; b++) md[pi_at+4+b] = ref_tag[31-8*b-:8];
       // Checks in the order guard, application tag, reference tag
-      if (!failed_yet) begin
+      if (!failed_yet && !escaped) begin
         logic [15:0] good_guard;
         good_guard = crc_t10dif(covered);
         if (c.prchk[2] && guard != good_guard) begin
@@ -1503,7 +1513,7 @@ module tb_dma_e2e
       foreach (data[b]) want_data.push_back(data[b]);
       foreach (md[b]) want_md.push_back(md[b]);
       foreach (data[b]) stream.push_back(data[b]);
-      if (c.extended && !c.pract) foreach (md[b]) stream.push_back(md[b]);
+      if (c.extended && !hidden) foreach (md[b]) stream.push_back(md[b]);
     end
     st.dnr = !status_ok_tb(st);
     w.expect_status = st;
