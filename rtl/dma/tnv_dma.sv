@@ -185,7 +185,9 @@ module tnv_dma
   dma_wbeat_t b2h_w;
   logic b2h_idle;
 
-  tnv_dma_b2h u_b2h (
+  tnv_dma_b2h #(
+      .Cfg(Cfg)
+  ) u_b2h (
       .clk(clk),
       .rst_n(rst_n),
       .seg_valid(b2h_seg_valid),

@@ -5,11 +5,16 @@
 // is written. Host segments are cut into write bursts ahead of their data,
 // never while a Compare is ahead. For Compare the mover issues the command's
 // host reads itself and checks each rotated buffer beat against the matching
-// host beat, taking a host beat only once its buffer beat is there.
+// host beat, taking a host beat only once its buffer beat is there. In the
+// enterprise build the buffer reads go through the protection stage, which
+// reads whole blocks for a protected transfer and cuts the host stream it
+// makes to each segment.
 module tnv_dma_b2h
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
-(
+#(
+    parameter tnv_cfg_t Cfg = TNV_CLIENT
+) (
     input logic clk,
     input logic rst_n,
     input logic seg_valid,
@@ -79,6 +84,12 @@ module tnv_dma_b2h
   logic sched_ready;
   logic take_seg;
   logic intake_ok;
+  logic job_valid;
+  logic job_ready;
+  dma_breq_t seg_region;
+  logic step_done;
+  logic [5:0] pi_fill;
+  logic pi_seg;
   /* verilator lint_off UNUSEDSIGNAL */  // the end's lane does not change the beat count
   logic [OffsetW-1:0] seg_end;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -114,17 +125,17 @@ module tnv_dma_b2h
 
   assign intake_ok = s1_valid_q && sched_ready && !split_active &&
       (!seg_q.first || (!walk_busy_q[seg_q.walk] && ahead != AheadW'(TokenDepth)));
-  assign take_seg = intake_ok && (!host_seg || breq_ready) &&
+  assign take_seg = intake_ok && step_done && (!host_seg || job_ready) &&
       (!(host_seg && compare_dir) || rd_req_ready);
 
-  assign breq_valid = host_seg && intake_ok && (!compare_dir || rd_req_ready);
-  assign breq = '{
+  assign job_valid = host_seg && intake_ok && step_done && (!compare_dir || rd_req_ready);
+  assign seg_region = '{
           addr: buf_addr_q,
           skip: seg_off[OffsetW-1:6] + meta_skip_q,
           beats: BeatsW'(seg_end[OffsetW-1:6])
       };
 
-  assign rd_req_valid = host_seg && compare_dir && intake_ok && breq_ready;
+  assign rd_req_valid = host_seg && compare_dir && intake_ok && step_done && job_ready;
   assign rd_req = '{addr: seg_q.addr, len: seg_q.len, fn: fn_q, ctx: CtxW'(seg_q.tag)};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -156,7 +167,7 @@ module tnv_dma_b2h
 
   assign sched_in = '{
           lane: seg_q.addr[5:0],
-          fill: fill,
+          fill: pi_seg ? pi_fill : fill,
           len: host_seg ? seg_q.len : '0,
           bucket: !host_seg,
           start: seg_q.first,
@@ -251,12 +262,136 @@ module tnv_dma_b2h
   logic al_valid;
   logic al_ready;
 
-  // Protection information goes here in the enterprise build. Its running
-  // state per walk will be kept beside the walk's offsets, taken at a
-  // segment's first beat and given back at its last.
-  assign pi_valid = br_valid;
-  assign br_ready = pi_ready;
-  assign pi_beat  = br_beat;
+  logic [NumWalks-1:0] walk_pending;
+  logic [NumWalks-1:0] walk_masked;
+  tnv_status_t pi_status[NumWalks];
+  logic pi_idle;
+
+  if (Cfg.has_pi) begin : g_pi
+    // Block position of the walk in its host stream, moved on by every
+    // segment of a protected transfer, one block a cycle
+    logic [15:0] block_q[NumWalks];
+    logic [12:0] in_block_q[NumWalks];
+    logic [15:0] seg_block;
+    logic [12:0] seg_in_block;
+    logic [19:0] step_rem_q;
+    logic [15:0] step_count_q;
+    logic step_loaded_q;
+    logic [12:0] host_block;
+    logic hidden;
+    logic protected_q;
+    logic [12:0] host_block_q;
+    tnv_pi_ctl_t ctl_q;
+    logic [RegionW-1:0] data_beats_q;
+    logic steps;
+    dma_bjob_t job;
+
+    assign hidden = (xfer.pi.lbaf.pi_type != '0) && xfer.pi.pract && (xfer.pi.lbaf.ms == 5'd8);
+    assign host_block = (xfer.pi.lbaf.lbads == 4'd12 ? 13'd4096 : 13'd512) +
+        (hidden ? 13'd0 : 13'(xfer.pi.lbaf.ms));
+
+    always_ff @(posedge clk) begin
+      if (in_take) begin
+        protected_q <= !seg.meta && (hidden ||
+            (xfer.pi.lbaf.extended && (xfer.pi.lbaf.ms == 5'd8 || xfer.pi.lbaf.ms == 5'd16)));
+        host_block_q <= host_block;
+        ctl_q <= xfer.pi;
+        data_beats_q <= buffer_data_beats(xfer);
+      end
+    end
+
+    assign pi_seg = protected_q && host_seg;
+    assign steps = protected_q && !seg_q.err && (seg_q.len != '0);
+    assign seg_block = seg_q.first ? '0 : block_q[seg_q.walk];
+    assign seg_in_block = seg_q.first ? '0 : in_block_q[seg_q.walk];
+    assign pi_fill = seg_in_block[5:0];
+    assign step_done = !steps || (step_loaded_q && step_rem_q < 20'(host_block_q));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        step_loaded_q <= 1'b0;
+        for (int unsigned k = 0; k < NumWalks; k++) begin
+          block_q[k] <= '0;
+          in_block_q[k] <= '0;
+        end
+      end else if (take_seg) begin
+        step_loaded_q <= 1'b0;
+        if (steps) begin
+          block_q[seg_q.walk] <= seg_block + step_count_q;
+          in_block_q[seg_q.walk] <= 13'(step_rem_q);
+        end else if (seg_q.first) begin
+          block_q[seg_q.walk] <= '0;
+          in_block_q[seg_q.walk] <= '0;
+        end
+      end else if (s1_valid_q && steps) begin
+        step_loaded_q <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (s1_valid_q && steps && !step_loaded_q) begin
+        step_rem_q <= 20'(seg_in_block) + 20'(seg_q.len);
+        step_count_q <= '0;
+      end else if (step_loaded_q && step_rem_q >= 20'(host_block_q)) begin
+        step_rem_q <= step_rem_q - 20'(host_block_q);
+        step_count_q <= step_count_q + 1'b1;
+      end
+    end
+
+    always_comb begin
+      job = '0;
+      job.pi = pi_seg;
+      job.walk = seg_q.walk;
+      job.region = seg_region;
+      job.md_base = data_beats_q;
+      job.first_block = seg_block;
+      job.blocks = (step_rem_q == '0) ? step_count_q : step_count_q + 1'b1;
+      job.skip = RegionW'(seg_in_block[12:6]);
+      job.take = RegionW'((20'(pi_fill) + 20'(seg_q.len) + 20'd63) >> 6);
+      job.ctl = ctl_q;
+    end
+
+    tnv_dma_b2h_pi #(
+        .Cfg(Cfg)
+    ) u_pi (
+        .clk(clk),
+        .rst_n(rst_n),
+        .job_valid(job_valid),
+        .job_ready(job_ready),
+        .job(job),
+        .clear_valid(take_seg && seg_q.first),
+        .clear_walk(seg_q.walk),
+        .breq_valid(breq_valid),
+        .breq_ready(breq_ready),
+        .breq(breq),
+        .br_valid(br_valid),
+        .br_ready(br_ready),
+        .br_beat(br_beat),
+        .out_valid(pi_valid),
+        .out_ready(pi_ready),
+        .out_beat(pi_beat),
+        .walk_pending(walk_pending),
+        .walk_masked(walk_masked),
+        .walk_status(pi_status),
+        .idle(pi_idle)
+    );
+  end else begin : g_plain
+    assign pi_seg = 1'b0;
+    assign pi_fill = '0;
+    assign step_done = 1'b1;
+    assign breq_valid = job_valid;
+    assign job_ready = breq_ready;
+    assign breq = seg_region;
+    assign pi_valid = br_valid;
+    assign br_ready = pi_ready;
+    assign pi_beat = br_beat;
+    assign walk_pending = '0;
+    assign walk_masked = '0;
+    for (genvar k = 0; k < NumWalks; k++) begin : g_status
+      assign pi_status[k] = '0;
+    end
+    assign pi_idle = 1'b1;
+  end
 
   tnv_dma_align_b2h u_align (
       .clk(clk),
@@ -307,9 +442,14 @@ module tnv_dma_b2h
 
   assign token_push = token_valid;
 
+  logic finish_wait;
+
+  // A transfer ends only once the unit has given the result of its last block
+  assign finish_wait = al_beat.finish && walk_pending[al_beat.walk];
+
   always_comb begin
     beat_take = 1'b0;
-    if (al_valid) begin
+    if (al_valid && !finish_wait) begin
       if (to_host) beat_take = w_ready;
       else if (to_compare) beat_take = rob_valid;
       else beat_take = 1'b1;
@@ -317,8 +457,8 @@ module tnv_dma_b2h
   end
 
   assign al_ready = beat_take;
-  assign w_valid = al_valid && to_host;
-  assign w = '{data: al_beat.data, strb: al_beat.strb};
+  assign w_valid = al_valid && to_host && !finish_wait;
+  assign w = '{data: al_beat.data, strb: walk_masked[al_beat.walk] ? '0 : al_beat.strb};
   assign rob_ready = beat_take && to_compare;
 
   always_comb begin
@@ -328,6 +468,11 @@ module tnv_dma_b2h
     token_in.fn = al_rec.fn;
     token_in.tag = al_rec.tag;
     token_in.status = status_now;
+    // A failed check outranks a miscompare, a buffer or host error does not
+    if (!status_ok(pi_status[al_beat.walk]) &&
+        (status_ok(status_now) || status_now.sc == ScCompareFailure)) begin
+      token_in.status = pi_status[al_beat.walk];
+    end
   end
 
   tnv_fifo #(
@@ -385,7 +530,7 @@ module tnv_dma_b2h
   end
 
   assign idle = !s1_valid_q && (walk_busy_q == '0) && (token_count == '0) &&
-      (sched_count == '0) && !split_active && !al_valid;
+      (sched_count == '0) && !split_active && !al_valid && pi_idle;
 
 `ifndef SYNTHESIS
   a_region_bounded :

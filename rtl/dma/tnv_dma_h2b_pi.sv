@@ -317,7 +317,23 @@ module tnv_dma_h2b_pi
   // waits for them so that the transfer ends after its metadata writes.
   logic close_final_q;
 
-  assign end_ready = pi_quiet && !pi_md_valid && visit_ready &&
+  // The unit's quiet is taken from a flop. Nothing enters the unit while a
+  // stay parks or finishes, so a quiet seen in the cycle before, in the same
+  // state, still holds.
+  logic quiet_q;
+  state_e quiet_state_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= 1'b0;
+      quiet_state_q <= Idle;
+    end else begin
+      quiet_q <= pi_quiet;
+      quiet_state_q <= state_q;
+    end
+  end
+
+  assign end_ready = quiet_q && (quiet_state_q == state_q) && !pi_md_valid && visit_ready &&
       ((state_q == Park) || (md_count == '0));
   assign stay_end = (state_q == Close) && bw_ready;
   assign save_we = (state_q == Park) && end_ready;

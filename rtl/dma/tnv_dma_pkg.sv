@@ -116,6 +116,22 @@ package tnv_dma_pkg;
     tnv_status_t status;
   } dma_visit_t;
 
+  // Buffer read job of one buffer-to-host segment. A plain job reads its
+  // region as it is. A protected job reads the whole blocks the segment
+  // touches with their metadata, and of the host stream that tnv_pi makes
+  // from them passes take beats after skip beats.
+  typedef struct packed {
+    logic pi;
+    logic [WalkW-1:0] walk;
+    dma_breq_t region;
+    logic [RegionW-1:0] md_base;
+    logic [15:0] first_block;
+    logic [15:0] blocks;
+    logic [RegionW-1:0] skip;
+    logic [RegionW-1:0] take;
+    tnv_pi_ctl_t ctl;
+  } dma_bjob_t;
+
   // Separate metadata goes to the buffer's metadata region, which starts at
   // the next beat after the data
 

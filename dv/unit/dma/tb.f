@@ -14,6 +14,7 @@ rtl/dma/tnv_dma_align_h2b.sv
 rtl/dma/tnv_dma_align_b2h.sv
 rtl/dma/tnv_dma_h2b_pi.sv
 rtl/dma/tnv_dma_h2b.sv
+rtl/dma/tnv_dma_b2h_pi.sv
 rtl/dma/tnv_dma_b2h.sv
 rtl/dma/tnv_dma.sv
 dv/unit/dma/tb_dma_pkg.sv

@@ -1582,6 +1582,298 @@ module tb_dma_e2e
     finish_test(name, e0);
   endtask
 
+  // A protected Read: the buffer's data and metadata regions hold blocks
+  // with PI, and the host stream is what the rules give for the format
+  typedef struct {
+    logic [7:0] stream[$];
+    int unsigned host_block;
+    int fail_block;
+  } pi_read_t;
+
+  function automatic Walk pi_read_walk(input pi_case_t c, input bit prp, output pi_read_t r,
+                                       input tnv_dir_e dir = DirB2H);
+    Walk w;
+    int unsigned bs;
+    bit hidden;
+    int unsigned host_len;
+    logic [31:0] slba;
+    logic [31:0] ilbrt;
+    logic [15:0] lbat;
+    logic [15:0] lbatm;
+    logic [39:0] md_base;
+    bit checked[$];
+    tnv_status_t block_status[$];
+    int unsigned pos;
+    bs = c.big ? 4096 : 512;
+    hidden = c.pract && c.ms == 8;
+    r.host_block = bs + (hidden ? 0 : c.ms);
+    host_len = c.blocks * r.host_block;
+    slba = $urandom;
+    ilbrt = $urandom;
+    lbat = $urandom;
+    lbatm = ($urandom % 2) ? 16'hFFFF : 16'($urandom);
+    w = make_walk(dir, prp, host_len, 1'b0, 1'b0, 0);
+    w.xfer.meta_len = hidden ? '0 : LenW'(c.blocks * c.ms);
+    w.xfer.pi.lbaf.lbads = c.big ? 4'd12 : 4'd9;
+    w.xfer.pi.lbaf.ms = 5'(c.ms);
+    w.xfer.pi.lbaf.extended = c.extended;
+    w.xfer.pi.lbaf.pi_type = 3'(c.pi_type);
+    w.xfer.pi.lbaf.pi_first = c.pi_first;
+    w.xfer.pi.pract = c.pract;
+    w.xfer.pi.prchk = c.prchk;
+    w.xfer.pi.ref_tag = ilbrt;
+    w.xfer.pi.app_tag = lbat;
+    w.xfer.pi.app_mask = lbatm;
+    w.xfer.pi.lba = slba;
+    md_base = w.xfer.buf_addr + 40'(c.blocks * bs);
+    r.stream.delete();
+    for (int unsigned k = 0; k < c.blocks; k++) begin
+      logic [7:0] data[$];
+      logic [7:0] md[$];
+      logic [7:0] covered[$];
+      logic [15:0] guard;
+      logic [15:0] good_guard;
+      logic [15:0] app;
+      logic [31:0] ref_tag;
+      logic [31:0] want_ref;
+      int unsigned pi_at;
+      bit escaped;
+      tnv_status_t st;
+      for (int unsigned b = 0; b < bs; b++) data.push_back(8'($urandom));
+      for (int unsigned b = 0; b < c.ms; b++) md.push_back(8'($urandom));
+      pi_at = c.pi_first ? 0 : c.ms - 8;
+      covered = data;
+      if (c.ms == 16 && !c.pi_first) for (int b = 0; b < 8; b++) covered.push_back(md[b]);
+      want_ref = (c.pi_type == 1) ? slba + k : ilbrt + k;
+      good_guard = crc_t10dif(covered);
+      guard = good_guard;
+      app = (16'($urandom) & ~lbatm) | (lbat & lbatm);
+      if (app == 16'hFFFF) app = 16'hFFFE;
+      ref_tag = (c.pi_type == 3) ? 32'($urandom) : want_ref;
+      escaped = ($urandom % 8 == 0);
+      if (escaped) begin
+        app = 16'hFFFF;
+        if (c.pi_type == 3) ref_tag = 32'hFFFF_FFFF;
+        guard ^= 16'h0001;
+      end
+      if (int'(k) == c.bad_block && !escaped) begin
+        if (c.bad_kind == 0) guard ^= 16'h0100;
+        else if (c.bad_kind == 1) app ^= (lbatm == 16'h0000) ? 16'h0000 : (lbatm & -lbatm);
+        else if (c.pi_type != 3) ref_tag ^= 32'h10;
+      end
+      md[pi_at] = guard[15:8];
+      md[pi_at+1] = guard[7:0];
+      md[pi_at+2] = app[15:8];
+      md[pi_at+3] = app[7:0];
+      for (int b = 0; b < 4; b++) md[pi_at+4+b] = ref_tag[31-8*b-:8];
+      st = dma_status_tb(SctGeneric, ScSuccess);
+      if (!escaped) begin
+        if (c.prchk[2] && guard != good_guard) st = dma_status_tb(SctMediaIntegrity, ScGuardCheck);
+        else if (c.prchk[1] && ((app ^ lbat) & lbatm) != 16'h0000)
+          st = dma_status_tb(SctMediaIntegrity, ScAppTagCheck);
+        else if (c.prchk[0] && c.pi_type != 3 && ref_tag != want_ref)
+          st = dma_status_tb(SctMediaIntegrity, ScRefTagCheck);
+      end
+      block_status.push_back(st);
+      checked.push_back(1'b0);
+      foreach (data[b]) u_buffer.poke(w.xfer.buf_addr + 40'(k * bs + b), data[b]);
+      foreach (md[b]) u_buffer.poke(md_base + 40'(k * c.ms + b), md[b]);
+      foreach (data[b]) r.stream.push_back(data[b]);
+      if (!hidden) foreach (md[b]) r.stream.push_back(md[b]);
+    end
+    // Host bytes come from the stream, a block is checked when any of its
+    // bytes goes to the host
+    pos = 0;
+    foreach (w.segs[i]) begin
+      for (int unsigned b = 0; b < w.segs[i].len; b++) begin
+        if (!w.segs[i].bucket) begin
+          if (dir == DirCompare) host_placed[w.segs[i].addr + 64'(b)] = r.stream[pos+b];
+          else expect_host[w.segs[i].addr + 64'(b)] = r.stream[pos+b];
+          checked[(pos+b)/r.host_block] = 1'b1;
+        end
+      end
+      pos += w.segs[i].len;
+    end
+    r.fail_block = -1;
+    w.expect_status = dma_status_tb(SctGeneric, ScSuccess);
+    foreach (block_status[k]) begin
+      if (r.fail_block < 0 && checked[k] && !status_ok_tb(block_status[k])) begin
+        r.fail_block = k;
+        w.expect_status = block_status[k];
+        w.expect_status.dnr = 1'b1;
+      end
+    end
+    u_buffer.open_bytes(w.xfer.buf_addr, c.blocks * (bs + c.ms));
+    return w;
+  endfunction
+
+  task automatic test_pi_read(input string name, input int unsigned count, input bit errors_on,
+                              input bit parked);
+    int unsigned e0;
+    int unsigned bad;
+    int unsigned late;
+    int unsigned missing;
+    int unsigned fails;
+    Walk walks[$];
+    pi_read_t reads[$];
+    int walk_of[logic [63:0]];
+    int unsigned offset_of[logic [63:0]];
+    e0 = errors;
+    reset_env();
+    read_errors_on = 1'b0;
+    write_errors_on = 1'b0;
+    buffer_read_errors_on = 1'b0;
+    buffer_write_errors_on = 1'b0;
+    interleave = parked;
+    min_delay = 1;
+    max_delay = parked ? 80 : 20;
+    buffer_latency = 5;
+    backpressure = 1;
+    send_entries = 0;
+    for (int k = 0; k < count; k++) begin
+      pi_read_t r;
+      pi_case_t c;
+      Walk w;
+      int unsigned pos;
+      c = random_pi_case(errors_on);
+      w = pi_read_walk(c, $urandom % 2, r);
+      if (parked) w.gap = 20 + $urandom % 60;
+      pos = 0;
+      foreach (w.segs[i]) begin
+        if (!w.segs[i].bucket) begin
+          for (int unsigned b = 0; b < w.segs[i].len; b++) begin
+            walk_of[w.segs[i].addr + 64'(b)] = k;
+            offset_of[w.segs[i].addr + 64'(b)] = pos + b;
+          end
+        end
+        pos += w.segs[i].len;
+      end
+      walks.push_back(w);
+      reads.push_back(r);
+      b2h_walks.push_back(w);
+    end
+    wait_quiet(name);
+    // Every written byte is a byte of the stream, and none of a block after
+    // a failing one; a Read that passes writes all of its bytes
+    bad = 0;
+    late = 0;
+    missing = 0;
+    fails = 0;
+    foreach (u_host.wmem[a]) begin
+      if (!walk_of.exists(a)) begin
+        bad++;
+      end else begin
+        int k;
+        k = walk_of[a];
+        if (u_host.wmem[a] != reads[k].stream[offset_of[a]]) bad++;
+        if (reads[k].fail_block >= 0 && offset_of[a] / reads[k].host_block > reads[k].fail_block) late++;
+      end
+    end
+    foreach (walk_of[a]) begin
+      if (reads[walk_of[a]].fail_block < 0 && !u_host.wmem.exists(a)) missing++;
+    end
+    foreach (reads[k]) if (reads[k].fail_block >= 0) fails++;
+    foreach (walks[k]) u_buffer.close_bytes(walks[k].xfer.buf_addr, reads[k].stream.size() + 64);
+    expect_host.delete();
+    $display("tb_dma: %s, %0d Reads of which %0d fail their checks", name, walks.size(), fails);
+    check(bad == 0, $sformatf("%s: %0d host bytes wrong", name, bad));
+    check(late == 0, $sformatf("%s: %0d host bytes written after a failing block", name, late));
+    check(missing == 0, $sformatf("%s: %0d host bytes not written", name, missing));
+    finish_test(name, e0);
+  endtask
+
+  // Compare on protected blocks: a failed check outranks a miscompare
+  task automatic test_pi_compare(input string name, input int unsigned count);
+    int unsigned e0;
+    int unsigned fails;
+    int unsigned differ;
+    e0 = errors;
+    reset_env();
+    read_errors_on = 1'b0;
+    write_errors_on = 1'b0;
+    buffer_read_errors_on = 1'b0;
+    buffer_write_errors_on = 1'b0;
+    interleave = 1'b1;
+    min_delay = 1;
+    max_delay = 40;
+    buffer_latency = 5;
+    backpressure = 1;
+    send_entries = 0;
+    fails = 0;
+    differ = 0;
+    for (int k = 0; k < count; k++) begin
+      pi_read_t r;
+      pi_case_t c;
+      Walk w;
+      c = random_pi_case(1'b1);
+      w = pi_read_walk(c, 1'b1, r, DirCompare);
+      if ($urandom % 3 == 0) begin
+        logic [63:0] a;
+        a = w.segs[$urandom % w.segs.size()].addr;
+        host_placed[a] = host_placed[a] ^ 8'h40;
+        differ++;
+        if (status_ok_tb(w.expect_status)) w.expect_status = dma_status_tb(SctMediaIntegrity, ScCompareFailure);
+      end
+      if (!status_ok_tb(w.expect_status)) fails++;
+      w.gap = $urandom % 40;
+      b2h_walks.push_back(w);
+    end
+    wait_quiet(name);
+    host_placed.delete();
+    $display("tb_dma: %s, %0d Compares, %0d with differing data, %0d failing", name, count, differ,
+             fails);
+    finish_test(name, e0);
+  endtask
+
+  // Protected Reads of extended blocks over 4 KiB PRP pages: the host write
+  // beats over the cycles of the run, for 512 + 8 and 4096 + 8 byte blocks
+  task automatic test_pi_read_rate();
+    int unsigned e0;
+    e0 = errors;
+    for (int big = 0; big < 2; big++) begin
+      longint unsigned first_w;
+      longint unsigned last_w;
+      int unsigned beats;
+      real share;
+      reset_env();
+      interleave = 1'b0;
+      min_delay = 40;
+      max_delay = 40;
+      buffer_latency = 40;
+      backpressure = 0;
+      send_entries = 0;
+      for (int i = 0; i < 8; i++) begin
+        pi_read_t r;
+        pi_case_t c;
+        c = '{pi_type: 1, ms: 8, pi_first: 1'b0, big: big, extended: 1'b1, pract: 1'b0,
+              blocks: big ? 32 : 256, prchk: 3'b111, bad_block: -1, bad_kind: 0};
+        b2h_walks.push_back(pi_read_walk(c, 1'b1, r));
+      end
+      first_w = 0;
+      last_w  = 0;
+      beats   = 0;
+      fork
+        begin
+          while (open_walks.size() != 0) begin
+            @(posedge clk);
+            if (host_req.w_valid && host_rsp.w_ready) begin
+              if (first_w == 0) first_w = cycle;
+              last_w = cycle;
+              beats++;
+            end
+          end
+        end
+      join_none
+      wait_quiet("PI read rate");
+      check_host("PI read rate");
+      share = 100.0 * real'(beats) / real'(last_w - first_w + 1);
+      $display("tb_dma: extended %0d + 8 PI Reads, %0.1f%% of cycles carry a host write beat (target 85%%)",
+               big ? 4096 : 512, share);
+      check(share >= 85.0, $sformatf("PI read share %0.1f%%", share));
+    end
+    finish_test("extended PI read rate", e0);
+  endtask
+
   // Extended 4096 + 8 byte blocks with PI, eight Writes of 32 blocks: the
   // host read beats that carry payload, over the cycles of the run
   task automatic test_pi_write_rate();
@@ -1661,10 +1953,19 @@ module tb_dma_e2e
     if (!$value$plusargs("dma_dir=%d", only_dir)) only_dir = 0;
     if (!$value$plusargs("dma_walks=%d", mix_walks)) mix_walks = 120;
     wait (go);
+`ifdef TB_DMA_PI_READ_RATE
+    test_pi_read_rate();
+    finished = 1'b1;
+    wait (0);
+`endif
     if ($test$plusargs("pi_only")) begin
       test_pi_write("protection information on Writes", 60, 1'b0, 1'b0);
       test_pi_write("protection information errors on Writes", 60, 1'b1, 1'b0);
       test_pi_write("protection information on parked Writes", 60, 1'b1, 1'b1);
+      test_pi_read("protection information on Reads", 60, 1'b0, 1'b0);
+      test_pi_read("protection information errors on Reads", 60, 1'b1, 1'b0);
+      test_pi_read("protection information on parked Reads", 60, 1'b1, 1'b1);
+      test_pi_compare("protection information on Compares", 60);
       finished = 1'b1;
       wait (0);
     end
@@ -1692,6 +1993,10 @@ module tb_dma_e2e
     test_pi_write("protection information on Writes", 60, 1'b0, 1'b0);
     test_pi_write("protection information errors on Writes", 60, 1'b1, 1'b0);
     test_pi_write("protection information on parked Writes", 60, 1'b1, 1'b1);
+    test_pi_read("protection information on Reads", 60, 1'b0, 1'b0);
+    test_pi_read("protection information errors on Reads", 60, 1'b1, 1'b0);
+    test_pi_read("protection information on parked Reads", 60, 1'b1, 1'b1);
+    test_pi_compare("protection information on Compares", 60);
     test_pi_write_rate();
     finished = 1'b1;
   end

@@ -1,0 +1,568 @@
+// Protection stage of the buffer-to-host mover (enterprise build).
+// Every segment of a protected transfer is its own tnv_pi transfer over the
+// whole blocks it touches, so nothing is parked: a block that two segments
+// share is read and checked once for each. The blocks' data and metadata are
+// read in the order the unit takes them, a metadata beat ahead of each group
+// of blocks it covers, and the unit's host stream is cut to the segment's
+// beats for the aligner. Plain segments pass their buffer beats in order.
+module tnv_dma_b2h_pi
+  import tnv_pkg::*;
+  import tnv_dma_pkg::*;
+  import tnv_pi_pkg::*;
+#(
+    parameter tnv_cfg_t Cfg = TNV_ENTERPRISE
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic job_valid,
+    output logic job_ready,
+    input dma_bjob_t job,
+    input logic clear_valid,
+    input logic [WalkW-1:0] clear_walk,
+    output logic breq_valid,
+    input logic breq_ready,
+    output dma_breq_t breq,
+    input logic br_valid,
+    output logic br_ready,
+    input dma_brbeat_t br_beat,
+    output logic out_valid,
+    input logic out_ready,
+    output dma_brbeat_t out_beat,
+    output logic [(1<<WalkW)-1:0] walk_pending,
+    output logic [(1<<WalkW)-1:0] walk_masked,
+    output tnv_status_t walk_status[1<<WalkW],
+    output logic idle
+);
+
+  localparam int unsigned NumWalks = 1 << WalkW;
+  localparam int unsigned JobDepth = 16;
+  localparam int unsigned KindDepth = 32;
+  localparam int unsigned CountW = 16;
+
+  typedef struct packed {
+    logic plain;
+    logic md;
+    logic [CountW-1:0] beats;
+  } kind_t;
+
+  // Layout numbers of a protected job
+  /* verilator lint_off UNUSEDSIGNAL */  // the block size or the metadata size alone
+  function automatic logic [2:0] block_shift(input tnv_lbaf_t f);
+    return (f.lbads == 4'd12) ? 3'd6 : 3'd3;
+  endfunction
+
+  function automatic logic [2:0] meta_shift(input tnv_lbaf_t f);
+    return (f.ms == 5'd16) ? 3'd4 : 3'd3;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Jobs, once for the reads, once for the unit's input and once for its output
+  logic in_queue_valid;
+  logic in_queue_ready;
+  dma_bjob_t in_queue_head;
+  logic out_queue_valid;
+  logic out_queue_ready;
+  dma_bjob_t out_queue_head;
+  logic in_job_valid;
+  logic in_job_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // each side reads the fields of its own step
+  dma_bjob_t in_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic in_job_room;
+  logic out_job_valid;
+  logic out_job_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // the output side needs the cut and the walk
+  dma_bjob_t out_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic out_job_room;
+  logic [$clog2(JobDepth+1)-1:0] in_job_count;
+  logic [$clog2(JobDepth+1)-1:0] out_job_count;
+  logic seq_busy_q;
+  logic job_take;
+
+  assign job_ready = !seq_busy_q && in_job_room && out_job_room;
+  assign job_take = job_valid && job_ready;
+
+  tnv_fifo #(
+      .data_t(dma_bjob_t),
+      .Depth (JobDepth)
+  ) u_in_jobs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(job_take && job.pi),
+      .in_ready(in_job_room),
+      .in_data(job),
+      .out_valid(in_queue_valid),
+      .out_ready(in_queue_ready),
+      .out_data(in_queue_head),
+      .count(in_job_count)
+  );
+
+  // Each side works from a register holding its job, off the queue's read mux
+  tnv_skid #(
+      .data_t(dma_bjob_t)
+  ) u_in_head (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in_queue_valid),
+      .in_ready(in_queue_ready),
+      .in_data(in_queue_head),
+      .out_valid(in_job_valid),
+      .out_ready(in_job_pop),
+      .out_data(in_job)
+  );
+
+  tnv_fifo #(
+      .data_t(dma_bjob_t),
+      .Depth (JobDepth)
+  ) u_out_jobs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(job_take),
+      .in_ready(out_job_room),
+      .in_data(job),
+      .out_valid(out_queue_valid),
+      .out_ready(out_queue_ready),
+      .out_data(out_queue_head),
+      .count(out_job_count)
+  );
+
+  tnv_skid #(
+      .data_t(dma_bjob_t)
+  ) u_out_head (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(out_queue_valid),
+      .in_ready(out_queue_ready),
+      .in_data(out_queue_head),
+      .out_valid(out_job_valid),
+      .out_ready(out_job_pop),
+      .out_data(out_job)
+  );
+
+  // Read sequence: for each group of blocks that one metadata beat of the
+  // job covers, the region beats that beat needs, then the group's data
+  /* verilator lint_off UNUSEDSIGNAL */
+  dma_bjob_t seq_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CountW-1:0] seq_group_q;
+  logic [CountW-1:0] seq_md_next_q;
+  logic [CountW-1:0] seq_groups;
+  logic [CountW-1:0] md_first;
+  logic [CountW-1:0] md_last;
+  logic [5:0] md_lane;
+  logic [CountW-1:0] md_need;
+  logic [CountW-1:0] group_block;
+  logic [CountW-1:0] group_blocks;
+  logic [CountW-1:0] left_blocks;
+  logic [CountW+4:0] md_start_byte;
+  logic [CountW+4:0] md_end_byte;
+  logic issue_md;
+  logic kind_room;
+  logic issue;
+  kind_t kind_in;
+  logic [2:0] seq_meta_shift;
+  logic [2:0] seq_group_shift;
+
+  assign seq_meta_shift = meta_shift(seq_q.ctl.lbaf);
+  assign seq_group_shift = 3'd6 - seq_meta_shift;
+  assign md_start_byte = (CountW+5)'(seq_q.first_block) << seq_meta_shift;
+  assign md_end_byte = ((CountW+5)'(seq_q.first_block + seq_q.blocks) << seq_meta_shift) - 1'b1;
+  assign md_first = CountW'(md_start_byte >> 6);
+  assign md_last = CountW'(md_end_byte >> 6);
+  assign md_lane = md_start_byte[5:0];
+  assign seq_groups = CountW'((seq_q.blocks + (CountW'(1) << seq_group_shift) - 1'b1) >> seq_group_shift);
+  assign md_need = (md_first + seq_group_q + CountW'(md_lane != '0) > md_last) ? md_last :
+      md_first + seq_group_q + CountW'(md_lane != '0);
+  assign group_block = seq_group_q << seq_group_shift;
+  assign left_blocks = seq_q.blocks - group_block;
+  assign group_blocks = (left_blocks > (CountW'(1) << seq_group_shift)) ?
+      (CountW'(1) << seq_group_shift) : left_blocks;
+  assign issue_md = seq_q.pi && (seq_md_next_q <= md_need);
+  assign issue = seq_busy_q && breq_ready && kind_room;
+  assign breq_valid = seq_busy_q && kind_room;
+
+  always_comb begin
+    breq = seq_q.region;
+    kind_in = '{plain: !seq_q.pi, md: 1'b0, beats: CountW'(seq_q.region.beats)};
+    if (seq_q.pi) begin
+      if (issue_md) begin
+        breq.skip = seq_q.md_base + RegionW'(seq_md_next_q);
+        breq.beats = BeatsW'(1);
+        kind_in.md = 1'b1;
+        kind_in.beats = CountW'(1);
+      end else begin
+        breq.skip = RegionW'((seq_q.first_block + group_block) << block_shift(seq_q.ctl.lbaf));
+        breq.beats = BeatsW'(group_blocks << block_shift(seq_q.ctl.lbaf));
+        kind_in.beats = CountW'(group_blocks << block_shift(seq_q.ctl.lbaf));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_busy_q <= 1'b0;
+    end else if (job_take) begin
+      seq_busy_q <= 1'b1;
+    end else if (issue && (!seq_q.pi || (!issue_md && seq_group_q + 1'b1 == seq_groups))) begin
+      seq_busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_take) begin
+      seq_q <= job;
+      seq_group_q <= '0;
+      seq_md_next_q <= CountW'(((CountW+5)'(job.first_block) << meta_shift(job.ctl.lbaf)) >> 6);
+    end else if (issue && seq_q.pi) begin
+      if (issue_md) seq_md_next_q <= seq_md_next_q + 1'b1;
+      else seq_group_q <= seq_group_q + 1'b1;
+    end
+  end
+
+  // Kinds of the reads in flight, in return order
+  logic kind_valid;
+  logic kind_pop;
+  kind_t kind_head;
+  logic [$clog2(KindDepth+1)-1:0] kind_count;
+  logic [CountW-1:0] kind_used_q;
+  logic br_take;
+
+  tnv_fifo #(
+      .data_t(kind_t),
+      .Depth (KindDepth)
+  ) u_kind (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(issue),
+      .in_ready(kind_room),
+      .in_data(kind_in),
+      .out_valid(kind_valid),
+      .out_ready(kind_pop),
+      .out_data(kind_head),
+      .count(kind_count)
+  );
+
+  assign kind_pop = br_take && (kind_used_q + 1'b1 == kind_head.beats);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kind_used_q <= '0;
+    else if (kind_pop) kind_used_q <= '0;
+    else if (br_take) kind_used_q <= kind_used_q + 1'b1;
+  end
+
+  // Unit input side
+  logic started_q;
+  logic pi_start_valid;
+  logic pi_start_ready;
+  tnv_pi_cmd_t pi_start;
+  logic pi_in_valid;
+  logic pi_in_ready;
+  tnv_pi_beat_t pi_in;
+  logic pi_md_valid;
+  logic pi_md_ready;
+  tnv_pi_beat_t pi_md;
+  logic [CountW-1:0] data_fed_q;
+  logic [CountW-1:0] data_total;
+  logic md_done_q;
+  logic data_done_q;
+  tnv_pi_ctl_t start_ctl;
+  logic [NumWalks-1:0] buf_err_q;
+
+  assign data_total = in_job.blocks << block_shift(in_job.ctl.lbaf);
+
+  always_comb begin
+    start_ctl = in_job.ctl;
+    start_ctl.lba = in_job.ctl.lba + 32'(in_job.first_block);
+    start_ctl.ref_tag = in_job.ctl.ref_tag + 32'(in_job.first_block);
+  end
+
+  assign pi_start_valid = in_job_valid && !started_q;
+  assign pi_start = '{to_buffer: 1'b0, ctl: start_ctl, lba: start_ctl.lba};
+
+  // Metadata region beats turned into the job's metadata stream
+  logic rot_in_valid;
+  logic rot_in_ready;
+  logic rot_have_q;
+  logic rot_flush_q;
+  logic [DataW-1:0] rot_prev_q;
+  logic [CountW-1:0] rot_in_count_q;
+  logic [CountW-1:0] rot_out_count_q;
+  logic [CountW-1:0] rot_in_total;
+  logic [CountW-1:0] rot_out_total;
+  logic [5:0] rot_lane;
+  logic [CountW+4:0] in_md_start;
+  logic [CountW+4:0] in_md_end;
+  logic [DataW-1:0] rot_low;
+  logic [DataW-1:0] rot_high;
+  logic [StrbW-1:0] rot_low_lanes;
+  logic rot_out_take;
+  logic rot_in_last;
+
+  assign in_md_start = (CountW+5)'(in_job.first_block) << meta_shift(in_job.ctl.lbaf);
+  assign in_md_end = ((CountW+5)'(in_job.first_block + in_job.blocks) << meta_shift(in_job.ctl.lbaf)) - 1'b1;
+  assign rot_lane = in_md_start[5:0];
+  assign rot_in_total = CountW'(in_md_end >> 6) - CountW'(in_md_start >> 6) + 1'b1;
+  assign rot_out_total = CountW'((((CountW+5)'(in_job.blocks) << meta_shift(in_job.ctl.lbaf)) +
+      (CountW+5)'(63)) >> 6);
+  assign rot_in_last = (rot_in_count_q + 1'b1 == rot_in_total);
+  assign rot_low_lanes = lane_range(7'd0, 7'd64 - 7'(rot_lane));
+  assign rot_low = rotate_lanes(rot_prev_q, 6'd0 - rot_lane);
+  assign rot_high = rotate_lanes(br_beat.data, 6'd0 - rot_lane);
+
+  always_comb begin
+    pi_md = '{data: '0, strb: '1, last: (rot_out_count_q + 1'b1 == rot_out_total)};
+    pi_md_valid = 1'b0;
+    rot_in_ready = 1'b0;
+    if (started_q && !md_done_q) begin
+      if (rot_flush_q) begin
+        pi_md_valid = 1'b1;
+        for (int i = 0; i < StrbW; i++) pi_md.data[8*i+:8] = rot_low_lanes[i] ? rot_low[8*i+:8] : 8'h00;
+      end else if (rot_lane == '0) begin
+        pi_md_valid = rot_in_valid;
+        pi_md.data = br_beat.data;
+        rot_in_ready = pi_md_ready;
+      end else if (!rot_have_q) begin
+        rot_in_ready = 1'b1;
+      end else begin
+        pi_md_valid = rot_in_valid;
+        for (int i = 0; i < StrbW; i++) begin
+          pi_md.data[8*i+:8] = rot_low_lanes[i] ? rot_low[8*i+:8] : rot_high[8*i+:8];
+        end
+        rot_in_ready = pi_md_ready;
+      end
+    end
+  end
+
+  assign rot_out_take = pi_md_valid && pi_md_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_have_q <= 1'b0;
+      rot_flush_q <= 1'b0;
+      rot_in_count_q <= '0;
+      rot_out_count_q <= '0;
+      md_done_q <= 1'b0;
+    end else if (in_job_pop) begin
+      rot_have_q <= 1'b0;
+      rot_flush_q <= 1'b0;
+      rot_in_count_q <= '0;
+      rot_out_count_q <= '0;
+      md_done_q <= 1'b0;
+    end else begin
+      if (rot_in_valid && rot_in_ready) begin
+        rot_in_count_q <= rot_in_count_q + 1'b1;
+        rot_have_q <= 1'b1;
+        // The last region beat may still hold the start of one more stream beat
+        if (rot_lane != '0 && rot_in_last &&
+            (rot_out_count_q + CountW'(rot_have_q) < rot_out_total)) begin
+          rot_flush_q <= 1'b1;
+        end
+      end
+      if (rot_out_take) begin
+        rot_out_count_q <= rot_out_count_q + 1'b1;
+        if (rot_flush_q) rot_flush_q <= 1'b0;
+        if (pi_md.last) md_done_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rot_in_valid && rot_in_ready) rot_prev_q <= br_beat.data;
+  end
+
+  // Buffer beats by kind
+  logic plain_valid;
+  logic plain_ready;
+
+  assign rot_in_valid = br_valid && kind_valid && !kind_head.plain && kind_head.md;
+  assign pi_in_valid = br_valid && kind_valid && !kind_head.plain && !kind_head.md && started_q &&
+      !data_done_q;
+  assign pi_in = '{data: br_beat.data, strb: '1, last: (data_fed_q + 1'b1 == data_total)};
+  assign plain_valid = br_valid && kind_valid && kind_head.plain;
+
+  always_comb begin
+    br_ready = 1'b0;
+    if (kind_valid) begin
+      if (kind_head.plain) br_ready = plain_ready;
+      else if (kind_head.md) br_ready = rot_in_ready;
+      else br_ready = pi_in_ready && started_q && !data_done_q;
+    end
+  end
+  assign br_take = br_valid && br_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+      data_fed_q <= '0;
+      data_done_q <= 1'b0;
+    end else if (in_job_pop) begin
+      started_q <= 1'b0;
+      data_fed_q <= '0;
+      data_done_q <= 1'b0;
+    end else begin
+      if (pi_start_valid && pi_start_ready) started_q <= 1'b1;
+      if (pi_in_valid && pi_in_ready) begin
+        data_fed_q <= data_fed_q + 1'b1;
+        if (pi_in.last) data_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign in_job_pop = started_q && (data_done_q || (pi_in_valid && pi_in_ready && pi_in.last)) &&
+      (md_done_q || (rot_out_take && pi_md.last));
+
+  // Unit output side: the segment's beats out of the job's host stream
+  logic pi_out_valid;
+  logic pi_out_ready;
+  logic pi_done_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // whole host beats, cut by the job; the status alone
+  tnv_pi_beat_t pi_out;
+  tnv_pi_done_t pi_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic pi_fail_valid;
+  logic [CountW-1:0] out_index_q;
+  logic out_pass;
+  logic out_is_pi;
+
+  assign out_is_pi = out_job_valid && out_job.pi;
+  assign out_pass = (out_index_q >= CountW'(out_job.skip)) &&
+      (out_index_q < CountW'(out_job.skip) + CountW'(out_job.take));
+  assign pi_out_ready = out_is_pi && (!out_pass || out_ready);
+  assign plain_ready = out_job_valid && !out_job.pi && out_ready;
+
+  always_comb begin
+    out_valid = 1'b0;
+    out_beat  = '{data: br_beat.data, err: br_beat.err};
+    if (out_is_pi) begin
+      out_valid = pi_out_valid && out_pass;
+      out_beat  = '{data: pi_out.data, err: buf_err_q[out_job.walk]};
+    end else if (out_job_valid) begin
+      out_valid = plain_valid;
+    end
+  end
+
+  assign out_job_pop = out_is_pi ? (pi_out_valid && pi_out_ready && pi_out.last) :
+      (plain_valid && plain_ready && (out_index_q + 1'b1 == CountW'(out_job.region.beats)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_index_q <= '0;
+    else if (out_job_pop) out_index_q <= '0;
+    else if ((pi_out_valid && pi_out_ready) || (plain_valid && plain_ready)) begin
+      out_index_q <= out_index_q + 1'b1;
+    end
+  end
+
+  // Results by walk. A failing block stops the walk's host writes.
+  logic [WalkW-1:0] unit_walk[JobDepth];
+  logic [$clog2(JobDepth)-1:0] unit_head_q;
+  logic [$clog2(JobDepth)-1:0] unit_tail_q;
+  logic [WalkW-1:0] done_walk;
+  logic [5:0] pending_q[NumWalks];
+
+  assign done_walk = unit_walk[unit_head_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_head_q <= '0;
+      unit_tail_q <= '0;
+      buf_err_q <= '0;
+      walk_masked <= '0;
+      for (int unsigned w = 0; w < NumWalks; w++) begin
+        walk_status[w] <= '0;
+        pending_q[w] <= '0;
+      end
+    end else begin
+      if (pi_start_valid && pi_start_ready) unit_tail_q <= unit_tail_q + 1'b1;
+      if (pi_done_valid) unit_head_q <= unit_head_q + 1'b1;
+      for (int unsigned w = 0; w < NumWalks; w++) begin
+        pending_q[w] <= pending_q[w] + 6'(job_take && job.pi && job.walk == WalkW'(w)) -
+            6'(pi_done_valid && done_walk == WalkW'(w));
+      end
+      if (pi_done_valid && status_ok(walk_status[done_walk])) walk_status[done_walk] <= pi_done.status;
+      if (pi_fail_valid) walk_masked[done_walk] <= 1'b1;
+      if (br_take && !kind_head.plain && br_beat.err && in_job_valid) buf_err_q[in_job.walk] <= 1'b1;
+      if (clear_valid) begin
+        walk_status[clear_walk] <= '0;
+        walk_masked[clear_walk] <= 1'b0;
+        buf_err_q[clear_walk] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pi_start_valid && pi_start_ready) unit_walk[unit_tail_q] <= in_job.walk;
+  end
+
+  for (genvar w = 0; w < NumWalks; w++) begin : g_pending
+    assign walk_pending[w] = (pending_q[w] != '0);
+  end
+
+  // The metadata output, fail record, parking and restore are not used: a
+  // Read moves no separate metadata through the unit and never parks it
+  logic pi_md_out_valid;
+  logic pi_quiet;
+  /* verilator lint_off UNUSEDSIGNAL */
+  tnv_pi_beat_t pi_md_out;
+  tnv_pi_done_t pi_fail;
+  tnv_pi_state_t pi_state;
+  logic pi_restore_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tnv_pi #(
+      .Cfg(Cfg)
+  ) u_pi (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start_valid(pi_start_valid),
+      .start_ready(pi_start_ready),
+      .start(pi_start),
+      .in_valid(pi_in_valid),
+      .in_ready(pi_in_ready),
+      .in_beat(pi_in),
+      .in_md_valid(pi_md_valid),
+      .in_md_ready(pi_md_ready),
+      .in_md_beat(pi_md),
+      .out_valid(pi_out_valid),
+      .out_ready(pi_out_ready),
+      .out_beat(pi_out),
+      .out_md_valid(pi_md_out_valid),
+      .out_md_ready(1'b1),
+      .out_md_beat(pi_md_out),
+      .done_valid(pi_done_valid),
+      .done_ready(1'b1),
+      .done(pi_done),
+      .fail_valid(pi_fail_valid),
+      .fail(pi_fail),
+      .park(1'b0),
+      .quiet(pi_quiet),
+      .state(pi_state),
+      .restore_valid(1'b0),
+      .restore_ready(pi_restore_ready),
+      .restore('0)
+  );
+
+  assign idle = !seq_busy_q && (in_job_count == '0) && (out_job_count == '0) &&
+      !in_job_valid && !out_job_valid &&
+      (kind_count == '0) && pi_quiet;
+
+`ifndef SYNTHESIS
+  a_no_host_metadata :
+  assert property (@(posedge clk) disable iff (!rst_n) !pi_md_out_valid);
+  a_plain_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plain_valid && out_job_valid |-> !out_job.pi);
+  a_breq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      breq_valid && !breq_ready |=> breq_valid && $stable(
+      breq
+  ));
+  a_unit_jobs_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pi_start_valid && pi_start_ready |-> unit_tail_q + 1'b1 != unit_head_q);
+`endif
+
+endmodule
