@@ -1446,7 +1446,14 @@ host byte counts).
   and its TRANSFER_DONE carries the PI status, so the back end discards the
   data. A host or walk error of the same Write takes precedence.
 * A Read that fails a PI check writes no host byte of any block after the
-  failing one.
+  failing one. Bytes of the failing block and of the blocks before it may
+  have been written.
+* A Compare whose PI check fails completes with the PI status, even when its
+  data differs too.
+* A block whose host bytes all fall in SGL bit buckets is not checked.
+* With separate metadata the PI is checked and made only under PRACT with
+  MS 8. Otherwise the metadata moves between MPTR and the buffer's metadata
+  region as plain bytes.
 
 For example, a type 1 Write of 8 blocks of 512 bytes, extended with MS 8 and
 SLBA 1000h, whose block 3 has reference tag 1002h completes with Reference
@@ -1992,6 +1999,5 @@ The present RTL does not yet do the following. Each is specified above as the
 rule that the later RTL meets, and tests of it stand in the known-issues list
 until it lands.
 
-* Protection information (enterprise) on the buffer-to-host path (Read and
-  Compare), and the checks of separate metadata on a Write. Writes with
-  extended blocks, and Writes under PRACT with MS 8, are checked and made.
+* Protection information (enterprise) with separate metadata other than
+  PRACT with MS 8. Such metadata moves as plain bytes, without checks.

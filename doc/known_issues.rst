@@ -15,6 +15,15 @@ Failing tests
 
    * - test
      - why it fails
+   * - unit_dma_enterprise
+     - protected Reads of 4096 + 8 byte extended blocks over 4 KiB PRP
+       pages put a host write beat in 49.3% of cycles, against the 85% of
+       the other rate targets (512 + 8 byte blocks give 85.7%). Every page
+       boundary falls inside a block, and the buffer-to-host mover reads and
+       checks a block once for each segment that touches it, so most blocks
+       are read twice. Keeping the checked block's tail per walk, as the
+       host-to-buffer mover keeps its joined beat, would remove the second
+       read.
    * - reset_inflight_enterprise
      - a COMMAND of function 0 is presented by ``tnv_be`` after the
        function's reset began.
@@ -35,15 +44,13 @@ Features not yet built
 
    * - feature
      - state
-   * - protection information in the movers (enterprise)
-     - The host-to-buffer mover holds ``tnv_pi``, and Writes with extended
-       blocks or under PRACT with MS 8 are checked and made (``unit_dma``).
-       The buffer-to-host mover does not hold it yet, so Read and Compare
-       check nothing, strip nothing, and move an extended Read's bytes from
-       the data region only. Separate metadata on a Write moves as plain
-       bytes without checks, because the walk shows it after all the data
-       while ``tnv_pi`` needs each block's metadata with the block. No
-       top-level test has protection information yet.
+   * - protection information with separate metadata (enterprise)
+     - Both movers hold ``tnv_pi`` and check extended blocks and PRACT with
+       MS 8 (``unit_dma``). Other separate metadata moves as plain bytes
+       without checks, because the walk shows it after all the data while
+       ``tnv_pi`` needs each block's metadata with the block. The mover
+       would have to read a PRP command's MPTR buffer itself, block by
+       block. No top-level test has protection information yet.
 
 Targets and checks not yet met or run
 -------------------------------------
@@ -105,7 +112,15 @@ Targets and checks not yet met or run
 Weaknesses
 ----------
 
-- A Write stay that parks in the middle of a buffer burst pads the rest of
+- ``make synth-tnv_dma`` with both protection stages gives 221,974 cells and
+  65,831 um2, and meets the clock by the layout estimate (97.6 ps) but not by
+  ideal-clock timing (-250.6 ps). The worst path runs from the host-to-buffer
+  stage's state register through the restore decode, which loads the 2,731
+  state bits of ``tnv_pi`` and is left unbuffered in that model. Synthesis
+  also cuts the 16 by 273-bit job queue of the buffer-to-host stage to one
+  word, so that queue is not in the cell count or area and its self-check
+  stays open. Why it does so has not been found.
+
   the burst with empty strobes, so walks that interleave often within one
   4 KiB page cost buffer write bandwidth. No rate test interleaves PI walks.
 

@@ -432,6 +432,12 @@ The buffer-to-host mover starts a walk's next transfer only after the previous
 one's last beat has left the aligner, and holds at most 16 transfers between
 their first segment and their transfer end token.
 
+For a block command ``tnv_cmd`` gives ``len`` as the host's data length,
+which with an extended format counts the interleaved metadata, and
+``meta_len`` as the metadata the host moves, zero under PRACT with MS 8 and
+PI. The buffer's data region then has ``len`` - ``meta_len`` bytes for an
+extended format and ``len`` bytes otherwise.
+
 In the enterprise build the host-to-buffer mover joins the aligner's beats
 of a walk into one host stream and passes it through ``tnv_pi``. The data
 segments form one stream and separate metadata segments a second, and only
@@ -442,12 +448,27 @@ write its state with the partly joined beat (3,307 bits) into a RAM word of
 the walk (``tnv_ram_1r1w``, 16 words), and read it back when the walk
 returns, one cycle later than a fresh start. The aligner's beats, the
 segment record in use and the joined beat each pass a register on the way,
-to keep the ready paths short. Each stay writes one buffer region, from the beats its walk has
-written so far, and closes it with an item without a beat, so a stay that
-parks in the middle of a burst pads that burst. Metadata beats go to the
+to keep the ready paths short. Each stay writes one buffer region, from the
+beats its walk has written so far, and closes it with an item without a
+beat, so a stay that parks in the middle of a burst pads that burst. Metadata beats go to the
 data buffer port on their own, as bursts of one beat between write bursts.
-A transfer's status is the first segment error, then the unit's result. The
-buffer-to-host mover still has no ``tnv_pi``.
+A transfer's status is the first segment error, then the unit's result.
+
+The buffer-to-host mover holds a ``tnv_pi`` of its own, which it never
+parks. Each segment of a protected transfer is one transfer of the unit over
+the whole blocks the segment touches, with SLBA and ILBRT moved on by the
+index of its first block, so a block that two segments share is read and
+checked twice. The mover keeps per walk the block and the offset in it where
+the next segment starts, and moves them on by one block a cycle while the
+segment waits at the intake. For every group of blocks that one metadata
+beat covers it reads the metadata region beats that beat needs and then the
+group's data, and it shifts the metadata beats so that the unit's metadata
+stream starts with the first block of the segment. Of the host stream the
+unit makes, the segment's beats go to the aligner and the others are
+dropped. A failing block stops the walk's host writes (their strobes are
+cleared) from one cycle after ``fail``, and the transfer end waits for the
+result of the walk's last block. Each side of the stage reads its job from
+a register in front of the job queue.
 
 ``tnv_dma`` reports the end of each transfer to ``tnv_be`` as ``tnv_xdone_t``
 once the walk and mover have released the tag and every host and buffer
@@ -458,9 +479,8 @@ buffer error response, or Compare Failure.
 Protection information
 ----------------------
 
-``tnv_pi`` is the enterprise build's end-to-end protection stage. The
-host-to-buffer mover holds one on its buffer side, and the buffer-to-host
-mover is to hold another, so the buffer always sees the same layout: the
+``tnv_pi`` is the enterprise build's end-to-end protection stage. Each mover
+holds one on its buffer side, so the buffer always sees the same layout: the
 data region with every logical block starting on a beat, and the metadata
 region with MS bytes per block, packed. The host side is whatever the
 namespace format and PRACT make it. On the way to the buffer the unit splits
