@@ -483,12 +483,47 @@ moved so far, so every segment is its own buffer region: it starts at its
 offset's lane of the beat that holds it and ends with its last byte, and
 two segments that share a beat write or read it once each. The transfer's
 status is kept per walk too, as the first error in the walk's segment order.
-This per-walk state is also where ``tnv_pi`` will keep its running state
-(block count, reference tag, partial guard), taken at a segment's first beat
-and given back at its last, so that a parked command resumes with it. The
-buffer-to-host mover starts a walk's next transfer only after the previous
+The buffer-to-host mover starts a walk's next transfer only after the previous
 one's last beat has left the aligner, and holds at most 16 transfers between
 their first segment and their transfer end token.
+
+For a block command ``tnv_cmd`` gives ``len`` as the host's data length,
+which with an extended format counts the interleaved metadata, and
+``meta_len`` as the metadata the host moves, zero under PRACT with MS 8 and
+PI. The buffer's data region then has ``len`` - ``meta_len`` bytes for an
+extended format and ``len`` bytes otherwise.
+
+In the enterprise build the host-to-buffer mover joins the aligner's beats
+of a walk into one host stream and passes it through ``tnv_pi``. The data
+segments form one stream and separate metadata segments a second, and only
+the first stream of an extended format, or of a format with PI under PRACT
+and MS 8, is checked. The others pass as plain bytes. A walk stays in the
+unit until a segment of another walk arrives. We then park the unit and
+write its state with the partly joined beat (3,307 bits) into a RAM word of
+the walk (``tnv_ram_1r1w``, 16 words), and read it back when the walk
+returns, one cycle later than a fresh start. The aligner's beats, the
+segment record in use and the joined beat each pass a register on the way,
+to keep the ready paths short. Each stay writes one buffer region, from the
+beats its walk has written so far, and closes it with an item without a
+beat, so a stay that parks in the middle of a burst pads that burst. Metadata beats go to the
+data buffer port on their own, as bursts of one beat between write bursts.
+A transfer's status is the first segment error, then the unit's result.
+
+The buffer-to-host mover holds a ``tnv_pi`` of its own, which it never
+parks. Each segment of a protected transfer is one transfer of the unit over
+the whole blocks the segment touches, with SLBA and ILBRT moved on by the
+index of its first block, so a block that two segments share is read and
+checked twice. The mover keeps per walk the block and the offset in it where
+the next segment starts, and moves them on by one block a cycle while the
+segment waits at the intake. For every group of blocks that one metadata
+beat covers it reads the metadata region beats that beat needs and then the
+group's data, and it shifts the metadata beats so that the unit's metadata
+stream starts with the first block of the segment. Of the host stream the
+unit makes, the segment's beats go to the aligner and the others are
+dropped. A failing block stops the walk's host writes (their strobes are
+cleared) from one cycle after ``fail``, and the transfer end waits for the
+result of the walk's last block. Each side of the stage reads its job from
+a register in front of the job queue.
 
 ``tnv_dma`` reports the end of each transfer to ``tnv_be`` as ``tnv_xdone_t``
 once the walk and mover have released the tag and every host and buffer
