@@ -257,6 +257,9 @@ class tb_model;
                           tnv_pkg::FidIntVectorConfig, tnv_pkg::FidAsyncEventConfig})) predict_firmware(c);
         else if (opc == tnv_pkg::OpcSetFeatures && c.sqe.cdw10[31])
           c.expect_status(tnv_pkg::SctCmdSpecific, tnv_pkg::ScFeatureNotSaveable);
+        // a vector the function does not own
+        else if (fid == tnv_pkg::FidIntVectorConfig && c.sqe.cdw11[15:0] >= vec_count)
+          c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScInvalidField);
         else if (fid == tnv_pkg::FidNumQueues) begin
           c.check_dw0 = 1;
           c.exp_dw0 = {16'(ncq_alloc - 1), 16'(nsq_alloc - 1)};
