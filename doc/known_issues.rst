@@ -25,6 +25,43 @@ Failing tests
        and the target runs to success. ``tnv_rst`` gets ``KillUnknown`` and
        asks again 16 cycles later. Why the later tries do not mark the
        target has not been found yet.
+   * - slot_delete_sq_enterprise
+     - function 4 has nine SQs whose three Reads each wait for a GRANT that
+       the back-end model holds, and nine Delete I/O SQ commands wait on
+       them. We expect the admin and I/O commands of functions 9 and 20 to
+       complete within 20,000 cycles, and every Delete once the hold is
+       lifted. Instead none of the five admin commands of functions 9 and 20
+       (a Delete I/O SQ of an idle queue and Get Features) completes in
+       40,000 cycles, while their 80 Reads and Writes complete (worst 6,006
+       cycles).
+       After the hold is lifted the Reads of the first eight SQs complete
+       with Command Aborted due to SQ Deletion, but none of the nine Deletes
+       ever completes, and the Reads of SQ 9 complete with success. The same
+       happens with eight Deletes of function 4, and the test passes with
+       one, two, four, six or seven. The Delete of function 9 thus comes
+       while 8 Deletes wait, the number of places ``tnv_cmd`` keeps for all
+       functions (below), and the admin executor does not recover.
+   * - slot_aer_park_enterprise
+     - functions 6 and 13 each have four AER completions waiting behind a
+       full admin CQ, eight in all. We expect Get Features of functions 0
+       and 21 to complete within 20,000 cycles. None of the four completes
+       in 40,000 cycles, while their 80 Reads and Writes complete (worst
+       5,344 cycles). Once the admin CQs are released everything completes.
+       With four waiting completions, from one function, the test passes,
+       which matches the limit of 4 reserve requests in ``tnv_cpl``
+       (below).
+   * - slot_sgl_chase_enterprise
+     - function 7 sends 28 SGL Reads whose segment points at itself. We
+       expect PRP and SGL commands of functions 15 and 26 to complete within
+       20,000 cycles. The slowest takes 184,654 cycles. With PRP commands
+       only beside the loops the slowest still takes 27,613 cycles, about
+       one chase of a looping SGL.
+   * - fn32_flr_enterprise
+     - a BAR0 read of function 19 taken at cycle 39,088 is answered OKAY
+       with its reset value, and FLR_DONE is taken on ``be_req`` at 39,090,
+       while five other functions keep ``be_req`` busy. The specification
+       gives SLVERR until FLR_DONE is taken. This is the ``fn_flr`` weakness
+       below, seen at the top level.
 
 Features not yet built
 ----------------------
@@ -215,6 +252,20 @@ Weaknesses
   ``tnv_be``, which holds FLR_DONE in its output register until ``be_req``
   takes it. An access in between is served with OKAY although the
   specification gives SLVERR until FLR_DONE is taken.
+- With AB 7 (bursts of 128) ``arb_fn32_rr`` never sees more than 8 SQEs in
+  a row from one SQ of a function, so a burst above 8 is not carried on to
+  the same SQ in later rounds as the ``tnv_arb`` unit interface describes.
+  The specification bounds a burst only from above, and the test checks
+  only that bound.
+- The specification leaves the order of functions at fetch free, so the
+  function shares of ``arb_fn32_rr`` and ``arb_fn32_wrr`` are judged against
+  the ``tnv_arb`` rule of the unit interfaces. Both run with the tag pool far
+  from full, so fetches are never cut short by tags.
+- AERL 3 lets one function have at most four AER completions waiting for
+  room, so ``slot_aer_park`` needs two functions to hold more than four.
+- In the unequal layout of ``fn32_unequal`` function 23 owns a single queue,
+  which is in use, so its probe has no Create I/O CQ with the vector past
+  its range. The Interrupt Vector Configuration probe covers that vector.
 - ``tnv_rst`` learns nothing from ``tnv_be`` about commands that never reach
   it, so an Abort of a command that ``tnv_cmd`` executes itself (an AER, a
   queue command, or the Abort itself) waits for 64 tries 16 cycles apart,

@@ -104,9 +104,9 @@ function 0 has 64 I/O queues, 65 vectors and 1,024 tags. Its namespaces have
 no metadata until protection information is built, except the one that
 ``sgl_meta`` adds. Further seeds, the full ``corrupt_20k`` run and most of the
 reset, Abort and fetch tests run on the client build only, to keep ``make
-test`` short. ``fn_reset``, ``fn_flr`` and ``fn_isolation`` need further
-functions and ``sgl_meta`` a namespace with metadata, so they run on the
-enterprise build only.
+test`` short. ``fn_reset``, ``fn_flr``, ``fn_isolation`` and the tests of
+all 32 functions need further functions and ``sgl_meta`` a namespace with
+metadata, so they run on the enterprise build only.
 
 .. list-table::
    :header-rows: 1
@@ -168,6 +168,25 @@ enterprise build only.
        functions 3 and 31, which are not valid, and an FN_CONFIG for a ready
        function, which sets CSTS.CFS everywhere and changes no range. Every
        queue runs again at the end.
+   * - fn32_equal, fn32_unequal
+     - FN_CONFIG for all 32 functions, first with 16 queues and 17 vectors
+       each (the whole pool), then with function 0 at its reset ranges and
+       the others given 1 to 23 queues, one to three spare vectors and tag
+       quotas of 4 to 64, placed from function 31 down. Every function is
+       enabled with queue 1, its middle queue and its last queue, the last
+       on its last vector, and runs Reads and Writes with all the others.
+       Functions 3, 12, 23 and 31 are then probed just past their ranges
+       (below), and every function runs again.
+   * - arb_fn32_rr, arb_fn32_wrr
+     - arbitration shares of 32 busy functions with Flush commands (below),
+       and admin commands sent into the flood
+   * - slot_delete_sq, slot_aer_park, slot_sgl_chase
+     - one function fills a slot that all functions share while two others
+       run admin and I/O work (below)
+   * - fn32_reset, fn32_flr
+     - a controller reset or FLR of function 19 while functions 0, 3, 11,
+       27 and 31 run 120 Reads and Writes each with exact data, then
+       function 19 enabled again beside them
    * - abort_before_be, abort_at_be, abort_in_transfer, abort_shared_cq
      - Abort of a target held inside the block (``be_req`` held low), waiting
        for its GRANT, in its transfer, and on a CQ of 8 entries shared by
@@ -235,6 +254,120 @@ of the good SQ alone and beside the failing one, and requires it to keep at
 least half of its rate alone (``fetch_bad_sq_good_share_pct`` of 50 or
 more in ``make test``).
 
+Functions and arbitration
+-------------------------
+
+The tests of all 32 functions send FN_CONFIG for every function before any
+enable and attach every namespace to every function. Each function gets a
+host of its own, which keeps its queues, MSI-X entries and a copy of the
+reference model with its own ``io_q_count`` and ``vec_count``. Its commands
+use LBAs of namespace 2 that no other function touches (65,536 blocks per
+function), so data is checked exactly whatever order the functions run in.
+
+The probes of ``fn32_equal`` and ``fn32_unequal`` take a function's
+``io_q_count`` + 1 as the first queue id past its range and ``vec_count`` as
+the first vector. For each probed function we expect the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - request
+     - expected
+   * - Get Features, Number of Queues
+     - ``io_q_count`` - 1 in both halves
+   * - Create I/O CQ or SQ, Delete I/O SQ, with the queue id past the range
+     - Invalid Queue Identifier
+   * - Create I/O CQ on a free queue id with the vector past the range
+     - Invalid Interrupt Vector (skipped when every queue id is in use,
+       which is the case of function 23 in the unequal layout)
+   * - Create I/O SQ on a free queue id with the CQ id past the range
+     - Completion Queue Invalid
+   * - Get or Set Interrupt Vector Configuration of the vector past the range
+     - Invalid Field in Command
+   * - SQ and CQ doorbells of the queue id past the range
+     - Invalid Doorbell Register event of the function, completed on its AER
+   * - MSI-X entry and pending bits past the range
+     - read 0, writes ignored
+
+The functions that own the next global queue and the next vector each keep
+an AER outstanding through the probes. It must not complete, and their table
+entries must read back as they were written. A Notice raised for each of them
+afterwards must then complete that AER with its own DW0.
+
+``arb_fn32_rr`` and ``arb_fn32_wrr`` place all their Flush commands first,
+ring the doorbells and record every SQE fetch read with its function, SQ and
+count. The specification leaves the order between functions free and bounds
+only the wait, so the share bounds come from the ``tnv_arb`` rule in the unit
+interfaces: each busy function takes one pick a round of min(2^AB, 8) SQEs,
+and inside a function a WRR class takes HPW + 1, MPW + 1 or LPW + 1 picks a
+round at burst 1. A share is judged over the window in which every function
+still has work. Each test prints the figures of every function, and MEASURE
+lines give the lowest and highest ratio to the expected value beside its
+bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - test
+     - settings
+     - bounds
+   * - ``arb_fn32_rr``
+     - round robin in every function, two SQs each, AB of 0, 1, 2, 3 or 7
+       by function number, 60 SQEs per SQ for each SQE of the function's
+       pick
+     - function share 0.8 to 1.25 times min(2^AB, 8) over the sum of all 32.
+       The two SQs of a function within 0.8 to 1.25 of each other, and no
+       more than 2^AB SQEs in a row from one SQ. An admin command sent into
+       the flood by functions 5, 14, 22 and 30 is fetched with at most four
+       I/O fetch reads of its function after its doorbell and completes
+       within 20,000 cycles.
+   * - ``arb_fn32_wrr``
+     - functions 0 to 24 WRR with urgent, even ones with HPW 7, MPW 3 and
+       LPW 1, odd ones with 3, 1 and 0, and functions 25 to 31 round robin,
+       all at burst 1. Four SQs each (urgent, high, medium, low), the urgent
+       SQ rung 300 cycles after the others.
+     - high to low 0.75 to 1.33 times (HPW + 1) / (LPW + 1) and medium to
+       low the same for MPW, every function 0.75 to 1.33 times an equal
+       share, and while an urgent SQ has work at most 8 + 1/20 of its SQEs
+       from its function's other classes
+
+The slot tests each let one function fill a resource that the functions
+share and check that two other functions are not held up. Every admin and
+I/O command of those two must complete within 20,000 cycles of its
+submission, well below the time the filling function holds the slot (each
+looping SGL alone chases for about 26,000 cycles). Each prints the other
+functions' completion count with their mean and worst latency, and a MEASURE
+line gives the worst, in which a command still open counts with its age.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - filling function
+   * - ``slot_delete_sq``
+     - function 4 has nine SQs on CQs of 4 entries, each with three Reads
+       whose GRANTs the back-end model holds and two more SQEs that find no
+       CQ credit. Nine Delete I/O SQ commands then wait on them. Functions 9
+       and 20 run Reads and Writes, Get Features and a Delete I/O SQ of an
+       idle queue. Once the hold is lifted, every held Read must complete
+       with Command Aborted due to SQ Deletion and every Delete after its
+       SQ's last CQE.
+   * - ``slot_aer_park``
+     - functions 6 and 13 each have four AERs outstanding and an admin CQ of
+       4 entries that the host holds full, then get four events each, so
+       eight AER completions wait for room. AERL 3 allows only four per
+       function, which is why two functions fill the slots. Functions 0 and
+       21 run admin and I/O work. Once the CQs are released each AER must
+       complete with its own event, oldest first.
+   * - ``slot_sgl_chase``
+     - function 7 sends 28 SGL Reads whose segment descriptor points at
+       itself, enough for its 8 walks, the 4 chase tokens and the 16 deferred
+       walks. Functions 15 and 26 run PRP Reads and Writes and SGL Reads and
+       Writes with segment chains, checked exactly.
+
 SGL model and data-path measurements
 ------------------------------------
 
@@ -270,8 +403,6 @@ Planned cases
 These cases are not written yet. Their rules are in the interface
 specification.
 
-- SGL: 16 looping SGLs from one function while another function runs, on
-  the enterprise build.
 - Reset sequencer: reset, Abort and deletion while a fused pair is split,
   and a shutdown or FLR of one function while another is reset.
 - Protection information at the top level, once the movers hold ``tnv_pi``:
