@@ -841,10 +841,11 @@
     foreach (held[i]) h.wait_cmd(held[i], 50000);
     foreach (deletes[i]) begin
       longint unsigned last = 0;
-      foreach (held[k]) if (held[k].sqid == i + 1 && held[k].t_done > last) last = held[k].t_done;
-      check(deletes[i].done && deletes[i].t_done >= last,
-            $sformatf("function %0d Delete I/O SQ %0d completed at %0d, its SQ's last CQE at %0d", f, i + 1,
-                      deletes[i].t_done, last));
+      // entry write cycles, since the host may take the two CQs' entries in either order
+      foreach (held[k]) if (held[k].sqid == i + 1 && held[k].t_cqe > last) last = held[k].t_cqe;
+      check(deletes[i].done && deletes[i].t_cqe > last,
+            $sformatf("function %0d Delete I/O SQ %0d: its CQE written at %0d, its SQ's last CQE at %0d", f, i + 1,
+                      deletes[i].t_cqe, last));
     end
     for (int q = 1; q <= nsq; q++) h.drop_sq(q);
     fn_finish(users);
