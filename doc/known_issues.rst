@@ -259,8 +259,9 @@ Weaknesses
   only that bound.
 - The specification leaves the order of functions at fetch free, so the
   function shares of ``arb_fn32_rr`` and ``arb_fn32_wrr`` are judged against
-  the ``tnv_arb`` rule of the unit interfaces. Both run with the tag pool far
-  from full, so fetches are never cut short by tags.
+  the ``tnv_arb`` rule of the unit interfaces. Both hold few tags at the
+  back end (at most 127 and 32 of 1,024), so no test measures shares while
+  fetches are cut short by tags or quotas.
 - AERL 3 lets one function have at most four AER completions waiting for
   room, so ``slot_aer_park`` needs two functions to hold more than four.
 - In the unequal layout of ``fn32_unequal`` function 23 owns a single queue,

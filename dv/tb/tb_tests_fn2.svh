@@ -438,6 +438,21 @@
     return best;
   endfunction
 
+  // Most tags held at the back end while the flag is set
+  int unsigned fn_tags_most;
+  bit fn_tags_watch;
+
+  task fn_watch_tags();
+    fn_tags_most = 0;
+    fn_tags_watch = 1;
+    fork
+      while (fn_tags_watch) begin
+        @(posedge vif.clk);
+        if (be.busy_tags() > fn_tags_most) fn_tags_most = be.busy_tags();
+      end
+    join_none
+  endtask
+
   // An admin command of function f sent into the flood: its I/O fetch reads between the doorbell
   // and the admin fetch, and its completion
   task fn_admin_first(int f, output tb_cmd c, output longint unsigned t_bell);
@@ -520,12 +535,15 @@
       for (int q = 1; q <= 2; q++) for (int unsigned k = 0; k < per_sq[f]; k++) fn_host[f].place(tb_build::flush(1), q);
       fn_host[f].record_fetches = 1;
     end
+    fn_watch_tags();
     foreach (fns[i]) for (int q = 1; q <= 2; q++) fn_host[fns[i]].ring(q, t);
     t0 = now();
     wait_cycles(3000);
     foreach (adm_fn[i]) fn_admin_first(adm_fn[i], adm[i], adm_bell[i]);
     foreach (fns[i]) fn_host[fns[i]].wait_idle();
     foreach (fns[i]) fn_host[fns[i]].record_fetches = 0;
+    fn_tags_watch = 0;
+    note($sformatf("at most %0d of %0d tags held at the back end", fn_tags_most, 1024));
     fn_collect(fns);
     foreach (adm_fn[i]) fn_admin_first_check(adm_fn[i], adm[i], adm_bell[i]);
 
@@ -626,12 +644,15 @@
       for (int q = 1; q <= 4; q++) for (int k = 0; k < int'(per_cls[f][q-1]); k++) fn_host[f].place(tb_build::flush(1), q);
       fn_host[f].record_fetches = 1;
     end
+    fn_watch_tags();
     foreach (fns[i]) for (int q = 2; q <= 4; q++) fn_host[fns[i]].ring(q, t);
     t0 = now();
     wait_cycles(300);
     foreach (fns[i]) fn_host[fns[i]].ring(1, t_bell[fns[i]]);
     foreach (fns[i]) fn_host[fns[i]].wait_idle();
     foreach (fns[i]) fn_host[fns[i]].record_fetches = 0;
+    fn_tags_watch = 0;
+    note($sformatf("at most %0d of %0d tags held at the back end", fn_tags_most, 1024));
     fn_collect(fns);
     foreach (log_t[i]) last_fetch[log_f[i]][log_sq[i]] = log_t[i];
 
