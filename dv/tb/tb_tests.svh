@@ -166,6 +166,7 @@ class tb_tests;
         run_sgl(name, found);
         if (!found) run_coal(name, found);
         if (!found) run_perf(name, found);
+        if (!found) run_fn2(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase
@@ -1370,4 +1371,5 @@ class tb_tests;
   `include "tb_tests_perf.svh"
   `include "tb_tests_fn.svh"
   `include "tb_tests_rst.svh"
+  `include "tb_tests_fn2.svh"
 endclass
