@@ -34,9 +34,14 @@ while IFS=$'\t' read -r proof file edit depth; do
   fi
   sed -i -e "s#^\.\./\.\./$file\$#$name#" -e "s#^\.\./\.\./#$root/#" -e "s#^\.\./#$here/#" \
     -e "s#^mode prove#mode bmc#" -e "s#^depth .*#depth $depth#" -e "s#^abc pdr#smtbmc bitwuzla#" \
+    -e "s#^bmc: depth .*#bmc: depth $depth#" \
     "$work/src/$proof.sby"
 
-  (cd "$work/src" && timeout "$limit" sby -f "$proof.sby" -d "$work/run" > "$work/log" 2>&1)
+  # A proof with tasks runs its bounded task
+  task=""
+  grep -q '^\[tasks\]' "$work/src/$proof.sby" && task=bmc
+  # shellcheck disable=SC2086
+  (cd "$work/src" && timeout "$limit" sby -f "$proof.sby" $task -d "$work/run" > "$work/log" 2>&1)
   status=$(awk '{print $1}' "$work/run/status" 2>/dev/null)
   if [ "$status" = FAIL ]; then
     what=$(grep -ho "failed assertion [^ ]*" "$work/log" | head -1)

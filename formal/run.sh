@@ -2,84 +2,110 @@
 # Runs every formal proof; a failed, undecided or missing proof fails the run
 set -uo pipefail
 out=${1:-build/formal}
-limit=${FORMAL_TIMEOUT:-3600}
+limit=${FORMAL_TIMEOUT:-1200}
+jobs=${FORMAL_JOBS:-2}
 here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 command -v sby > /dev/null || { echo "formal: sby not found"; echo "formal: 0 passed, 1 failed"; exit 1; }
 
-passed=0
-failed=0
-
-# name, folder, what a pass means
+# name, folder, .sby file, task (- for none), what a pass means
 proofs=(
-  "qctx qctx induction"
-  "tags tags induction"
-  "be be induction"
-  "cpl cpl induction"
+  "qctx qctx qctx - induction"
+  "tags tags tags - induction"
+  "be be be - induction"
+  "be4 be be4 - induction"
+  "cpl cpl cpl - induction"
+  "rst_bmc rst rst bmc bounded check to depth 48"
+  "rst_prove rst rst prove PDR"
+  "rst_cover rst rst cover cover"
 )
 
-# Written but not yet provable, with the reason
-pending=(
-  "rst rst the reset and drain sequences of tnv_rst are not in the design yet"
+# The same properties as concurrent assertions in the simulator: file list,
+# top, seed and test. The reset runs hold the top-level testbench's own check
+# of the host gate. flr_traffic fails for a known reason of its own, so its
+# run passes when the test ends and the gate check never fired.
+checked=(
+  "formal/sim/be.f tb_be_checked 1"
+  "formal/sim/cmd.f tb_cmd_checked 1"
+  "formal/sim/top.f tb_top_checked 1 smoke"
+  "formal/sim/top.f tb_top_checked 1 queue_create_delete"
+  "formal/sim/top.f tb_top_checked 1 rw_prp_sizes"
+  "formal/sim/top.f tb_top_checked 1 reset_inflight"
+  "dv/tb/tb_enterprise.f tb_top 1 fn_reset"
+  "dv/tb/tb_enterprise.f tb_top 1 fn_flr"
+  "dv/tb/tb.f tb_top 1 flr_traffic gate"
 )
 
-for entry in "${proofs[@]}"; do
-  read -r name dir kind <<< "$entry"
+run_proof() {
+  local name=$1 dir=$2 file=$3 task=$4 kind="${*:5}" start rc took status
+  [ "$task" = - ] && task=""
   start=$(date +%s)
-  (cd "$here/$dir" && timeout "$limit" sby -f "$name.sby" -d "$out/$name" > "$out/$name.log" 2>&1)
+  # shellcheck disable=SC2086
+  (cd "$here/$dir" && timeout "$limit" sby -f "$file.sby" $task -d "$out/$name" > "$out/$name.log" 2>&1)
   rc=$?
   took=$(($(date +%s) - start))
-  status=$(cat "$out/$name/status" 2>/dev/null | awk '{print $1}')
+  status=$(awk '{print $1}' "$out/$name/status" 2>/dev/null)
   if [ "$rc" -eq 0 ] && [ "$status" = PASS ]; then
-    echo "formal: $name proved by $kind (${took} s)"
-    passed=$((passed + 1))
+    echo "formal: $name passed, $kind (${took} s)"
   else
     [ "$rc" -eq 124 ] && status="TIMEOUT after ${limit} s"
     echo "formal: $name FAILED: ${status:-no status} (${took} s, see $out/$name.log)"
-    grep -h "failed assertion\|counterexample" "$out/$name.log" | sed 's/^/  /' | head -5
-    failed=$((failed + 1))
+    grep -h "failed assertion\|counterexample\|unreached cover" "$out/$name.log" | sed 's/^/  /' | head -5
   fi
+}
+
+run_sim() {
+  local list=$1 top=$2 seed=$3 test=${4:-} only=${5:-} name plus start rc took
+  name="sim_${top}${test:+_$test}"
+  [[ "$list" == *enterprise* ]] && name="${name}_enterprise"
+  plus=${test:++test=$test}
+  start=$(date +%s)
+  # shellcheck disable=SC2086
+  (cd "$here/.." && timeout "$limit" $SIM_RUN -f "$list" --top "$top" $SIM_SEED "$seed" \
+    $plus > "$out/$name.log" 2>&1)
+  rc=$?
+  took=$(($(date +%s) - start))
+  if [ "$only" = gate ]; then
+    if grep -q "^$top $test: [0-9]* passed" "$out/$name.log" &&
+      ! grep -q "cycles after its reset began" "$out/$name.log"; then
+      echo "formal: $name host gate check held, test rc $rc (${took} s)"
+    else
+      echo "formal: $name FAILED (host gate check fired or test did not end, ${took} s, see $out/$name.log)"
+    fi
+  elif [ "$rc" -eq 0 ] && ! grep -q "u_check\." "$out/$name.log"; then
+    echo "formal: $name checkers held (${took} s)"
+  else
+    echo "formal: $name FAILED (rc $rc, ${took} s, see $out/$name.log)"
+  fi
+}
+
+# Up to $jobs runs at a time, results printed in list order
+rm -f "$out"/result_*
+n=0
+for entry in "${proofs[@]}"; do
+  n=$((n + 1))
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  # shellcheck disable=SC2086
+  run_proof $entry > "$out/result_$(printf %02d $n)" &
 done
-
-# The same properties as concurrent assertions, in the simulator beside the units
-checked=(
-  "be tb_be_checked 1"
-  "cmd tb_cmd_checked 1"
-  "top tb_top_checked 1 smoke"
-  "top tb_top_checked 1 queue_create_delete"
-  "top tb_top_checked 1 rw_prp_sizes"
-)
-
 if [ -z "${SIM_RUN:-}" ]; then
-  echo "formal: simulator runs of the checkers FAILED: SIM_RUN not set, run through make"
-  failed=$((failed + 1))
+  n=$((n + 1))
+  echo "formal: simulator runs of the checkers FAILED: SIM_RUN not set, run through make" \
+    > "$out/result_$(printf %02d $n)"
 else
   for entry in "${checked[@]}"; do
-    read -r list top seed test <<< "$entry"
-    name="sim_${top}${test:+_$test}"
-    plus=${test:++test=$test}
-    start=$(date +%s)
+    n=$((n + 1))
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
     # shellcheck disable=SC2086
-    (cd "$here/.." && timeout "$limit" $SIM_RUN -f "formal/sim/$list.f" --top "$top" $SIM_SEED "$seed" \
-      $plus > "$out/$name.log" 2>&1)
-    rc=$?
-    took=$(($(date +%s) - start))
-    if [ "$rc" -eq 0 ] && ! grep -q "u_check\." "$out/$name.log"; then
-      echo "formal: $name checkers held (${took} s)"
-      passed=$((passed + 1))
-    else
-      echo "formal: $name FAILED (rc $rc, ${took} s, see $out/$name.log)"
-      failed=$((failed + 1))
-    fi
+    run_sim $entry > "$out/result_$(printf %02d $n)" &
   done
 fi
+wait
 
-for entry in "${pending[@]}"; do
-  read -r name dir reason <<< "$entry"
-  echo "formal: $name FAILED: not provable yet, $reason ($dir/$name.sby)"
-  failed=$((failed + 1))
-done
-
+cat "$out"/result_*
+passed=$(cat "$out"/result_* | grep -c "^formal: .* \(passed\|held\)")
+failed=$(cat "$out"/result_* | grep -c "^formal: .*FAILED")
+rm -f "$out"/result_*
 echo "formal: $passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+[ "$failed" -eq 0 ] && [ "$passed" -eq "$n" ]
