@@ -5,11 +5,15 @@ module tnv_tags_formal
     input logic clk,
     input logic rst_n,
     input logic alloc,
+    input logic [FnW-1:0] alloc_fn,
+    input logic alloc_admin,
     input logic free_valid,
     input logic [TagW-1:0] free_tag,
     input logic drop_valid,
     input logic [TagW-1:0] drop_tag,
-    input logic untagged
+    input logic untagged,
+    input logic [FnW-1:0] untagged_fn,
+    input logic untagged_admin
 );
 
   localparam int unsigned NumTags = 4;
@@ -31,6 +35,8 @@ module tnv_tags_formal
   logic [TagW-1:0] alloc_tag;
   logic drop_ready;
   logic [1:0] tag_return;
+  logic [FnW-1:0] tag_return_fn[2];
+  logic [1:0] tag_return_admin;
 
   tnv_cmd_tags #(
       .NumTags(NumTags)
@@ -40,13 +46,19 @@ module tnv_tags_formal
       .alloc_ready(alloc_ready),
       .alloc_tag(alloc_tag),
       .alloc(alloc),
+      .alloc_fn(alloc_fn),
+      .alloc_admin(alloc_admin),
       .free_valid(free_valid),
       .free_tag(free_tag),
       .drop_valid(drop_valid),
       .drop_ready(drop_ready),
       .drop_tag(drop_tag),
       .untagged(untagged),
-      .tag_return(tag_return)
+      .untagged_fn(untagged_fn),
+      .untagged_admin(untagged_admin),
+      .tag_return(tag_return),
+      .tag_return_fn(tag_return_fn),
+      .tag_return_admin(tag_return_admin)
   );
 
   // Tags in use, as the requesters see them
@@ -169,7 +181,7 @@ module tnv_tags_formal
       a_alloc_in_range : assert (!alloc_ready || 32'(alloc_tag) < NumTags);
       a_alloc_free_tag : assert (!alloc_ready || !held[alloc_tag[IdxW-1:0]]);
       a_pool_count : assert (pool_count + held_count == (CountW + 1)'(NumTags));
-      a_credit_kept : assert (credit_due == 5'(dut.owed) + 5'(tag_return));
+      a_credit_kept : assert (credit_due == 5'(dut.freed_q) + 5'(dut.untagged_q) + 5'(tag_return));
       a_offer_in_time : assert (starve <= 3'(WaitMax));
 
       s_fresh_range : assert (32'(fresh_next) <= NumTags);
@@ -178,7 +190,6 @@ module tnv_tags_formal
       s_list_ptrs : assert (IdxW'(dut.list_wr_ptr) == IdxW'(list_rd_ptr + IdxW'(list_count)));
       s_pre_ptrs : assert (IdxW'(dut.u_prefetch.wr_ptr) == IdxW'(pre_rd_ptr + IdxW'(pre_count)));
       s_pre_room : assert (32'(pre_count) + 32'(list_read_q) <= PrefetchDepth);
-      s_owed_range : assert (32'(dut.owed) <= NumTags);
     end
   end
 
