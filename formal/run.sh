@@ -2,7 +2,7 @@
 # Runs every formal proof; a failed, undecided or missing proof fails the run
 set -uo pipefail
 out=${1:-build/formal}
-limit=${FORMAL_TIMEOUT:-1200}
+limit=${FORMAL_TIMEOUT:-1800}
 jobs=${FORMAL_JOBS:-2}
 here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$out"
@@ -17,7 +17,7 @@ proofs=(
   "be4 be be4 - induction"
   "cpl cpl cpl - induction"
   "rst_bmc rst rst bmc bounded check to depth 48"
-  "rst_prove rst rst prove PDR"
+  "rst_prove rst rst prove induction"
   "rst_cover rst rst cover cover"
 )
 

@@ -4,7 +4,9 @@
 // stops, no sequence message and no kill.
 module tnv_be_formal
   import tnv_pkg::*;
-(
+#(
+    parameter int unsigned NumTags = 2
+) (
     input logic clk,
     input logic rst_n,
     input logic be_req_ready,
@@ -22,8 +24,7 @@ module tnv_be_formal
     input logic [31:0] event_ack_dw0
 );
 
-  localparam int unsigned NumTags = 2;
-  localparam int unsigned IdxW = 1;
+  localparam int unsigned IdxW = $clog2(NumTags);
 
   localparam tnv_cfg_t Cfg = '{
       num_fn: 1,
@@ -486,6 +487,7 @@ module tnv_be_formal
                              cpl_copies[NumTags] == '0);
       s_release_bound : assert (release_total <= ReleaseDepth);
       s_held_open : assert ((dut.u_fused.held_q & ~dut.u_fused.open_q) == '0);
+      s_pair_lock : assert (dut.pair_lock_q == pair_open_q);
       s_one_response : assert (!(dut.u_post.grant_s1_q && dut.u_post.done_s1_q));
       s_s1_tag : assert (!(dut.u_post.grant_s1_q || dut.u_post.done_s1_q) ||
                          32'(dut.u_post.tag_s1_q) < NumTags);
