@@ -665,8 +665,43 @@ module tnv_be_formal
                                fused_done_tag == p && fused_done_link[IdxW+1] &&
                                fused_done_link[IdxW-1:0] == IdxW'(t)));
         s_held_write : assert (!dut.u_fused.held_q[t] || (role_linked[t] && !role_first[t]));
-        s_released_write : assert (release_copies[t] == '0 || (role_linked[t] && !role_first[t]));
+        s_released_write : assert (release_copies[t] == '0 || (role_linked[t] && !role_first[t] &&
+                                                               !dut.u_fused.open_q[t]));
       end
+    end
+  end
+
+  // Room in the release queue. A Write of an open pair whose COMMAND has
+  // reached the back end may still be held, so it counts against the queue
+  // too. This rests on the output arbitration, which picks a released Write
+  // ahead of any other transfer end and right after a COMMAND, and at four
+  // tags the induction does not see that yet.
+  int unsigned live_sent;
+  logic out_main_write;
+
+  always_comb begin
+    live_sent = 0;
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      if (dut.u_fused.open_q[t] && commanded[t] && role_linked[t] && !role_first[t] &&
+          !dut.u_fused.held_q[t]) begin
+        live_sent += 1;
+      end
+    end
+  end
+
+  logic out_spare_write;
+  logic out_tail_write;
+
+  assign out_main_write = out_main_full && out_main_command && dut.u_out.main_data.linked &&
+      dut.u_out.main_data.sqe.fuse == FuseSecond;
+  assign out_spare_write = out_spare_full && out_spare_command && dut.u_out.spare_data.linked &&
+      dut.u_out.spare_data.sqe.fuse == FuseSecond;
+  assign out_tail_write = out_spare_full ? out_spare_write : out_main_write;
+
+  always_comb begin
+    if (rst_n) begin
+      s_release_room : assert (release_total + live_sent <= ReleaseDepth);
+      s_write_last : assert (!out_tail_write || (dut.prefer_xdone_q && !dut.pair_lock_q));
     end
   end
 
