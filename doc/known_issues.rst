@@ -55,21 +55,23 @@ Targets and checks not yet met or run
        top-level run has protection information, and none runs more than
        three functions or the 20,000-command run on the enterprise build.
    * - formal proofs
-     - ``make formal`` runs outside CI and fails. The queue context proof
-       (three queues of four entries, k-induction at depth 5), the tag pool
-       proof (four tags, depth 6) and the queue context half of "one entry
-       per command, never into a full CQ" (depth 5) close. The back-end tag
-       order proof closes at two tags (k-induction, depth 8) with the reset
-       sequencer idle, and at four tags its induction step fails on the
-       release queue bound. The ``tnv_cpl`` half of the completion proof is
-       not written. "No host request after enable falls" (bounded, depth 48,
-       on the whole top) found a counterexample at step 36 while the host
-       gate rose a cycle after ``fn_stop``. With the gate rising together
-       with ``fn_stop``, and before ``tnv_cmd`` and ``tnv_be`` were connected
-       to ``tnv_rst``, it found none in steps 0 to 46, and step 47 was stopped
-       unsolved after 45 minutes. It has not been rerun on the present RTL.
-       The queue context proof assumes that UNRESERVE gives back only a
-       reservation no command holds, so the real AER flow is outside it.
+     - ``make formal`` runs outside CI and fails only on ``be4``, in 13 to 24
+       minutes with two proofs at a time. The queue context proof
+       (k-induction at depth 5, 10 to 20 minutes), the tag pool proof (four
+       tags, depth 6), the queue context half of "one entry per command,
+       never into a full CQ" (depth 5, 5 to 11 minutes) and the back-end tag
+       order proof at two tags (depth 8) close. At four tags (``be4``) the
+       back-end proof's induction step fails on the release queue bound. The ``tnv_cpl`` half of the
+       completion proof is not written. "No host request after enable
+       falls" closes on ``tnv_rst`` with the host read and write engines and
+       two functions: bounded at depth 48 in 3 to 6 minutes, and by
+       k-induction at depth 4 in seconds. A reset takes about 44 cycles, so
+       the bounded run reaches a window's end only in its last steps, and
+       window ends rest mostly on the induction. The four-tag back-end
+       counterexample is described under What the proofs leave out in Formal
+       proofs. The queue context proof assumes that UNRESERVE gives back
+       only a reservation no command holds, so the real AER flow is outside
+       it.
    * - coverage, layout
      - ``make coverage`` does not exist yet. ``make pnr``, equivalence of
        routed netlists and the gate-level test from X have not been run.
@@ -155,6 +157,16 @@ Weaknesses
   that the CONSUME needs. Up to 4 fused commands can wait for a refetched
   partner, and a fifth completes with Missing Fused Command. Only 8 Delete
   I/O SQ commands can wait at once.
+- No top-level test depends on the host gate. With ``fn_gate`` tied low,
+  reset_inflight, reset_traffic, reset_after_fault, disable_reenable,
+  shutdown_reset, fn_reset and fn_flr still pass, since the units before
+  ``tnv_dma`` stop the function's traffic first. Only flr_traffic raises the
+  testbench's gate check then, and no test catches a gate that rises a cycle
+  late. The formal proof of the gate is the only evidence at the bound.
+- By reading ``tnv_rst``: an FLR_REQUEST taken in the cycle a controller
+  reset's done report is granted restarts the sequence as an FLR, and the
+  done report still goes out as a Disable, so CSTS.RDY clears before the
+  FLR's own register reset. No run has reached this case.
 - ``tnv_cmd`` reads no SQE of a stopped function again, and relies on
   ``tnv_arb`` taking the refetches it asked for before the stop.
 - ``tnv_cpl`` lets reserve requests (AER completions) hold at most 4 of its 8
