@@ -161,8 +161,9 @@ Weaknesses
   reset_inflight, reset_traffic, reset_after_fault, disable_reenable,
   shutdown_reset, fn_reset and fn_flr still pass, since the units before
   ``tnv_dma`` stop the function's traffic first. Only flr_traffic raises the
-  testbench's gate check then, and no test catches a gate that rises a cycle
-  late. The formal proof of the gate is the only evidence at the bound.
+  testbench's gate check then, and neither reset_inflight nor flr_traffic
+  catches a gate that rises a cycle late. The formal proof of the gate is the
+  only evidence at the bound.
 - By reading ``tnv_rst``: an FLR_REQUEST taken in the cycle a controller
   reset's done report is granted restarts the sequence as an FLR, and the
   done report still goes out as a Disable, so CSTS.RDY clears before the
