@@ -4,7 +4,9 @@
 // stops, no sequence message and no kill.
 module tnv_be_formal
   import tnv_pkg::*;
-(
+#(
+    parameter int unsigned NumTags = 2
+) (
     input logic clk,
     input logic rst_n,
     input logic be_req_ready,
@@ -22,8 +24,7 @@ module tnv_be_formal
     input logic [31:0] event_ack_dw0
 );
 
-  localparam int unsigned NumTags = 2;
-  localparam int unsigned IdxW = 1;
+  localparam int unsigned IdxW = $clog2(NumTags);
 
   localparam tnv_cfg_t Cfg = '{
       num_fn: 1,
@@ -488,6 +489,7 @@ module tnv_be_formal
                              cpl_copies[NumTags] == '0);
       s_release_bound : assert (release_total <= ReleaseDepth);
       s_held_open : assert ((dut.u_fused.held_q & ~dut.u_fused.open_q) == '0);
+      s_pair_lock : assert (dut.pair_lock_q == pair_open_q);
       s_one_response : assert (!(dut.u_post.grant_s1_q && dut.u_post.done_s1_q));
       s_s1_tag : assert (!(dut.u_post.grant_s1_q || dut.u_post.done_s1_q) ||
                          32'(dut.u_post.tag_s1_q) < NumTags);
@@ -665,8 +667,43 @@ module tnv_be_formal
                                fused_done_tag == p && fused_done_link[IdxW+1] &&
                                fused_done_link[IdxW-1:0] == IdxW'(t)));
         s_held_write : assert (!dut.u_fused.held_q[t] || (role_linked[t] && !role_first[t]));
-        s_released_write : assert (release_copies[t] == '0 || (role_linked[t] && !role_first[t]));
+        s_released_write : assert (release_copies[t] == '0 || (role_linked[t] && !role_first[t] &&
+                                                               !dut.u_fused.open_q[t]));
       end
+    end
+  end
+
+  // Room in the release queue. A Write of an open pair whose COMMAND has
+  // reached the back end may still be held, so it counts against the queue
+  // too. This rests on the output arbitration, which picks a released Write
+  // ahead of any other transfer end and right after a COMMAND, and at four
+  // tags the induction does not see that yet.
+  int unsigned live_sent;
+  logic out_main_write;
+
+  always_comb begin
+    live_sent = 0;
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      if (dut.u_fused.open_q[t] && commanded[t] && role_linked[t] && !role_first[t] &&
+          !dut.u_fused.held_q[t]) begin
+        live_sent += 1;
+      end
+    end
+  end
+
+  logic out_spare_write;
+  logic out_tail_write;
+
+  assign out_main_write = out_main_full && out_main_command && dut.u_out.main_data.linked &&
+      dut.u_out.main_data.sqe.fuse == FuseSecond;
+  assign out_spare_write = out_spare_full && out_spare_command && dut.u_out.spare_data.linked &&
+      dut.u_out.spare_data.sqe.fuse == FuseSecond;
+  assign out_tail_write = out_spare_full ? out_spare_write : out_main_write;
+
+  always_comb begin
+    if (rst_n) begin
+      s_release_room : assert (release_total + live_sent <= ReleaseDepth);
+      s_write_last : assert (!out_tail_write || (dut.prefer_xdone_q && !dut.pair_lock_q));
     end
   end
 
