@@ -1,8 +1,12 @@
 #!/usr/bin/env bash
-# Runs every unit testbench and top-level test; known failures are reported but do not fail the run
+# Runs every unit testbench and top-level test; known failures are reported but do not fail the run.
+# Usage: run_tests.sh [out [jobs [name...]]]. Names (unit_cmd, reset_inflight, reset_inflight_enterprise)
+# pick runs from the full list; a name that matches no run fails.
 set -uo pipefail
 out=${1:-build/test}
 jobs=${2:-4}
+shift $(($# < 2 ? $# : 2))
+picked=("$@")
 : "${SIM_RUN:?SIM_RUN not set, run through make}"
 mkdir -p "$out"
 
@@ -39,6 +43,17 @@ if [ -f dv/tests/list.txt ]; then
       *) echo "test: dv/tests/list.txt: $name has no build column (client, enterprise or both)"; exit 1 ;;
     esac
   done || exit 1
+fi
+# Only the named runs, every seed of each
+if [ ${#picked[@]} -ne 0 ]; then
+  all="$out/tests_all.txt"
+  mv "$list" "$all"
+  for name in "${picked[@]}"; do
+    if ! grep -E "^$name " "$all" >> "$list"; then
+      echo "test: no run named $name"
+      exit 1
+    fi
+  done
 fi
 total=$(wc -l < "$list")
 if [ "$total" -eq 0 ]; then

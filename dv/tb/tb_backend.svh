@@ -108,6 +108,8 @@ class tb_backend;
   int unsigned n_flr_done[int];
   longint unsigned sequence_delay = 300;
   bit hold_shutdown_done;
+  // be_req_ready held low from the cycle a FLUSH_DONE is taken, to catch FLR_DONE on the port
+  bit hold_req_after_flush_done;
   // cycle the message now on be_req was first presented, and whether be_rsp presents outq[0]
   longint unsigned req_since;
   bit presenting;
@@ -183,6 +185,7 @@ class tb_backend;
       tnv_pkg::BeFlushDone: begin
         int gone[$];
         t_flush_done[r.fn] = now();
+        if (hold_req_after_flush_done) be_req_hold = 1;
         foreach (tags[i]) if (tags[i].flushed && tags[i].msg.fn == r.fn) gone.push_back(i);
         foreach (gone[i]) tags.delete(gone[i]);
       end
@@ -221,8 +224,9 @@ class tb_backend;
     case (m.kind)
       tnv_pkg::BeCommand, tnv_pkg::BeAdmin: begin
         if (seq_start.exists(m.fn) && req_since > seq_start[m.fn])
-          fail($sformatf("back end: %s of tag %0d cid %04h for function %0d, presented after its reset began",
-                         m.kind == tnv_pkg::BeAdmin ? "ADMIN" : "COMMAND", m.tag, m.sqe.cid, m.fn));
+          fail($sformatf("back end: %s of tag %0d cid %04h for function %0d, presented at %0d and taken at %0d, its reset began at %0d",
+                         m.kind == tnv_pkg::BeAdmin ? "ADMIN" : "COMMAND", m.tag, m.sqe.cid, m.fn, req_since, now(),
+                         seq_start[m.fn]));
         if (tags.exists(m.tag)) begin
           fail($sformatf("back end: %s on tag %0d, which is still in state %s",
                          m.kind == tnv_pkg::BeAdmin ? "ADMIN" : "COMMAND", m.tag, tags[m.tag].state.name()));
@@ -260,14 +264,18 @@ class tb_backend;
         end
         t = tags[m.tag];
         t.state = TagTransferDone;
+        // the transfer's buffer transactions all have their responses
+        check(!buf_open.exists(m.tag) || buf_open[m.tag] == 0,
+              $sformatf("back end: TRANSFER_DONE of tag %0d with %0d buffer transactions of its region unanswered", m.tag,
+                        buf_open.exists(m.tag) ? buf_open[m.tag] : 0));
         t.xfer_ok = m.status.sct == 0 && m.status.sc == 0;
         if (hist.exists(t.msg.sqe.cid) && hist[t.msg.sqe.cid].tag == m.tag) begin
           hist[t.msg.sqe.cid].t_xfer_done = now();
           hist[t.msg.sqe.cid].xfer_status = m.status;
         end
         if (seq_start.exists(t.msg.fn) && req_since > seq_start[t.msg.fn])
-          check(!t.xfer_ok, $sformatf("back end: TRANSFER_DONE of tag %0d with success after the reset of function %0d began",
-                                      m.tag, t.msg.fn));
+          check(!t.xfer_ok, $sformatf("back end: TRANSFER_DONE of tag %0d with success presented at %0d, the reset of function %0d began at %0d",
+                                      m.tag, req_since, t.msg.fn, seq_start[t.msg.fn]));
         // an orphan or flushed tag gets no DONE
         if (t.orphan || t.flushed) return;
         if (t.admin && t.xfer_ok && !tb_model::firmware_to_host(t.msg.sqe.opc)) begin

@@ -29,7 +29,10 @@ module tb_backend_port
         be.config_messages();
         configured = 1;
       end
-      if (req_valid && !req_held) be.req_since = now();
+      if (req_valid && !req_held) begin
+        be.req_since = now();
+        if (req.kind == BeFlrDone) flr_done_offered[req.fn] = now();
+      end
       req_held <= req_valid && !req_ready;
       if (req_valid && req_ready) begin
         if (trace) note($sformatf("be_req kind %s tag %0d opc %02h cid %04h linked %0d link %0d xfer_len %0d status %0h/%02h",

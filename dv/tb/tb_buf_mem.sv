@@ -22,7 +22,13 @@ module tb_buf_mem
   buf_burst writes[$];
   tnv_axi_w_t w_early[$];
   buf_burst b_queue[$];
+  int b_tag;
 
+  // Tag of the back-end model's buffer region that holds the address
+  function automatic int tag_of(longint unsigned addr);
+    if (addr < 40'h10_0000_0000) return -1;
+    return int'((addr - 40'h10_0000_0000) / 'h40000);
+  endfunction
 
   function automatic buf_burst burst(tnv_buf_ax_t ax, bit write);
     buf_burst b = new();
@@ -62,17 +68,22 @@ module tb_buf_mem
       writes.delete();
       w_early.delete();
       b_queue.delete();
+      buf_open.delete();
     end else begin
       if (req.ar_valid && rsp.ar_ready) begin
         if (trace) note($sformatf("buffer AR addr %h len %0d", req.ar.addr, req.ar.len));
         reads.push_back(burst(req.ar, 0));
+        buf_open[tag_of(req.ar.addr)]++;
       end
       rsp.ar_ready <= $urandom_range(0, 99) < knobs.buf_ready_pct;
 
       if (rsp.r_valid && req.r_ready) begin
         buf_r_beats++;
         reads[0].done++;
-        if (reads[0].done == reads[0].beats) void'(reads.pop_front());
+        if (reads[0].done == reads[0].beats) begin
+          buf_open[tag_of(reads[0].addr)]--;
+          void'(reads.pop_front());
+        end
         rsp.r_valid <= 1'b0;
       end
       if (!(rsp.r_valid && !req.r_ready) && reads.size() != 0 && reads[0].at <= now()) begin
@@ -87,17 +98,22 @@ module tb_buf_mem
       if (req.aw_valid && rsp.aw_ready) begin
         if (trace) note($sformatf("buffer AW addr %h len %0d", req.aw.addr, req.aw.len));
         writes.push_back(burst(req.aw, 1));
+        buf_open[tag_of(req.aw.addr)]++;
       end
       if (req.w_valid && rsp.w_ready) w_early.push_back(req.w);
       while (w_early.size() != 0 && writes.size() != 0) take_w(w_early.pop_front());
       rsp.aw_ready <= $urandom_range(0, 99) < knobs.buf_ready_pct;
       rsp.w_ready <= $urandom_range(0, 99) < knobs.buf_ready_pct;
 
-      if (rsp.b_valid && req.b_ready) rsp.b_valid <= 1'b0;
+      if (rsp.b_valid && req.b_ready) begin
+        rsp.b_valid <= 1'b0;
+        buf_open[b_tag]--;
+      end
       if (!(rsp.b_valid && !req.b_ready) && b_queue.size() != 0 && b_queue[0].at <= now()) begin
         rsp.b_valid <= 1'b1;
         rsp.b.id <= b_queue[0].id;
         rsp.b.resp <= b_queue[0].resp;
+        b_tag = tag_of(b_queue[0].addr);
         void'(b_queue.pop_front());
       end
     end

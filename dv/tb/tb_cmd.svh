@@ -104,6 +104,9 @@ class tb_cmd;
   longint unsigned t_done;
   // cycle the completion entry's data reached host memory
   longint unsigned t_cqe;
+  // SQHD of the entry, and whether the consumed head had moved past the command's slot by then
+  int unsigned cqe_sqhd;
+  bit cqe_slot_consumed;
 
   function new(string name = "");
     serial = next_serial++;

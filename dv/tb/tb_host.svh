@@ -80,6 +80,8 @@ class tb_host;
   bit poll_running;
   bit allow_cfs;
   bit verbose;
+  // set by a test while the function is in FLR, where every access gets SLVERR
+  bit in_flr;
 
   // MSI-X
   longint unsigned msix_addr[int];
@@ -134,7 +136,7 @@ class tb_host;
     op.fn = fn;
     reg_op(op);
     t_w = op.t_w;
-    if (op.resp != tnv_pkg::AxiRespOkay && !op.aborted)
+    if (op.resp != tnv_pkg::AxiRespOkay && !op.aborted && !(in_flr && op.resp == tnv_pkg::AxiRespSlverr))
       fail($sformatf("register write %04h answered %0d", addr, op.resp));
   endtask
 
@@ -525,6 +527,8 @@ class tb_host;
       return;
     end
     outstanding.delete({16'(c.sqid), c.sqe.cid});
+    c.cqe_sqhd = e.sqhd;
+    c.cqe_slot_consumed = (c.slot - s.sqhd + s.size) % s.size >= (s.tail - s.sqhd + s.size) % s.size;
     c.done = 1;
     c.t_done = now();
     c.status = e.status;

@@ -164,6 +164,7 @@ class tb_tests;
         run_sgl(name, found);
         if (!found) run_coal(name, found);
         if (!found) run_perf(name, found);
+        if (!found) run_reset(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase

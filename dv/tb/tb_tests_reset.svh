@@ -926,3 +926,935 @@
     while (be.outq.size() != 0) @(posedge vif.clk);
     wait_cycles(20);
   endtask
+
+  // Review cases of resets and deletion, queue protocol rules at the ports, first accesses and Abort
+
+  task run_reset(string name, output bit found);
+    found = 1;
+    case (name)
+      "reset_fused_split": t_reset_fused_split();
+      "reset_aer_discard": t_reset_aer_discard();
+      "reset_stale_writes": t_reset_stale_writes();
+      "rewind_hold": t_rewind_hold(0);
+      "rewind_fetch_whole": t_rewind_hold(1);
+      "delete_consume": t_delete_consume(0);
+      "delete_refetch": t_delete_consume(1);
+      "first_access_after": t_first_access_after();
+      "flr_done_window": t_flr_done_window();
+      "abort_stages": t_abort_stages();
+      "abort_busy_targets": t_abort_busy_targets();
+      "abort_delete_race": t_abort_delete_race();
+      default: found = 0;
+    endcase
+  endtask
+
+  // FLR of h's function, waiting for its FLR_DONE
+  task flr_wait(tb_host h);
+    longint unsigned t0 = now();
+    int unsigned dones = be.n_flr_done.exists(h.fn) ? be.n_flr_done[h.fn] : 0;
+    bit ok;
+    h.in_flr = 1;
+    be.send_fn_message(tnv_pkg::BeFlrRequest, h.fn);
+    while ((be.n_flr_done.exists(h.fn) ? be.n_flr_done[h.fn] : 0) == dones && now() - t0 < 100000) @(posedge vif.clk);
+    wait_cycles(8);
+    h.in_flr = 0;
+    ok = be.n_flr_done.exists(h.fn) && be.n_flr_done[h.fn] == dones + 1;
+    check(ok, $sformatf("function %0d: no FLR_DONE within 100000 cycles of FLR_REQUEST", h.fn));
+    if (!ok) begin
+      stop_now = 1;
+      wait (0);
+    end
+    check(be.t_flush.exists(h.fn) && be.t_flush[h.fn] > be.t_flr_request[h.fn] && be.t_flush_done[h.fn] < be.t_flr_done[h.fn],
+          $sformatf("function %0d: FLR_DONE without FLUSH and FLUSH_DONE before it", h.fn));
+  endtask
+
+  // Controller reset or FLR of function 0, with the host's queues forgotten afterwards
+  task reset_fn0(bit flr, tb_cmd cmds[$]);
+    longint unsigned t_cc;
+    bit [31:0] v;
+    if (flr) flr_wait(host);
+    else begin
+      clear_enable(host, t_cc);
+      wait_rdy_low(host, t_cc, v);
+      check(v == 32'h0, $sformatf("CSTS %08h after the controller reset, expected 0", v));
+    end
+    disarm_reset(0);
+    settle_writes(cmds);
+    host.forget_all();
+    host.msix_masked.delete();
+  endtask
+
+  task reenable_fn0(bit flr);
+    if (flr) msix_control(1, 0);
+    host.enable(32, 32);
+    host.setup_msix(17);
+  endtask
+
+  function string seq_name(bit flr);
+    return flr ? "FLR" : "controller reset";
+  endfunction
+
+  // Fused pairs split by a reset
+
+  // A fused pair whose one half is taken while the other is read again, or whose Compare ends one
+  // fetch read and whose Write sits in a later read that fails. The reset or FLR comes while the
+  // taken half waits, and neither half may reach the back end or complete.
+  task t_reset_fused_split();
+    tb_cmd cmp, wr, c;
+    tb_cmd cut[$];
+    longint unsigned t0, t;
+    start();
+    io_queues(1, 32, 32);
+    knobs.host_latency = 1500;
+    knobs.host_jitter = 0;
+    for (int round = 0; round < 6; round++) begin
+      tb_sq_state s = host.sqs[1];
+      bit flr = round >= 3;
+      int kind = round % 3;
+      int waiting;
+      string what = kind == 0 ? "Compare taken, Write read again" : kind == 1 ? "Write taken, Compare read again" :
+                                "Compare ending a fetch, Write in a later failing read";
+      cut.delete();
+      fused_pair(1, 3000 + 8 * round, 2, 1, cmp, wr);
+      cmp.fixed_cid = 1;
+      cmp.sqe.cid = 16'hF100 + 16'(2 * round);
+      wr.fixed_cid = 1;
+      wr.sqe.cid = 16'hF101 + 16'(2 * round);
+      cut.push_back(cmp);
+      cut.push_back(wr);
+      if (kind < 2) begin
+        host.place(cmp, 1);
+        host.place(wr, 1);
+        waiting = kind == 0 ? wr.slot : cmp.slot;
+        add_beat_error(s.base + 64 * waiting, s.base + 64 * waiting + 64, 3, tnv_pkg::AxiRespSlverr);
+        host.ring(1, t);
+      end else begin
+        // seven reads and the Compare fill one block, the Write opens the next
+        for (int i = 0; i < 7; i++) begin
+          c = tb_build::read(1, 3200 + i, 1);
+          cut.push_back(c);
+          host.place(c, 1);
+        end
+        host.place(cmp, 1);
+        host.ring(1, t);
+        wait_cycles(20);
+        host.place(wr, 1);
+        waiting = wr.slot;
+        add_beat_error(s.base + 64 * waiting, s.base + 64 * waiting + 64, 3, tnv_pkg::AxiRespSlverr);
+        host.ring(1, t);
+      end
+      // the reads that fill the block complete before the reset, only the pair is cut
+      foreach (cut[i]) if (cut[i] != cmp && cut[i] != wr) host.wait_cmd(cut[i], 20000);
+      t0 = now();
+      while (s.error_returns[waiting] == 0 && now() - t0 < 20000) @(posedge vif.clk);
+      check(s.error_returns[waiting] != 0, $sformatf("round %0d: the failing SQE read never returned", round));
+      // the read again is now in flight for the host latency
+      wait_cycles(300);
+      note($sformatf("round %0d: %s with %s, %0d failed reads of slot %0d", round, seq_name(flr), what,
+                     s.error_returns[waiting], waiting));
+      reset_fn0(flr, cut);
+      check(!cmp.done && !wr.done, $sformatf("round %0d: a half of the split pair completed across the %s", round,
+                                             seq_name(flr)));
+      check(!be.hist.exists(cmp.sqe.cid) && !be.hist.exists(wr.sqe.cid),
+            $sformatf("round %0d: a half of the split pair reached the back end", round));
+      err_rules.delete();
+      reenable_fn0(flr);
+      io_queues(1, 32, 32);
+      // the pair's LBAs again, with a fused pair that must succeed
+      fused_pair(1, 3000 + 8 * round, 2, 1, cmp, wr);
+      submit_pair(cmp, wr, 1);
+      host.wait_idle();
+      check(cmp.succeeded() && wr.succeeded(), $sformatf("round %0d: fused pair after the %s ended %0h/%02h and %0h/%02h",
+                                                         round, seq_name(flr), cmp.status.sct, cmp.status.sc,
+                                                         wr.status.sct, wr.status.sc));
+    end
+    // every tag again, so that a tag held by a lost half would be met
+    knobs.host_latency = 400;
+    for (int i = 0; i < (TbEnterprise ? 1100 : 300); i++) host.submit(tb_build::read(1, 4000 + i % 64, 1), 1, i % 8 == 7);
+    ring_all(host);
+    finish_checks();
+  endtask
+
+  // AERs and events across resets
+
+  function void raise_event(int fn, bit [2:0] event_type, bit [7:0] info, bit [7:0] log_page);
+    tnv_pkg::tnv_be_rsp_t r = '0;
+    r.kind = tnv_pkg::BeEventRaise;
+    r.fn = fn;
+    r.payload.event_raise.event_type = event_type;
+    r.payload.event_raise.event_info = info;
+    r.payload.event_raise.log_page = log_page;
+    be.outq.push_back(r);
+  endfunction
+
+  task expect_aer(tb_cmd aer, bit [2:0] event_type, bit [7:0] info, bit [7:0] log_page, string what);
+    bit [31:0] dw0 = tb_model::event_dw0(event_type, info, log_page);
+    host.wait_cmd(aer, 20000);
+    check(aer.done && aer.dw0 == dw0, $sformatf("%s: AER done %0d DW0 %08h, expected %08h", what, aer.done, aer.dw0, dw0));
+    wait_cycles(50);
+    check(be.event_acks.size() != 0 && be.event_acks[$] == dw0,
+          $sformatf("%s: last EVENT_ACK %08h, expected %08h", what, be.event_acks.size() != 0 ? be.event_acks[$] : 0, dw0));
+  endtask
+
+  // Outstanding AERs, a pending event and a masked type meet a controller reset and an FLR. After
+  // the new enable no old AER completes, the pending event is gone and the mask is clear.
+  task t_reset_aer_discard();
+    tb_cmd a, b, old1, old2, late;
+    tb_cmd none[$];
+    longint unsigned t_cc;
+    bit [31:0] v;
+    int unsigned acks;
+    start();
+    for (int round = 0; round < 2; round++) begin
+      bit flr = round == 1;
+      // SMART reported and masked, then raised again (dropped) and a Notice left pending
+      a = tb_build::aer();
+      host.submit(a, 0);
+      wait_cycles(300);
+      raise_event(0, tnv_pkg::AerTypeSmart, 8'h01, 8'h02);
+      expect_aer(a, tnv_pkg::AerTypeSmart, 8'h01, 8'h02, $sformatf("round %0d SMART", round));
+      raise_event(0, tnv_pkg::AerTypeSmart, 8'h02, 8'h02);
+      raise_event(0, tnv_pkg::AerTypeNotice, 8'h00, 8'h04);
+      wait_cycles(300);
+      acks = be.event_acks.size();
+      reset_fn0(flr, none);
+      reenable_fn0(flr);
+      // the old AER's CID again: the pending Notice must not answer it
+      b = tb_build::aer();
+      b.fixed_cid = 1;
+      b.sqe.cid = a.sqe.cid;
+      host.submit(b, 0);
+      wait_cycles(2000);
+      check(!b.done, $sformatf("round %0d: AER after the %s completed with DW0 %08h, a discarded pending event",
+                               round, seq_name(flr), b.dw0));
+      // SMART is no longer masked
+      raise_event(0, tnv_pkg::AerTypeSmart, 8'h03, 8'h02);
+      expect_aer(b, tnv_pkg::AerTypeSmart, 8'h03, 8'h02, $sformatf("round %0d SMART after the %s", round, seq_name(flr)));
+      check(be.event_acks.size() == acks + 1, $sformatf("round %0d: %0d EVENT_ACKs after the %s, expected 1", round,
+                                                        be.event_acks.size() - acks, seq_name(flr)));
+
+      // two AERs outstanding at the reset, and an event raised while it drains
+      old1 = tb_build::aer();
+      host.submit(old1, 0);
+      old2 = tb_build::aer();
+      host.submit(old2, 0);
+      wait_cycles(1000);
+      check(!old1.done && !old2.done, $sformatf("round %0d: AER completed with no event", round));
+      acks = be.event_acks.size();
+      if (flr) begin
+        host.in_flr = 1;
+        be.send_fn_message(tnv_pkg::BeFlrRequest, 0);
+        while (!be.seq_start.exists(0)) @(posedge vif.clk);
+        wait_cycles(4);
+        raise_event(0, tnv_pkg::AerTypeNotice, 8'h01, 8'h04);
+        while (be.outq.size() != 0) @(posedge vif.clk);
+        note($sformatf("round %0d: Notice raised during the FLR, taken by %0d, FLR_REQUEST taken at %0d", round, now(),
+                       be.t_flr_request[0]));
+        flr_wait_started(host);
+      end else begin
+        clear_enable(host, t_cc);
+        raise_event(0, tnv_pkg::AerTypeNotice, 8'h01, 8'h04);
+        while (be.outq.size() != 0) @(posedge vif.clk);
+        note($sformatf("round %0d: Notice raised during the controller reset, taken by %0d, CC write taken at %0d", round,
+                       now(), t_cc));
+        wait_rdy_low(host, t_cc, v);
+      end
+      check(!old1.done && !old2.done, $sformatf("round %0d: an AER outstanding at the %s completed", round,
+                                                seq_name(flr)));
+      check(be.event_acks.size() == acks, $sformatf("round %0d: EVENT_ACK during the %s", round, seq_name(flr)));
+      disarm_reset(0);
+      host.forget_all();
+      reenable_fn0(flr);
+      // a new AER with a new CID: an old AER answering would name a CID the host does not have open
+      late = tb_build::aer();
+      host.submit(late, 0);
+      wait_cycles(2000);
+      check(!late.done, $sformatf("round %0d: AER after the %s completed with DW0 %08h", round, seq_name(flr), late.dw0));
+      raise_event(0, tnv_pkg::AerTypeNotice, 8'h02, 8'h04);
+      expect_aer(late, tnv_pkg::AerTypeNotice, 8'h02, 8'h04, $sformatf("round %0d Notice after the %s", round,
+                                                                     seq_name(flr)));
+      wait_cycles(2000);
+    end
+    io_queues(2, 16, 16);
+    for (int i = 0; i < 20; i++) host.submit(tb_build::read(1, 60 + i, 1), 1 + i % 2);
+    finish_checks();
+  endtask
+
+  // Rest of an FLR whose FLR_REQUEST has already been taken
+  task flr_wait_started(tb_host h);
+    longint unsigned t0 = now();
+    while (!(be.t_flr_done.exists(h.fn) && be.t_flr_done[h.fn] > be.t_flr_request[h.fn]) && now() - t0 < 100000)
+      @(posedge vif.clk);
+    check(be.t_flr_done.exists(h.fn) && be.t_flr_done[h.fn] > be.t_flr_request[h.fn],
+          $sformatf("function %0d: no FLR_DONE within 100000 cycles of FLR_REQUEST", h.fn));
+    if (!(be.t_flr_done.exists(h.fn) && be.t_flr_done[h.fn] > be.t_flr_request[h.fn])) begin
+      stop_now = 1;
+      wait (0);
+    end
+    wait_cycles(8);
+    h.in_flr = 0;
+  endtask
+
+  // Host writes and buffer reads of Reads in flight at the gate
+
+  // Reads of 128 KiB move slowly to a host that takes few write beats, from a slow data buffer.
+  // The reset comes while their host writes and buffer reads are open. No host request of the
+  // function may start after the gate (the assertions in tb_top), every TRANSFER_DONE waits for
+  // the buffer responses of its region, and no old write lands after the new enable, when the
+  // same tags and buffers serve new commands.
+  task t_reset_stale_writes();
+    tb_cmd big[$];
+    longint unsigned t0;
+    int unsigned aw_at_low;
+    start();
+    io_queues(2, 32, 32);
+    for (int round = 0; round < 2; round++) begin
+      bit flr = round == 1;
+      int unsigned moving = 0;
+      knobs.host_ready_pct = 25;
+      knobs.buf_latency = 400;
+      big.delete();
+      for (int i = 0; i < 6; i++) begin
+        tb_cmd c = tb_build::read(1, 6000 + 64 * i, 32);
+        big.push_back(c);
+        host.submit(c, 1 + i % 2);
+      end
+      t0 = now();
+      do begin
+        @(posedge vif.clk);
+        moving = 0;
+        foreach (big[i])
+          if (host_w_by_cmd.exists(big[i].serial) && host_w_by_cmd[big[i].serial] >= 64 &&
+              host_w_by_cmd[big[i].serial] < 2048) moving++;
+      end while (moving == 0 && now() - t0 < 40000);
+      moving = 0;
+      foreach (big[i])
+        if (host_w_by_cmd.exists(big[i].serial) && host_w_by_cmd[big[i].serial] < 2048) moving++;
+      note($sformatf("round %0d: %s with %0d Reads part way through their host writes, %0d buffer transactions open",
+                     round, seq_name(flr), moving, buf_open.sum()));
+      check(moving != 0, $sformatf("round %0d: no Read in its host writes when the %s began", round, seq_name(flr)));
+      reset_fn0(flr, big);
+      aw_at_low = host_aw_count;
+      wait_cycles(3000);
+      check(host_aw_count == aw_at_low, $sformatf("round %0d: %0d host AWs more than 3000 cycles into the idle function",
+                                                 round, host_aw_count - aw_at_low));
+      foreach (big[i]) check(!big[i].done, $sformatf("round %0d: %s completed across the %s", round, big[i].describe(),
+                                                     seq_name(flr)));
+      knobs.host_ready_pct = 90;
+      knobs.buf_latency = 40;
+      reenable_fn0(flr);
+      io_queues(2, 32, 32);
+      traffic(TbEnterprise ? 300 : 260, 2, 16384);
+    end
+    finish_checks();
+  endtask
+
+  // Queue protocol rules at the ports
+
+  // A fused pair crosses a block, and the CQ has credit for the first block only, so the Compare
+  // ends a fetch read with no later read in flight. Its beat fails once, and the host holds the
+  // CQ entries of the reads ahead of it until a sweep of times around the return of the Compare's
+  // one-SQE read. The credits then come back in the cycles where a rewind of the Compare's slot
+  // can be outstanding while a fetch of the Write's block becomes possible. Were an SQE taken in
+  // that window, a stale rewind would read the Write twice or break the pair. At the port, no
+  // read starting at the Compare's slot may follow a read that started past it. With check_whole,
+  // the read that follows a rewind must also take the Write with the Compare.
+  task t_rewind_hold(bit check_whole);
+    tb_cmd cmp, wr, c;
+    tb_cmd all[$];
+    longint unsigned t, t_reread;
+    start();
+    create_cq(1, 9, 1, 1, c);
+    create_sq(1, 32, 1, c);
+    knobs.host_latency = 600;
+    knobs.host_jitter = 0;
+    knobs.host_ready_pct = 100;
+    knobs.be_latency = 40;
+    knobs.be_jitter = 0;
+    host.record_fetches = 1;
+    for (int round = 0; round < 24; round++) begin
+      tb_sq_state s = host.sqs[1];
+      int unsigned base = s.tail;
+      int unsigned cslot = base + 7;
+      int past = -1, late = -1, reread = -1;
+      // one cycle a round across the return of the Compare's second read
+      int offset = -8 + round;
+      all.delete();
+      check(base % 16 == 0, $sformatf("round %0d: SQ 1 tail %0d not at the start of a round", round, base));
+      host.fetches.delete();
+      host.cqs[1].stalled = 1;
+      for (int i = 0; i < 7; i++) begin
+        c = tb_build::read(1, 5000 + 16 * round + i, 1);
+        all.push_back(c);
+        host.place(c, 1);
+      end
+      fused_pair(1, 5100 + 16 * round, 2, 1, cmp, wr);
+      host.place(cmp, 1);
+      host.place(wr, 1);
+      add_beat_error(s.base + 64 * cslot, s.base + 64 * cslot + 64, 1, tnv_pkg::AxiRespSlverr);
+      for (int i = 0; i < 7; i++) begin
+        c = tb_build::read(1, 5008 + 16 * round + i, 1);
+        all.push_back(c);
+        host.place(c, 1);
+      end
+      host.ring(1, t);
+      // the Compare's one-SQE read
+      t = now();
+      while (reread < 0 && now() - t < 20000) begin
+        @(posedge vif.clk);
+        foreach (host.fetches[i]) if (i > 0 && host.fetches[i].sqid == 1 && host.fetches[i].slot == cslot) reread = i;
+      end
+      check(reread >= 0, $sformatf("round %0d: the Compare's failed SQE was not read again", round));
+      t_reread = reread >= 0 ? host.fetches[reread].t : now();
+      while (longint'(now()) < longint'(t_reread) + longint'(knobs.host_latency) + offset) @(posedge vif.clk);
+      host.release_cq(1);
+      host.wait_idle();
+      check(cmp.succeeded() && wr.succeeded(), $sformatf("round %0d: fused pair ended %0h/%02h and %0h/%02h", round,
+                                                         cmp.status.sct, cmp.status.sc, wr.status.sct, wr.status.sc));
+      foreach (all[i]) check(all[i].succeeded(), $sformatf("round %0d: %s status %0h/%02h", round, all[i].describe(),
+                                                           all[i].status.sct, all[i].status.sc));
+      foreach (host.fetches[i]) begin
+        tb_fetch_rec f = host.fetches[i];
+        if (f.sqid != 1) continue;
+        if (past < 0 && f.slot > cslot && f.slot < base + 16) past = i;
+        if (past >= 0 && i > past && f.slot == cslot && late < 0) late = i;
+        // a read of the Compare after its second one follows a rewind
+        if (check_whole && i > reread && reread >= 0 && f.slot == cslot)
+          check(f.count >= 2, $sformatf("round %0d: read of the rewound Compare's slot %0d at %0d takes %0d SQE", round,
+                                        cslot, f.t, f.count));
+      end
+      begin
+        string reads = "";
+        foreach (host.fetches[i])
+          if (host.fetches[i].sqid == 1)
+            reads = {reads, $sformatf(" %0d+%0d@%0d", host.fetches[i].slot, host.fetches[i].count,
+                                      longint'(host.fetches[i].t) - longint'(t_reread))};
+        note($sformatf("round %0d: CQ released %0d cycles after the Compare's second read, reads (slot+count@cycle):%s",
+                       round, int'(knobs.host_latency) + offset, reads));
+      end
+      check(late < 0, $sformatf("round %0d: SQ 1 read from slot %0d at %0d, then the Compare's slot %0d again at %0d",
+                                round, past >= 0 ? host.fetches[past].slot : 0, past >= 0 ? host.fetches[past].t : 0,
+                                cslot, late >= 0 ? host.fetches[late].t : 0));
+      err_rules.delete();
+    end
+    host.record_fetches = 0;
+    finish_checks();
+  endtask
+
+  // Commands of a deleting SQ that the block completes itself: decoded after the Delete, an SQE
+  // whose reads all failed, and a Compare left without its Write. Each entry is written only once
+  // the consumed head has moved past its slot, which the entry's own SQHD shows. Slow SQE reads
+  // returned out of order keep the consumed head behind the decoded commands, and with
+  // with_errors some SQEs fail three reads.
+  task t_delete_consume(bit with_errors);
+    tb_cmd c, del, cmp;
+    tb_cmd sq1[$];
+    int unsigned own = 0, checked = 0;
+    start();
+    create_cq(1, 64, 1, 1, c);
+    knobs.be_latency = 3000;
+    knobs.be_jitter = 0;
+    for (int round = 0; round < 4; round++) begin
+      tb_sq_state s;
+      longint unsigned t, t_round;
+      knobs.host_latency = 400;
+      create_sq(1, 64, 1, c);
+      s = host.sqs[1];
+      knobs.host_latency = 1200;
+      knobs.host_jitter = 600;
+      t_round = now();
+      sq1.delete();
+      for (int i = 0; i < 23; i++) begin
+        c = tb_build::read(1, 9000 + 64 * round + 2 * i, 2);
+        c.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortSqDeleted);
+        if (with_errors && i % 5 == 3) begin
+          c.exp_cid_ffff = 1;
+          c.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScDataXferError);
+          c.check_data = 0;
+        end
+        sq1.push_back(c);
+        host.place(c, 1);
+        if (with_errors && i % 5 == 3) add_beat_error(s.base + 64 * c.slot, s.base + 64 * c.slot + 64, 3, tnv_pkg::AxiRespSlverr);
+      end
+      // a Compare that is the last entry below the tail
+      fused_pair(1, 9040 + 64 * round, 1, 1, cmp, c);
+      cmp.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortMissingFused);
+      cmp.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortSqDeleted);
+      cmp.check_data = 0;
+      sq1.push_back(cmp);
+      host.place(cmp, 1);
+      del = tb_build::delete_q(1, 1);
+      // the Delete ahead of the SQ's doorbell, beside it, or after its reads returned
+      case (round)
+        0: begin
+          host.submit(del, 0);
+          host.ring(1, t);
+        end
+        1: begin
+          host.ring(1, t);
+          host.submit(del, 0);
+        end
+        default: begin
+          host.ring(1, t);
+          wait_cycles(round == 2 ? 1300 : 2600);
+          host.submit(del, 0);
+        end
+      endcase
+      host.wait_cmd(del, 100000);
+      check(del.done && del.succeeded(), $sformatf("round %0d: Delete I/O SQ did not succeed", round));
+      if (!del.done) begin
+        foreach (sq1[i])
+          if (!sq1[i].done)
+            note($sformatf("round %0d: open %s, SQE returned %0d after %0d failed reads, at the back end %0d", round,
+                           sq1[i].describe(), s.returned[sq1[i].slot], s.error_returns[sq1[i].slot],
+                           be.hist.exists(sq1[i].sqe.cid) && be.hist[sq1[i].sqe.cid].t_command > t_round));
+        stop_now = 1;
+        wait (0);
+      end
+      foreach (sq1[i]) begin
+        tb_cmd x = sq1[i];
+        if (!x.done) continue;
+        check(x.t_cqe < del.t_cqe, $sformatf("round %0d: %s: entry after the Delete's", round, x.describe()));
+        // completed by the block itself: never at the back end
+        if (!x.succeeded() && !(be.hist.exists(x.sqe.cid) && be.hist[x.sqe.cid].t_command > t_round) ||
+            x.status.sc == tnv_pkg::ScDataXferError) begin
+          own++;
+          check(x.cqe_slot_consumed, $sformatf("round %0d: %s: status %0h/%02h written with SQHD %0d, short of its slot",
+                                               round, x.describe(), x.status.sct, x.status.sc, x.cqe_sqhd));
+          checked++;
+        end
+      end
+      note($sformatf("round %0d: %0d of %0d commands done, %0d completed by the block itself so far", round,
+                     sq1.size() - outstanding_of(sq1), sq1.size(), own));
+      foreach (sq1[i]) if (!sq1[i].done) begin
+        host.outstanding.delete({16'h1, sq1[i].sqe.cid});
+        host.release_cmd(sq1[i]);
+      end
+      host.drop_sq(1);
+      err_rules.delete();
+      // the CQ stays; wait out the back end so that the next round's CIDs are fresh there
+      wait_cycles(8000);
+    end
+    check(own >= 8, $sformatf("only %0d commands completed by the block itself during deletions", own));
+    knobs.host_latency = 400;
+    knobs.host_jitter = 64;
+    knobs.be_latency = 200;
+    create_sq(1, 16, 1, c);
+    for (int i = 0; i < 10; i++) host.submit(tb_build::read(1, 9800 + i, 1), 1);
+    finish_checks();
+  endtask
+
+  function int unsigned outstanding_of(tb_cmd cmds[$]);
+    int unsigned n = 0;
+    foreach (cmds[i]) if (!cmds[i].done) n++;
+    return n;
+  endfunction
+
+  // First accesses after a sequence ends
+
+  // Controller reset: CC writes setting EN, each followed by a CC read, from the disabling write
+  // on. EN stays 0 while the reset drains, and the first write after CSTS.RDY falls starts an
+  // enable with the AQA, ASQ and ACQ kept from before. Then doorbells through a second reset.
+  // Shutdown: an invalid doorbell in the cycle after SHUTDOWN_DONE is taken is checked and
+  // applied, and CSTS reads SHST 10b.
+  task t_first_access_after();
+    tb_cmd c, aer;
+    tb_cmd none[$];
+    tb_axil_op op;
+    longint unsigned t_cc, t0, t_en, t_last_ignored, t_shn, t;
+    bit [31:0] cc, v;
+    bit [63:0] asq, acq;
+    int unsigned ignored = 0;
+    int unsigned gap = knobs.axil_gap_max;
+    start();
+    io_queues(2, 16, 16);
+    knobs.be_latency = 1500;
+    for (int i = 0; i < 16; i++) host.submit(tb_build::read(1, 100 + i, 2), 1 + i % 2);
+    wait_cycles(800);
+    host.rd(RegCc, cc);
+    host.rd(RegAsq, asq[31:0]);
+    host.rd(RegAsq + 4, asq[63:32]);
+    host.rd(RegAcq, acq[31:0]);
+    host.rd(RegAcq + 4, acq[63:32]);
+    clear_enable(host, t_cc);
+    knobs.axil_gap_max = 0;
+    t0 = now();
+    forever begin
+      access(0, 1, RegCc, cc, op);
+      check(op.resp == tnv_pkg::AxiRespOkay, $sformatf("CC write during the reset answered %0d", op.resp));
+      t_en = op.t_a;
+      access(0, 0, RegCc, 0, op);
+      if (op.data[0]) break;
+      ignored++;
+      t_last_ignored = t_en;
+      if (now() - t0 > 100000) begin
+        fail("CC.EN never rose from writes during and after the controller reset");
+        stop_now = 1;
+        wait (0);
+      end
+    end
+    knobs.axil_gap_max = gap;
+    note($sformatf("controller reset: %0d CC writes setting EN ignored, the write %0d cycles after the last of them took",
+                   ignored, t_en - t_last_ignored));
+    check(ignored >= 4, $sformatf("only %0d CC writes met the drain", ignored));
+    check(be.t_flush_done.exists(0) && be.t_flush_done[0] > t_cc && be.t_flush_done[0] < t_en,
+          "CC.EN set by a write taken before the reset's FLUSH_DONE");
+    check(t_en - t_last_ignored <= 8, $sformatf("CC writes %0d cycles apart around the fall of CSTS.RDY", t_en - t_last_ignored));
+    disarm_reset(0);
+    host.forget_all();
+    // the enable uses the kept admin queue registers
+    void'(host.add_sq(0, asq, 32, 0));
+    void'(host.add_cq(0, acq, 32, 0, 1));
+    model.set_admin(32, 32);
+    t0 = now();
+    do host.rd(RegCsts, v); while (!v[0] && now() - t0 < 20000);
+    check(v == 32'h1, $sformatf("CSTS %08h after the enable started right after the reset", v));
+    host.setup_msix(17);
+    c = tb_build::features(0, tnv_pkg::FidArbitration);
+    c.check_dw0 = 1;
+    c.exp_dw0 = 32'h7;
+    admin(c);
+    io_queues(2, 16, 16);
+
+    // doorbells back to back through the fall of CSTS.RDY, none of them fetched
+    host.record_fetches = 1;
+    host.fetches.delete();
+    for (int i = 0; i < 8; i++) host.submit(tb_build::read(1, 200 + i, 2), 1 + i % 2, 0);
+    clear_enable(host, t_cc);
+    knobs.axil_gap_max = 0;
+    t0 = now();
+    do begin
+      access(0, 1, tb_host::sq_doorbell(1), host.sqs[1].tail, op);
+      check(op.resp == tnv_pkg::AxiRespOkay, $sformatf("doorbell during the reset answered %0d", op.resp));
+      access(0, 0, RegCsts, 0, op);
+    end while (op.data[0] && now() - t0 < 100000);
+    access(0, 1, tb_host::sq_doorbell(2), host.sqs[2].tail, op);
+    check(op.resp == tnv_pkg::AxiRespOkay, $sformatf("doorbell right after CSTS.RDY fell answered %0d", op.resp));
+    knobs.axil_gap_max = gap;
+    wait_cycles(2000);
+    foreach (host.fetches[i])
+      check(host.fetches[i].t <= t_cc + 2, $sformatf("SQ %0d slot %0d read %0d cycles after the disabling write",
+                                                     host.fetches[i].sqid, host.fetches[i].slot, host.fetches[i].t - t_cc));
+    host.record_fetches = 0;
+    disarm_reset(0);
+    host.forget_all();
+
+    // shutdown with an AER outstanding, SHUTDOWN_DONE sent by hand
+    knobs.be_latency = 200;
+    knobs.be_ready_pct = 100;
+    reenable_fn0(0);
+    io_queues(1, 16, 16);
+    aer = tb_build::aer();
+    host.submit(aer, 0);
+    wait_cycles(300);
+    be.hold_shutdown_done = 1;
+    host.record_fetches = 1;
+    host.fetches.delete();
+    host.reg_write(RegCc, cc | 32'h4000, t_shn);
+    t0 = now();
+    while (!be.t_shutdown.exists(0) && now() - t0 < 20000) @(posedge vif.clk);
+    check(be.t_shutdown.exists(0), "no SHUTDOWN with nothing in flight");
+    wait_cycles(sequence_wait());
+    host.rd(RegCsts, v);
+    check(v[3:0] == 4'b0101, $sformatf("CSTS %08h while SHUTDOWN_DONE is held", v));
+    for (int i = be.jobs.size() - 1; i >= 0; i--) if (be.jobs[i].kind == JobShutdownDone) be.jobs.delete(i);
+    @(negedge vif.clk);
+    be.send_fn_message(tnv_pkg::BeShutdownDone, 0);
+    @(negedge vif.clk);
+    access(0, 1, tb_host::sq_doorbell(1), host.sqs[1].size, op);
+    t = be.t_shutdown_done.exists(0) ? be.t_shutdown_done[0] : 0;
+    note($sformatf("shutdown: SHUTDOWN_DONE taken at %0d, doorbell taken at %0d", t, op.t_a));
+    // the register driver gets the doorbell taken two or three cycles after the message, depending on the build
+    check(t != 0 && op.t_a > t && op.t_a <= t + 3, $sformatf("doorbell taken at %0d, SHUTDOWN_DONE at %0d", op.t_a, t));
+    check(op.resp == tnv_pkg::AxiRespOkay, $sformatf("doorbell right after the shutdown answered %0d", op.resp));
+    host.rd(RegCsts, v);
+    check(v[3:0] == 4'b1001, $sformatf("CSTS %08h after SHUTDOWN_DONE, expected SHST 10b and RDY", v));
+    expect_event(aer, tnv_pkg::AerInfoInvalidDoorbellValue, "invalid SQ tail right after the shutdown");
+    be.hold_shutdown_done = 0;
+    knobs.be_ready_pct = 90;
+    // a valid doorbell is applied and nothing is fetched, the admin SQ included
+    c = tb_build::read(1, 300, 1);
+    host.submit(c, 1);
+    wait_cycles(2000);
+    check(!c.done, "command rung after the shutdown completed");
+    foreach (host.fetches[i])
+      check(host.fetches[i].sqid == 0 || host.fetches[i].t <= t_shn + 2,
+            $sformatf("SQ %0d read %0d cycles after the SHN write", host.fetches[i].sqid, host.fetches[i].t - t_shn));
+    host.record_fetches = 0;
+    reset_fn0(0, none);
+    reenable_fn0(0);
+    io_queues(1, 16, 16);
+    traffic(40, 1, 16384);
+    finish_checks();
+  endtask
+
+  function int unsigned sequence_wait();
+    return be.sequence_delay + 200;
+  endfunction
+
+  // FLR with be_req held from FLUSH_DONE on, so that FLR_DONE waits on the port. Accesses while it
+  // waits get SLVERR, and one taken in the cycle after FLR_DONE is taken is served against reset
+  // values.
+  task t_flr_done_window();
+    tb_cmd cmds[$];
+    tb_axil_op op;
+    longint unsigned t0, t_req, t_offer, t_done;
+    int unsigned held = 0;
+    int unsigned gap = knobs.axil_gap_max;
+    start();
+    io_queues(2, 16, 16);
+    knobs.be_latency = 3000;
+    knobs.be_jitter = 0;
+    for (int i = 0; i < 20; i++) begin
+      tb_cmd c = random_rw(1, 10000 + 16 * longint'(i), 16, 16384);
+      cmds.push_back(c);
+      host.submit(c, 1 + i % 2);
+    end
+    // commands wait at the back end, none in its transfer
+    wait_cycles(600);
+    knobs.be_latency = 200;
+    be.hold_req_after_flush_done = 1;
+    host.in_flr = 1;
+    be.send_fn_message(tnv_pkg::BeFlrRequest, 0);
+    t0 = now();
+    while (!be.t_flr_request.exists(0) && now() - t0 < 2000) @(posedge vif.clk);
+    t_req = be.t_flr_request[0];
+    while (!(flr_done_offered.exists(0) && flr_done_offered[0] > t_req) && now() - t0 < 100000) @(posedge vif.clk);
+    check(flr_done_offered.exists(0) && flr_done_offered[0] > t_req, "FLR_DONE never presented");
+    if (!(flr_done_offered.exists(0) && flr_done_offered[0] > t_req)) begin
+      stop_now = 1;
+      wait (0);
+    end
+    t_offer = flr_done_offered[0];
+    knobs.axil_gap_max = 0;
+    for (int i = 0; i < 6; i++) begin
+      bit is_write = i % 2 == 1;
+      access(0, is_write, is_write ? RegAqa : RegCc, 32'h00FF_00FF, op);
+      check(op.resp == tnv_pkg::AxiRespSlverr && (is_write || op.data == 0),
+            $sformatf("%s of %04h taken at %0d while FLR_DONE waits on be_req (presented at %0d) answered %0d data %08h, expected SLVERR",
+                      is_write ? "write" : "read", op.addr, op.t_a, t_offer, op.resp, op.data));
+      held++;
+    end
+    check(!be.t_flr_done.exists(0) || be.t_flr_done[0] < t_req, "FLR_DONE taken while be_req was held");
+    // FLR_DONE taken two edges after the release, the access presented for the edge after that
+    knobs.be_ready_pct = 100;
+    @(negedge vif.clk);
+    be_req_hold = 0;
+    be.hold_req_after_flush_done = 0;
+    @(negedge vif.clk);
+    access(0, 1, RegAqa, 32'h001F_001F, op);
+    knobs.axil_gap_max = gap;
+    knobs.be_ready_pct = 90;
+    t_done = be.t_flr_done.exists(0) ? be.t_flr_done[0] : 0;
+    note($sformatf("FLR_REQUEST taken at %0d, FLR_DONE presented at %0d and taken at %0d, %0d accesses between, AQA write taken at %0d",
+                   t_req, t_offer, t_done, held, op.t_a));
+    check(t_done > t_offer && op.t_a == t_done + 1, $sformatf("AQA write taken at %0d, FLR_DONE at %0d", op.t_a, t_done));
+    check(op.resp == tnv_pkg::AxiRespOkay, $sformatf("AQA write in the cycle after FLR_DONE answered %0d", op.resp));
+    host.in_flr = 0;
+    check_reset_values(host, "after FLR", 32'h001F_001F);
+    disarm_reset(0);
+    settle_writes(cmds);
+    host.forget_all();
+    reenable_fn0(1);
+    io_queues(2, 16, 16);
+    traffic(40, 2, 16384);
+    finish_checks();
+  endtask
+
+  // Abort at each stage of its target
+
+  // Cycles from an Abort's SQE returning to its completion entry, with the admin CQ free
+  localparam int unsigned AbortBound = 300;
+
+  task abort_timed(tb_cmd ab, string key, string what, output longint unsigned t_ret);
+    longint unsigned t0, cycles;
+    host.submit(ab, 0);
+    t0 = now();
+    while (!host.sqs[0].returned[ab.slot] && now() - t0 < 20000) @(posedge vif.clk);
+    t_ret = now();
+    host.wait_cmd(ab, 20000);
+    cycles = ab.done ? ab.t_cqe - t_ret : now() - t_ret;
+    note($sformatf("Abort of %s: completion entry %0d cycles after its SQE returned, DW0 %08h", what, cycles, ab.dw0));
+    $display("MEASURE abort_%s_cycles%s %0d %0d", key, build_suffix, cycles, AbortBound);
+    check(ab.done && cycles <= AbortBound, $sformatf("Abort of %s: %0d cycles from its SQE to its completion entry, bound %0d",
+                                                     what, cycles, AbortBound));
+  endtask
+
+  task abort_time(tb_cmd ab, string key, string what);
+    longint unsigned t_ret;
+    abort_timed(ab, key, what, t_ret);
+  endtask
+
+  // A target waiting for its GRANT, one already completed, a CID with no open command, an SQ that
+  // does not exist, an SQID above the function's queues and an outstanding AER, which is not
+  // aborted
+  task t_abort_stages();
+    tb_cmd c, aer;
+    longint unsigned t0;
+    start();
+    io_queues(2, 16, 16);
+    knobs.be_latency = 4000;
+    knobs.be_jitter = 0;
+    c = abort_target(16'hD100, 2000, 2);
+    c.any_status = 1;
+    host.submit(c, 1);
+    t0 = now();
+    while (!be.hist.exists(c.sqe.cid) && now() - t0 < 5000) @(posedge vif.clk);
+    check(be.hist.exists(c.sqe.cid), "Abort target never reached the back end");
+    abort_time(abort_cmd(1, c.sqe.cid, 1), "at_be", "a command waiting for its GRANT");
+    host.wait_cmd(c, 20000);
+    check_aborted(c, tnv_pkg::ScAbortRequested, "Abort at the back end");
+    knobs.be_latency = 200;
+    knobs.be_jitter = 100;
+
+    abort_time(abort_cmd(1, c.sqe.cid, 0), "completed", "a command already completed");
+    abort_time(abort_cmd(2, 16'hD1FF, 0), "no_command", "a CID with no open command");
+    abort_time(abort_cmd(5, 16'hD1FE, 0), "absent_sq", "a CID on an SQ that does not exist");
+    abort_time(abort_cmd(int'(model.io_q_count) + 1, 16'hD1FD, 0), "sqid_range", "an SQID above the function's queues");
+
+    aer = tb_build::aer();
+    host.submit(aer, 0);
+    wait_cycles(500);
+    abort_time(abort_cmd(0, aer.sqe.cid, 0), "aer", "an outstanding AER");
+    check(!aer.done, "AER completed after an Abort that did not abort it");
+    // the AER still answers an event
+    raise_event(0, tnv_pkg::AerTypeSmart, 8'h01, 8'h02);
+    expect_aer(aer, tnv_pkg::AerTypeSmart, 8'h01, 8'h02, "AER that an Abort named");
+    for (int i = 0; i < 8; i++) host.submit(tb_build::read(1, 2200 + i, 1), 1 + i % 2);
+    finish_checks();
+  endtask
+
+  // Targets that are open and cannot be aborted: a Read in its transfer, a Delete I/O SQ waiting
+  // for its commands, an Abort waiting for its search, and an Abort naming itself
+  task t_abort_busy_targets();
+    tb_cmd c, del, ab1, ab2, self;
+    tb_cmd sq2[$];
+    longint unsigned t0, t_ret, cycles;
+    start();
+    io_queues(2, 16, 16);
+
+    // the transfer is held back by the data buffer, so that host writes do not queue the Abort's entry
+    knobs.buf_ready_pct = 3;
+    c = abort_target(16'hD101, 2100, 16);
+    host.submit(c, 1);
+    t0 = now();
+    while (!host_w_by_cmd.exists(c.serial) && now() - t0 < 20000) @(posedge vif.clk);
+    check(host_w_by_cmd.exists(c.serial), "Abort target never started its transfer");
+    abort_time(abort_cmd(1, c.sqe.cid, 0), "in_transfer", "a command in its transfer");
+    note($sformatf("target had %0d of 256 data beats written when the Abort completed", host_w_by_cmd[c.serial]));
+    host.wait_cmd(c);
+    check(c.succeeded(), "Abort target in its transfer did not complete successfully");
+    knobs.buf_ready_pct = 90;
+
+    // a Delete I/O SQ waiting for commands at the back end, named by an Abort, which is named by another
+    knobs.be_latency = 4000;
+    knobs.be_jitter = 0;
+    for (int i = 0; i < 6; i++) begin
+      c = tb_build::read(1, 2300 + 2 * i, 2);
+      c.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortSqDeleted);
+      sq2.push_back(c);
+      host.submit(c, 2);
+    end
+    wait_cycles(1500);
+    del = tb_build::delete_q(1, 2);
+    host.submit(del, 0);
+    t0 = now();
+    while (!host.sqs[0].returned[del.slot] && now() - t0 < 20000) @(posedge vif.clk);
+    wait_cycles(200);
+    check(!del.done, "Delete I/O SQ done before its commands at the back end");
+    ab1 = abort_cmd(0, del.sqe.cid, 0);
+    ab1.fixed_cid = 1;
+    ab1.sqe.cid = 16'hD200;
+    host.place(ab1, 0);
+    ab2 = abort_cmd(0, 16'hD200, 0);
+    abort_timed(ab2, "abort", "an Abort", t_ret);
+    host.wait_cmd(ab1, 20000);
+    cycles = ab1.done ? ab1.t_cqe - t_ret : now() - t_ret;
+    note($sformatf("Abort of a Delete I/O SQ waiting for its commands: completion entry %0d cycles after its SQE returned, DW0 %08h",
+                   cycles, ab1.dw0));
+    $display("MEASURE abort_delete_sq_cycles%s %0d %0d", build_suffix, cycles, AbortBound);
+    check(ab1.done && cycles <= AbortBound, $sformatf("Abort of a Delete I/O SQ: %0d cycles from its SQE to its completion entry, bound %0d",
+                                                      cycles, AbortBound));
+    host.wait_cmd(del, 100000);
+    check(del.succeeded(), $sformatf("Delete I/O SQ named by an Abort ended %0h/%02h", del.status.sct, del.status.sc));
+    foreach (sq2[i]) check(sq2[i].done && sq2[i].t_cqe < del.t_cqe, $sformatf("%s: no entry before the Delete's",
+                                                                            sq2[i].describe()));
+    host.drop_sq(2);
+    knobs.be_latency = 200;
+    knobs.be_jitter = 100;
+
+    // an Abort naming its own CID
+    self = abort_cmd(0, 16'hD201, 0);
+    self.fixed_cid = 1;
+    self.sqe.cid = 16'hD201;
+    abort_time(self, "itself", "itself");
+    for (int i = 0; i < 8; i++) host.submit(tb_build::read(1, 2400 + i, 1), 1);
+    finish_checks();
+  endtask
+
+  // An Abort and a Delete I/O SQ of the same SQ in one admin doorbell, in both orders, while the
+  // target and its neighbours wait at the back end for their GRANTs
+  task t_abort_delete_race();
+    tb_cmd c, ab, del, tgt;
+    tb_cmd sq1[$];
+    longint unsigned t0, t_round, t;
+    start();
+    create_cq(1, 16, 1, 1, c);
+    for (int round = 0; round < 2; round++) begin
+      bit abort_first = round == 0;
+      int unsigned at_be;
+      create_sq(1, 16, 1, c);
+      knobs.be_latency = 4000;
+      knobs.be_jitter = 0;
+      t_round = now();
+      sq1.delete();
+      for (int i = 0; i < 4; i++) begin
+        c = abort_target(16'hD300 + 16'(16 * round + i), 2500 + 8 * round + 2 * i, 2);
+        c.any_status = 1;
+        sq1.push_back(c);
+        host.submit(c, 1, i == 3);
+      end
+      tgt = sq1[2];
+      t0 = now();
+      do begin
+        @(posedge vif.clk);
+        at_be = 0;
+        foreach (sq1[i]) if (be.hist.exists(sq1[i].sqe.cid) && be.hist[sq1[i].sqe.cid].t_command > t_round) at_be++;
+      end while (at_be < 4 && now() - t0 < 5000);
+      check(at_be == 4, $sformatf("round %0d: only %0d commands at the back end", round, at_be));
+      ab = abort_cmd(1, tgt.sqe.cid, 1);
+      ab.check_dw0 = 0;
+      del = tb_build::delete_q(1, 1);
+      if (abort_first) begin
+        host.place(ab, 0);
+        host.place(del, 0);
+      end else begin
+        host.place(del, 0);
+        host.place(ab, 0);
+      end
+      host.ring(0, t);
+      host.wait_cmd(ab, 20000);
+      host.wait_cmd(del, 100000);
+      note($sformatf("round %0d: %s first, Abort DW0 %08h completed %0d cycles after the doorbell, target %0h/%02h", round,
+                     abort_first ? "Abort" : "Delete", ab.dw0, ab.t_cqe - t, tgt.status.sct, tgt.status.sc));
+      check(ab.done && ab.t_cqe - t <= AbortBound + 2 * knobs.host_latency + 200,
+            $sformatf("round %0d: Abort racing a Delete took %0d cycles from its doorbell", round, ab.t_cqe - t));
+      check(del.done && del.succeeded(), $sformatf("round %0d: Delete I/O SQ racing an Abort did not succeed", round));
+      foreach (sq1[i]) begin
+        bit [7:0] sc = sq1[i].status.sc;
+        check(sq1[i].done && sq1[i].t_cqe < del.t_cqe, $sformatf("round %0d: %s: no entry before the Delete's", round,
+                                                                sq1[i].describe()));
+        if (sq1[i] == tgt && sc == tnv_pkg::ScAbortRequested) check_aborted(sq1[i], sc, "Abort racing a Delete");
+        else check_aborted(sq1[i], tnv_pkg::ScAbortSqDeleted, "Delete racing an Abort");
+      end
+      // DW0 bit 0 is clear exactly when the target completes with Command Abort Requested
+      check((tgt.status.sc == tnv_pkg::ScAbortRequested) == (ab.dw0[0] == 0),
+            $sformatf("round %0d: target ended %0h/%02h, Abort DW0 %08h", round, tgt.status.sct, tgt.status.sc, ab.dw0));
+      host.drop_sq(1);
+      knobs.be_latency = 200;
+      wait_cycles(500);
+    end
+    create_sq(1, 16, 1, c);
+    for (int i = 0; i < 8; i++) host.submit(tb_build::read(1, 2600 + i, 1), 1);
+    finish_checks();
+  endtask

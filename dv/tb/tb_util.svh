@@ -152,6 +152,12 @@ int unsigned open_xfers[int];
 // be_req_ready held low by a test
 bit be_req_hold;
 
+// Buffer transactions of each tag's region still waiting for their responses
+int unsigned buf_open[int];
+
+// First cycle each function's FLR_DONE was presented on be_req, before it was taken
+longint unsigned flr_done_offered[int];
+
 // Host write beats into each command's data pages, by serial
 int unsigned host_w_by_cmd[int];
 
