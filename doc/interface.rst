@@ -1888,7 +1888,10 @@ Where requests meet
        once both halves are sent. An Abort names a command by SQID and CID.
    * - Delete I/O SQ and its commands in flight
      - the same two check points as Abort, with Command Aborted due to SQ
-       Deletion. The Delete's CQE follows the last CQE of the SQ.
+       Deletion. The Delete's CQE follows the last CQE of the SQ. A command
+       that an Abort and a deletion both reach completes once, with the
+       status of the one that marked it first, and the Abort returns DW0 bit
+       0 clear only when that status is Command Abort Requested.
    * - controller reset or FLR and traffic in flight
      - drained as in `Controller reset`_. No CQE or message of the function
        is written after the CC write or FLR_REQUEST is taken.

@@ -9,7 +9,45 @@ failure does not fail CI while it is listed in dv/tests/known_failures.txt.
 Failing tests
 -------------
 
-No test fails at present.
+Each of these fails on both builds (with and without ``_enterprise``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - why it fails
+   * - reset_aer_discard
+     - an event raised by firmware while an FLR drains (EVENT_RAISE taken 7
+       cycles after FLR_REQUEST) is kept pending through the FLR and
+       completes the first AER after the new enable. The same event during a
+       controller reset is dropped, as the specification requires for both.
+   * - rewind_fetch_whole
+     - after the fetch head of a Compare is rewound, the next read of the SQ
+       takes the Compare alone and the Write comes in a read of its own one
+       cycle later, where the specification asks for one read of at least
+       two SQEs. The pair still runs, because the Compare then waits for the
+       later read.
+   * - delete_refetch
+     - a Delete I/O SQ never completes while an SQE of the SQ is waiting to
+       be read again after a failed beat. The read is not issued again once
+       the SQ is deleting, so the consumed head stops at that slot, and the
+       commands decoded after the Delete wait for it.
+   * - flr_done_window
+     - an access to a function whose FLR_DONE is presented on ``be_req`` but
+       not yet taken answers OKAY, where the specification gives SLVERR
+       until FLR_DONE is taken (see the weakness on ``fn_flr`` below).
+   * - abort_busy_targets
+     - an Abort of a Read in its transfer writes its CQE about 1,030 cycles
+       after its SQE returns (``abort_in_transfer_cycles`` in ``make test``),
+       over the 300-cycle bound of the Abort tests. The other targets of the
+       test, and every target of abort_stages, take 21 to 56 cycles.
+   * - abort_delete_race
+     - with an Abort and a Delete I/O SQ of the same SQ in one admin
+       doorbell, Abort first, the Abort answers DW0 0 while its target
+       completes with Command Aborted due to SQ Deletion. With the Delete
+       first, the target completes with Command Abort Requested, which
+       suggests that the later mark wins.
 
 Features not yet built
 ----------------------

@@ -102,9 +102,9 @@ carry it yet. The
 enterprise testbench keeps the specification's FN_CONFIG default, so
 function 0 has 64 I/O queues, 65 vectors and 1,024 tags. Its namespaces have
 no metadata until protection information is built, except the one that
-``sgl_meta`` adds. Further seeds, the full ``corrupt_20k`` run and most of the
-reset, Abort and fetch tests run on the client build only, to keep ``make
-test`` short. ``fn_reset``, ``fn_flr`` and ``fn_isolation`` need further
+``sgl_meta`` adds. Further seeds and the full ``corrupt_20k`` run stay on the
+client build, to keep ``make test`` short. ``fn_reset``, ``fn_flr`` and
+``fn_isolation`` need further
 functions and ``sgl_meta`` a namespace with metadata, so they run on the
 enterprise build only.
 
@@ -168,16 +168,62 @@ enterprise build only.
        functions 3 and 31, which are not valid, and an FN_CONFIG for a ready
        function, which sets CSTS.CFS everywhere and changes no range. Every
        queue runs again at the end.
+   * - reset_fused_split
+     - a controller reset and an FLR while a fused pair is split: the
+       Compare taken and its Write read again after a failed beat, the
+       reverse, and a Compare that ends one fetch read while its Write's
+       later read fails. Neither half may reach the back end or complete,
+       a pair on the same LBAs then succeeds, and more commands than tags
+       follow.
+   * - reset_aer_discard
+     - a controller reset and an FLR with a masked event type and a pending
+       event, then with two AERs outstanding and an event raised while the
+       reset drains. After the new enable no old AER or event answers, the
+       type is unmasked, and one EVENT_ACK goes out per AER completion.
+   * - reset_stale_writes
+     - a controller reset and an FLR while 128 KiB Reads are part way
+       through their host writes (the host takes a quarter of the beats)
+       and their buffer reads (400 cycles each), then traffic on the same
+       tags and buffers
+   * - first_access_after
+     - CC writes setting EN back to back through a controller reset, each
+       ignored until CSTS.RDY falls and the first after it starting an
+       enable on the kept admin queue registers, doorbells back to back
+       through a second reset, and an invalid doorbell taken two or three
+       cycles after SHUTDOWN_DONE, which raises its event while nothing is
+       fetched
+   * - flr_done_window
+     - ``be_req`` held from FLUSH_DONE, so that FLR_DONE waits on the port.
+       Six accesses in that window must get SLVERR, and an AQA write taken
+       in the cycle after FLR_DONE is served against reset values.
    * - abort_before_be, abort_at_be, abort_in_transfer, abort_shared_cq
      - Abort of a target held inside the block (``be_req`` held low), waiting
        for its GRANT, in its transfer, and on a CQ of 8 entries shared by
        eight SQs that the host holds full
-   * - delete_sq_abort
+   * - abort_stages, abort_busy_targets
+     - Abort timed from its SQE to its CQE for a target waiting for its
+       GRANT, one already completed, a CID with nothing open, an SQ that
+       does not exist, an SQID past the function's queues and an AER, and
+       then for targets that are open and cannot be aborted: a Read in its
+       transfer, a Delete I/O SQ waiting for its commands, an Abort of that
+       Abort, and an Abort naming itself
+   * - abort_delete_race
+     - an Abort and a Delete I/O SQ of the same SQ in one admin doorbell, in
+       both orders, with the target waiting for its GRANT
+   * - delete_sq_abort, delete_consume, delete_refetch
      - Delete I/O SQ with commands at the back end and with commands in
-       their transfer
+       their transfer, and deletions racing slow SQE reads returned out of
+       order, with a Compare left without its Write and, in delete_refetch,
+       SQEs that fail three reads
    * - fetch_bad_sq, fused_refetch
      - 4 KiB reads beside an SQ whose SQE reads always fail, and fused pairs
        whose Compare or Write beat fails once
+   * - rewind_hold, rewind_fetch_whole
+     - a fused pair across a block boundary on a CQ with credit for the
+       first block only. The Compare's beat fails once, and the host gives
+       the credit back at 24 times one cycle apart around the return of its
+       second read, which is where the rewind of its slot meets a fetch of
+       the Write's block.
    * - perf_idle_latency, perf_read_4k
      - the latency and throughput figures of the README
    * - sgl_rw, sgl_compare, sgl_fused
@@ -225,7 +271,26 @@ first presented after that cycle. At FLUSH it refuses any granted tag of
 the function still without TRANSFER_DONE. It then answers FLUSH_DONE, drops
 the GRANTs it has not yet presented and holds the function's tags until
 FLUSH_DONE is taken, so that a tag used again too early is caught. CSTS.RDY
-may read 0 only after FLUSH_DONE has been taken.
+may read 0 only after FLUSH_DONE has been taken. The model is one cycle
+stricter than step 1 of the controller reset, which lets a COMMAND be
+presented and taken in the cycle after the CC write. Every TRANSFER_DONE,
+in a reset or not, must come after the responses of every buffer
+transaction on its tag's region.
+
+The end of a controller reset is not visible at the ports, so
+first_access_after places its access within 8 cycles of CSTS.RDY falling
+and checks that spacing. SHUTDOWN_DONE and FLR_DONE are the testbench's own
+handshakes, and their first accesses are taken two or three cycles and
+exactly one cycle after them.
+
+An Abort must write its CQE within 300 cycles of its SQE returning from the
+host while the admin CQ has room. The tests print each time as
+``abort_<case>_cycles`` with the bound. In the two rewind tests a read that
+starts at the Compare's slot must not follow a read that started past it,
+and in rewind_fetch_whole the read after a rewind must hold the Write too.
+In the deletion tests every command that the block completes itself (never
+sent to the back end, or Data Transfer Error after three failed reads) must
+carry an SQHD past its own slot.
 
 An aborted target must end with the status of its Abort or deletion and
 DNR 0. When it reached the back end, its TRANSFER_DONE carries that status
@@ -272,8 +337,8 @@ specification.
 
 - SGL: 16 looping SGLs from one function while another function runs, on
   the enterprise build.
-- Reset sequencer: reset, Abort and deletion while a fused pair is split,
-  and a shutdown or FLR of one function while another is reset.
+- Reset sequencer: Abort, deletion and shutdown while a fused pair is
+  split, and a shutdown or FLR of one function while another is reset.
 - Protection information at the top level, once the movers hold ``tnv_pi``:
   a reference tag miss on the last block of a 128 KiB transfer, every PI type
   with extended and separate metadata.
