@@ -192,10 +192,11 @@ enterprise build only.
        through a second reset, and an invalid doorbell taken two or three
        cycles after SHUTDOWN_DONE, which raises its event while nothing is
        fetched
-   * - flr_done_window
+   * - flr_first_access, flr_done_window
      - ``be_req`` held from FLUSH_DONE, so that FLR_DONE waits on the port.
-       Six accesses in that window must get SLVERR, and an AQA write taken
-       in the cycle after FLR_DONE is served against reset values.
+       An AQA write taken in the cycle after FLR_DONE is served against
+       reset values, and in flr_done_window six accesses in the window before
+       must get SLVERR.
    * - abort_before_be, abort_at_be, abort_in_transfer, abort_shared_cq
      - Abort of a target held inside the block (``be_req`` held low), waiting
        for its GRANT, in its transfer, and on a CQ of 8 entries shared by
@@ -280,8 +281,8 @@ transaction on its tag's region.
 The end of a controller reset is not visible at the ports, so
 first_access_after places its access within 8 cycles of CSTS.RDY falling
 and checks that spacing. SHUTDOWN_DONE and FLR_DONE are the testbench's own
-handshakes, and their first accesses are taken two or three cycles and
-exactly one cycle after them.
+handshakes. The first access after SHUTDOWN_DONE is taken two or three cycles
+after it, and the first after FLR_DONE exactly one cycle after it.
 
 An Abort must write its CQE within 300 cycles of its SQE returning from the
 host while the admin CQ has room. The tests print each time as

@@ -940,7 +940,8 @@
       "delete_consume": t_delete_consume(0);
       "delete_refetch": t_delete_consume(1);
       "first_access_after": t_first_access_after();
-      "flr_done_window": t_flr_done_window();
+      "flr_done_window": t_flr_done_window(1);
+      "flr_first_access": t_flr_done_window(0);
       "abort_stages": t_abort_stages();
       "abort_busy_targets": t_abort_busy_targets();
       "abort_delete_race": t_abort_delete_race();
@@ -1592,10 +1593,10 @@
     return be.sequence_delay + 200;
   endfunction
 
-  // FLR with be_req held from FLUSH_DONE on, so that FLR_DONE waits on the port. Accesses while it
-  // waits get SLVERR, and one taken in the cycle after FLR_DONE is taken is served against reset
-  // values.
-  task t_flr_done_window();
+  // FLR with be_req held from FLUSH_DONE on, so that FLR_DONE waits on the port. With window,
+  // accesses while it waits must get SLVERR. An access taken in the cycle after FLR_DONE is taken
+  // is served against reset values.
+  task t_flr_done_window(bit window);
     tb_cmd cmds[$];
     tb_axil_op op;
     longint unsigned t0, t_req, t_offer, t_done;
@@ -1627,7 +1628,7 @@
     end
     t_offer = flr_done_offered[0];
     knobs.axil_gap_max = 0;
-    for (int i = 0; i < 6; i++) begin
+    for (int i = 0; i < (window ? 6 : 0); i++) begin
       bit is_write = i % 2 == 1;
       access(0, is_write, is_write ? RegAqa : RegCc, 32'h00FF_00FF, op);
       check(op.resp == tnv_pkg::AxiRespSlverr && (is_write || op.data == 0),
