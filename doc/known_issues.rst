@@ -33,7 +33,7 @@ Each of these fails on both builds (with and without ``_enterprise``).
        be read again after a failed beat. The read is not issued again once
        the SQ is deleting, so the consumed head stops at that slot, and the
        commands decoded after the Delete wait for it.
-   * - flr_done_window
+   * - flr_done_offered
      - an access to a function whose FLR_DONE is presented on ``be_req`` but
        not yet taken answers OKAY, where the specification gives SLVERR
        until FLR_DONE is taken (see the weakness on ``fn_flr`` below).
@@ -234,14 +234,12 @@ Weaknesses
   passes after each tick. Its testbench drives the function map with 17
   vectors a function, so other layouts of FN_CONFIG reach coalescing only
   through the top-level tests.
-- ``fn_flr`` falls in the cycle after ``tnv_rst`` hands FLR_DONE to
-  ``tnv_be``, which holds FLR_DONE in its output register until ``be_req``
-  takes it. An access in between is served with OKAY although the
-  specification gives SLVERR until FLR_DONE is taken.
 - An Abort whose target is killed before it reaches ``tnv_be`` answers only
   once the target's CQE is posted. While ``be_req`` is held, or the target's
   CQ is full, the admin executor waits and runs no other admin command.
   abort_before_be holds ``be_req`` this way. No test fills the target's CQ.
+  A Delete I/O SQ that meets a command still queued for ``be_req`` kills it
+  through the same kept kill, which only ``unit_rst`` and ``unit_be`` reach.
 - ``tnv_be`` takes the reset of a function from ``fn_stop_early``, which is
   combinational from ``seq_req`` of ``tnv_regs`` and from ``seq_evt`` of
   ``tnv_be`` through ``tnv_rst`` to ``be_req_valid`` and the TRANSFER_DONE

@@ -192,10 +192,10 @@ enterprise build only.
        through a second reset, and an invalid doorbell taken two or three
        cycles after SHUTDOWN_DONE, which raises its event while nothing is
        fetched
-   * - flr_first_access, flr_done_window
+   * - flr_first_access, flr_done_offered
      - ``be_req`` held from FLUSH_DONE, so that FLR_DONE waits on the port.
        An AQA write taken in the cycle after FLR_DONE is served against
-       reset values, and in flr_done_window six accesses in the window before
+       reset values, and in flr_done_offered six accesses in the window before
        must get SLVERR.
    * - abort_before_be, abort_at_be, abort_in_transfer, abort_shared_cq
      - Abort of a target held inside the block (``be_req`` held low), waiting

@@ -940,8 +940,8 @@
       "delete_consume": t_delete_consume(0);
       "delete_refetch": t_delete_consume(1);
       "first_access_after": t_first_access_after();
-      "flr_done_window": t_flr_done_window(1);
-      "flr_first_access": t_flr_done_window(0);
+      "flr_done_offered": t_flr_window(1);
+      "flr_first_access": t_flr_window(0);
       "abort_stages": t_abort_stages();
       "abort_busy_targets": t_abort_busy_targets();
       "abort_delete_race": t_abort_delete_race();
@@ -1596,7 +1596,7 @@
   // FLR with be_req held from FLUSH_DONE on, so that FLR_DONE waits on the port. With window,
   // accesses while it waits must get SLVERR. An access taken in the cycle after FLR_DONE is taken
   // is served against reset values.
-  task t_flr_done_window(bit window);
+  task t_flr_window(bit window);
     tb_cmd cmds[$];
     tb_axil_op op;
     longint unsigned t0, t_req, t_offer, t_done;
