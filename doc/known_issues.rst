@@ -33,10 +33,6 @@ Each of these fails on both builds (with and without ``_enterprise``).
        be read again after a failed beat. The read is not issued again once
        the SQ is deleting, so the consumed head stops at that slot, and the
        commands decoded after the Delete wait for it.
-   * - flr_done_offered
-     - an access to a function whose FLR_DONE is presented on ``be_req`` but
-       not yet taken answers OKAY, where the specification gives SLVERR
-       until FLR_DONE is taken (see the weakness on ``fn_flr`` below).
    * - abort_busy_targets
      - an Abort of a Read in its transfer writes its CQE about 1,030 cycles
        after its SQE returns (``abort_in_transfer_cycles`` in ``make test``),
