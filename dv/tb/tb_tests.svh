@@ -167,6 +167,7 @@ class tb_tests;
         if (!found) run_coal(name, found);
         if (!found) run_perf(name, found);
         if (!found) run_fn2(name, found);
+        if (!found) run_reset(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase
