@@ -9,7 +9,7 @@ include tools/tools.mk
 
 export SIM_RUN SIM_SEED SIM_RANDOM_STATE SIM_BUILD_ERROR ELAB_RUN
 
-.PHONY: all ci lint test elab model formal mutants mutants-draw clean
+.PHONY: all ci lint test elab model formal mutants mutants-draw clean corrupt-full
 
 all: ci
 
@@ -40,6 +40,11 @@ formal:
 
 mutants:
 	@dv/mutants/run.sh $(BUILD)/mutants $(JOBS)
+
+# Full corrupted PRP, SGL and PI runs on the enterprise build, outside CI
+CORRUPT_SEEDS ?= 1 2 3
+corrupt-full:
+	@dv/run_corrupt.sh $(BUILD)/corrupt-full "$(CORRUPT_SEEDS)" 2
 
 clean:
 	rm -rf $(BUILD)

@@ -139,6 +139,9 @@ class tb_backend;
       r.payload.ns.nsze = be_store[n].nsze;
       r.payload.ns.lbaf.lbads = (be_store[n].block == 4096) ? 12 : 9;
       r.payload.ns.lbaf.ms = be_store[n].ms;
+      r.payload.ns.lbaf.extended = be_store[n].extended;
+      r.payload.ns.lbaf.pi_type = be_store[n].pi_type;
+      r.payload.ns.lbaf.pi_first = be_store[n].pi_first;
       r.payload.ns.attach = TbEnterprise ? 32'h3 : 32'h1;
       outq.push_back(r);
     end

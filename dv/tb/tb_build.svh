@@ -82,7 +82,7 @@ class tb_build;
     c.sqe.cdw10 = slba[31:0];
     c.sqe.cdw11 = slba[63:32];
     c.sqe.cdw12 = nlb - 1;
-    bytes = model.io_bytes(c);
+    bytes = model.host_bytes(c);
     if (bytes != 0) prp_setup(c, bytes, opc == tnv_pkg::OpcRead, offset, mode, list_slots);
     model.predict_io(c);
     return c;
@@ -133,7 +133,7 @@ class tb_build;
     c.sqe.cdw11 = slba[63:32];
     c.sqe.cdw12 = nlb - 1;
     model.predict_io(c);
-    bytes = model.io_bytes(c);
+    bytes = model.host_bytes(c);
     if (bytes != 0 && bytes <= MdtsBytes) prp_setup(c, bytes, to_host, offset, mode, list_slots);
     model.predict_io(c);
   endfunction

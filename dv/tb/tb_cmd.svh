@@ -8,6 +8,10 @@ class tb_ns_data;
   // separate metadata: ms bytes per block, keyed by byte in the namespace's metadata
   int unsigned ms;
   byte unsigned meta[longint unsigned];
+  // metadata interleaved with the data, and the protection information format
+  bit extended;
+  int unsigned pi_type;
+  bit pi_first;
 
   function new(int nsid, longint unsigned nsze, int unsigned block);
     this.nsid = nsid;
@@ -44,6 +48,8 @@ class tb_ns_data;
     return v[7:0];
   endfunction
 endclass
+
+typedef class tb_pi_info;
 
 typedef enum int {
   PrpAuto,
@@ -93,6 +99,8 @@ class tb_cmd;
   bit no_completion;
   bit fixed_cid;
   bit corrupt;
+  // protection information expectations, null for a command without them
+  tb_pi_info pi;
 
   // result
   bit submitted;

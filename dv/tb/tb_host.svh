@@ -542,6 +542,12 @@ class tb_host;
       c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScDataXferError);
       c.alt_status.delete();
     end
+    // a host error takes precedence over a Write's PI check, and may come before or after a Read's
+    if (host_read_error_hit.exists(c.serial) && c.pi != null) begin
+      if (c.sqe.opc == tnv_pkg::OpcWrite) c.alt_status.delete();
+      if (c.sqe.opc == tnv_pkg::OpcWrite) c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScDataXferError);
+      else c.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScDataXferError);
+    end
     if (c.corrupt) begin
       corrupt_total++;
       if (!c.status_ok()) begin
@@ -575,6 +581,10 @@ class tb_host;
         if (tb_model::firmware_to_host(c.sqe.opc)) check_host_data(c, null);
         else check_firmware_rx(c);
       end
+      return;
+    end
+    if (c.pi != null) begin
+      if (c.check_data) tb_pi::verify(c, mem);
       return;
     end
     if (!c.succeeded() || !c.check_data) return;

@@ -131,6 +131,7 @@ module tb_host_mem
     // data with an error response may still land, as posted writes would
     host_write_seq++;
     if (w.owner != 0) host_w_by_cmd[w.owner]++;
+    if (w.owner != 0 && strb == '1) host_w_full_by_cmd[w.owner]++;
     host_mem.write_line(line, wb.data, strb);
     host_for_line(line, strb).on_write(line, wb.data, strb);
     w.taken++;
@@ -167,6 +168,7 @@ module tb_host_mem
       // read data, one burst at a time, bursts of different IDs in any order
       if (rsp.r_valid && req.r_ready) begin
         host_r_beats++;
+        if (current.owner != 0) host_r_by_cmd[current.owner]++;
         if (trace) note($sformatf("host R id %0d line %h resp %0d last %0d", rsp.r.id, beat_line, rsp.r.resp, rsp.r.last));
         host_for(beat_line, 0).on_read_beat(beat_line, rsp.r.resp == AxiRespOkay);
         current.sent++;

@@ -128,7 +128,7 @@ class tb_model;
       c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScInvalidNamespace);
       return;
     end
-    bytes = io_bytes(c);
+    bytes = host_bytes(c);
     if (c.sqe.psdt == 2'b11 || (opc != tnv_pkg::OpcWriteZeroes && bytes > MdtsBytes)) begin
       c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScInvalidField);
       return;
@@ -167,6 +167,18 @@ class tb_model;
       tnv_pkg::OpcDsm: return (c.sqe.cdw10[7:0] + 1) * 16;
       default: return 0;
     endcase
+  endfunction
+
+  // Bytes of the host data stream: with extended metadata each block carries its metadata,
+  // except that with PRACT and MS 8 on a namespace with PI the host moves no metadata
+  function longint unsigned host_bytes(tb_cmd c);
+    tb_ns_data n;
+    longint unsigned bytes = io_bytes(c);
+    if (!ns.exists(c.sqe.nsid) || !(c.sqe.opc inside {tnv_pkg::OpcRead, tnv_pkg::OpcWrite, tnv_pkg::OpcCompare}))
+      return bytes;
+    n = ns[c.sqe.nsid];
+    if (!n.extended || n.ms == 0 || (c.sqe.cdw12[29] && n.ms == 8 && n.pi_type != 0)) return bytes;
+    return bytes + longint'(c.nlb()) * n.ms;
   endfunction
 
   // Expected bytes of a range of a namespace

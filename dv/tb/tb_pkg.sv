@@ -20,6 +20,7 @@ package tb_pkg;
   tb_region_map regions;
   tb_model model;
 
+  `include "tb_pi.svh"
   `include "tb_backend.svh"
   `include "tb_host.svh"
 

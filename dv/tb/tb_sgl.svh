@@ -246,7 +246,7 @@ class tb_sgl;
     set_sqe_desc(c.sqe, first);
     c.data_to_host = to_host;
     model.predict_io(c);
-    c.nbytes = model.io_bytes(c);
+    c.nbytes = model.host_bytes(c);
     if (c.exp_sct != 0 || c.exp_sc != 0 || c.nbytes == 0) return;
     w = walk(host.mem, first, c.nbytes, to_host);
     last_walk = w;

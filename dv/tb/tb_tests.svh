@@ -164,6 +164,7 @@ class tb_tests;
         run_sgl(name, found);
         if (!found) run_coal(name, found);
         if (!found) run_perf(name, found);
+        if (!found) run_pi(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase
@@ -1367,4 +1368,5 @@ class tb_tests;
   `include "tb_tests_coal.svh"
   `include "tb_tests_perf.svh"
   `include "tb_tests_fn.svh"
+  `include "tb_tests_pi.svh"
 endclass

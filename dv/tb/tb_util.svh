@@ -154,6 +154,9 @@ bit be_req_hold;
 
 // Host write beats into each command's data pages, by serial
 int unsigned host_w_by_cmd[int];
+// Of those, beats with every strobe set, and host read beats of each command's data and lists
+int unsigned host_w_full_by_cmd[int];
+int unsigned host_r_by_cmd[int];
 
 // Reset of one function in progress: no new host request of gate_fn later than two
 // cycles after gate_cycle, the cycle its CC write or FLR_REQUEST was taken
