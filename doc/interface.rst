@@ -1446,7 +1446,12 @@ host byte counts).
   and its TRANSFER_DONE carries the PI status, so the back end discards the
   data. A host or walk error of the same Write takes precedence.
 * A Read that fails a PI check writes no host byte of any block after the
-  failing one.
+  failing one. A host byte it does write holds what a successful Read would
+  have written there.
+* Compare compares every byte that a Read of the same command would deliver
+  to the host, so the metadata too (interleaved or through MPTR), and with
+  PRACT set and MS 8 the data alone. A Compare whose buffer data fails a PI
+  check completes with that check's status even where the data also differs.
 
 For example, a type 1 Write of 8 blocks of 512 bytes, extended with MS 8 and
 SLBA 1000h, whose block 3 has reference tag 1002h completes with Reference

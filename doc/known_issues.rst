@@ -25,6 +25,17 @@ Failing tests
        and the target runs to success. ``tnv_rst`` gets ``KillUnknown`` and
        asks again 16 cycles later. Why the later tries do not mark the
        target has not been found yet.
+   * - pi_ref_last_128k_enterprise, pi_tag_misses_enterprise,
+       pi_formats_enterprise, pi_type2_type3_enterprise,
+       pi_fused_enterprise, pi_full_beats_enterprise,
+       random_mix_pi_enterprise, corrupt_pi_ci_enterprise
+     - the buffer-to-host mover has no ``tnv_pi`` yet. Reads and Compares
+       complete with success over PI misses, an extended Read moves the data
+       region only, and a Read or Compare under PRACT with MS 8 reads and
+       writes metadata at MPTR 0. Writes with separate metadata pass PI misses
+       to the media. Every Write of these tests with extended blocks or under
+       PRACT with MS 8 matches the model, and ``pi_full_beats`` counts 2,052
+       full host read beats for its extended Write.
 
 Features not yet built
 ----------------------
@@ -42,8 +53,9 @@ Features not yet built
        check nothing, strip nothing, and move an extended Read's bytes from
        the data region only. Separate metadata on a Write moves as plain
        bytes without checks, because the walk shows it after all the data
-       while ``tnv_pi`` needs each block's metadata with the block. No
-       top-level test has protection information yet.
+       while ``tnv_pi`` needs each block's metadata with the block. The
+       top-level PI tests stand in the failing tests above until both paths
+       hold it.
 
 Targets and checks not yet met or run
 -------------------------------------

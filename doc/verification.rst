@@ -100,9 +100,9 @@ with the suffix ``_enterprise`` (``smoke_enterprise``), and so are the
 measurements of the main path and fetch tests. The SGL measurements do not
 carry it yet. The
 enterprise testbench keeps the specification's FN_CONFIG default, so
-function 0 has 64 I/O queues, 65 vectors and 1,024 tags. Its namespaces have
-no metadata until protection information is built, except the one that
-``sgl_meta`` adds. Further seeds, the full ``corrupt_20k`` run and most of the
+function 0 has 64 I/O queues, 65 vectors and 1,024 tags. Its default
+namespaces have no metadata. ``sgl_meta`` adds two with separate metadata,
+and the protection information tests add eleven formats on NSIDs 10 to 20. Further seeds, the full ``corrupt_20k`` run and most of the
 reset, Abort and fetch tests run on the client build only, to keep ``make
 test`` short. ``fn_reset``, ``fn_flr`` and ``fn_isolation`` need further
 functions and ``sgl_meta`` a namespace with metadata, so they run on the
@@ -206,6 +206,34 @@ enterprise build only.
        bytes with 8 bytes of metadata and 4,096 with 16, checked exactly
        against the back end's media. Metadata SGL faults and the descriptor
        limit shared by the data and metadata walks.
+   * - pi_ref_last_128k (enterprise build)
+     - a reference tag miss on the last block of a 128 KiB Read and Write
+       (types 1 and 2, 4096 + 8 and 512 + 8 extended, 4096 + 8 and 4096 + 16
+       separate), on PRPs and SGLs, then the same transfer good and read back
+   * - pi_tag_misses (enterprise build)
+     - guard and application tag misses, and a flipped data bit, in the
+       first, a middle and the last block of Reads, Writes and Compares of
+       every format with PI, and the same Reads with that check off
+   * - pi_formats (enterprise build)
+     - Write, Read back, Compare and a Compare of altered data on all eleven
+       formats (512 and 4,096-byte blocks, MS 8 and 16, extended and
+       separate, PI first and last, types 0 to 3), with PRACT on and off and
+       PSDT 00b, 01b and 10b, and damaged media read with PRCHK 0
+   * - pi_type2_type3 (enterprise build)
+     - ILBRT off by one for each type, tags made under PRACT from LBAT and
+       ILBRT and read back with matching and other values, and the escapes
+       of each type over a damaged guard
+   * - pi_fused (enterprise build)
+     - fused Compare and Write with PI on every format: a match, a Compare
+       whose media fails its guard, and a Write whose own application tag
+       fails
+   * - pi_full_beats (enterprise build)
+     - a 4096 + 8 extended stream of 32 blocks on one SGL data block, read
+       and written. Every host beat of it must carry 64 bytes of the stream
+       (2,052 each way, counted per command).
+   * - random_mix_pi, corrupt_pi_ci, corrupt_pi (enterprise build)
+     - the random mix with half its commands on random PI formats, and the
+       corrupted random run with PRPs, SGLs and PI in one mix (see below)
    * - sgl_mover_park, perf_write_128k
      - PRP writes beside SGL writes that chain 64 one-block segments, and the
        payload share of host read beats for 128 KiB writes
@@ -264,6 +292,50 @@ payload when its line overlaps a data buffer the host reads from. The share is
 those beats over the cycles from the first such beat to the last, and the test
 fails when either share is below 85 %.
 
+Protection information model and corrupted runs
+-----------------------------------------------
+
+The protection information model in the top-level testbench is written from
+the NVM Command Set Specification's section End-to-end Data Protection and
+our specification's rules. The guard is CRC-16 T10-DIF computed one bit at a
+time (polynomial 8BB7h, initial value 0, no reflection), and checked against
+the standard check value D0DBh over the ASCII digits 1 to 9 at its first use.
+Because the bitwise routine is slow in the simulator, the guards are taken
+from a byte table built from it, and every fourth guard (every 32nd in
+``pi_formats``, ``pi_ref_last_128k`` and the random and corrupted runs) is
+computed bit by bit as well, failing the test on any difference.
+
+The model knows the host layout of each command: with extended blocks each
+block's metadata follows its data in the stream that the PRPs or SGL
+describe, with separate metadata it goes through MPTR, and with PRACT set
+and MS 8 on a format with PI the host moves no metadata at all. A Write's
+expected data and metadata regions are worked out when it is built, with the
+PI made under PRACT. At completion the back end's media, which it copied from
+the buffer regions at DONE, must match the model byte for byte, so a Write
+that failed a check or was aborted must leave the media as it was. A Read's
+host bytes must match exactly on success. On a failure each host byte must
+hold either its earlier value or the byte a good Read would have written, and
+after a PI failure every byte of the blocks past the failing one must be
+unchanged. Media PI that no test has written yet is made valid in the back
+end and the model alike when a command first touches it, with the tags that
+valid commands use (application tag 5A00h plus the NSID, and for type 2 a
+reference tag of the LBA plus 0100_0000h, matched by ILBRT).
+
+The corrupted run with PI (``corrupt_pi``) spreads 20,000 commands over eight
+queues. One in five is corrupted: a third of those fail an I/O check before
+the back end, a third carry an SGL fault, and a third a PI fault (a damaged
+guard, application or reference tag in a Write's host PI, an LBAT or ILBRT
+the media does not hold, or a damaged data byte or guard in the media under
+a Read or Compare). The valid commands are PRP and SGL Reads, Writes and
+other commands on the plain namespaces and Reads, Writes and Compares of
+random PI formats, PRACT, PRCHK and PSDT. A bad doorbell follows one command
+in 150, and one host read beat in a thousand returns an error. Every valid
+command must complete with the model's status and exact data and PI, and the
+status of the corrupted commands must match the model on at least 99.5 %,
+with every miss printed. ``corrupt_pi_ci`` runs 2,000 of the commands in
+``make test``, and ``make corrupt-full`` runs all 20,000 on seeds 1, 2 and 3
+outside CI.
+
 Planned cases
 -------------
 
@@ -274,9 +346,6 @@ specification.
   the enterprise build.
 - Reset sequencer: reset, Abort and deletion while a fused pair is split,
   and a shutdown or FLR of one function while another is reset.
-- Protection information at the top level, once the movers hold ``tnv_pi``:
-  a reference tag miss on the last block of a 128 KiB transfer, every PI type
-  with extended and separate metadata.
 
 Mutants and proofs
 ------------------

@@ -57,8 +57,9 @@ class tb_pi_info;
 endclass
 
 class tb_pi;
-  // guards of every block are also computed bit by bit when set; the table is only a speed-up
-  static bit bitwise_only = 1;
+  // The byte table is only a speed-up built from the bitwise routine, and every
+  // cross_every-th guard is computed both ways
+  static int unsigned cross_every = 4;
   static bit [15:0] table_crc[256];
   static bit table_ready;
   static int unsigned cross_checks;
@@ -99,7 +100,7 @@ class tb_pi;
                                  input longint unsigned n);
     bit [15:0] fast = crc_fast(crc_in, data, from, n);
     if (!table_ready) make_table();
-    if (bitwise_only || (cross_checks++ % 32) == 0) begin
+    if ((cross_checks++ % cross_every) == 0) begin
       bit [15:0] slow = crc_bits(crc_in, data, from, n);
       if (slow != fast) fail($sformatf("model: table CRC %04h differs from the bitwise CRC %04h", fast, slow));
       return slow;

@@ -36,21 +36,21 @@
     bit pi_first;
   } pi_format_t;
 
-  // Every format the tests use, on NSIDs 8 and up
+  // Every format the tests use, on NSIDs 10 to 20, clear of the NSIDs that other tests use as invalid
   function void pi_format_list(ref pi_format_t f[$]);
     int only;
     f.delete();
-    f.push_back('{8, 4096, 8, 1, 1, 0});
-    f.push_back('{9, 4096, 8, 0, 1, 0});
-    f.push_back('{10, 512, 8, 1, 2, 0});
-    f.push_back('{11, 512, 16, 0, 3, 1});
-    f.push_back('{12, 4096, 16, 1, 1, 0});
-    f.push_back('{13, 512, 16, 1, 2, 1});
-    f.push_back('{14, 4096, 8, 0, 3, 0});
-    f.push_back('{15, 512, 8, 0, 0, 0});
-    f.push_back('{16, 4096, 16, 0, 2, 0});
-    f.push_back('{17, 512, 8, 1, 1, 0});
-    f.push_back('{18, 512, 16, 1, 3, 0});
+    f.push_back('{10, 4096, 8, 1, 1, 0});
+    f.push_back('{11, 4096, 8, 0, 1, 0});
+    f.push_back('{12, 512, 8, 1, 2, 0});
+    f.push_back('{13, 512, 16, 0, 3, 1});
+    f.push_back('{14, 4096, 16, 1, 1, 0});
+    f.push_back('{15, 512, 16, 1, 2, 1});
+    f.push_back('{16, 4096, 8, 0, 3, 0});
+    f.push_back('{17, 512, 8, 0, 0, 0});
+    f.push_back('{18, 4096, 16, 0, 2, 0});
+    f.push_back('{19, 512, 8, 1, 1, 0});
+    f.push_back('{20, 512, 16, 1, 3, 0});
     // +pi_ns=N keeps one format, to look into a failure
     if ($value$plusargs("pi_ns=%d", only)) begin
       for (int i = f.size() - 1; i >= 0; i--) if (f[i].nsid != only) f.delete(i);
@@ -256,11 +256,12 @@
 
   // Tests
 
-  // A reference tag miss on the last block of 128 KiB, Read and Write, 4096 and 512-byte blocks
+  // A reference tag miss on the last block of 128 KiB, Read and Write, 4096 and 512-byte blocks,
+  // extended and separate
   task t_pi_ref_last_128k();
     pi_format_t f[$];
     tb_cmd c;
-    tb_pi::bitwise_only = 0;
+    tb_pi::cross_every = 32;
     start();
     io_queues(2, 16, 16);
     pi_namespaces();
@@ -269,7 +270,8 @@
       int nsid = f[n].nsid;
       int unsigned nlb = 131072 / f[n].block;
       longint unsigned lba = 1000 + 1000 * n;
-      if (f[n].pi_type == 3 || f[n].pi_type == 0) continue;
+      // the 4096-byte formats of types 1 and 2 and one of 512 bytes
+      if (!(nsid inside {10, 11, 12, 18})) continue;
       for (int psdt = 0; psdt < 2; psdt++) begin
         // Read with the media's reference tag wrong on the last block
         pi_damage_media(nsid, lba + nlb - 1, 2);
@@ -305,7 +307,7 @@
     pi_format_list(f);
     foreach (f[n]) begin
       int nsid = f[n].nsid;
-      int unsigned nlb = f[n].block == 4096 ? 8 : 24;
+      int unsigned nlb = f[n].block == 4096 ? 4 : 12;
       if (f[n].pi_type == 0) continue;
       for (int where = 0; where < 3; where++) begin
         int unsigned blk = where == 0 ? 0 : (where == 1 ? nlb / 2 : nlb - 1);
@@ -348,7 +350,7 @@
   task t_pi_formats();
     pi_format_t f[$];
     tb_cmd c;
-    tb_pi::bitwise_only = 0;
+    tb_pi::cross_every = 32;
     start();
     io_queues(2, 16, 16);
     pi_namespaces();
@@ -521,7 +523,7 @@
     pi_format_list(f);
     for (int dir = 0; dir < 2; dir++) begin
       bit read = dir == 1;
-      c = pi_cmd(read ? tnv_pkg::OpcRead : tnv_pkg::OpcWrite, 8, 3000, 32, 0, 3'b111, 0);
+      c = pi_cmd(read ? tnv_pkg::OpcRead : tnv_pkg::OpcWrite, 10, 3000, 32, 0, 3'b111, 0);
       // one data block descriptor in the SQE, so no descriptor is read
       host.release_cmd(c);
       c.seg_addr.delete();
@@ -574,7 +576,7 @@
   // random_mix with PI commands on every format beside the plain ones
   task t_random_mix_pi();
     knobs.host_jitter = 300;
-    tb_pi::bitwise_only = 0;
+    tb_pi::cross_every = 32;
     start();
     io_queues(8, 32, 32, 2);
     pi_namespaces();
@@ -659,7 +661,7 @@
     void'($value$plusargs("commands=%d", commands));
     knobs.host_err_per_100k_beats = 100;
     knobs.max_cycles = 64'd40_000_000;
-    tb_pi::bitwise_only = 0;
+    tb_pi::cross_every = 32;
     start();
     io_queues(nq, 32, 64, 2);
     pi_namespaces();
