@@ -102,8 +102,8 @@ carry it yet. The
 enterprise testbench keeps the specification's FN_CONFIG default, so
 function 0 has 64 I/O queues, 65 vectors and 1,024 tags. Its default
 namespaces have no metadata. ``sgl_meta`` adds two with separate metadata,
-and the protection information tests add eleven formats on NSIDs 10 to 20. Further seeds, the full ``corrupt_20k`` run and most of the
-reset, Abort and fetch tests run on the client build only, to keep ``make
+and the protection information tests add eleven formats on NSIDs 10 to 20.
+Further seeds, the full ``corrupt_20k`` run and most of the reset, Abort and fetch tests run on the client build only, to keep ``make
 test`` short. ``fn_reset``, ``fn_flr`` and ``fn_isolation`` need further
 functions and ``sgl_meta`` a namespace with metadata, so they run on the
 enterprise build only.
@@ -322,7 +322,7 @@ valid commands use (application tag 5A00h plus the NSID, and for type 2 a
 reference tag of the LBA plus 0100_0000h, matched by ILBRT).
 
 The corrupted run with PI (``corrupt_pi``) spreads 20,000 commands over eight
-queues. One in five is corrupted: a third of those fail an I/O check before
+queues. One in five is corrupted. A third of those fail an I/O check before
 the back end, a third carry an SGL fault, and a third a PI fault (a damaged
 guard, application or reference tag in a Write's host PI, an LBAT or ILBRT
 the media does not hold, or a damaged data byte or guard in the media under

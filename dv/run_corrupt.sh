@@ -29,7 +29,9 @@ for seed in $seeds; do
   log="$out/corrupt_pi_$seed.log"
   echo "seed $seed:"
   grep -h "commands, .* corrupted" "$log" | sed 's/^/  /' || echo "  no summary line"
+  grep -h "commands submitted" "$log" | tail -n 1 | sed 's/^/  last progress: /'
+  grep -h "no completion for" "$log" | sed 's/^/  /'
   grep -h "MEASURE" "$log" | sed 's/^/  /' || echo "  no measurement"
-  grep -h "^\[[0-9]*\] MISS" "$log" | sed 's/^/  /'
+  echo "  $(grep -c '^\[[0-9]*\] MISS' "$log") misses, each printed in $log"
 done
 ! grep -q FAIL "$out/results.txt"

@@ -657,6 +657,7 @@
     bit need_plain[int];
     int repair_nsid[int];
     longint unsigned repair_lba[int];
+    bit stall_noted;
     real pct;
     void'($value$plusargs("commands=%d", commands));
     knobs.host_err_per_100k_beats = 100;
@@ -667,6 +668,16 @@
     pi_namespaces();
     fork
       aer_loop();
+      // the watchdogs stop the run without naming the commands, so a stall is shown here first
+      forever begin
+        wait_cycles(1000);
+        if (now() - host.last_progress > knobs.stall_cycles / 2 && !stall_noted) begin
+          stall_noted = 1;
+          note($sformatf("no completion for %0d cycles, %0d commands outstanding, %0d corrupted completed, %0d misses",
+                         now() - host.last_progress, host.outstanding.size(), host.corrupt_total, host.corrupt_miss));
+          foreach (host.outstanding[key]) note($sformatf("  outstanding %s", host.outstanding[key].describe()));
+        end
+      end
     join_none
     for (int q = 1; q <= nq; q++) begin
       last_fuse[q] = 0;
@@ -724,7 +735,9 @@
         bad_doorbell(nq);
         bad_doorbells++;
       end
-      if (i % 1000 == 999) note($sformatf("%0d commands submitted, %0d completed", i + 1, host.completions));
+      if (i % 1000 == 999)
+        note($sformatf("%0d commands submitted, %0d completed, %0d corrupted completed with %0d misses", i + 1,
+                       host.completions, host.corrupt_total, host.corrupt_miss));
     end
     for (int s = 1; s <= nq; s++) begin
       longint unsigned t;
