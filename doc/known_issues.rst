@@ -67,9 +67,17 @@ Targets and checks not yet met or run
    * - item
      - state
    * - performance targets
-     - every target is met on both builds (README, Measured results). No
-       top-level run has protection information, and none runs more than
-       three functions or the 20,000-command run on the enterprise build.
+     - every target is met on both builds (README, Measured results), on
+       runs without protection information. No top-level run has more than
+       three functions. The 20,000-command corrupted run with PI on the
+       enterprise build (``make corrupt-full``) is below its 99.5 % target,
+       with 71.82 % and 73.04 % on seeds 1 and 3, until the buffer-to-host
+       mover holds ``tnv_pi``.
+   * - corrupt_pi, seed 2 (``make corrupt-full``)
+     - the run stalls after 10,731 completions with 294 commands
+       outstanding, the oldest a Read of one block of the 4096 + 8 separate
+       type 3 format. The cause has not been looked for, and it may belong
+       to the Read path that does not hold ``tnv_pi`` yet.
    * - formal proofs
      - ``make formal`` runs outside CI and fails. The queue context proof
        (three queues of four entries, k-induction at depth 5), the tag pool
@@ -116,6 +124,18 @@ Targets and checks not yet met or run
 
 Weaknesses
 ----------
+
+- A Read or Compare with PI that also meets a host read error (a PRP list or
+  SGL descriptor read) may end with either status in the top-level model,
+  because the specification gives their order only for Writes.
+- The random and corrupted PI runs read media only with the tags that valid
+  commands write (application tag 5A00h plus the NSID, type 2 reference tags
+  of the LBA plus 0100_0000h), so a type 2 block written under one ILBRT and
+  read through a different but consistent ILBRT is covered only by
+  ``pi_type2_type3``.
+- How a Compare treats metadata and a PI miss together is a rule of our
+  specification that no RTL has met yet, since Compare does not hold
+  ``tnv_pi``.
 
 - A Write stay that parks in the middle of a buffer burst pads the rest of
   the burst with empty strobes, so walks that interleave often within one

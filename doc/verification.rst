@@ -336,6 +336,38 @@ with every miss printed. ``corrupt_pi_ci`` runs 2,000 of the commands in
 ``make test``, and ``make corrupt-full`` runs all 20,000 on seeds 1, 2 and 3
 outside CI.
 
+``make corrupt-full`` has been run once, on the RTL whose host-to-buffer mover
+holds ``tnv_pi`` and whose buffer-to-host mover does not yet. It fails, as it
+must until both paths hold the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 18 16 38
+
+   * - seed
+     - commands completed
+     - corrupted (with a PI fault)
+     - status matches the model
+     - misses and failures
+   * - 1
+     - 20,000
+     - 3,968 (1,333)
+     - 71.82 %
+     - 1,118 misses, all PI faults of Reads, Compares and Writes with
+       separate metadata. Valid Reads and Compares with PI fail their data
+       or status.
+   * - 2
+     - 10,731 of 11,000 submitted
+     - 2,306 (not counted)
+     - not measured
+     - the run stalls with 294 commands outstanding. The oldest is a Read of
+       one block of the 4096 + 8 separate type 3 format.
+   * - 3
+     - 20,000
+     - 3,925 (1,241)
+     - 73.04 %
+     - 1,058 misses, of the same kinds as seed 1
+
 Planned cases
 -------------
 

@@ -544,9 +544,10 @@ class tb_host;
     end
     // a host error takes precedence over a Write's PI check, and may come before or after a Read's
     if (host_read_error_hit.exists(c.serial) && c.pi != null) begin
-      if (c.sqe.opc == tnv_pkg::OpcWrite) c.alt_status.delete();
-      if (c.sqe.opc == tnv_pkg::OpcWrite) c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScDataXferError);
-      else c.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScDataXferError);
+      if (c.sqe.opc == tnv_pkg::OpcWrite) begin
+        c.alt_status.delete();
+        c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScDataXferError);
+      end else c.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScDataXferError);
     end
     if (c.corrupt) begin
       corrupt_total++;
