@@ -338,7 +338,8 @@ outside CI.
 
 ``make corrupt-full`` has been run once, on the RTL whose host-to-buffer mover
 holds ``tnv_pi`` and whose buffer-to-host mover does not yet. It fails, as it
-must until both paths hold the unit.
+must until both paths hold the unit. It has not been run again since the
+buffer-to-host mover took ``tnv_pi``.
 
 .. list-table::
    :header-rows: 1

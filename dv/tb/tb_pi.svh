@@ -285,13 +285,29 @@ class tb_pi;
     if (hm.size() != 0) foreach (hm[k]) hm[k] = meta[k];
   endfunction
 
+  // A Read's block whose host bytes all fall in SGL bit buckets is not checked
+  static function bit bucketed(tb_cmd c, int unsigned i);
+    tb_pi_info p = c.pi;
+    longint unsigned stride = p.block + (p.extended && p.host_meta() ? p.ms : 0);
+    longint unsigned lo = longint'(i) * stride;
+    longint unsigned pos = 0;
+    if (c.sqe.opc != tnv_pkg::OpcRead || p.sep_meta_len() != 0) return 0;
+    foreach (c.seg_len[s]) begin
+      if (pos + c.seg_len[s] > lo && pos < lo + stride && !(s < c.seg_bucket.size() && c.seg_bucket[s])) return 0;
+      pos += c.seg_len[s];
+    end
+    return 1;
+  endfunction
+
   static function void predict_read(tb_cmd c);
     tb_pi_info p = c.pi;
     byte unsigned data[];
     byte unsigned meta[];
     media(c, data, meta);
     for (int unsigned i = 0; i < p.nlb && p.fail_block < 0; i++) begin
-      bit [7:0] sc = check_block(p, data, i * p.block, meta, i * p.ms, i);
+      bit [7:0] sc;
+      if (bucketed(c, i)) continue;
+      sc = check_block(p, data, i * p.block, meta, i * p.ms, i);
       if (sc != 0) begin
         p.fail_block = i;
         p.fail_sc = sc;

@@ -91,6 +91,10 @@
 
   // Commands
 
+  // Bit buckets on Read SGLs; a block that falls wholly in buckets is not checked, so tests
+  // that expect a given block to fail turn them off
+  bit pi_buckets = 1;
+
   // n bytes of data from from on at addr, a line at a time
   function void pi_put(longint unsigned addr, const ref byte unsigned data[], input longint unsigned from,
                        input longint unsigned n);
@@ -166,7 +170,7 @@
       end else begin
         tb_sgl_desc_t items[$];
         int unsigned per_seg[$];
-        tb_sgl::random_items(p.host_len(), to_host, max_items, items);
+        tb_sgl::random_items(p.host_len(), to_host && pi_buckets, max_items, items);
         tb_sgl::random_shape(items.size(), 3, per_seg);
         tb_sgl::attach(c, tb_sgl::lay_out(items, per_seg), to_host);
         c.wdata = hs;
@@ -262,6 +266,7 @@
     pi_format_t f[$];
     tb_cmd c;
     tb_pi::cross_every = 32;
+    pi_buckets = 0;
     start();
     io_queues(2, 16, 16);
     pi_namespaces();
@@ -301,6 +306,7 @@
   task t_pi_tag_misses();
     pi_format_t f[$];
     tb_cmd c;
+    pi_buckets = 0;
     start();
     io_queues(2, 16, 16);
     pi_namespaces();
@@ -395,6 +401,7 @@
   task t_pi_type2_type3();
     tb_cmd c;
     pi_format_t f[$];
+    pi_buckets = 0;
     start();
     io_queues(2, 16, 16);
     pi_namespaces();
