@@ -41,8 +41,11 @@ Failing tests
      - separate metadata moves without PI checks unless PRACT is set with
        MS 8 (see the feature below), so the PI misses these tests place on
        the four separate formats (NSIDs 11, 13, 16 and 18) complete with
-       success or Compare Failure. Every failure of these tests is on one of
-       those formats. ``pi_full_beats`` passes.
+       success or Compare Failure. Every failure of the five directed tests
+       is on one of those formats, and ``pi_full_beats`` passes. In
+       random_mix_pi and corrupt_pi_ci the concurrent assertion
+       ``a_plain_in_order`` of ``tnv_dma_b2h_pi`` also fails, from about
+       cycle 4,000 on, which has not been looked into.
 
 Features not yet built
 ----------------------
