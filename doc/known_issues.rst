@@ -44,8 +44,8 @@ Failing tests
        success or Compare Failure. Every failure of the five directed tests
        is on one of those formats, and ``pi_full_beats`` passes. In
        random_mix_pi and corrupt_pi_ci the concurrent assertion
-       ``a_plain_in_order`` of ``tnv_dma_b2h_pi`` also fails, from about
-       cycle 4,000 on, which has not been looked into.
+       ``a_plain_in_order`` of ``tnv_dma_b2h_pi`` also fails, first near
+       cycle 9,000 as traffic starts, which has not been looked into.
 
 Features not yet built
 ----------------------
