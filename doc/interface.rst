@@ -1454,7 +1454,11 @@ host byte counts).
   data. A host or walk error of the same Write takes precedence.
 * A Read that fails a PI check writes no host byte of any block after the
   failing one. Bytes of the failing block and of the blocks before it may
-  have been written.
+  have been written, and a byte that is written holds what a successful Read
+  would have written there.
+* Compare compares every byte that a Read of the same command would deliver
+  to the host, so the metadata too (interleaved or through MPTR), and with
+  PRACT set and MS 8 the data alone.
 * A Compare whose PI check fails completes with the PI status, even when its
   data differs too.
 * A block whose host bytes all fall in SGL bit buckets is not checked.

@@ -90,6 +90,18 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        completes with Command Aborted due to SQ Deletion. With the Delete
        first, the target completes with Command Abort Requested, which
        suggests that the later mark wins.
+   * - pi_ref_last_128k_enterprise, pi_tag_misses_enterprise,
+       pi_formats_enterprise, pi_type2_type3_enterprise,
+       pi_fused_enterprise, random_mix_pi_enterprise,
+       corrupt_pi_ci_enterprise
+     - separate metadata moves without PI checks unless PRACT is set with
+       MS 8 (see the feature below), so the PI misses these tests place on
+       the four separate formats (NSIDs 11, 13, 16 and 18) complete with
+       success or Compare Failure. Every failure of the five directed tests
+       is on one of those formats, and ``pi_full_beats`` passes. In
+       random_mix_pi and corrupt_pi_ci the concurrent assertion
+       ``a_plain_in_order`` of ``tnv_dma_b2h_pi`` also fails, first near
+       cycle 9,000 as traffic starts, which has not been looked into.
 
 Features not yet built
 ----------------------
@@ -106,7 +118,8 @@ Features not yet built
        without checks, because the walk shows it after all the data while
        ``tnv_pi`` needs each block's metadata with the block. The mover
        would have to read a PRP command's MPTR buffer itself, block by
-       block. No top-level test has protection information yet.
+       block. The top-level PI tests check separate metadata as the
+       section's opening sentence asks, so they miss on these formats.
 
 Targets and checks not yet met or run
 -------------------------------------
@@ -118,9 +131,17 @@ Targets and checks not yet met or run
    * - item
      - state
    * - performance targets
-     - every target is met on both builds (README, Measured results). No
-       top-level run has protection information, and none runs more than
-       three functions or the 20,000-command run on the enterprise build.
+     - every target is met on both builds (README, Measured results), on
+       runs without protection information. No top-level run has more than
+       three functions. The 20,000-command corrupted run with PI on the
+       enterprise build (``make corrupt-full``) is below its 99.5 % target,
+       with 71.82 % and 73.04 % on seeds 1 and 3, until the buffer-to-host
+       mover holds ``tnv_pi``.
+   * - corrupt_pi, seed 2 (``make corrupt-full``)
+     - the run stalls after 10,731 completions with 294 commands
+       outstanding, the oldest a Read of one block of the 4096 + 8 separate
+       type 3 format. The cause has not been looked for, and it may belong
+       to the Read path that does not hold ``tnv_pi`` yet.
    * - formal proofs
      - ``make formal`` runs outside CI and fails only on ``be4``, in 13 to 24
        minutes with two proofs at a time. The queue context proof
@@ -174,6 +195,14 @@ Targets and checks not yet met or run
 Weaknesses
 ----------
 
+- A Read or Compare with PI that also meets a host read error (a PRP list or
+  SGL descriptor read) may end with either status in the top-level model,
+  because the specification gives their order only for Writes.
+- The random and corrupted PI runs read media only with the tags that valid
+  commands write (application tag 5A00h plus the NSID, type 2 reference tags
+  of the LBA plus 0100_0000h), so a type 2 block written under one ILBRT and
+  read through a different but consistent ILBRT is covered only by
+  ``pi_type2_type3``.
 - ``make synth-tnv_dma`` with both protection stages gives 221,974 cells and
   65,831 um2, and meets the clock by the layout estimate (97.6 ps) but not by
   ideal-clock timing (-250.6 ps). The worst path runs from the host-to-buffer
@@ -183,6 +212,7 @@ Weaknesses
   word, so that queue is not in the cell count or area and its self-check
   stays open. Why it does so has not been found.
 
+- A Write stay that parks in the middle of a buffer burst pads the rest of
   the burst with empty strobes, so walks that interleave often within one
   4 KiB page cost buffer write bandwidth. No rate test interleaves PI walks.
 

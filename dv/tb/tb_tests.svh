@@ -168,6 +168,7 @@ class tb_tests;
         if (!found) run_perf(name, found);
         if (!found) run_fn2(name, found);
         if (!found) run_reset(name, found);
+        if (!found) run_pi(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase
@@ -1373,4 +1374,5 @@ class tb_tests;
   `include "tb_tests_fn.svh"
   `include "tb_tests_rst.svh"
   `include "tb_tests_fn2.svh"
+  `include "tb_tests_pi.svh"
 endclass
