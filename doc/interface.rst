@@ -1462,9 +1462,9 @@ host byte counts).
 * A Compare whose PI check fails completes with the PI status, even when its
   data differs too.
 * A block whose host bytes all fall in SGL bit buckets is not checked.
-* With separate metadata the PI is checked and made only under PRACT with
-  MS 8. Otherwise the metadata moves between MPTR and the buffer's metadata
-  region as plain bytes.
+* Separate metadata is checked as interleaved metadata is. Its PI sits in
+  the metadata buffer at MPTR, or in the SGL's metadata segments, in the
+  same block order.
 
 For example, a type 1 Write of 8 blocks of 512 bytes, extended with MS 8 and
 SLBA 1000h, whose block 3 has reference tag 1002h completes with Reference
@@ -2022,4 +2022,5 @@ rule that the later RTL meets, and tests of it stand in the known-issues list
 until it lands.
 
 * Protection information (enterprise) with separate metadata other than
-  PRACT with MS 8. Such metadata moves as plain bytes, without checks.
+  PRACT with MS 8. Such metadata moves between MPTR and the buffer's
+  metadata region as plain bytes, without checks.
