@@ -22,6 +22,8 @@ module tnv_rst_formal
     input logic seq_msg_ready,
     input logic seq_evt_valid,
     input tnv_seq_evt_t seq_evt,
+    input logic flr_done_valid,
+    input logic [FnW-1:0] flr_done_fn,
     input logic qop_ready,
     input logic qres_valid,
     input tnv_qres_t qres,
@@ -120,6 +122,8 @@ module tnv_rst_formal
       .seq_msg(seq_msg),
       .seq_evt_valid(seq_evt_valid),
       .seq_evt(seq_evt),
+      .flr_done_valid(flr_done_valid),
+      .flr_done_fn(flr_done_fn),
       .qop_valid(qop_valid),
       .qop_ready(qop_ready),
       .qop(qop),
@@ -298,19 +302,23 @@ module tnv_rst_formal
   // Back end and queue contexts: events and results only for what was asked
   logic [NumFn-1:0] flush_owed;
   logic [NumFn-1:0] shn_owed;
+  logic [NumFn-1:0] flr_done_owed;
   logic [7:0] clears_owed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_owed  <= '0;
       shn_owed    <= '0;
+      flr_done_owed <= '0;
       clears_owed <= '0;
     end else begin
       for (int unsigned f = 0; f < NumFn; f++) begin
         if (seq_msg_valid && seq_msg_ready && seq_msg.fn == FnW'(f)) begin
           if (seq_msg.kind == BeFlush) flush_owed[f] <= 1'b1;
           if (seq_msg.kind == BeShutdown) shn_owed[f] <= 1'b1;
+          if (seq_msg.kind == BeFlrDone) flr_done_owed[f] <= 1'b1;
         end
+        if (flr_done_valid && flr_done_fn == FnW'(f)) flr_done_owed[f] <= 1'b0;
         if (seq_evt_valid && seq_evt.fn == FnW'(f)) begin
           if (seq_evt.kind == BeFlushDone) flush_owed[f] <= 1'b0;
           if (seq_evt.kind == BeShutdownDone) shn_owed[f] <= 1'b0;
@@ -332,6 +340,8 @@ module tnv_rst_formal
       if (seq_evt.kind == BeShutdownDone) assume (shn_owed[seq_evt.fn[0]]);
     end
     if (qres_valid) assume (clears_owed != '0);
+    // tnv_be reports FLR_DONE once be_req takes the message it was given
+    if (flr_done_valid) assume (flr_done_fn < FnW'(NumFn) && flr_done_owed[flr_done_fn[0]]);
   end
 
   // Reset windows. A disable or FLR of f opens one, the disable's done report
@@ -351,7 +361,7 @@ module tnv_rst_formal
            !win_flr[f]);
       win_close[f] = (seq_done_valid && seq_done.fn == FnW'(f) && seq_done.kind == SeqDisable &&
                       !win_flr[f]) ||
-          (seq_msg_valid && seq_msg_ready && seq_msg.fn == FnW'(f) && seq_msg.kind == BeFlrDone);
+          (flr_done_valid && flr_done_fn == FnW'(f));
     end
   end
 
@@ -434,6 +444,10 @@ module tnv_rst_formal
                         (!u_rst.flr_q[f] || u_rst.in_reset[f]) &&
                         (u_rst.st[f] < FirstFlrState || u_rst.is_flr[f]));
         s_reset_open : assert (!u_rst.in_reset[f] || win_open[f]);
+        s_flr_done_owed : assert (!flr_done_owed[f] ||
+                                  (u_rst.st[f] == LastState && win_open[f] && win_flr[f] &&
+                                   !(seq_msg_valid && seq_msg.fn == FnW'(f) &&
+                                     seq_msg.kind == BeFlrDone)));
         s_flr_done_sent : assert (!(seq_msg_valid && seq_msg.fn == FnW'(f) &&
                                     seq_msg.kind == BeFlrDone) || u_rst.st[f] == LastState);
         s_done_idle : assert (!(seq_done_valid && seq_done.fn == FnW'(f) &&
