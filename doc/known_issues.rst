@@ -9,21 +9,7 @@ failure does not fail CI while it is listed in dv/tests/known_failures.txt.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - test
-     - why it fails
-   * - unit_dma_enterprise
-     - protected Reads of 4096 + 8 byte extended blocks over 4 KiB PRP
-       pages put a host write beat in 49.3% of cycles, against the 85% of
-       the other rate targets (512 + 8 byte blocks give 85.7%). Every page
-       boundary falls inside a block, and the buffer-to-host mover reads and
-       checks a block once for each segment that touches it, so most blocks
-       are read twice. Keeping the checked block's tail per walk, as the
-       host-to-buffer mover keeps its joined beat, would remove the second
-       read.
+No test fails at present.
 
 Features not yet built
 ----------------------
@@ -201,6 +187,11 @@ Weaknesses
   often than they need to.
 - The buffer-to-host mover starts a walk's next transfer only after the last
   beat of the walk's previous transfer has left its aligner.
+- The buffer-to-host mover keeps a protected transfer open into the next
+  segment only when that segment is the walk's own and already waits at the
+  intake, and only from a block whose metadata starts a beat. When walks
+  interleave, a block that a page boundary splits is then often read and
+  checked twice. No rate test interleaves protected Reads.
 - Mutant M19 (``tnv_dma_h2b``, the aligner input valid while the order queue
   is empty) survives and is accepted: the item then offered has no byte, no
   segment start and no flush, so the aligner's state does not change.

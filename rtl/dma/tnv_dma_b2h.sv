@@ -285,6 +285,13 @@ module tnv_dma_b2h
     logic [RegionW-1:0] data_beats_q;
     logic steps;
     dma_bjob_t job;
+    logic keep_q;
+    logic [5:0] chain_lane_q;
+    logic [5:0] job_fill;
+    logic [5:0] job_end_lane;
+    logic md_aligned;
+    logic next_joins;
+    logic keep;
 
     assign hidden = (xfer.pi.lbaf.pi_type != '0) && xfer.pi.pract && (xfer.pi.lbaf.ms == 5'd8);
     assign host_block = (xfer.pi.lbaf.lbads == 4'd12 ? 13'd4096 : 13'd512) +
@@ -304,7 +311,7 @@ module tnv_dma_b2h
     assign steps = protected_q && !seg_q.err && (seg_q.len != '0);
     assign seg_block = seg_q.first ? '0 : block_q[seg_q.walk];
     assign seg_in_block = seg_q.first ? '0 : in_block_q[seg_q.walk];
-    assign pi_fill = seg_in_block[5:0];
+    assign pi_fill = job_fill;
     assign step_done = !steps || (step_loaded_q && step_rem_q < 20'(host_block_q));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -338,16 +345,41 @@ module tnv_dma_b2h
       end
     end
 
+    // Unit transfer kept open into the walk's next segment. The next segment
+    // is seen on the intake while this one waits to be taken, so it is the
+    // very next job. It must read at least one block past the shared one, and
+    // the open transfer's metadata must start on a beat, so that no metadata
+    // beat of the stage's shift waits for a read of the next job.
+    assign md_aligned = (ctl_q.lbaf.ms == 5'd16) ? (seg_block[1:0] == '0) : (seg_block[2:0] == '0);
+    assign next_joins = seg_valid && (seg.walk == seg_q.walk) && !seg.first && !seg.meta &&
+        !seg.err && !seg.bucket && (seg.len != '0) &&
+        ((LenW + 1)'(step_rem_q) + (LenW + 1)'(seg.len) > (LenW + 1)'(host_block_q));
+    assign keep = pi_seg && (step_rem_q != '0) && (keep_q || md_aligned) && next_joins;
+    assign job_fill = keep_q ? chain_lane_q : seg_in_block[5:0];
+    assign job_end_lane = job_fill + seg_q.len[5:0];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) keep_q <= 1'b0;
+      else if (take_seg) keep_q <= keep;
+    end
+
+    always_ff @(posedge clk) begin
+      if (take_seg) chain_lane_q <= job_end_lane;
+    end
+
     always_comb begin
       job = '0;
       job.pi = pi_seg;
+      job.keep = keep;
+      job.cont = keep_q;
+      job.hold = keep && (job_end_lane != '0);
       job.walk = seg_q.walk;
       job.region = seg_region;
       job.md_base = data_beats_q;
       job.first_block = seg_block;
       job.blocks = (step_rem_q == '0) ? step_count_q : step_count_q + 1'b1;
-      job.skip = RegionW'(seg_in_block[12:6]);
-      job.take = RegionW'((20'(pi_fill) + 20'(seg_q.len) + 20'd63) >> 6);
+      job.skip = keep_q ? '0 : RegionW'(seg_in_block[12:6]);
+      job.take = RegionW'((20'(job_fill) + 20'(seg_q.len) + 20'd63) >> 6);
       job.ctl = ctl_q;
     end
 

@@ -1,10 +1,11 @@
 // Protection stage of the buffer-to-host mover (enterprise build).
-// Every segment of a protected transfer is its own tnv_pi transfer over the
-// whole blocks it touches, so nothing is parked: a block that two segments
-// share is read and checked once for each. The blocks' data and metadata are
-// read in the order the unit takes them, a metadata beat ahead of each group
-// of blocks it covers, and the unit's host stream is cut to the segment's
-// beats for the aligner. Plain segments pass their buffer beats in order.
+// A segment of a protected transfer starts a tnv_pi transfer over the whole
+// blocks it touches, or, when the job before it kept that transfer open,
+// carries it on from the block after the one they share. The blocks' data and
+// metadata are read in the order the unit takes them, a metadata beat ahead
+// of each group of blocks it covers, and the unit's host stream is cut to the
+// segment's beats for the aligner. Plain segments pass their buffer beats in
+// order.
 module tnv_dma_b2h_pi
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -45,6 +46,27 @@ module tnv_dma_b2h_pi
     logic [CountW-1:0] beats;
   } kind_t;
 
+  // What each side keeps of a job. Whole jobs would make a queue too wide
+  // for flops (16 by 276 bits), and neither side needs the buffer region.
+  typedef struct packed {
+    logic keep;
+    logic cont;
+    logic [WalkW-1:0] walk;
+    logic [CountW-1:0] first_block;
+    logic [CountW-1:0] blocks;
+    tnv_pi_ctl_t ctl;
+  } in_job_t;
+
+  typedef struct packed {
+    logic pi;
+    logic keep;
+    logic hold;
+    logic [WalkW-1:0] walk;
+    logic [RegionW-1:0] skip;
+    logic [RegionW-1:0] take;
+    logic [BeatsW-1:0] beats;
+  } out_job_t;
+
   // Layout numbers of a protected job
   /* verilator lint_off UNUSEDSIGNAL */  // the block size or the metadata size alone
   function automatic logic [2:0] block_shift(input tnv_lbaf_t f);
@@ -59,21 +81,19 @@ module tnv_dma_b2h_pi
   // Jobs, once for the reads, once for the unit's input and once for its output
   logic in_queue_valid;
   logic in_queue_ready;
-  dma_bjob_t in_queue_head;
+  in_job_t in_queue_head;
   logic out_queue_valid;
   logic out_queue_ready;
-  dma_bjob_t out_queue_head;
+  out_job_t out_queue_head;
   logic in_job_valid;
   logic in_job_pop;
-  /* verilator lint_off UNUSEDSIGNAL */  // each side reads the fields of its own step
-  dma_bjob_t in_job;
-  /* verilator lint_on UNUSEDSIGNAL */
+  in_job_t in_job;
+  in_job_t in_job_in;
   logic in_job_room;
   logic out_job_valid;
   logic out_job_pop;
-  /* verilator lint_off UNUSEDSIGNAL */  // the output side needs the cut and the walk
-  dma_bjob_t out_job;
-  /* verilator lint_on UNUSEDSIGNAL */
+  out_job_t out_job;
+  out_job_t out_job_in;
   logic out_job_room;
   logic [$clog2(JobDepth+1)-1:0] in_job_count;
   logic [$clog2(JobDepth+1)-1:0] out_job_count;
@@ -83,8 +103,26 @@ module tnv_dma_b2h_pi
   assign job_ready = !seq_busy_q && in_job_room && out_job_room;
   assign job_take = job_valid && job_ready;
 
+  assign in_job_in = '{
+          keep: job.keep,
+          cont: job.cont,
+          walk: job.walk,
+          first_block: job.first_block,
+          blocks: job.blocks,
+          ctl: job.ctl
+      };
+  assign out_job_in = '{
+          pi: job.pi,
+          keep: job.keep,
+          hold: job.hold,
+          walk: job.walk,
+          skip: job.skip,
+          take: job.take,
+          beats: job.region.beats
+      };
+
   tnv_fifo #(
-      .data_t(dma_bjob_t),
+      .data_t(in_job_t),
       .Depth (JobDepth)
   ) u_in_jobs (
       .clk(clk),
@@ -92,7 +130,7 @@ module tnv_dma_b2h_pi
       .clear(1'b0),
       .in_valid(job_take && job.pi),
       .in_ready(in_job_room),
-      .in_data(job),
+      .in_data(in_job_in),
       .out_valid(in_queue_valid),
       .out_ready(in_queue_ready),
       .out_data(in_queue_head),
@@ -101,7 +139,7 @@ module tnv_dma_b2h_pi
 
   // Each side works from a register holding its job, off the queue's read mux
   tnv_skid #(
-      .data_t(dma_bjob_t)
+      .data_t(in_job_t)
   ) u_in_head (
       .clk(clk),
       .rst_n(rst_n),
@@ -114,7 +152,7 @@ module tnv_dma_b2h_pi
   );
 
   tnv_fifo #(
-      .data_t(dma_bjob_t),
+      .data_t(out_job_t),
       .Depth (JobDepth)
   ) u_out_jobs (
       .clk(clk),
@@ -122,7 +160,7 @@ module tnv_dma_b2h_pi
       .clear(1'b0),
       .in_valid(job_take),
       .in_ready(out_job_room),
-      .in_data(job),
+      .in_data(out_job_in),
       .out_valid(out_queue_valid),
       .out_ready(out_queue_ready),
       .out_data(out_queue_head),
@@ -130,7 +168,7 @@ module tnv_dma_b2h_pi
   );
 
   tnv_skid #(
-      .data_t(dma_bjob_t)
+      .data_t(out_job_t)
   ) u_out_head (
       .clk(clk),
       .rst_n(rst_n),
@@ -143,22 +181,27 @@ module tnv_dma_b2h_pi
   );
 
   // Read sequence: for each group of blocks that one metadata beat of the
-  // job covers, the region beats that beat needs, then the group's data
+  // unit's transfer covers, the region beats that beat needs, then the
+  // group's data. Groups count from the block that started the transfer.
   /* verilator lint_off UNUSEDSIGNAL */
   dma_bjob_t seq_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [CountW-1:0] seq_group_q;
+  logic [CountW-1:0] seq_block_q;
+  logic [CountW-1:0] seq_base_q;
   logic [CountW-1:0] seq_md_next_q;
-  logic [CountW-1:0] seq_groups;
+  logic [CountW-1:0] seq_end;
   logic [CountW-1:0] md_first;
   logic [CountW-1:0] md_last;
   logic [5:0] md_lane;
   logic [CountW-1:0] md_need;
-  logic [CountW-1:0] group_block;
+  logic [CountW-1:0] md_group_need;
+  logic [CountW-1:0] group_index;
+  logic [CountW-1:0] group_end;
+  logic [CountW-1:0] group_stop;
   logic [CountW-1:0] group_blocks;
-  logic [CountW-1:0] left_blocks;
   logic [CountW+4:0] md_start_byte;
   logic [CountW+4:0] md_end_byte;
+  logic [CountW-1:0] job_md_first;
   logic issue_md;
   logic kind_room;
   logic issue;
@@ -168,21 +211,22 @@ module tnv_dma_b2h_pi
 
   assign seq_meta_shift = meta_shift(seq_q.ctl.lbaf);
   assign seq_group_shift = 3'd6 - seq_meta_shift;
-  assign md_start_byte = (CountW+5)'(seq_q.first_block) << seq_meta_shift;
-  assign md_end_byte = ((CountW+5)'(seq_q.first_block + seq_q.blocks) << seq_meta_shift) - 1'b1;
+  assign seq_end = seq_q.first_block + seq_q.blocks;
+  assign md_start_byte = (CountW+5)'(seq_base_q) << seq_meta_shift;
+  assign md_end_byte = ((CountW+5)'(seq_end) << seq_meta_shift) - 1'b1;
   assign md_first = CountW'(md_start_byte >> 6);
   assign md_last = CountW'(md_end_byte >> 6);
   assign md_lane = md_start_byte[5:0];
-  assign seq_groups = CountW'((seq_q.blocks + (CountW'(1) << seq_group_shift) - 1'b1) >> seq_group_shift);
-  assign md_need = (md_first + seq_group_q + CountW'(md_lane != '0) > md_last) ? md_last :
-      md_first + seq_group_q + CountW'(md_lane != '0);
-  assign group_block = seq_group_q << seq_group_shift;
-  assign left_blocks = seq_q.blocks - group_block;
-  assign group_blocks = (left_blocks > (CountW'(1) << seq_group_shift)) ?
-      (CountW'(1) << seq_group_shift) : left_blocks;
+  assign group_index = (seq_block_q - seq_base_q) >> seq_group_shift;
+  assign group_end = seq_base_q + ((group_index + 1'b1) << seq_group_shift);
+  assign group_stop = (group_end > seq_end) ? seq_end : group_end;
+  assign group_blocks = group_stop - seq_block_q;
+  assign md_group_need = md_first + group_index + CountW'(md_lane != '0);
+  assign md_need = (md_group_need > md_last) ? md_last : md_group_need;
   assign issue_md = seq_q.pi && (seq_md_next_q <= md_need);
   assign issue = seq_busy_q && breq_ready && kind_room;
   assign breq_valid = seq_busy_q && kind_room;
+  assign job_md_first = CountW'(((CountW+5)'(job.first_block) << meta_shift(job.ctl.lbaf)) >> 6);
 
   always_comb begin
     breq = seq_q.region;
@@ -194,7 +238,7 @@ module tnv_dma_b2h_pi
         kind_in.md = 1'b1;
         kind_in.beats = CountW'(1);
       end else begin
-        breq.skip = RegionW'((seq_q.first_block + group_block) << block_shift(seq_q.ctl.lbaf));
+        breq.skip = RegionW'(seq_block_q << block_shift(seq_q.ctl.lbaf));
         breq.beats = BeatsW'(group_blocks << block_shift(seq_q.ctl.lbaf));
         kind_in.beats = CountW'(group_blocks << block_shift(seq_q.ctl.lbaf));
       end
@@ -206,19 +250,24 @@ module tnv_dma_b2h_pi
       seq_busy_q <= 1'b0;
     end else if (job_take) begin
       seq_busy_q <= 1'b1;
-    end else if (issue && (!seq_q.pi || (!issue_md && seq_group_q + 1'b1 == seq_groups))) begin
+    end else if (issue && (!seq_q.pi || (!issue_md && group_stop == seq_end))) begin
       seq_busy_q <= 1'b0;
     end
   end
 
+  // A job that carries a transfer on keeps its base and the metadata beats
+  // already read, and starts after the block it shares
   always_ff @(posedge clk) begin
     if (job_take) begin
       seq_q <= job;
-      seq_group_q <= '0;
-      seq_md_next_q <= CountW'(((CountW+5)'(job.first_block) << meta_shift(job.ctl.lbaf)) >> 6);
+      seq_block_q <= job.first_block + CountW'(job.cont);
+      if (!job.cont) begin
+        seq_base_q <= job.first_block;
+        seq_md_next_q <= job_md_first;
+      end
     end else if (issue && seq_q.pi) begin
       if (issue_md) seq_md_next_q <= seq_md_next_q + 1'b1;
-      else seq_group_q <= seq_group_q + 1'b1;
+      else seq_block_q <= group_stop;
     end
   end
 
@@ -256,6 +305,9 @@ module tnv_dma_b2h_pi
 
   // Unit input side
   logic started_q;
+  logic started;
+  logic md_free;
+  logic data_last;
   logic pi_start_valid;
   logic pi_start_ready;
   tnv_pi_cmd_t pi_start;
@@ -272,7 +324,14 @@ module tnv_dma_b2h_pi
   tnv_pi_ctl_t start_ctl;
   logic [NumWalks-1:0] buf_err_q;
 
-  assign data_total = in_job.blocks << block_shift(in_job.ctl.lbaf);
+  assign data_total = (in_job.blocks - CountW'(in_job.cont)) << block_shift(in_job.ctl.lbaf);
+  assign data_last = (data_fed_q + 1'b1 == data_total);
+
+  // A job that carries the transfer on never starts it, and the metadata of
+  // a kept transfer starts on a beat, so its beats pass as they come and are
+  // all in before the job's last data beat
+  assign started = started_q || (in_job_valid && in_job.cont);
+  assign md_free = in_job.keep || in_job.cont;
 
   always_comb begin
     start_ctl = in_job.ctl;
@@ -280,7 +339,7 @@ module tnv_dma_b2h_pi
     start_ctl.ref_tag = in_job.ctl.ref_tag + 32'(in_job.first_block);
   end
 
-  assign pi_start_valid = in_job_valid && !started_q;
+  assign pi_start_valid = in_job_valid && !started_q && !in_job.cont;
   assign pi_start = '{to_buffer: 1'b0, ctl: start_ctl, lba: start_ctl.lba};
 
   // Metadata region beats turned into the job's metadata stream
@@ -304,7 +363,7 @@ module tnv_dma_b2h_pi
 
   assign in_md_start = (CountW+5)'(in_job.first_block) << meta_shift(in_job.ctl.lbaf);
   assign in_md_end = ((CountW+5)'(in_job.first_block + in_job.blocks) << meta_shift(in_job.ctl.lbaf)) - 1'b1;
-  assign rot_lane = in_md_start[5:0];
+  assign rot_lane = in_job.cont ? '0 : in_md_start[5:0];
   assign rot_in_total = CountW'(in_md_end >> 6) - CountW'(in_md_start >> 6) + 1'b1;
   assign rot_out_total = CountW'((((CountW+5)'(in_job.blocks) << meta_shift(in_job.ctl.lbaf)) +
       (CountW+5)'(63)) >> 6);
@@ -317,7 +376,7 @@ module tnv_dma_b2h_pi
     pi_md = '{data: '0, strb: '1, last: (rot_out_count_q + 1'b1 == rot_out_total)};
     pi_md_valid = 1'b0;
     rot_in_ready = 1'b0;
-    if (started_q && !md_done_q) begin
+    if (started && !md_done_q) begin
       if (rot_flush_q) begin
         pi_md_valid = 1'b1;
         for (int i = 0; i < StrbW; i++) pi_md.data[8*i+:8] = rot_low_lanes[i] ? rot_low[8*i+:8] : 8'h00;
@@ -365,7 +424,7 @@ module tnv_dma_b2h_pi
       if (rot_out_take) begin
         rot_out_count_q <= rot_out_count_q + 1'b1;
         if (rot_flush_q) rot_flush_q <= 1'b0;
-        if (pi_md.last) md_done_q <= 1'b1;
+        if (pi_md.last && !md_free) md_done_q <= 1'b1;
       end
     end
   end
@@ -379,9 +438,9 @@ module tnv_dma_b2h_pi
   logic plain_ready;
 
   assign rot_in_valid = br_valid && kind_valid && !kind_head.plain && kind_head.md;
-  assign pi_in_valid = br_valid && kind_valid && !kind_head.plain && !kind_head.md && started_q &&
+  assign pi_in_valid = br_valid && kind_valid && !kind_head.plain && !kind_head.md && started &&
       !data_done_q;
-  assign pi_in = '{data: br_beat.data, strb: '1, last: (data_fed_q + 1'b1 == data_total)};
+  assign pi_in = '{data: br_beat.data, strb: '1, last: data_last && !in_job.keep};
   assign plain_valid = br_valid && kind_valid && kind_head.plain;
 
   always_comb begin
@@ -389,7 +448,7 @@ module tnv_dma_b2h_pi
     if (kind_valid) begin
       if (kind_head.plain) br_ready = plain_ready;
       else if (kind_head.md) br_ready = rot_in_ready;
-      else br_ready = pi_in_ready && started_q && !data_done_q;
+      else br_ready = pi_in_ready && started && !data_done_q;
     end
   end
   assign br_take = br_valid && br_ready;
@@ -407,13 +466,13 @@ module tnv_dma_b2h_pi
       if (pi_start_valid && pi_start_ready) started_q <= 1'b1;
       if (pi_in_valid && pi_in_ready) begin
         data_fed_q <= data_fed_q + 1'b1;
-        if (pi_in.last) data_done_q <= 1'b1;
+        if (data_last) data_done_q <= 1'b1;
       end
     end
   end
 
-  assign in_job_pop = started_q && (data_done_q || (pi_in_valid && pi_in_ready && pi_in.last)) &&
-      (md_done_q || (rot_out_take && pi_md.last));
+  assign in_job_pop = started && (data_done_q || (pi_in_valid && pi_in_ready && data_last)) &&
+      (md_done_q || md_free || (rot_out_take && pi_md.last));
 
   // Unit output side: the segment's beats out of the job's host stream
   logic pi_out_valid;
@@ -427,11 +486,17 @@ module tnv_dma_b2h_pi
   logic [CountW-1:0] out_index_q;
   logic out_pass;
   logic out_is_pi;
+  logic out_stop;
 
   assign out_is_pi = out_job_valid && out_job.pi;
   assign out_pass = (out_index_q >= CountW'(out_job.skip)) &&
       (out_index_q < CountW'(out_job.skip) + CountW'(out_job.take));
-  assign pi_out_ready = out_is_pi && (!out_pass || out_ready);
+  assign out_stop = out_job.keep && out_pass &&
+      (out_index_q + 1'b1 == CountW'(out_job.skip) + CountW'(out_job.take));
+
+  // A kept transfer's job ends with its last beat, which stays in the unit
+  // when the next job starts in it
+  assign pi_out_ready = out_is_pi && (!out_pass || out_ready) && !(out_stop && out_job.hold);
   assign plain_ready = out_job_valid && !out_job.pi && out_ready;
 
   always_comb begin
@@ -445,8 +510,9 @@ module tnv_dma_b2h_pi
     end
   end
 
-  assign out_job_pop = out_is_pi ? (pi_out_valid && pi_out_ready && pi_out.last) :
-      (plain_valid && plain_ready && (out_index_q + 1'b1 == CountW'(out_job.region.beats)));
+  assign out_job_pop = out_is_pi ?
+      (pi_out_valid && (out_job.keep ? (out_stop && out_ready) : (pi_out_ready && pi_out.last))) :
+      (plain_valid && plain_ready && (out_index_q + 1'b1 == CountW'(out_job.beats)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) out_index_q <= '0;
@@ -479,7 +545,7 @@ module tnv_dma_b2h_pi
       if (pi_start_valid && pi_start_ready) unit_tail_q <= unit_tail_q + 1'b1;
       if (pi_done_valid) unit_head_q <= unit_head_q + 1'b1;
       for (int unsigned w = 0; w < NumWalks; w++) begin
-        pending_q[w] <= pending_q[w] + 6'(job_take && job.pi && job.walk == WalkW'(w)) -
+        pending_q[w] <= pending_q[w] + 6'(job_take && job.pi && !job.cont && job.walk == WalkW'(w)) -
             6'(pi_done_valid && done_walk == WalkW'(w));
       end
       if (pi_done_valid && status_ok(walk_status[done_walk])) walk_status[done_walk] <= pi_done.status;
@@ -550,6 +616,20 @@ module tnv_dma_b2h_pi
       (kind_count == '0) && pi_quiet;
 
 `ifndef SYNTHESIS
+  logic kept_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kept_q <= 1'b0;
+    else if (job_take) kept_q <= job.keep;
+  end
+
+  a_cont_after_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) job_take |-> job.cont == kept_q);
+  a_cont_reads_a_block :
+  assert property (@(posedge clk) disable iff (!rst_n) job_take && job.cont |-> job.blocks > 1);
+  a_keep_same_walk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_take && job.cont |-> job.pi && job.walk == seq_q.walk);
   a_no_host_metadata :
   assert property (@(posedge clk) disable iff (!rst_n) !pi_md_out_valid);
   a_plain_in_order :

@@ -119,9 +119,15 @@ package tnv_dma_pkg;
   // Buffer read job of one buffer-to-host segment. A plain job reads its
   // region as it is. A protected job reads the whole blocks the segment
   // touches with their metadata, and of the host stream that tnv_pi makes
-  // from them passes take beats after skip beats.
+  // from them passes take beats after skip beats. A job with keep leaves the
+  // unit's transfer open for the next job, which has cont, reads from the
+  // block after the shared one and counts skip from where keep stopped. With
+  // hold the last beat of a keep job is passed again as the next one's first.
   typedef struct packed {
     logic pi;
+    logic keep;
+    logic cont;
+    logic hold;
     logic [WalkW-1:0] walk;
     dma_breq_t region;
     logic [RegionW-1:0] md_base;
