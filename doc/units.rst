@@ -652,7 +652,11 @@ needs: the command, block index, running CRC, reference tag, first failure,
 the realigned words and metadata words held between beats, and the partly
 filled metadata beat. While parked, a ``start`` replaces the parked transfer.
 ``restore`` is taken when the unit is quiet and either idle or parked, and
-the mover drops ``park`` after it. For example, a Write parked in the middle
+the mover drops ``park`` after it. The state is loaded in the cycle after the
+handshake, from ``restore``, which the mover must hold for that cycle, and in
+that cycle the unit takes no beat, ``start`` or ``restore`` and is not quiet.
+We load it a cycle late so that the load selects of the 2,731 state bits
+come straight from flops. For example, a Write parked in the middle
 of block 5 of an extended transfer resumes with the part of block 5 it had
 already split and its partial CRC, and the host stream picks up at the next
 beat.

@@ -48,12 +48,22 @@ module tnv_pi
   end
 
   // Transfer in the front end
+  localparam int unsigned ReloadSplit = 0;
+  localparam int unsigned ReloadCheck = 1;
+  localparam int unsigned ReloadPack = 2;
+  localparam int unsigned ReloadMerge = 3;
+  localparam int unsigned ReloadCtl = 4;
+  localparam int unsigned Reloads = 5;
+  localparam int unsigned Clears = 3;
+
   logic active;
   cmd_t cmd;
   logic take_start;
   logic take_restore;
+  logic take_drop;
+  (* keep *) logic [Reloads-1:0] reload_q;
+  (* keep *) logic [Clears-1:0] clear_q;
   logic front_finish;
-  logic load;
   tnv_pi_split_state_t load_split;
   tnv_pi_check_state_t load_check;
   tnv_pi_pack_state_t load_pack;
@@ -61,15 +71,30 @@ module tnv_pi
 
   // The next transfer starts in the cycle that takes the last input beat. A
   // start or restore while parked drops the parked transfer's state.
-  assign start_ready = !active || front_finish || (park && quiet);
+  assign start_ready = (!active || front_finish || (park && quiet)) && !reload_q[ReloadCtl];
   assign restore_ready = quiet && (!active || park) && !start_valid;
   assign take_start = start_valid && start_ready;
   assign take_restore = restore_valid && restore_ready;
-  assign load = take_restore || (take_start && active && !front_finish);
+  assign take_drop = take_start && active && !front_finish;
+
+  // Restored state is loaded in the cycle after the handshake, from the word
+  // the mover still holds, and a dropped transfer's checks and back end are
+  // cleared then too. The load selects come straight from flops, one copy
+  // for each part, to keep the handshake logic off the wide load nets.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reload_q <= '0;
+      clear_q  <= '0;
+    end else begin
+      reload_q <= {Reloads{take_restore}};
+      clear_q  <= {Clears{take_restore || take_drop}};
+    end
+  end
+
   assign load_split = restore.split;
-  assign load_check = take_restore ? restore.check : '0;
-  assign load_pack = take_restore ? restore.pack : '0;
-  assign load_merge = take_restore ? restore.merge : '0;
+  assign load_check = reload_q[ReloadCheck] ? restore.check : '0;
+  assign load_pack = reload_q[ReloadPack] ? restore.pack : '0;
+  assign load_merge = reload_q[ReloadMerge] ? restore.merge : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -99,7 +124,7 @@ module tnv_pi
       .start(take_start),
       .start_cmd(start),
       .active(active),
-      .hold(park),
+      .hold(park || reload_q[ReloadCtl]),
       .cmd(cmd),
       .in_valid(in_valid),
       .in_ready(in_ready),
@@ -111,7 +136,7 @@ module tnv_pi
       .out_ready(split_ready),
       .out_item(split_item),
       .finish(front_finish),
-      .load(take_restore),
+      .load(reload_q[ReloadSplit]),
       .load_cmd(restore.cmd),
       .load_state(load_split),
       .state(split_state),
@@ -144,7 +169,7 @@ module tnv_pi
       .done(done_in),
       .fail_valid(fail_valid),
       .fail(fail),
-      .load(load),
+      .load(clear_q[0]),
       .load_state(load_check),
       .state(check_state),
       .empty(check_empty)
@@ -187,7 +212,7 @@ module tnv_pi
       .out_valid(md_valid),
       .out_ready(md_ready),
       .out_beat(md_beat),
-      .load(load),
+      .load(clear_q[1]),
       .load_state(load_pack),
       .state(pack_state)
   );
@@ -205,7 +230,7 @@ module tnv_pi
       .out_ready(data_ready),
       .out_beat(merge_beat),
       .busy(merge_busy),
-      .load(load),
+      .load(clear_q[2]),
       .load_state(load_merge),
       .state(merge_state)
   );
@@ -270,7 +295,8 @@ module tnv_pi
   );
 
   // Park
-  assign quiet = split_empty && check_empty && !merge_busy && !out_valid && !out_md_valid;
+  assign quiet = split_empty && check_empty && !merge_busy && !out_valid && !out_md_valid &&
+      !reload_q[ReloadCtl];
   assign state = '{
           active: active,
           cmd: cmd,
@@ -303,7 +329,10 @@ module tnv_pi
       done
   ));
   a_load_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> quiet);
+  assert property (@(posedge clk) disable iff (!rst_n) take_restore || take_drop |-> quiet);
+  a_reload_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reload_q[ReloadCtl] |-> !take_start && !take_restore && !(in_valid && in_ready));
   a_park_no_input :
   assert property (@(posedge clk) disable iff (!rst_n) park |-> !in_ready && !in_md_ready);
 `endif
