@@ -92,18 +92,9 @@ Targets and checks not yet met or run
 Weaknesses
 ----------
 
-- ``make synth-tnv_dma`` with both protection stages gives 221,974 cells and
-  65,831 um2, and meets the clock by the layout estimate (97.6 ps) but not by
-  ideal-clock timing (-250.6 ps). The worst path runs from the host-to-buffer
-  stage's state register through the restore decode, which loads the 2,731
-  state bits of ``tnv_pi`` and is left unbuffered in that model. Synthesis
-  also cuts the 16 by 273-bit job queue of the buffer-to-host stage to one
-  word, so that queue is not in the cell count or area and its self-check
-  stays open. Why it does so has not been found.
-
+- A Write stay that parks in the middle of a buffer burst pads the rest of
   the burst with empty strobes, so walks that interleave often within one
   4 KiB page cost buffer write bandwidth. No rate test interleaves PI walks.
-
 - An FN_CONFIG taken while a function's enable sequence runs (CC.EN 1,
   CSTS.RDY 0) is allowed by the specification and applied, but the admin CQ
   being created keeps the vector of the ``vec_base`` read when the sequence

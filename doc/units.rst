@@ -501,8 +501,10 @@ and MS 8, is checked. The others pass as plain bytes. A walk stays in the
 unit until a segment of another walk arrives. We then park the unit and
 write its state with the partly joined beat (3,307 bits) into a RAM word of
 the walk (``tnv_ram_1r1w``, 16 words), and read it back when the walk
-returns, one cycle later than a fresh start. The aligner's beats, the
-segment record in use and the joined beat each pass a register on the way,
+returns, one cycle later than a fresh start. The word is written in the
+cycle after the unit is quiet, so that the write enable of the RAM's tiles
+comes from a flop. The aligner's beats, the segment record in use and the
+joined beat each pass a register on the way,
 to keep the ready paths short. Each stay writes one buffer region, from the
 beats its walk has written so far, and closes it with an item without a
 beat, so a stay that parks in the middle of a burst pads that burst. Metadata beats go to the
@@ -546,6 +548,12 @@ once the walk and mover have released the tag and every host and buffer
 transaction of the transfer has its response. ``status`` is success, the walk
 error, Data Transfer Error for a host error response, Internal Error for a
 buffer error response, or Compare Failure.
+
+Synthesis of ``tnv_dma`` with both protection stages gives 232,182 cells
+and 67,513 um2, with no array cut to one word. It meets the 3.0 ns clock by
+ideal-clock timing with 75.4 ps to spare and by the layout estimate with
+21.4 ps, on the path from the ``xdone_ready`` input to the ``hwr_rsp_valid``
+output. The figures come from ``make synth-tnv_dma``.
 
 Protection information
 ----------------------

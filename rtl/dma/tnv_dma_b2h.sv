@@ -251,7 +251,7 @@ module tnv_dma_b2h
     end else if (burst_push) begin
       // Only a burst that is not the last moves on, and it ends on a page
       split_addr <= {split_addr[HaddrW-1:12] + 1'b1, 12'b0};
-      split_rem  <= split_rem - LenW'(split_bytes);
+      split_rem  <= split_rem - LenW'(split_room);
     end
   end
 

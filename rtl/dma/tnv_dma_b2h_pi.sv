@@ -182,51 +182,42 @@ module tnv_dma_b2h_pi
 
   // Read sequence: for each group of blocks that one metadata beat of the
   // unit's transfer covers, the region beats that beat needs, then the
-  // group's data. Groups count from the block that started the transfer.
+  // group's data. Groups count from the block that started the transfer, and
+  // the group and metadata bounds are kept in registers, off the read path.
   /* verilator lint_off UNUSEDSIGNAL */
   dma_bjob_t seq_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [CountW-1:0] seq_block_q;
-  logic [CountW-1:0] seq_base_q;
+  logic [CountW-1:0] seq_end_q;
   logic [CountW-1:0] seq_md_next_q;
-  logic [CountW-1:0] seq_end;
-  logic [CountW-1:0] md_first;
-  logic [CountW-1:0] md_last;
-  logic [5:0] md_lane;
+  logic [CountW-1:0] group_end_q;
+  logic [CountW-1:0] group_index_q;
+  logic [CountW-1:0] md_first_q;
+  logic md_lane_q;
+  logic [CountW-1:0] md_last_q;
   logic [CountW-1:0] md_need;
   logic [CountW-1:0] md_group_need;
-  logic [CountW-1:0] group_index;
-  logic [CountW-1:0] group_end;
   logic [CountW-1:0] group_stop;
   logic [CountW-1:0] group_blocks;
-  logic [CountW+4:0] md_start_byte;
-  logic [CountW+4:0] md_end_byte;
-  logic [CountW-1:0] job_md_first;
+  logic [CountW+4:0] job_md_start;
+  logic [CountW+4:0] job_md_end;
+  logic [CountW-1:0] job_group;
   logic issue_md;
   logic kind_room;
   logic issue;
   kind_t kind_in;
-  logic [2:0] seq_meta_shift;
-  logic [2:0] seq_group_shift;
 
-  assign seq_meta_shift = meta_shift(seq_q.ctl.lbaf);
-  assign seq_group_shift = 3'd6 - seq_meta_shift;
-  assign seq_end = seq_q.first_block + seq_q.blocks;
-  assign md_start_byte = (CountW+5)'(seq_base_q) << seq_meta_shift;
-  assign md_end_byte = ((CountW+5)'(seq_end) << seq_meta_shift) - 1'b1;
-  assign md_first = CountW'(md_start_byte >> 6);
-  assign md_last = CountW'(md_end_byte >> 6);
-  assign md_lane = md_start_byte[5:0];
-  assign group_index = (seq_block_q - seq_base_q) >> seq_group_shift;
-  assign group_end = seq_base_q + ((group_index + 1'b1) << seq_group_shift);
-  assign group_stop = (group_end > seq_end) ? seq_end : group_end;
+  assign group_stop = (group_end_q > seq_end_q) ? seq_end_q : group_end_q;
   assign group_blocks = group_stop - seq_block_q;
-  assign md_group_need = md_first + group_index + CountW'(md_lane != '0);
-  assign md_need = (md_group_need > md_last) ? md_last : md_group_need;
+  assign md_group_need = md_first_q + group_index_q + CountW'(md_lane_q);
+  assign md_need = (md_group_need > md_last_q) ? md_last_q : md_group_need;
   assign issue_md = seq_q.pi && (seq_md_next_q <= md_need);
   assign issue = seq_busy_q && breq_ready && kind_room;
   assign breq_valid = seq_busy_q && kind_room;
-  assign job_md_first = CountW'(((CountW+5)'(job.first_block) << meta_shift(job.ctl.lbaf)) >> 6);
+
+  assign job_md_start = (CountW+5)'(job.first_block) << meta_shift(job.ctl.lbaf);
+  assign job_md_end = ((CountW+5)'(job.first_block + job.blocks) << meta_shift(job.ctl.lbaf)) - 1'b1;
+  assign job_group = CountW'(1) << (3'd6 - meta_shift(job.ctl.lbaf));
 
   always_comb begin
     breq = seq_q.region;
@@ -250,24 +241,36 @@ module tnv_dma_b2h_pi
       seq_busy_q <= 1'b0;
     end else if (job_take) begin
       seq_busy_q <= 1'b1;
-    end else if (issue && (!seq_q.pi || (!issue_md && group_stop == seq_end))) begin
+    end else if (issue && (!seq_q.pi || (!issue_md && group_stop == seq_end_q))) begin
       seq_busy_q <= 1'b0;
     end
   end
 
-  // A job that carries a transfer on keeps its base and the metadata beats
-  // already read, and starts after the block it shares
+  // A job that carries a transfer on keeps the group, base and metadata
+  // beats already read, and its reads start after the block it shares
   always_ff @(posedge clk) begin
     if (job_take) begin
       seq_q <= job;
       seq_block_q <= job.first_block + CountW'(job.cont);
+      seq_end_q <= job.first_block + job.blocks;
+      md_last_q <= CountW'(job_md_end >> 6);
       if (!job.cont) begin
-        seq_base_q <= job.first_block;
-        seq_md_next_q <= job_md_first;
+        group_end_q <= job.first_block + job_group;
+        group_index_q <= '0;
+        md_first_q <= CountW'(job_md_start >> 6);
+        md_lane_q <= (job_md_start[5:0] != '0);
+        seq_md_next_q <= CountW'(job_md_start >> 6);
       end
     end else if (issue && seq_q.pi) begin
-      if (issue_md) seq_md_next_q <= seq_md_next_q + 1'b1;
-      else seq_block_q <= group_stop;
+      if (issue_md) begin
+        seq_md_next_q <= seq_md_next_q + 1'b1;
+      end else begin
+        seq_block_q <= group_stop;
+        if (group_stop == group_end_q) begin
+          group_end_q <= group_end_q + (CountW'(1) << (3'd6 - meta_shift(seq_q.ctl.lbaf)));
+          group_index_q <= group_index_q + 1'b1;
+        end
+      end
     end
   end
 

@@ -191,6 +191,8 @@ module tnv_dma_h2b_pi
   saved_t save_word;
   saved_t load_word;
   logic save_we;
+  logic save_we_q;
+  logic [WalkW-1:0] save_walk_q;
   logic load_re;
 
   assign save_word = '{data: part_data_q, strb: part_strb_q, pi: pi_state};
@@ -203,8 +205,8 @@ module tnv_dma_h2b_pi
       .re(load_re),
       .raddr(load_walk_q),
       .rdata(load_word),
-      .we(save_we),
-      .waddr(cur_walk_q),
+      .we(save_we_q),
+      .waddr(save_walk_q),
       .wdata(save_word)
   );
 
@@ -337,6 +339,19 @@ module tnv_dma_h2b_pi
       ((state_q == Park) || (md_count == '0));
   assign stay_end = (state_q == Close) && bw_ready;
   assign save_we = (state_q == Park) && end_ready;
+
+  // The save is written a cycle late, so that the write enable of the RAM's
+  // many tiles hangs off a flop and not off the stay sequence's decode. The
+  // word does not change in the Close step that follows, and a read of the
+  // walk comes two steps later at the earliest.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) save_we_q <= 1'b0;
+    else save_we_q <= save_we;
+  end
+
+  always_ff @(posedge clk) begin
+    if (save_we) save_walk_q <= cur_walk_q;
+  end
   assign pi_done_ready = (state_q == Finish) && !pi_done_q;
 
   always_comb begin
@@ -529,6 +544,11 @@ module tnv_dma_h2b_pi
   assert property (@(posedge clk) disable iff (!rst_n)
       bw_valid && !bw_ready |=> bw_valid && $stable(
       bw_beat
+  ));
+  a_save_late_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      save_we_q |-> state_q == Close && $stable(
+      save_word
   ));
   a_breq_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
