@@ -501,8 +501,10 @@ and MS 8, is checked. The others pass as plain bytes. A walk stays in the
 unit until a segment of another walk arrives. We then park the unit and
 write its state with the partly joined beat (3,307 bits) into a RAM word of
 the walk (``tnv_ram_1r1w``, 16 words), and read it back when the walk
-returns, one cycle later than a fresh start. The aligner's beats, the
-segment record in use and the joined beat each pass a register on the way,
+returns, one cycle later than a fresh start. The word is written in the
+cycle after the unit is quiet, so that the write enable of the RAM's tiles
+comes from a flop. The aligner's beats, the segment record in use and the
+joined beat each pass a register on the way,
 to keep the ready paths short. Each stay writes one buffer region, from the
 beats its walk has written so far, and closes it with an item without a
 beat, so a stay that parks in the middle of a burst pads that burst. Metadata beats go to the
@@ -510,26 +512,48 @@ data buffer port on their own, as bursts of one beat between write bursts.
 A transfer's status is the first segment error, then the unit's result.
 
 The buffer-to-host mover holds a ``tnv_pi`` of its own, which it never
-parks. Each segment of a protected transfer is one transfer of the unit over
-the whole blocks the segment touches, with SLBA and ILBRT moved on by the
-index of its first block, so a block that two segments share is read and
-checked twice. The mover keeps per walk the block and the offset in it where
-the next segment starts, and moves them on by one block a cycle while the
-segment waits at the intake. For every group of blocks that one metadata
-beat covers it reads the metadata region beats that beat needs and then the
-group's data, and it shifts the metadata beats so that the unit's metadata
-stream starts with the first block of the segment. Of the host stream the
-unit makes, the segment's beats go to the aligner and the others are
-dropped. A failing block stops the walk's host writes (their strobes are
+parks. A segment of a protected transfer starts a transfer of the unit over
+the whole blocks it touches, with SLBA and ILBRT moved on by the index of its
+first block. When the segment ends inside a block, and the walk's next
+segment already waits at the intake and reaches past that block, the mover
+keeps the unit's transfer open, and the next segment carries it on from the
+block after the shared one. The shared block is then read and checked once,
+and a host beat the two segments share is passed to the aligner once for
+each. An open transfer must have its metadata start on a beat (a first block
+that is a multiple of 8 with MS 8, or of 4 with MS 16), so that the metadata
+of the shared block never waits for a read of the next segment. A walk's
+first segment starts at block 0, so a walk whose segments come one after the
+other runs as one transfer of the unit. In every other case, for example
+when a segment of another walk comes in between, the next segment starts a
+transfer of its own and the shared block is read and checked twice. With
+4096 + 8 byte blocks over 4 KiB PRP pages, where every page boundary falls
+inside a block, ``make test`` (``unit_dma_enterprise``) measures a host
+write beat in 93.7% of cycles, and 97.0% with 512 + 8 byte blocks.
+
+The mover keeps per walk the block and the offset in it where the next
+segment starts, and moves them on by one block a cycle while the segment
+waits at the intake. For every group of blocks that one metadata beat of the
+unit's transfer covers, it reads the metadata region beats that beat needs
+and then the group's data, and it shifts the metadata beats so that the
+unit's metadata stream starts with the transfer's first block. Of the host
+stream the unit makes, the segment's beats go to the aligner and the others
+are dropped. A failing block stops the walk's host writes (their strobes are
 cleared) from one cycle after ``fail``, and the transfer end waits for the
-result of the walk's last block. Each side of the stage reads its job from
-a register in front of the job queue.
+result of the walk's last block. The job queues in front of the read and
+output sides hold only the fields each side uses (152 and 61 bits), and each
+side reads its job from a register in front of its queue.
 
 ``tnv_dma`` reports the end of each transfer to ``tnv_be`` as ``tnv_xdone_t``
 once the walk and mover have released the tag and every host and buffer
 transaction of the transfer has its response. ``status`` is success, the walk
 error, Data Transfer Error for a host error response, Internal Error for a
 buffer error response, or Compare Failure.
+
+Synthesis of ``tnv_dma`` with both protection stages gives 232,182 cells
+and 67,513 um2, with no array cut to one word. It meets the 3.0 ns clock by
+ideal-clock timing with 75.4 ps to spare and by the layout estimate with
+21.4 ps, on the path from the ``xdone_ready`` input to the ``hwr_rsp_valid``
+output. The figures come from ``make synth-tnv_dma``.
 
 Protection information
 ----------------------
@@ -636,7 +660,11 @@ needs: the command, block index, running CRC, reference tag, first failure,
 the realigned words and metadata words held between beats, and the partly
 filled metadata beat. While parked, a ``start`` replaces the parked transfer.
 ``restore`` is taken when the unit is quiet and either idle or parked, and
-the mover drops ``park`` after it. For example, a Write parked in the middle
+the mover drops ``park`` after it. The state is loaded in the cycle after the
+handshake, from ``restore``, which the mover must hold for that cycle, and in
+that cycle the unit takes no beat, ``start`` or ``restore`` and is not quiet.
+We load it a cycle late so that the load selects of the 2,731 state bits
+come straight from flops. For example, a Write parked in the middle
 of block 5 of an extended transfer resumes with the part of block 5 it had
 already split and its partial CRC, and the host stream picks up at the next
 beat.
