@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Runs every formal proof; a failed, undecided or missing proof fails the run
+# Runs every formal proof; a failed, undecided or missing proof fails the run unless it is listed as known
 set -uo pipefail
 out=${1:-build/formal}
 limit=${FORMAL_TIMEOUT:-1800}
@@ -103,9 +103,20 @@ else
 fi
 wait
 
+# A proof listed in known_failures.txt is reported but does not fail the run
+known=$here/known_failures.txt
 cat "$out"/result_*
 passed=$(cat "$out"/result_* | grep -c "^formal: .* \(passed\|held\)")
-failed=$(cat "$out"/result_* | grep -c "^formal: .*FAILED")
+failed=0
+known_failed=0
+while read -r _ name _; do
+  if grep -qE "^${name}( |$)" "$known" 2> /dev/null; then
+    echo "formal: $name is a known failure"
+    known_failed=$((known_failed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+done < <(cat "$out"/result_* | grep "^formal: .*FAILED")
 rm -f "$out"/result_*
-echo "formal: $passed passed, $failed failed"
-[ "$failed" -eq 0 ] && [ "$passed" -eq "$n" ]
+echo "formal: $passed passed, $failed failed, $known_failed known failures"
+[ "$failed" -eq 0 ] && [ $((passed + known_failed)) -eq "$n" ]

@@ -368,6 +368,10 @@
               $sformatf("function %0d in FLR: %s of %04h answered %0d data %08h, expected SLVERR and 0", h.fn,
                         is_write ? "write" : "read", op.addr, op.resp, op.data));
         refused++;
+      end else if (t_done != 0 && op.t_a == t_done) begin
+        // Taken in the cycle FLR_DONE is taken: either answer is allowed, and
+        // a write that lands must be remembered
+        if (is_write && op.resp == tnv_pkg::AxiRespOkay) aqa = 32'h00FF_00FF;
       end else if (t_done != 0 && op.t_a > t_done) begin
         check(op.resp == tnv_pkg::AxiRespOkay && (is_write || op.data == 0),
               $sformatf("function %0d: first access after FLR_DONE answered %0d data %08h, expected OKAY and reset value",
