@@ -113,7 +113,10 @@ class tb_build;
     fill_rw(c, nsid, slba, nlb, 0, 0, PrpAuto, 0);
     if (c.nbytes != 0) begin
       model.ns_read(nsid, slba * model.ns[nsid].block, c.nbytes, exp);
-      if (miscompare) exp[$urandom_range(0, c.nbytes - 1)] ^= 8'h5A;
+      if (miscompare) begin
+        longint unsigned at = $urandom_range(0, c.nbytes - 1);
+        exp[at] ^= 8'h5A;
+      end
       c.wdata = exp;
       foreach (c.seg_addr[s]) begin
         host.mem.write_bytes(c.seg_addr[s], c.wdata, pos, c.seg_len[s]);

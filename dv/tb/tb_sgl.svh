@@ -376,7 +376,10 @@ class tb_sgl;
     tb_cmd c = command("sgl_compare", tnv_pkg::OpcCompare, nsid, slba, nlb);
     longint unsigned nbytes = longint'(nlb) * model.ns[nsid].block;
     model.ns_read(nsid, slba * model.ns[nsid].block, nbytes, c.wdata);
-    if (miscompare) c.wdata[$urandom_range(0, nbytes - 1)] ^= 8'h5A;
+    if (miscompare) begin
+      longint unsigned at = $urandom_range(0, nbytes - 1);
+      c.wdata[at] ^= 8'h5A;
+    end
     random_items(nbytes, 0, 16, items);
     random_shape(items.size(), 4, per_seg);
     attach(c, lay_out(items, per_seg), 0);

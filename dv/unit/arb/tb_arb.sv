@@ -164,6 +164,10 @@ module tb_arb;
     return (sq_model[q].tail - sq_model[q].head + sq_model[q].size) % sq_model[q].size;
   endfunction
 
+  function automatic real distance(real a, real b);
+    return (a > b) ? a - b : b - a;
+  endfunction
+
   function automatic int min2(int a, int b);
     return (a < b) ? a : b;
   endfunction
@@ -1246,7 +1250,7 @@ module tb_arb;
           "tb_arb: shares: function %0d %s burst %0d weights %0d/%0d/%0d: %0d SQEs, expected %0.1f",
           f, (f % 2 == 1) ? "WRR" : "RR", 1 << arb_weights[f].ab, arb_weights[f].hpw,
           arb_weights[f].mpw, arb_weights[f].lpw, by_fn[f], expected);
-      if ($abs(real'(by_fn[f]) - expected) > 0.05 * expected + size_of[f])
+      if (distance(real'(by_fn[f]), expected) > 0.05 * expected + size_of[f])
         fail($sformatf("function %0d got %0d SQEs, expected %0.1f", f, by_fn[f], expected));
     end
 
@@ -1271,7 +1275,7 @@ module tb_arb;
                  f, sq_model[q].prio, (sq_model[q].prio == 1) ? arb_weights[f].hpw :
                  (sq_model[q].prio == 2) ? arb_weights[f].mpw : arb_weights[f].lpw, measured,
                  expected);
-        if ($abs(real'(measured) - expected) >
+        if (distance(real'(measured), expected) >
             0.05 * expected + picks[sq_model[q].prio] * size_of[f])
           fail($sformatf("function %0d class %0d got %0d SQEs, expected %0.1f", f,
                          sq_model[q].prio, measured, expected));

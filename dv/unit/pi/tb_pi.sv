@@ -254,22 +254,35 @@ module tb_pi;
       end
     end
     for (int d = 0; d < damage.size(); d++) begin
+      // The index is drawn once, because a simulator may evaluate the index of
+      // a compound assignment twice
       int b;
       int at;
+      int pick;
       b  = damage_at[d];
       at = b * x.ms + pi_offset(x);
       case (damage[d])
-        DamageGuard: x.md[at+$urandom_range(0, 1)] ^= 8'(1 << $urandom_range(0, 7));
+        DamageGuard: begin
+          pick = at + $urandom_range(0, 1);
+          x.md[pick] ^= 8'(1 << $urandom_range(0, 7));
+        end
         DamageData: begin
           if (pi_offset(x) != 0 && $urandom_range(0, 3) == 0) begin
-            x.md[b*x.ms+$urandom_range(0, 7)] ^= 8'(1 << $urandom_range(0, 7));
+            pick = b * x.ms + $urandom_range(0, 7);
+            x.md[pick] ^= 8'(1 << $urandom_range(0, 7));
           end else begin
-            x.data[b*x.block_bytes+$urandom_range(0, x.block_bytes-1)] ^=
-                8'(1 << $urandom_range(0, 7));
+            pick = b * x.block_bytes + $urandom_range(0, x.block_bytes - 1);
+            x.data[pick] ^= 8'(1 << $urandom_range(0, 7));
           end
         end
-        DamageApp: x.md[at+2+$urandom_range(0, 1)] ^= 8'(1 << $urandom_range(0, 7));
-        DamageRef: x.md[at+4+$urandom_range(0, 3)] ^= 8'(1 << $urandom_range(0, 7));
+        DamageApp: begin
+          pick = at + 2 + $urandom_range(0, 1);
+          x.md[pick] ^= 8'(1 << $urandom_range(0, 7));
+        end
+        DamageRef: begin
+          pick = at + 4 + $urandom_range(0, 3);
+          x.md[pick] ^= 8'(1 << $urandom_range(0, 7));
+        end
         DamageEscape: begin
           x.md[at+2] = 8'hFF;
           x.md[at+3] = 8'hFF;
