@@ -9,7 +9,7 @@ include tools/tools.mk
 
 export SIM_RUN SIM_SEED SIM_RANDOM_STATE SIM_BUILD_ERROR ELAB_RUN
 
-.PHONY: all ci lint test elab model formal mutants mutants-draw clean
+.PHONY: all ci lint test elab model formal coverage mutants mutants-draw clean
 
 all: ci
 
@@ -37,6 +37,9 @@ model:
 
 formal:
 	@formal/run.sh $(BUILD)/formal
+
+coverage:
+	@dv/coverage/run.sh $(BUILD)/coverage $(JOBS)
 
 mutants:
 	@dv/mutants/run.sh $(BUILD)/mutants $(JOBS)

@@ -1,0 +1,164 @@
+#!/usr/bin/env python3
+"""Merges coverage data of every run and reports line and branch figures of the RTL."""
+import argparse
+import collections
+import re
+import sys
+
+TARGET = 90.0
+
+
+def parse_lines(text):
+    lines = set()
+    for part in text.split(","):
+        if "-" in part:
+            low, high = part.split("-")
+            lines.update(range(int(low), int(high) + 1))
+        elif part:
+            lines.add(int(part))
+    return lines
+
+
+def read_points(paths):
+    points = collections.defaultdict(int)
+    shown = {}
+    for path in paths:
+        with open(path, encoding="latin-1") as handle:
+            for row in handle:
+                match = re.match(r"C '(.*)' (\d+)$", row.rstrip("\n"))
+                if not match:
+                    continue
+                fields = {}
+                for item in match.group(1).split("\x01"):
+                    if "\x02" in item:
+                        key, value = item.split("\x02", 1)
+                        fields[key] = value
+                name = fields.get("f", "")
+                if not name.startswith("rtl/"):
+                    continue
+                kind = fields.get("t", "")
+                key = (name, int(fields["l"]), int(fields.get("n", 0)), kind, fields.get("o", ""))
+                points[key] += int(match.group(2))
+                shown[key] = parse_lines(fields.get("S", fields["l"]))
+    return points, shown
+
+
+def read_exclusions(path):
+    rules = []
+    with open(path, encoding="utf-8") as handle:
+        for number, row in enumerate(handle, 1):
+            row = row.strip()
+            if not row or row.startswith("#"):
+                continue
+            parts = row.split(None, 2)
+            if len(parts) < 3 or ":" not in parts[0] or parts[1] not in ("line", "branch", "all"):
+                sys.exit(f"coverage: {path}:{number}: expected 'file:lines kind reason'")
+            name, span = parts[0].split(":", 1)
+            rules.append({"file": name, "lines": parse_lines(span), "kind": parts[1],
+                          "reason": parts[2], "used": 0, "where": f"{path}:{number}"})
+    return rules
+
+
+def excluded(rules, name, line, kind):
+    for rule in rules:
+        if rule["file"] == name and line in rule["lines"] and rule["kind"] in ("all", kind):
+            rule["used"] += 1
+            return True
+    return False
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--builds", required=True)
+    parser.add_argument("--results", required=True)
+    parser.add_argument("--known", required=True)
+    parser.add_argument("--report", required=True)
+    parser.add_argument("data", nargs="*")
+    args = parser.parse_args()
+    failed = False
+
+    with open(args.builds, encoding="utf-8") as handle:
+        for row in handle:
+            if not row.startswith("BUILT "):
+                print(f"coverage: {row.strip()}")
+                failed = True
+    with open(args.known, encoding="utf-8") as handle:
+        known = {row.split()[0] for row in handle if row.strip() and not row.startswith("#")}
+    runs = 0
+    with open(args.results, encoding="utf-8") as handle:
+        for row in handle:
+            verdict, name, seed = row.split()
+            runs += 1
+            if verdict != "PASS":
+                note = "known failure" if name in known else "FAILED"
+                print(f"coverage: run {name} {seed}: {verdict} ({note})")
+                failed = failed or name not in known
+    if not args.data:
+        print("coverage: no coverage data")
+        return 1
+
+    points, shown = read_points(args.data)
+    rules = read_exclusions(args.exclusions)
+    lines = {}
+    branches = {}
+    for key, count in points.items():
+        name, line, _, kind, _ = key
+        if kind == "line":
+            for covered_line in shown[key]:
+                if excluded(rules, name, covered_line, "line"):
+                    continue
+                lines[(name, covered_line)] = lines.get((name, covered_line), False) or count > 0
+        elif kind == "branch":
+            if excluded(rules, name, line, "branch"):
+                continue
+            branches[key] = count > 0
+
+    for rule in rules:
+        if rule["used"] == 0:
+            print(f"coverage: {rule['where']}: exclusion matches no point")
+            failed = True
+
+    per_file = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for (name, _), hit in lines.items():
+        per_file[name][0] += hit
+        per_file[name][1] += 1
+    for key, hit in branches.items():
+        per_file[key[0]][2] += hit
+        per_file[key[0]][3] += 1
+
+    def share(hit, total):
+        return 100.0 * hit / total if total else 100.0
+
+    with open(args.report, "w", encoding="utf-8") as report:
+        report.write(f"{'file':44} {'lines':>15} {'branches':>15}\n")
+        for name in sorted(per_file):
+            hit_l, all_l, hit_b, all_b = per_file[name]
+            report.write(f"{name:44} {hit_l:5}/{all_l:5} {share(hit_l, all_l):5.1f}% "
+                         f"{hit_b:5}/{all_b:5} {share(hit_b, all_b):5.1f}%\n")
+        report.write("\nnot covered\n")
+        for (name, line), hit in sorted(lines.items()):
+            if not hit:
+                report.write(f"{name}:{line} line\n")
+        for key, hit in sorted(branches.items()):
+            if not hit:
+                report.write(f"{key[0]}:{key[1]} branch {key[4]}\n")
+
+    hit_l = sum(lines.values())
+    hit_b = sum(branches.values())
+    line_share = share(hit_l, len(lines))
+    branch_share = share(hit_b, len(branches))
+    print(f"coverage: {runs} runs, lines {hit_l}/{len(lines)} {line_share:.1f}%, "
+          f"branches {hit_b}/{len(branches)} {branch_share:.1f}% (target {TARGET:.0f}%), "
+          f"{sum(r['used'] > 0 for r in rules)} exclusions; see {args.report}")
+    if line_share < TARGET or branch_share < TARGET:
+        print("coverage: FAILED: below target")
+        failed = True
+    if failed:
+        return 1
+    print("coverage: passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
