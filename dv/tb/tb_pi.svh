@@ -243,8 +243,10 @@ class tb_pi;
     for (int unsigned i = 0; i < p.nlb; i++) begin
       for (int unsigned k = 0; k < p.block; k++) p.buf_data[i*p.block+k] = c.wdata[pos++];
       if (p.host_meta()) begin
-        for (int unsigned k = 0; k < p.ms; k++)
-          p.buf_meta[i*p.ms+k] = p.extended ? c.wdata[pos++] : c.meta_wdata[i*p.ms+k];
+        for (int unsigned k = 0; k < p.ms; k++) begin
+          if (p.extended) p.buf_meta[i*p.ms+k] = c.wdata[pos++];
+          else p.buf_meta[i*p.ms+k] = c.meta_wdata[i*p.ms+k];
+        end
       end
     end
     for (int unsigned i = 0; i < p.nlb; i++) begin

@@ -495,7 +495,7 @@ module tb_cpl;
     next_cid++;
     by_tag[t] = x;
     tag_out[t] = 1'b1;
-    tt_q.push_back('{tag: TagW'(t), sq: QidW'(c), cid: x.cid, fn: '0});
+    tt_q.push_back('{tag: TagW'(t), sq: QidW'(c), cid: x.cid, fn: '0, route: RouteBackEnd});
     if (!same_cycle) begin
       while (tt_q.size() > 0) @(posedge clk);
       @(posedge clk);
@@ -861,7 +861,7 @@ module tb_cpl;
                                   reserve: 1'b0, dw0: 32'(i), status: '0},
                            sq: QidW'(1 + (i % 3)), cid: CidW'(i)};
       tag_out[next_tag] = 1'b1;
-      tt_q.push_back('{tag: TagW'(next_tag), sq: QidW'(1 + (i % 3)), cid: CidW'(i), fn: '0});
+      tt_q.push_back('{tag: TagW'(next_tag), sq: QidW'(1 + (i % 3)), cid: CidW'(i), fn: '0, route: RouteBackEnd});
       if (i[0]) be_q.push_back(by_tag[next_tag].req);
       else cmd_q.push_back(by_tag[next_tag].req);
       next_tag = (next_tag + 1) % Cfg.num_tags;

@@ -319,7 +319,8 @@ module tb_cpl;
     r.has_tag = 1'b1;
     r.tag = TagW'(next_tag);
     r.fn = FnW'(f);
-    tt_q.push_back('{tag: TagW'(next_tag), sq: QidW'(c), cid: CidW'(next_cid), fn: FnW'(f)});
+    tt_q.push_back('{tag: TagW'(next_tag), sq: QidW'(c), cid: CidW'(next_cid), fn: FnW'(f),
+                     route: RouteBackEnd});
     cmd_q.push_back(r);
     next_tag = (next_tag + 1) % 256;
     next_cid++;
