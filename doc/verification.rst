@@ -13,9 +13,9 @@ Every test starts the design from a random initial state, runs with
 assertions on, back-pressures every port at random unless it measures
 performance, and ends on a cycle watchdog if it hangs. Expected values come
 from the testbench's own models. ``make test`` runs everything below in the
-simulator, each unit testbench on seeds 1 and 2. The testbenches are kept
-buildable under Verilator, which will measure coverage, though the enterprise
-variant of the ``tnv_arb`` testbench has not been built there.
+simulator, each unit testbench on seeds 1 and 2. ``make coverage`` runs the
+same list again under Verilator, which counts line and branch coverage
+(below).
 
 Unit testbenches
 ----------------
@@ -587,6 +587,25 @@ specification.
 
 - Reset sequencer: Abort, deletion and shutdown while a fused pair is
   split, and a shutdown or FLR of one function while another is reset.
+
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and both top-level testbenches
+under Verilator with line coverage, runs every test of ``make test`` on the
+same seeds, merges the counts and reports the RTL's figures by file, with
+every line and branch that no run reached. A line counts as covered when any
+instance of its module executes it in any run, and a branch is each arm of an
+``if``, ``else``, ``case`` item or conditional operator inside procedural code.
+Continuous assignments carry no count of their own in Verilator, so they are
+not in the figures. Verilator draws its random numbers differently from the
+simulator of ``make test``, so the same seed gives other stimulus, and a test
+that fails there fails ``make coverage`` unless it is a known failure. The
+target is 90% of lines and of branches. Exclusions go in
+dv/coverage/exclusions.txt, each with its reason, and an exclusion that
+matches nothing fails the run. There are none at present.
+
+COVERAGE_FIGURES
 
 Mutants and proofs
 ------------------

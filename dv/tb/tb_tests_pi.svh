@@ -206,9 +206,11 @@
     bit in_meta;
     longint unsigned at = pi_host_at(c, i, in_meta);
     tb_pi_info p = c.pi;
-    if (field == 3)
-      c.wdata[longint'(i) * (p.block + (p.extended && p.host_meta() ? p.ms : 0)) + $urandom_range(0, p.block - 1)] ^= 8'h01;
-    else begin
+    if (field == 3) begin
+      longint unsigned d = longint'(i) * (p.block + (p.extended && p.host_meta() ? p.ms : 0)) +
+          $urandom_range(0, p.block - 1);
+      c.wdata[d] ^= 8'h01;
+    end else begin
       longint unsigned k = at + (field == 0 ? $urandom_range(0, 1) : (field == 1 ? 2 + $urandom_range(0, 1) :
                                                                       4 + $urandom_range(0, 3)));
       if (in_meta) c.meta_wdata[k] ^= 8'h10 << $urandom_range(0, 3);
@@ -226,7 +228,8 @@
     if (field == 3) begin
       longint unsigned off = lba * ns.block + 64 * $urandom_range(0, ns.block / 64 - 1);
       bit [511:0] v = ns.get_line(off);
-      v[$urandom_range(0, 511)] ^= 1'b1;
+      int unsigned bit_at = $urandom_range(0, 511);
+      v[bit_at] ^= 1'b1;
       ns.put_line(off, v);
       be_store[nsid].put_line(off, v);
     end else begin
@@ -378,7 +381,10 @@
         pi_run(c, 1, "compare");
         // a Compare whose host bytes differ from what a Read delivers
         c = pi_cmd(tnv_pkg::OpcCompare, nsid, lba, nlb, pract_w, 3'b111, psdt);
-        if (c.wdata.size() != 0) c.wdata[$urandom_range(0, c.wdata.size() - 1)] ^= 8'h5A;
+        if (c.wdata.size() != 0) begin
+          int unsigned byte_at = $urandom_range(0, c.wdata.size() - 1);
+          c.wdata[byte_at] ^= 8'h5A;
+        end
         pi_predict(c);
         void'(expect_sc(c, tnv_pkg::SctMediaIntegrity, tnv_pkg::ScCompareFailure, "compare of altered data"));
         pi_run(c, 2);
