@@ -17,52 +17,17 @@ Tests named without ``_enterprise`` in this table fail on both builds.
 
    * - test
      - why it fails
-   * - unit_dma_enterprise
-     - protected Reads of 4096 + 8 byte extended blocks over 4 KiB PRP
-       pages put a host write beat in 49.3% of cycles, against the 85% of
-       the other rate targets (512 + 8 byte blocks give 85.7%). Every page
-       boundary falls inside a block, and the buffer-to-host mover reads and
-       checks a block once for each segment that touches it, so most blocks
-       are read twice. Keeping the checked block's tail per walk, as the
-       host-to-buffer mover keeps its joined beat, would remove the second
-       read.
-   * - slot_delete_sq_enterprise
-     - function 4 has nine SQs whose three Reads each wait for a GRANT that
-       the back-end model holds, and nine Delete I/O SQ commands wait on
-       them. We expect the admin and I/O commands of functions 9 and 20 to
-       complete within 20,000 cycles, and every Delete once the hold is
-       lifted. Instead none of the five admin commands of functions 9 and 20
-       (a Delete I/O SQ of an idle queue and Get Features) completes in
-       40,000 cycles, while their 80 Reads and Writes complete (worst 6,006
-       cycles).
-       After the hold is lifted the Reads of the first eight SQs complete
-       with Command Aborted due to SQ Deletion, but none of the nine Deletes
-       ever completes, and the Reads of SQ 9 complete with success. The same
-       happens with eight Deletes of function 4, and the test passes with
-       one, two, four, six or seven. The Delete of function 9 thus comes
-       while 8 Deletes wait, the number of places ``tnv_cmd`` keeps for all
-       functions (below), and the admin executor does not recover.
-   * - slot_aer_park_enterprise
-     - functions 6 and 13 each have four AER completions waiting behind a
-       full admin CQ, eight in all. We expect Get Features of functions 0
-       and 21 to complete within 20,000 cycles. None of the four completes
-       in 40,000 cycles, while their 80 Reads and Writes complete (worst
-       5,344 cycles). Once the admin CQs are released everything completes.
-       With four waiting completions, from one function, the test passes,
-       which matches the limit of 4 reserve requests in ``tnv_cpl``
-       (below).
    * - slot_sgl_chase_enterprise
      - function 7 sends 28 SGL Reads whose segment points at itself. We
        expect PRP and SGL commands of functions 15 and 26 to complete within
-       20,000 cycles. The slowest takes 184,654 cycles. With PRP commands
-       only beside the loops the slowest still takes 27,613 cycles, about
-       one chase of a looping SGL.
-   * - fn32_flr_enterprise
-     - a BAR0 read of function 19 taken at cycle 39,088 is answered OKAY
-       with its reset value, and FLR_DONE is taken on ``be_req`` at 39,090,
-       while five other functions keep ``be_req`` busy. The specification
-       gives SLVERR until FLR_DONE is taken. This is the ``fn_flr`` weakness
-       below, seen at the top level.
+       20,000 cycles. Before the deferred walks and chase tokens were kept
+       per function, the slowest took 184,654 cycles. They now are, and one
+       function can hold at most 8 walks and 8 deferred transfers, but its
+       17th looping transfer still holds ``xfer_ready`` low, and every
+       transfer behind it in ``tnv_cmd``'s one transfer queue waits, PRP
+       commands of other functions too, until a loop ends at the 64-segment
+       limit. A queue per function in ``tnv_cmd``, or a fetch hold fed back
+       to ``tnv_arb``, would be needed.
    * - reset_aer_discard
      - an event raised by firmware while an FLR drains (EVENT_RAISE taken 7
        cycles after FLR_REQUEST) is kept pending through the FLR and
@@ -132,37 +97,38 @@ Targets and checks not yet met or run
      - state
    * - performance targets
      - every target is met on both builds (README, Measured results), on
-       runs without protection information. No top-level run has more than
-       three functions. The 20,000-command corrupted run with PI on the
-       enterprise build (``make corrupt-full``) is below its 99.5 % target,
-       with 71.82 % and 73.04 % on seeds 1 and 3, until the buffer-to-host
-       mover holds ``tnv_pi``.
-   * - corrupt_pi, seed 2 (``make corrupt-full``)
-     - the run stalls after 10,731 completions with 294 commands
+       runs without protection information. The 20,000-command corrupted run
+       with PRP, SGL and PI on the enterprise build (``make corrupt-full``)
+       was run once, before the buffer-to-host mover held ``tnv_pi``, and
+       was below its 99.5 % target with 71.82 % and 73.04 % on seeds 1 and
+       3, every miss a PI fault on a Read, a Compare or separate metadata.
+       Seed 2 stalled after 10,731 completions with 294 commands
        outstanding, the oldest a Read of one block of the 4096 + 8 separate
-       type 3 format. The cause has not been looked for, and it may belong
-       to the Read path that does not hold ``tnv_pi`` yet.
+       type 3 format. It has not been run on the present RTL, and its
+       shorter version in ``make test`` (corrupt_pi_ci) fails.
    * - formal proofs
-     - ``make formal`` runs outside CI and fails only on ``be4``, in 13 to 24
-       minutes with two proofs at a time. The queue context proof
-       (k-induction at depth 5, 10 to 20 minutes), the tag pool proof (four
+     - ``make formal`` runs in CI and passes with one known failure, listed in
+       formal/known_failures.txt: at four tags (``be4``) the back-end tag
+       order proof's induction step fails on the release queue bound. The
+       queue context proof (k-induction at depth 5), the tag pool proof (four
        tags, depth 6), the queue context half of "one entry per command,
-       never into a full CQ" (depth 5, 5 to 11 minutes) and the back-end tag
-       order proof at two tags (depth 8) close. At four tags (``be4``) the
-       back-end proof's induction step fails on the release queue bound. The ``tnv_cpl`` half of the
-       completion proof is not written. "No host request after enable
-       falls" closes on ``tnv_rst`` with the host read and write engines and
-       two functions: bounded at depth 48 in 3 to 6 minutes, and by
-       k-induction at depth 4 in seconds. A reset takes about 44 cycles, so
-       the bounded run reaches a window's end only in its last steps, and
-       window ends rest mostly on the induction. The four-tag back-end
-       counterexample is described under What the proofs leave out in Formal
-       proofs. The queue context proof assumes that UNRESERVE gives back
-       only a reservation no command holds, so the real AER flow is outside
-       it.
-   * - coverage, layout
-     - ``make coverage`` does not exist yet. ``make pnr``, equivalence of
-       routed netlists and the gate-level test from X have not been run.
+       never into a full CQ" (depth 5) and the back-end tag order proof at
+       two tags (depth 8) close. The ``tnv_cpl`` half of the completion proof
+       is not written. "No host request after enable falls" closes on
+       ``tnv_rst`` with the host read and write engines and two functions:
+       bounded at depth 48, and by k-induction at depth 4. A reset takes
+       about 44 cycles, so the bounded run reaches a window's end only in its
+       last steps, and window ends rest mostly on the induction. The
+       four-tag back-end counterexample is described under What the proofs
+       leave out in Formal proofs. The queue context proof assumes that
+       UNRESERVE gives back only a reservation no command holds, so the real
+       AER flow is outside it. On a busy machine the whole run takes up to
+       27 minutes, most of it the queue context proof.
+   * - coverage
+     - COVERAGE_STATE
+   * - layout
+     - ``make pnr``, equivalence of routed netlists and the gate-level test
+       from X have not been run.
    * - timing
      - see the Synthesis section of the README (``make synth``). Every unit
        and top meets 3000 ps by the layout estimate. By ideal-clock timing
