@@ -537,7 +537,10 @@ unit's transfer covers, it reads the metadata region beats that beat needs
 and then the group's data, and it shifts the metadata beats so that the
 unit's metadata stream starts with the transfer's first block. Of the host
 stream the unit makes, the segment's beats go to the aligner and the others
-are dropped. A failing block stops the walk's host writes (their strobes are
+are dropped. The buffer beats of a plain segment that follows a protected one
+wait at the stage until the unit has passed the protected segment's last host
+beat, which holds up the buffer's read data for the unit's latency at every
+such change. A failing block stops the walk's host writes (their strobes are
 cleared) from one cycle after ``fail``, and the transfer end waits for the
 result of the walk's last block. The job queues in front of the read and
 output sides hold only the fields each side uses (152 and 61 bits), and each

@@ -635,9 +635,11 @@ module tnv_dma_b2h_pi
       job_take && job.cont |-> job.pi && job.walk == seq_q.walk);
   a_no_host_metadata :
   assert property (@(posedge clk) disable iff (!rst_n) !pi_md_out_valid);
+  // A plain beat may wait behind the unit's last beats of the protected job
+  // before it, but never comes back while a protected job's data is part read
   a_plain_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plain_valid && out_job_valid |-> !out_job.pi);
+      plain_valid |-> !(in_job_valid && data_fed_q != '0 && !data_done_q));
   a_breq_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       breq_valid && !breq_ready |=> breq_valid && $stable(

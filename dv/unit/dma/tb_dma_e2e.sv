@@ -1825,6 +1825,45 @@ module tb_dma_e2e
     finish_test(name, e0);
   endtask
 
+  // Protected and plain Reads one after the other. A plain buffer beat can
+  // reach the protection stage while the unit still drains the Read before it.
+  task automatic test_pi_plain_read(input string name, input int unsigned count,
+                                    input bit interleaved);
+    int unsigned e0;
+    Walk pi_walks[$];
+    pi_read_t reads[$];
+    e0 = errors;
+    reset_env();
+    read_errors_on = 1'b0;
+    write_errors_on = 1'b0;
+    buffer_read_errors_on = 1'b0;
+    buffer_write_errors_on = 1'b0;
+    interleave = interleaved;
+    min_delay = 1;
+    max_delay = 20;
+    buffer_latency = 1 + $urandom % 6;
+    backpressure = 0;
+    send_entries = 0;
+    for (int k = 0; k < count; k++) begin
+      pi_read_t r;
+      Walk w;
+      w = pi_read_walk(random_pi_case(1'b0), $urandom % 2, r);
+      pi_walks.push_back(w);
+      reads.push_back(r);
+      b2h_walks.push_back(w);
+      b2h_walks.push_back(make_walk(DirB2H, $urandom % 2, 1 + $urandom % 3000, 1'b0, 1'b0,
+                                    FnW'($urandom % 4)));
+    end
+    wait_quiet(name);
+    check_host(name);
+    foreach (pi_walks[k]) begin
+      u_buffer.close_bytes(pi_walks[k].xfer.buf_addr, reads[k].stream.size() + 64);
+    end
+    expect_host.delete();
+    interleave = 1'b0;
+    finish_test(name, e0);
+  endtask
+
   // Protected Reads of extended blocks over 4 KiB PRP pages: the host write
   // beats over the cycles of the run, for 512 + 8 and 4096 + 8 byte blocks
   task automatic test_pi_read_rate();
@@ -1966,6 +2005,8 @@ module tb_dma_e2e
       test_pi_read("protection information errors on Reads", 60, 1'b1, 1'b0);
       test_pi_read("protection information on parked Reads", 60, 1'b1, 1'b1);
       test_pi_compare("protection information on Compares", 60);
+      test_pi_plain_read("protected and plain Reads in turn", 60, 1'b0);
+      test_pi_plain_read("protected and plain Reads at segments", 60, 1'b1);
       finished = 1'b1;
       wait (0);
     end
@@ -1997,6 +2038,8 @@ module tb_dma_e2e
     test_pi_read("protection information errors on Reads", 60, 1'b1, 1'b0);
     test_pi_read("protection information on parked Reads", 60, 1'b1, 1'b1);
     test_pi_compare("protection information on Compares", 60);
+    test_pi_plain_read("protected and plain Reads in turn", 60, 1'b0);
+    test_pi_plain_read("protected and plain Reads at segments", 60, 1'b1);
     test_pi_write_rate();
     finished = 1'b1;
   end
