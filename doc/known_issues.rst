@@ -57,16 +57,14 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        suggests that the later mark wins.
    * - pi_ref_last_128k_enterprise, pi_tag_misses_enterprise,
        pi_formats_enterprise, pi_type2_type3_enterprise,
-       pi_fused_enterprise, random_mix_pi_enterprise,
-       corrupt_pi_ci_enterprise
+       pi_fused_enterprise, corrupt_pi_ci_enterprise
      - separate metadata moves without PI checks unless PRACT is set with
        MS 8 (see the feature below), so the PI misses these tests place on
        the four separate formats (NSIDs 11, 13, 16 and 18) complete with
-       success or Compare Failure. Every failure of the five directed tests
-       is on one of those formats, and ``pi_full_beats`` passes. In
-       random_mix_pi and corrupt_pi_ci the concurrent assertion
-       ``a_plain_in_order`` of ``tnv_dma_b2h_pi`` also fails, first near
-       cycle 9,000 as traffic starts, which has not been looked into.
+       success or Compare Failure. Every failure of these tests is on one of
+       those formats, and ``pi_full_beats`` and ``random_mix_pi`` pass.
+       corrupt_pi_ci matches the model on 91.71 % of its corrupted commands
+       (86.76 % on seed 2), against 99.5 %.
 
 Features not yet built
 ----------------------
@@ -169,6 +167,10 @@ Weaknesses
   of the LBA plus 0100_0000h), so a type 2 block written under one ILBRT and
   read through a different but consistent ILBRT is covered only by
   ``pi_type2_type3``.
+- A plain segment that follows a protected one in the buffer-to-host mover
+  waits until ``tnv_pi`` has passed the protected segment's last host beat,
+  so the buffer's read data stalls for the unit's latency at every such
+  change. Found by reasoning, not measured.
 - A Write stay that parks in the middle of a buffer burst pads the rest of
   the burst with empty strobes, so walks that interleave often within one
   4 KiB page cost buffer write bandwidth. No rate test interleaves PI walks.
