@@ -72,7 +72,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--builds", required=True)
     parser.add_argument("--results", required=True)
-    parser.add_argument("--known", required=True)
+    parser.add_argument("--known", required=True, nargs="+")
     parser.add_argument("--report", required=True)
     parser.add_argument("data", nargs="*")
     args = parser.parse_args()
@@ -83,8 +83,10 @@ def main():
             if not row.startswith("BUILT "):
                 print(f"coverage: {row.strip()}")
                 failed = True
-    with open(args.known, encoding="utf-8") as handle:
-        known = {row.split()[0] for row in handle if row.strip() and not row.startswith("#")}
+    known = set()
+    for path in args.known:
+        with open(path, encoding="utf-8") as handle:
+            known |= {row.split()[0] for row in handle if row.strip() and not row.startswith("#")}
     runs = 0
     with open(args.results, encoding="utf-8") as handle:
         for row in handle:

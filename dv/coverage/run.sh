@@ -75,4 +75,4 @@ xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$runs" | sort > "$out/results.
 
 python3 dv/coverage/report.py --exclusions dv/coverage/exclusions.txt \
   --builds "$out/builds.txt" --results "$out/results.txt" \
-  --known dv/tests/known_failures.txt --report "$out/report.txt" "$out"/dat/*.dat
+  --known dv/tests/known_failures.txt dv/coverage/known_failures.txt --report "$out/report.txt" "$out"/dat/*.dat
