@@ -63,11 +63,6 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        while five other functions keep ``be_req`` busy. The specification
        gives SLVERR until FLR_DONE is taken. This is the ``fn_flr`` weakness
        below, seen at the top level.
-   * - reset_aer_discard
-     - an event raised by firmware while an FLR drains (EVENT_RAISE taken 7
-       cycles after FLR_REQUEST) is kept pending through the FLR and
-       completes the first AER after the new enable. The same event during a
-       controller reset is dropped, as the specification requires for both.
    * - rewind_fetch_whole
      - after the fetch head of a Compare is rewound, the next read of the SQ
        takes the Compare alone and the Write comes in a read of its own one

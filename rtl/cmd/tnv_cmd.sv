@@ -376,6 +376,7 @@ module tnv_cmd
       .rst_n(rst_n),
       .fn_ctl(fn_ctl),
       .ctrl_reset(ctrl_reset),
+      .fn_stop(fn_stop),
       .reg_event_valid(reg_event_valid),
       .reg_event_ready(reg_event_ready),
       .reg_event(reg_event),

@@ -3,7 +3,8 @@
 // the same function and completes it through tnv_cpl, which takes a CQ entry
 // with RESERVE first because the AER gave its reservation back when it was
 // decoded. A reported event type stays masked until firmware unmasks it, and a
-// controller reset drops the function's AERs, events and masks. A function
+// controller reset or FLR drops the function's AERs, events and masks, and
+// every event raised until its sequence ends. A function
 // has one event completion at a time in flight, since tnv_cpl keeps one lane
 // for each function.
 module tnv_cmd_event
@@ -16,6 +17,7 @@ module tnv_cmd_event
     input logic rst_n,
     input tnv_fn_ctl_t fn_ctl[Cfg.num_fn],
     input logic [Cfg.num_fn-1:0] ctrl_reset,
+    input logic [Cfg.num_fn-1:0] fn_stop,
 
     // Event sources
     input logic reg_event_valid,
@@ -157,7 +159,8 @@ module tnv_cmd_event
     end
   end
 
-  // Per-function strobes
+  // Per-function strobes. An FLR leaves CC.EN and CSTS.RDY set while it
+  // drains, so the stop level has to drop the events raised meanwhile.
   logic [Cfg.num_fn-1:0] take;
   logic [Cfg.num_fn-1:0] push;
   logic [NumTypes-1:0] raise_reg[Cfg.num_fn];
@@ -172,9 +175,11 @@ module tnv_cmd_event
       push[f] = aer_push && aer_fn == FnW'(f);
       for (int unsigned t = 0; t < NumTypes; t++) begin
         raise_reg[f][t] = reg_event_valid && !reg_event.unmask && reg_event.fn == FnW'(f)
-            && reg_event.event_type == 3'(t) && fn_ctl[f].en && fn_ctl[f].rdy;
+            && reg_event.event_type == 3'(t) && fn_ctl[f].en && fn_ctl[f].rdy
+            && !fn_stop[f];
         raise_fw[f][t] = fw_event_valid && !fw_event.unmask && fw_event.fn == FnW'(f)
-            && fw_event.event_type == 3'(t) && fn_ctl[f].en && fn_ctl[f].rdy;
+            && fw_event.event_type == 3'(t) && fn_ctl[f].en && fn_ctl[f].rdy
+            && !fn_stop[f];
       end
     end
   end
@@ -310,6 +315,9 @@ module tnv_cmd_event
     a_reset_clears :
     assert property (@(posedge clk) disable iff (!rst_n)
         ctrl_reset[f] |=> aer_count[f] == '0 && pending[f] == '0);
+    a_stop_no_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fn_stop[f] |-> (raise_reg[f] | raise_fw[f]) == '0);
   end
 `endif
 
