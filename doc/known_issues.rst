@@ -79,12 +79,6 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        after its SQE returns (``abort_in_transfer_cycles`` in ``make test``),
        over the 300-cycle bound of the Abort tests. The other targets of the
        test, and every target of abort_stages, take 21 to 56 cycles.
-   * - abort_delete_race
-     - with an Abort and a Delete I/O SQ of the same SQ in one admin
-       doorbell, Abort first, the Abort answers DW0 0 while its target
-       completes with Command Aborted due to SQ Deletion. With the Delete
-       first, the target completes with Command Abort Requested, which
-       suggests that the later mark wins.
 
 Features not yet built
 ----------------------

@@ -732,6 +732,9 @@ the right side of it.
    * - fused half not yet sent
      - ``KillUnknown``
      - ``tnv_rst`` tries again later, and a ``tag_free`` of the tag ends it
+   * - already marked, whatever the above
+     - ``KillMarked`` for a kill with the same status, else ``KillLate``
+     - the first mark's status stays
 
 ``tnv_be`` keeps one bit per tag for a kill, one for which of the two kill
 statuses applies and one that the tag's command has been sent or dropped.

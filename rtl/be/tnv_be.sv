@@ -367,8 +367,17 @@ module tnv_be
   assign kill_deletion = (kill_tag.status.sc == ScAbortSqDeleted);
   assign kill_freed = tag_free_valid && (tag_free[TagIdxW-1:0] == kill_index);
 
+  // The first mark of a tag decides its status. A later kill of the other
+  // kind leaves it and is answered as late, so an Abort that meets a
+  // deletion's mark returns DW0 bit 0 set.
+  logic kill_again;
+
+  assign kill_again = kill_q[kill_index] && !kill_freed;
+
   always_comb begin
-    if (kill_queued) begin
+    if (kill_again) begin
+      kill_res = (kill_del_q[kill_index] == kill_deletion) ? KillMarked : KillLate;
+    end else if (kill_queued) begin
       kill_res = KillMarked;
     end else if (kill_shown) begin
       kill_res = kill_shown_xfer ? KillMarked : KillLate;
