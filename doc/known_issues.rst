@@ -68,7 +68,13 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        takes the Compare alone and the Write comes in a read of its own one
        cycle later, where the specification asks for one read of at least
        two SQEs. The pair still runs, because the Compare then waits for the
-       later read.
+       later read. ``tnv_arb`` marks an SQ for a pair fetch when it sees the
+       REWIND result, and here it had picked the SQ four cycles before that
+       result, so its plain FETCH reached the queue context right after the
+       REWIND and stopped at the end of the Compare's 8-entry block. Only
+       the queue context sees both in order. It would have to keep a bit per
+       SQ, set by a REWIND that succeeds and cleared by the next FETCH that
+       takes SQEs, and size that FETCH as a pair.
    * - delete_refetch
      - a Delete I/O SQ never completes while an SQE of the SQ is waiting to
        be read again after a failed beat. The read is not issued again once
@@ -78,7 +84,13 @@ Tests named without ``_enterprise`` in this table fail on both builds.
      - an Abort of a Read in its transfer writes its CQE about 1,030 cycles
        after its SQE returns (``abort_in_transfer_cycles`` in ``make test``),
        over the 300-cycle bound of the Abort tests. The other targets of the
-       test, and every target of abort_stages, take 21 to 56 cycles.
+       test, and every target of abort_stages, take 21 to 56 cycles. The
+       search answers ``KillLate`` 6 cycles after the Abort reaches the admin
+       executor, and ``tnv_dma`` takes the Abort's entry write 10 cycles after
+       that. The entry's W beat then waits behind the W beats of the target's
+       data bursts, whose AWs went out first while the data buffer gives a
+       beat in 3% of cycles. A mover would have to hold its AW until its
+       burst's data is at hand for the entry to pass.
 
 Features not yet built
 ----------------------
