@@ -75,11 +75,6 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        the queue context sees both in order. It would have to keep a bit per
        SQ, set by a REWIND that succeeds and cleared by the next FETCH that
        takes SQEs, and size that FETCH as a pair.
-   * - delete_refetch
-     - a Delete I/O SQ never completes while an SQE of the SQ is waiting to
-       be read again after a failed beat. The read is not issued again once
-       the SQ is deleting, so the consumed head stops at that slot, and the
-       commands decoded after the Delete wait for it.
    * - abort_busy_targets
      - an Abort of a Read in its transfer writes its CQE about 1,030 cycles
        after its SQE returns (``abort_in_transfer_cycles`` in ``make test``),
@@ -238,11 +233,21 @@ Weaknesses
   SQ's command goes out before its CONSUME) are enforced in ``tnv_cmd`` and
   shown by its unit testbench only. Neither has a top-level test, and the
   model has not been rerun against the RTL.
-- ``tnv_cmd`` holds the completions of deleting SQs in a buffer of 8. When it
-  is full and another one comes, the oldest leaves without waiting for its
-  CONSUME, since stalling the last stage could hold back the refetched SQE
-  that the CONSUME needs. Up to 4 fused commands can wait for a refetched
-  partner, and a fifth completes with Missing Fused Command.
+- ``tnv_cmd`` holds the completions of deleting SQs in a buffer of 8, and
+  sends an SQE back to be read again when it is full (``tnv_cmd`` in Unit
+  interfaces). Each SQE sent back costs a host read, and while a refetch is
+  slow the same SQEs can be sent back several times. No test measures this.
+  A Compare left alone by its REWIND on a deleting SQ still takes the late
+  buffer only, and when it is full the oldest completion there leaves
+  without waiting for its CONSUME. A deleting SQ's fused command whose
+  partner is read back from the command table waits for the late buffer and
+  is not sent back. No test reaches either case. Up to 4 fused commands can
+  wait for a refetched partner, and a fifth completes with Missing Fused
+  Command.
+- delete_refetch checks the SQHD only of the entries written after the
+  Delete's SQE returned. A Compare at the tail that completes with Missing
+  Fused Command before the Delete arrives is not of a deleting SQ, and the
+  specification lets its SQHD stay short of its slot.
 - No top-level test depends on the host gate. With ``fn_gate`` tied low,
   reset_inflight, reset_traffic, reset_after_fault, disable_reenable,
   shutdown_reset, fn_reset and fn_flr still pass, since the units before

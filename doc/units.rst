@@ -300,6 +300,20 @@ Compare first. Up to four such commands can wait at once, and a fifth
 completes with Command Aborted due to Missing Fused Command as its partner
 will too.
 
+A completion that ``tnv_cmd`` writes itself for a deleting SQ waits in the
+late buffer (8 places) until the CONSUME over its slot has left. When that
+buffer is full, the last stage must not wait for it, because the refetched
+SQE that the next CONSUME needs may be behind it in the pipeline. A
+completion whose slot is already consumed, or whose slot is the one holding
+up its SQ's consumed head, goes to the front buffer (2 places) instead, since
+its CONSUME needs nothing more from the pipeline. Any other is sent back: its
+slot is marked bad and read again later, as after a failed beat but without
+using one of its three tries. For example, with slot 3 being read again and
+slots 4 to 11 waiting in the late buffer, slot 12 is sent back, the refetch
+of slot 3 passes, and its CONSUME releases slots 4 to 11. A refetch is
+entered in the queue of refetches in flight when it is loaded into the
+request register, so at most 8 are outstanding.
+
 ``tnv_arb`` issues one FETCH per pick with a limit of min(2^AB, 8, tags
 available, quota left). Functions take one pick each per round, so a burst
 above 8 is spread over later rounds, and with every function busy a

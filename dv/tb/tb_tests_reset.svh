@@ -1343,14 +1343,16 @@
   endtask
 
   // Commands of a deleting SQ that the block completes itself: decoded after the Delete, an SQE
-  // whose reads all failed, and a Compare left without its Write. Each entry is written only once
-  // the consumed head has moved past its slot, which the entry's own SQHD shows. Slow SQE reads
+  // whose reads all failed, and a Compare left without its Write. Each entry written after the
+  // Delete's SQE returned is written only once the consumed head has moved past its slot, which
+  // the entry's own SQHD shows. An entry written before then is not of a deleting SQ. Slow SQE reads
   // returned out of order keep the consumed head behind the decoded commands, and with
   // with_errors some SQEs fail three reads.
   task t_delete_consume(bit with_errors);
     tb_cmd c, del, cmp;
     tb_cmd sq1[$];
     int unsigned own = 0, checked = 0;
+    longint unsigned t_del_ret;
     start();
     create_cq(1, 64, 1, 1, c);
     knobs.be_latency = 3000;
@@ -1401,6 +1403,8 @@
           host.submit(del, 0);
         end
       endcase
+      while (!host.sqs[0].returned[del.slot] && !del.done) @(posedge vif.clk);
+      t_del_ret = now();
       host.wait_cmd(del, 100000);
       check(del.done && del.succeeded(), $sformatf("round %0d: Delete I/O SQ did not succeed", round));
       if (!del.done) begin
@@ -1420,9 +1424,11 @@
         if (!x.succeeded() && !(be.hist.exists(x.sqe.cid) && be.hist[x.sqe.cid].t_command > t_round) ||
             x.status.sc == tnv_pkg::ScDataXferError) begin
           own++;
-          check(x.cqe_slot_consumed, $sformatf("round %0d: %s: status %0h/%02h written with SQHD %0d, short of its slot",
-                                               round, x.describe(), x.status.sct, x.status.sc, x.cqe_sqhd));
-          checked++;
+          if (x.t_cqe > t_del_ret) begin
+            check(x.cqe_slot_consumed, $sformatf("round %0d: %s: status %0h/%02h written with SQHD %0d, short of its slot",
+                                                 round, x.describe(), x.status.sct, x.status.sc, x.cqe_sqhd));
+            checked++;
+          end
         end
       end
       note($sformatf("round %0d: %0d of %0d commands done, %0d completed by the block itself so far", round,
@@ -1437,6 +1443,7 @@
       wait_cycles(8000);
     end
     check(own >= 8, $sformatf("only %0d commands completed by the block itself during deletions", own));
+    check(checked >= 8, $sformatf("only %0d entries written after a Delete had their SQHD checked", checked));
     knobs.host_latency = 400;
     knobs.host_jitter = 64;
     knobs.be_latency = 200;

@@ -124,6 +124,10 @@ module tnv_cmd
   logic [EntW-1:0] query_prev_entry;
   logic [SlotOffW-1:0] query_prev_off;
   logic query_consumed;
+  logic query_front;
+  logic query_bounce_ok;
+  logic bounce;
+  logic front_in_ready;
   logic cover_valid;
   logic [EntW-1:0] cover_entry;
   logic [SlotOffW:0] cover_upto;
@@ -218,6 +222,11 @@ module tnv_cmd
       .query_prev_entry(query_prev_entry),
       .query_prev_off(query_prev_off),
       .query_consumed(query_consumed),
+      .query_front(query_front),
+      .query_bounce_ok(query_bounce_ok),
+      .bounce_valid(bounce),
+      .bounce_entry(c.entry),
+      .bounce_off(c.off),
       .drop_valid(drop_valid),
       .drop_ready(drop_ready),
       .drop_tag(drop_tag),
@@ -457,12 +466,16 @@ module tnv_cmd
       .query_prev_bad(query_prev_bad),
       .query_prev_entry(query_prev_entry),
       .query_prev_off(query_prev_off),
+      .query_consumed(query_consumed),
+      .query_front(query_front),
+      .query_bounce_ok(query_bounce_ok),
       .settle_valid(settle_valid),
       .start_valid(start_valid),
       .fix_valid(fix_valid),
       .rewind_start(rewind_start),
       .link_set(link_set),
       .link_take(link_take),
+      .bounce(bounce),
       .alloc_ready(alloc_ready),
       .alloc_tag(alloc_tag),
       .alloc(alloc),
@@ -487,7 +500,8 @@ module tnv_cmd
       .c_cpl(c_cpl),
       .c_cpl_data(c_cpl_data),
       .cpl_in_ready(cpl_in_ready),
-      .late_in_ready(late_in_ready)
+      .late_in_ready(late_in_ready),
+      .front_in_ready(front_in_ready)
   );
 
   // Output queues
@@ -513,6 +527,7 @@ module tnv_cmd
       .c_consumed(query_consumed),
       .cpl_in_ready(cpl_in_ready),
       .late_in_ready(late_in_ready),
+      .front_in_ready(front_in_ready),
       .admin_cpl_valid(admin_cpl_valid),
       .admin_cpl_ready(admin_cpl_ready),
       .admin_cpl(admin_cpl),

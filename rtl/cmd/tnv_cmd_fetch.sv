@@ -75,6 +75,13 @@ module tnv_cmd_fetch
     output logic [EntW-1:0] query_prev_entry,
     output logic [OffW-1:0] query_prev_off,
     output logic query_consumed,
+    output logic query_front,
+    output logic query_bounce_ok,
+
+    // SQE of a deleting SQ sent back from the last stage to be read again
+    input logic bounce_valid,
+    input logic [EntW-1:0] bounce_entry,
+    input logic [OffW-1:0] bounce_off,
 
     // Fused Compare dropped after a REWIND, or left without any partner
     output logic drop_valid,
@@ -274,6 +281,13 @@ module tnv_cmd_fetch
   assign query_consumed = !ent_valid[query_entry] || ent_sq[query_entry] != query_sq
       || CntW'(query_off) < ent_consumed[query_entry];
 
+  // The slot that holds up its SQ's consumed head. Once its SQE has been
+  // decoded, the CONSUME over it needs nothing more from the pipeline.
+  assign query_front = ent_valid[query_entry] && ent_sq[query_entry] == query_sq
+      && ent_first[query_entry] && ent_received[query_entry] && ent_settled[query_entry]
+      && ent_rw[query_entry] == RwIdle && !ent_link[query_entry]
+      && CntW'(query_off) == ent_consumed[query_entry];
+
   // Any REWIND of the SQ still without its result, searched a cycle ahead
   // for both SQEs that the last stage can hold next, the one there now and
   // the one behind it. A result is seen a cycle late, which only delays that
@@ -429,6 +443,9 @@ module tnv_cmd_fetch
     end
   end
 
+  // A bounce must not meet a CONSUME of its own entry
+  assign query_bounce_ok = !cons_can[query_entry];
+
   // Round robin from the entry after the last one taken
   assign cons_above = cons_can & rr_mask;
   assign cons_pick_hi = cons_above & (~cons_above + 1'b1);
@@ -575,6 +592,12 @@ module tnv_cmd_fetch
 
       if (pick_load) ent_need[pick_entry][pick_off] <= 1'b0;
 
+      // A bounced SQE is read again like a failed one, without using a try
+      if (bounce_valid) begin
+        ent_bad[bounce_entry][bounce_off]  <= 1'b1;
+        ent_need[bounce_entry][bounce_off] <= 1'b1;
+      end
+
       // Decode stage reports
       if (settle_valid) ent_settled[settle_entry] <= 1'b1;
       if (start_valid) ent_started[start_entry] <= 1'b1;
@@ -631,6 +654,10 @@ module tnv_cmd_fetch
   assert property (@(posedge clk) disable iff (!rst_n) open |-> $onehot0(open_link));
   a_consume_oldest :
   assert property (@(posedge clk) disable iff (!rst_n) close |-> ent_first[cons_entry]);
+  a_bounce_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bounce_valid |-> ent_valid[bounce_entry] && !cons_can[bounce_entry]
+      && !ent_need[bounce_entry][bounce_off]);
   a_beat_known :
   assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> rx_match || pend_valid);
   a_refetch_matches :

@@ -33,12 +33,16 @@ module tnv_cmd_last
     input logic query_prev_bad,
     input logic [EntW-1:0] query_prev_entry,
     input logic [SlotOffW-1:0] query_prev_off,
+    input logic query_consumed,
+    input logic query_front,
+    input logic query_bounce_ok,
     output logic settle_valid,
     output logic start_valid,
     output logic fix_valid,
     output logic rewind_start,
     output logic link_set,
     output logic link_take,
+    output logic bounce,
 
     // Tags
     input logic alloc_ready,
@@ -71,7 +75,8 @@ module tnv_cmd_last
     output logic c_cpl,
     output tnv_cpl_req_t c_cpl_data,
     input logic cpl_in_ready,
-    input logic late_in_ready
+    input logic late_in_ready,
+    input logic front_in_ready
 );
 
   localparam int unsigned WaitDepth = 4;
@@ -198,8 +203,15 @@ module tnv_cmd_last
   // Nothing of an SQ is taken while its REWIND is out
   assign rewind_wait = query_rewind_busy;
 
-  // A deleting SQ's completions go through the late buffer
-  assign cpl_room = c_deleting ? late_in_ready : cpl_in_ready;
+  // A deleting SQ's completions wait in the late buffer for their CONSUME.
+  // When it is full, the one whose CONSUME needs nothing more from the
+  // pipeline takes the front buffer, and any other is sent back to be read
+  // again. Waiting here instead would hold back the refetched SQEs that the
+  // late buffer itself waits for.
+  logic front_ok;
+
+  assign front_ok = query_consumed || query_front;
+  assign cpl_room = c_deleting ? late_in_ready || (front_ok && front_in_ready) : cpl_in_ready;
 
   // Standalone action of the command in the last stage
   act_e act;
@@ -280,7 +292,9 @@ module tnv_cmd_last
   assign main_read = main_step && partner
       && (!pairing || (alloc_ready && be_count <= OutCountW'(OutDepth - 2)));
   assign main_pair = main_read && pairing;
-  assign main_done = main_step && !partner && act_ok;
+  assign bounce = main_step && !partner && c_deleting && act_cpl && !late_in_ready && !front_ok
+      && query_bounce_ok;
+  assign main_done = main_step && !partner && (act_ok || bounce);
   assign pair_ok = !c.fail && !table_rdata.fail;
   assign decide_step = cstate == CsPairDecide && pairing && (pair_ok || cpl_room);
   assign missing_step = cstate == CsPairDecide && !pairing && cpl_room;
@@ -394,11 +408,12 @@ module tnv_cmd_last
   end
 
   // Tags, credits and fetch table reports
-  assign alloc = main_pair || (main_done && act_tagged);
-  assign untagged = main_done && (act == ActCplUntagged || act == ActAer || act == ActDrop);
+  assign alloc = main_pair || (main_done && act_tagged && !bounce);
+  assign untagged = main_done && !bounce
+      && (act == ActCplUntagged || act == ActAer || act == ActDrop);
   assign settle_valid = c_leave && c.normal && c.last;
   assign start_valid = c_leave && c.normal && c.first;
-  assign fix_valid = c_leave && c.kind != KindRetry;
+  assign fix_valid = c_leave && c.kind != KindRetry && !bounce;
   assign rewind_start = main_done && act == ActRewind;
   assign link_set = main_done && act == ActLink;
   assign link_take = partner_l && (missing_step || decide_step || (main_done && wait_convert));
@@ -406,7 +421,7 @@ module tnv_cmd_last
 
   // Tag table entry, written when the tag is given
   always_comb begin
-    tagtab_valid = (main_done && act_tagged) || (finish_step);
+    tagtab_valid = (main_done && act_tagged && !bounce) || (finish_step);
     tagtab.tag = finish_step ? x_tag : alloc_tag;
     tagtab.sq = c.sq;
     tagtab.cid = c.sqe.cid;
@@ -490,7 +505,7 @@ module tnv_cmd_last
   end
 
   // Completions
-  assign c_cpl = missing_step || (main_done && act_cpl) || (decide_step && !pair_ok)
+  assign c_cpl = missing_step || (main_done && act_cpl && !bounce) || (decide_step && !pair_ok)
       || (finish_step && !fin_be);
   always_comb begin
     c_cpl_data = '0;
@@ -519,6 +534,9 @@ module tnv_cmd_last
   end
 
 `ifndef SYNTHESIS
+  a_bounce_deleting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bounce |-> c_deleting && cstate == CsMain && c.kind != KindRetry && !alloc && !c_cpl);
   a_wait_single :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wait_hit_vec));
   a_wait_room :

@@ -31,6 +31,7 @@ module tnv_cmd_out
     input logic c_consumed,
     output logic cpl_in_ready,
     output logic late_in_ready,
+    output logic front_in_ready,
 
     // Other completions
     input logic admin_cpl_valid,
@@ -116,11 +117,13 @@ module tnv_cmd_out
       .count(cpl_count_unused)
   );
 
-  // Completions: the last stage first, then the late buffer, the executor,
-  // events and orphans
+  // Completions: the last stage first, then the late and front buffers, the
+  // executor, events and orphans
   logic c_cpl_direct;
   logic late_valid;
   tnv_cpl_req_t late_req;
+  logic front_valid;
+  tnv_cpl_req_t front_req;
 
   tnv_cpl_req_t orphan_cpl;
   logic late_push_c;
@@ -128,7 +131,8 @@ module tnv_cmd_out
 
   assign c_cpl_direct = c_cpl && !c_deleting;
   assign orphan_ready = orphan_deleting ? late_in_ready && !late_push_c
-      : cpl_in_ready && !c_cpl_direct && !late_valid && !admin_cpl_valid && !event_cpl_valid;
+      : cpl_in_ready && !c_cpl_direct && !late_valid && !front_valid && !admin_cpl_valid
+      && !event_cpl_valid;
 
   always_comb begin
     orphan_cpl = '0;
@@ -146,7 +150,7 @@ module tnv_cmd_out
 
   // A Compare left alone by its REWIND on a deleting SQ waits here too, behind
   // the last stage's own completions
-  assign late_push_c = c_cpl && c_deleting;
+  assign late_push_c = c_cpl && c_deleting && late_in_ready;
   assign late_push_o = orphan_valid && orphan_deleting && !late_push_c;
   assign consume_sent = qop_valid && qop_ready && qop.op == QopConsume;
   assign late_ready = cpl_in_ready && !c_cpl_direct;
@@ -174,15 +178,51 @@ module tnv_cmd_out
       .fn_busy(late_fn_busy)
   );
 
-  assign admin_cpl_ready = cpl_in_ready && !c_cpl_direct && !late_valid;
-  assign event_cpl_ready = cpl_in_ready && !c_cpl_direct && !late_valid && !admin_cpl_valid;
-  assign cpl_push = cpl_in_ready && (c_cpl_direct || late_valid || admin_cpl_valid
+  // Front buffer, for a deleting SQ's completion that finds the late buffer
+  // full and whose CONSUME needs nothing more from the pipeline. The last
+  // stage sends one here only while there is room.
+  logic front_push;
+  logic front_ready;
+  logic [Cfg.num_fn-1:0] front_fn_busy;
+
+  assign front_push = c_cpl && c_deleting && !late_in_ready;
+  assign front_ready = cpl_in_ready && !c_cpl_direct && !late_valid;
+
+  tnv_cmd_late #(
+      .Depth(2),
+      .NumFn(Cfg.num_fn)
+  ) u_front (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(front_push),
+      .push_ready(front_in_ready),
+      .push_req(c_cpl_data),
+      .push_entry(c_entry),
+      .push_off(c_off),
+      .push_consumed(c_consumed),
+      .cover_valid(cover_valid),
+      .cover_entry(cover_entry),
+      .cover_upto(cover_upto),
+      .consume_issue(consume_issue),
+      .consume_sent(consume_sent),
+      .out_valid(front_valid),
+      .out_ready(front_ready),
+      .out_req(front_req),
+      .fn_busy(front_fn_busy)
+  );
+
+  assign admin_cpl_ready = cpl_in_ready && !c_cpl_direct && !late_valid && !front_valid;
+  assign event_cpl_ready = cpl_in_ready && !c_cpl_direct && !late_valid && !front_valid
+      && !admin_cpl_valid;
+  assign cpl_push = cpl_in_ready && (c_cpl_direct || late_valid || front_valid || admin_cpl_valid
       || event_cpl_valid || (orphan_valid && !orphan_deleting));
   always_comb begin
     if (c_cpl_direct) begin
       cpl_push_data = c_cpl_data;
     end else if (late_valid) begin
       cpl_push_data = late_req;
+    end else if (front_valid) begin
+      cpl_push_data = front_req;
     end else if (admin_cpl_valid) begin
       cpl_push_data = admin_cpl;
     end else if (event_cpl_valid) begin
@@ -272,13 +312,14 @@ module tnv_cmd_out
       .busy(qop_fn_busy)
   );
 
-  assign fn_busy = be_fn_busy | cpl_fn_busy | qop_fn_busy | late_fn_busy;
+  assign fn_busy = be_fn_busy | cpl_fn_busy | qop_fn_busy | late_fn_busy | front_fn_busy;
 
 `ifndef SYNTHESIS
   a_cpl_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) c_cpl_direct |-> cpl_in_ready);
   a_late_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) c_cpl && c_deleting |-> late_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_cpl && c_deleting |-> late_in_ready || front_in_ready);
   a_be_push_room :
   assert property (@(posedge clk) disable iff (!rst_n) be_push |-> be_in_ready);
   a_be_cmd_stable :

@@ -47,8 +47,6 @@ module tnv_cmd_refetch
   } pend_t;
 
   logic pend_in_ready;
-  logic [EntW-1:0] refetch_entry;
-  logic [OffW-1:0] refetch_off;
 
   // Lowest entry and slot first. The pick is registered before the address
   // is added, so neither search meets an adder.
@@ -100,8 +98,6 @@ module tnv_cmd_refetch
     if (!rst_n) begin
       refetch_valid <= 1'b0;
       refetch_req   <= '0;
-      refetch_entry <= '0;
-      refetch_off   <= '0;
     end else if (refetch_load) begin
       refetch_valid <= 1'b1;
       refetch_req.addr <= {ent_base[pick_entry_q], 6'b0} + HaddrW'({pick_slot_q, 6'b0});
@@ -109,21 +105,21 @@ module tnv_cmd_refetch
       refetch_req.sq <= ent_sq[pick_entry_q];
       refetch_req.slot <= pick_slot_q;
       refetch_req.fn <= ent_fn[pick_entry_q];
-      refetch_entry <= pick_entry_q;
-      refetch_off <= pick_off_q;
     end else if (refetch_sent) begin
       refetch_valid <= 1'b0;
     end
   end
 
-  // Refetches in flight, answered in issue order
+  // Refetches in flight, answered in issue order. Each is queued as it is
+  // loaded into the request register, where the room was checked, so a load
+  // and the send of the one before cannot both take the last place.
   logic pend_push;
   pend_t pend_push_data;
   pend_t pend_head;
   logic [$clog2(PendDepth+1)-1:0] pend_count_unused;
 
-  assign pend_push = refetch_sent;
-  assign pend_push_data = '{entry: refetch_entry, off: refetch_off};
+  assign pend_push = refetch_load;
+  assign pend_push_data = '{entry: pick_entry_q, off: pick_off_q};
   assign pend_entry = pend_head.entry;
   assign pend_off = pend_head.off;
 
@@ -149,6 +145,8 @@ module tnv_cmd_refetch
       refetch_valid && !refetch_ready |=> refetch_valid && $stable(
       refetch_req
   ));
+  a_pend_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_push |-> pend_in_ready);
   a_pick_open :
   assert property (@(posedge clk) disable iff (!rst_n) pick_load |-> ent_valid[pick_entry]);
 `endif
