@@ -63,6 +63,18 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        while five other functions keep ``be_req`` busy. The specification
        gives SLVERR until FLR_DONE is taken. This is the ``fn_flr`` weakness
        below, seen at the top level.
+   * - rewind_fetch_whole
+     - after the fetch head of a Compare is rewound, the next read of the SQ
+       takes the Compare alone and the Write comes in a read of its own one
+       cycle later, where the specification asks for one read of at least
+       two SQEs. The pair still runs, because the Compare then waits for the
+       later read. ``tnv_arb`` marks an SQ for a pair fetch when it sees the
+       REWIND result, and here it had picked the SQ four cycles before that
+       result, so its plain FETCH reached the queue context right after the
+       REWIND and stopped at the end of the Compare's 8-entry block. Only
+       the queue context sees both in order. It would have to keep a bit per
+       SQ, set by a REWIND that succeeds and cleared by the next FETCH that
+       takes SQEs, and size that FETCH as a pair.
    * - abort_busy_targets
      - an Abort of a Read in its transfer writes its CQE about 1,030 cycles
        after its SQE returns (``abort_in_transfer_cycles`` in ``make test``),
