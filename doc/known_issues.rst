@@ -71,10 +71,12 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        later read. ``tnv_arb`` marks an SQ for a pair fetch when it sees the
        REWIND result, and here it had picked the SQ four cycles before that
        result, so its plain FETCH reached the queue context right after the
-       REWIND and stopped at the end of the Compare's 8-entry block. Only
-       the queue context sees both in order. It would have to keep a bit per
-       SQ, set by a REWIND that succeeds and cleared by the next FETCH that
-       takes SQEs, and size that FETCH as a pair.
+       REWIND. A notice of each REWIND on the refetch channel, taken by
+       ``tnv_arb`` only while no FETCH of the SQ is out, removes this, but
+       with it corrupt_20k raised ``a_b_room`` in ``tnv_dma_wr``, so it is
+       not in the RTL. The test also counts the two 512-byte pieces of a
+       pair's read that crosses an 8-entry block as two reads, which the
+       specification's split of every read makes them at the host port.
    * - abort_busy_targets
      - an Abort of a Read in its transfer writes its CQE about 1,030 cycles
        after its SQE returns (``abort_in_transfer_cycles`` in ``make test``),
