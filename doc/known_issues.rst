@@ -28,33 +28,31 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        commands of other functions too, until a loop ends at the 64-segment
        limit. A queue per function in ``tnv_cmd``, or a fetch hold fed back
        to ``tnv_arb``, would be needed.
-   * - reset_aer_discard
-     - an event raised by firmware while an FLR drains (EVENT_RAISE taken 7
-       cycles after FLR_REQUEST) is kept pending through the FLR and
-       completes the first AER after the new enable. The same event during a
-       controller reset is dropped, as the specification requires for both.
    * - rewind_fetch_whole
      - after the fetch head of a Compare is rewound, the next read of the SQ
        takes the Compare alone and the Write comes in a read of its own one
        cycle later, where the specification asks for one read of at least
        two SQEs. The pair still runs, because the Compare then waits for the
-       later read.
-   * - delete_refetch
-     - a Delete I/O SQ never completes while an SQE of the SQ is waiting to
-       be read again after a failed beat. The read is not issued again once
-       the SQ is deleting, so the consumed head stops at that slot, and the
-       commands decoded after the Delete wait for it.
+       later read. ``tnv_arb`` marks an SQ for a pair fetch when it sees the
+       REWIND result, and here it had picked the SQ four cycles before that
+       result, so its plain FETCH reached the queue context right after the
+       REWIND. A notice of each REWIND on the refetch channel, taken by
+       ``tnv_arb`` only while no FETCH of the SQ is out, removes this, but
+       with it corrupt_20k raised ``a_b_room`` in ``tnv_dma_wr``, so it is
+       not in the RTL. The test also counts the two 512-byte pieces of a
+       pair's read that crosses an 8-entry block as two reads, which the
+       specification's split of every read makes them at the host port.
    * - abort_busy_targets
      - an Abort of a Read in its transfer writes its CQE about 1,030 cycles
        after its SQE returns (``abort_in_transfer_cycles`` in ``make test``),
        over the 300-cycle bound of the Abort tests. The other targets of the
-       test, and every target of abort_stages, take 21 to 56 cycles.
-   * - abort_delete_race
-     - with an Abort and a Delete I/O SQ of the same SQ in one admin
-       doorbell, Abort first, the Abort answers DW0 0 while its target
-       completes with Command Aborted due to SQ Deletion. With the Delete
-       first, the target completes with Command Abort Requested, which
-       suggests that the later mark wins.
+       test, and every target of abort_stages, take 21 to 56 cycles. The
+       search answers ``KillLate`` 6 cycles after the Abort reaches the admin
+       executor, and ``tnv_dma`` takes the Abort's entry write 10 cycles after
+       that. The entry's W beat then waits behind the W beats of the target's
+       data bursts, whose AWs went out first while the data buffer gives a
+       beat in 3% of cycles. A mover would have to hold its AW until its
+       burst's data is at hand for the entry to pass.
    * - pi_ref_last_128k_enterprise, pi_tag_misses_enterprise,
        pi_formats_enterprise, pi_type2_type3_enterprise,
        pi_fused_enterprise, corrupt_pi_ci_enterprise
@@ -225,11 +223,21 @@ Weaknesses
   SQ's command goes out before its CONSUME) are enforced in ``tnv_cmd`` and
   shown by its unit testbench only. Neither has a top-level test, and the
   model has not been rerun against the RTL.
-- ``tnv_cmd`` holds the completions of deleting SQs in a buffer of 8. When it
-  is full and another one comes, the oldest leaves without waiting for its
-  CONSUME, since stalling the last stage could hold back the refetched SQE
-  that the CONSUME needs. Up to 4 fused commands can wait for a refetched
-  partner, and a fifth completes with Missing Fused Command.
+- ``tnv_cmd`` holds the completions of deleting SQs in a buffer of 8, and
+  sends an SQE back to be read again when it is full (``tnv_cmd`` in Unit
+  interfaces). Each SQE sent back costs a host read, and while a refetch is
+  slow the same SQEs can be sent back several times. No test measures this.
+  A Compare left alone by its REWIND on a deleting SQ still takes the late
+  buffer only, and when it is full the oldest completion there leaves
+  without waiting for its CONSUME. A deleting SQ's fused command whose
+  partner is read back from the command table waits for the late buffer and
+  is not sent back. No test reaches either case. Up to 4 fused commands can
+  wait for a refetched partner, and a fifth completes with Missing Fused
+  Command.
+- delete_refetch checks the SQHD only of the entries written after the
+  Delete's SQE returned. A Compare at the tail that completes with Missing
+  Fused Command before the Delete arrives is not of a deleting SQ, and the
+  specification lets its SQHD stay short of its slot.
 - No top-level test depends on the host gate. With ``fn_gate`` tied low,
   reset_inflight, reset_traffic, reset_after_fault, disable_reenable,
   shutdown_reset, fn_reset and fn_flr still pass, since the units before
