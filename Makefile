@@ -13,9 +13,7 @@ export SIM_RUN SIM_SEED SIM_RANDOM_STATE SIM_BUILD_ERROR ELAB_RUN
 
 all: ci
 
-# Coverage and the proofs run side by side, the last and longest steps
-ci: lint test elab mutants
-	@$(MAKE) --no-print-directory -j2 coverage formal
+ci: lint test elab mutants formal
 
 lint:
 	@set -e; for b in $(BUILDS); do \

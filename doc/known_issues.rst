@@ -121,28 +121,40 @@ Targets and checks not yet met or run
        AER flow is outside it. On a busy machine the whole run takes up to
        27 minutes, most of it the queue context proof.
    * - coverage
-     - COVERAGE_STATE
+     - ``make coverage`` gives 98.8 % of lines (2,932 of 2,968) and 97.8 % of
+       branches (2,139 of 2,186) over the 229 runs of ``make test``, with no
+       exclusion, but it fails and is not in CI. Besides the known failures,
+       15 runs fail under Verilator that pass in the simulator of ``make
+       test``: in fn_reset, fn_flr, fn_isolation, fn32_equal, fn32_unequal,
+       fn32_reset, fn32_flr, arb_fn32_rr, arb_fn32_wrr, slot_aer_park and
+       slot_delete_sq (all enterprise) the assertion ``a_ready_map_stable``
+       of ``tnv_fn`` fires, and in ``unit_fn`` its ``a_fault_dropped``
+       (listed in dv/coverage/known_failures.txt); fetch_bad_sq on both
+       builds ends on the cycle watchdog at 3,000,000 cycles; and
+       delete_refetch_enterprise sees a completion entry that matches no
+       outstanding command. Whether the testbench, the RTL or the simulator
+       is at fault has not been worked out. Verilator draws other random
+       stimulus from the same seed, so these may be real faults that the
+       simulator of ``make test`` has not reached. The whole run took about
+       25 minutes on 8 cores, most of it building the top-level testbenches
+       and the enterprise runs.
    * - layout
      - ``make pnr``, equivalence of routed netlists and the gate-level test
        from X have not been run.
    * - timing
      - see the Synthesis section of the README (``make synth``). Every unit
        and top meets 3000 ps by the layout estimate. By ideal-clock timing
-       ``tnv_be`` misses by 551 ps (``seq_msg_valid`` input, and the
-       response tag register through the per-function transfer counts),
-       ``tnv_cmd`` by 179 ps (from the ``fn_map`` input into the admin
-       executor, ``make synth-tnv_cmd``), ``tnv_cpl`` by 19 ps (from the
-       ``fn_stop`` input into the MSI-X request queue, ``make
-       synth-tnv_cpl``), the client top by 111 ps (``tnv_cmd``'s decode register into its fetch
-       table) and the enterprise top by 301 ps (``tnv_be``'s response tag
-       register into its per-function transfer counts), with many failing
-       endpoints. Registering ``tnv_be``'s sequence message input took its
-       miss to 447 ps but let ``fn_flr`` fall before FLR_DONE was taken, so
-       it was not kept. These are the second attempt at the block's timing;
-       the misses stand as listed. The figures of ``tnv_cmd``, ``tnv_cpl``
-       and ``tnv_fn`` were measured after the reserve lanes, the park place
-       per SQ and the overlap check went in. Those of the tops and of the
-       README table were not measured again since.
+       ``tnv_be`` misses by 708 ps (from the ``seq_msg_valid`` input into its
+       completion queue), ``tnv_cmd`` by 186 ps (from the ``fn_map`` input
+       into the admin executor), ``tnv_cpl`` by 67 ps (from the ``fn_stop``
+       input into the MSI-X request queue), the client top by 213 ps (the
+       read register of ``tnv_dptr``'s deferred store into its fetch counts)
+       and the enterprise top by 500 ps (``tnv_cmd``'s decode register into the
+       tag table of its last stage). Registering ``tnv_be``'s
+       sequence message input once took its miss to 447 ps but let ``fn_flr``
+       fall before FLR_DONE was taken. ``fn_flr`` now waits for the FLR_DONE
+       report from ``tnv_be``, so that change could be tried again. These
+       misses stand after the second attempt at the block's timing.
    * - RAM macros
      - the platform's Verilog views of ``fakeram7_256x256`` and
        ``fakeram7_256x32`` OR the write data into the stored word, and its
@@ -333,7 +345,9 @@ Weaknesses
 - ``tnv_be`` takes the reset of a function from ``fn_stop_early``, which is
   combinational from ``seq_req`` of ``tnv_regs`` and from ``seq_evt`` of
   ``tnv_be`` through ``tnv_rst`` to ``be_req_valid`` and the TRANSFER_DONE
-  status. Synthesis has not been run on this path.
+  status. ``make synth-tnv_be`` puts ``fn_stop`` at the unit's worst
+  layout-estimate path (5.5 ps of slack, into ``flr_done_valid``), and the
+  whole path across the three units is timed only in the tops.
 - The stop of step 1 is in time only when ``tnv_regs`` raises ``seq_req`` in
   the cycle after the CC write is taken. By reading ``tnv_regs``, a CC write
   that waits while another function's enable runs raises it later, so a

@@ -605,7 +605,9 @@ target is 90% of lines and of branches. Exclusions go in
 dv/coverage/exclusions.txt, each with its reason, and an exclusion that
 matches nothing fails the run. There are none at present.
 
-COVERAGE_FIGURES
+On the present RTL ``make coverage`` gives 98.8 % of lines and 97.8 % of
+branches. It still fails, because some runs fail only under Verilator, so it
+is not part of CI yet (see the known issues).
 
 Mutants and proofs
 ------------------
