@@ -1461,7 +1461,9 @@ host byte counts).
   PRACT set and MS 8 the data alone.
 * A Compare whose PI check fails completes with the PI status, even when its
   data differs too.
-* A block whose host bytes all fall in SGL bit buckets is not checked.
+* A block whose host bytes all fall in SGL bit buckets is not checked. With
+  separate metadata the block's metadata always goes to the host, so the
+  block is checked even when its data falls in bit buckets.
 * Separate metadata is checked as interleaved metadata is. Its PI sits in
   the metadata buffer at MPTR, or in the SGL's metadata segments, in the
   same block order.

@@ -526,23 +526,31 @@ data buffer port on their own, as bursts of one beat between write bursts.
 A transfer's status is the first segment error, then the unit's result.
 
 The buffer-to-host mover holds a ``tnv_pi`` of its own, which it never
-parks. A segment of a protected transfer starts a transfer of the unit over
-the whole blocks it touches, with SLBA and ILBRT moved on by the index of its
-first block. When the segment ends inside a block, and the walk's next
-segment already waits at the intake and reaches past that block, the mover
-keeps the unit's transfer open, and the next segment carries it on from the
-block after the shared one. The shared block is then read and checked once,
-and a host beat the two segments share is passed to the aligner once for
-each. An open transfer must have its metadata start on a beat (a first block
-that is a multiple of 8 with MS 8, or of 4 with MS 16), so that the metadata
-of the shared block never waits for a read of the next segment. A walk's
-first segment starts at block 0, so a walk whose segments come one after the
-other runs as one transfer of the unit. In every other case, for example
-when a segment of another walk comes in between, the next segment starts a
-transfer of its own and the shared block is read and checked twice. With
-4096 + 8 byte blocks over 4 KiB PRP pages, where every page boundary falls
-inside a block, ``make test`` (``unit_dma_enterprise``) measures a host
-write beat in 93.7% of cycles, and 97.0% with 512 + 8 byte blocks.
+parks. A transfer is protected when its format has MS 8 or 16 and is either
+extended or has PI, so the data segments of a separate format with PI run
+through the unit just as extended ones do. The stage reads each block's
+metadata from the metadata region for the unit to check, and drops the
+unit's host metadata output, because the walk's metadata segments move those
+bytes from the metadata region afterwards as plain bytes. A bit bucket data
+segment of such a format is still read and checked, with no beat passed on,
+because the metadata of its blocks goes to the host. A segment of a
+protected transfer starts a transfer of the unit over the whole blocks it
+touches, with SLBA and ILBRT moved on by the index of its first block. When
+the segment ends inside a block, and the walk's next segment already waits
+at the intake and reaches past that block, the mover keeps the unit's
+transfer open, and the next segment carries it on from the block after the
+shared one. The shared block is then read and checked once, and a host beat
+the two segments share is passed to the aligner once for each. An open
+transfer must have its metadata start on a beat (a first block that is a
+multiple of 8 with MS 8, or of 4 with MS 16), so that the metadata of the
+shared block never waits for a read of the next segment. A walk's first
+segment starts at block 0, so a walk whose segments come one after the other
+runs as one transfer of the unit. In every other case, for example when a
+segment of another walk comes in between, the next segment starts a transfer
+of its own and the shared block is read and checked twice. With 4096 + 8
+byte blocks over 4 KiB PRP pages, where every page boundary falls inside a
+block, ``make test`` (``unit_dma_enterprise``) measures a host write beat in
+93.7% of cycles, and 97.0% with 512 + 8 byte blocks.
 
 The mover keeps per walk the block and the offset in it where the next
 segment starts, and moves them on by one block a cycle while the segment
@@ -551,14 +559,17 @@ unit's transfer covers, it reads the metadata region beats that beat needs
 and then the group's data, and it shifts the metadata beats so that the
 unit's metadata stream starts with the transfer's first block. Of the host
 stream the unit makes, the segment's beats go to the aligner and the others
-are dropped. The buffer beats of a plain segment that follows a protected one
-wait at the stage until the unit has passed the protected segment's last host
-beat, which holds up the buffer's read data for the unit's latency at every
-such change. A failing block stops the walk's host writes (their strobes are
-cleared) from one cycle after ``fail``, and the transfer end waits for the
-result of the walk's last block. The job queues in front of the read and
-output sides hold only the fields each side uses (152 and 61 bits), and each
-side reads its job from a register in front of its queue.
+are dropped. The buffer beats of a plain segment that follows a protected
+one wait at the stage until the unit has passed the protected segment's last
+host beat, which holds up the buffer's read data for the unit's latency at
+every such change. A failing block stops the walk's host writes (their
+strobes are cleared) from one cycle after ``fail``, and the transfer end
+waits for the result of the walk's last block. The metadata segments of a
+separate format come after every data segment of the walk, so once a block
+has failed their writes are cleared as well, those of the blocks before it
+included. The job queues in front of the read and output sides hold only the
+fields each side uses (152 and 61 bits), and each side reads its job from a
+register in front of its queue.
 
 ``tnv_dma`` reports the end of each transfer to ``tnv_be`` as ``tnv_xdone_t``
 once the walk and mover have released the tag and every host and buffer

@@ -85,6 +85,8 @@ module tnv_dma_b2h
   logic take_seg;
   logic intake_ok;
   logic job_valid;
+  logic job_seg;
+  logic check_seg;
   logic job_ready;
   dma_breq_t seg_region;
   logic step_done;
@@ -125,10 +127,12 @@ module tnv_dma_b2h
 
   assign intake_ok = s1_valid_q && sched_ready && !split_active &&
       (!seg_q.first || (!walk_busy_q[seg_q.walk] && ahead != AheadW'(TokenDepth)));
-  assign take_seg = intake_ok && step_done && (!host_seg || job_ready) &&
+  assign job_seg = host_seg || check_seg;
+  assign take_seg = intake_ok && step_done && (!job_seg || job_ready) &&
       (!(host_seg && compare_dir) || rd_req_ready);
 
-  assign job_valid = host_seg && intake_ok && step_done && (!compare_dir || rd_req_ready);
+  assign job_valid = job_seg && intake_ok && step_done &&
+      (!(host_seg && compare_dir) || rd_req_ready);
   assign seg_region = '{
           addr: buf_addr_q,
           skip: seg_off[OffsetW-1:6] + meta_skip_q,
@@ -279,7 +283,9 @@ module tnv_dma_b2h
     logic step_loaded_q;
     logic [12:0] host_block;
     logic hidden;
+    logic meta_words;
     logic protected_q;
+    logic separate_q;
     logic [12:0] host_block_q;
     tnv_pi_ctl_t ctl_q;
     logic [RegionW-1:0] data_beats_q;
@@ -293,14 +299,17 @@ module tnv_dma_b2h
     logic next_joins;
     logic keep;
 
+    // Extended formats and formats with PI, separate metadata included
+    assign meta_words = (xfer.pi.lbaf.ms == 5'd8) || (xfer.pi.lbaf.ms == 5'd16);
     assign hidden = (xfer.pi.lbaf.pi_type != '0) && xfer.pi.pract && (xfer.pi.lbaf.ms == 5'd8);
     assign host_block = (xfer.pi.lbaf.lbads == 4'd12 ? 13'd4096 : 13'd512) +
-        (hidden ? 13'd0 : 13'(xfer.pi.lbaf.ms));
+        ((xfer.pi.lbaf.extended && !hidden) ? 13'(xfer.pi.lbaf.ms) : 13'd0);
 
     always_ff @(posedge clk) begin
       if (in_take) begin
-        protected_q <= !seg.meta && (hidden ||
-            (xfer.pi.lbaf.extended && (xfer.pi.lbaf.ms == 5'd8 || xfer.pi.lbaf.ms == 5'd16)));
+        protected_q <= !seg.meta && meta_words &&
+            (xfer.pi.lbaf.extended || (xfer.pi.lbaf.pi_type != '0));
+        separate_q <= !xfer.pi.lbaf.extended && !hidden;
         host_block_q <= host_block;
         ctl_q <= xfer.pi;
         data_beats_q <= buffer_data_beats(xfer);
@@ -308,6 +317,10 @@ module tnv_dma_b2h
     end
 
     assign pi_seg = protected_q && host_seg;
+
+    // A bit bucket of a separate format still reads and checks its blocks,
+    // because their metadata goes to the host. The job passes no beat.
+    assign check_seg = protected_q && separate_q && seg_q.bucket && !seg_q.err && (seg_q.len != '0);
     assign steps = protected_q && !seg_q.err && (seg_q.len != '0);
     assign seg_block = seg_q.first ? '0 : block_q[seg_q.walk];
     assign seg_in_block = seg_q.first ? '0 : in_block_q[seg_q.walk];
@@ -369,7 +382,7 @@ module tnv_dma_b2h
 
     always_comb begin
       job = '0;
-      job.pi = pi_seg;
+      job.pi = pi_seg || check_seg;
       job.keep = keep;
       job.cont = keep_q;
       job.hold = keep && (job_end_lane != '0);
@@ -379,7 +392,7 @@ module tnv_dma_b2h
       job.first_block = seg_block;
       job.blocks = (step_rem_q == '0) ? step_count_q : step_count_q + 1'b1;
       job.skip = keep_q ? '0 : RegionW'(seg_in_block[12:6]);
-      job.take = RegionW'((20'(job_fill) + 20'(seg_q.len) + 20'd63) >> 6);
+      job.take = check_seg ? '0 : RegionW'((20'(job_fill) + 20'(seg_q.len) + 20'd63) >> 6);
       job.ctl = ctl_q;
     end
 
@@ -409,6 +422,7 @@ module tnv_dma_b2h
     );
   end else begin : g_plain
     assign pi_seg = 1'b0;
+    assign check_seg = 1'b0;
     assign pi_fill = '0;
     assign step_done = 1'b1;
     assign breq_valid = job_valid;

@@ -570,11 +570,12 @@ module tnv_dma_b2h_pi
     assign walk_pending[w] = (pending_q[w] != '0);
   end
 
-  // The metadata output, fail record, parking and restore are not used: a
-  // Read moves no separate metadata through the unit and never parks it
-  logic pi_md_out_valid;
+  // The host metadata of a separate format is dropped, because the walk's
+  // metadata segments move it from the metadata region later. The stage
+  // never parks the unit, and the failing block's index is not needed.
   logic pi_quiet;
   /* verilator lint_off UNUSEDSIGNAL */
+  logic pi_md_out_valid;
   tnv_pi_beat_t pi_md_out;
   tnv_pi_done_t pi_fail;
   tnv_pi_state_t pi_state;
@@ -630,11 +631,12 @@ module tnv_dma_b2h_pi
   assert property (@(posedge clk) disable iff (!rst_n) job_take |-> job.cont == kept_q);
   a_cont_reads_a_block :
   assert property (@(posedge clk) disable iff (!rst_n) job_take && job.cont |-> job.blocks > 1);
+  a_check_job_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_take && job.pi && job.take == '0 |-> !job.keep && !job.cont);
   a_keep_same_walk :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_take && job.cont |-> job.pi && job.walk == seq_q.walk);
-  a_no_host_metadata :
-  assert property (@(posedge clk) disable iff (!rst_n) !pi_md_out_valid);
   // A plain beat may wait behind the unit's last beats of the protected job
   // before it, but never comes back while a protected job's data is part read
   a_plain_in_order :

@@ -1,4 +1,5 @@
 -f rtl/tnv_common.f
++incdir+dv/unit/dma
 rtl/pi/tnv_pi_crc_pkg.sv
 rtl/pi/tnv_pi_pkg.sv
 rtl/pi/tnv_pi_split.sv

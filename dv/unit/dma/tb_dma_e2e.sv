@@ -1974,6 +1974,8 @@ module tb_dma_e2e
     finish_test("extended PI write rate", e0);
   endtask
 
+`include "tb_dma_pi_sep.svh"
+
   initial begin
     finished = 1'b0;
     passed = 0;
@@ -2007,6 +2009,10 @@ module tb_dma_e2e
       test_pi_compare("protection information on Compares", 60);
       test_pi_plain_read("protected and plain Reads in turn", 60, 1'b0);
       test_pi_plain_read("protected and plain Reads at segments", 60, 1'b1);
+      test_pi_sep_misses();
+      test_pi_sep_read("separate PI on Reads", 60, 1'b1, 1'b0);
+      test_pi_sep_read("separate PI on parked Reads", 60, 1'b1, 1'b1);
+      test_pi_sep_compare("separate PI on Compares", 60);
       finished = 1'b1;
       wait (0);
     end
@@ -2040,6 +2046,10 @@ module tb_dma_e2e
     test_pi_compare("protection information on Compares", 60);
     test_pi_plain_read("protected and plain Reads in turn", 60, 1'b0);
     test_pi_plain_read("protected and plain Reads at segments", 60, 1'b1);
+    test_pi_sep_misses();
+    test_pi_sep_read("separate PI on Reads", 60, 1'b1, 1'b0);
+    test_pi_sep_read("separate PI on parked Reads", 60, 1'b1, 1'b1);
+    test_pi_sep_compare("separate PI on Compares", 60);
     test_pi_write_rate();
     finished = 1'b1;
   end
