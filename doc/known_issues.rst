@@ -54,15 +54,16 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        beat in 3% of cycles. A mover would have to hold its AW until its
        burst's data is at hand for the entry to pass.
    * - pi_ref_last_128k_enterprise, pi_tag_misses_enterprise,
-       pi_formats_enterprise, pi_type2_type3_enterprise,
        pi_fused_enterprise, corrupt_pi_ci_enterprise
-     - separate metadata moves without PI checks unless PRACT is set with
-       MS 8 (see the feature below), so the PI misses these tests place on
-       the four separate formats (NSIDs 11, 13, 16 and 18) complete with
-       success or Compare Failure. Every failure of these tests is on one of
-       those formats, and ``pi_full_beats`` and ``random_mix_pi`` pass.
-       corrupt_pi_ci matches the model on 91.71 % of its corrupted commands
-       (86.76 % on seed 2), against 99.5 %.
+     - a Write's separate metadata moves without PI checks unless PRACT is
+       set with MS 8 (see the feature below), so a Write whose PI misses on
+       one of the four separate formats (NSIDs 11, 13, 16 and 18) completes
+       with success and its data reaches the media. Every failure of these
+       tests is such a Write, or a Read or Compare of the same blocks after
+       it, which then finds media that differ from the model. Reads and
+       Compares are checked. corrupt_pi_ci matches the model on 97.86 % of
+       its corrupted commands on seed 1, against 99.5 %, and every miss is a
+       Write.
 
 Features not yet built
 ----------------------
@@ -75,12 +76,14 @@ Features not yet built
      - state
    * - protection information with separate metadata (enterprise)
      - Both movers hold ``tnv_pi`` and check extended blocks and PRACT with
-       MS 8 (``unit_dma``). Other separate metadata moves as plain bytes
-       without checks, because the walk shows it after all the data while
-       ``tnv_pi`` needs each block's metadata with the block. The mover
-       would have to read a PRP command's MPTR buffer itself, block by
-       block. The top-level PI tests check separate metadata as the
-       section's opening sentence asks, so they miss on these formats.
+       MS 8, and the buffer-to-host mover checks separate metadata of Reads
+       and Compares as well (``unit_dma``). On Writes other separate
+       metadata moves as plain bytes without checks, because the walk shows
+       it after all the data while ``tnv_pi`` needs each block's metadata
+       with the block. The host-to-buffer mover would have to read a PRP
+       command's MPTR buffer itself, block by block. The top-level PI tests
+       check separate metadata as the section's opening sentence asks, so
+       they miss on the Writes of these formats.
 
 Targets and checks not yet met or run
 -------------------------------------
@@ -177,6 +180,11 @@ Weaknesses
   of the LBA plus 0100_0000h), so a type 2 block written under one ILBRT and
   read through a different but consistent ILBRT is covered only by
   ``pi_type2_type3``.
+- A Read or Compare of a separate format with PI reads the metadata region
+  twice, once for ``tnv_pi`` with the data segments and once for the
+  metadata segments, and a bit bucket data segment of such a format reads
+  its blocks to check them. Found by reasoning, and no rate test reads
+  separate metadata.
 - A plain segment that follows a protected one in the buffer-to-host mover
   waits until ``tnv_pi`` has passed the protected segment's last host beat,
   so the buffer's read data stalls for the unit's latency at every such
