@@ -62,8 +62,8 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        tests is such a Write, or a Read or Compare of the same blocks after
        it, which then finds media that differ from the model. Reads and
        Compares are checked. corrupt_pi_ci matches the model on 97.86 % of
-       its corrupted commands on seed 1, against 99.5 %, and every miss is a
-       Write.
+       its corrupted commands on seed 1 (96.84 % on seed 2), against 99.5 %,
+       and every miss is a Write.
 
 Features not yet built
 ----------------------
