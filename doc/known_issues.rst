@@ -150,7 +150,9 @@ Targets and checks not yet met or run
        ``tnv_be`` misses by 708 ps (from the ``seq_msg_valid`` input into its
        completion queue), ``tnv_cmd`` by 186 ps (from the ``fn_map`` input
        into the admin executor), ``tnv_cpl`` by 67 ps (from the ``fn_stop``
-       input into the MSI-X request queue), the client top by 213 ps (the
+       input into the MSI-X request queue), ``tnv_dma`` by 51 ps (from the
+       read pointer of the host read engine's order queue into its fetch ID
+       count), the client top by 213 ps (the
        read register of ``tnv_dptr``'s deferred store into its fetch counts)
        and the enterprise top by 500 ps (``tnv_cmd``'s decode register into the
        tag table of its last stage). Registering ``tnv_be``'s
@@ -158,6 +160,10 @@ Targets and checks not yet met or run
        fall before FLR_DONE was taken. ``fn_flr`` now waits for the FLR_DONE
        report from ``tnv_be``, so that change could be tried again. These
        misses stand after the second attempt at the block's timing.
+       The RTL of the ``tnv_dma`` path did not change when the
+       buffer-to-host mover began to check separate metadata, and before
+       that change synthesis met it with more than 75 ps to spare, so the
+       miss comes from the synthesis of the logic around it.
    * - RAM macros
      - the platform's Verilog views of ``fakeram7_256x256`` and
        ``fakeram7_256x32`` OR the write data into the stored word, and its
