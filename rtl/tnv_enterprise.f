@@ -50,6 +50,7 @@ rtl/dma/tnv_dma_wr.sv
 rtl/dma/tnv_dma_buf.sv
 rtl/dma/tnv_dma_align_h2b.sv
 rtl/dma/tnv_dma_align_b2h.sv
+rtl/dma/tnv_dma_h2b_sep.sv
 rtl/dma/tnv_dma_h2b_pi.sv
 rtl/dma/tnv_dma_h2b.sv
 rtl/dma/tnv_dma_b2h_pi.sv

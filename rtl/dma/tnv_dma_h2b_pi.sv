@@ -5,6 +5,8 @@
 // belongs to another walk, we park the unit, keep its state and the partly
 // joined beat in a RAM word of the walk, and restore them when the walk comes
 // back. Each stay ends its region, and the last one carries the unit's result.
+// Separate metadata with PI passes the unit as plain bytes and is checked
+// against the guards that tnv_dma_h2b_sep keeps from the walk's data.
 module tnv_dma_h2b_pi
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -46,6 +48,7 @@ module tnv_dma_h2b_pi
     logic [DataW-1:0] data;
     logic [StrbW-1:0] strb;
     tnv_pi_state_t pi;
+    tnv_pi_guard_state_t guard;
   } saved_t;
 
   typedef enum logic [3:0] {
@@ -148,6 +151,8 @@ module tnv_dma_h2b_pi
   logic cur_first_q;
   logic cur_last_q;
   logic cur_meta_q;
+  logic cur_sep_q;
+  tnv_pi_ctl_t cur_ctl_q;
   logic [BaddrW-1:0] cur_buf_addr_q;
   logic [RegionW-1:0] cur_data_beats_q;
   logic [RegionW-1:0] cur_meta_beats_q;
@@ -187,6 +192,15 @@ module tnv_dma_h2b_pi
   logic pi_restore_valid;
   logic pi_restore_ready;
 
+  // Guards and checks of separate metadata
+  logic sep;
+  logic tap_valid;
+  logic guard_load;
+  logic sep_failed;
+  tnv_status_t sep_status;
+  tnv_pi_guard_state_t guard_state;
+  logic sep_busy;
+
   // Saved walks
   saved_t save_word;
   saved_t load_word;
@@ -195,7 +209,7 @@ module tnv_dma_h2b_pi
   logic [WalkW-1:0] save_walk_q;
   logic load_re;
 
-  assign save_word = '{data: part_data_q, strb: part_strb_q, pi: pi_state};
+  assign save_word = '{data: part_data_q, strb: part_strb_q, pi: pi_state, guard: guard_state};
 
   tnv_ram_1r1w #(
       .Depth(NumWalks),
@@ -221,9 +235,12 @@ module tnv_dma_h2b_pi
   assign other_walk = new_seg && head.walk != cur_walk_q;
   assign resume = saved_q[head.walk] && !head.first;
   assign hidden = (head.ctl.lbaf.pi_type != 3'd0) && head.ctl.pract && (head.ctl.lbaf.ms == 5'd8);
+  assign sep = (head.ctl.lbaf.pi_type != 3'd0) && !head.ctl.lbaf.extended && !hidden &&
+      (head.ctl.lbaf.ms == 5'd8 || head.ctl.lbaf.ms == 5'd16) && !head.err;
 
-  // Only extended blocks and PRACT with MS 8 pass through the checks, every
-  // other stream moves as plain bytes
+  // Only extended blocks and PRACT with MS 8 pass through the unit's checks.
+  // Separate metadata and its data move as plain bytes, and the guard store
+  // below checks them.
   always_comb begin
     start_ctl = head.ctl;
     if (head.meta || head.err || !(head.ctl.lbaf.extended || hidden)) begin
@@ -336,7 +353,7 @@ module tnv_dma_h2b_pi
   end
 
   assign end_ready = quiet_q && (quiet_state_q == state_q) && !pi_md_valid && visit_ready &&
-      ((state_q == Park) || (md_count == '0));
+      !sep_busy && ((state_q == Park) || (md_count == '0));
   assign stay_end = (state_q == Close) && bw_ready;
   assign save_we = (state_q == Park) && end_ready;
 
@@ -375,7 +392,9 @@ module tnv_dma_h2b_pi
     visit.walk = cur_walk_q;
     visit.tag = cur_tag_q;
     visit.status = cur_status_q;
-    if (close_final_q && status_ok(cur_status_q)) visit.status = pi_status_q;
+    if (close_final_q && status_ok(cur_status_q)) begin
+      visit.status = (cur_sep_q && cur_meta_q && sep_failed) ? sep_status : pi_status_q;
+    end
   end
 
   // Region of the stay, from the beats its walk has already written
@@ -486,6 +505,8 @@ module tnv_dma_h2b_pi
       cur_tag_q <= head.tag;
       cur_first_q <= head.first && !resume;
       cur_meta_q <= head.meta;
+      cur_sep_q <= sep;
+      cur_ctl_q <= head.ctl;
       cur_buf_addr_q <= head.buf_addr;
       cur_data_beats_q <= head.data_beats;
       cur_meta_beats_q <= head.meta_beats;
@@ -536,8 +557,35 @@ module tnv_dma_h2b_pi
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Guards of separate metadata, taken from the data beats as they leave the
+  // unit, and the checks of its metadata beats
+  assign tap_valid  = out_take && (pi_out.strb != '0) && cur_sep_q;
+  assign guard_load = (state_q == Restore) && pi_restore_ready;
+
+  tnv_dma_h2b_sep #(
+      .Cfg(Cfg)
+  ) u_sep (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tap_valid(tap_valid),
+      .tap_meta(cur_meta_q),
+      .tap_walk(cur_walk_q),
+      .tap_index(region_done),
+      .tap_last(pi_out.last),
+      .tap_data(pi_out.data),
+      .tap_strb(pi_out.strb),
+      .tap_ctl(cur_ctl_q),
+      .result_walk(cur_walk_q),
+      .result_failed(sep_failed),
+      .result_status(sep_status),
+      .load(guard_load),
+      .load_state(load_word.guard),
+      .state(guard_state),
+      .busy(sep_busy)
+  );
+
   assign idle = (state_q == Idle) && (head_count == '0) && (status_count == '0) &&
-      (md_count == '0);
+      (md_count == '0) && !sep_busy;
 
 `ifndef SYNTHESIS
   a_bw_stable :

@@ -91,6 +91,13 @@ package tnv_pi_pkg;
     logic [MergeRes-1:0][WordW-1:0] res;
   } tnv_pi_merge_state_t;
 
+  // Guards of a Write's separate metadata blocks, kept by the host-to-buffer
+  // mover while the data passes: the running CRC and the word being filled
+  typedef struct packed {
+    logic [15:0] crc;
+    logic [7:0][15:0] guards;
+  } tnv_pi_guard_state_t;
+
   typedef struct packed {
     logic active;
     tnv_pi_cmd_t cmd;

@@ -1707,6 +1707,8 @@ module tb_dma_e2e
     return w;
   endfunction
 
+  `include "tb_dma_sep.svh"
+
   task automatic test_pi_read(input string name, input int unsigned count, input bit errors_on,
                               input bit parked);
     int unsigned e0;
@@ -2001,6 +2003,8 @@ module tb_dma_e2e
       test_pi_write("protection information on Writes", 60, 1'b0, 1'b0);
       test_pi_write("protection information errors on Writes", 60, 1'b1, 1'b0);
       test_pi_write("protection information on parked Writes", 60, 1'b1, 1'b1);
+      test_pi_write_sep("protection information of separate metadata on Writes", 40, 1'b0);
+      test_pi_write_sep("protection information of separate metadata on parked Writes", 40, 1'b1);
       test_pi_read("protection information on Reads", 60, 1'b0, 1'b0);
       test_pi_read("protection information errors on Reads", 60, 1'b1, 1'b0);
       test_pi_read("protection information on parked Reads", 60, 1'b1, 1'b1);
@@ -2034,6 +2038,8 @@ module tb_dma_e2e
     test_pi_write("protection information on Writes", 60, 1'b0, 1'b0);
     test_pi_write("protection information errors on Writes", 60, 1'b1, 1'b0);
     test_pi_write("protection information on parked Writes", 60, 1'b1, 1'b1);
+    test_pi_write_sep("protection information of separate metadata on Writes", 40, 1'b0);
+    test_pi_write_sep("protection information of separate metadata on parked Writes", 40, 1'b1);
     test_pi_read("protection information on Reads", 60, 1'b0, 1'b0);
     test_pi_read("protection information errors on Reads", 60, 1'b1, 1'b0);
     test_pi_read("protection information on parked Reads", 60, 1'b1, 1'b1);
