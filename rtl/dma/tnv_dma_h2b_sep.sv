@@ -159,6 +159,8 @@ module tnv_dma_h2b_sep
   logic [RegionW-1:0] meta0_index_q;
   logic [DataW-1:0] meta0_data_q;
   logic [Words-1:0] meta0_words_q;
+  logic meta0_wide_q;
+  logic [31:0] meta0_ref_start_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the format, tags and PRCHK are used
   tnv_pi_ctl_t meta0_ctl_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -169,16 +171,20 @@ module tnv_dma_h2b_sep
   end
 
   always_ff @(posedge clk) begin
-    meta0_walk_q  <= tap_walk;
+    meta0_walk_q <= tap_walk;
     meta0_index_q <= tap_index;
-    meta0_data_q  <= tap_data;
-    meta0_ctl_q   <= tap_ctl;
+    meta0_data_q <= tap_data;
+    meta0_ctl_q <= tap_ctl;
+    meta0_wide_q <= (tap_ctl.lbaf.ms == 5'd16);
+    meta0_ref_start_q <= (tap_ctl.lbaf.pi_type == 3'd1) ? tap_ctl.lba : tap_ctl.ref_tag;
     for (int w = 0; w < int'(Words); w++) meta0_words_q[w] <= tap_strb[8*w];
   end
 
   logic meta0_wide;
 
-  assign meta0_wide = (meta0_ctl_q.lbaf.ms == 5'd16);
+  // The format's width and the first reference tag come from flops, so that
+  // the tag adder below starts at a register
+  assign meta0_wide = meta0_wide_q;
   assign guard_re = meta0_valid_q;
   assign guard_raddr = meta0_wide ? {meta0_walk_q, meta0_index_q[WordIndexW:1]} :
       {meta0_walk_q, meta0_index_q[WordIndexW-1:0]};
@@ -198,13 +204,9 @@ module tnv_dma_h2b_sep
   logic [2:0] meta1_prchk_q;
   logic [15:0] meta1_app_tag_q;
   logic [15:0] meta1_app_mask_q;
-  logic [31:0] ref_start;
   logic [31:0] block_base;
 
-  always_comb begin
-    ref_start  = (meta0_ctl_q.lbaf.pi_type == 3'd1) ? meta0_ctl_q.lba : meta0_ctl_q.ref_tag;
-    block_base = meta0_wide ? {16'b0, meta0_index_q, 2'b00} : {15'b0, meta0_index_q, 3'b000};
-  end
+  assign block_base = meta0_wide ? {16'b0, meta0_index_q, 2'b00} : {15'b0, meta0_index_q, 3'b000};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) meta1_valid_q <= 1'b0;
@@ -218,7 +220,7 @@ module tnv_dma_h2b_sep
       meta1_wide_q <= meta0_wide;
       meta1_half_q <= meta0_index_q[0];
       meta1_guard_meta_q <= meta0_wide && !meta0_ctl_q.lbaf.pi_first;
-      meta1_ref_base_q <= ref_start + block_base;
+      meta1_ref_base_q <= meta0_ref_start_q + block_base;
       meta1_type_q <= meta0_ctl_q.lbaf.pi_type;
       meta1_prchk_q <= meta0_ctl_q.prchk;
       meta1_app_tag_q <= meta0_ctl_q.app_tag;
