@@ -2021,6 +2021,7 @@ The present RTL does not yet do the following. Each is specified above as the
 rule that the later RTL meets, and tests of it stand in the known-issues list
 until it lands.
 
-* Protection information (enterprise) with separate metadata other than
-  PRACT with MS 8. Such metadata moves between MPTR and the buffer's
-  metadata region as plain bytes, without checks.
+* Protection information (enterprise) with separate metadata on Reads and
+  Compares, other than PRACT with MS 8. Such metadata moves from the
+  buffer's metadata region to MPTR or the SGL's metadata segments as plain
+  bytes, without checks. Writes check it.

@@ -56,13 +56,21 @@ Tests named without ``_enterprise`` in this table fail on both builds.
    * - pi_ref_last_128k_enterprise, pi_tag_misses_enterprise,
        pi_formats_enterprise, pi_type2_type3_enterprise,
        pi_fused_enterprise, corrupt_pi_ci_enterprise
-     - separate metadata moves without PI checks unless PRACT is set with
-       MS 8 (see the feature below), so the PI misses these tests place on
-       the four separate formats (NSIDs 11, 13, 16 and 18) complete with
-       success or Compare Failure. Every failure of these tests is on one of
-       those formats, and ``pi_full_beats`` and ``random_mix_pi`` pass.
-       corrupt_pi_ci matches the model on 91.71 % of its corrupted commands
-       (86.76 % on seed 2), against 99.5 %.
+     - the Write halves pass. The buffer-to-host mover does not check
+       separate metadata unless PRACT is set with MS 8 (see the feature
+       below), so the PI misses these tests place under Reads and Compares
+       on the four separate formats (NSIDs 11, 13, 16 and 18) complete with
+       success or Compare Failure. Every remaining status failure is such a
+       Read or Compare. corrupt_pi_ci matches the model on 91.67 % of its
+       corrupted commands on seed 1, against 99.5 %, and each of its 33
+       misses is a Read or a Compare. pi_fused also reports that the media
+       after the Compare of a passing fused pair on NSID 17, a format
+       without PI, differ from the model. That pair passes when the test
+       runs NSID 17 alone (``+pi_ns=17``). By reading the testbench, the
+       back end model stores a fused Write's data as soon as the Write's
+       transfer ends, which can be before the host model checks the media
+       at the Compare's completion, so we take it for a race in the test.
+       It has not been shown.
 
 Features not yet built
 ----------------------
@@ -73,14 +81,15 @@ Features not yet built
 
    * - feature
      - state
-   * - protection information with separate metadata (enterprise)
+   * - protection information with separate metadata on Reads and
+       Compares (enterprise)
      - Both movers hold ``tnv_pi`` and check extended blocks and PRACT with
-       MS 8 (``unit_dma``). Other separate metadata moves as plain bytes
-       without checks, because the walk shows it after all the data while
-       ``tnv_pi`` needs each block's metadata with the block. The mover
-       would have to read a PRP command's MPTR buffer itself, block by
-       block. The top-level PI tests check separate metadata as the
-       section's opening sentence asks, so they miss on these formats.
+       MS 8, and the host-to-buffer mover checks the separate metadata of
+       Writes against the guards it keeps from their data (``unit_dma``).
+       On Reads and Compares other separate metadata moves as plain bytes
+       without checks. The top-level PI tests check separate metadata as
+       the specification asks, so their Reads and Compares miss on these
+       formats.
 
 Targets and checks not yet met or run
 -------------------------------------
@@ -150,7 +159,11 @@ Targets and checks not yet met or run
        input into the MSI-X request queue), the client top by 213 ps (the
        read register of ``tnv_dptr``'s deferred store into its fetch counts)
        and the enterprise top by 500 ps (``tnv_cmd``'s decode register into the
-       tag table of its last stage). Registering ``tnv_be``'s
+       tag table of its last stage). With the guard store of separate
+       metadata, ``make synth-tnv_dma`` misses by 61.6 ps, from the segment
+       register of the buffer-to-host mover into its metadata offsets, a
+       path whose logic the store did not change and which had slack before.
+       The tops have not been synthesized with the store. Registering ``tnv_be``'s
        sequence message input once took its miss to 447 ps but let ``fn_flr``
        fall before FLR_DONE was taken. ``fn_flr`` now waits for the FLR_DONE
        report from ``tnv_be``, so that change could be tried again. These
@@ -293,6 +306,13 @@ Weaknesses
   intake, and only from a block whose metadata starts a beat. When walks
   interleave, a block that a page boundary splits is then often read and
   checked twice. No rate test interleaves protected Reads.
+- The guard store of the host-to-buffer mover keeps 64 words of eight
+  guards for each of the 16 walks, which fits the 512 blocks of 512 bytes
+  that MDTS allows, in 16 ``fakeregfile_128x64`` tiles. A longer transfer
+  would overwrite a walk's first guards, which only a simulation assertion
+  (``a_block_in_range``) reports. A Write whose walk ends with an error
+  before its metadata leaves its guards unchecked, since its status is the
+  walk error anyway.
 - Mutant M19 (``tnv_dma_h2b``, the aligner input valid while the order queue
   is empty) survives and is accepted: the item then offered has no byte, no
   segment start and no flush, so the aligner's state does not change.

@@ -509,11 +509,14 @@ extended format and ``len`` bytes otherwise.
 
 In the enterprise build the host-to-buffer mover joins the aligner's beats
 of a walk into one host stream and passes it through ``tnv_pi``. The data
-segments form one stream and separate metadata segments a second, and only
-the first stream of an extended format, or of a format with PI under PRACT
-and MS 8, is checked. The others pass as plain bytes. A walk stays in the
+segments form one stream and separate metadata segments a second. The unit
+checks the first stream of an extended format, or of a format with PI under
+PRACT and MS 8, and passes every other stream as plain bytes. Separate
+metadata with PI (MS 8 without PRACT, or MS 16) is checked beside the unit,
+as described below. A walk stays in the
 unit until a segment of another walk arrives. We then park the unit and
-write its state with the partly joined beat (3,307 bits) into a RAM word of
+write its state with the partly joined beat and the guard state below
+(3,451 bits) into a RAM word of
 the walk (``tnv_ram_1r1w``, 16 words), and read it back when the walk
 returns, one cycle later than a fresh start. The word is written in the
 cycle after the unit is quiet, so that the write enable of the RAM's tiles
@@ -524,6 +527,26 @@ beats its walk has written so far, and closes it with an item without a
 beat, so a stay that parks in the middle of a burst pads that burst. Metadata beats go to the
 data buffer port on their own, as bursts of one beat between write bursts.
 A transfer's status is the first segment error, then the unit's result.
+
+The walk gives a Write's separate metadata only after all of its data, so
+the mover keeps each block's guard until the metadata comes
+(``tnv_dma_h2b_sep``). Every data beat of such a Write that leaves the unit
+adds its CRC to the running CRC of its block, which we can do because each
+block starts on a beat of the data stream. At the end of a block the guard
+goes into a word of eight, and the word is written to a guard RAM
+(``tnv_ram_1r1w``, 1,024 words of 128 bits) at the walk and the block's
+index divided by 8 when it is full or the stream ends. The running CRC and
+the word being filled (144 bits) are parked and restored with the walk. A
+256 KiB transfer of 512-byte blocks fills the walk's 64 words. Each beat of
+the walk's metadata stream then reads the one word that holds the guards of
+its blocks (eight blocks with MS 8, four with MS 16) and checks them as
+``tnv_pi`` does. With MS 16 and the PI last, the first 8 metadata bytes are
+closed into the kept guard before the compare. A beat's result is recorded
+for its walk four cycles after the beat leaves the unit, the record starts
+again at the first metadata beat, and the first failing block in block
+order gives the status of the walk's last stay. The metadata moves to the
+buffer as before, and a stay ends only once these checks are done, so a
+failing Write still writes all its data and metadata.
 
 The buffer-to-host mover holds a ``tnv_pi`` of its own, which it never
 parks. A segment of a protected transfer starts a transfer of the unit over
@@ -566,11 +589,15 @@ transaction of the transfer has its response. ``status`` is success, the walk
 error, Data Transfer Error for a host error response, Internal Error for a
 buffer error response, or Compare Failure.
 
-Synthesis of ``tnv_dma`` with both protection stages gives 232,182 cells
-and 67,513 um2, with no array cut to one word. It meets the 3.0 ns clock by
-ideal-clock timing with 75.4 ps to spare and by the layout estimate with
-21.4 ps, on the path from the ``xdone_ready`` input to the ``hwr_rsp_valid``
-output. The figures come from ``make synth-tnv_dma``.
+Synthesis of ``tnv_dma`` with both protection stages and the guard store
+gives 242,575 cells, 136 macros and 74,045 um2, with no array cut to one
+word. It meets the 3.0 ns clock by the layout estimate with 122.8 ps to
+spare, on the path from the ``xdone_ready`` input to the ``hwr_rsp_valid``
+output. By ideal-clock timing it misses by 61.6 ps, from the segment
+register of the buffer-to-host mover into its metadata offsets, a path that
+the guard store did not change and that had slack before it was added. The
+guard store's own worst path, into the reference tag adder, has 116 ps. The
+figures come from ``make synth-tnv_dma``.
 
 Protection information
 ----------------------
