@@ -63,14 +63,15 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        success or Compare Failure. Every remaining status failure is such a
        Read or Compare. corrupt_pi_ci matches the model on 91.67 % of its
        corrupted commands on seed 1, against 99.5 %, and each of its 33
-       misses is a Read or a Compare. pi_fused also reports that the media
+       misses is a Read or a Compare. Before Writes checked separate
+       metadata, 9 of its 33 misses on that seed were Writes. pi_fused also reports that the media
        after the Compare of a passing fused pair on NSID 17, a format
        without PI, differ from the model. That pair passes when the test
        runs NSID 17 alone (``+pi_ns=17``). By reading the testbench, the
        back end model stores a fused Write's data as soon as the Write's
        transfer ends, which can be before the host model checks the media
        at the Compare's completion, so we take it for a race in the test.
-       It has not been shown.
+       No trace has confirmed it.
 
 Features not yet built
 ----------------------

@@ -513,12 +513,11 @@ segments form one stream and separate metadata segments a second. The unit
 checks the first stream of an extended format, or of a format with PI under
 PRACT and MS 8, and passes every other stream as plain bytes. Separate
 metadata with PI (MS 8 without PRACT, or MS 16) is checked beside the unit,
-as described below. A walk stays in the
-unit until a segment of another walk arrives. We then park the unit and
-write its state with the partly joined beat and the guard state below
-(3,451 bits) into a RAM word of
-the walk (``tnv_ram_1r1w``, 16 words), and read it back when the walk
-returns, one cycle later than a fresh start. The word is written in the
+as described below. A walk stays in the unit until a segment of another
+walk arrives. We then park the unit and write its state with the partly
+joined beat and the guard state below (3,451 bits) into a RAM word of the
+walk (``tnv_ram_1r1w``, 16 words), and read it back when the walk returns,
+one cycle later than a fresh start. The word is written in the
 cycle after the unit is quiet, so that the write enable of the RAM's tiles
 comes from a flop. The aligner's beats, the segment record in use and the
 joined beat each pass a register on the way,
