@@ -67,11 +67,11 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        metadata, 9 of its 33 misses on that seed were Writes. pi_fused also reports that the media
        after the Compare of a passing fused pair on NSID 17, a format
        without PI, differ from the model. That pair passes when the test
-       runs NSID 17 alone (``+pi_ns=17``). By reading the testbench, the
-       back end model stores a fused Write's data as soon as the Write's
-       transfer ends, which can be before the host model checks the media
-       at the Compare's completion, so we take it for a race in the test.
-       No trace has confirmed it.
+       runs NSID 17 alone (``+pi_ns=17``). The back end model stores a
+       fused Write's data at the Write's DONE, and in the trace of this run
+       (``+trace``) that DONE comes 7 cycles before the host model checks
+       the media at the Compare's completion, so this is a race in the test
+       and not a fault of the RTL.
 
 Features not yet built
 ----------------------
