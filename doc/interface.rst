@@ -1811,7 +1811,7 @@ Compare Failure. Constants of the same names are in ``tnv_pkg``.
      - 0Dh to 11h, 16h
      - SGL errors
      - 1
-     - SGL walks (not yet built)
+     - SGL walks
    * - 0
      - 13h
      - PRP Offset Invalid
@@ -2015,14 +2015,3 @@ Per-CQ stall
    A completion that finds its CQ without room waits in a stall of that CQ
    and holds up no other CQ. Only AER completions can meet this, since every
    other command holds a reservation.
-
-Not yet built
--------------
-
-The present RTL does not yet do the following. Each is specified above as the
-rule that the later RTL meets, and tests of it stand in the known-issues list
-until it lands.
-
-* Protection information (enterprise) with separate metadata other than
-  PRACT with MS 8. Such metadata moves between MPTR and the buffer's
-  metadata region as plain bytes, without checks.

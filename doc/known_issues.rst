@@ -53,37 +53,11 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        data bursts, whose AWs went out first while the data buffer gives a
        beat in 3% of cycles. A mover would have to hold its AW until its
        burst's data is at hand for the entry to pass.
-   * - pi_ref_last_128k_enterprise, pi_tag_misses_enterprise,
-       pi_fused_enterprise, corrupt_pi_ci_enterprise
-     - a Write's separate metadata moves without PI checks unless PRACT is
-       set with MS 8 (see the feature below), so a Write whose PI misses on
-       one of the four separate formats (NSIDs 11, 13, 16 and 18) completes
-       with success and its data reaches the media. Every failure of these
-       tests is such a Write, or a Read or Compare of the same blocks after
-       it, which then finds media that differ from the model. Reads and
-       Compares are checked. corrupt_pi_ci matches the model on 97.86 % of
-       its corrupted commands on seed 1 (96.84 % on seed 2), against 99.5 %,
-       and every miss is a Write.
 
 Features not yet built
 ----------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - feature
-     - state
-   * - protection information with separate metadata (enterprise)
-     - Both movers hold ``tnv_pi`` and check extended blocks and PRACT with
-       MS 8, and the buffer-to-host mover checks separate metadata of Reads
-       and Compares as well (``unit_dma``). On Writes other separate
-       metadata moves as plain bytes without checks, because the walk shows
-       it after all the data while ``tnv_pi`` needs each block's metadata
-       with the block. The host-to-buffer mover would have to read a PRP
-       command's MPTR buffer itself, block by block. The top-level PI tests
-       check separate metadata as the section's opening sentence asks, so
-       they miss on the Writes of these formats.
+Every feature of the specification is built.
 
 Targets and checks not yet met or run
 -------------------------------------
@@ -155,7 +129,11 @@ Targets and checks not yet met or run
        count), the client top by 213 ps (the
        read register of ``tnv_dptr``'s deferred store into its fetch counts)
        and the enterprise top by 500 ps (``tnv_cmd``'s decode register into the
-       tag table of its last stage). Registering ``tnv_be``'s
+       tag table of its last stage). With the guard store of separate
+       metadata, ``make synth-tnv_dma`` misses by 61.6 ps, from the segment
+       register of the buffer-to-host mover into its metadata offsets, a
+       path whose logic the store did not change and which had slack before.
+       The tops have not been synthesized with the store. Registering ``tnv_be``'s
        sequence message input once took its miss to 447 ps but let ``fn_flr``
        fall before FLR_DONE was taken. ``fn_flr`` now waits for the FLR_DONE
        report from ``tnv_be``, so that change could be tried again. These
@@ -307,6 +285,13 @@ Weaknesses
   intake, and only from a block whose metadata starts a beat. When walks
   interleave, a block that a page boundary splits is then often read and
   checked twice. No rate test interleaves protected Reads.
+- The guard store of the host-to-buffer mover keeps 64 words of eight
+  guards for each of the 16 walks, which fits the 512 blocks of 512 bytes
+  that MDTS allows, in 16 ``fakeregfile_128x64`` tiles. A longer transfer
+  would overwrite a walk's first guards, which only a simulation assertion
+  (``a_block_in_range``) reports. A Write whose walk ends with an error
+  before its metadata leaves its guards unchecked, since its status is the
+  walk error anyway.
 - Mutant M19 (``tnv_dma_h2b``, the aligner input valid while the order queue
   is empty) survives and is accepted: the item then offered has no byte, no
   segment start and no flush, so the aligner's state does not change.
