@@ -438,8 +438,10 @@ class tb_pi;
       foreach (p.buf_meta[k]) ns.meta[key+k] = p.buf_meta[k];
       for (int unsigned i = 0; i < p.nlb; i++) seeded[c.sqe.nsid][c.slba()+i] = 1;
     end
-    // the media, which the back end took from the buffer regions, matches the model whatever the outcome
-    if (be_store.exists(c.sqe.nsid)) begin
+    // the media, which the back end took from the buffer regions, matches the model whatever the outcome;
+    // a fused Compare's Write may have reached the media before the Compare's entry is seen, so the
+    // Write's own check covers those blocks
+    if (be_store.exists(c.sqe.nsid) && !(c.sqe.opc == tnv_pkg::OpcCompare && c.sqe.fuse == 2'b01)) begin
       tb_ns_data st = be_store[c.sqe.nsid];
       bad = 0;
       for (longint unsigned i = 0; i < longint'(p.nlb) * p.block; i += 64)

@@ -245,7 +245,7 @@
     finish_test("separate PI misses on Reads", e0);
   endtask
 
-  function automatic pi_case_t random_sep_case(input bit with_errors);
+  function automatic pi_case_t random_sep_read_case(input bit with_errors);
     pi_case_t c;
     c = random_pi_case(with_errors);
     c.extended = 1'b0;
@@ -269,7 +269,7 @@
       PiSepRead r;
       Walk w;
       r = new();
-      w = pi_sep_walk(random_sep_case(errors_on), $urandom % 2, 1'b0, r);
+      w = pi_sep_walk(random_sep_read_case(errors_on), $urandom % 2, 1'b0, r);
       if (parked) w.gap = 20 + $urandom % 60;
       walks.push_back(w);
       reads.push_back(r);
@@ -294,7 +294,7 @@
       PiSepRead r;
       Walk w;
       r = new();
-      w = pi_sep_walk(random_sep_case(1'b1), $urandom % 2, 1'b0, r, DirCompare);
+      w = pi_sep_walk(random_sep_read_case(1'b1), $urandom % 2, 1'b0, r, DirCompare);
       if ($urandom % 3 == 0) begin
         logic [63:0] a;
         int unsigned i;
