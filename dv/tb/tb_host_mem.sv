@@ -134,6 +134,12 @@ module tb_host_mem
     if (w.owner != 0 && strb == '1) host_w_full_by_cmd[w.owner]++;
     host_mem.write_line(line, wb.data, strb);
     host_for_line(line, strb).on_write(line, wb.data, strb);
+    if (w.resp == AxiRespOkay && knobs.host_write_err_per_100k_beats != 0 && w.owner != 0 &&
+        host_write_err_ok.exists(w.owner) && $urandom_range(0, 99_999) < knobs.host_write_err_per_100k_beats) begin
+      w.resp = $urandom_range(0, 1) ? AxiRespSlverr : AxiRespDecerr;
+      host_err_beats++;
+      host_read_error_hit[w.owner] = 1;
+    end
     w.taken++;
     if (w.taken == w.beats) begin
       b_due.push_back(now() + knobs.host_bvalid_delay);
@@ -190,6 +196,7 @@ module tb_host_mem
           if (beat_resp == AxiRespOkay && knobs.host_err_per_100k_beats != 0 &&
               $urandom_range(0, 99_999) < knobs.host_err_per_100k_beats) begin
             beat_resp = $urandom_range(0, 1) ? AxiRespSlverr : AxiRespDecerr;
+            host_err_beats++;
             if (current.owner != 0) host_read_error_hit[current.owner] = 1;
           end
           rsp.r_valid <= 1'b1;

@@ -576,14 +576,17 @@
   function tb_cmd pi_random_cmd(longint unsigned lba, int unsigned max_bytes, bit allow_compare = 1);
     pi_format_t f[$];
     pi_format_t g;
+    tb_cmd c;
     int unsigned nlb;
     int unsigned pick = $urandom_range(0, 99);
     bit [7:0] opc = pick < 45 ? tnv_pkg::OpcRead : (pick < 90 || !allow_compare ? tnv_pkg::OpcWrite : tnv_pkg::OpcCompare);
     pi_format_list(f);
     g = f[$urandom_range(0, f.size() - 1)];
     nlb = $urandom_range(1, max_bytes / g.block > 16 ? 16 : max_bytes / g.block);
-    return pi_cmd(opc, g.nsid, lba, nlb, $urandom_range(0, 1), $urandom_range(0, 7), $urandom_range(0, 2),
-                  $urandom_range(0, 3) == 0 ? 0 : 4 * $urandom_range(0, 1023), 8);
+    c = pi_cmd(opc, g.nsid, lba, nlb, $urandom_range(0, 1), $urandom_range(0, 7), $urandom_range(0, 2),
+               $urandom_range(0, 3) == 0 ? 0 : 4 * $urandom_range(0, 1023), 8);
+    pi_label(c, "valid");
+    return c;
   endfunction
 
   // random_mix with PI commands on every format beside the plain ones
@@ -610,15 +613,30 @@
     finish_checks();
   endtask
 
-  // One PI fault with the model's status: damaged host PI on a Write, tags the media does not
-  // hold on a Read, or damaged media under a Read. Returns the blocks to repair, if any.
+  // Format and fields of a PI command in its name, so a miss or failure shows them
+  function void pi_label(tb_cmd c, string fault);
+    tb_ns_data ns = model.ns[c.sqe.nsid];
+    c.name = $sformatf("%s/%s/%s%0d+%0d/t%0d/pract%0d/prchk%03b/psdt%0d", c.name, fault,
+                       ns.extended ? "ext" : "sep", ns.block, ns.ms, ns.pi_type, c.sqe.cdw12[29],
+                       c.sqe.cdw12[28:26], c.sqe.psdt);
+  endfunction
+
+  // One PI fault with the model's status: damaged host PI or data on a Write, tags the media
+  // does not hold on a Read, or damaged media under a Read or Compare. One in four takes a
+  // random PRCHK, so the damaged field may go unchecked and the command pass. Returns the
+  // blocks to repair, if any.
   function tb_cmd corrupt_pi_cmd(longint unsigned lba, output int repair_nsid, output longint unsigned repair_lba);
     pi_format_t f[$];
     pi_format_t g;
     tb_cmd c;
     int unsigned nlb;
     int unsigned blk;
-    int unsigned kind = $urandom_range(0, 3);
+    int unsigned kind = $urandom_range(0, 4);
+    int unsigned psdt = $urandom_range(0, 2);
+    bit [2:0] prchk = $urandom_range(0, 3) == 0 ? 3'($urandom_range(0, 7)) : 3'b111;
+    bit pract = $urandom_range(0, 1);
+    int unsigned field;
+    string fault;
     pi_format_list(f);
     do g = f[$urandom_range(0, f.size() - 1)]; while (g.pi_type == 0);
     nlb = $urandom_range(1, 16384 / g.block > 16 ? 16 : 16384 / g.block);
@@ -626,36 +644,83 @@
     repair_nsid = 0;
     case (kind)
       0: begin
-        c = pi_cmd(tnv_pkg::OpcWrite, g.nsid, lba, nlb, 0, 3'b111, $urandom_range(0, 2));
+        // with PRACT and MS 8 the block makes the PI itself, so there is none to damage
+        if (g.ms == PiBytes) pract = 0;
+        c = pi_cmd(tnv_pkg::OpcWrite, g.nsid, lba, nlb, pract, prchk, psdt);
         c.sqe.cdw15[31:16] = 16'hFFFF;
-        pi_damage_write(c, blk, g.pi_type == 3 ? $urandom_range(0, 1) : $urandom_range(0, 2));
+        field = g.pi_type == 3 ? ($urandom_range(0, 2) == 2 ? 3 : $urandom_range(0, 1)) : $urandom_range(0, 3);
+        fault = field == 0 ? "host_guard" : (field == 1 ? "host_app" : (field == 2 ? "host_ref" : "host_data"));
+        pi_damage_write(c, blk, field);
+        // a field that PRCHK leaves unchecked reaches the media
+        repair_nsid = g.nsid;
+        repair_lba = lba + blk;
       end
       1: begin
-        c = pi_cmd(tnv_pkg::OpcRead, g.nsid, lba, nlb, $urandom_range(0, 1), 3'b111, $urandom_range(0, 2));
+        c = pi_cmd(tnv_pkg::OpcRead, g.nsid, lba, nlb, pract, prchk, psdt);
         c.sqe.cdw15[15:0] ^= 16'h0100;
         c.sqe.cdw15[31:16] |= 16'h0100;
+        fault = "lbat";
         pi_predict(c);
       end
       2: begin
-        c = pi_cmd(tnv_pkg::OpcRead, g.nsid, lba, nlb, $urandom_range(0, 1), 3'b111, $urandom_range(0, 2));
+        c = pi_cmd(tnv_pkg::OpcRead, g.nsid, lba, nlb, pract, prchk, psdt);
         // type 2 misses its reference tag, the others an application tag bit under the mask
-        if (g.pi_type == 2) c.sqe.cdw14 += 32'h10;
-        else begin
+        if (g.pi_type == 2) begin
+          c.sqe.cdw14 += 32'h10;
+          fault = "ilbrt";
+        end else begin
           c.sqe.cdw15[15:0] ^= 16'h0001;
           c.sqe.cdw15[31:16] |= 16'h0001;
+          fault = "lbat";
         end
         pi_predict(c);
       end
-      default: begin
-        pi_damage_media(g.nsid, lba + blk, $urandom_range(0, 1) ? 3 : 0);
+      3: begin
+        field = $urandom_range(0, 1) ? 3 : 0;
+        fault = field == 3 ? "media_data" : "media_guard";
+        pi_damage_media(g.nsid, lba + blk, field);
         c = pi_cmd($urandom_range(0, 3) == 0 ? tnv_pkg::OpcCompare : tnv_pkg::OpcRead, g.nsid, lba, nlb,
-                   $urandom_range(0, 1), 3'b111, $urandom_range(0, 2));
+                   pract, prchk, psdt);
+        repair_nsid = g.nsid;
+        repair_lba = lba + blk;
+      end
+      default: begin
+        // type 3 has no reference tag check
+        field = g.pi_type == 3 ? 1 : $urandom_range(1, 2);
+        fault = field == 1 ? "media_app" : "media_ref";
+        pi_damage_media(g.nsid, lba + blk, field);
+        c = pi_cmd($urandom_range(0, 3) == 0 ? tnv_pkg::OpcCompare : tnv_pkg::OpcRead, g.nsid, lba, nlb,
+                   pract, prchk, psdt);
         repair_nsid = g.nsid;
         repair_lba = lba + blk;
       end
     endcase
+    pi_label(c, kind inside {1, 2} ? fault : $sformatf("%s@%0d", fault, blk));
     c.corrupt = 1;
     return c;
+  endfunction
+
+  // Fails a stall and prints the commands outstanding, oldest first. The AER kept outstanding
+  // does not count. Returns 0 when nothing but the AER is outstanding.
+  function bit corrupt_show_stall();
+    tb_cmd open_cmds[$];
+    foreach (host.outstanding[key]) begin
+      tb_cmd c = host.outstanding[key];
+      if (!(c.admin && c.sqe.opc == tnv_pkg::OpcAsyncEventReq)) open_cmds.push_back(c);
+    end
+    if (open_cmds.size() == 0) return 0;
+    open_cmds.sort(c) with (c.t_submit);
+    fail($sformatf("stall: no completion for %0d cycles, %0d commands outstanding after %0d completions, oldest %s submitted at cycle %0d",
+                   now() - host.last_progress, open_cmds.size(), host.completions, open_cmds[0].describe(),
+                   open_cmds[0].t_submit));
+    foreach (open_cmds[i]) begin
+      if (i == 40) begin
+        note($sformatf("  and %0d more", open_cmds.size() - 40));
+        break;
+      end
+      note($sformatf("  outstanding %s, submitted at cycle %0d", open_cmds[i].describe(), open_cmds[i].t_submit));
+    end
+    return 1;
   endfunction
 
   // PRP, SGL and PI in one mix, one command in five corrupted, bad doorbells and a host
@@ -670,25 +735,25 @@
     bit need_plain[int];
     int repair_nsid[int];
     longint unsigned repair_lba[int];
-    bit stall_noted;
     real pct;
+    longint unsigned stall_limit;
     void'($value$plusargs("commands=%d", commands));
     knobs.host_err_per_100k_beats = 100;
+    knobs.host_write_err_per_100k_beats = 100;
     knobs.max_cycles = 64'd40_000_000;
+    stall_limit = knobs.stall_cycles * 9 / 10;
     tb_pi::cross_every = 32;
     start();
     io_queues(nq, 32, 64, 2);
     pi_namespaces();
     fork
       aer_loop();
-      // the watchdogs stop the run without naming the commands, so a stall is shown here first
+      // a stall fails here, with the oldest command first, before the queue and slot waits give up
       forever begin
-        wait_cycles(1000);
-        if (now() - host.last_progress > knobs.stall_cycles / 2 && !stall_noted) begin
-          stall_noted = 1;
-          note($sformatf("no completion for %0d cycles, %0d commands outstanding, %0d corrupted completed, %0d misses",
-                         now() - host.last_progress, host.outstanding.size(), host.corrupt_total, host.corrupt_miss));
-          foreach (host.outstanding[key]) note($sformatf("  outstanding %s", host.outstanding[key].describe()));
+        wait_cycles(100);
+        if (now() - host.last_progress > stall_limit && corrupt_show_stall()) begin
+          stop_now = 1;
+          wait (0);
         end
       end
     join_none
@@ -741,6 +806,7 @@
         lba_holder[k] = c;
       end
       if (bad) corrupted++;
+      host_write_err_ok[c.serial] = 1;
       host.submit(c, q, $urandom_range(0, 2) != 0);
       last_fuse[q] = c.sqe.fuse;
       need_plain[q] = c.sqe.fuse == 2'b01;
@@ -759,10 +825,7 @@
     host.last_progress = now();
     while (host.outstanding.size() > (aer_loop_idle ? 1 : 0) || !aer_loop_idle) begin
       @(posedge vif.clk);
-      if (now() - host.last_progress > knobs.stall_cycles) begin
-        fail($sformatf("%0d commands outstanding, no completion for %0d cycles", host.outstanding.size(),
-                       knobs.stall_cycles));
-        foreach (host.outstanding[key]) note($sformatf("  outstanding %s", host.outstanding[key].describe()));
+      if (now() - host.last_progress > stall_limit && corrupt_show_stall()) begin
         stop_now = 1;
         wait (0);
       end
@@ -771,9 +834,11 @@
     aer_loop_stop = 1;
     wait_cycles(10);
     finish_checks();
-    note($sformatf("%0d commands, %0d corrupted (%0d with PI faults), %0d valid with PI, %0d completed as corrupted, %0d misses, %0d bad doorbells, %0d AER events, %0d host read errors on commands",
+    note($sformatf("%0d commands, %0d corrupted (%0d with PI faults), %0d valid with PI, %0d completed as corrupted, %0d misses, %0d bad doorbells, %0d AER events, %0d commands met a host error",
                    commands, corrupted, pi_corrupted, pi_valid, host.corrupt_total, host.corrupt_miss, bad_doorbells,
                    aer_events, host_read_error_hit.size()));
+    note($sformatf("%0d host error beats in %0d read and %0d write beats", host_err_beats, host_r_beats, host_w_beats));
+    check(host_err_beats != 0, "no host error beat was given");
     check(host.corrupt_total == corrupted, $sformatf("%0d corrupted commands submitted, %0d completed", corrupted,
                                                      host.corrupt_total));
     if (bad_doorbells != 0) check(aer_events != 0, "bad doorbells raised no Error event");

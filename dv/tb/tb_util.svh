@@ -44,6 +44,8 @@ class tb_knobs;
   int unsigned host_rvalid_pct = 100;
   int unsigned host_bvalid_delay = 4;
   int unsigned host_err_per_100k_beats = 0;
+  // on write beats of the commands in host_write_err_ok only
+  int unsigned host_write_err_per_100k_beats = 0;
 
   // data buffer
   int unsigned buf_latency = 40;
@@ -170,6 +172,9 @@ bit gate_on;
 int gate_fn;
 longint unsigned gate_cycle;
 
-// Commands (by serial) that met a random host read error, and the order of host write beats
+// Commands (by serial) that met a random host read or write error, and the order of host write beats
 bit host_read_error_hit[int];
+// Commands (by serial) whose host writes may draw a random error, and the random error beats given
+bit host_write_err_ok[int];
+int unsigned host_err_beats;
 longint unsigned host_write_seq;
