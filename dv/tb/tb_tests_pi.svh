@@ -4,7 +4,7 @@
     found = 1;
     case (name)
       "pi_ref_last_128k", "pi_tag_misses", "pi_formats", "pi_type2_type3", "pi_fused", "pi_full_beats",
-      "random_mix_pi", "corrupt_pi_ci", "corrupt_pi": begin
+      "random_mix_pi", "corrupt_pi_ci", "corrupt_pi", "corrupt_pi_list_error": begin
         if (!TbEnterprise) begin
           fail($sformatf("%s needs protection information, which only the enterprise build has", name));
           return;
@@ -18,6 +18,7 @@
           "pi_full_beats": t_pi_full_beats();
           "random_mix_pi": t_random_mix_pi();
           "corrupt_pi_ci": t_corrupt_pi(2000);
+          "corrupt_pi_list_error": t_corrupt_pi_list_error();
           default: t_corrupt_pi(20000);
         endcase
       end
@@ -851,4 +852,52 @@
       $display("MEASURE corrupt_pi_status_match_pct%s none 99.5", build_suffix);
       fail("no corrupted command completed");
     end
+  endtask
+
+
+  // One command at a time whose PRP list read returns an error, each of which must end with
+  // Data Transfer Error: a plain Write, protected Writes of 4096-byte extended and separate
+  // formats, a protected Read, then a protected Write of 512 + 8 byte extended blocks. A plain
+  // Write without error comes last. PRP1 starts 2048 bytes into its page. Taken from the
+  // corrupt_pi stall on seed 3, where a Write of the 512 + 16 PI-first format met a PRP list error.
+  task t_corrupt_pi_list_error();
+    int nsid[$] = '{1, 10, 11, 14, 15, 12, 2};
+    bit write[$] = '{1, 1, 1, 1, 0, 1, 1};
+    int stalled = 0;
+    int only = -1;
+    int unsigned offset = 2048;
+    // +list_case=N runs case N alone, +offset=N moves PRP1
+    void'($value$plusargs("list_case=%d", only));
+    void'($value$plusargs("offset=%d", offset));
+    start();
+    io_queues(nsid.size(), 16, 16);
+    pi_namespaces();
+    foreach (nsid[i]) begin
+      longint unsigned lba = 40000 + 64 * i;
+      // three pages or more, so PRP2 points at a list
+      int unsigned nlb = model.ns[nsid[i]].block == 4096 ? 3 : 14;
+      tb_cmd c;
+      if (only >= 0 && i != only) continue;
+      if (model.ns[nsid[i]].ms == 0) begin
+        c = write[i] ? tb_build::write(nsid[i], lba, nlb, offset) : tb_build::read(nsid[i], lba, nlb, offset);
+      end else begin
+        c = pi_cmd(write[i] ? tnv_pkg::OpcWrite : tnv_pkg::OpcRead, nsid[i], lba, nlb, 0, 3'b111, 0, offset);
+        pi_label(c, "list_error");
+      end
+      if (i + 1 < nsid.size()) begin
+        add_error(0, 0, c.sqe.dptr2, c.sqe.dptr2 + 8, 1, tnv_pkg::AxiRespSlverr);
+        c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScDataXferError);
+        c.alt_status.delete();
+      end
+      host.submit(c, i + 1);
+      host.wait_cmd(c, 10000);
+      if (!c.done) stalled++;
+      err_rules.delete();
+    end
+    if (stalled != 0) begin
+      void'(corrupt_show_stall());
+      stop_now = 1;
+      wait (0);
+    end
+    finish_checks();
   endtask
