@@ -711,9 +711,11 @@
     end
     if (open_cmds.size() == 0) return 0;
     open_cmds.sort(c) with (c.t_submit);
-    fail($sformatf("stall: no completion for %0d cycles, %0d commands outstanding after %0d completions, oldest %s submitted at cycle %0d",
+    // a note as well, because fail() stops printing after its first 40 errors
+    note($sformatf("STALL: no completion for %0d cycles, %0d commands outstanding after %0d completions, oldest %s submitted at cycle %0d",
                    now() - host.last_progress, open_cmds.size(), host.completions, open_cmds[0].describe(),
                    open_cmds[0].t_submit));
+    fail("stall, see the STALL line");
     foreach (open_cmds[i]) begin
       if (i == 40) begin
         note($sformatf("  and %0d more", open_cmds.size() - 40));
