@@ -61,8 +61,20 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        the four separate formats (NSIDs 11, 13, 16 and 18) complete with
        success or Compare Failure. Every failure of these tests is on one of
        those formats, and ``pi_full_beats`` and ``random_mix_pi`` pass.
-       corrupt_pi_ci matches the model on 91.71 % of its corrupted commands
-       (86.76 % on seed 2), against 99.5 %.
+       corrupt_pi_ci matches the model on 94.40 % of its corrupted commands
+       (``make test``, seed 1), against 99.5 %.
+   * - corrupt_pi_list_error_enterprise
+     - a Write of 14 blocks of the 512 + 8 extended type 2 format, PRCHK
+       111b, PRP1 2,048 bytes into its page and its PRP list read answered
+       with SLVERR, should complete with Data Transfer Error. It never
+       completes, and a plain Write sent after it never completes either,
+       while a plain Read still does. Sent alone, a Write of each of the
+       four 512-byte extended formats (NSIDs 12, 15, 19 and 20) stalls
+       this way. The 4096-byte extended formats (NSIDs 10 and 14), the
+       separate NSID 11, a protected Read of NSID 15 and a plain Write end
+       with Data Transfer Error. With PRP1 4,092 bytes into its page the
+       Write of NSID 15 does not stall. The stalled Write is submitted
+       about 16,000 cycles into the test.
 
 Features not yet built
 ----------------------
@@ -94,14 +106,16 @@ Targets and checks not yet met or run
    * - performance targets
      - every target is met on both builds (README, Measured results), on
        runs without protection information. The 20,000-command corrupted run
-       with PRP, SGL and PI on the enterprise build (``make corrupt-full``)
-       was run once, before the buffer-to-host mover held ``tnv_pi``, and
-       was below its 99.5 % target with 71.82 % and 73.04 % on seeds 1 and
-       3, every miss a PI fault on a Read, a Compare or separate metadata.
-       Seed 2 stalled after 10,731 completions with 294 commands
-       outstanding, the oldest a Read of one block of the 4096 + 8 separate
-       type 3 format. It has not been run on the present RTL, and its
-       shorter version in ``make test`` (corrupt_pi_ci) fails.
+       with PRP, SGL and PI on the enterprise build (``make corrupt-full``,
+       seeds 1 to 3) misses its 99.5 % target. On the present RTL seed 1
+       matches the model on 92.75 % of its corrupted commands, every miss a
+       PI fault on a separate format, and seeds 2 and 3 stall (2,231
+       completions, and between 16,745 and 17,000). The stalls are
+       described with the run in the verification plan, section Protection
+       information model and corrupted runs. A stall of an earlier run is
+       reduced to ``corrupt_pi_list_error``, and the others are not
+       reduced. The shorter version in ``make test`` (corrupt_pi_ci) fails
+       as well.
    * - formal proofs
      - ``make formal`` runs in CI and passes with one known failure, listed in
        formal/known_failures.txt: at four tags (``be4``) the back-end tag

@@ -311,6 +311,11 @@ enterprise build only.
    * - random_mix_pi, corrupt_pi_ci, corrupt_pi (enterprise build)
      - the random mix with half its commands on random PI formats, and the
        corrupted random run with PRPs, SGLs and PI in one mix (see below)
+   * - corrupt_pi_list_error (enterprise build)
+     - one command at a time whose PRP list read fails, on plain and
+       protected formats, and a plain Write after them. PRP1 starts 2,048
+       bytes into its page, and every command but the last must end with
+       Data Transfer Error.
    * - sgl_mover_park, perf_write_128k
      - PRP writes beside SGL writes that chain 64 one-block segments, and the
        payload share of host read beats for 128 KiB writes
@@ -533,23 +538,38 @@ reference tag of the LBA plus 0100_0000h, matched by ILBRT).
 
 The corrupted run with PI (``corrupt_pi``) spreads 20,000 commands over eight
 queues. One in five is corrupted. A third of those fail an I/O check before
-the back end, a third carry an SGL fault, and a third a PI fault (a damaged
-guard, application or reference tag in a Write's host PI, an LBAT or ILBRT
-the media does not hold, or a damaged data byte or guard in the media under
-a Read or Compare). The valid commands are PRP and SGL Reads, Writes and
-other commands on the plain namespaces and Reads, Writes and Compares of
-random PI formats, PRACT, PRCHK and PSDT. A bad doorbell follows one command
-in 150, and one host read beat in a thousand returns an error. Every valid
-command must complete with the model's status and exact data and PI, and the
-status of the corrupted commands must match the model on at least 99.5 %,
-with every miss printed. ``corrupt_pi_ci`` runs 2,000 of the commands in
+the back end, a third carry an SGL fault, and a third a PI fault. The PI
+faults are a damaged guard, application tag, reference tag or data byte in a
+Write's host stream (under PRACT too when MS is 16), an LBAT or ILBRT that
+the media does not hold on a Read, and a damaged data byte, guard,
+application tag or reference tag in the media under a Read or Compare. One
+PI fault in four is sent with a random PRCHK, so the damaged field may go
+unchecked and the command succeed. The valid commands are PRP and SGL Reads,
+Writes and other commands on the plain namespaces and Reads, Writes and
+Compares of random PI formats, PRACT, PRCHK and PSDT.
+
+A bad doorbell follows one command in 150. One host beat in a thousand,
+drawn at random, gets an error response: read beats of every kind, and write
+beats of the run's own data buffers. Errors on CQE and MSI-X writes are left
+out because they set CSTS.CFS. Every valid command must complete with the
+model's status and exact data and PI, and the status of the corrupted
+commands must match the model on at least 99.5 %, with every miss printed.
+The name of each PI command carries its fault, format, PRACT, PRCHK and PSDT
+(for example ``pi_read/lbat/sep4096+16/t2/pract1/prchk111/psdt0``), and
+``make corrupt-full`` counts the misses by fault and format. When no command
+completes for 54,000 cycles the run fails and prints the commands
+outstanding, oldest first. ``corrupt_pi_ci`` runs 2,000 of the commands in
 ``make test``, and ``make corrupt-full`` runs all 20,000 on seeds 1, 2 and 3
 outside CI.
 
-``make corrupt-full`` has been run once, on the RTL whose host-to-buffer mover
-holds ``tnv_pi`` and whose buffer-to-host mover does not yet. It fails, as it
-must until both paths hold the unit. It has not been run again since the
-buffer-to-host mover took ``tnv_pi``.
+The table gives ``make corrupt-full`` on the present RTL, without the checks
+of separate metadata, with the testbench of this section. The earlier
+testbench, which had no write errors and no media tag faults, gave 90.67 %
+on seed 1 and stalled on seeds 2 and 3. Every miss in these runs is on one of
+the four separate formats. The stall on seed 3 of the earlier testbench
+followed a PRP list read error of a protected Write of 512 + 16 byte
+extended blocks, which ``corrupt_pi_list_error`` reproduces. The other
+stalls have not been reduced.
 
 .. list-table::
    :header-rows: 1
@@ -562,22 +582,21 @@ buffer-to-host mover took ``tnv_pi``.
      - misses and failures
    * - 1
      - 20,000
-     - 3,968 (1,333)
-     - 71.82 %
-     - 1,118 misses, all PI faults of Reads, Compares and Writes with
-       separate metadata. Valid Reads and Compares with PI fail their data
-       or status.
+     - 4,070 (1,355)
+     - 92.75 %
+     - 295 misses, every one a PI fault on a separate format
    * - 2
-     - 10,731 of 11,000 submitted
-     - 2,306 (not counted)
+     - 2,231
+     - not counted
      - not measured
-     - the run stalls with 294 commands outstanding. The oldest is a Read of
-       one block of the 4096 + 8 separate type 3 format.
+     - the run stalls with 321 commands outstanding. The oldest is a valid
+       Write of three 4096 + 8 extended blocks under PRACT on an SGL.
    * - 3
-     - 20,000
-     - 3,925 (1,241)
-     - 73.04 %
-     - 1,058 misses, of the same kinds as seed 1
+     - between 16,745 and 17,000
+     - not counted
+     - not measured
+     - the run stalls with 306 commands outstanding and 254 misses so far.
+       The oldest is a plain SGL Write.
 
 Planned cases
 -------------
