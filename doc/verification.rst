@@ -556,9 +556,10 @@ model's status and exact data and PI, and the status of the corrupted
 commands must match the model on at least 99.5 %, with every miss printed.
 The name of each PI command carries its fault, format, PRACT, PRCHK and PSDT
 (for example ``pi_read/lbat/sep4096+16/t2/pract1/prchk111/psdt0``), and
-``make corrupt-full`` counts the misses by fault and format. When no command
-completes for 54,000 cycles the run fails and prints the commands
-outstanding, oldest first. ``corrupt_pi_ci`` runs 2,000 of the commands in
+``make corrupt-full`` counts the misses by fault and format. When the oldest
+command of an SQ has waited 54,000 cycles and nothing of that SQ has
+completed meanwhile, the run fails and prints the commands outstanding,
+oldest first. ``corrupt_pi_ci`` runs 2,000 of the commands in
 ``make test``, and ``make corrupt-full`` runs all 20,000 on seeds 1, 2 and 3
 outside CI.
 

@@ -712,8 +712,8 @@
     if (open_cmds.size() == 0) return 0;
     open_cmds.sort(c) with (c.t_submit);
     // a note as well, because fail() stops printing after its first 40 errors
-    note($sformatf("STALL: no completion for %0d cycles, %0d commands outstanding after %0d completions, oldest %s submitted at cycle %0d",
-                   now() - host.last_progress, open_cmds.size(), host.completions, open_cmds[0].describe(),
+    note($sformatf("STALL: %0d commands outstanding after %0d completions, the last %0d cycles ago, oldest %s submitted at cycle %0d",
+                   open_cmds.size(), host.completions, now() - host.last_progress, open_cmds[0].describe(),
                    open_cmds[0].t_submit));
     fail("stall, see the STALL line");
     foreach (open_cmds[i]) begin
@@ -724,6 +724,27 @@
       note($sformatf("  outstanding %s, submitted at cycle %0d", open_cmds[i].describe(), open_cmds[i].t_submit));
     end
     return 1;
+  endfunction
+
+  // Last completion of each SQ, taken from the host's finished list
+  int unsigned corrupt_seen;
+  longint unsigned corrupt_sq_done[int];
+
+  // An SQ whose oldest command has waited stall_limit cycles, with no completion of that SQ
+  // meanwhile, has stalled even while other SQs complete. Returns the SQ, or -1 for none.
+  function int corrupt_stalled_sq(longint unsigned stall_limit);
+    while (corrupt_seen < host.finished.size()) begin
+      corrupt_sq_done[host.finished[corrupt_seen].sqid] = host.finished[corrupt_seen].t_done;
+      corrupt_seen++;
+    end
+    foreach (host.outstanding[key]) begin
+      tb_cmd c = host.outstanding[key];
+      longint unsigned since = c.t_submit;
+      if (c.admin && c.sqe.opc == tnv_pkg::OpcAsyncEventReq) continue;
+      if (corrupt_sq_done.exists(c.sqid) && corrupt_sq_done[c.sqid] > since) since = corrupt_sq_done[c.sqid];
+      if (now() - since > stall_limit) return c.sqid;
+    end
+    return -1;
   endfunction
 
   // PRP, SGL and PI in one mix, one command in five corrupted, bad doorbells and a host
@@ -754,7 +775,7 @@
       // a stall fails here, with the oldest command first, before the queue and slot waits give up
       forever begin
         wait_cycles(100);
-        if (now() - host.last_progress > stall_limit && corrupt_show_stall()) begin
+        if (corrupt_stalled_sq(stall_limit) >= 0 && corrupt_show_stall()) begin
           stop_now = 1;
           wait (0);
         end
@@ -828,7 +849,7 @@
     host.last_progress = now();
     while (host.outstanding.size() > (aer_loop_idle ? 1 : 0) || !aer_loop_idle) begin
       @(posedge vif.clk);
-      if (now() - host.last_progress > stall_limit && corrupt_show_stall()) begin
+      if (corrupt_stalled_sq(stall_limit) >= 0 && corrupt_show_stall()) begin
         stop_now = 1;
         wait (0);
       end
