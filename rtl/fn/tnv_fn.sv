@@ -154,6 +154,19 @@ module tnv_fn
     assert property (@(posedge clk) disable iff (!rst_n) vec_owner[v].valid |-> owner_holds);
   end
 
+  // Table and ready bits one cycle back. Verilator 5.052 gives every instance
+  // of a generate loop the $past register of instance 0, so we sample our own
+  // copy here and compare against it instead of using $stable or $past.
+  tnv_be_fn_t map_past[NumFn];
+  logic [NumFn-1:0] rdy_past;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      map_past[f] <= fn_map[f];
+      rdy_past[f] <= fn_ctl[f].rdy;
+    end
+  end
+
   for (genvar f = 0; f < NumFn; f++) begin : g_fn_check
     tnv_be_fn_t entry;
     logic rdy;
@@ -163,11 +176,10 @@ module tnv_fn
 
     a_fault_dropped :
     assert property (@(posedge clk) disable iff (!rst_n)
-        upd_valid && upd_overlap && upd_fn == FnIdxW'(f) |=> $stable(
-        entry
-    ));
+        upd_valid && upd_overlap && upd_fn == FnIdxW'(f) |=> entry == map_past[f]);
     a_ready_map_stable :
-    assert property (@(posedge clk) disable iff (!rst_n) rdy && $past(rdy) |-> $stable(entry));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rdy && rdy_past[f] |-> entry == map_past[f]);
   end
 
   a_fault_reported :

@@ -54,6 +54,9 @@ module tb_fn;
 
   ref_entry_t model[NumFn];
 
+  // Functions marked ready while others are configured
+  int ready_fns[5] = '{0, 1, 3, 4, 5};
+
   function automatic void check(input bit cond, input string what);
     if (!cond) begin
       checks_failed++;
@@ -373,6 +376,42 @@ module tb_fn;
     check(vec_owner[543].valid && vec_owner[543].fn == '0 && !vec_owner[0].valid,
           "function 0 at the end of the pool");
     finish_test("last_vectors", failed_at_start);
+
+    // Messages to other functions leave the entries of ready functions alone
+    failed_at_start = checks_failed;
+    faults_before   = faults_seen;
+    foreach (ready_fns[i]) begin
+      fn_ctl[ready_fns[i]].en  <= 1'b1;
+      fn_ctl[ready_fns[i]].rdy <= 1'b1;
+    end
+    repeat (2) @(posedge clk);
+    fn_cfg_valid <= 1'b1;
+    fn_cfg_fn <= 5'd6;
+    fn_cfg <= '0;
+    fn_cfg.valid <= 1'b1;
+    fn_cfg.io_q_base <= 10'd200;
+    fn_cfg.io_q_count <= 10'd8;
+    fn_cfg.vec_base <= 10'd200;
+    fn_cfg.vec_count <= 10'd9;
+    fn_cfg.tag_quota <= 11'd32;
+    @(posedge clk);
+    fn_cfg_fn <= 5'd7;
+    fn_cfg.io_q_base <= 10'd208;
+    fn_cfg.vec_base <= 10'd209;
+    @(posedge clk);
+    fn_cfg_valid <= 1'b0;
+    model[6] = '{1, 200, 8, 200, 9, 32};
+    model[7] = '{1, 208, 8, 209, 9, 32};
+    send(8, 1'b1, 100, 4, 300, 4, 16);
+    settle();
+    check(faults_seen == faults_before + 1, "message over the queues of ready function 3");
+    compare_all("ready functions");
+    foreach (ready_fns[i]) begin
+      fn_ctl[ready_fns[i]].en  <= 1'b0;
+      fn_ctl[ready_fns[i]].rdy <= 1'b0;
+    end
+    @(posedge clk);
+    finish_test("ready_untouched", failed_at_start);
 
     // Random layouts
     failed_at_start = checks_failed;
