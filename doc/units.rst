@@ -310,7 +310,11 @@ its CONSUME needs nothing more from the pipeline. Any other is sent back: its
 slot is marked bad and read again later, as after a failed beat but without
 using one of its three tries. For example, with slot 3 being read again and
 slots 4 to 11 waiting in the late buffer, slot 12 is sent back, the refetch
-of slot 3 passes, and its CONSUME releases slots 4 to 11. A refetch is
+of slot 3 passes, and its CONSUME releases slots 4 to 11. A slot is sent back
+after its third failed read too, since its Data Transfer Error completion
+waits like any other. If the next read of that slot returns the SQE, the
+command completes with its own CID and Command Aborted due to SQ Deletion,
+not with CID FFFFh. A refetch is
 entered in the queue of refetches in flight when it is loaded into the
 request register, so at most 8 are outstanding.
 

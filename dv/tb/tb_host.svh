@@ -33,6 +33,7 @@ class tb_sq_state;
   tb_cmd slot_cmd[];
   bit returned[];
   int unsigned error_returns[];
+  bit read_ok[];
   bit [15:0] next_cid;
 endclass
 
@@ -182,6 +183,7 @@ class tb_host;
     s.slot_cmd = new[size];
     s.returned = new[size];
     s.error_returns = new[size];
+    s.read_ok = new[size];
     s.next_cid = $urandom_range(0, 1000);
     s.region = regions.add(RegionSq, base, longint'(size) * 64, qid, 0, fn);
     sqs[qid] = s;
@@ -329,6 +331,7 @@ class tb_host;
     s.slot_cmd[s.tail] = c;
     s.returned[s.tail] = 0;
     s.error_returns[s.tail] = 0;
+    s.read_ok[s.tail] = 0;
     s.tail = (s.tail + 1) % s.size;
     c.submitted = 1;
     c.t_submit = now();
@@ -423,8 +426,10 @@ class tb_host;
     if (r == null || r.kind != RegionSq || !sqs.exists(r.owner)) return;
     s = sqs[r.owner];
     slot = (line_addr - s.base) / 64;
-    if (ok) s.returned[slot] = 1;
-    else begin
+    if (ok) begin
+      s.returned[slot] = 1;
+      s.read_ok[slot] = 1;
+    end else begin
       s.error_returns[slot]++;
       if (s.error_returns[slot] >= 3) s.returned[slot] = 1;
     end
@@ -482,7 +487,16 @@ class tb_host;
     end
   endfunction
 
+  // The command of a CID FFFFh entry. An SQE whose completion was sent back
+  // after its third failed read can be read again, and once read it completes
+  // with its own CID, so a slot that never returned its SQE is taken first.
   function tb_cmd find_ffff(tb_sq_state s);
+    foreach (outstanding[k]) begin
+      tb_cmd c = outstanding[k];
+      if (c.sqid == s.qid && c.exp_cid_ffff && !c.done && s.error_returns[c.slot] >= 3 &&
+          !s.read_ok[c.slot])
+        return c;
+    end
     foreach (outstanding[k]) begin
       tb_cmd c = outstanding[k];
       if (c.sqid == s.qid && c.exp_cid_ffff && !c.done) return c;
