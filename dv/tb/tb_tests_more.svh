@@ -721,9 +721,10 @@
   endtask
 
   // Urgent and low SQs on one 2-entry CQ that the host keeps stalling
+  bit stall_toggling;
+
   task t_cq2_two_prio();
     tb_cmd c;
-    bit running = 1;
     fork
       host.poll();
     join_none
@@ -734,8 +735,9 @@
     create_sq(2, 16, 1, c, 2'b11);
     create_cq(2, 16, 2, 1, c);
     create_sq(3, 16, 2, c, 2'b10);
+    stall_toggling = 1;
     fork
-      while (running) begin
+      while (stall_toggling) begin
         host.cqs[1].stalled = $urandom_range(0, 1);
         wait_cycles($urandom_range(50, 1500));
       end
@@ -754,7 +756,7 @@
       host.ring(q, t);
     end
     host.wait_idle(200000);
-    running = 0;
+    stall_toggling = 0;
     host.cqs[1].stalled = 0;
     note($sformatf("CQ 1 found full %0d times", host.cqs[1].full_seen));
     check(host.cqs[1].full_seen > 10, $sformatf("CQ 1 was full only %0d times, the test did not fill it",

@@ -712,11 +712,15 @@
     cycles = real'(last - first) / real'(count - 1);
   endtask
 
+  // Flags that stop a join_none loop are members, because Verilator 5.052
+  // hands such a block a copy of a local that the block only reads, so the
+  // loop would never see the flag fall.
+  bit bad_sq_feeding;
+
   // One SQ whose SQE reads always fail beside an SQ of 4 KiB reads. The good SQ must keep at
   // least half of the throughput it has alone.
   task t_fetch_bad_sq();
     real alone, beside;
-    bit feeding = 1;
     int unsigned bad_done = 0;
     int unsigned bad_before;
     knobs.quiet();
@@ -726,10 +730,11 @@
 
     add_error(0, 0, host.sqs[2].base, host.sqs[2].base + 64 * host.sqs[2].size, 1 << 30, tnv_pkg::AxiRespDecerr);
     // eight commands of the failing SQ open at all times
+    bad_sq_feeding = 1;
     fork
       begin
         tb_cmd open_bad[$];
-        while (feeding) begin
+        while (bad_sq_feeding) begin
           tb_cmd b = tb_build::read(1, 30000, 1);
           b.exp_cid_ffff = 1;
           b.check_data = 0;
@@ -749,7 +754,7 @@
     read_run(512, 20000, beside);
     note($sformatf("%0d commands of the failing SQ completed beside the 512 reads", bad_done - bad_before));
     check(bad_done - bad_before >= 16, "the failing SQ was not kept busy beside the reads");
-    feeding = 0;
+    bad_sq_feeding = 0;
     finish_checks();
     $display("MEASURE fetch_bad_sq_good_alone_cycles_per_command%s %0.1f -", build_suffix, alone);
     $display("MEASURE fetch_bad_sq_good_beside_cycles_per_command%s %0.1f -", build_suffix, beside);

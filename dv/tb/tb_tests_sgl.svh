@@ -642,17 +642,19 @@
     end else fail("no corrupted command completed");
   endtask
 
+  bit admin_stop;
+
   // Admin data commands beside SGL and PRP I/O: each must complete within the
   // testbench's stall limit, and the worst wait is printed
 
   task t_sgl_admin_beside();
-    bit stop = 0;
     int unsigned admins = 0;
     longint unsigned worst = 0;
     start();
     io_queues(8, 32, 64, 2);
+    admin_stop = 0;
     fork
-      while (!stop) begin
+      while (!admin_stop) begin
         tb_cmd c = tb_build::firmware(tb_model::OpcGetLogPage, {4'h0, 12'(15), 8'h0, 8'h1});
         host.submit(c, 0);
         host.wait_cmd(c);
@@ -679,7 +681,7 @@
       host.ring(s, t);
     end
     host.wait_idle();
-    stop = 1;
+    admin_stop = 1;
     wait_cycles(knobs.stall_cycles);
     $display("MEASURE admin_beside_sgl_io_worst_cycles %0d -", worst);
     note($sformatf("%0d Get Log Page commands beside the I/O, the slowest took %0d cycles", admins, worst));
@@ -691,18 +693,20 @@
 
   localparam int unsigned ChaseWalks = 4;
 
+  bit walk_watching;
+
   task t_sgl_loop_walks();
     tb_cmd loops[$];
     tb_cmd reads[$];
     int unsigned most = 0;
-    bit watching = 1;
     longint unsigned t0;
     knobs.quiet();
     knobs.host_latency = 400;
     start();
     io_queues(2, 64, 64);
+    walk_watching = 1;
     fork
-      while (watching) begin
+      while (walk_watching) begin
         int unsigned n = 0;
         @(posedge vif.clk);
         foreach (loops[i]) if (open_xfers.exists(loops[i].serial) && open_xfers[loops[i].serial] != 0) n++;
@@ -725,7 +729,7 @@
       host.submit(c, 2, i % 8 == 7);
     end
     host.wait_idle();
-    watching = 0;
+    walk_watching = 0;
     $display("MEASURE loop_prp_4k_read_cycles_per_command %0.1f -", cycles_per_command(reads, t0));
     note($sformatf("16 looping SGLs: at most %0d read segments at once", most));
     check(most <= ChaseWalks, $sformatf("%0d looping SGLs read segments at once, at most %0d may chase", most,
@@ -823,6 +827,8 @@
     finish_checks();
   endtask
 
+  bit payload_counting;
+
   // Host read-data beat slots carrying payload, for 128 KiB writes
 
   task payload_share(tb_cmd cmds[$], int nq, output real share);
@@ -830,9 +836,9 @@
     int unsigned seen = host_r_payload_beats;
     longint unsigned first = 0;
     longint unsigned last = 0;
-    bit running = 1;
+    payload_counting = 1;
     fork
-      while (running) begin
+      while (payload_counting) begin
         @(posedge vif.clk);
         if (host_r_payload_beats != seen) begin
           beats += host_r_payload_beats - seen;
@@ -844,7 +850,7 @@
     join_none
     foreach (cmds[i]) host.submit(cmds[i], 1 + i % nq);
     host.wait_idle();
-    running = 0;
+    payload_counting = 0;
     wait_cycles(2);
     share = last > first ? 100.0 * real'(beats) / real'(last - first + 1) : 0.0;
   endtask
