@@ -121,23 +121,17 @@ Targets and checks not yet met or run
        AER flow is outside it. On a busy machine the whole run takes up to
        27 minutes, most of it the queue context proof.
    * - coverage
-     - ``make coverage`` gives 98.8 % of lines (2,932 of 2,968) and 97.8 % of
-       branches (2,139 of 2,186) over the 229 runs of ``make test``, with no
-       exclusion, but it fails and is not in CI. Besides the known failures,
-       15 runs fail under Verilator that pass in the simulator of ``make
-       test``: in fn_reset, fn_flr, fn_isolation, fn32_equal, fn32_unequal,
-       fn32_reset, fn32_flr, arb_fn32_rr, arb_fn32_wrr, slot_aer_park and
-       slot_delete_sq (all enterprise) the assertion ``a_ready_map_stable``
-       of ``tnv_fn`` fires, and in ``unit_fn`` its ``a_fault_dropped``
-       (listed in dv/coverage/known_failures.txt); fetch_bad_sq on both
-       builds ends on the cycle watchdog at 3,000,000 cycles; and
-       delete_refetch_enterprise sees a completion entry that matches no
-       outstanding command. Whether the testbench, the RTL or the simulator
-       is at fault has not been worked out. Verilator draws other random
-       stimulus from the same seed, so these may be real faults that the
-       simulator of ``make test`` has not reached. The whole run took about
-       25 minutes on 8 cores, most of it building the top-level testbenches
-       and the enterprise runs.
+     - ``make coverage`` is not in CI. Its last whole run gave 98.8 % of
+       lines (2,932 of 2,968) and 97.8 % of branches (2,139 of 2,186) over
+       the 229 runs of ``make test``, with no exclusion, and took about 25
+       minutes on 8 cores. That run failed, because 15 runs failed under
+       Verilator only. Each of the 15 has since passed under Verilator on
+       its own, with the RTL and testbench changes described under Coverage
+       in the verification document, but the whole target has not been run
+       again, so whether it passes now is not known. Those changes were also
+       run under Verilator with every test whose testbench lines they touch
+       (delete_consume, err_sqe_fetch, cq2_two_prio, sgl_admin_beside,
+       sgl_loop_walks and perf_write_128k).
    * - layout
      - ``make pnr``, equivalence of routed netlists and the gate-level test
        from X have not been run.

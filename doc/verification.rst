@@ -605,9 +605,28 @@ target is 90% of lines and of branches. Exclusions go in
 dv/coverage/exclusions.txt, each with its reason, and an exclusion that
 matches nothing fails the run. There are none at present.
 
-On the present RTL ``make coverage`` gives 98.8 % of lines and 97.8 % of
-branches. It still fails, because some runs fail only under Verilator, so it
-is not part of CI yet (see the known issues).
+The last whole run of ``make coverage`` gave 98.8 % of lines and 97.8 % of
+branches. It is not part of CI, because it takes about 25 minutes on 8 cores
+(see the known issues).
+
+Two faults of Verilator 5.052 made runs fail there that pass in the
+simulator, and the RTL and testbenches are written around them:
+
+* A ``$past`` or ``$stable`` in an assertion inside a generate loop gets one
+  sampling register for every instance, the one of instance 0. In
+  ``tnv_fn`` each function's table entry was therefore compared with
+  function 0's, and ``a_ready_map_stable`` and ``a_fault_dropped`` fired.
+  Such assertions compare against a copy that the module registers itself.
+* A ``fork ... join_none`` block gets a copy, taken when it starts, of each
+  local variable that it reads but never writes. A loop that waits for a
+  local flag of its parent to fall never ends, which is how fetch_bad_sq ran
+  into the cycle watchdog. Such flags are members of the test class.
+
+The other stimulus of Verilator also found a testbench fault. With two SQEs
+of a deleting SQ failing their reads, delete_refetch gave a CID FFFFh entry
+to the wrong command. The host model now gives it to a command whose slot
+never returned its SQE, because a slot sent back after its third failed read
+can be read again and complete with its own CID.
 
 Mutants and proofs
 ------------------
