@@ -82,7 +82,8 @@ Unit testbenches
      - the reset table, two functions with their own ranges, FN_CONFIGs
        whose queue or vector ranges overlap another function's, alone and
        right behind the message they overlap, shrinking and removing a
-       function, messages back to back, the last vectors of the pool, 300
+       function, messages back to back, messages to other functions while
+       five are ready, the last vectors of the pool, 300
        random layouts, about one in eight overlapping, checked against a
        search of the reference table, and the numbering functions
        of ``tnv_fn_pkg`` against their definitions, the client identity
@@ -612,15 +613,15 @@ branches. It is not part of CI, because it takes about 25 minutes on 8 cores
 Two faults of Verilator 5.052 made runs fail there that pass in the
 simulator, and the RTL and testbenches are written around them:
 
-* A ``$past`` or ``$stable`` in an assertion inside a generate loop gets one
-  sampling register for every instance, the one of instance 0. In
+* A ``$past`` or ``$stable`` of a net declared inside a generate loop gets
+  one sampling register for every instance, the one of instance 0. In
   ``tnv_fn`` each function's table entry was therefore compared with
   function 0's, and ``a_ready_map_stable`` and ``a_fault_dropped`` fired.
   Such assertions compare against a copy that the module registers itself.
-* A ``fork ... join_none`` block gets a copy, taken when it starts, of each
-  local variable that it reads but never writes. A loop that waits for a
-  local flag of its parent to fall never ends, which is how fetch_bad_sq ran
-  into the cycle watchdog. Such flags are members of the test class.
+* A ``fork ... join_none`` block that only reads a local flag of its parent
+  gets a copy of it, taken when the block starts. A loop that waits for such
+  a flag to fall never ends, which is how fetch_bad_sq ran into the cycle
+  watchdog. Such flags are members of the test class.
 
 The other stimulus of Verilator also found a testbench fault. With two SQEs
 of a deleting SQ failing their reads, delete_refetch gave a CID FFFFh entry
