@@ -658,6 +658,6 @@ the units in dv/mutants/active_units.txt is caught, except M19, which is
 accepted as an equivalent fault (see the known issues). ``make model`` runs the
 two Murphi models, and ``make formal`` the SymbiYosys proofs with their
 concurrent-assertion twins in the simulator (formal/README.rst). CI runs the
-mutants, coverage and the proofs. A proof that does not close stays in
+mutants and the proofs. A proof that does not close stays in
 formal/known_failures.txt, is reported by every run, and is in the known
 issues.
