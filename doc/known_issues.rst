@@ -53,18 +53,6 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        data bursts, whose AWs went out first while the data buffer gives a
        beat in 3% of cycles. A mover would have to hold its AW until its
        burst's data is at hand for the entry to pass.
-   * - corrupt_pi_list_error_enterprise
-     - a Write of 14 blocks of the 512 + 8 extended type 2 format, PRCHK
-       111b, PRP1 2,048 bytes into its page and its PRP list read answered
-       with SLVERR, should complete with Data Transfer Error. It never
-       completes, and a plain Write sent after it never completes either,
-       while a plain Read still does. Sent alone, a Write of each of the
-       four 512-byte extended formats (NSIDs 12, 15, 19 and 20) stalls
-       this way. The 4096-byte extended formats (NSIDs 10 and 14), the
-       separate NSID 11, a protected Read of NSID 15 and a plain Write end
-       with Data Transfer Error. With PRP1 4,092 bytes into its page the
-       Write of NSID 15 does not stall. The stalled Write is submitted
-       about 16,000 cycles into the test.
 
 Features not yet built
 ----------------------
@@ -89,10 +77,12 @@ Targets and checks not yet met or run
        PI fault on a separate format, and seeds 2 and 3 stall (2,231
        completions, and between 16,745 and 17,000). The stalls are
        described with the run in the verification plan, section Protection
-       information model and corrupted runs. A stall of an earlier run is
-       reduced to ``corrupt_pi_list_error``, and the others are not
-       reduced. The shorter version in ``make test`` (corrupt_pi_ci) fails
-       as well.
+       information model and corrupted runs. A stall of an earlier run was
+       reduced to ``corrupt_pi_list_error``, a protected Write whose PRP list
+       read fails, and the host-to-buffer mover no longer stalls there. These
+       figures were measured before that change, and ``make corrupt-full``
+       has not been run since. The other stalls are not reduced. The shorter
+       version in ``make test`` (corrupt_pi_ci) fails as well.
    * - formal proofs
      - ``make formal`` runs in CI and passes with one known failure, listed in
        formal/known_failures.txt: at four tags (``be4``) the back-end tag
@@ -190,6 +180,16 @@ Weaknesses
 - A Write stay that parks in the middle of a buffer burst pads the rest of
   the burst with empty strobes, so walks that interleave often within one
   4 KiB page cost buffer write bandwidth. No rate test interleaves PI walks.
+- A protected Write whose walk ends with an error before its region is full
+  closes the region, waits for its metadata writes and then sends an empty
+  region to carry its status, which adds the metadata writes' time to the
+  transfer's end. Only failing Writes take this path, and no test measures
+  its time.
+- ``corrupt_pi_list_error`` reaches a PRP list only when its 14 blocks do not
+  fit in PRP1's page and the next, that is with PRP1 more than 800 bytes
+  (512 + 16) or 912 bytes (512 + 8) into its page. With ``+offset=0`` or
+  ``+offset=64`` PRP2 is a data pointer and the protected Read of NSID 15,
+  which the test expects to fail, completes with success.
 - An FN_CONFIG taken while a function's enable sequence runs (CC.EN 1,
   CSTS.RDY 0) is allowed by the specification and applied, but the admin CQ
   being created keeps the vector of the ``vec_base`` read when the sequence

@@ -5,6 +5,9 @@
 // belongs to another walk, we park the unit, keep its state and the partly
 // joined beat in a RAM word of the walk, and restore them when the walk comes
 // back. Each stay ends its region, and the last one carries the unit's result.
+// A walk error can end the stream with the region's burst still open, so the
+// region is closed first and the result goes with an empty region behind the
+// metadata writes.
 // Separate metadata with PI passes the unit as plain bytes and is checked
 // against the guards that tnv_dma_h2b_sep keeps from the walk's data.
 module tnv_dma_h2b_pi
@@ -61,7 +64,9 @@ module tnv_dma_h2b_pi
     Drain,
     Park,
     Finish,
-    Close
+    Close,
+    Settle,
+    Seal
   } state_e;
 
   // Aligner beats enter from a register, so that the ready back into the
@@ -160,6 +165,7 @@ module tnv_dma_h2b_pi
   tnv_status_t pi_status_q;
   logic pi_done_q;
   logic park_q;
+  logic tail_q;
   logic [NumWalks-1:0] saved_q;
   logic [WalkW-1:0] load_walk_q;
   logic [DataW-1:0] part_data_q;
@@ -301,7 +307,9 @@ module tnv_dma_h2b_pi
   logic md_push;
   logic md_room;
   logic [$clog2(MetaDepth+1)-1:0] md_count;
+  logic end_base;
   logic end_ready;
+  logic region_full;
   logic stay_end;
   dma_mdbeat_t md_in;
   logic [RegionW-1:0] md_beat_index;
@@ -352,8 +360,9 @@ module tnv_dma_h2b_pi
     end
   end
 
-  assign end_ready = quiet_q && (quiet_state_q == state_q) && !pi_md_valid && visit_ready &&
-      !sep_busy && ((state_q == Park) || (md_count == '0));
+  assign end_base = quiet_q && (quiet_state_q == state_q) && !pi_md_valid && visit_ready &&
+      !sep_busy;
+  assign end_ready = end_base && ((state_q == Park) || (md_count == '0));
   assign stay_end = (state_q == Close) && bw_ready;
   assign save_we = (state_q == Park) && end_ready;
 
@@ -401,7 +410,8 @@ module tnv_dma_h2b_pi
   logic [RegionW-1:0] region_done;
 
   assign region_done = out_count_q[cur_walk_q];
-  assign breq_valid = (state_q == Region);
+  assign region_full = region_done == (cur_meta_q ? cur_meta_beats_q : cur_data_beats_q);
+  assign breq_valid = (state_q == Region) || (state_q == Seal);
   always_comb begin
     breq.addr = cur_buf_addr_q;
     if (cur_meta_q) begin
@@ -411,6 +421,7 @@ module tnv_dma_h2b_pi
       breq.skip  = region_done;
       breq.beats = BeatsW'(cur_data_beats_q - region_done);
     end
+    if (state_q == Seal) breq.beats = '0;
   end
 
   // Stay sequence
@@ -419,6 +430,7 @@ module tnv_dma_h2b_pi
       state_q <= Idle;
       seg_open_q <= 1'b0;
       park_q <= 1'b0;
+      tail_q <= 1'b0;
       pi_done_q <= 1'b0;
       close_final_q <= 1'b0;
       saved_q <= '0;
@@ -485,10 +497,27 @@ module tnv_dma_h2b_pi
             close_final_q <= 1'b1;
             pi_done_q <= 1'b0;
             saved_q[cur_walk_q] <= 1'b0;
+          end else if (pi_done_q && end_base && !region_full) begin
+            // Metadata beats wait for the open burst, which only the region's end pads
+            state_q <= Close;
+            close_final_q <= 1'b0;
+            tail_q <= 1'b1;
+            pi_done_q <= 1'b0;
+            saved_q[cur_walk_q] <= 1'b0;
           end
         end
         Close: begin
-          if (bw_ready) state_q <= Idle;
+          if (bw_ready) state_q <= tail_q ? Settle : Idle;
+        end
+        Settle: begin
+          if (md_count == '0 && visit_ready) state_q <= Seal;
+        end
+        Seal: begin
+          if (breq_ready) begin
+            state_q <= Close;
+            close_final_q <= 1'b1;
+            tail_q <= 1'b0;
+          end
         end
         default: state_q <= Idle;
       endcase
@@ -515,6 +544,7 @@ module tnv_dma_h2b_pi
       cur_status_q <= status_head;
     end
     if (head_pop) cur_last_q <= head.last;
+    if (stay_end) cur_first_q <= 1'b0;
     if (state_q == Restore && pi_restore_ready) part_data_q <= load_word.data;
     if (consume && !emit) part_data_q <= merged_data;
     if (pi_done_valid && pi_done_ready) pi_status_q <= pi_done.status;
@@ -606,6 +636,9 @@ module tnv_dma_h2b_pi
   a_one_stay_in_unit :
   assert property (@(posedge clk) disable iff (!rst_n)
       pi_in_valid |-> (state_q == Run || state_q == Drain || state_q == Finish) && !park_q);
+  a_seal_after_metadata :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == Seal |-> md_count == '0 && !pi_md_valid && tail_q);
   a_region_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_take && pi_out.strb != '0 |-> region_done < (cur_meta_q ? cur_meta_beats_q : cur_data_beats_q));

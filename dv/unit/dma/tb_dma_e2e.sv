@@ -1977,6 +1977,7 @@ module tb_dma_e2e
   endtask
 
 `include "tb_dma_pi_sep.svh"
+`include "tb_dma_pi_cut.svh"
 
   initial begin
     finished = 1'b0;
@@ -2007,6 +2008,7 @@ module tb_dma_e2e
       test_pi_write("protection information on parked Writes", 60, 1'b1, 1'b1);
       test_pi_write_sep("protection information of separate metadata on Writes", 40, 1'b0);
       test_pi_write_sep("protection information of separate metadata on parked Writes", 40, 1'b1);
+      test_pi_write_cut("protected Writes whose walk ends part way", 40);
       test_pi_read("protection information on Reads", 60, 1'b0, 1'b0);
       test_pi_read("protection information errors on Reads", 60, 1'b1, 1'b0);
       test_pi_read("protection information on parked Reads", 60, 1'b1, 1'b1);
@@ -2046,6 +2048,7 @@ module tb_dma_e2e
     test_pi_write("protection information on parked Writes", 60, 1'b1, 1'b1);
     test_pi_write_sep("protection information of separate metadata on Writes", 40, 1'b0);
     test_pi_write_sep("protection information of separate metadata on parked Writes", 40, 1'b1);
+    test_pi_write_cut("protected Writes whose walk ends part way", 40);
     test_pi_read("protection information on Reads", 60, 1'b0, 1'b0);
     test_pi_read("protection information errors on Reads", 60, 1'b1, 1'b0);
     test_pi_read("protection information on parked Reads", 60, 1'b1, 1'b1);
