@@ -531,15 +531,15 @@ The last stay of a transfer normally waits for its queued metadata beats
 before it closes its region, so that the transfer's end token follows every
 metadata write. A walk that ends with an error segment can leave its region
 short, with a burst open that only the region's end pads, and the metadata
-beats would wait behind that burst. When the stream has ended and the stay's
-region is not full, the stay closes its region as a parked stay does, waits
-until the metadata queue is empty, then asks for an empty region and ends it
-with an item without a beat. That item carries the transfer's status, which
-is the walk error. For example, a Write of 14 blocks of 512 + 8 bytes whose
-PRP1 holds 2,048 bytes and whose PRP list read fails ends in its fourth
-block. The unit closes that block with the empty item's bytes, so 32 beats
-of a 64-beat data burst are written and one metadata beat, for four blocks,
-waits behind the burst.
+beats would wait behind that burst. When the stream has ended with the
+stay's region not full and metadata beats still queued, the stay closes its
+region as a parked stay does, waits until the metadata queue is empty, then
+asks for an empty region and ends it with an item without a beat. That item
+carries the transfer's status, which is the walk error. For example, a
+Write of 14 blocks of 512 + 8 bytes whose PRP1 holds 2,048 bytes and whose
+PRP list read fails ends in its fourth block. The unit closes that block
+with the empty item's bytes, so 32 beats of a 64-beat data burst are written
+and one metadata beat, for four blocks, waits behind the burst.
 
 The walk gives a Write's separate metadata only after all of its data, so
 the mover keeps each block's guard until the metadata comes
