@@ -69,20 +69,17 @@ Targets and checks not yet met or run
    * - item
      - state
    * - performance targets
-     - every target is met on both builds (README, Measured results), on
-       runs without protection information. The 20,000-command corrupted run
-       with PRP, SGL and PI on the enterprise build (``make corrupt-full``,
-       seeds 1 to 3) misses its 99.5 % target. On the present RTL seed 1
-       matches the model on 92.75 % of its corrupted commands, every miss a
-       PI fault on a separate format, and seeds 2 and 3 stall (2,231
-       completions, and between 16,745 and 17,000). The stalls are
-       described with the run in the verification plan, section Protection
-       information model and corrupted runs. A stall of an earlier run was
-       reduced to ``corrupt_pi_list_error``, a protected Write whose PRP list
-       read fails, and the host-to-buffer mover no longer stalls there. These
-       figures were measured before that change, and ``make corrupt-full``
-       has not been run since. The other stalls are not reduced. The shorter
-       version in ``make test`` (corrupt_pi_ci) fails as well.
+     - every target is met on both builds (README, Measured results). The
+       20,000-command corrupted run with PRP, SGL and PI on the enterprise
+       build (``make corrupt-full``, seeds 1 to 3) now completes every
+       command on each seed and matches the model on 100.00 % of its
+       corrupted commands (3,901, 4,041 and 3,984 of them), over its 99.5 %
+       target. Seed 2 gives the same result with the host-to-buffer PI
+       stage as it was before the PRP list error fix, so its stall was
+       removed by earlier changes. Seeds 1 and 3 were not run on that
+       version. The table in the verification plan, section Protection
+       information model and corrupted runs, gives the older figures.
+       ``corrupt_pi_ci`` passes on seed 1.
    * - formal proofs
      - ``make formal`` runs in CI and passes with one known failure, listed in
        formal/known_failures.txt: at four tags (``be4``) the back-end tag
