@@ -716,6 +716,11 @@
                    open_cmds.size(), host.completions, now() - host.last_progress, open_cmds[0].describe(),
                    open_cmds[0].t_submit));
     fail("stall, see the STALL line");
+    note($sformatf("  oldest: PSDT %0d, PRP1 or SGL1 %h, PRP2 %h, MPTR %h, %0s host error", open_cmds[0].sqe.psdt,
+                   open_cmds[0].sqe.dptr1, open_cmds[0].sqe.dptr2, open_cmds[0].sqe.mptr,
+                   host_read_error_hit.exists(open_cmds[0].serial) ? "met a" : "no"));
+    foreach (open_cmds[0].seg_addr[i])
+      note($sformatf("  oldest: segment %0d at %h, %0d bytes", i, open_cmds[0].seg_addr[i], open_cmds[0].seg_len[i]));
     foreach (open_cmds[i]) begin
       if (i == 40) begin
         note($sformatf("  and %0d more", open_cmds.size() - 40));
