@@ -107,10 +107,13 @@ Targets and checks not yet met or run
      - every target is met on both builds (README, Measured results), on
        runs without protection information. The 20,000-command corrupted run
        with PRP, SGL and PI on the enterprise build (``make corrupt-full``,
-       seeds 1 to 3) misses its 99.5 % target. On the present RTL seed 1
-       matches the model on 92.75 % of its corrupted commands, every miss a
-       PI fault on a separate format, and seeds 2 and 3 stall (2,231
-       completions, and between 16,745 and 17,000). The stalls are
+       seeds 1 to 3) misses its 99.5 % target. Without checks of separate
+       metadata seed 1 matches the model on 92.75 % of its corrupted
+       commands, every miss a PI fault on a separate format, and seeds 2
+       and 3 stall (2,231 completions, and between 16,745 and 17,000). With
+       separate metadata checked in both movers seed 2 matches on
+       100.00 %, and seeds 1 and 3 stall after 12,532 and 12,796
+       completions with no miss. The stalls are
        described with the run in the verification plan, section Protection
        information model and corrupted runs. A stall of an earlier run is
        reduced to ``corrupt_pi_list_error``, and the others are not

@@ -599,6 +599,41 @@ stalls have not been reduced.
      - the run stalls with 306 commands outstanding and 254 misses so far.
        The oldest is a plain SGL Write.
 
+With separate metadata checked in both movers the same runs give the table
+below. Seed 2 meets the target, and seeds 1 and 3 have no miss before they
+stall. On seed 1 the oldest command at the stall is a valid Write whose host
+reads had returned without error 50,000 cycles before, and its data never
+reached the buffer. No host or buffer transaction was issued in the last
+50,000 cycles of the run. ``corrupt_pi_list_error`` still stalls on this RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 18 16 38
+
+   * - seed
+     - commands completed
+     - corrupted (with a PI fault)
+     - status matches the model
+     - misses and failures
+   * - 1
+     - 12,532
+     - not counted
+     - not measured, no miss
+     - the run stalls with 317 commands outstanding. The oldest is a valid
+       Write of three 512 + 8 extended type 1 blocks from one PRP page, with
+       no host error.
+   * - 2
+     - 20,000
+     - 4,041 (1,381)
+     - 100.00 %
+     - none
+   * - 3
+     - 12,796
+     - not counted
+     - not measured, no miss
+     - the run stalls with 260 commands outstanding. The oldest is a valid
+       Write of three 4096 + 8 separate type 3 blocks under PRACT on an SGL.
+
 Planned cases
 -------------
 
