@@ -37,7 +37,7 @@ for seed in $seeds; do
   grep -h "commands, .* corrupted" "$log" | sed 's/^/  /' || echo "  no summary line"
   grep -h "host error beats" "$log" | sed 's/^/  /'
   grep -h "commands submitted" "$log" | tail -n 1 | sed 's/^/  last progress: /'
-  grep -h -A1 "\] STALL:" "$log" | sed 's/^/  /'
+  grep -h -A3 "\] STALL:" "$log" | sed 's/^/  /'
   grep -h "MEASURE" "$log" | sed 's/^/  /' || echo "  no measurement"
   echo "  $(grep -c '^\[[0-9]*\] MISS' "$log") misses, each printed in the log, by command, fault and format:"
   grep -ho '\] MISS [^#]*' "$log" | sed -E 's/^\] MISS //; s/@[0-9]+//; s#^([^/]*/[^/]*/[a-z]+[0-9]+\+[0-9]+/t[0-9]).*#\1#' |
