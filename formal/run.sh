@@ -15,6 +15,8 @@ proofs=(
   "tags tags tags - induction"
   "be be be - induction"
   "be4 be be4 - induction"
+  "be_cover be be_cover - cover"
+  "be4_cover be be4_cover - cover"
   "cpl cpl cpl - induction"
   "rst_bmc rst rst bmc bounded check to depth 48"
   "rst_prove rst rst prove induction"

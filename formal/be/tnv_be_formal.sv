@@ -1,7 +1,7 @@
 // Formal harness of the per-tag back-end state of tnv_be at two tags, enough
-// for one fused pair. The back end answers anything at any time; tnv_cmd and
-// the movers follow their rules. The reset sequencer stays idle: no function
-// stops, no sequence message and no kill.
+// for one fused pair, or at four. The back end answers anything at any time;
+// tnv_cmd and the movers follow their rules. The reset sequencer stays idle:
+// no function stops, no sequence message and no kill.
 module tnv_be_formal
   import tnv_pkg::*;
 #(
@@ -676,8 +676,7 @@ module tnv_be_formal
   // Room in the release queue. A Write of an open pair whose COMMAND has
   // reached the back end may still be held, so it counts against the queue
   // too. This rests on the output arbitration, which picks a released Write
-  // ahead of any other transfer end and right after a COMMAND, and at four
-  // tags the induction does not see that yet.
+  // ahead of any other transfer end and right after a COMMAND.
   int unsigned live_sent;
   logic out_main_write;
 
@@ -707,6 +706,66 @@ module tnv_be_formal
     end
   end
 
+  // Every Write of an open pair may still end up in the release queue, so
+  // queued releases and open Writes together must fit in it. While the
+  // output prefers commands, fewer Writes than the queue holds can still be
+  // held, since the transfer end picked last was not one of them. While
+  // releases wait there, that transfer end is still the last entry of the
+  // output register, so its tag is in use and, at four tags, no new pair
+  // can be taken. We keep the tag of the last transfer end picked and
+  // whether anything entered the output register after it.
+  logic last_td_after_q;
+  logic [IdxW-1:0] last_td_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_td_after_q <= 1'b0;
+      last_td_tag_q <= '0;
+    end else if (dut.out_in_valid && dut.out_in_ready) begin
+      last_td_after_q <= !dut.td_pick;
+      if (dut.td_pick) last_td_tag_q <= dut.out_in.tag[IdxW-1:0];
+    end
+  end
+
+  int unsigned queued_releases;
+  int unsigned open_writes;
+  int unsigned open_holdable;
+  logic arbiter_free;
+  logic last_td_tail;
+
+  always_comb begin
+    queued_releases = 0;
+    open_writes = 0;
+    open_holdable = 0;
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      queued_releases += 32'(release_copies[t]);
+      if (dut.u_fused.open_q[t] && role_linked[t] && !role_first[t]) begin
+        open_writes += 1;
+        if (!ended[t] || stage_copies[t] != '0) open_holdable += 1;
+      end
+    end
+  end
+
+  assign arbiter_free = !dut.prefer_xdone_q && !dut.pair_lock_q;
+  assign last_td_tail = !last_td_after_q &&
+      (out_spare_full ? (dut.u_out.spare_data.kind == BeTransferDone &&
+                         out_spare_tag == last_td_tag_q) :
+                        (out_main_full && dut.u_out.main_data.kind == BeTransferDone &&
+                         out_main_tag == last_td_tag_q));
+
+  always_comb begin
+    if (rst_n) begin
+      s_release_bypass : assert (dut.u_fused.u_release_queue.ram_count_q == '0 &&
+                                 !dut.u_fused.u_release_queue.read_pending_q);
+      s_release_open : assert (queued_releases + open_writes <= ReleaseDepth);
+      s_holdable : assert (!arbiter_free || open_holdable < ReleaseDepth);
+      if (arbiter_free && queued_releases != 0 &&
+          (queued_releases == ReleaseDepth || open_holdable != 0)) begin
+        s_release_first : assert (last_td_tail);
+      end
+    end
+  end
+
   // Reachability of the fused release and of both ends of a tag's life
   always_comb begin
     if (rst_n) begin
@@ -714,6 +773,7 @@ module tnv_be_formal
       c_both_granted : cover (granted == '1);
       c_write_released : cover (dut.release_pick);
       c_done_after_transfer : cover (cpl_take && transfer_done[cpl_tag]);
+      c_release_full : cover (queued_releases == ReleaseDepth);
     end
   end
 
