@@ -3,7 +3,8 @@
 set -uo pipefail
 out=${1:-build/formal}
 limit=${FORMAL_TIMEOUT:-1800}
-jobs=${FORMAL_JOBS:-2}
+jobs=${FORMAL_JOBS:-$(($(nproc) / 2))}
+[ "$jobs" -ge 1 ] || jobs=1
 here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
@@ -17,11 +18,18 @@ proofs=(
   "be4 be be4 - induction"
   "be_cover be be_cover - cover"
   "be4_cover be be4_cover - cover"
-  "cpl cpl cpl - induction"
+  "cpl_bmc cpl cpl bmc bounded check to depth 24"
+  "cpl_prove cpl cpl prove induction"
+  "cpl_cover cpl cpl cover cover"
   "rst_bmc rst rst bmc bounded check to depth 48"
   "rst_prove rst rst prove induction"
   "rst_cover rst rst cover cover"
 )
+# The queue context proof at three queues takes about ten minutes, so it runs
+# only when asked for
+if [ -n "${FORMAL_FULL:-}" ]; then
+  proofs=("qctx3 qctx qctx3 - induction" "${proofs[@]}")
+fi
 
 # The same properties as concurrent assertions in the simulator: file list,
 # top, seed and test. The reset runs hold the top-level testbench's own check

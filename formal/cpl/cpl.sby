@@ -1,23 +1,35 @@
+[tasks]
+bmc
+prove
+cover
+
 [options]
-mode prove
-depth 5
+bmc: mode bmc
+bmc: depth 12
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 20
 
 [engines]
-smtbmc bitwuzla
+bmc: abc bmc3
+prove: smtbmc yices
+cover: smtbmc yices
 
 [script]
-read_slang tnv_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_qctx_pkg.sv tnv_qctx_exec.sv tnv_qctx.sv tnv_qctx_ref.sv tnv_qctx_formal.sv --top tnv_qctx_formal -G NumQ=2 -G SizeMin=2 -G SizeMax=4
-prep -top tnv_qctx_formal
-# The tiny context RAMs prove faster as flops
+read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal
+prep -top tnv_cpl_formal
 memory_map
 opt -fast
 
 [files]
 ../../rtl/common/tnv_pkg.sv
+../../rtl/fn/tnv_fn_pkg.sv
 ../../rtl/common/tnv_rr_arb.sv
 ../common/tnv_ram_1r1w.sv
-../../rtl/qctx/tnv_qctx_pkg.sv
-../../rtl/qctx/tnv_qctx_exec.sv
-../../rtl/qctx/tnv_qctx.sv
-../qctx/tnv_qctx_ref.sv
-../qctx/tnv_qctx_formal.sv
+../../rtl/common/tnv_ram_1rw.sv
+../../rtl/common/tnv_fifo.sv
+../../rtl/cpl/tnv_cpl_coal.sv
+../../rtl/cpl/tnv_cpl_msix.sv
+../../rtl/cpl/tnv_cpl.sv
+tnv_cpl_formal.sv

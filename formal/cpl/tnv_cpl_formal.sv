@@ -1,0 +1,501 @@
+// Formal harness of tnv_cpl alone: one function, four tags, two vectors and
+// free requesters within the unit interface. We follow one request, the only
+// one whose SQ is watch_sq, through RESERVE, POST and its entry write. The
+// queue contexts answer each operation four cycles after taking it, in
+// order, as tnv_qctx does, and give the watched POST the entry address
+// watch_addr, which no other POST gets.
+module tnv_cpl_formal
+  import tnv_pkg::*;
+  import tnv_fn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input tnv_fn_ctl_t fn_ctl,
+    input logic ctrl_reset,
+    input logic fn_stop,
+    input logic seq_done_valid,
+    input tnv_seq_t seq_done,
+    input tnv_be_fn_t fn_map,
+    input tnv_vec_owner_t vec_owner[2],
+    input logic cmd_cpl_valid,
+    input tnv_cpl_req_t cmd_cpl,
+    input logic be_cpl_valid,
+    input tnv_cpl_req_t be_cpl,
+    input logic tagtab_valid,
+    input tnv_tagtab_t tagtab,
+    input logic qop_ready,
+    input logic other_res_valid,
+    input tnv_qres_t other_res,
+    input tnv_qres_t cpl_res_free,
+    input logic hwr_ready,
+    input logic hwr_rsp_valid,
+    input tnv_hwr_rsp_t hwr_rsp,
+    input logic msix_ctl_valid,
+    input logic [FnW-1:0] msix_ctl_fn,
+    input tnv_be_msix_t msix_ctl,
+    input logic [15:0] coalesce,
+    input logic [1:0] vec_cd,
+    input logic [QidW-1:0] watch_sq,
+    input logic [HaddrW-1:0] watch_addr
+);
+
+  localparam int unsigned NumTags = 4;
+  localparam int unsigned IdxW = 2;
+  localparam int unsigned NumSlots = 8;
+  localparam int unsigned Latency = 4;
+
+  localparam tnv_cfg_t Cfg = '{
+      num_fn: 1,
+      num_q: 65,
+      num_tags: NumTags,
+      num_vec: 2,
+      num_ns: 8,
+      num_walks: 16,
+      fn_walks: 16,
+      chase_walks: 4,
+      num_rid: 128,
+      rob_beats: 1024,
+      fetch_max: 8,
+      fetch_reads: 32,
+      max_segs: 64,
+      max_burst: 128,
+      mdts_bytes: 262144,
+      has_pi: 1'b0,
+      has_fn: 1'b0
+  };
+
+  // Reset in the first cycle only
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+    else assume (rst_n);
+  end
+
+  // Watched SQ and entry address, free but fixed for the whole run
+  logic [QidW-1:0] watch_sq_q;
+  logic [HaddrW-1:0] watch_addr_q;
+
+  always_ff @(posedge clk) begin
+    watch_sq_q <= watch_sq;
+    watch_addr_q <= watch_addr;
+  end
+
+  always_comb begin
+    if (started) assume (watch_sq == watch_sq_q && watch_addr == watch_addr_q);
+  end
+
+  // Block under proof
+  tnv_fn_ctl_t fn_ctl_arr[1];
+  tnv_be_fn_t fn_map_arr[1];
+  logic [15:0] coalesce_arr[1];
+  logic cmd_cpl_ready;
+  logic be_cpl_ready;
+  logic [0:0] cpl_fn_busy;
+  logic [0:0] lane_done;
+  logic tag_free_valid;
+  logic [TagW-1:0] tag_free;
+  logic qop_valid;
+  tnv_qop_t qop;
+  logic qres_valid;
+  tnv_qres_t qres;
+  logic hwr_valid;
+  tnv_hwr_req_t hwr_req;
+  logic mmio_ready;
+  logic mmio_rsp_valid;
+  tnv_mmio_rsp_t mmio_rsp;
+  logic cfs_set_valid;
+  logic [FnW-1:0] cfs_set_fn;
+
+  assign fn_ctl_arr[0] = fn_ctl;
+  assign fn_map_arr[0] = fn_map;
+  assign coalesce_arr[0] = coalesce;
+
+  tnv_cpl #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fn_ctl(fn_ctl_arr),
+      .ctrl_reset(ctrl_reset),
+      .fn_stop(fn_stop),
+      .seq_done_valid(seq_done_valid),
+      .seq_done(seq_done),
+      .cpl_fn_busy(cpl_fn_busy),
+      .lane_done(lane_done),
+      .fn_map(fn_map_arr),
+      .vec_owner(vec_owner),
+      .cmd_cpl_valid(cmd_cpl_valid),
+      .cmd_cpl_ready(cmd_cpl_ready),
+      .cmd_cpl(cmd_cpl),
+      .be_cpl_valid(be_cpl_valid),
+      .be_cpl_ready(be_cpl_ready),
+      .be_cpl(be_cpl),
+      .tagtab_valid(tagtab_valid),
+      .tagtab(tagtab),
+      .tag_free_valid(tag_free_valid),
+      .tag_free(tag_free),
+      .qop_valid(qop_valid),
+      .qop_ready(qop_ready),
+      .qop(qop),
+      .qres_valid(qres_valid),
+      .qres(qres),
+      .hwr_valid(hwr_valid),
+      .hwr_ready(hwr_ready),
+      .hwr_req(hwr_req),
+      .hwr_rsp_valid(hwr_rsp_valid),
+      .hwr_rsp(hwr_rsp),
+      .mmio_valid(1'b0),
+      .mmio_ready(mmio_ready),
+      .mmio_req('0),
+      .mmio_rsp_valid(mmio_rsp_valid),
+      .mmio_rsp(mmio_rsp),
+      .msix_ctl_valid(msix_ctl_valid),
+      .msix_ctl_fn(msix_ctl_fn),
+      .msix_ctl(msix_ctl),
+      .coalesce(coalesce_arr),
+      .vec_cd(vec_cd),
+      .cfs_set_valid(cfs_set_valid),
+      .cfs_set_fn(cfs_set_fn)
+  );
+
+  // Tag table as tnv_cmd wrote it, and the tags that tnv_cpl holds
+  logic [QidW-1:0] tt_sq[NumTags];
+  logic [CidW-1:0] tt_cid[NumTags];
+  logic [NumTags-1:0] tt_written;
+  logic [NumTags-1:0] tag_busy;
+  logic cmd_take;
+  logic be_take;
+
+  assign cmd_take = cmd_cpl_valid && cmd_cpl_ready;
+  assign be_take = be_cpl_valid && be_cpl_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tt_written <= '0;
+      tag_busy <= '0;
+    end else begin
+      if (tagtab_valid) tt_written[tagtab.tag[IdxW-1:0]] <= 1'b1;
+      if (cmd_take && cmd_cpl.has_tag) tag_busy[cmd_cpl.tag[IdxW-1:0]] <= 1'b1;
+      if (be_take && be_cpl.has_tag) tag_busy[be_cpl.tag[IdxW-1:0]] <= 1'b1;
+      if (tag_free_valid && 32'(tag_free) < NumTags) tag_busy[tag_free[IdxW-1:0]] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tagtab_valid) begin
+      tt_sq[tagtab.tag[IdxW-1:0]] <= tagtab.sq;
+      tt_cid[tagtab.tag[IdxW-1:0]] <= tagtab.cid;
+    end
+  end
+
+  // SQ and CID of a request as tnv_cpl will see them
+  function automatic logic [QidW-1:0] req_sq(input tnv_cpl_req_t r);
+    return r.has_tag ? tt_sq[r.tag[IdxW-1:0]] : r.sq;
+  endfunction
+
+  function automatic logic [CidW-1:0] req_cid(input tnv_cpl_req_t r);
+    return r.has_tag ? tt_cid[r.tag[IdxW-1:0]] : r.cid;
+  endfunction
+
+  // A reserve request waits for the lane_done of the one before
+  logic lane_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_busy <= 1'b0;
+    end else if ((cmd_take && cmd_cpl.reserve) || (be_take && be_cpl.reserve)) begin
+      lane_busy <= 1'b1;
+    end else if (lane_done[0]) begin
+      lane_busy <= 1'b0;
+    end
+  end
+
+  // Requests held until taken
+  logic cmd_wait;
+  logic be_wait;
+  tnv_cpl_req_t cmd_q;
+  tnv_cpl_req_t be_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_wait <= 1'b0;
+      be_wait <= 1'b0;
+    end else begin
+      cmd_wait <= cmd_cpl_valid && !cmd_cpl_ready;
+      be_wait <= be_cpl_valid && !be_cpl_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cmd_q <= cmd_cpl;
+    be_q <= be_cpl;
+  end
+
+  // The watched request
+  logic w_used;
+  logic cmd_watched;
+  logic be_watched;
+
+  assign cmd_watched = cmd_cpl_valid && req_sq(cmd_cpl) == watch_sq;
+  assign be_watched = be_cpl_valid && req_sq(be_cpl) == watch_sq;
+
+  // Requester rules of the unit interface. A tagged request names a tag
+  // whose table entry was written and that tnv_cpl does not hold, a reserve
+  // request has no tag and waits for its lane, and the tag table entry of a
+  // tag does not change while tnv_cpl holds the tag or a request names it.
+  // There is one function, and only the watched request has the watched SQ.
+  function automatic logic req_ok(input tnv_cpl_req_t r);
+    return r.fn == '0 && (!r.has_tag || (32'(r.tag) < NumTags && !r.reserve &&
+        !tag_busy[r.tag[IdxW-1:0]] && tt_written[r.tag[IdxW-1:0]] && r.sq != watch_sq)) &&
+        (!r.reserve || !lane_busy);
+  endfunction
+
+  always_comb begin
+    if (rst_n) begin
+      if (cmd_wait) assume (cmd_cpl_valid && cmd_cpl == cmd_q);
+      if (be_wait) assume (be_cpl_valid && be_cpl == be_q);
+      if (cmd_cpl_valid && !cmd_wait) assume (req_ok(cmd_cpl));
+      if (be_cpl_valid && !be_wait) assume (req_ok(be_cpl));
+      if (cmd_cpl_valid && be_cpl_valid) begin
+        assume (!(cmd_cpl.has_tag && be_cpl.has_tag && cmd_cpl.tag == be_cpl.tag));
+        assume (!(cmd_cpl.reserve && be_cpl.reserve));
+        assume (!(cmd_watched && be_watched));
+      end
+      if (cmd_watched && !cmd_wait) assume (!w_used);
+      if (be_watched && !be_wait) assume (!w_used);
+      if (tagtab_valid) begin
+        assume (32'(tagtab.tag) < NumTags && tagtab.fn == '0 &&
+                !tag_busy[tagtab.tag[IdxW-1:0]]);
+        assume (!(cmd_cpl_valid && cmd_cpl.has_tag && cmd_cpl.tag == tagtab.tag));
+        assume (!(be_cpl_valid && be_cpl.has_tag && be_cpl.tag == tagtab.tag));
+      end
+    end
+  end
+
+  // Queue contexts: a result four cycles after each operation taken
+  logic qop_take;
+  logic pipe_valid[Latency];
+  tnv_qop_e pipe_op[Latency];
+  logic [TagW-1:0] pipe_tag[Latency];
+  logic pipe_watched[Latency];
+
+  assign qop_take = qop_valid && qop_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned d = 0; d < Latency; d++) pipe_valid[d] <= 1'b0;
+    end else begin
+      pipe_valid[0] <= qop_take;
+      for (int unsigned d = 1; d < Latency; d++) pipe_valid[d] <= pipe_valid[d-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pipe_op[0] <= qop.op;
+    pipe_tag[0] <= qop.tag;
+    pipe_watched[0] <= qop.sq == watch_sq;
+    for (int unsigned d = 1; d < Latency; d++) begin
+      pipe_op[d] <= pipe_op[d-1];
+      pipe_tag[d] <= pipe_tag[d-1];
+      pipe_watched[d] <= pipe_watched[d-1];
+    end
+  end
+
+  logic res_mine;
+  logic res_watched;
+
+  assign res_mine = pipe_valid[Latency-1];
+  assign res_watched = res_mine && pipe_watched[Latency-1];
+
+  always_comb begin
+    if (res_mine) begin
+      qres_valid = 1'b1;
+      qres = cpl_res_free;
+      qres.src = QsrcCpl;
+      qres.op = pipe_op[Latency-1];
+      qres.tag = pipe_tag[Latency-1];
+      if (res_watched && pipe_op[Latency-1] == QopPost) qres.addr = watch_addr;
+    end else begin
+      qres_valid = other_res_valid;
+      qres = other_res;
+    end
+  end
+
+  // Other units' results never name tnv_cpl, and no other POST result
+  // gives the watched address
+  always_comb begin
+    if (rst_n) begin
+      if (!res_mine && other_res_valid) assume (other_res.src != QsrcCpl);
+      if (res_mine && !(res_watched && pipe_op[Latency-1] == QopPost)) begin
+        assume (cpl_res_free.addr != watch_addr);
+      end
+    end
+  end
+
+  // Life of the watched request
+  tnv_cpl_req_t w_req;
+  logic [CidW-1:0] w_cid;
+  logic w_resv_wait;
+  logic w_resv_ok;
+  logic w_post_sent;
+  logic w_post_done;
+  logic w_post_ok;
+  logic w_excused;
+  logic w_entry_done;
+  logic w_tag_freed;
+  logic [QptrW-1:0] w_sqhd;
+  logic w_phase;
+  logic [15:0] w_sqid;
+  logic fn_live;
+  logic w_take;
+  logic w_op_take;
+  logic w_reserve_take;
+  logic w_post_take;
+  logic w_res_reserve;
+  logic w_res_post;
+  logic entry_take;
+  logic w_entry_seen;
+
+  assign fn_live = fn_ctl.en && fn_ctl.rdy && !ctrl_reset && !fn_stop;
+  assign w_take = (cmd_take && req_sq(cmd_cpl) == watch_sq) ||
+      (be_take && req_sq(be_cpl) == watch_sq);
+  assign w_op_take = qop_take && qop.sq == watch_sq;
+  assign w_reserve_take = w_op_take && qop.op == QopReserve;
+  assign w_post_take = w_op_take && qop.op == QopPost;
+  assign w_res_reserve = res_watched && pipe_op[Latency-1] == QopReserve;
+  assign w_res_post = res_watched && pipe_op[Latency-1] == QopPost;
+  assign entry_take = hwr_valid && hwr_ready && !hwr_req.msi;
+  assign w_entry_seen = hwr_valid && !hwr_req.msi && hwr_req.addr == watch_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_used <= 1'b0;
+      w_req <= '0;
+      w_cid <= '0;
+      w_resv_wait <= 1'b0;
+      w_resv_ok <= 1'b0;
+      w_post_sent <= 1'b0;
+      w_post_done <= 1'b0;
+      w_post_ok <= 1'b0;
+      w_excused <= 1'b0;
+      w_entry_done <= 1'b0;
+      w_tag_freed <= 1'b0;
+      w_sqhd <= '0;
+      w_phase <= 1'b0;
+      w_sqid <= '0;
+    end else begin
+      if (w_take) begin
+        w_used <= 1'b1;
+        w_req <= (cmd_take && req_sq(cmd_cpl) == watch_sq) ? cmd_cpl : be_cpl;
+        w_cid <= (cmd_take && req_sq(cmd_cpl) == watch_sq) ? req_cid(cmd_cpl) : req_cid(be_cpl);
+      end
+      if ((w_used || w_take) && !fn_live) w_excused <= 1'b1;
+      if (w_reserve_take) w_resv_wait <= 1'b1;
+      if (w_res_reserve) begin
+        w_resv_wait <= 1'b0;
+        if (qres.err == QerrNone) w_resv_ok <= 1'b1;
+        else if (qres.err != QerrCqFull) w_excused <= 1'b1;
+      end
+      if (w_post_take) w_post_sent <= 1'b1;
+      if (w_res_post) begin
+        w_post_done <= 1'b1;
+        w_post_ok <= qres.err == QerrNone;
+        if (qres.err != QerrNone) w_excused <= 1'b1;
+        w_sqhd <= qres.sqhd;
+        w_phase <= qres.phase;
+        w_sqid <= fn_local_q(1, fn_map, watch_sq);
+      end
+      if (entry_take && hwr_req.addr == watch_addr) w_entry_done <= 1'b1;
+      if (tag_free_valid && w_used && w_req.has_tag && tag_free == w_req.tag) begin
+        w_tag_freed <= 1'b1;
+      end
+    end
+  end
+
+  // Properties
+  tnv_cqe_t w_cqe;
+
+  assign w_cqe = tnv_cqe_t'(hwr_req.data);
+
+  always_comb begin
+    if (rst_n) begin
+      if (qop_take) begin
+        a_op_kind : assert (qop.op == QopPost || qop.op == QopReserve);
+      end
+      if (w_op_take) begin
+        a_op_after_request : assert (w_used);
+      end
+      if (w_reserve_take) begin
+        a_reserve_when_needed : assert (w_req.reserve && !w_resv_ok && !w_resv_wait &&
+                                        !w_post_sent);
+      end
+      if (w_post_take) begin
+        a_post_once : assert (!w_post_sent && !w_resv_wait);
+        a_post_reserved : assert (!w_req.reserve || w_resv_ok);
+      end
+      if (w_entry_seen) begin
+        a_entry_after_post : assert (w_post_ok && !w_entry_done);
+        a_entry_fields : assert (w_cqe.cid == w_cid && w_cqe.sqid == w_sqid &&
+                                 w_cqe.sqhd == w_sqhd && w_cqe.phase == w_phase &&
+                                 w_cqe.status == w_req.status && w_cqe.dw0 == w_req.dw0 &&
+                                 w_cqe.dw1 == '0 && hwr_req.fn == '0);
+      end
+      if (tag_free_valid) begin
+        a_tag_free_held : assert (32'(tag_free) < NumTags && tag_busy[tag_free[IdxW-1:0]]);
+      end
+      if (tag_free_valid && w_used && w_req.has_tag && tag_free == w_req.tag && !w_tag_freed) begin
+        a_tag_free_after_post : assert (w_post_done || w_excused);
+      end
+    end
+  end
+
+  // The watched request is never lost: until its entry is taken, or its
+  // function dies or the queue contexts refuse it, its slot, the lane, the
+  // lane register or the host write register holds it. We note the slot
+  // that takes it, which keeps the eight slots out of the search.
+  logic w_admit;
+  logic w_slot_valid;
+  logic [2:0] w_slot;
+  logic w_in_slot;
+  logic w_present;
+
+  assign w_admit = dut.admit && ((dut.in_grant[0] && cmd_cpl_valid && req_sq(cmd_cpl) == watch_sq) ||
+      (dut.in_grant[1] && be_cpl_valid && req_sq(be_cpl) == watch_sq) ||
+      (dut.in_grant[2] && dut.lane_req.sq == watch_sq));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_slot_valid <= 1'b0;
+      w_slot <= '0;
+    end else if (w_admit) begin
+      w_slot_valid <= 1'b1;
+      w_slot <= dut.free_idx;
+    end
+  end
+
+  assign w_in_slot = w_slot_valid && dut.st[w_slot] != 3'd0 &&
+      ((dut.st[w_slot] == 3'd1 && dut.has_tag[w_slot]) ?
+       (w_req.has_tag && dut.tag[w_slot] == w_req.tag) : dut.sq[w_slot] == watch_sq);
+  assign w_present = w_in_slot || (dut.lane_valid[0] && dut.lane_data[0].sq == watch_sq) ||
+      (dut.lane_req_valid && dut.lane_req.sq == watch_sq) || w_entry_seen;
+
+  always_comb begin
+    if (rst_n && w_used && !w_entry_done && !w_excused) begin
+      a_kept : assert (w_present);
+    end
+  end
+
+  // Reachability
+  always_comb begin
+    if (rst_n) begin
+      c_entry : cover (entry_take && hwr_req.addr == watch_addr);
+      c_reserved_post : cover (w_post_take && w_req.reserve);
+      c_tagged_entry : cover (entry_take && hwr_req.addr == watch_addr && w_req.has_tag);
+      c_parked : cover (w_res_reserve && qres.err == QerrCqFull);
+    end
+  end
+
+endmodule
