@@ -257,15 +257,15 @@ module tnv_cpl_formal
     if (rst_n) begin
       if (cmd_wait) assume (cmd_cpl_valid && cmd_cpl == cmd_q);
       if (be_wait) assume (be_cpl_valid && be_cpl == be_q);
-      if (cmd_cpl_valid && !cmd_wait) assume (req_ok(cmd_cpl));
-      if (be_cpl_valid && !be_wait) assume (req_ok(be_cpl));
+      if (cmd_cpl_valid) assume (req_ok(cmd_cpl));
+      if (be_cpl_valid) assume (req_ok(be_cpl));
       if (cmd_cpl_valid && be_cpl_valid) begin
         assume (!(cmd_cpl.has_tag && be_cpl.has_tag && cmd_cpl.tag == be_cpl.tag));
         assume (!(cmd_cpl.reserve && be_cpl.reserve));
         assume (!(cmd_watched && be_watched));
       end
-      if (cmd_watched && !cmd_wait) assume (!w_used);
-      if (be_watched && !be_wait) assume (!w_used);
+      if (cmd_watched) assume (!w_used);
+      if (be_watched) assume (!w_used);
       if (tagtab_valid) begin
         assume (32'(tagtab.tag) < NumTags && tagtab.fn == '0 &&
                 !tag_busy[tagtab.tag[IdxW-1:0]]);
@@ -281,6 +281,7 @@ module tnv_cpl_formal
   tnv_qop_e pipe_op[Latency];
   logic [TagW-1:0] pipe_tag[Latency];
   logic pipe_watched[Latency];
+  logic [2:0] pipe_slot[Latency];
 
   assign qop_take = qop_valid && qop_ready;
 
@@ -297,10 +298,12 @@ module tnv_cpl_formal
     pipe_op[0] <= qop.op;
     pipe_tag[0] <= qop.tag;
     pipe_watched[0] <= qop.sq == watch_sq;
+    pipe_slot[0] <= dut.qop_slot_q;
     for (int unsigned d = 1; d < Latency; d++) begin
       pipe_op[d] <= pipe_op[d-1];
       pipe_tag[d] <= pipe_tag[d-1];
       pipe_watched[d] <= pipe_watched[d-1];
+      pipe_slot[d] <= pipe_slot[d-1];
     end
   end
 
@@ -478,13 +481,288 @@ module tnv_cpl_formal
 
   assign w_in_slot = w_slot_valid && dut.st[w_slot] != 3'd0 &&
       ((dut.st[w_slot] == 3'd1 && dut.has_tag[w_slot]) ?
-       (w_req.has_tag && dut.tag[w_slot] == w_req.tag) : dut.sq[w_slot] == watch_sq);
+       tt_sq[dut.tag[w_slot][IdxW-1:0]] == watch_sq : dut.sq[w_slot] == watch_sq);
   assign w_present = w_in_slot || (dut.lane_valid[0] && dut.lane_data[0].sq == watch_sq) ||
       (dut.lane_req_valid && dut.lane_req.sq == watch_sq) || w_entry_seen;
 
   always_comb begin
     if (rst_n && w_used && !w_entry_done && !w_excused) begin
       a_kept : assert (w_present);
+    end
+  end
+
+  // Induction strengthening: operations in flight, the order of results and
+  // the tags that the slots hold match the harness's own record
+  int unsigned pipe_count;
+  int unsigned pipe_rank[Latency];
+  int unsigned tag_places[NumTags];
+  int unsigned wait_places[NumSlots];
+
+  always_comb begin
+    pipe_count = 0;
+    for (int d = Latency - 1; d >= 0; d--) begin
+      pipe_rank[d] = pipe_count;
+      if (pipe_valid[d]) pipe_count += 1;
+    end
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      tag_places[t] = 0;
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (dut.has_tag[s] && dut.tag[s] == TagW'(t) &&
+            (dut.st[s] == 3'd1 || dut.st[s] == 3'd2 || dut.st[s] == 3'd3)) begin
+          tag_places[t] += 1;
+        end
+      end
+      if (dut.tag_free_valid_q && dut.tag_free_q == TagW'(t)) tag_places[t] += 1;
+      if (dut.spare_valid && dut.spare_tag == TagW'(t)) tag_places[t] += 1;
+    end
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      wait_places[s] = 0;
+      if (dut.qop_valid_q && dut.qop_slot_q == 3'(s)) wait_places[s] += 1;
+      for (int unsigned d = 0; d < Latency; d++) begin
+        if (pipe_valid[d] && pipe_slot[d] == 3'(s)) wait_places[s] += 1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      s_order_count : assert (32'(dut.u_order_fifo.count) == pipe_count &&
+                              dut.u_order_fifo.wr_ptr == 3'(dut.u_order_fifo.rd_ptr +
+                              dut.u_order_fifo.count));
+      s_spare_range : assert (!dut.spare_valid || 32'(dut.spare_tag) < NumTags);
+      s_free_range : assert (!dut.tag_free_valid_q || 32'(dut.tag_free_q) < NumTags);
+      s_lane_busy : assert (lane_busy == (dut.lane_valid[0] || lane_done[0]) &&
+                            !dut.lane_valid[1]);
+      if (dut.qop_valid_q) begin
+        s_qop : assert (dut.st[dut.qop_slot_q] == 3'd3 &&
+                        dut.qop_q.op == (dut.resv_done[dut.qop_slot_q] ? QopPost : QopReserve) &&
+                        dut.qop_q.sq == dut.sq[dut.qop_slot_q] &&
+                        dut.qop_q.tag == (dut.has_tag[dut.qop_slot_q] ?
+                                          dut.tag[dut.qop_slot_q] : '0));
+      end
+    end
+  end
+
+  for (genvar d = 0; d < Latency; d++) begin : g_pipe
+    always_comb begin
+      if (rst_n && pipe_valid[d]) begin
+        s_pipe_order : assert (dut.u_order_fifo.mem[3'(dut.u_order_fifo.rd_ptr +
+                                                     pipe_rank[d])] == pipe_slot[d]);
+        s_pipe_slot : assert (dut.st[pipe_slot[d]] == 3'd3 &&
+                              pipe_op[d] == (dut.resv_done[pipe_slot[d]] ? QopPost : QopReserve) &&
+                              pipe_tag[d] == (dut.has_tag[pipe_slot[d]] ? dut.tag[pipe_slot[d]] : '0) &&
+                              pipe_watched[d] == (dut.sq[pipe_slot[d]] == watch_sq));
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+    always_comb begin
+      if (rst_n) begin
+        s_wait_once : assert (wait_places[s] == ((dut.st[s] == 3'd3) ? 1 : 0));
+        s_slot_state : assert (dut.st[s] <= 3'd4 && dut.fn[s] == '0);
+        s_tagged_range : assert (!dut.has_tag[s] || dut.st[s] == 3'd0 ||
+                                 (32'(dut.tag[s]) < NumTags && !dut.reserve[s]));
+        s_load : assert ((dut.st[s] == 3'd1) == (dut.load_valid && dut.load_slot == 3'(s)));
+        if (dut.st[s] == 3'd1 && dut.has_tag[s]) begin
+          s_load_entry : assert (dut.load_entry.sq == tt_sq[dut.tag[s][IdxW-1:0]] &&
+                                 dut.load_entry.cid == tt_cid[dut.tag[s][IdxW-1:0]] &&
+                                 dut.load_entry.fn == '0);
+        end
+        if (dut.has_tag[s] && (dut.st[s] == 3'd2 || dut.st[s] == 3'd3)) begin
+          s_slot_table : assert (dut.sq[s] == tt_sq[dut.tag[s][IdxW-1:0]] &&
+                                 dut.cid[s] == tt_cid[dut.tag[s][IdxW-1:0]]);
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NumTags; t++) begin : g_tag
+    always_comb begin
+      if (rst_n) begin
+        s_tag_places : assert (tag_places[t] == (tag_busy[t] ? 1 : 0));
+        s_tag_written : assert (!tag_busy[t] || tt_written[t]);
+        if (tt_written[t]) begin
+          s_tag_table : assert (dut.u_tagtab.mem[t] == {tt_sq[t], tt_cid[t], FnW'(0)});
+        end
+      end
+    end
+  end
+
+  // The watched request against the slots, the lane and the host write
+  // register
+  logic w_slot_active;
+  logic [2:0] w_state;
+  logic qop_watched;
+  logic hwr_watched;
+  int unsigned pipe_w_reserve;
+  int unsigned pipe_w_post;
+
+  int unsigned lane_slots;
+  int unsigned lane_parked;
+  int unsigned lane_freed;
+  int unsigned lane_held;
+
+  always_comb begin
+    lane_slots = 0;
+    lane_parked = 0;
+    lane_freed = 0;
+    lane_held = 0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      if (dut.st[s] != 3'd0 && dut.reserve[s]) lane_slots += 1;
+      if (dut.parked_q[s]) lane_parked += 1;
+      if (dut.freed[s]) lane_freed += 1;
+      if (dut.held_q[s]) lane_held += 1;
+    end
+  end
+
+  assign w_state = dut.st[w_slot];
+  assign w_slot_active = w_in_slot;
+  assign qop_watched = dut.qop_valid_q && dut.qop_q.sq == watch_sq;
+  assign hwr_watched = dut.hwr_valid_q && !dut.hwr_q.msi && dut.hwr_q.addr == watch_addr;
+
+  always_comb begin
+    pipe_w_reserve = 0;
+    pipe_w_post = 0;
+    for (int unsigned d = 0; d < Latency; d++) begin
+      if (pipe_valid[d] && pipe_watched[d] && pipe_op[d] == QopReserve) pipe_w_reserve += 1;
+      if (pipe_valid[d] && pipe_watched[d] && pipe_op[d] == QopPost) pipe_w_post += 1;
+    end
+  end
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_watch
+    logic mine;
+
+    assign mine = (dut.st[s] == 3'd1 && dut.has_tag[s]) ?
+        tt_sq[dut.tag[s][IdxW-1:0]] == watch_sq : dut.sq[s] == watch_sq;
+
+    always_comb begin
+      if (rst_n) begin
+        if (dut.st[s] != 3'd0 && mine) begin
+          s_w_slot : assert (w_used && w_slot_valid && w_slot == 3'(s) && !w_entry_done);
+        end
+        if (dut.st[s] == 3'd1 && dut.has_tag[s]) begin
+          s_load_tag_sq : assert (dut.sq[s] != watch_sq);
+        end
+        if (dut.st[s] != 3'd0 && !dut.reserve[s]) begin
+          s_resv_done : assert (dut.resv_done[s]);
+        end
+        if (dut.st[s] == 3'd4 && !(w_slot_active && w_slot == 3'(s))) begin
+          s_other_addr : assert (dut.addr[s] != watch_addr);
+        end
+        if (dut.held_q[s] && dut.st[s] == 3'd0 && !dut.parked_q[s]) begin
+          s_release_running : assert (dut.lane_out[0] || !dut.lane_valid[0]);
+        end
+        if (dut.parked_q[s]) begin
+          s_parked : assert (dut.held_q[s] && dut.st[s] == 3'd0 && dut.lane_valid[0] &&
+                             dut.lane_out[0]);
+        end
+        if (dut.held_q[s] && dut.st[s] != 3'd0) begin
+          s_held_running : assert (dut.reserve[s]);
+        end
+        if (dut.st[s] != 3'd0 && dut.reserve[s]) begin
+          s_lane_slot : assert (!dut.has_tag[s] && dut.sq[s] == dut.lane_data[0].sq &&
+                                dut.cid[s] == dut.lane_data[0].cid &&
+                                dut.dw0[s] == dut.lane_data[0].dw0 &&
+                                dut.status[s] == dut.lane_data[0].status);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      s_w_slot_used : assert (!w_slot_valid || w_used);
+      s_w_record : assert ((w_used || !(w_resv_wait || w_resv_ok || w_post_sent || w_excused ||
+                                        w_entry_done || w_tag_freed)) &&
+                           (!w_post_done || w_post_sent) && (!w_post_ok || w_post_done) &&
+                           (!w_entry_done || w_post_ok) &&
+                           (!(w_resv_wait || w_resv_ok) || w_req.reserve) &&
+                           !(w_resv_wait && w_resv_ok) &&
+                           (!w_post_sent || (!w_resv_wait && (!w_req.reserve || w_resv_ok))) &&
+                           (!w_tag_freed || w_req.has_tag) &&
+                           (!w_req.has_tag || 32'(w_req.tag) < NumTags) &&
+                           (!w_req.reserve || !w_req.has_tag) && w_req.fn == '0);
+      s_w_pipe : assert (32'(w_resv_wait) == pipe_w_reserve &&
+                         32'(w_post_sent && !w_post_done) == pipe_w_post);
+      if (qop_watched) begin
+        s_w_qop : assert (w_used && !w_resv_wait && !w_post_sent &&
+                          (dut.qop_q.op == QopReserve ? (w_req.reserve && !w_resv_ok) :
+                           (!w_req.reserve || w_resv_ok)));
+      end
+      if (w_slot_active) begin
+        s_w_fields : assert (dut.dw0[w_slot] == w_req.dw0 && dut.status[w_slot] == w_req.status &&
+                             dut.reserve[w_slot] == w_req.reserve &&
+                             dut.has_tag[w_slot] == w_req.has_tag &&
+                             (!w_req.has_tag || dut.tag[w_slot] == w_req.tag) &&
+                             dut.fn[w_slot] == '0 &&
+                             (w_state == 3'd1 || dut.cid[w_slot] == w_cid));
+        s_w_kill : assert (!dut.kill[w_slot] || w_excused);
+        s_w_load : assert (w_state != 3'd1 || (!w_resv_ok && !w_resv_wait && !w_post_sent));
+        s_w_lane_running : assert (!w_req.reserve || (dut.lane_valid[0] && dut.lane_out[0] &&
+                                                      !dut.lane_req_valid));
+        s_w_no_post : assert (w_state == 3'd4 || (w_state == 3'd3 && pipe_w_post != 0) ||
+                              !w_post_sent);
+        if (w_req.reserve && w_state != 3'd1) begin
+          s_w_reserved : assert (dut.resv_done[w_slot] ? w_resv_ok :
+                                 (!w_resv_ok || dut.kill[w_slot]));
+        end
+      end
+      if (w_slot_active && w_state == 3'd4) begin
+        s_w_entry : assert (w_post_ok && !w_entry_done && dut.addr[w_slot] == watch_addr &&
+                            dut.phase[w_slot] == w_phase && dut.sqhd[w_slot] == w_sqhd &&
+                            dut.sqid[w_slot] == w_sqid);
+      end
+      if (hwr_watched) begin
+        s_w_hwr : assert (w_post_ok && !w_entry_done && !w_slot_active &&
+                          w_cqe.cid == w_cid && w_cqe.sqid == w_sqid && w_cqe.sqhd == w_sqhd &&
+                          w_cqe.phase == w_phase && w_cqe.status == w_req.status &&
+                          w_cqe.dw0 == w_req.dw0 && w_cqe.dw1 == '0 && hwr_req.fn == '0);
+      end
+      if (dut.lane_valid[0] && dut.lane_data[0].sq == watch_sq) begin
+        s_w_lane : assert (w_used && w_req.reserve && !w_req.has_tag && !w_entry_done &&
+                           dut.lane_data[0].cid == w_cid && dut.lane_data[0].dw0 == w_req.dw0 &&
+                           dut.lane_data[0].status == w_req.status);
+      end
+      if (dut.lane_req_valid && dut.lane_req.sq == watch_sq) begin
+        s_w_lane_req : assert (w_used && !w_post_sent && !w_resv_ok && !w_resv_wait &&
+                               dut.lane_req.reserve && !dut.lane_req.has_tag &&
+                               dut.lane_valid[0] && dut.lane_out[0] &&
+                               dut.lane_data[0].sq == watch_sq && !w_slot_active &&
+                               dut.lane_req.cid == w_cid && dut.lane_req.dw0 == w_req.dw0 &&
+                               dut.lane_req.status == w_req.status && dut.lane_req.fn == '0);
+      end
+      s_lane_one : assert (lane_slots + 32'(dut.lane_req_valid) + lane_parked + lane_freed <= 1 &&
+                           lane_held <= 1);
+      s_lane_out : assert ((dut.lane_valid[0] && dut.lane_out[0]) ==
+                           (lane_slots + 32'(dut.lane_req_valid) + lane_parked + lane_freed == 1));
+      s_lane_out_valid : assert (!dut.lane_out[0] || dut.lane_valid[0]);
+      s_msg_msi : assert (!dut.u_msix.msg_valid_q || dut.u_msix.msg_q.msi);
+      if (dut.lane_req_valid) begin
+        s_lane_req_data : assert (dut.lane_req.sq == dut.lane_data[0].sq &&
+                                  dut.lane_req.cid == dut.lane_data[0].cid &&
+                                  dut.lane_req.dw0 == dut.lane_data[0].dw0 &&
+                                  dut.lane_req.status == dut.lane_data[0].status);
+      end
+      if (w_resv_ok && !w_post_done && !w_excused) begin
+        s_w_resv_slot : assert (w_slot_active && (w_state == 3'd2 || w_state == 3'd3));
+      end
+      s_lane_req_fn : assert (!dut.lane_req_valid || (dut.lane_req.fn == '0 &&
+                                                      dut.lane_req.reserve &&
+                                                      !dut.lane_req.has_tag));
+      if (dut.lane_valid[0] && dut.lane_data[0].sq == watch_sq &&
+          (!dut.lane_out[0] || lane_parked != 0)) begin
+        s_w_lane_wait : assert (!w_post_sent && !w_resv_ok && !w_resv_wait && !w_slot_active);
+      end
+      if (w_used && !w_req.reserve) begin
+        s_w_direct : assert (!w_resv_ok && !w_resv_wait);
+      end
+      if (w_post_done) begin
+        s_w_posted : assert (!(w_slot_active && w_state != 3'd4) && !qop_watched);
+      end
+      if (w_entry_done) begin
+        s_w_written : assert (!w_slot_active && !hwr_watched && !qop_watched);
+      end
     end
   end
 
