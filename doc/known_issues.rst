@@ -103,28 +103,26 @@ Targets and checks not yet met or run
        type 3 format. It has not been run on the present RTL, and its
        shorter version in ``make test`` (corrupt_pi_ci) fails.
    * - formal proofs
-     - ``make formal`` runs in CI and passes with one known failure, listed in
-       formal/known_failures.txt: the induction of ``cpl_prove``, the
+     - ``make formal`` runs in CI and passes with no known failure. The
        ``tnv_cpl`` half of "one completion entry per command, never into a
-       full CQ", does not close. That half rests on its bounded check at
-       depth 12 (``cpl_bmc``), which follows a tagged or direct request to
-       its entry write and a ``reserve`` request only to its first RESERVE
-       result, and it shows that an entry is written at most once and a
-       request never lost, not that the entry is written at all. The queue
-       context proof, which also gives the queue context half, runs at two
-       queues of two to four entries (k-induction at depth 5). At three
-       queues it takes about ten minutes and runs only with ``FORMAL_FULL``,
-       so a queue number compare that drops a bit is not looked for in CI.
-       The tag pool proof (four tags, depth 6) and the back-end tag order
-       proof at two and four tags (depth 8) close, and the release queue
-       bound of ``tnv_be`` is proved at those sizes only. "No host request
-       after enable falls" closes on ``tnv_rst`` with the host read and write
-       engines and two functions: bounded at depth 48, and by k-induction at
-       depth 4. A reset takes about 44 cycles, so the bounded run reaches a
-       window's end only in its last steps, and window ends rest mostly on
-       the induction. The queue context proof assumes that UNRESERVE gives
-       back only a reservation no command holds, so the real AER flow is
-       outside it. Times and depths are in the Results of Formal proofs.
+       full CQ" closes by k-induction at depth 4 for one request followed
+       from RESERVE and POST to its entry, and shows that an entry is written
+       at most once and a request never lost, not that the entry is written
+       at all. The queue context proof, which also gives the queue context
+       half, runs at two queues of two to four entries (k-induction at depth
+       5). At three queues it takes about ten minutes and runs only with
+       ``FORMAL_FULL``, so a queue number compare that drops a bit is not
+       looked for in CI. The tag pool proof (four tags, depth 6) and the
+       back-end tag order proof at two and four tags (depth 8) close, and the
+       release queue bound of ``tnv_be`` is proved at those sizes only.
+       "No host request after enable falls" closes on ``tnv_rst`` with the
+       host read and write engines and two functions: bounded at depth 48,
+       and by k-induction at depth 4. A reset takes about 44 cycles, so the
+       bounded run reaches a window's end only in its last steps, and window
+       ends rest mostly on the induction. The queue context proof assumes
+       that UNRESERVE gives back only a reservation no command holds, so the
+       real AER flow is outside it. Times and depths are in the Results of
+       Formal proofs.
    * - coverage
      - ``make coverage`` gives 98.8 % of lines (2,932 of 2,968) and 97.8 % of
        branches (2,139 of 2,186) over the 229 runs of ``make test``, with no

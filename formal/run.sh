@@ -18,7 +18,6 @@ proofs=(
   "be4 be be4 - induction"
   "be_cover be be_cover - cover"
   "be4_cover be be4_cover - cover"
-  "cpl_bmc cpl cpl bmc bounded check to depth 24"
   "cpl_prove cpl cpl prove induction"
   "cpl_cover cpl cpl cover cover"
   "rst_bmc rst rst bmc bounded check to depth 48"

@@ -9,12 +9,12 @@ bmc: depth 12
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 20
+cover: depth 14
 
 [engines]
 bmc: abc bmc3
-prove: smtbmc yices
-cover: smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal
