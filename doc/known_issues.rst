@@ -121,7 +121,10 @@ Targets and checks not yet met or run
        bounded run reaches a window's end only in its last steps, and window
        ends rest mostly on the induction. The queue context proof assumes
        that UNRESERVE gives back only a reservation no command holds, so the
-       real AER flow is outside it. Times and depths are in the Results of
+       real AER flow is outside it. With one run at a time
+       (``FORMAL_JOBS=1 make formal``) the whole run took 14 minutes, and
+       with four at a time on eight cores it should take about four, which
+       was not measured. Times and depths of each run are in the Results of
        Formal proofs.
    * - coverage
      - ``make coverage`` gives 98.8 % of lines (2,932 of 2,968) and 97.8 % of

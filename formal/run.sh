@@ -10,17 +10,18 @@ mkdir -p "$out"
 out=$(cd "$out" && pwd)
 command -v sby > /dev/null || { echo "formal: sby not found"; echo "formal: 0 passed, 1 failed"; exit 1; }
 
-# name, folder, .sby file, task (- for none), what a pass means
+# name, folder, .sby file, task (- for none), what a pass means. The longest
+# runs go first, so that they start together.
 proofs=(
   "qctx qctx qctx - induction"
-  "tags tags tags - induction"
-  "be be be - induction"
-  "be4 be be4 - induction"
-  "be_cover be be_cover - cover"
-  "be4_cover be be4_cover - cover"
-  "cpl_prove cpl cpl prove induction"
   "cpl_cover cpl cpl cover cover"
   "rst_bmc rst rst bmc bounded check to depth 48"
+  "be4_cover be be4_cover - cover"
+  "be_cover be be_cover - cover"
+  "cpl_prove cpl cpl prove induction"
+  "be4 be be4 - induction"
+  "be be be - induction"
+  "tags tags tags - induction"
   "rst_prove rst rst prove induction"
   "rst_cover rst rst cover cover"
 )

@@ -465,9 +465,10 @@ module tnv_cpl_formal
   logic w_in_slot;
   logic w_present;
 
-  assign w_admit = dut.admit && ((dut.in_grant[0] && cmd_cpl_valid && req_sq(cmd_cpl) == watch_sq) ||
-      (dut.in_grant[1] && be_cpl_valid && req_sq(be_cpl) == watch_sq) ||
-      (dut.in_grant[2] && dut.lane_req.sq == watch_sq));
+  assign w_admit = dut.admit &&
+      ((dut.in_grant[0] && cmd_cpl_valid && req_sq(cmd_cpl) == watch_sq) ||
+       (dut.in_grant[1] && be_cpl_valid && req_sq(be_cpl) == watch_sq) ||
+       (dut.in_grant[2] && dut.lane_req.sq == watch_sq));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -550,7 +551,8 @@ module tnv_cpl_formal
                                                      pipe_rank[d])] == pipe_slot[d]);
         s_pipe_slot : assert (dut.st[pipe_slot[d]] == 3'd3 &&
                               pipe_op[d] == (dut.resv_done[pipe_slot[d]] ? QopPost : QopReserve) &&
-                              pipe_tag[d] == (dut.has_tag[pipe_slot[d]] ? dut.tag[pipe_slot[d]] : '0) &&
+                              pipe_tag[d] == (dut.has_tag[pipe_slot[d]] ?
+                                              dut.tag[pipe_slot[d]] : '0) &&
                               pipe_watched[d] == (dut.sq[pipe_slot[d]] == watch_sq));
       end
     end
