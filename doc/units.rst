@@ -799,8 +799,9 @@ entry's SQ, CID and function come from the tag table and the tag is returned
 with ``tag_free`` once the entry is posted or dropped. Without it, ``sq``,
 ``cid`` and ``fn`` are given directly. ``reserve`` asks ``tnv_cpl`` to take
 the CQ entry with ``QopReserve`` first, for completions that hold no
-reservation (asynchronous events). ``tnv_cpl`` writes entries and MSI-X
-messages through ``tnv_dma`` as ``tnv_hwr_req_t``: a 16-byte entry at a
+reservation (asynchronous events). A ``reserve`` request never has
+``has_tag`` set, because its lane keeps no tag to return. ``tnv_cpl`` writes
+entries and MSI-X messages through ``tnv_dma`` as ``tnv_hwr_req_t``: a 16-byte entry at a
 16-byte aligned address, or a message of ``data[31:0]`` at a dword address
 when ``msi`` is set. ``tnv_dma`` issues them on the one host write ID after
 every data write it accepted before, and answers each with one
