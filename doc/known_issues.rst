@@ -81,23 +81,29 @@ Targets and checks not yet met or run
        information model and corrupted runs, gives the older figures.
        ``corrupt_pi_ci`` passes on seed 1.
    * - formal proofs
-     - ``make formal`` runs in CI and passes with one known failure, listed in
-       formal/known_failures.txt: at four tags (``be4``) the back-end tag
-       order proof's induction step fails on the release queue bound. The
-       queue context proof (k-induction at depth 5), the tag pool proof (four
-       tags, depth 6), the queue context half of "one entry per command,
-       never into a full CQ" (depth 5) and the back-end tag order proof at
-       two tags (depth 8) close. The ``tnv_cpl`` half of the completion proof
-       is not written. "No host request after enable falls" closes on
-       ``tnv_rst`` with the host read and write engines and two functions:
-       bounded at depth 48, and by k-induction at depth 4. A reset takes
-       about 44 cycles, so the bounded run reaches a window's end only in its
-       last steps, and window ends rest mostly on the induction. The
-       four-tag back-end counterexample is described under What the proofs
-       leave out in Formal proofs. The queue context proof assumes that
-       UNRESERVE gives back only a reservation no command holds, so the real
-       AER flow is outside it. On a busy machine the whole run takes up to
-       27 minutes, most of it the queue context proof.
+     - ``make formal`` runs in CI and passes with no known failure. The
+       ``tnv_cpl`` half of "one completion entry per command, never into a
+       full CQ" closes by k-induction at depth 4 for one request followed
+       from RESERVE and POST to its entry, and shows that an entry is written
+       at most once and a request never lost, not that the entry is written
+       at all. The queue context proof, which also gives the queue context
+       half, runs at two queues of two to four entries (k-induction at depth
+       5). At three queues it takes about ten minutes and runs only with
+       ``FORMAL_FULL``, so a queue number compare that drops a bit is not
+       looked for in CI. The tag pool proof (four tags, depth 6) and the
+       back-end tag order proof at two and four tags (depth 8) close, and the
+       release queue bound of ``tnv_be`` is proved at those sizes only.
+       "No host request after enable falls" closes on ``tnv_rst`` with the
+       host read and write engines and two functions: bounded at depth 48,
+       and by k-induction at depth 4. A reset takes about 44 cycles, so the
+       bounded run reaches a window's end only in its last steps, and window
+       ends rest mostly on the induction. The queue context proof assumes
+       that UNRESERVE gives back only a reservation no command holds, so the
+       real AER flow is outside it. With one run at a time
+       (``FORMAL_JOBS=1 make formal``) the whole run took 14 minutes, and
+       with four at a time on eight cores it should take about four, which
+       was not measured. Times and depths of each run are in the Results of
+       Formal proofs.
    * - coverage
      - ``make coverage`` is not in CI. Its last whole run gave 98.8 % of
        lines (2,932 of 2,968) and 97.8 % of branches (2,139 of 2,186) over
