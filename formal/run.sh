@@ -33,8 +33,7 @@ fi
 
 # The same properties as concurrent assertions in the simulator: file list,
 # top, seed and test. The reset runs hold the top-level testbench's own check
-# of the host gate. flr_traffic fails for a known reason of its own, so its
-# run passes when the test ends and the gate check never fired.
+# of the host gate.
 checked=(
   "formal/sim/be.f tb_be_checked 1"
   "formal/sim/cmd.f tb_cmd_checked 1"
@@ -44,7 +43,7 @@ checked=(
   "formal/sim/top.f tb_top_checked 1 reset_inflight"
   "dv/tb/tb_enterprise.f tb_top 1 fn_reset"
   "dv/tb/tb_enterprise.f tb_top 1 fn_flr"
-  "dv/tb/tb.f tb_top 1 flr_traffic gate"
+  "dv/tb/tb.f tb_top 1 flr_traffic"
 )
 
 run_proof() {
@@ -66,7 +65,7 @@ run_proof() {
 }
 
 run_sim() {
-  local list=$1 top=$2 seed=$3 test=${4:-} only=${5:-} name plus start rc took
+  local list=$1 top=$2 seed=$3 test=${4:-} name plus start rc took
   name="sim_${top}${test:+_$test}"
   [[ "$list" == *enterprise* ]] && name="${name}_enterprise"
   plus=${test:++test=$test}
@@ -76,14 +75,7 @@ run_sim() {
     $plus > "$out/$name.log" 2>&1)
   rc=$?
   took=$(($(date +%s) - start))
-  if [ "$only" = gate ]; then
-    if grep -q "^$top $test: [0-9]* passed" "$out/$name.log" &&
-      ! grep -q "cycles after its reset began" "$out/$name.log"; then
-      echo "formal: $name host gate check held, test rc $rc (${took} s)"
-    else
-      echo "formal: $name FAILED (host gate check fired or test did not end, ${took} s, see $out/$name.log)"
-    fi
-  elif [ "$rc" -eq 0 ] && ! grep -q "u_check\." "$out/$name.log"; then
+  if [ "$rc" -eq 0 ] && ! grep -q "u_check\." "$out/$name.log"; then
     echo "formal: $name checkers held (${took} s)"
   else
     echo "formal: $name FAILED (rc $rc, ${took} s, see $out/$name.log)"
