@@ -38,6 +38,7 @@ module tnv_cmd
     input logic grant_valid,
     output logic grant_ready,
     input tnv_grant_t grant,
+    input logic [Cfg.num_fn-1:0] xfer_fn_room,
     output logic xfer_valid,
     input logic xfer_ready,
     output tnv_xfer_t xfer,
@@ -424,6 +425,9 @@ module tnv_cmd
   ) u_grant (
       .clk(clk),
       .rst_n(rst_n),
+      .alloc(alloc),
+      .alloc_tag(alloc_tag),
+      .alloc_fn(c.fn),
       .grant_valid(grant_valid),
       .grant_ready(grant_ready),
       .grant(grant),
@@ -434,6 +438,7 @@ module tnv_cmd
       .rdata(table_rdata),
       .lookup_nsid(lookup_nsid),
       .lookup_lbaf(lookup_lbaf),
+      .xfer_fn_room(xfer_fn_room),
       .xfer_valid(xfer_valid),
       .xfer_ready(xfer_ready),
       .xfer(xfer)

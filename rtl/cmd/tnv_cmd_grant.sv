@@ -1,7 +1,8 @@
-// Grant reader of tnv_cmd. A GRANT waits for a free cycle on the command table
-// port, reads the command back and leaves as the transfer record that starts
-// the walk. A grant that has waited a few cycles holds off the decode stage's
-// next table write so a steady SQE stream cannot starve it.
+// Grant reader of tnv_cmd. Every GRANT is taken at once and its tag joins a
+// list of its function's granted transfers. Functions whose transfers
+// tnv_dptr can take are served round robin, and the head tag's command is
+// read back from the command table and leaves as the transfer record that
+// starts the walk, so a function tnv_dptr cannot take holds up no other.
 module tnv_cmd_grant
   import tnv_pkg::*;
   import tnv_cmd_pkg::*;
@@ -11,6 +12,11 @@ module tnv_cmd_grant
 ) (
     input logic clk,
     input logic rst_n,
+
+    // Tags given in the last stage, with their function
+    input logic alloc,
+    input logic [TagW-1:0] alloc_tag,
+    input logic [FnW-1:0] alloc_fn,
 
     // Grants from tnv_be
     input logic grant_valid,
@@ -31,55 +37,260 @@ module tnv_cmd_grant
     input tnv_lbaf_t lookup_lbaf,
 
     // Transfers to tnv_dptr
+    input logic [Cfg.num_fn-1:0] xfer_fn_room,
     output logic xfer_valid,
     input logic xfer_ready,
     output tnv_xfer_t xfer
 );
 
+  localparam int unsigned NumFn = Cfg.num_fn;
+  localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
+  localparam int unsigned ListCountW = $clog2(Cfg.num_tags + 1);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned Patience = 3;
+  localparam int unsigned InFlight = 2;
+  localparam int unsigned InFlightW = $clog2(InFlight + 1);
 
-  logic g1_valid;
-  tnv_grant_t g1;
-  logic [1:0] g1_wait;
+  typedef struct packed {
+    logic [BaddrW-1:0] buf_addr;
+    logic [LenW-1:0]   xfer_len;
+  } grant_info_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the client build has one function and ignores fn
+  function automatic logic [FnIdxW-1:0] fn_index(input logic [FnW-1:0] fn);
+    return (NumFn > 1) ? FnIdxW'(fn) : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Grant in: its buffer and length wait by tag, its function is looked up
+  logic grant_take;
+  logic [FnIdxW-1:0] grant_fn;
+  logic look_valid_q;
+  logic [TagIdxW-1:0] look_tag_q;
+  logic append_valid_q;
+  logic [TagIdxW-1:0] append_tag_q;
+  logic [FnIdxW-1:0] append_fn_q;
+  grant_info_t info_rdata;
+
+  assign grant_ready = 1'b1;
+  assign grant_take  = grant_valid;
+
+  if (NumFn > 1) begin : g_fn_table
+    tnv_ram_1r1w #(
+        .Depth(Cfg.num_tags),
+        .Width(FnIdxW)
+    ) u_fn (
+        .clk(clk),
+        .re(grant_take),
+        .raddr(TagIdxW'(grant.tag)),
+        .rdata(grant_fn),
+        .we(alloc),
+        .waddr(TagIdxW'(alloc_tag)),
+        .wdata(fn_index(alloc_fn))
+    );
+  end else begin : g_one_fn
+    logic unused_alloc;
+
+    assign unused_alloc = alloc ^ (^alloc_tag) ^ (^alloc_fn);
+    assign grant_fn = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_valid_q   <= 1'b0;
+      look_tag_q     <= '0;
+      append_valid_q <= 1'b0;
+      append_tag_q   <= '0;
+      append_fn_q    <= '0;
+    end else begin
+      look_valid_q <= grant_take;
+      if (grant_take) look_tag_q <= TagIdxW'(grant.tag);
+      append_valid_q <= look_valid_q;
+      if (look_valid_q) begin
+        append_tag_q <= look_tag_q;
+        append_fn_q  <= grant_fn;
+      end
+    end
+  end
+
+  // Granted tags per function, linked through a next-tag RAM
+  logic [TagIdxW-1:0] head_q[NumFn];
+  logic [TagIdxW-1:0] tail_q[NumFn];
+  logic [ListCountW-1:0] count_q[NumFn];
+  logic [InFlightW-1:0] flight_q[NumFn];
+  logic [TagIdxW-1:0] next_rdata;
+
+  // Pick: one function a cycle while the table read stage is free
+  logic q_valid_q;
+  logic [NumFn-1:0] pickable;
+  logic [NumFn-1:0] pick_grant;
+  logic [FnIdxW-1:0] pick_idx;
+  logic pick_any;
+  logic pick;
+  logic [TagIdxW-1:0] pick_tag;
+  logic pick_several;
+  logic load_q;
+  logic [FnIdxW-1:0] load_fn_q;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      pickable[f] = (count_q[f] != '0) && xfer_fn_room[f] && (flight_q[f] != InFlightW'(InFlight));
+    end
+  end
+
+  if (NumFn > 1) begin : g_pick
+    tnv_rr_arb #(
+        .N(NumFn)
+    ) u_pick (
+        .clk(clk),
+        .rst_n(rst_n),
+        .req(pickable),
+        .advance(pick),
+        .grant(pick_grant),
+        .grant_idx(pick_idx),
+        .grant_valid(pick_any)
+    );
+  end else begin : g_pick_one
+    assign pick_grant = pickable;
+    assign pick_idx   = '0;
+    assign pick_any   = pickable[0];
+  end
+
+  assign pick = pick_any && !q_valid_q;
+
+  always_comb begin
+    pick_tag = '0;
+    pick_several = 1'b0;
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      pick_tag = pick_tag | (head_q[f] & {TagIdxW{pick_grant[f]}});
+      pick_several = pick_several | (pick_grant[f] && count_q[f] > ListCountW'(1));
+    end
+  end
+
+  // Append. A list left empty by this cycle's pick takes the tag as its head
+  // directly, since the next-tag word of the old head is being read.
+  logic [TagIdxW-1:0] append_tail;
+  logic [ListCountW-1:0] append_count;
+  logic append_head;
+  logic link_write;
+
+  assign append_tail = tail_q[append_fn_q];
+  assign append_count = count_q[append_fn_q];
+  assign append_head = (append_count == '0) ||
+      (append_count == ListCountW'(1) && pick && pick_grant[append_fn_q]);
+  assign link_write = append_valid_q && !append_head;
+
+  tnv_ram_1r1w #(
+      .Depth(Cfg.num_tags),
+      .Width(TagIdxW)
+  ) u_next (
+      .clk(clk),
+      .re(pick),
+      .raddr(pick_tag),
+      .rdata(next_rdata),
+      .we(link_write),
+      .waddr(append_tail),
+      .wdata(append_tag_q)
+  );
+
+  tnv_ram_1r1w #(
+      .Depth(Cfg.num_tags),
+      .Width($bits(grant_info_t))
+  ) u_info (
+      .clk(clk),
+      .re(pick),
+      .raddr(pick_tag),
+      .rdata(info_rdata),
+      .we(grant_take),
+      .waddr(TagIdxW'(grant.tag)),
+      .wdata({grant.buf_addr, grant.xfer_len})
+  );
+
+  // List state. A pick from a list of two or more loads the new head from the
+  // next-tag RAM a cycle later; the function cannot be picked again before.
+  logic xfer_take;
+  logic [FnIdxW-1:0] xfer_fn;
+
+  assign xfer_take = xfer_valid && xfer_ready;
+  assign xfer_fn   = fn_index(xfer.fn);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_q <= 1'b0;
+      load_fn_q <= '0;
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        head_q[f]   <= '0;
+        tail_q[f]   <= '0;
+        count_q[f]  <= '0;
+        flight_q[f] <= '0;
+      end
+    end else begin
+      load_q <= pick && pick_several;
+      if (pick) load_fn_q <= pick_idx;
+      if (load_q) head_q[load_fn_q] <= next_rdata;
+
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        logic push;
+        logic pop;
+        push = append_valid_q && append_fn_q == FnIdxW'(f);
+        pop  = pick && pick_grant[f];
+        if (push) begin
+          tail_q[f] <= append_tag_q;
+          if (append_head) head_q[f] <= append_tag_q;
+        end
+        if (push && !pop) count_q[f] <= count_q[f] + 1'b1;
+        else if (pop && !push) count_q[f] <= count_q[f] - 1'b1;
+
+        if (pop && !(xfer_take && xfer_fn == FnIdxW'(f))) flight_q[f] <= flight_q[f] + 1'b1;
+        else if (!pop && xfer_take && xfer_fn == FnIdxW'(f)) flight_q[f] <= flight_q[f] - 1'b1;
+      end
+    end
+  end
+
+  // Table read. The picked grant waits for a free cycle on the port, with
+  // room kept in the transfer queue for the word in flight. One that has
+  // waited a few cycles holds off the decode stage's next table write, so a
+  // steady SQE stream cannot starve it.
+  logic [TagIdxW-1:0] q_tag_q;
+  logic [1:0] q_wait_q;
   logic g2_valid;
-  tnv_grant_t g2;
+  logic [TagIdxW-1:0] g2_tag;
+  grant_info_t g2_info;
   logic xfer_push;
   tnv_xfer_t xfer_push_data;
   logic xfer_in_ready;
   logic [OutCountW-1:0] xfer_count;
-
-  // Wait for the port, with room kept for the word in flight. A grant held back
-  // only by a full transfer queue must not stop decode, because the walks that
-  // free the queue wait on descriptor beats queued behind the SQE beats.
-  assign grant_ready = !g1_valid;
   logic out_room;
 
   assign out_room = (32'(xfer_count) + 32'(g2_valid) < OutDepth);
-  assign urgent = g1_valid && g1_wait == 2'(Patience) && out_room;
-  assign read_req = g1_valid && !port_busy && out_room;
-  assign read_addr = TagIdxW'(g1.tag);
+  assign urgent = q_valid_q && q_wait_q == 2'(Patience) && out_room;
+  assign read_req = q_valid_q && !port_busy && out_room;
+  assign read_addr = q_tag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      g1_valid <= 1'b0;
-      g1 <= '0;
-      g1_wait <= '0;
+      q_valid_q <= 1'b0;
+      q_tag_q <= '0;
+      q_wait_q <= '0;
       g2_valid <= 1'b0;
-      g2 <= '0;
+      g2_tag <= '0;
+      g2_info <= '0;
     end else begin
-      if (grant_valid && grant_ready) begin
-        g1_valid <= 1'b1;
-        g1 <= grant;
-        g1_wait <= '0;
+      if (pick) begin
+        q_valid_q <= 1'b1;
+        q_tag_q   <= pick_tag;
+        q_wait_q  <= '0;
       end else if (read_req) begin
-        g1_valid <= 1'b0;
-      end else if (g1_valid && g1_wait != 2'(Patience)) begin
-        g1_wait <= g1_wait + 1'b1;
+        q_valid_q <= 1'b0;
+      end else if (q_valid_q && q_wait_q != 2'(Patience)) begin
+        q_wait_q <= q_wait_q + 1'b1;
       end
       g2_valid <= read_req;
-      if (read_req) g2 <= g1;
+      if (read_req) begin
+        g2_tag  <= q_tag_q;
+        g2_info <= info_rdata;
+      end
     end
   end
 
@@ -101,17 +312,17 @@ module tnv_cmd_grant
 
   always_comb begin
     xfer_push_data = '0;
-    xfer_push_data.tag = g2.tag;
+    xfer_push_data.tag = TagW'(g2_tag);
     xfer_push_data.fn = rdata.fn;
     xfer_push_data.dir = rdata.dir;
     xfer_push_data.psdt = rdata.admin ? 2'b00 : rdata.sqe.psdt;
     xfer_push_data.dptr1 = rdata.sqe.dptr1;
     xfer_push_data.dptr2 = rdata.sqe.dptr2;
     xfer_push_data.mptr = rdata.sqe.mptr;
-    xfer_push_data.len = rdata.admin ? g2.xfer_len : rdata.len;
+    xfer_push_data.len = rdata.admin ? g2_info.xfer_len : rdata.len;
     if (block_cmd && lookup_lbaf.extended) xfer_push_data.len = rdata.len + host_meta_len;
     xfer_push_data.meta_len = host_meta_len;
-    xfer_push_data.buf_addr = g2.buf_addr;
+    xfer_push_data.buf_addr = g2_info.buf_addr;
     if (block_cmd) begin
       xfer_push_data.pi.lbaf = lookup_lbaf;
       xfer_push_data.pi.pract = rdata.sqe.cdw12[29];
@@ -144,16 +355,22 @@ module tnv_cmd_grant
   assert property (@(posedge clk) disable iff (!rst_n) xfer_push |-> xfer_in_ready);
   a_read_free_port :
   assert property (@(posedge clk) disable iff (!rst_n) read_req |-> !port_busy);
-  a_grant_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid && !grant_ready |=> grant_valid && $stable(
-      grant
-  ));
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_grant));
+  a_head_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) load_q |-> !(pick && pick_grant[load_fn_q]));
+  a_xfer_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) xfer_take |-> flight_q[xfer_fn] != '0);
   a_xfer_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       xfer_valid && !xfer_ready |=> xfer_valid && $stable(
       xfer
   ));
+  for (genvar f = 0; f < NumFn; f++) begin : g_fn_check
+    a_list_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(count_q[f]) <= Cfg.num_tags && flight_q[f] <= InFlightW'(InFlight));
+  end
 `endif
 
 endmodule

@@ -12,6 +12,7 @@ module tnv_dptr
 ) (
     input logic clk,
     input logic rst_n,
+    output logic [Cfg.num_fn-1:0] xfer_fn_room,
     input logic xfer_valid,
     output logic xfer_ready,
     input tnv_xfer_t xfer,
@@ -45,6 +46,7 @@ module tnv_dptr
   localparam int unsigned SegWalkW = $clog2(NumWalks + 1);
   localparam int unsigned DeferDepth = 16;
   localparam int unsigned FnChaseCap = (NumFn > 1) ? ChaseWalks / 2 : ChaseWalks;
+  localparam int unsigned InFlight = 2;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the client build has one function and ignores fn
   function automatic logic [FnIdxW-1:0] fn_index(input logic [FnW-1:0] fn);
@@ -111,9 +113,11 @@ module tnv_dptr
 
   // A walk whose SGL1 is a Segment or Last Segment descriptor reads its
   // first segment before it has any data. Such walks hold at most SegWalkCap
-  // contexts, so the others always find one. Beyond that, or while their
-  // function is at its cap, they wait in the deferred store, which keeps the
-  // transfer channel moving behind them.
+  // contexts, so the others always find one. A transfer that cannot start,
+  // a segment walk beyond that cap or any walk of a function at its cap or
+  // with no context free, waits in the deferred store. tnv_cmd sends a
+  // function's transfers only while its share of the store has room for
+  // the ones it may have in flight, so the channel never waits on a function.
   logic [NumWalks-1:0] seg_walk_q;
   logic [SegWalkW-1:0] seg_walks_q;
   logic seg_room;
@@ -125,13 +129,14 @@ module tnv_dptr
   logic [NumFn-1:0] fn_room;
   logic [NumFn-1:0] fn_plain_ok;
   logic [NumFn-1:0] fn_seg_ok;
-  logic [NumFn-1:0] fn_seg_ready;
   logic defer_push;
   logic defer_room;
   logic [NumFn-1:0] defer_share_room;
+  logic [NumFn-1:0] defer_take_room;
   logic [NumFn-1:0] defer_waiting;
   logic defer_start;
   logic [FnIdxW-1:0] defer_fn;
+  logic defer_seg;
   tnv_xfer_t defer_xfer;
   logic [FnIdxW-1:0] start_fn;
   logic start_is_seg;
@@ -154,37 +159,42 @@ module tnv_dptr
   // functions but never one of its own.
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
-      fn_room[f]      = fn_count_q[f] < FnCountW'(WalksPerFn);
-      fn_plain_ok[f]  = enable_q && !defer_start && any_free && fn_room[f];
-      fn_seg_ok[f]    = fn_plain_ok[f] && seg_room && !defer_waiting[f];
-      fn_seg_ready[f] = fn_seg_ok[f] || (enable_q && defer_room && defer_share_room[f]);
+      fn_room[f]     = fn_count_q[f] < FnCountW'(WalksPerFn);
+      fn_plain_ok[f] = enable_q && !defer_start && any_free && fn_room[f];
+      fn_seg_ok[f]   = fn_plain_ok[f] && seg_room && !defer_waiting[f];
     end
   end
 
+  assign xfer_fn_room = defer_take_room;
   assign in_can_start = in_seg_walk ? fn_seg_ok[in_fn] : fn_plain_ok[in_fn];
-  assign xfer_ready = in_seg_walk ? fn_seg_ready[in_fn] : fn_plain_ok[in_fn];
+  assign xfer_ready = in_can_start || (enable_q && defer_room && defer_share_room[in_fn]);
   assign in_start = xfer_valid && in_can_start;
   assign defer_push = xfer_valid && xfer_ready && !in_can_start;
   assign start_take = in_start || defer_start;
   assign start_fn = defer_start ? defer_fn : in_fn;
-  assign start_is_seg = defer_start || in_seg_walk;
+  assign start_is_seg = defer_start ? defer_seg : in_seg_walk;
 
   tnv_dptr_defer #(
       .Cfg  (Cfg),
-      .Depth(DeferDepth)
+      .Depth(DeferDepth),
+      .InFlight(InFlight)
   ) u_defer (
       .clk(clk),
       .rst_n(rst_n),
       .enable(enable_q),
-      .start_room(seg_room && any_free),
+      .any_free(any_free),
+      .seg_room(seg_room),
       .fn_room(fn_room),
       .push(defer_push),
+      .push_seg(in_seg_walk),
       .push_xfer(xfer),
       .room(defer_room),
       .fn_share_room(defer_share_room),
+      .fn_take_room(defer_take_room),
       .fn_waiting(defer_waiting),
       .start(defer_start),
       .start_fn(defer_fn),
+      .start_seg(defer_seg),
       .start_xfer(defer_xfer)
   );
 
@@ -880,8 +890,8 @@ module tnv_dptr
   a_seg_walk_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
       seg_walks_q <= SegWalkW'(SegWalkCap) && 32'(seg_walks_q) == $countones(seg_walk_q));
-  a_defer_only_seg_walks :
-  assert property (@(posedge clk) disable iff (!rst_n) defer_push |-> in_seg_walk);
+  a_xfer_fn_room :
+  assert property (@(posedge clk) disable iff (!rst_n) xfer_valid |-> defer_share_room[in_fn]);
   a_one_start :
   assert property (@(posedge clk) disable iff (!rst_n) !(in_start && defer_start));
   a_fill_slot :

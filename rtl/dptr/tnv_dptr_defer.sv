@@ -1,14 +1,15 @@
-// Deferred segment walks. Transfers whose SGL1 is a Segment or Last Segment
-// descriptor and that cannot take a walk context yet wait here. Each function
-// holds at most Share entries, and the oldest entry whose function has walk
-// room starts next, so a function at its walk cap never holds up the others.
-// The transfer records sit in a RAM and the order, functions and counts in
-// flops.
+// Deferred walks. Transfers that cannot take a walk context yet wait here.
+// Each function holds at most Share entries, and the oldest entry that can
+// start does, so a function at its walk cap never holds up the others. A
+// segment walk also waits for the segment walk cap, which a plain walk of
+// its function may pass. The transfer records sit in a RAM and the order,
+// functions and counts in flops.
 module tnv_dptr_defer
   import tnv_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT,
     parameter int unsigned Depth = 16,
+    parameter int unsigned InFlight = 2,
     localparam int unsigned NumFn = Cfg.num_fn,
     localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1,
     localparam int unsigned IdxW = $clog2(Depth)
@@ -16,15 +17,19 @@ module tnv_dptr_defer
     input logic clk,
     input logic rst_n,
     input logic enable,
-    input logic start_room,
+    input logic any_free,
+    input logic seg_room,
     input logic [NumFn-1:0] fn_room,
     input logic push,
+    input logic push_seg,
     input tnv_xfer_t push_xfer,
     output logic room,
     output logic [NumFn-1:0] fn_share_room,
+    output logic [NumFn-1:0] fn_take_room,
     output logic [NumFn-1:0] fn_waiting,
     output logic start,
     output logic [FnIdxW-1:0] start_fn,
+    output logic start_seg,
     output tnv_xfer_t start_xfer
 );
 
@@ -40,6 +45,7 @@ module tnv_dptr_defer
 
   // Entry state. older_q[e][k] is set while entry k was pushed before entry e.
   logic [Depth-1:0] valid_q;
+  logic [Depth-1:0] seg_q;
   logic [FnIdxW-1:0] fn_q[Depth];
   logic [Depth-1:0] older_q[Depth];
   logic [ShareW-1:0] fn_count_q[NumFn];
@@ -67,7 +73,7 @@ module tnv_dptr_defer
 
   always_comb begin
     for (int unsigned e = 0; e < Depth; e++) begin
-      startable[e] = valid_q[e] && fn_room[fn_q[e]];
+      startable[e] = valid_q[e] && fn_room[fn_q[e]] && (seg_room || !seg_q[e]);
     end
     for (int unsigned e = 0; e < Depth; e++) begin
       pick[e] = startable[e] && ((older_q[e] & startable) == '0);
@@ -83,12 +89,15 @@ module tnv_dptr_defer
     end
   end
 
-  assign start = enable && start_room && (startable != '0);
+  assign start = enable && any_free && (startable != '0);
+  assign start_seg = ((seg_q & pick) != '0);
 
-  // Per-function flags for the transfer channel
+  // Per-function flags for the transfer channel. fn_take_room keeps room for
+  // every transfer tnv_cmd may have sent on it.
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
       fn_share_room[f] = (fn_count_q[f] < ShareW'(Share));
+      fn_take_room[f] = (32'(fn_count_q[f]) + InFlight <= Share);
       fn_waiting[f] = (fn_count_q[f] != '0);
     end
   end
@@ -97,6 +106,7 @@ module tnv_dptr_defer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q <= '0;
+      seg_q   <= '0;
       for (int unsigned e = 0; e < Depth; e++) begin
         fn_q[e] <= '0;
         older_q[e] <= '0;
@@ -106,6 +116,7 @@ module tnv_dptr_defer
         if (start && pick[e]) valid_q[e] <= 1'b0;
         if (push && free_first[e]) begin
           valid_q[e] <= 1'b1;
+          seg_q[e] <= push_seg;
           fn_q[e] <= push_fn;
           older_q[e] <= valid_q & ~(start ? pick : '0);
         end else begin
@@ -158,14 +169,18 @@ module tnv_dptr_defer
     a_share :
     assert property (@(posedge clk) disable iff (!rst_n) fn_count_q[f] <= ShareW'(Share));
   end
-  // Within a function, no entry starts ahead of an older one
+  // Within a function, no entry starts ahead of an older one, except a plain
+  // walk ahead of segment walks held by their cap
   logic [Depth-1:0] order_break;
 
   always_comb begin
     for (int unsigned e = 0; e < Depth; e++) begin
       order_break[e] = 1'b0;
       for (int unsigned k = 0; k < Depth; k++) begin
-        if (pick[e] && older_q[e][k] && valid_q[k] && fn_q[k] == fn_q[e]) order_break[e] = 1'b1;
+        if (pick[e] && older_q[e][k] && valid_q[k] && fn_q[k] == fn_q[e] &&
+            (seg_room || !seg_q[k])) begin
+          order_break[e] = 1'b1;
+        end
       end
     end
   end

@@ -139,6 +139,7 @@ module tnv_top
   tnv_be_msix_t msix_ctl;
 
   // Transfers
+  logic [Cfg.num_fn-1:0] xfer_fn_room;
   logic xfer_valid;
   logic xfer_ready;
   tnv_xfer_t xfer;
@@ -385,6 +386,7 @@ module tnv_top
       .grant_valid(grant_valid),
       .grant_ready(grant_ready),
       .grant(grant),
+      .xfer_fn_room(xfer_fn_room),
       .xfer_valid(xfer_valid),
       .xfer_ready(xfer_ready),
       .xfer(xfer),
@@ -482,6 +484,7 @@ module tnv_top
   ) u_dptr (
       .clk(clk),
       .rst_n(core_rst_n),
+      .xfer_fn_room(xfer_fn_room),
       .xfer_valid(xfer_valid),
       .xfer_ready(xfer_ready),
       .xfer(xfer),

@@ -42,6 +42,7 @@ module tb_cmd;
   tnv_grant_t grant;
   logic xfer_valid;
   logic xfer_ready;
+  logic [Cfg.num_fn-1:0] xfer_fn_room = '1;
   tnv_xfer_t xfer;
   logic cpl_valid;
   logic cpl_ready;
@@ -103,6 +104,7 @@ module tb_cmd;
       .grant_valid(grant_valid),
       .grant_ready(grant_ready),
       .grant(grant),
+      .xfer_fn_room(xfer_fn_room),
       .xfer_valid(xfer_valid),
       .xfer_ready(xfer_ready),
       .xfer(xfer),
@@ -179,7 +181,97 @@ module tb_cmd;
   int consumes_seen = 0;
   int consumes_at_cpl[$];
 
+  // Grant reader of the enterprise build alone, beside a model of its command table
+  localparam tnv_cfg_t CfgEnt = TNV_ENTERPRISE;
+  localparam int unsigned EntTagIdxW = $clog2(CfgEnt.num_tags);
+
+  logic ent_alloc = 1'b0;
+  logic [TagW-1:0] ent_alloc_tag = '0;
+  logic [FnW-1:0] ent_alloc_fn = '0;
+  logic ent_grant_valid = 1'b0;
+  logic ent_grant_ready;
+  tnv_grant_t ent_grant = '0;
+  logic ent_read_req;
+  logic [EntTagIdxW-1:0] ent_read_addr;
+  logic ent_urgent;
+  tnv_cmd_pkg::tnv_cmd_entry_t ent_table[CfgEnt.num_tags];
+  tnv_cmd_pkg::tnv_cmd_entry_t ent_rdata;
+  logic [31:0] ent_lookup_nsid;
+  logic [CfgEnt.num_fn-1:0] ent_fn_room = '1;
+  logic ent_xfer_valid;
+  logic ent_xfer_ready = 1'b1;
+  tnv_xfer_t ent_xfer;
+
+  tnv_cmd_grant #(
+      .Cfg(CfgEnt)
+  ) u_ent_grant (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc(ent_alloc),
+      .alloc_tag(ent_alloc_tag),
+      .alloc_fn(ent_alloc_fn),
+      .grant_valid(ent_grant_valid),
+      .grant_ready(ent_grant_ready),
+      .grant(ent_grant),
+      .port_busy(1'b0),
+      .read_req(ent_read_req),
+      .read_addr(ent_read_addr),
+      .urgent(ent_urgent),
+      .rdata(ent_rdata),
+      .lookup_nsid(ent_lookup_nsid),
+      .lookup_lbaf('0),
+      .xfer_fn_room(ent_fn_room),
+      .xfer_valid(ent_xfer_valid),
+      .xfer_ready(ent_xfer_ready),
+      .xfer(ent_xfer)
+  );
+
+  always @(posedge clk) begin
+    if (ent_read_req) ent_rdata <= ent_table[ent_read_addr];
+  end
+
+  // A command of function fn under tag t, its PRP1 naming the tag
+  task automatic ent_command(input int t, input int fn);
+    ent_table[t] = '0;
+    ent_table[t].fn = FnW'(fn);
+    ent_table[t].dir = DirB2H;
+    ent_table[t].len = 32'd4096;
+    ent_table[t].sqe.dptr1 = 64'h1000_0000 + 64'(t);
+    @(negedge clk);
+    ent_alloc = 1'b1;
+    ent_alloc_tag = TagW'(t);
+    ent_alloc_fn = FnW'(fn);
+    @(negedge clk);
+    ent_alloc = 1'b0;
+  endtask
+
+  task automatic ent_grant_tags(input int tags[$]);
+    foreach (tags[k]) begin
+      @(negedge clk);
+      ent_grant_valid = 1'b1;
+      ent_grant.tag = TagW'(tags[k]);
+      ent_grant.buf_addr = 40'h40_0000 + 40'(tags[k] * 4096);
+      ent_grant.xfer_len = 32'd4096;
+      @(posedge clk);
+      check(ent_grant_ready, "functions: grant not taken at once");
+    end
+    @(negedge clk);
+    ent_grant_valid = 1'b0;
+  endtask
+
+  // Tags 10 to 19 belong to function 7, 20 to 29 to function 15 and 30 on to function 26
+  function automatic int ent_fn_of(input int t);
+    return (t < 20) ? 7 : (t < 30) ? 15 : 26;
+  endfunction
+
+  function automatic string ent_tags_seen();
+    string text = "";
+    foreach (ent_xfer_seen[k]) text = {text, $sformatf(" %0d", ent_xfer_seen[k].tag)};
+    return text;
+  endfunction
+
   tnv_xfer_t xfer_seen[$];
+  tnv_xfer_t ent_xfer_seen[$];
   tnv_fetch_req_t refetch_seen[$];
   int cycle = 0;
   int last_beat_cycle = 0;
@@ -193,6 +285,7 @@ module tb_cmd;
         be_latency = cycle - last_beat_cycle;
       end
       if (xfer_valid && xfer_ready) xfer_seen.push_back(xfer);
+      if (ent_xfer_valid && ent_xfer_ready) ent_xfer_seen.push_back(ent_xfer);
       if (refetch_valid && refetch_ready) refetch_seen.push_back(refetch_req);
       if (be_cmd_valid && be_cmd_ready) be_seen.push_back(be_cmd);
       if (cpl_valid && cpl_ready) begin
@@ -1231,6 +1324,56 @@ module tb_cmd;
     free_all_tags();
     idle(10);
     check(credits == fetched, $sformatf("credits %0d for %0d SQEs", credits, fetched));
+
+    // A function tnv_dptr cannot take from holds its own granted transfers back and
+    // not the others'. Function 7's come out in grant order once its level rises.
+    begin
+      int grants[$] = '{10, 20, 11, 30, 12, 21, 31};
+      int others = 0;
+      int other_sum = 0;
+      int mine[$];
+      foreach (grants[k]) ent_command(grants[k], ent_fn_of(grants[k]));
+      ent_fn_room[7] = 1'b0;
+      ent_grant_tags(grants);
+      idle(30);
+      foreach (ent_xfer_seen[k]) begin
+        int t = int'(ent_xfer_seen[k].tag);
+        check(ent_xfer_seen[k].dptr1 == 64'h1000_0000 + 64'(t) && ent_xfer_seen[k].buf_addr ==
+              40'h40_0000 + 40'(t * 4096) && int'(ent_xfer_seen[k].fn) == ent_fn_of(t),
+              $sformatf("functions: record of tag %0d", t));
+        check(ent_fn_of(t) != 7, $sformatf("functions: tag %0d of function 7 passed its level", t));
+        others++;
+        other_sum += t;
+      end
+      check(others == 4 && other_sum == 20 + 21 + 30 + 31, $sformatf(
+            "functions: transfers%s while function 7 had no room, expected 20 21 30 31",
+            ent_tags_seen()));
+      ent_xfer_seen.delete();
+      @(negedge clk);
+      ent_fn_room[7] = 1'b1;
+      idle(30);
+      foreach (ent_xfer_seen[k]) mine.push_back(int'(ent_xfer_seen[k].tag));
+      check(mine.size() == 3 && mine[0] == 10 && mine[1] == 11 && mine[2] == 12, $sformatf(
+            "functions: transfers%s once function 7 had room, expected 10 11 12", ent_tags_seen()));
+      ent_xfer_seen.delete();
+
+      // With the channel stopped, at most two transfers of a function wait on it
+      @(negedge clk);
+      ent_xfer_ready = 1'b0;
+      ent_command(20, 15);
+      ent_command(21, 15);
+      ent_command(22, 15);
+      ent_grant_tags('{20, 21, 22});
+      idle(20);
+      @(negedge clk);
+      check(u_ent_grant.xfer_count == 2, $sformatf(
+            "functions: %0d transfers waited on the channel, expected 2", u_ent_grant.xfer_count));
+      ent_xfer_ready = 1'b1;
+      idle(20);
+      check(ent_xfer_seen.size() == 3, $sformatf(
+            "functions: %0d of 3 transfers after the channel opened", ent_xfer_seen.size()));
+      ent_xfer_seen.delete();
+    end
 
     $display("tb_cmd: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_cmd: failures");

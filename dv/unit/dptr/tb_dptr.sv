@@ -37,6 +37,7 @@ module tb_dptr;
 
   logic clk;
   logic rst_n;
+  logic [Cfg.num_fn-1:0] xfer_fn_room;
   logic xfer_valid;
   logic xfer_ready;
   tnv_xfer_t xfer;
@@ -60,6 +61,7 @@ module tb_dptr;
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .xfer_fn_room(xfer_fn_room),
       .xfer_valid(xfer_valid),
       .xfer_ready(xfer_ready),
       .xfer(xfer),
@@ -102,7 +104,8 @@ module tb_dptr;
   int fn_in_flight[32];
   int max_fn_in_flight[32];
   int in_flight_total;
-  int max_in_flight;
+  int walks_open;
+  int max_walks_open;
   int next_tag;
 
   int cycle;
@@ -762,10 +765,6 @@ module tb_dptr;
     send_q.push_back(x);
   endfunction
 
-  function automatic bit starts_with_segment(input tnv_xfer_t x);
-    return (x.psdt == 2'b01 || x.psdt == 2'b10) && (x.dptr2[63:60] == 4'h2 || x.dptr2[63:60] == 4'h3);
-  endfunction
-
   function automatic longint unsigned pages(input int n);
     return longint'(n) * PageBytes;
   endfunction
@@ -777,26 +776,18 @@ module tb_dptr;
     end else begin
       if (xfer_valid && xfer_ready) begin
         int tag;
-        int fn;
         tag = int'(xfer.tag);
-        fn  = int'(xfer.fn);
         check(!in_flight[tag], "tag reused while in flight");
         in_flight[tag] = 1'b1;
         walk_of[tag]   = -1;
         in_flight_total++;
         accepted++;
-        // Walks that start with a segment read may wait in the unit's own
-        // queue, so only the others are counted against the function's walks
-        if (!starts_with_segment(xfer)) begin
-          fn_in_flight[fn]++;
-          if (fn_in_flight[fn] > max_fn_in_flight[fn]) max_fn_in_flight[fn] = fn_in_flight[fn];
-          check(fn_in_flight[fn] <= 8, "more than 8 walks for one function");
-        end
-        if (in_flight_total > max_in_flight) max_in_flight = in_flight_total;
         void'(send_q.pop_front());
       end
+      // Like tnv_cmd, a transfer is offered only while its function has room
       if (!(xfer_valid && !xfer_ready)) begin
-        xfer_valid <= (send_q.size() != 0) && ($urandom_range(0, 99) >= xfer_gap_pct);
+        xfer_valid <= (send_q.size() != 0) && xfer_fn_room[send_q[0].fn] &&
+            ($urandom_range(0, 99) >= xfer_gap_pct);
         if (send_q.size() != 0) xfer <= send_q[0];
       end
     end
@@ -887,7 +878,18 @@ module tb_dptr;
     end
     check((chan == 0) == (record[tag].dir == DirH2B), "segment on the wrong channel");
     check(x == record[tag], "transfer record shown with the segment");
-    if (walk_of[tag] < 0) walk_of[tag] = int'(s.walk);
+    // A walk counts against its function from its first segment to its last,
+    // since a transfer taken may wait in the unit's deferred store
+    if (walk_of[tag] < 0) begin
+      int fn;
+      fn = int'(record[tag].fn);
+      walk_of[tag] = int'(s.walk);
+      walks_open++;
+      if (walks_open > max_walks_open) max_walks_open = walks_open;
+      fn_in_flight[fn]++;
+      if (fn_in_flight[fn] > max_fn_in_flight[fn]) max_fn_in_flight[fn] = fn_in_flight[fn];
+      check(fn_in_flight[fn] <= 8, "more than 8 walks for one function");
+    end
     check(walk_of[tag] == int'(s.walk), "walk changed inside a transfer");
     if (lock_valid[chan] && tag != lock_tag[chan]) switches[chan]++;
     if (exp_cursor[tag] >= exp_count[tag]) begin
@@ -923,7 +925,8 @@ module tb_dptr;
       if (tag != chain_tag && chain_open) finished_beside_chain++;
       if (tag == chain_tag) chain_open = 1'b0;
       in_flight[tag] = 1'b0;
-      if (!starts_with_segment(record[tag])) fn_in_flight[int'(record[tag].fn)]--;
+      fn_in_flight[int'(record[tag].fn)]--;
+      walks_open--;
       in_flight_total--;
       finished++;
     end
@@ -1209,6 +1212,48 @@ module tb_dptr;
     latency_min = 1;
     latency_max = 40;
 
+    // A function whose eight walks loop still has its PRP transfers taken, into
+    // the deferred store, until its room level falls with 7 of its 8 entries
+    // used. Another function's level stays up and its transfer starts at once.
+    latency_min = 100;
+    latency_max = 200;
+    loop_tags.delete();
+    for (int k = 0; k < 8; k++) begin
+      loop_tags.push_back(next_tag);
+      add_sgl_chain(1, 1, 1'b1, DirH2B, 6);
+    end
+    while (send_q.size() != 0) @(posedge clk);
+    repeat (300) @(posedge clk);
+    begin
+      int start;
+      int first_tag;
+      int started;
+      int tag;
+      first_tag = next_tag;
+      for (int k = 0; k < 7; k++) add_xfer(0, pages(2), 0, 0, FaultNone, 6);
+      start = cycle;
+      while (send_q.size() != 0 && cycle - start < 300) @(posedge clk);
+      check(send_q.size() == 0, $sformatf(
+            "%0d PRP transfers of a function at its walk cap left on the channel", send_q.size()));
+      repeat (2) @(posedge clk);
+      started = 0;
+      for (int t = first_tag; t < first_tag + 7; t++) started += int'(walk_of[t] >= 0);
+      check(started == 0, $sformatf("%0d PRP transfers started beside eight looping walks",
+                                    started));
+      check(!xfer_fn_room[6] && xfer_fn_room[7], $sformatf(
+            "room levels %0d and %0d with 7 entries of function 6 stored", xfer_fn_room[6],
+            xfer_fn_room[7]));
+      tag = next_tag;
+      add_xfer(0, pages(2), 0, 0, FaultNone, 7);
+      start = cycle;
+      while (in_flight[tag] || send_q.size() != 0) @(posedge clk);
+      check(cycle - start < 2000, $sformatf(
+            "transfer of function 7 took %0d cycles beside a full function 6", cycle - start));
+    end
+    drain("PRP transfers of a function at its walk cap");
+    latency_min = 1;
+    latency_max = 40;
+
     // Parking: a Write whose SGL chains 64 segments of one 64-byte block each,
     // beside 4 KiB PRP Writes on the same channel. The PRP commands keep
     // completing while the chain waits on each segment read.
@@ -1250,14 +1295,14 @@ module tb_dptr;
     // Sixteen walks at once with slow movers
     seg_ready_pct = 10;
     xfer_gap_pct  = 0;
-    max_in_flight = 0;
+    max_walks_open = 0;
     for (int k = 0; k < 200; k++) begin
       add_xfer(4 * $urandom_range(0, 1023), pages($urandom_range(1, 80)), 8 * $urandom_range(0, 511
                ), -1, ($urandom_range(0, 9) == 0) ? FaultEntryOffset : FaultNone, k % 4);
     end
     drain("sixteen walks");
     check(error_segments == exp_errors, "error segments for expected errors");
-    check(max_in_flight == 16, $sformatf("peak of %0d walks", max_in_flight));
+    check(max_walks_open == 16, $sformatf("peak of %0d walks", max_walks_open));
 
     // One function alone is held to eight walks
     for (int k = 0; k < 60; k++) begin
@@ -1313,6 +1358,7 @@ module tb_dptr;
       end
       for (int f = 0; f < 32; f++) fn_in_flight[f] = 0;
       in_flight_total = 0;
+      walks_open = 0;
       lock_valid[0]   = 1'b0;
       lock_valid[1]   = 1'b0;
       chain_open      = 1'b0;
