@@ -1407,9 +1407,10 @@ reading their next segment. When a walk of another function waits, a
 function chasing with more than half of them gives one up at its next
 segment. Commands whose SGL1 is a Segment or Last Segment descriptor hold at
 most ``num_walks`` - ``chase_walks`` (12) walks at once. Up to 16 more wait
-in a store of their own, at most 8 of them from one function when there are
-several. They start in order within their function, and the transfers of
-other commands pass them. A mover whose next segment is not ready parks that
+in a store, which also holds the transfers of a function at its walk cap, at
+most 8 of them from one function when there are several. They start in order
+within their function, and the transfers of other commands pass them, as do
+those of other functions when a function's 8 are taken. A mover whose next segment is not ready parks that
 command and serves another.
 
 For example, a 4 KiB Read with SGL1 a Last Segment descriptor of 48 bytes

@@ -17,17 +17,6 @@ Tests named without ``_enterprise`` in this table fail on both builds.
 
    * - test
      - why it fails
-   * - slot_sgl_chase_enterprise
-     - function 7 sends 28 SGL Reads whose segment points at itself. We
-       expect PRP and SGL commands of functions 15 and 26 to complete within
-       20,000 cycles. Before the deferred walks and chase tokens were kept
-       per function, the slowest took 184,654 cycles. They now are, and one
-       function can hold at most 8 walks and 8 deferred transfers, but its
-       17th looping transfer still holds ``xfer_ready`` low, and every
-       transfer behind it in ``tnv_cmd``'s one transfer queue waits, PRP
-       commands of other functions too, until a loop ends at the 64-segment
-       limit. A queue per function in ``tnv_cmd``, or a fetch hold fed back
-       to ``tnv_arb``, would be needed.
    * - rewind_fetch_whole
      - after the fetch head of a Compare is rewound, the next read of the SQ
        takes the Compare alone and the Write comes in a read of its own one
@@ -220,13 +209,15 @@ Weaknesses
   ``tnv_qctx``) keep the behaviour and have no test of their own. The
   synthesis figures and the unchanged unit and top-level tests are their only
   evidence.
-- ``tnv_dptr`` takes a transfer into its deferred store only while the
-  store has room and the transfer's function holds fewer than 8 entries.
-  Beyond that, as for any transfer whose function is at its walk cap,
-  ``xfer_ready`` stays low, and every transfer behind it in ``tnv_cmd``'s
-  transfer queue waits, whatever its function. A function that keeps sending
-  looping SGLs can therefore still hold up the others once it has 8 walks
-  and 8 stored transfers.
+- Two functions that each fill their 8 walks and their 8 entries of
+  ``tnv_dptr``'s deferred store, with looping SGLs for example, take every
+  walk and the whole store in the enterprise build. A transfer of a third
+  function then finds no walk and no entry, holds ``xfer_ready`` low, and the
+  transfers behind it on the channel wait with it until one of those walks
+  ends. One such function alone leaves 8 walks and 8 entries to the others.
+- slot_sgl_chase passes with its slowest command of functions 15 and 26 at
+  18,135 cycles against the bound of 20,000 (``make test``), because those
+  functions share the 8 walks that function 7's loops leave.
 - Two functions that chase with 2 tokens each keep them, so a third
   function's chasing walks wait until one of those chases ends, which for a
   looping SGL is at the 64-segment limit.

@@ -389,6 +389,22 @@ length comes with the GRANT). ``tnv_be`` hands every accepted GRANT back to
 ``tnv_cmd`` as ``tnv_grant_t``. ``tnv_cmd`` then reads the command table and
 starts the walk with ``tnv_xfer_t`` on the transfer channel to ``tnv_dptr``.
 
+``tnv_cmd`` takes every GRANT in the cycle it is offered and keeps the
+granted tags in a list per function, linked through a RAM of next tags, with
+the buffer address and length of each GRANT in a RAM by tag. ``tnv_dptr``
+raises ``xfer_fn_room`` (a level per function) while it can take two more
+transfers of the function, and ``tnv_cmd`` picks among the functions whose
+level is high and whose list is not empty, round robin, one pick every two
+cycles at most. No more than two transfers of a function are between their
+pick and the channel, and the level promised room for both, so no transfer
+on the channel waits for its own function. A function that
+``tnv_dptr`` cannot serve thus holds back only its own list. The picked
+tag's command is read back from the command table in a free cycle of its
+port, as before, and leaves as the transfer record. In the enterprise build,
+for example, a function with 28 looping SGLs runs 8 walks, keeps 8
+transfers in ``tnv_dptr``'s deferred store and the other 12 in its list,
+while the transfers of other functions pass.
+
 The tag table entry (``tnv_tagtab_t``) carries ``route``, which tells
 ``tnv_rst`` where the command goes. ``RouteBackEnd`` is a COMMAND or ADMIN
 pushed to ``be_cmd`` alone in the cycle of the write. ``RouteFused`` is a half
@@ -460,18 +476,24 @@ it once its last segment is taken and its descriptor reads have returned. At
 most ``Cfg.fn_walks`` contexts hold walks of one function. A transfer whose
 SGL1 is a Segment or Last Segment descriptor takes a context only while
 fewer than ``num_walks`` - ``chase_walks`` contexts hold such walks and no
-earlier one of its own function waits. Otherwise ``tnv_dptr`` takes it into
-a deferred store of 16 transfers, so ``xfer_ready`` stays high for it and
-other transfers pass it. A stored transfer starts ahead of new ones as soon
-as a context is free, segment walks are under their cap and its function is
-under ``Cfg.fn_walks``, the oldest such one first. Stored transfers of one
-function therefore start in order, and a function at its walk cap never
-holds up another function's stored transfers. When there is more than one
-function, each holds at most 8 entries of the store. A segment walk that
-finds the store full, or its function's 8 entries taken, holds
-``xfer_ready`` low like any transfer whose function is at its walk cap. The
-store keeps the transfer records in a ``tnv_ram_1r1w`` of 16 words and the
-order, functions and counts in flops. We keep the records out of flops
+earlier one of its own function waits. A transfer that cannot take a context,
+by that rule, because its function is at its walk cap or because none is
+free, goes into a deferred store of 16 transfers, so ``xfer_ready`` stays
+high for it and later transfers pass it. A stored transfer starts ahead of
+new ones as soon as a context is free and its function is under
+``Cfg.fn_walks`` and, for a segment walk, segment walks are under their cap,
+the oldest such one first. Stored transfers of one function therefore start
+in order, except that a plain walk may pass its function's segment walks
+held by their cap, and a function at its walk cap never holds up another
+function's stored transfers. When there is more than one function, each
+holds at most 8 entries of the store (the only function of the client build
+may hold all 16), and ``xfer_fn_room`` of a function is high while at least
+2 of its entries are free. ``xfer_ready`` is low only in the first cycle after reset and for a
+transfer that cannot start while the store is full, which in the enterprise
+build takes the entries of two functions. A transfer offered while its
+function's share of the store is taken breaks the protocol and is caught by
+an assertion. The store keeps the transfer records in a ``tnv_ram_1r1w`` of
+16 words and the order, functions, kinds and counts in flops. We keep the records out of flops
 because the synthesis flow cuts a flop array of more than 4,096 bits, such
 as 16 transfer records, to one word whatever the logic around it uses, and
 warns that the netlist then differs from the source.
