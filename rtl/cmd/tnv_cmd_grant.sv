@@ -49,7 +49,8 @@ module tnv_cmd_grant
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned Patience = 3;
-  localparam int unsigned InFlight = 2;
+  // Transfers of one function between its pick and tnv_dptr, which keeps room for them
+  localparam int unsigned InFlight = 4;
   localparam int unsigned InFlightW = $clog2(InFlight + 1);
 
   typedef struct packed {
@@ -63,20 +64,26 @@ module tnv_cmd_grant
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Grant in: its buffer and length wait by tag, its function is looked up
+  // Grant in: its buffer and length wait by tag. With several functions the
+  // tag's function is looked up first, and the tag joins its list two cycles
+  // after the grant, otherwise at once.
   logic grant_take;
-  logic [FnIdxW-1:0] grant_fn;
-  logic look_valid_q;
-  logic [TagIdxW-1:0] look_tag_q;
-  logic append_valid_q;
-  logic [TagIdxW-1:0] append_tag_q;
-  logic [FnIdxW-1:0] append_fn_q;
+  logic append_valid;
+  logic [TagIdxW-1:0] append_tag;
+  logic [FnIdxW-1:0] append_fn;
   grant_info_t info_rdata;
 
   assign grant_ready = 1'b1;
   assign grant_take  = grant_valid;
 
   if (NumFn > 1) begin : g_fn_table
+    logic [FnIdxW-1:0] look_fn;
+    logic look_valid_q;
+    logic [TagIdxW-1:0] look_tag_q;
+    logic append_valid_q;
+    logic [TagIdxW-1:0] append_tag_q;
+    logic [FnIdxW-1:0] append_fn_q;
+
     tnv_ram_1r1w #(
         .Depth(Cfg.num_tags),
         .Width(FnIdxW)
@@ -84,34 +91,40 @@ module tnv_cmd_grant
         .clk(clk),
         .re(grant_take),
         .raddr(TagIdxW'(grant.tag)),
-        .rdata(grant_fn),
+        .rdata(look_fn),
         .we(alloc),
         .waddr(TagIdxW'(alloc_tag)),
         .wdata(fn_index(alloc_fn))
     );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        look_valid_q <= 1'b0;
+        look_tag_q   <= '0;
+        append_valid_q <= 1'b0;
+        append_tag_q   <= '0;
+        append_fn_q    <= '0;
+      end else begin
+        look_valid_q <= grant_take;
+        if (grant_take) look_tag_q <= TagIdxW'(grant.tag);
+        append_valid_q <= look_valid_q;
+        if (look_valid_q) begin
+          append_tag_q <= look_tag_q;
+          append_fn_q  <= look_fn;
+        end
+      end
+    end
+
+    assign append_valid = append_valid_q;
+    assign append_tag   = append_tag_q;
+    assign append_fn    = append_fn_q;
   end else begin : g_one_fn
     logic unused_alloc;
 
     assign unused_alloc = alloc ^ (^alloc_tag) ^ (^alloc_fn);
-    assign grant_fn = '0;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      look_valid_q   <= 1'b0;
-      look_tag_q     <= '0;
-      append_valid_q <= 1'b0;
-      append_tag_q   <= '0;
-      append_fn_q    <= '0;
-    end else begin
-      look_valid_q <= grant_take;
-      if (grant_take) look_tag_q <= TagIdxW'(grant.tag);
-      append_valid_q <= look_valid_q;
-      if (look_valid_q) begin
-        append_tag_q <= look_tag_q;
-        append_fn_q  <= grant_fn;
-      end
-    end
+    assign append_valid = grant_take;
+    assign append_tag   = TagIdxW'(grant.tag);
+    assign append_fn    = '0;
   end
 
   // Granted tags per function, linked through a next-tag RAM
@@ -121,9 +134,15 @@ module tnv_cmd_grant
   logic [InFlightW-1:0] flight_q[NumFn];
   logic [TagIdxW-1:0] next_rdata;
 
-  // Pick: one function a cycle while the table read stage is free
+  // Pick, from flops alone. A function's flags lag a cycle, which is safe
+  // because picks are three cycles apart and a function with InFlight - 1
+  // transfers out still has room for one more.
   logic q_valid_q;
-  logic [NumFn-1:0] pickable;
+  logic p_valid_q;
+  logic [TagIdxW-1:0] p_tag_q;
+  logic [FnIdxW-1:0] p_fn_q;
+  logic p_several_q;
+  logic [NumFn-1:0] pickable_q;
   logic [NumFn-1:0] pick_grant;
   logic [FnIdxW-1:0] pick_idx;
   logic pick_any;
@@ -133,9 +152,14 @@ module tnv_cmd_grant
   logic load_q;
   logic [FnIdxW-1:0] load_fn_q;
 
-  always_comb begin
-    for (int unsigned f = 0; f < NumFn; f++) begin
-      pickable[f] = (count_q[f] != '0) && xfer_fn_room[f] && (flight_q[f] != InFlightW'(InFlight));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pickable_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        pickable_q[f] <= (count_q[f] != '0) && xfer_fn_room[f] &&
+            (flight_q[f] < InFlightW'(InFlight));
+      end
     end
   end
 
@@ -145,19 +169,19 @@ module tnv_cmd_grant
     ) u_pick (
         .clk(clk),
         .rst_n(rst_n),
-        .req(pickable),
+        .req(pickable_q),
         .advance(pick),
         .grant(pick_grant),
         .grant_idx(pick_idx),
         .grant_valid(pick_any)
     );
   end else begin : g_pick_one
-    assign pick_grant = pickable;
+    assign pick_grant = pickable_q;
     assign pick_idx   = '0;
-    assign pick_any   = pickable[0];
+    assign pick_any   = pickable_q[0];
   end
 
-  assign pick = pick_any && !q_valid_q;
+  assign pick = pick_any && !p_valid_q && !q_valid_q;
 
   always_comb begin
     pick_tag = '0;
@@ -169,29 +193,29 @@ module tnv_cmd_grant
   end
 
   // Append. A list left empty by this cycle's pick takes the tag as its head
-  // directly, since the next-tag word of the old head is being read.
+  // directly, since the next-tag word of the old head is about to be read.
   logic [TagIdxW-1:0] append_tail;
   logic [ListCountW-1:0] append_count;
   logic append_head;
   logic link_write;
 
-  assign append_tail = tail_q[append_fn_q];
-  assign append_count = count_q[append_fn_q];
+  assign append_tail = tail_q[append_fn];
+  assign append_count = count_q[append_fn];
   assign append_head = (append_count == '0) ||
-      (append_count == ListCountW'(1) && pick && pick_grant[append_fn_q]);
-  assign link_write = append_valid_q && !append_head;
+      (append_count == ListCountW'(1) && pick && pick_grant[append_fn]);
+  assign link_write = append_valid && !append_head;
 
   tnv_ram_1r1w #(
       .Depth(Cfg.num_tags),
       .Width(TagIdxW)
   ) u_next (
       .clk(clk),
-      .re(pick),
-      .raddr(pick_tag),
+      .re(p_valid_q),
+      .raddr(p_tag_q),
       .rdata(next_rdata),
       .we(link_write),
       .waddr(append_tail),
-      .wdata(append_tag_q)
+      .wdata(append_tag)
   );
 
   tnv_ram_1r1w #(
@@ -199,16 +223,17 @@ module tnv_cmd_grant
       .Width($bits(grant_info_t))
   ) u_info (
       .clk(clk),
-      .re(pick),
-      .raddr(pick_tag),
+      .re(p_valid_q),
+      .raddr(p_tag_q),
       .rdata(info_rdata),
       .we(grant_take),
       .waddr(TagIdxW'(grant.tag)),
       .wdata({grant.buf_addr, grant.xfer_len})
   );
 
-  // List state. A pick from a list of two or more loads the new head from the
-  // next-tag RAM a cycle later; the function cannot be picked again before.
+  // List state. The picked tag is registered before it addresses the RAMs, and
+  // a pick from a list of two or more loads the new head from the next-tag RAM
+  // two cycles later, before the next pick.
   logic xfer_take;
   logic [FnIdxW-1:0] xfer_fn;
 
@@ -217,6 +242,10 @@ module tnv_cmd_grant
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      p_valid_q <= 1'b0;
+      p_tag_q <= '0;
+      p_fn_q <= '0;
+      p_several_q <= 1'b0;
       load_q <= 1'b0;
       load_fn_q <= '0;
       for (int unsigned f = 0; f < NumFn; f++) begin
@@ -226,18 +255,24 @@ module tnv_cmd_grant
         flight_q[f] <= '0;
       end
     end else begin
-      load_q <= pick && pick_several;
-      if (pick) load_fn_q <= pick_idx;
+      p_valid_q <= pick;
+      if (pick) begin
+        p_tag_q <= pick_tag;
+        p_fn_q <= pick_idx;
+        p_several_q <= pick_several;
+      end
+      load_q <= p_valid_q && p_several_q;
+      if (p_valid_q) load_fn_q <= p_fn_q;
       if (load_q) head_q[load_fn_q] <= next_rdata;
 
       for (int unsigned f = 0; f < NumFn; f++) begin
         logic push;
         logic pop;
-        push = append_valid_q && append_fn_q == FnIdxW'(f);
+        push = append_valid && append_fn == FnIdxW'(f);
         pop  = pick && pick_grant[f];
         if (push) begin
-          tail_q[f] <= append_tag_q;
-          if (append_head) head_q[f] <= append_tag_q;
+          tail_q[f] <= append_tag;
+          if (append_head) head_q[f] <= append_tag;
         end
         if (push && !pop) count_q[f] <= count_q[f] + 1'b1;
         else if (pop && !push) count_q[f] <= count_q[f] - 1'b1;
@@ -277,9 +312,9 @@ module tnv_cmd_grant
       g2_tag <= '0;
       g2_info <= '0;
     end else begin
-      if (pick) begin
+      if (p_valid_q) begin
         q_valid_q <= 1'b1;
-        q_tag_q   <= pick_tag;
+        q_tag_q   <= p_tag_q;
         q_wait_q  <= '0;
       end else if (read_req) begin
         q_valid_q <= 1'b0;

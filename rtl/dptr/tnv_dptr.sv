@@ -46,7 +46,8 @@ module tnv_dptr
   localparam int unsigned SegWalkW = $clog2(NumWalks + 1);
   localparam int unsigned DeferDepth = 16;
   localparam int unsigned FnChaseCap = (NumFn > 1) ? ChaseWalks / 2 : ChaseWalks;
-  localparam int unsigned InFlight = 2;
+  // Transfers of one function that tnv_cmd_grant may have on their way
+  localparam int unsigned InFlight = 4;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the client build has one function and ignores fn
   function automatic logic [FnIdxW-1:0] fn_index(input logic [FnW-1:0] fn);
@@ -116,8 +117,8 @@ module tnv_dptr
   // contexts, so the others always find one. A transfer that cannot start,
   // a segment walk beyond that cap or any walk of a function at its cap or
   // with no context free, waits in the deferred store. tnv_cmd sends a
-  // function's transfers only while its share of the store has room for
-  // the ones it may have in flight, so the channel never waits on a function.
+  // function's transfers only while its share of the store has room for all
+  // it may have on their way.
   logic [NumWalks-1:0] seg_walk_q;
   logic [SegWalkW-1:0] seg_walks_q;
   logic seg_room;

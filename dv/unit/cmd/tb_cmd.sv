@@ -1357,21 +1357,21 @@ module tb_cmd;
             "functions: transfers%s once function 7 had room, expected 10 11 12", ent_tags_seen()));
       ent_xfer_seen.delete();
 
-      // With the channel stopped, at most two transfers of a function wait on it
+      // With the channel stopped, four transfers of a function wait on it and
+      // its fifth is not picked
       @(negedge clk);
       ent_xfer_ready = 1'b0;
-      ent_command(20, 15);
-      ent_command(21, 15);
-      ent_command(22, 15);
-      ent_grant_tags('{20, 21, 22});
-      idle(20);
+      for (int t = 20; t < 25; t++) ent_command(t, 15);
+      ent_grant_tags('{20, 21, 22, 23, 24});
+      idle(30);
       @(negedge clk);
-      check(u_ent_grant.xfer_count == 2, $sformatf(
-            "functions: %0d transfers waited on the channel, expected 2", u_ent_grant.xfer_count));
+      check(u_ent_grant.xfer_count == 4 && !u_ent_grant.p_valid_q && !u_ent_grant.q_valid_q,
+            $sformatf("functions: %0d transfers on the stopped channel, picked %0d, reading %0d",
+                      u_ent_grant.xfer_count, u_ent_grant.p_valid_q, u_ent_grant.q_valid_q));
       ent_xfer_ready = 1'b1;
-      idle(20);
-      check(ent_xfer_seen.size() == 3, $sformatf(
-            "functions: %0d of 3 transfers after the channel opened", ent_xfer_seen.size()));
+      idle(30);
+      check(ent_xfer_seen.size() == 5, $sformatf(
+            "functions: %0d of 5 transfers after the channel opened", ent_xfer_seen.size()));
       ent_xfer_seen.delete();
     end
 

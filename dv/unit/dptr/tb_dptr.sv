@@ -1213,7 +1213,7 @@ module tb_dptr;
     latency_max = 40;
 
     // A function whose eight walks loop still has its PRP transfers taken, into
-    // the deferred store, until its room level falls with 7 of its 8 entries
+    // the deferred store, until its room level falls with 5 of its 8 entries
     // used. Another function's level stays up and its transfer starts at once.
     latency_min = 100;
     latency_max = 200;
@@ -1230,18 +1230,18 @@ module tb_dptr;
       int started;
       int tag;
       first_tag = next_tag;
-      for (int k = 0; k < 7; k++) add_xfer(0, pages(2), 0, 0, FaultNone, 6);
+      for (int k = 0; k < 5; k++) add_xfer(0, pages(2), 0, 0, FaultNone, 6);
       start = cycle;
       while (send_q.size() != 0 && cycle - start < 300) @(posedge clk);
       check(send_q.size() == 0, $sformatf(
             "%0d PRP transfers of a function at its walk cap left on the channel", send_q.size()));
       repeat (2) @(posedge clk);
       started = 0;
-      for (int t = first_tag; t < first_tag + 7; t++) started += int'(walk_of[t] >= 0);
+      for (int t = first_tag; t < first_tag + 5; t++) started += int'(walk_of[t] >= 0);
       check(started == 0, $sformatf("%0d PRP transfers started beside eight looping walks",
                                     started));
       check(!xfer_fn_room[6] && xfer_fn_room[7], $sformatf(
-            "room levels %0d and %0d with 7 entries of function 6 stored", xfer_fn_room[6],
+            "room levels %0d and %0d with 5 entries of function 6 stored", xfer_fn_room[6],
             xfer_fn_room[7]));
       tag = next_tag;
       add_xfer(0, pages(2), 0, 0, FaultNone, 7);
