@@ -216,7 +216,7 @@ Weaknesses
   transfers behind it on the channel wait with it until one of those walks
   ends. One such function alone leaves 8 walks and 8 entries to the others.
 - slot_sgl_chase passes with its slowest command of functions 15 and 26 at
-  18,135 cycles against the bound of 20,000 (``make test``), because those
+  19,001 cycles against the bound of 20,000 (``make test``), because those
   functions share the 8 walks that function 7's loops leave.
 - Two functions that chase with 2 tokens each keep them, so a third
   function's chasing walks wait until one of those chases ends, which for a

@@ -391,19 +391,24 @@ starts the walk with ``tnv_xfer_t`` on the transfer channel to ``tnv_dptr``.
 
 ``tnv_cmd`` takes every GRANT in the cycle it is offered and keeps the
 granted tags in a list per function, linked through a RAM of next tags, with
-the buffer address and length of each GRANT in a RAM by tag. ``tnv_dptr``
-raises ``xfer_fn_room`` (a level per function) while it can take two more
-transfers of the function, and ``tnv_cmd`` picks among the functions whose
-level is high and whose list is not empty, round robin, one pick every two
-cycles at most. No more than two transfers of a function are between their
-pick and the channel, and the level promised room for both, so no transfer
-on the channel waits for its own function. A function that
-``tnv_dptr`` cannot serve thus holds back only its own list. The picked
-tag's command is read back from the command table in a free cycle of its
-port, as before, and leaves as the transfer record. In the enterprise build,
-for example, a function with 28 looping SGLs runs 8 walks, keeps 8
-transfers in ``tnv_dptr``'s deferred store and the other 12 in its list,
-while the transfers of other functions pass.
+the buffer address and length of each GRANT in a RAM by tag. In the
+enterprise build a tag joins its list two cycles after its GRANT, once its
+function has been read from a RAM written when the tag was given, and in the
+client build it joins at once. ``tnv_dptr`` raises ``xfer_fn_room`` (a level
+per function) while it can take four more transfers of the function.
+``tnv_cmd`` picks round robin among the functions whose level is high and
+whose list is not empty, at most once every three cycles, reads the picked
+tag's command back from the command table in a free cycle of its port and
+sends it on as the transfer record. No more than four transfers of a
+function are between their pick and the channel, and the level promised
+room for all of them, so no transfer on the channel waits for its own
+function, and a function that ``tnv_dptr`` cannot serve holds back only its
+own list. The pick uses the levels and counts of the cycle before. That is
+safe because picks are three cycles apart and a function is picked only
+while it has at most three transfers out. In the enterprise build, for
+example, a function with 28 looping SGLs runs 8 walks, keeps up to 8
+transfers in ``tnv_dptr``'s deferred store and the rest in its list, while
+the transfers of other functions pass.
 
 The tag table entry (``tnv_tagtab_t``) carries ``route``, which tells
 ``tnv_rst`` where the command goes. ``RouteBackEnd`` is a COMMAND or ADMIN
@@ -488,9 +493,9 @@ held by their cap, and a function at its walk cap never holds up another
 function's stored transfers. When there is more than one function, each
 holds at most 8 entries of the store (the only function of the client build
 may hold all 16), and ``xfer_fn_room`` of a function is high while at least
-2 of its entries are free. ``xfer_ready`` is low only in the first cycle after reset and for a
-transfer that cannot start while the store is full, which in the enterprise
-build takes the entries of two functions. A transfer offered while its
+4 of its entries are free. ``xfer_ready`` is low only in the first cycle
+after reset and for a transfer that cannot start while the store is full,
+which in the enterprise build takes the entries of two functions. A transfer offered while its
 function's share of the store is taken breaks the protocol and is caught by
 an assertion. The store keeps the transfer records in a ``tnv_ram_1r1w`` of
 16 words and the order, functions, kinds and counts in flops. We keep the records out of flops
