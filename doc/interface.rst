@@ -1407,11 +1407,13 @@ reading their next segment. When a walk of another function waits, a
 function chasing with more than half of them gives one up at its next
 segment. Commands whose SGL1 is a Segment or Last Segment descriptor hold at
 most ``num_walks`` - ``chase_walks`` (12) walks at once. Up to 16 more wait
-in a store, which also holds the transfers of a function at its walk cap, at
-most 8 of them from one function when there are several. They start in order
-within their function, and the transfers of other commands pass them, as do
-those of other functions when a function's 8 are taken. A mover whose next segment is not ready parks that
-command and serves another.
+in a store, which also holds the transfers of a function at its walk cap or
+with no walk free, at most 8 of them from one function when there are
+several. They start in order within their function, and the transfers of
+other commands pass them. Once a function's 8 are taken, its next transfers
+wait in its own list of granted commands and those of other functions pass
+them too. A mover whose next segment is not ready parks that command and
+serves another.
 
 For example, a 4 KiB Read with SGL1 a Last Segment descriptor of 48 bytes
 naming a 1 KiB data block, a 1 KiB bit bucket and a 2 KiB data block reads
