@@ -143,7 +143,15 @@ Targets and checks not yet met or run
        sequence message input once took its miss to 447 ps but let ``fn_flr``
        fall before FLR_DONE was taken. ``fn_flr`` now waits for the FLR_DONE
        report from ``tnv_be``, so that change could be tried again. These
-       misses stand after the second attempt at the block's timing.
+       misses stand after the second attempt at the block's timing. Since
+       transfers are kept per function, ``tnv_dptr`` misses by 135 ps by
+       ideal-clock timing (from its held descriptor read pick into the next
+       read address of a walk, 60 cells deep), where the same run on the RTL
+       before met with 78.6 ps. That path did not change, so the cause is
+       not yet known. ``tnv_cmd`` misses by 179 ps on its ``fn_map`` path as
+       before, and its grant lists add 32 macros (``make synth-tnv_cmd`` and
+       ``make synth-tnv_dptr``, run with two threads). The tops have not
+       been synthesized since.
    * - RAM macros
      - the platform's Verilog views of ``fakeram7_256x256`` and
        ``fakeram7_256x32`` OR the write data into the stored word, and its
