@@ -38,7 +38,6 @@ module tnv_dma_wr
 );
 
   localparam int unsigned OrderDepth = 16;
-  localparam int unsigned BDepth = 8;
   localparam int unsigned NumFn = Cfg.num_fn;
   localparam int unsigned CountW = $clog2(OrderDepth + 1);
 
@@ -222,7 +221,7 @@ module tnv_dma_wr
   tnv_axi_w_t w_q;
   logic w_slot_free;
   logic w_last;
-  logic [$clog2(BDepth+1)-1:0] dropped_bursts;
+  logic [$clog2(OrderDepth+1)-1:0] dropped_bursts;
   logic drop_done;
   logic drop_used;
 
@@ -295,14 +294,16 @@ module tnv_dma_wr
       .count(border_count)
   );
 
-  // B responses wait in a small queue while local entries ahead retire
+  // B responses wait while tokens and local entries ahead retire. Every
+  // response answers a pick still in the B order queue, so a queue as deep
+  // as that one always has room.
   logic b_ready_q;
   logic bq_valid;
   logic bq_pop;
   /* verilator lint_off UNUSEDSIGNAL */  // bit 1 alone tells an error response
   logic [1:0] bq_resp;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [$clog2(BDepth+1)-1:0] bq_count;
+  logic [$clog2(OrderDepth+1)-1:0] bq_count;
   logic bq_in_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -312,7 +313,7 @@ module tnv_dma_wr
 
   tnv_fifo #(
       .data_t(logic [1:0]),
-      .Depth (BDepth)
+      .Depth (OrderDepth)
   ) u_bq (
       .clk(clk),
       .rst_n(rst_n),

@@ -21,4 +21,5 @@ dv/unit/dma/tb_dma_pkg.sv
 dv/unit/dma/tb_dma_host.sv
 dv/unit/dma/tb_dma_buffer.sv
 dv/unit/dma/tb_dma_e2e.sv
+dv/unit/dma/tb_dma_wr.sv
 dv/unit/dma/tb_dma.sv

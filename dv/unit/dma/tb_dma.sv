@@ -98,6 +98,20 @@ module tb_dma;
       .failed(e2e_failed)
   );
 
+  // Host write engine alone
+  logic wr_go;
+  logic wr_finished;
+  int unsigned wr_passed;
+  int unsigned wr_failed;
+
+  tb_dma_wr u_wr_cases (
+      .clk(clk),
+      .go(wr_go),
+      .finished(wr_finished),
+      .passed(wr_passed),
+      .failed(wr_failed)
+  );
+
   // Stimulus and expected beats per source
   tnv_hrd_req_t req_q[NumSrc][$];
   expect_t expect_q[NumSrc][$];
@@ -460,6 +474,7 @@ module tb_dma;
     gate_rises = 0;
     busy_checks = 0;
     e2e_go = 1'b0;
+    wr_go = 1'b0;
     passed = 0;
     failed = 0;
     cycle = 0;
@@ -487,6 +502,10 @@ module tb_dma;
     wait (e2e_finished);
     passed += e2e_passed;
     failed += e2e_failed;
+    wr_go = 1'b1;
+    wait (wr_finished);
+    passed += wr_passed;
+    failed += wr_failed;
     $display("tb_dma: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_dma: failures");
     $finish;
