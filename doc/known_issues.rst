@@ -42,17 +42,6 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        not in the RTL. The test also counts the two 512-byte pieces of a
        pair's read that crosses an 8-entry block as two reads, which the
        specification's split of every read makes them at the host port.
-   * - abort_busy_targets
-     - an Abort of a Read in its transfer writes its CQE about 1,030 cycles
-       after its SQE returns (``abort_in_transfer_cycles`` in ``make test``),
-       over the 300-cycle bound of the Abort tests. The other targets of the
-       test, and every target of abort_stages, take 21 to 56 cycles. The
-       search answers ``KillLate`` 6 cycles after the Abort reaches the admin
-       executor, and ``tnv_dma`` takes the Abort's entry write 10 cycles after
-       that. The entry's W beat then waits behind the W beats of the target's
-       data bursts, whose AWs went out first while the data buffer gives a
-       beat in 3% of cycles. A mover would have to hold its AW until its
-       burst's data is at hand for the entry to pass.
    * - pi_ref_last_128k_enterprise, pi_tag_misses_enterprise,
        pi_formats_enterprise, pi_type2_type3_enterprise,
        pi_fused_enterprise, corrupt_pi_ci_enterprise
@@ -181,6 +170,18 @@ Weaknesses
   waits until ``tnv_pi`` has passed the protected segment's last host beat,
   so the buffer's read data stalls for the unit's latency at every such
   change. Found by reasoning, not measured.
+- The burst buffer of the host write engine keeps the buffer-to-host
+  mover's order, so a burst that the data buffer feeds slowly lets entries
+  and messages pass but still holds every later data burst, other Reads'
+  included. Each burst also waits for its last beat before its AW, which
+  costs a Read about one burst of latency. Found by reasoning, not measured
+  beyond the rate tests.
+- The synthesis figures of ``tnv_dma`` and of both tops (README,
+  Synthesis, and Unit interfaces, Commands, grants and transfers) were
+  taken before the burst buffer of the host write engine was added. It
+  holds a 128 x 576 bit ``tnv_ram_1r1w`` (nine ``fakeregfile_128x64``
+  macros) and a few thousand flops more. ``make synth-tnv_dma`` has not
+  been run since.
 - A Write stay that parks in the middle of a buffer burst pads the rest of
   the burst with empty strobes, so walks that interleave often within one
   4 KiB page cost buffer write bandwidth. No rate test interleaves PI walks.

@@ -378,6 +378,45 @@ handshake. ``dma_fn_busy`` is high for a function from the cycle a host read
 or write of it is taken until its last R beat has drained or its B response
 has retired, gated ones included.
 
+Host writes
+-----------
+
+The buffer-to-host mover hands ``tnv_dma`` its host write bursts
+(``dma_hwr_burst_t``, at most 64 beats in one 4 KiB page) and their W beats in
+the same order, and a transfer end token after the last burst of each
+transfer. ``tnv_cpl`` hands it completion entries and MSI-X messages. The
+write engine (``tnv_dma_wr``) collects each burst's beats in a burst buffer
+of 128 beats, a ``tnv_ram_1r1w`` that holds two whole bursts, so that one can
+drain while the next fills. A burst is offered for its AW only once its last
+beat is in. AXI4 has no write interleaving, so this is what lets an entry or a
+message pass a burst that the data buffer feeds slowly. For example, a Read
+whose buffer gives a beat in 3 % of cycles takes about 2,000 cycles to fill one
+burst, and an Abort's entry written in that time goes out within a few tens
+of cycles.
+
+Bursts and tokens leave the burst buffer in the order the mover sent them, and
+a token is offered as soon as every burst before it has gone. The engine
+takes turns between the mover's next item and the next entry when both wait.
+Each pick takes a place in two order queues. The W order queue (16 places)
+steers the W beats and frees its place at the burst's last beat. The B order
+queue (32 places) matches B responses to their sources and holds each pick
+until its response retires. It needs the extra depth because a burst is
+picked only once its data is in. With 16 places the W channel waits for the
+responses of earlier writes, and the 4 KiB read rate of ``unit_dma`` drops
+from 67.1 to 70.0 cycles per command. Every B answers a
+pick still in the B order queue, so the B responses that wait behind a token
+held by ``xdone_ready``, or behind a gated write, get a queue of the same
+depth and never find it full. A token retires when
+``tnv_be`` takes its transfer end, with Data Transfer Error when a burst of
+its walk had an error response.
+
+A burst counts in ``dma_fn_busy`` from the cycle the burst buffer takes it.
+The gate is checked when the burst is taken and again when it is picked, and
+either one drops it. A dropped burst's beats are read out of the buffer and
+thrown away, and its retire reports the error to its token. With the host
+taking every beat, ``make test`` (``unit_dma``) measures 67.1 cycles of the
+host W channel per 4 KiB Read with its entry and message, against 66 beats.
+
 Commands, grants and transfers
 ------------------------------
 
@@ -802,9 +841,9 @@ the CQ entry with ``QopReserve`` first, for completions that hold no
 reservation (asynchronous events). ``tnv_cpl`` writes entries and MSI-X
 messages through ``tnv_dma`` as ``tnv_hwr_req_t``: a 16-byte entry at a
 16-byte aligned address, or a message of ``data[31:0]`` at a dword address
-when ``msi`` is set. ``tnv_dma`` issues them on the one host write ID after
-every data write it accepted before, and answers each with one
-``tnv_hwr_rsp_t`` in order.
+when ``msi`` is set. ``tnv_dma`` issues them on the one host write ID ahead
+of any data burst whose beats are not all in its burst buffer yet (see `Host
+writes`_), and answers each with one ``tnv_hwr_rsp_t`` in order.
 
 A request with ``reserve`` waits in a lane of its own function instead of
 one of the eight slots, so it never holds up the input or another function.

@@ -71,7 +71,12 @@ Unit testbenches
    * - ``tnv_dma``
      - every line offset and split, reordered and failing responses, gated
        functions, both movers end to end with Compare and bit buckets, a
-       Compare behind an SQE fetch, rate of 4 KiB reads and 128 KiB writes
+       Compare behind an SQE fetch, rate of 4 KiB reads and 128 KiB writes.
+       The host write engine alone: an entry sent beside a burst whose beats
+       come one in 33 cycles (answered within 100 cycles, and the burst's AW
+       only after its last beat), 30 entries whose B responses come while a
+       transfer end ahead of them is held, and a burst taken under its gate
+       whose gate falls before its last beat
    * - ``tnv_cpl``
      - posts, reservations and the per-CQ stall, the MSI-X table and PBA,
        table reset values. The enterprise variant parks the AER completions

@@ -17,9 +17,9 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-bmc: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_dma_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_fifo.sv tnv_rst_kill.sv tnv_rst.sv tnv_dma_rd.sv tnv_dma_wr.sv tnv_wlast_check.sv tnv_rst_formal.sv --top tnv_rst_formal
-cover: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_dma_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_fifo.sv tnv_rst_kill.sv tnv_rst.sv tnv_dma_rd.sv tnv_dma_wr.sv tnv_wlast_check.sv tnv_rst_formal.sv --top tnv_rst_formal
-prove: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_dma_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_fifo.sv tnv_rst_kill.sv tnv_rst.sv tnv_dma_rd.sv tnv_dma_wr.sv tnv_wlast_check.sv tnv_rst_formal.sv -G FnByAddress=0 --top tnv_rst_formal
+bmc: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_dma_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_fifo.sv tnv_rst_kill.sv tnv_rst.sv tnv_dma_rd.sv tnv_dma_wr_buf.sv tnv_dma_wr.sv tnv_wlast_check.sv tnv_rst_formal.sv --top tnv_rst_formal
+cover: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_dma_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_fifo.sv tnv_rst_kill.sv tnv_rst.sv tnv_dma_rd.sv tnv_dma_wr_buf.sv tnv_dma_wr.sv tnv_wlast_check.sv tnv_rst_formal.sv --top tnv_rst_formal
+prove: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_dma_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_fifo.sv tnv_rst_kill.sv tnv_rst.sv tnv_dma_rd.sv tnv_dma_wr_buf.sv tnv_dma_wr.sv tnv_wlast_check.sv tnv_rst_formal.sv -G FnByAddress=0 --top tnv_rst_formal
 prep -top tnv_rst_formal
 
 [files]
@@ -33,5 +33,6 @@ prep -top tnv_rst_formal
 ../../rtl/rst/tnv_rst_kill.sv
 ../../rtl/rst/tnv_rst.sv
 ../../rtl/dma/tnv_dma_rd.sv
+../../rtl/dma/tnv_dma_wr_buf.sv
 ../../rtl/dma/tnv_dma_wr.sv
 tnv_rst_formal.sv

@@ -463,6 +463,28 @@ module tnv_rst_formal
     end
   end
 
+  // Bursts and tokens waiting in the write engine's burst buffer name a
+  // function in range, as the requester gave them
+  localparam int unsigned WrItems = 16;
+
+  always_comb begin
+    if (rst_n) begin
+      s_wr_item_count : assert (u_wr.u_buf.u_item.count <= 5'(WrItems) &&
+                                4'(u_wr.u_buf.u_item.wr_ptr - u_wr.u_buf.u_item.rd_ptr) ==
+                                4'(u_wr.u_buf.u_item.count));
+    end
+  end
+
+  for (genvar i = 0; i < WrItems; i++) begin : g_wr_item
+    always_comb begin
+      if (rst_n) begin
+        s_wr_item_fn : assert (32'(4'(i - u_wr.u_buf.u_item.rd_ptr)) >=
+                               32'(u_wr.u_buf.u_item.count) ||
+                               u_wr.u_buf.u_item.mem[i].aw.fn < FnW'(NumFn));
+      end
+    end
+  end
+
   // The last AR and AW that may still go out
   always_comb begin
     if (rst_n) begin

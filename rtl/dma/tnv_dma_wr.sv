@@ -1,9 +1,11 @@
 // Host write engine on the single write ID.
-// Mover bursts, completion entries and MSI-X messages are issued in the order
-// they are accepted, with every AW sent before its W beats. Two order queues
-// follow the AWs: one steers W beats, the other matches B responses back to
-// their sources. Transfer end tokens from the mover ride the B queue so that a
-// transfer is reported only after every earlier write has its response.
+// Mover bursts wait in the burst buffer until their last beat is in, so a
+// burst fed slowly by the data buffer never holds completion entries and MSI-X
+// messages behind its AW. Picks go out in order, with every AW sent before its
+// W beats. Two order queues follow the AWs: one steers W beats, the other
+// matches B responses back to their sources. Transfer end tokens from the
+// mover ride the B queue so that a transfer is reported only after every
+// earlier write has its response.
 module tnv_dma_wr
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -37,9 +39,16 @@ module tnv_dma_wr
     output logic [Cfg.num_fn-1:0] fn_busy
 );
 
-  localparam int unsigned OrderDepth = 16;
+  // Picks stay in the B order queue until their response retires, and
+  // bursts are picked only once their data is in, so 16 places there would
+  // stall the W channel behind the responses of 4 KiB Reads. The W order
+  // queue frees its place at the last beat and keeps 16.
+  localparam int unsigned OrderDepth = 32;
+  localparam int unsigned WOrderDepth = 16;
   localparam int unsigned NumFn = Cfg.num_fn;
-  localparam int unsigned CountW = $clog2(OrderDepth + 1);
+  // A burst counts for its function from the burst buffer's intake, which
+  // holds up to 16 items, to its retire
+  localparam int unsigned CountW = $clog2(OrderDepth + 16 + 1);
 
   typedef enum logic [1:0] {
     KindBurst = 2'd0,
@@ -86,16 +95,52 @@ module tnv_dma_wr
   assign gate_pad = 32'(fn_gate);
   assign aw_slot_free = !aw_valid_q || host_rsp.aw_ready;
 
+  // Burst buffer
+  logic mv_head_valid;
+  logic mv_head_ready;
+  dma_hwr_burst_t mv_head;
+  logic mv_head_drop;
+  logic mv_beat_valid;
+  logic mv_beat_ready;
+  dma_wbeat_t mv_beat;
+  logic buf_idle;
+  logic mv_take;
+
+  assign mv_take = mv_aw_valid && mv_aw_ready && !mv_aw.token;
+
+  tnv_dma_wr_buf u_buf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_aw_valid(mv_aw_valid),
+      .in_aw_ready(mv_aw_ready),
+      .in_aw(mv_aw),
+      .in_drop(gate_pad[mv_aw.fn] && !mv_aw.token),
+      .in_w_valid(mv_w_valid),
+      .in_w_ready(mv_w_ready),
+      .in_w(mv_w),
+      .out_aw_valid(mv_head_valid),
+      .out_aw_ready(mv_head_ready),
+      .out_aw(mv_head),
+      .out_drop(mv_head_drop),
+      .out_w_valid(mv_beat_valid),
+      .out_w_ready(mv_beat_ready),
+      .out_w(mv_beat),
+      .idle(buf_idle)
+  );
+
   // Pick, alternating when both wait
   logic order_room;
   assign order_room = aw_slot_free && worder_ready && border_ready && entry_w_ready;
-  assign pick_entry = order_room && hwr_valid && (!mv_aw_valid || !last_pick_entry);
-  assign pick_mover = order_room && mv_aw_valid && !pick_entry;
+  assign pick_entry = order_room && hwr_valid && (!mv_head_valid || !last_pick_entry);
+  assign pick_mover = order_room && mv_head_valid && !pick_entry;
   assign pick = pick_entry || pick_mover;
-  assign pick_fn = pick_entry ? hwr_req.fn : mv_aw.fn;
-  assign pick_gated = gate_pad[pick_fn] && !(pick_mover && mv_aw.token);
+  assign pick_fn = pick_entry ? hwr_req.fn : mv_head.fn;
+  // A burst taken while its gate was high stays dropped, even if the gate
+  // has fallen by the time its last beat is in
+  assign pick_gated = gate_pad[pick_fn] && !(pick_mover && mv_head.token) ||
+      (pick_mover && mv_head_drop);
   assign hwr_ready = pick_entry;
-  assign mv_aw_ready = pick_mover;
+  assign mv_head_ready = pick_mover;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,7 +152,7 @@ module tnv_dma_wr
 
   // AW register
   logic pick_bus;
-  assign pick_bus = pick && !pick_gated && !(pick_mover && mv_aw.token);
+  assign pick_bus = pick && !pick_gated && !(pick_mover && mv_head.token);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,8 +165,8 @@ module tnv_dma_wr
   always_ff @(posedge clk) begin
     if (pick_bus) begin
       aw_q.id <= '0;
-      aw_q.addr <= pick_entry ? hwr_req.addr : mv_aw.addr;
-      aw_q.len <= pick_entry ? 8'd0 : 8'(mv_aw.last_beat);
+      aw_q.addr <= pick_entry ? hwr_req.addr : mv_head.addr;
+      aw_q.len <= pick_entry ? 8'd0 : 8'(mv_head.last_beat);
       aw_q.size <= 3'd6;
       aw_q.burst <= AxiBurstIncr;
       aw_q.cache <= 4'b0011;
@@ -130,7 +175,7 @@ module tnv_dma_wr
   end
 
   // AWs sent ahead of their W beats
-  logic [$clog2(OrderDepth+1)-1:0] aw_credit;
+  logic [$clog2(WOrderDepth+1)-1:0] aw_credit;
   logic w_start;
   logic aw_sent;
   logic aw_local;
@@ -152,18 +197,18 @@ module tnv_dma_wr
   logic worder_push;
   logic worder_valid;
   logic worder_pop;
-  logic [$clog2(OrderDepth+1)-1:0] worder_count;
+  logic [$clog2(WOrderDepth+1)-1:0] worder_count;
 
-  assign worder_push = pick && !(pick_mover && mv_aw.token);
+  assign worder_push = pick && !(pick_mover && mv_head.token);
   assign worder_in = '{
           from_mover: pick_mover,
-          last_beat: pick_mover ? mv_aw.last_beat : '0,
+          last_beat: pick_mover ? mv_head.last_beat : '0,
           drop: pick_gated
       };
 
   tnv_fifo #(
       .data_t(worder_t),
-      .Depth (OrderDepth)
+      .Depth (WOrderDepth)
   ) u_worder (
       .clk(clk),
       .rst_n(rst_n),
@@ -227,10 +272,10 @@ module tnv_dma_wr
 
   assign w_start = worder_valid && !w_active && (aw_credit != '0);
   assign w_slot_free = !w_valid_q || host_rsp.w_ready;
-  assign w_src_valid = worder_head.from_mover ? mv_w_valid : entry_w_valid;
+  assign w_src_valid = worder_head.from_mover ? mv_beat_valid : entry_w_valid;
   assign w_last = (w_beat == worder_head.last_beat);
   assign w_take = (w_active || w_start) && w_src_valid && (worder_head.drop || w_slot_free);
-  assign mv_w_ready = w_take && worder_head.from_mover;
+  assign mv_beat_ready = w_take && worder_head.from_mover;
   assign entry_w_pop = w_take && !worder_head.from_mover;
   assign worder_pop = w_take && w_last;
   assign drop_done = worder_pop && worder_head.drop;
@@ -255,8 +300,8 @@ module tnv_dma_wr
 
   always_ff @(posedge clk) begin
     if (w_take && !worder_head.drop && w_slot_free) begin
-      w_q.data <= worder_head.from_mover ? mv_w.data : entry_w_head.data;
-      w_q.strb <= worder_head.from_mover ? mv_w.strb : entry_w_head.strb;
+      w_q.data <= worder_head.from_mover ? mv_beat.data : entry_w_head.data;
+      w_q.strb <= worder_head.from_mover ? mv_beat.strb : entry_w_head.strb;
       w_q.last <= w_last;
     end
   end
@@ -269,13 +314,13 @@ module tnv_dma_wr
   logic [$clog2(OrderDepth+1)-1:0] border_count;
 
   assign border_in = '{
-          kind: pick_entry ? KindEntry : (mv_aw.token ? KindToken : KindBurst),
-          walk: mv_aw.walk,
+          kind: pick_entry ? KindEntry : (mv_head.token ? KindToken : KindBurst),
+          walk: mv_head.walk,
           local_err: pick_gated,
           msi: hwr_req.msi,
           fn: pick_fn,
-          tag: mv_aw.tag,
-          status: mv_aw.status
+          tag: mv_head.tag,
+          status: mv_head.status
       };
 
   tnv_fifo #(
@@ -362,7 +407,7 @@ module tnv_dma_wr
     end
   end
 
-  // Writes of each function from the pick until their response retires
+  // Writes of each function from their intake until their response retires
   logic [CountW-1:0] fn_writes_q[NumFn];
 
   /* verilator lint_off UNUSEDSIGNAL */  // the client build has one function and ignores fn
@@ -376,7 +421,8 @@ module tnv_dma_wr
       for (int unsigned f = 0; f < NumFn; f++) fn_writes_q[f] <= '0;
     end else begin
       for (int unsigned f = 0; f < NumFn; f++) begin
-        fn_writes_q[f] <= fn_writes_q[f] + CountW'(worder_push && fn_match(pick_fn, f)) -
+        fn_writes_q[f] <= fn_writes_q[f] + CountW'(pick_entry && fn_match(hwr_req.fn, f)) +
+            CountW'(mv_take && fn_match(mv_aw.fn, f)) -
             CountW'(retire && border_head.kind != KindToken && fn_match(border_head.fn, f));
       end
     end
@@ -399,7 +445,8 @@ module tnv_dma_wr
     end
   end
 
-  assign idle = (bq_count == '0) && !border_valid && !aw_valid_q && !w_valid_q && !w_active;
+  assign idle = buf_idle && (bq_count == '0) && !border_valid && !aw_valid_q && !w_valid_q &&
+      !w_active;
 
   always_comb begin
     host_req = '0;
@@ -497,7 +544,7 @@ module tnv_dma_wr
       mv_aw_valid && !mv_aw.token |-> 32'(mv_aw.addr[11:6]) + 32'(mv_aw.last_beat) < 64);
   a_order_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      worder_count <= border_count && entry_w_count <= 3'd4);
+      32'(worder_count) <= 32'(border_count) && entry_w_count <= 3'd4);
   a_mv_done_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       mv_done_valid && !mv_done_ready |=> mv_done_valid && $stable(

@@ -1,4 +1,4 @@
-// Host write engine alone: entries behind held transfer ends
+// Host write engine alone: slow mover bursts, entries and held transfer ends
 module tb_dma_wr
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -271,14 +271,58 @@ module tb_dma_wr
     end
   endtask
 
-  // A transfer end held by the back end while 14 entries behind it get their
+  // A 64-beat burst whose beats come one in 33 cycles, as from a busy data
+  // buffer, and a completion entry sent after its first beat. The entry's
+  // response must come long before the burst's last beat, and the burst's
+  // AW may reach the bus only once that beat is in.
+  task automatic test_entry_passes_slow_burst();
+    int unsigned e0;
+    longint unsigned entry_sent;
+    longint unsigned entry_done;
+    int unsigned bad;
+    e0 = errors;
+    reset_env();
+    fork
+      send_burst(BurstBase, 64, 32);
+      begin
+        wait (beats_given == 1);
+        send_entry(0);
+        entry_sent = cycle;
+        wait (entry_rsps == 1);
+        entry_done = cycle;
+      end
+    join
+    send_token(TagW'(9));
+    wait_idle("slow burst");
+    check(bus_aws == 2 && aw_addr_seen[0] == EntryBase && aw_addr_seen[1] == BurstBase,
+          "the entry's AW was not the first on the bus");
+    check(bus_aws == 2 && aw_beats_given[1] == 64, $sformatf(
+          "the burst's AW reached the bus with %0d of 64 beats in", aw_beats_given[1]));
+    $display("tb_dma: entry beside a slow burst answered %0d cycles after it was sent",
+             entry_done - entry_sent);
+    check(entry_done - entry_sent <= 100, $sformatf(
+          "entry answered %0d cycles after it was sent, bound 100", entry_done - entry_sent));
+    check(bad_entries(1) == 0, "entry bytes wrong at the host");
+    bad = 0;
+    for (int unsigned i = 0; i < 64 * 64; i++) begin
+      logic [63:0] a;
+      a = BurstBase + 64'(i);
+      if (!mem.exists(a) || mem[a] != burst_byte(a)) bad++;
+    end
+    check(bad == 0, $sformatf("%0d burst bytes wrong at the host", bad));
+    check(dones.size() == 1 && dones[0].tag == TagW'(9) && status_ok(dones[0].status),
+          "transfer end missing or failed");
+    finish_test("entry passes a slow burst", e0);
+  endtask
+
+  // A transfer end held by the back end while 30 entries behind it get their
   // B responses. Every response must be kept until the transfer end retires.
   task automatic test_b_behind_held_token();
     int unsigned e0;
     int unsigned entries;
     e0 = errors;
     reset_env();
-    entries = 14;
+    entries = 30;
     mv_done_ready = 1'b0;
     send_burst(BurstBase, 1, 0);
     send_token(TagW'(4));
@@ -300,6 +344,30 @@ module tb_dma_wr
     finish_test("B responses behind a held transfer end", e0);
   endtask
 
+  // A burst taken while its function's gate is high, whose gate falls before
+  // its last beat. It must still be dropped, and its transfer end carry the
+  // error.
+  task automatic test_gate_at_intake();
+    int unsigned e0;
+    e0 = errors;
+    reset_env();
+    fn_gate[0] = 1'b1;
+    fork
+      send_burst(BurstBase, 8, 4);
+      begin
+        wait (beats_given == 1);
+        #1 fn_gate[0] = 1'b0;
+      end
+    join
+    send_token(TagW'(2));
+    wait_idle("gate at intake");
+    check(bus_aws == 0, "a burst taken under its gate reached the bus");
+    check(mem.size() == 0, "host bytes written by a gated burst");
+    check(dones.size() == 1 && dones[0].tag == TagW'(2) &&
+          dones[0].status.sc == ScDataXferError, "transfer end missing or without its error");
+    finish_test("burst taken under its gate", e0);
+  endtask
+
   initial begin
     finished = 1'b0;
     passed = 0;
@@ -316,7 +384,9 @@ module tb_dma_wr
     mv_w = '0;
     hwr_req = '0;
     wait (go);
+    test_entry_passes_slow_burst();
     test_b_behind_held_token();
+    test_gate_at_intake();
     finished = 1'b1;
   end
 
