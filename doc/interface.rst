@@ -1973,7 +1973,9 @@ Fused pairs are fetched whole
    credits, crossing an 8-entry block if needed, or as two reads at the wrap.
    The dropped SQE is read again. If a later fetch was already in flight,
    the rewind does nothing and the Compare waits for its partner from that
-   fetch. A FUSE 01b command that is the last entry below the tail completes
+   fetch. A pair's read that crosses an 8-entry block reaches the host port
+   as two pieces split at the 512-byte boundary (see `Reads`_), issued in
+   consecutive cycles when ``ar_ready`` stays high. A FUSE 01b command that is the last entry below the tail completes
    with Command Aborted due to Missing Fused Command. On a CQ of two entries
    both commands of a pair complete with Command Aborted due to Missing
    Fused Command, since the pair can never hold two reservations.

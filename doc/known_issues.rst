@@ -28,20 +28,6 @@ Tests named without ``_enterprise`` in this table fail on both builds.
        commands of other functions too, until a loop ends at the 64-segment
        limit. A queue per function in ``tnv_cmd``, or a fetch hold fed back
        to ``tnv_arb``, would be needed.
-   * - rewind_fetch_whole
-     - after the fetch head of a Compare is rewound, the next read of the SQ
-       takes the Compare alone and the Write comes in a read of its own one
-       cycle later, where the specification asks for one read of at least
-       two SQEs. The pair still runs, because the Compare then waits for the
-       later read. ``tnv_arb`` marks an SQ for a pair fetch when it sees the
-       REWIND result, and here it had picked the SQ four cycles before that
-       result, so its plain FETCH reached the queue context right after the
-       REWIND. A notice of each REWIND on the refetch channel, taken by
-       ``tnv_arb`` only while no FETCH of the SQ is out, removes this, but
-       with it corrupt_20k raised ``a_b_room`` in ``tnv_dma_wr``, so it is
-       not in the RTL. The test also counts the two 512-byte pieces of a
-       pair's read that crosses an 8-entry block as two reads, which the
-       specification's split of every read makes them at the host port.
    * - pi_ref_last_128k_enterprise, pi_tag_misses_enterprise,
        pi_formats_enterprise, pi_type2_type3_enterprise,
        pi_fused_enterprise, corrupt_pi_ci_enterprise

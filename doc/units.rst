@@ -291,6 +291,16 @@ with ``QopConsume`` only over slots whose SQEs it has taken, in fetch order.
 The order is kept per SQ: a fetch table entry waits only for older entries of
 its own SQ, so an SQ whose reads keep failing holds back no other SQ.
 
+The refetch channel also carries the notice of a REWIND, a request with
+``count`` = 0 and the SQ and function of the rewound Compare. ``tnv_arb``
+takes a notice only while no FETCH of that SQ is out or being picked, and
+then picks the SQ no more until a REWIND result of the SQ (or a create or
+delete of it) comes back. ``tnv_cmd`` issues the REWIND only after its notice
+was taken. So a FETCH either reaches the queue context before the REWIND,
+which then fails, or after the REWIND's result has marked the SQ for a pair.
+A notice waits on the channel while a FETCH of its SQ is out, and refetches
+wait behind it.
+
 A slot being read again stays unconsumed until its SQE has been decoded. A
 fused command whose partner slot is being read again waits for that refetch
 with its tag held, and the two are paired when it comes back. This holds in

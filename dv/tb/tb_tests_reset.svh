@@ -1323,10 +1323,16 @@
         if (f.sqid != 1) continue;
         if (past < 0 && f.slot > cslot && f.slot < base + 16) past = i;
         if (past >= 0 && i > past && f.slot == cslot && late < 0) late = i;
-        // a read of the Compare after its second one follows a rewind
-        if (check_whole && i > reread && reread >= 0 && f.slot == cslot)
-          check(f.count >= 2, $sformatf("round %0d: read of the rewound Compare's slot %0d at %0d takes %0d SQE", round,
-                                        cslot, f.t, f.count));
+        // a read of the Compare after its second one follows a rewind. The Compare ends an 8-entry
+        // block, so that read reaches the port as two pieces split at 512 bytes, in consecutive cycles.
+        if (check_whole && i > reread && reread >= 0 && f.slot == cslot) begin
+          int unsigned whole = f.count;
+          if (i + 1 < host.fetches.size() && host.fetches[i + 1].sqid == 1 && host.fetches[i + 1].slot == cslot + 1 &&
+              host.fetches[i + 1].t == f.t + 1)
+            whole += host.fetches[i + 1].count;
+          check(whole >= 2, $sformatf("round %0d: read of the rewound Compare's slot %0d at %0d takes %0d SQE", round,
+                                      cslot, f.t, whole));
+        end
       end
       begin
         string reads = "";

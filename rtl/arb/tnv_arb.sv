@@ -266,6 +266,9 @@ module tnv_arb
   logic [KeyW-1:0] pick_key;
   tnv_arb_pick_t pick_data;
 
+  // SQs whose REWIND notice was taken, held from fetch until the result
+  logic [QPad-1:0] sq_hold;
+
   tnv_arb_pick #(
       .Cfg(Cfg)
   ) u_pick (
@@ -274,7 +277,7 @@ module tnv_arb
       .sq_valid(sq_valid),
       .sq_work(sq_work),
       .sq_parked(sq_parked),
-      .sq_busy(sq_busy),
+      .sq_busy(sq_busy | sq_hold),
       .sq_held(sq_held),
       .sq_fn_ok(sq_fn_ok),
       .sq_marked(sq_marked),
@@ -323,6 +326,8 @@ module tnv_arb
   logic entries_ok;
   logic [InflightW-1:0] fetch_inflight;
   logic refetch_take;
+  logic reads_refetch_ready;
+  logic notice;
   logic [FifoCountW-1:0] fifo_count;
   logic reads_ok;
   logic fifo_ok;
@@ -354,8 +359,13 @@ module tnv_arb
   assign reads_ok = pick_data.marked ? reads_ok_two : reads_ok_one;
   assign fifo_ok = (InflightW'(fifo_count) + fetch_inflight) < InflightW'(FifoDepth);
   assign entries_ok = entries_used < ReadsW'(FetchReads);
+  // The SQ of a REWIND notice on the refetch channel is not picked, so the
+  // notice can be taken in the same cycle without looking at the pick
+  logic notice_pick;
+
+  assign notice_pick = notice && (pick_sq == refetch_req.sq);
   assign pick_go = top_found && !pick_last && qop_free && pick_data.allowed && !fn_changed &&
-      reads_ok && entries_ok && fifo_ok;
+      reads_ok && entries_ok && fifo_ok && !notice_pick;
 
   // A spent class that must wait passes its function over for this round
   assign pick_en = pick_go && !pick_data.wait_round;
@@ -659,8 +669,8 @@ module tnv_arb
       .result_read(res_read),
       .result_split(qres.wrap_split),
       .room(reads_used < ReadsW'(FetchReads)),
-      .refetch_valid(refetch_valid),
-      .refetch_ready(refetch_ready),
+      .refetch_valid(refetch_valid && !notice),
+      .refetch_ready(reads_refetch_ready),
       .refetch_req(refetch_req),
       .fetch_valid(fetch_valid),
       .fetch_ready(fetch_ready),
@@ -668,7 +678,40 @@ module tnv_arb
       .queued(fifo_count)
   );
 
-  assign refetch_take = refetch_valid && refetch_ready;
+  assign refetch_take = refetch_valid && !notice && reads_refetch_ready;
+
+  // REWIND notices from tnv_cmd (a refetch of no SQE). One is taken only while
+  // no FETCH of its SQ is out, and the SQ is then not picked until the
+  // REWIND's result, so every later FETCH sees the REWIND's effect.
+  logic notice_take;
+  logic [QPad-1:0] notice_hit;
+  logic [QPad-1:0] rewind_hit;
+  logic [QPad-1:0] renew_hit;
+
+  assign notice = refetch_valid && refetch_req.count == '0;
+  assign notice_take = notice && refetch_ready;
+  assign refetch_ready = notice ? |notice_hit && (notice_hit & (sq_busy | sq_hold)) == '0
+      : reads_refetch_ready;
+
+  always_comb begin
+    for (int unsigned i = 0; i < QPad; i++) begin
+      notice_hit[i] = (refetch_req.sq == QidW'(i)) && (i < NumQ);
+      rewind_hit[i] = qres_valid && qres.src == QsrcCmd && qres.op == QopRewind
+          && qres.sq == QidW'(i);
+      renew_hit[i] = (res_create || res_remove) && qres.sq == QidW'(i);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_hold <= '0;
+    end else begin
+      for (int unsigned i = 0; i < QPad; i++) begin
+        if (notice_take && notice_hit[i]) sq_hold[i] <= 1'b1;
+        else if (rewind_hit[i] || renew_hit[i]) sq_hold[i] <= 1'b0;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -699,6 +742,12 @@ module tnv_arb
 
   a_fetch_fn_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pick_en |-> fn_ready_at[pick_fn_index]);
+  a_notice_no_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      notice_take |-> !(pick_en && pick_sq == refetch_req.sq));
+  a_hold_no_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_en |-> (sq_hold & (QPad'(1) << pick_sq)) == '0);
   a_fetch_not_quiesced :
   assert property (@(posedge clk) disable iff (!rst_n) pick_en |-> !fn_quiesce_at[pick_fn_index]);
   a_stable_sync :

@@ -361,19 +361,34 @@ module tnv_cmd_fetch
   assign drop_take = drop_valid && drop_ready;
   assign orphan_take = orphan_valid && orphan_ready;
 
-  // REWIND requests, lowest entry first
+  // REWIND requests, lowest entry first. Each waits until tnv_arb has taken
+  // its notice, so that no FETCH of the SQ picked before the REWIND can reach
+  // the queue context after it and take the Compare alone.
   logic rw_issue_valid;
   logic [EntW-1:0] rw_issue_entry;
   logic [NumEnt-1:0] rw_issued;
+  logic [NumEnt-1:0] rw_asked;
+  logic [NumEnt-1:0] rw_noticed;
   logic rw_issue;
+  logic notice_valid;
+  logic [EntW-1:0] notice_entry;
+  logic notice_load;
+  logic notice_sent;
+  logic [EntW-1:0] notice_sent_entry;
 
   always_comb begin
     rw_issue_valid = 1'b0;
     rw_issue_entry = '0;
+    notice_valid = 1'b0;
+    notice_entry = '0;
     for (int j = NumEnt - 1; j >= 0; j--) begin
-      if (ent_valid[j] && ent_rw[j] == RwPending && !rw_issued[j]) begin
+      if (ent_valid[j] && ent_rw[j] == RwPending && rw_noticed[j] && !rw_issued[j]) begin
         rw_issue_valid = 1'b1;
         rw_issue_entry = EntW'(j);
+      end
+      if (ent_valid[j] && ent_rw[j] == RwPending && !rw_asked[j]) begin
+        notice_valid = 1'b1;
+        notice_entry = EntW'(j);
       end
     end
   end
@@ -410,6 +425,11 @@ module tnv_cmd_fetch
       .ent_base(ent_base),
       .ent_sq(ent_sq),
       .ent_fn(ent_fn),
+      .notice_valid(notice_valid),
+      .notice_entry(notice_entry),
+      .notice_load(notice_load),
+      .notice_sent(notice_sent),
+      .notice_sent_entry(notice_sent_entry),
       .pick_load(pick_load),
       .pick_entry(pick_entry),
       .pick_off(pick_off),
@@ -519,6 +539,8 @@ module tnv_cmd_fetch
       ent_at_tail <= '0;
       ent_small_cq <= '0;
       rw_issued <= '0;
+      rw_asked <= '0;
+      rw_noticed <= '0;
       for (int unsigned j = 0; j < NumEnt; j++) begin
         ent_sq[j] <= '0;
         ent_fn[j] <= '0;
@@ -557,6 +579,8 @@ module tnv_cmd_fetch
         ent_rewound[free_entry] <= 1'b0;
         ent_link[free_entry] <= 1'b0;
         rw_issued[free_entry] <= 1'b0;
+        rw_asked[free_entry] <= 1'b0;
+        rw_noticed[free_entry] <= 1'b0;
         ent_has_next[free_entry] <= 1'b0;
         ent_first[free_entry] <= open_link == '0;
         ent_started[free_entry] <= 1'b0;
@@ -605,6 +629,8 @@ module tnv_cmd_fetch
         ent_rw[rewind_entry] <= RwPending;
         ent_rw_tag[rewind_entry] <= rewind_tag;
         rw_issued[rewind_entry] <= 1'b0;
+        rw_asked[rewind_entry] <= 1'b0;
+        rw_noticed[rewind_entry] <= 1'b0;
       end
       if (link_take) ent_link[link_take_entry] <= 1'b0;
       if (link_set) begin
@@ -613,6 +639,8 @@ module tnv_cmd_fetch
       end
 
       if (rw_issue) rw_issued[rw_issue_entry] <= 1'b1;
+      if (notice_load) rw_asked[notice_entry] <= 1'b1;
+      if (notice_sent) rw_noticed[notice_sent_entry] <= 1'b1;
 
       // REWIND result: dropped, passed by a later fetch, or left alone
       if (rw_result) begin

@@ -1,6 +1,8 @@
 // Refetches of SQE slots whose read failed, one SQE a read. Requests go out
 // lowest fetch table entry and slot first, and the refetches in flight are
-// kept in issue order, since their beats come back in that order.
+// kept in issue order, since their beats come back in that order. The same
+// channel carries the notice of a REWIND (count 0), which tnv_arb takes once
+// no FETCH of the SQ is out and then holds the SQ's fetch until the result.
 module tnv_cmd_refetch
   import tnv_pkg::*;
 #(
@@ -21,6 +23,13 @@ module tnv_cmd_refetch
     input logic [HaddrW-7:0] ent_base[NumEnt],
     input logic [QidW-1:0] ent_sq[NumEnt],
     input logic [FnW-1:0] ent_fn[NumEnt],
+
+    // REWIND notice of a fetch table entry, and its send
+    input logic notice_valid,
+    input logic [EntW-1:0] notice_entry,
+    output logic notice_load,
+    output logic notice_sent,
+    output logic [EntW-1:0] notice_sent_entry,
 
     // Slot taken for a refetch
     output logic pick_load,
@@ -73,8 +82,14 @@ module tnv_cmd_refetch
     end
   end
 
+  // A notice goes first, since its REWIND holds up the SQ
+  logic notice_q;
+
   assign refetch_sent = refetch_valid && refetch_ready;
-  assign refetch_load = (!refetch_valid || refetch_sent) && pick_valid && pend_in_ready;
+  assign notice_load = (!refetch_valid || refetch_sent) && notice_valid;
+  assign refetch_load = (!refetch_valid || refetch_sent) && pick_valid && pend_in_ready
+      && !notice_valid;
+  assign notice_sent = refetch_sent && notice_q;
   assign pick_load = (!pick_valid || refetch_load) && refetch_pick;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -97,9 +112,20 @@ module tnv_cmd_refetch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refetch_valid <= 1'b0;
-      refetch_req   <= '0;
+      refetch_req <= '0;
+      notice_q <= 1'b0;
+      notice_sent_entry <= '0;
+    end else if (notice_load) begin
+      refetch_valid <= 1'b1;
+      refetch_req <= '0;
+      refetch_req.count <= 4'd0;
+      refetch_req.sq <= ent_sq[notice_entry];
+      refetch_req.fn <= ent_fn[notice_entry];
+      notice_q <= 1'b1;
+      notice_sent_entry <= notice_entry;
     end else if (refetch_load) begin
       refetch_valid <= 1'b1;
+      notice_q <= 1'b0;
       refetch_req.addr <= {ent_base[pick_entry_q], 6'b0} + HaddrW'({pick_slot_q, 6'b0});
       refetch_req.count <= 4'd1;
       refetch_req.sq <= ent_sq[pick_entry_q];
@@ -147,6 +173,8 @@ module tnv_cmd_refetch
   ));
   a_pend_room :
   assert property (@(posedge clk) disable iff (!rst_n) pend_push |-> pend_in_ready);
+  a_notice_open :
+  assert property (@(posedge clk) disable iff (!rst_n) notice_load |-> ent_valid[notice_entry]);
   a_pick_open :
   assert property (@(posedge clk) disable iff (!rst_n) pick_load |-> ent_valid[pick_entry]);
 `endif

@@ -193,7 +193,8 @@ module tb_cmd;
         be_latency = cycle - last_beat_cycle;
       end
       if (xfer_valid && xfer_ready) xfer_seen.push_back(xfer);
-      if (refetch_valid && refetch_ready) refetch_seen.push_back(refetch_req);
+      // A request of no SQE is the notice of a REWIND, not a read
+      if (refetch_valid && refetch_ready && refetch_req.count != '0) refetch_seen.push_back(refetch_req);
       if (be_cmd_valid && be_cmd_ready) be_seen.push_back(be_cmd);
       if (cpl_valid && cpl_ready) begin
         cpl_seen.push_back(cpl_req);
