@@ -401,8 +401,9 @@ drain while the next fills. A burst is offered for its AW only once its last
 beat is in. AXI4 has no write interleaving, so this is what lets an entry or a
 message pass a burst that the data buffer feeds slowly. For example, a Read
 whose buffer gives a beat in 3 % of cycles takes about 2,000 cycles to fill one
-burst, and an Abort's entry written in that time goes out within a few tens
-of cycles.
+burst. An entry sent meanwhile is answered 14 cycles later in ``unit_dma``, and
+abort_busy_targets measures 73 cycles (51 on the enterprise build) from an
+Abort's SQE to its CQE beside such a Read (``make test``).
 
 Bursts and tokens leave the burst buffer in the order the mover sent them, and
 a token is offered as soon as every burst before it has gone. The engine
