@@ -299,7 +299,8 @@ delete of it) comes back. ``tnv_cmd`` issues the REWIND only after its notice
 was taken. So a FETCH either reaches the queue context before the REWIND,
 which then fails, or after the REWIND's result has marked the SQ for a pair.
 A notice waits on the channel while a FETCH of its SQ is out, and refetches
-wait behind it.
+wait behind it. ``tnv_arb`` looks the SQ up from a register, so a notice is
+taken in its second cycle on the channel at the earliest.
 
 A slot being read again stays unconsumed until its SQE has been decoded. A
 fused command whose partner slot is being read again waits for that refetch

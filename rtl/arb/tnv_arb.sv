@@ -688,10 +688,27 @@ module tnv_arb
   logic [QPad-1:0] rewind_hit;
   logic [QPad-1:0] renew_hit;
 
+  // The SQ lookup is registered and a notice is taken at the earliest in its
+  // second cycle on the channel, to keep the 544-way lookup off the path from
+  // refetch_req to refetch_ready. The lookup stays true for that cycle,
+  // because the notice's payload holds, its SQ is not picked while it waits
+  // (notice_pick), and only a pick sets sq_busy.
+  logic notice_wait_q;
+  logic notice_free_q;
+
   assign notice = refetch_valid && refetch_req.count == '0;
   assign notice_take = notice && refetch_ready;
-  assign refetch_ready = notice ? |notice_hit && (notice_hit & (sq_busy | sq_hold)) == '0
-      : reads_refetch_ready;
+  assign refetch_ready = notice ? notice_wait_q && notice_free_q : reads_refetch_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notice_wait_q <= 1'b0;
+      notice_free_q <= 1'b0;
+    end else begin
+      notice_wait_q <= notice && !notice_take;
+      notice_free_q <= |notice_hit && (notice_hit & (sq_busy | sq_hold)) == '0;
+    end
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < QPad; i++) begin
@@ -742,6 +759,9 @@ module tnv_arb
 
   a_fetch_fn_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pick_en |-> fn_ready_at[pick_fn_index]);
+  a_notice_sq_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      notice_take |-> |notice_hit && (notice_hit & (sq_busy | sq_hold)) == '0);
   a_notice_no_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
       notice_take |-> !(pick_en && pick_sq == refetch_req.sq));
