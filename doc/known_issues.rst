@@ -120,12 +120,12 @@ Targets and checks not yet met or run
      - see the Synthesis section of the README (``make synth``). Every unit
        and top meets 3000 ps by the layout estimate. By ideal-clock timing
        ``tnv_be`` misses by 708 ps (from the ``seq_msg_valid`` input into its
-       completion queue), ``tnv_cmd`` by 186 ps (from the ``fn_map`` input
+       completion queue), ``tnv_cmd`` by 158 ps (from the ``fn_map`` input
        into the admin executor), ``tnv_cpl`` by 67 ps (from the ``fn_stop``
-       input into the MSI-X request queue), the client top by 213 ps (the
-       read register of ``tnv_dptr``'s deferred store into its fetch counts)
-       and the enterprise top by 500 ps (``tnv_cmd``'s decode register into the
-       tag table of its last stage). Registering ``tnv_be``'s
+       input into the MSI-X request queue), the client top by 151 ps
+       (``tnv_cmd``'s refetch pick into its refetch request register) and
+       the enterprise top by 448 ps (``tnv_be``'s completion stage into its
+       FLUSH transfer list). Registering ``tnv_be``'s
        sequence message input once took its miss to 447 ps but let ``fn_flr``
        fall before FLR_DONE was taken. ``fn_flr`` now waits for the FLR_DONE
        report from ``tnv_be``, so that change could be tried again. These
@@ -162,12 +162,6 @@ Weaknesses
   included. Each burst also waits for its last beat before its AW, which
   costs a Read about one burst of latency. Found by reasoning, not measured
   beyond the rate tests.
-- The synthesis figures of ``tnv_dma`` and of both tops (README,
-  Synthesis, and Unit interfaces, Commands, grants and transfers) were
-  taken before the burst buffer of the host write engine was added. It
-  holds a 128 x 576 bit ``tnv_ram_1r1w`` (nine ``fakeregfile_128x64``
-  macros) and a few thousand flops more. ``make synth-tnv_dma`` has not
-  been run since.
 - A Write stay that parks in the middle of a buffer burst pads the rest of
   the burst with empty strobes, so walks that interleave often within one
   4 KiB page cost buffer write bandwidth. No rate test interleaves PI walks.

@@ -617,11 +617,12 @@ transaction of the transfer has its response. ``status`` is success, the walk
 error, Data Transfer Error for a host error response, Internal Error for a
 buffer error response, or Compare Failure.
 
-Synthesis of ``tnv_dma`` with both protection stages gives 232,182 cells
-and 67,513 um2, with no array cut to one word. It meets the 3.0 ns clock by
-ideal-clock timing with 75.4 ps to spare and by the layout estimate with
-21.4 ps, on the path from the ``xdone_ready`` input to the ``hwr_rsp_valid``
-output. The figures come from ``make synth-tnv_dma``.
+Synthesis of ``tnv_dma`` with both protection stages and the write engine's
+burst buffer gives 251,036 cells, 127 macros and 72,790 um2, with no array
+cut to one word. It meets the 3.0 ns clock by ideal-clock timing with
+71.4 ps to spare and by the layout estimate with 21.5 ps, on the path from
+the host's ``aw_ready`` to ``hwr_ready``. The figures come
+from ``make synth-tnv_dma``.
 
 Protection information
 ----------------------
