@@ -9,39 +9,8 @@ failure does not fail CI while it is listed in dv/tests/known_failures.txt.
 Failing tests
 -------------
 
-Tests named without ``_enterprise`` in this table fail on both builds.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - test
-     - why it fails
-   * - rewind_fetch_whole
-     - after the fetch head of a Compare is rewound, the next read of the SQ
-       takes the Compare alone and the Write comes in a read of its own one
-       cycle later, where the specification asks for one read of at least
-       two SQEs. The pair still runs, because the Compare then waits for the
-       later read. ``tnv_arb`` marks an SQ for a pair fetch when it sees the
-       REWIND result, and here it had picked the SQ four cycles before that
-       result, so its plain FETCH reached the queue context right after the
-       REWIND. A notice of each REWIND on the refetch channel, taken by
-       ``tnv_arb`` only while no FETCH of the SQ is out, removes this, but
-       with it corrupt_20k raised ``a_b_room`` in ``tnv_dma_wr``, so it is
-       not in the RTL. The test also counts the two 512-byte pieces of a
-       pair's read that crosses an 8-entry block as two reads, which the
-       specification's split of every read makes them at the host port.
-   * - abort_busy_targets
-     - an Abort of a Read in its transfer writes its CQE about 1,030 cycles
-       after its SQE returns (``abort_in_transfer_cycles`` in ``make test``),
-       over the 300-cycle bound of the Abort tests. The other targets of the
-       test, and every target of abort_stages, take 21 to 56 cycles. The
-       search answers ``KillLate`` 6 cycles after the Abort reaches the admin
-       executor, and ``tnv_dma`` takes the Abort's entry write 10 cycles after
-       that. The entry's W beat then waits behind the W beats of the target's
-       data bursts, whose AWs went out first while the data buffer gives a
-       beat in 3% of cycles. A mover would have to hold its AW until its
-       burst's data is at hand for the entry to pass.
+No test of ``make test`` is listed as a known failure
+(dv/tests/known_failures.txt holds only its header).
 
 Features not yet built
 ----------------------
@@ -112,7 +81,7 @@ Targets and checks not yet met or run
      - see the Synthesis section of the README (``make synth``). Every unit
        and top meets 3000 ps by the layout estimate. By ideal-clock timing
        ``tnv_be`` misses by 708 ps (from the ``seq_msg_valid`` input into its
-       completion queue), ``tnv_cmd`` by 186 ps (from the ``fn_map`` input
+       completion queue), ``tnv_cmd`` by 158 ps (from the ``fn_map`` input
        into the admin executor), ``tnv_cpl`` by 67 ps (from the ``fn_stop``
        input into the MSI-X request queue), ``tnv_dma`` by 51 ps (from the
        read pointer of the host read engine's order queue into its fetch ID
@@ -171,6 +140,12 @@ Weaknesses
   waits until ``tnv_pi`` has passed the protected segment's last host beat,
   so the buffer's read data stalls for the unit's latency at every such
   change. Found by reasoning, not measured.
+- The burst buffer of the host write engine keeps the buffer-to-host
+  mover's order, so a burst that the data buffer feeds slowly lets entries
+  and messages pass but still holds every later data burst, other Reads'
+  included. Each burst also waits for its last beat before its AW, which
+  costs a Read about one burst of latency. Found by reasoning, not measured
+  beyond the rate tests.
 - A Write stay that parks in the middle of a buffer burst pads the rest of
   the burst with empty strobes, so walks that interleave often within one
   4 KiB page cost buffer write bandwidth. No rate test interleaves PI walks.

@@ -291,6 +291,17 @@ with ``QopConsume`` only over slots whose SQEs it has taken, in fetch order.
 The order is kept per SQ: a fetch table entry waits only for older entries of
 its own SQ, so an SQ whose reads keep failing holds back no other SQ.
 
+The refetch channel also carries the notice of a REWIND, a request with
+``count`` = 0 and the SQ and function of the rewound Compare. ``tnv_arb``
+takes a notice only while no FETCH of that SQ is out or being picked, and
+then picks the SQ no more until a REWIND result of the SQ (or a create or
+delete of it) comes back. ``tnv_cmd`` issues the REWIND only after its notice
+was taken. So a FETCH either reaches the queue context before the REWIND,
+which then fails, or after the REWIND's result has marked the SQ for a pair.
+A notice waits on the channel while a FETCH of its SQ is out, and refetches
+wait behind it. ``tnv_arb`` looks the SQ up from a register, so a notice is
+taken in its second cycle on the channel at the earliest.
+
 A slot being read again stays unconsumed until its SQE has been decoded. A
 fused command whose partner slot is being read again waits for that refetch
 with its tag held, and the two are paired when it comes back. This holds in
@@ -381,6 +392,46 @@ cycle after its gate rises, and one that was already raised completes its
 handshake. ``dma_fn_busy`` is high for a function from the cycle a host read
 or write of it is taken until its last R beat has drained or its B response
 has retired, gated ones included.
+
+Host writes
+-----------
+
+The buffer-to-host mover hands ``tnv_dma`` its host write bursts
+(``dma_hwr_burst_t``, at most 64 beats in one 4 KiB page) and their W beats in
+the same order, and a transfer end token after the last burst of each
+transfer. ``tnv_cpl`` hands it completion entries and MSI-X messages. The
+write engine (``tnv_dma_wr``) collects each burst's beats in a burst buffer
+of 128 beats, a ``tnv_ram_1r1w`` that holds two whole bursts, so that one can
+drain while the next fills. A burst is offered for its AW only once its last
+beat is in. AXI4 has no write interleaving, so this is what lets an entry or a
+message pass a burst that the data buffer feeds slowly. For example, a Read
+whose buffer gives a beat in 3 % of cycles takes about 2,000 cycles to fill one
+burst. An entry sent meanwhile is answered 14 cycles later in ``unit_dma``, and
+abort_busy_targets measures 73 cycles (51 on the enterprise build) from an
+Abort's SQE to its CQE beside such a Read (``make test``).
+
+Bursts and tokens leave the burst buffer in the order the mover sent them, and
+a token is offered as soon as every burst before it has gone. The engine
+takes turns between the mover's next item and the next entry when both wait.
+Each pick takes a place in two order queues. The W order queue (16 places)
+steers the W beats and frees its place at the burst's last beat. The B order
+queue (32 places) matches B responses to their sources and holds each pick
+until its response retires. It needs the extra depth because a burst is
+picked only once its data is in. With 16 places the W channel waits for the
+responses of earlier writes, and the 4 KiB read rate of ``unit_dma`` drops
+from 67.1 to 70.0 cycles per command. Every B answers a
+pick still in the B order queue, so the B responses that wait behind a token
+held by ``xdone_ready``, or behind a gated write, get a queue of the same
+depth and never find it full. A token retires when
+``tnv_be`` takes its transfer end, with Data Transfer Error when a burst of
+its walk had an error response.
+
+A burst counts in ``dma_fn_busy`` from the cycle the burst buffer takes it.
+The gate is checked when the burst is taken and again when it is picked, and
+either one drops it. A dropped burst's beats are read out of the buffer and
+thrown away, and its retire reports the error to its token. With the host
+taking every beat, ``make test`` (``unit_dma``) measures 67.1 cycles of the
+host W channel per 4 KiB Read with its entry and message, against 66 beats.
 
 Commands, grants and transfers
 ------------------------------
@@ -644,15 +695,12 @@ transaction of the transfer has its response. ``status`` is success, the walk
 error, Data Transfer Error for a host error response, Internal Error for a
 buffer error response, or Compare Failure.
 
-Synthesis of ``tnv_dma`` with both protection stages and the guard store
-gives 242,575 cells, 136 macros and 74,045 um2, with no array cut to one
-word. It meets the 3.0 ns clock by the layout estimate with 122.8 ps to
-spare, on the path from the ``xdone_ready`` input to the ``hwr_rsp_valid``
-output. By ideal-clock timing it misses by 61.6 ps, from the segment
-register of the buffer-to-host mover into its metadata offsets, a path that
-the guard store did not change and that had slack before it was added. The
-guard store's own worst path, into the reference tag adder, has 116 ps. The
-figures come from ``make synth-tnv_dma``.
+Synthesis of ``tnv_dma`` with both protection stages and the write engine's
+burst buffer gives 251,036 cells, 127 macros and 72,790 um2, with no array
+cut to one word. It meets the 3.0 ns clock by ideal-clock timing with
+71.4 ps to spare and by the layout estimate with 21.5 ps, on the path from
+the host's ``aw_ready`` to ``hwr_ready``. The figures come
+from ``make synth-tnv_dma``.
 
 Protection information
 ----------------------
@@ -885,9 +933,9 @@ reservation (asynchronous events). A ``reserve`` request never has
 ``has_tag`` set, because its lane keeps no tag to return. ``tnv_cpl`` writes
 entries and MSI-X messages through ``tnv_dma`` as ``tnv_hwr_req_t``: a 16-byte entry at a
 16-byte aligned address, or a message of ``data[31:0]`` at a dword address
-when ``msi`` is set. ``tnv_dma`` issues them on the one host write ID after
-every data write it accepted before, and answers each with one
-``tnv_hwr_rsp_t`` in order.
+when ``msi`` is set. ``tnv_dma`` issues them on the one host write ID ahead
+of any data burst whose beats are not all in its burst buffer yet (see `Host
+writes`_), and answers each with one ``tnv_hwr_rsp_t`` in order.
 
 A request with ``reserve`` waits in a lane of its own function instead of
 one of the eight slots, so it never holds up the input or another function.

@@ -9,6 +9,7 @@ rtl/pi/tnv_pi_merge.sv
 rtl/pi/tnv_pi.sv
 rtl/dma/tnv_dma_pkg.sv
 rtl/dma/tnv_dma_rd.sv
+rtl/dma/tnv_dma_wr_buf.sv
 rtl/dma/tnv_dma_wr.sv
 rtl/dma/tnv_dma_buf.sv
 rtl/dma/tnv_dma_align_h2b.sv
@@ -23,4 +24,5 @@ dv/unit/dma/tb_dma_pkg.sv
 dv/unit/dma/tb_dma_host.sv
 dv/unit/dma/tb_dma_buffer.sv
 dv/unit/dma/tb_dma_e2e.sv
+dv/unit/dma/tb_dma_wr.sv
 dv/unit/dma/tb_dma.sv
