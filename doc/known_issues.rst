@@ -81,34 +81,28 @@ Targets and checks not yet met or run
      - see the Synthesis section of the README (``make synth``). Every unit
        and top meets 3000 ps by the layout estimate. By ideal-clock timing
        ``tnv_be`` misses by 708 ps (from the ``seq_msg_valid`` input into its
-       completion queue), ``tnv_cmd`` by 158 ps (from the ``fn_map`` input
-       into the admin executor), ``tnv_cpl`` by 67 ps (from the ``fn_stop``
-       input into the MSI-X request queue), ``tnv_dma`` by 51 ps (from the
-       read pointer of the host read engine's order queue into its fetch ID
-       count), the client top by 213 ps (the
-       read register of ``tnv_dptr``'s deferred store into its fetch counts)
-       and the enterprise top by 500 ps (``tnv_cmd``'s decode register into the
-       tag table of its last stage). With the guard store of separate
-       metadata, ``make synth-tnv_dma`` misses by 61.6 ps, from the segment
-       register of the buffer-to-host mover into its metadata offsets, a
-       path whose logic the store did not change and which had slack before.
-       The tops have not been synthesized with the store. Registering ``tnv_be``'s
-       sequence message input once took its miss to 447 ps but let ``fn_flr``
-       fall before FLR_DONE was taken. ``fn_flr`` now waits for the FLR_DONE
-       report from ``tnv_be``, so that change could be tried again. These
-       misses stand after the second attempt at the block's timing.
-       The RTL of the ``tnv_dma`` path did not change when the
-       buffer-to-host mover began to check separate metadata, and before
-       that change synthesis met it with more than 75 ps to spare, so the
-       miss comes from the synthesis of the logic around it.
-       Since transfers are kept per function, ``tnv_dptr`` misses by 135 ps by
-       ideal-clock timing (from its held descriptor read pick into the next
-       read address of a walk, 60 cells deep), where the same run on the RTL
-       before met with 78.6 ps. That path did not change, so the cause is
-       not yet known. ``tnv_cmd`` misses by 179 ps on its ``fn_map`` path as
-       before, and its grant lists add 32 macros (``make synth-tnv_cmd`` and
-       ``make synth-tnv_dptr``, run with two threads). The tops have not
-       been synthesized since.
+       completion queue), ``tnv_cmd`` by 236 ps (from the ``fn_map`` input
+       into the admin executor), ``tnv_dptr`` by 135 ps (from its held
+       descriptor read pick into the next read address of a walk, 60 cells
+       deep), ``tnv_cpl`` by 67 ps (from the ``fn_stop`` input into the MSI-X
+       request queue), ``tnv_dma`` by 31 ps (from the host's write response
+       input into the write engine's AW register), the client top by 215 ps
+       (from the host read engine's ID register into the write address of its
+       reorder buffer) and the enterprise top by 601 ps (``tnv_cmd``'s decode
+       register into the tag table of its last stage). The ``tnv_dptr`` path
+       did not change when transfers began to be kept per function, and the
+       same run on the RTL before met with 78.6 ps, so the cause of that miss
+       is not known. The ``tnv_cmd`` miss grew from 186 ps on a path whose
+       logic did not change. Registering ``tnv_be``'s sequence message input
+       once took its miss to 447 ps but let ``fn_flr`` fall before FLR_DONE
+       was taken. ``fn_flr`` now waits for the FLR_DONE report from
+       ``tnv_be``, so that change could be tried again. These misses stand
+       after the second attempt at the block's timing. The figures of
+       ``tnv_cmd``, ``tnv_dptr``, ``tnv_arb``, ``tnv_dma`` and both tops were
+       measured on the present RTL, the others on earlier RTL, since which
+       ``tnv_fn`` changed only in its assertions and ``tnv_pi`` only by a
+       type added to its package. Runs of the tops on nearly the same RTL have moved by
+       more than 100 ps between attempts.
    * - RAM macros
      - the platform's Verilog views of ``fakeram7_256x256`` and
        ``fakeram7_256x32`` OR the write data into the stored word, and its

@@ -695,12 +695,13 @@ transaction of the transfer has its response. ``status`` is success, the walk
 error, Data Transfer Error for a host error response, Internal Error for a
 buffer error response, or Compare Failure.
 
-Synthesis of ``tnv_dma`` with both protection stages and the write engine's
-burst buffer gives 251,036 cells, 127 macros and 72,790 um2, with no array
-cut to one word. It meets the 3.0 ns clock by ideal-clock timing with
-71.4 ps to spare and by the layout estimate with 21.5 ps, on the path from
-the host's ``aw_ready`` to ``hwr_ready``. The figures come
-from ``make synth-tnv_dma``.
+Synthesis of ``tnv_dma`` with both protection stages, the guard store and
+the write engine's burst buffer gives 260,783 cells, 145 macros and
+79,281 um2, with no array cut to one word. It meets the 3.0 ns clock by the
+layout estimate with 38.4 ps to spare, on the path from the ``xdone_ready``
+input to the ``hwr_rsp_valid`` output, and misses it by ideal-clock timing by
+30.7 ps, from the host's write response input into the write engine's AW
+register. The figures come from ``make synth-tnv_dma``.
 
 Protection information
 ----------------------
