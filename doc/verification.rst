@@ -56,7 +56,10 @@ Unit testbenches
        executor alone: twelve parked Deletes of one function while another
        function's admin commands complete, a second Delete of a deleting SQ,
        the last POST of one SQ, and a reset of the function with Deletes
-       parked and after it
+       parked and after it. It also drives the enterprise grant lists alone:
+       functions passing one another on the transfer channel while one
+       function's room is low, its own transfers in order, and at most 4
+       transfers of one function on their way
    * - ``tnv_be``
      - 3,000 commands with injected protocol faults of every kind, tags at
        the limit, fused pairs in every order, transfer ends buffered while
@@ -67,11 +70,18 @@ Unit testbenches
        stopped
    * - ``tnv_dptr``
      - PRP1 at every dword offset, lists of 2 to 1,030 entries, chaining on a
-       page's last entry, every offset error, 16 walks at once
+       page's last entry, every offset error, 16 walks at once, PRP transfers
+       of a function at its walk cap taken into the deferred store while
+       another function's transfer starts at once
    * - ``tnv_dma``
      - every line offset and split, reordered and failing responses, gated
        functions, both movers end to end with Compare and bit buckets, a
        Compare behind an SQE fetch, rate of 4 KiB reads and 128 KiB writes.
+       Protected Reads, Compares and Writes of separate metadata with guard,
+       application tag and reference tag misses on the first, a middle and
+       the last block, in turn, parked and with bit buckets, and protected
+       Writes of 512-byte extended blocks whose walk ends with an error
+       segment part way.
        The host write engine alone: an entry sent beside a burst whose beats
        come one in 33 cycles (answered within 100 cycles, and the burst's AW
        only after its last beat), 30 entries whose B responses come while a
@@ -480,8 +490,8 @@ line gives the worst, in which a command still open counts with its age.
        complete with its own event, oldest first.
    * - ``slot_sgl_chase``
      - function 7 sends 28 SGL Reads whose segment descriptor points at
-       itself, enough for its 8 walks, the 4 chase tokens and the 16 deferred
-       walks. Functions 15 and 26 run PRP Reads and Writes and SGL Reads and
+       itself, enough for its 8 walks, the 4 chase tokens, its 8 entries of
+       the deferred store and its own list of granted transfers. Functions 15 and 26 run PRP Reads and Writes and SGL Reads and
        Writes with segment chains, checked exactly.
 
 SGL model and data-path measurements
