@@ -1412,7 +1412,9 @@ with no walk free, at most 8 of them from one function when there are
 several. They start in order within their function, and the transfers of
 other commands pass them. Once a function's 8 are taken, its next transfers
 wait in its own list of granted commands and those of other functions pass
-them too. A mover whose next segment is not ready parks that command and
+them too. A function's admin commands have a list of their own beside it,
+taken in turn with the I/O list, so an admin transfer waits there behind at
+most one I/O transfer however long the I/O list is. A mover whose next segment is not ready parks that command and
 serves another.
 
 For example, a 4 KiB Read with SGL1 a Last Segment descriptor of 48 bytes

@@ -445,20 +445,24 @@ length comes with the GRANT). ``tnv_be`` hands every accepted GRANT back to
 starts the walk with ``tnv_xfer_t`` on the transfer channel to ``tnv_dptr``.
 
 ``tnv_cmd`` takes every GRANT in the cycle it is offered and keeps the
-granted tags in a list per function, linked through a RAM of next tags, with
-the buffer address and length of each GRANT in a RAM by tag. In the
-enterprise build a tag joins its list two cycles after its GRANT, once its
-function has been read from a RAM written when the tag was given, and in the
-client build it joins at once. ``tnv_dptr`` raises ``xfer_fn_room`` (a level
+granted tags in two lists per function, one for its admin commands and one
+for its I/O commands, linked through a RAM of next tags, with the buffer
+address and length of each GRANT in a RAM by tag. In the enterprise build a
+tag joins its list two cycles after its GRANT, once its function and kind
+have been read from a RAM written when the tag was given, and in the client
+build it joins at once, with the kind kept in a flag per tag. ``tnv_dptr`` raises ``xfer_fn_room`` (a level
 per function) while it can take four more transfers of the function.
-``tnv_cmd`` picks round robin among the functions whose level is high and
-whose list is not empty, at most once every three cycles, reads the picked
+``tnv_cmd`` picks round robin among the non-empty lists of the functions
+whose level is high, at most once every three cycles, reads the picked
 tag's command back from the command table in a free cycle of its port and
 sends it on as the transfer record. No more than four transfers of a
 function are between their pick and the channel, and the level promised
 room for all of them, so no transfer on the channel waits for its own
 function, and a function that ``tnv_dptr`` cannot serve holds back only its
-own list. The pick uses the levels and counts of the cycle before. That is
+own lists. Because the admin list takes its turn beside the I/O list, a
+Get Log Page waits for at most one I/O pick of its function, not for every
+I/O transfer granted before it. The pick uses the levels and counts of the
+cycle before. That is
 safe because picks are three cycles apart and a function is picked only
 while it has at most three transfers out. In the enterprise build, for
 example, a function with 28 looping SGLs runs 8 walks, keeps up to 8

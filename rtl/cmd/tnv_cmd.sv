@@ -428,6 +428,7 @@ module tnv_cmd
       .alloc(alloc),
       .alloc_tag(alloc_tag),
       .alloc_fn(c.fn),
+      .alloc_admin(c_admin_sq),
       .grant_valid(grant_valid),
       .grant_ready(grant_ready),
       .grant(grant),

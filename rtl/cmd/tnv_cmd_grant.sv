@@ -1,8 +1,10 @@
-// Grant reader of tnv_cmd. Every GRANT is taken at once and its tag joins a
-// list of its function's granted transfers. Functions whose transfers
-// tnv_dptr can take are served round robin, and the head tag's command is
-// read back from the command table and leaves as the transfer record that
-// starts the walk, so a function tnv_dptr cannot take holds up no other.
+// Grant reader of tnv_cmd. Every GRANT is taken at once and its tag joins one
+// of its function's two lists of granted transfers, for admin and for I/O
+// commands. Lists whose function tnv_dptr can take are served round robin, and
+// the head tag's command is read back from the command table and leaves as the
+// transfer record that starts the walk, so a function tnv_dptr cannot take
+// holds up no other and a function's admin transfers never queue behind its
+// I/O transfers.
 module tnv_cmd_grant
   import tnv_pkg::*;
   import tnv_cmd_pkg::*;
@@ -17,6 +19,7 @@ module tnv_cmd_grant
     input logic alloc,
     input logic [TagW-1:0] alloc_tag,
     input logic [FnW-1:0] alloc_fn,
+    input logic alloc_admin,
 
     // Grants from tnv_be
     input logic grant_valid,
@@ -45,6 +48,8 @@ module tnv_cmd_grant
 
   localparam int unsigned NumFn = Cfg.num_fn;
   localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
+  localparam int unsigned NumLists = 2 * NumFn;
+  localparam int unsigned ListIdxW = $clog2(NumLists);
   localparam int unsigned ListCountW = $clog2(Cfg.num_tags + 1);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
@@ -62,31 +67,40 @@ module tnv_cmd_grant
   function automatic logic [FnIdxW-1:0] fn_index(input logic [FnW-1:0] fn);
     return (NumFn > 1) ? FnIdxW'(fn) : '0;
   endfunction
+
+  // List l holds the admin transfers of function l / 2 when l is odd
+  function automatic logic [ListIdxW-1:0] list_index(input logic [FnIdxW-1:0] fn, input logic admin);
+    return (NumFn > 1) ? ListIdxW'({fn, admin}) : ListIdxW'(admin);
+  endfunction
+
+  function automatic logic [FnIdxW-1:0] list_fn(input logic [ListIdxW-1:0] list);
+    return (NumFn > 1) ? FnIdxW'(list >> 1) : '0;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Grant in: its buffer and length wait by tag. With several functions the
-  // tag's function is looked up first, and the tag joins its list two cycles
-  // after the grant, otherwise at once.
+  // tag's function and kind are looked up first, and the tag joins its list
+  // two cycles after the grant, otherwise at once.
   logic grant_take;
   logic append_valid;
   logic [TagIdxW-1:0] append_tag;
-  logic [FnIdxW-1:0] append_fn;
+  logic [ListIdxW-1:0] append_fn;
   grant_info_t info_rdata;
 
   assign grant_ready = 1'b1;
   assign grant_take  = grant_valid;
 
   if (NumFn > 1) begin : g_fn_table
-    logic [FnIdxW-1:0] look_fn;
+    logic [ListIdxW-1:0] look_fn;
     logic look_valid_q;
     logic [TagIdxW-1:0] look_tag_q;
     logic append_valid_q;
     logic [TagIdxW-1:0] append_tag_q;
-    logic [FnIdxW-1:0] append_fn_q;
+    logic [ListIdxW-1:0] append_fn_q;
 
     tnv_ram_1r1w #(
         .Depth(Cfg.num_tags),
-        .Width(FnIdxW)
+        .Width(ListIdxW)
     ) u_fn (
         .clk(clk),
         .re(grant_take),
@@ -94,7 +108,7 @@ module tnv_cmd_grant
         .rdata(look_fn),
         .we(alloc),
         .waddr(TagIdxW'(alloc_tag)),
-        .wdata(fn_index(alloc_fn))
+        .wdata(list_index(fn_index(alloc_fn), alloc_admin))
     );
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -119,18 +133,29 @@ module tnv_cmd_grant
     assign append_tag   = append_tag_q;
     assign append_fn    = append_fn_q;
   end else begin : g_one_fn
+    // One admin flag per tag, so the tag joins its list in the grant's cycle
+    logic [Cfg.num_tags-1:0] admin_q;
     logic unused_alloc;
 
-    assign unused_alloc = alloc ^ (^alloc_tag) ^ (^alloc_fn);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        admin_q <= '0;
+      end else if (alloc) begin
+        admin_q[TagIdxW'(alloc_tag)] <= alloc_admin;
+      end
+    end
+
+    assign unused_alloc = (^alloc_fn) ^ (^alloc_tag[TagW-1:TagIdxW]);
     assign append_valid = grant_take;
     assign append_tag   = TagIdxW'(grant.tag);
-    assign append_fn    = '0;
+    assign append_fn    = list_index('0, admin_q[TagIdxW'(grant.tag)]);
   end
 
-  // Granted tags per function, linked through a next-tag RAM
-  logic [TagIdxW-1:0] head_q[NumFn];
-  logic [TagIdxW-1:0] tail_q[NumFn];
-  logic [ListCountW-1:0] count_q[NumFn];
+  // Granted tags per list, linked through a next-tag RAM, and transfers out
+  // per function
+  logic [TagIdxW-1:0] head_q[NumLists];
+  logic [TagIdxW-1:0] tail_q[NumLists];
+  logic [ListCountW-1:0] count_q[NumLists];
   logic [InFlightW-1:0] flight_q[NumFn];
   logic [TagIdxW-1:0] next_rdata;
 
@@ -140,55 +165,52 @@ module tnv_cmd_grant
   logic q_valid_q;
   logic p_valid_q;
   logic [TagIdxW-1:0] p_tag_q;
-  logic [FnIdxW-1:0] p_fn_q;
+  logic [ListIdxW-1:0] p_fn_q;
   logic p_several_q;
-  logic [NumFn-1:0] pickable_q;
-  logic [NumFn-1:0] pick_grant;
-  logic [FnIdxW-1:0] pick_idx;
+  logic [NumLists-1:0] pickable_q;
+  logic [NumLists-1:0] pick_grant;
+  logic [ListIdxW-1:0] pick_idx;
+  logic [FnIdxW-1:0] pick_fn;
   logic pick_any;
   logic pick;
   logic [TagIdxW-1:0] pick_tag;
   logic pick_several;
   logic load_q;
-  logic [FnIdxW-1:0] load_fn_q;
+  logic [ListIdxW-1:0] load_fn_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pickable_q <= '0;
     end else begin
-      for (int unsigned f = 0; f < NumFn; f++) begin
-        pickable_q[f] <= (count_q[f] != '0) && xfer_fn_room[f] &&
-            (flight_q[f] < InFlightW'(InFlight));
+      for (int unsigned l = 0; l < NumLists; l++) begin
+        pickable_q[l] <= (count_q[l] != '0) && xfer_fn_room[l/2] &&
+            (flight_q[l/2] < InFlightW'(InFlight));
       end
     end
   end
 
-  if (NumFn > 1) begin : g_pick
-    tnv_rr_arb #(
-        .N(NumFn)
-    ) u_pick (
-        .clk(clk),
-        .rst_n(rst_n),
-        .req(pickable_q),
-        .advance(pick),
-        .grant(pick_grant),
-        .grant_idx(pick_idx),
-        .grant_valid(pick_any)
-    );
-  end else begin : g_pick_one
-    assign pick_grant = pickable_q;
-    assign pick_idx   = '0;
-    assign pick_any   = pickable_q[0];
-  end
+  tnv_rr_arb #(
+      .N(NumLists)
+  ) u_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(pickable_q),
+      .advance(pick),
+      .grant(pick_grant),
+      .grant_idx(pick_idx),
+      .grant_valid(pick_any)
+  );
+
+  assign pick_fn = list_fn(pick_idx);
 
   assign pick = pick_any && !p_valid_q && !q_valid_q;
 
   always_comb begin
     pick_tag = '0;
     pick_several = 1'b0;
-    for (int unsigned f = 0; f < NumFn; f++) begin
-      pick_tag = pick_tag | (head_q[f] & {TagIdxW{pick_grant[f]}});
-      pick_several = pick_several | (pick_grant[f] && count_q[f] > ListCountW'(1));
+    for (int unsigned l = 0; l < NumLists; l++) begin
+      pick_tag = pick_tag | (head_q[l] & {TagIdxW{pick_grant[l]}});
+      pick_several = pick_several | (pick_grant[l] && count_q[l] > ListCountW'(1));
     end
   end
 
@@ -248,12 +270,12 @@ module tnv_cmd_grant
       p_several_q <= 1'b0;
       load_q <= 1'b0;
       load_fn_q <= '0;
-      for (int unsigned f = 0; f < NumFn; f++) begin
-        head_q[f]   <= '0;
-        tail_q[f]   <= '0;
-        count_q[f]  <= '0;
-        flight_q[f] <= '0;
+      for (int unsigned l = 0; l < NumLists; l++) begin
+        head_q[l]  <= '0;
+        tail_q[l]  <= '0;
+        count_q[l] <= '0;
       end
+      for (int unsigned f = 0; f < NumFn; f++) flight_q[f] <= '0;
     end else begin
       p_valid_q <= pick;
       if (pick) begin
@@ -265,18 +287,22 @@ module tnv_cmd_grant
       if (p_valid_q) load_fn_q <= p_fn_q;
       if (load_q) head_q[load_fn_q] <= next_rdata;
 
-      for (int unsigned f = 0; f < NumFn; f++) begin
+      for (int unsigned l = 0; l < NumLists; l++) begin
         logic push;
         logic pop;
-        push = append_valid && append_fn == FnIdxW'(f);
-        pop  = pick && pick_grant[f];
+        push = append_valid && append_fn == ListIdxW'(l);
+        pop  = pick && pick_grant[l];
         if (push) begin
-          tail_q[f] <= append_tag;
-          if (append_head) head_q[f] <= append_tag;
+          tail_q[l] <= append_tag;
+          if (append_head) head_q[l] <= append_tag;
         end
-        if (push && !pop) count_q[f] <= count_q[f] + 1'b1;
-        else if (pop && !push) count_q[f] <= count_q[f] - 1'b1;
+        if (push && !pop) count_q[l] <= count_q[l] + 1'b1;
+        else if (pop && !push) count_q[l] <= count_q[l] - 1'b1;
+      end
 
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        logic pop;
+        pop = pick && pick_fn == FnIdxW'(f);
         if (pop && !(xfer_take && xfer_fn == FnIdxW'(f))) flight_q[f] <= flight_q[f] + 1'b1;
         else if (!pop && xfer_take && xfer_fn == FnIdxW'(f)) flight_q[f] <= flight_q[f] - 1'b1;
       end
@@ -401,10 +427,10 @@ module tnv_cmd_grant
       xfer_valid && !xfer_ready |=> xfer_valid && $stable(
       xfer
   ));
-  for (genvar f = 0; f < NumFn; f++) begin : g_fn_check
+  for (genvar l = 0; l < NumLists; l++) begin : g_list_check
     a_list_bound :
     assert property (@(posedge clk) disable iff (!rst_n)
-        32'(count_q[f]) <= Cfg.num_tags && flight_q[f] <= InFlightW'(InFlight));
+        32'(count_q[l]) <= Cfg.num_tags && flight_q[l/2] <= InFlightW'(InFlight));
   end
 `endif
 

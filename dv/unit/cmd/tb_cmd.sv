@@ -188,6 +188,7 @@ module tb_cmd;
   logic ent_alloc = 1'b0;
   logic [TagW-1:0] ent_alloc_tag = '0;
   logic [FnW-1:0] ent_alloc_fn = '0;
+  logic ent_alloc_admin = 1'b0;
   logic ent_grant_valid = 1'b0;
   logic ent_grant_ready;
   tnv_grant_t ent_grant = '0;
@@ -210,6 +211,7 @@ module tb_cmd;
       .alloc(ent_alloc),
       .alloc_tag(ent_alloc_tag),
       .alloc_fn(ent_alloc_fn),
+      .alloc_admin(ent_alloc_admin),
       .grant_valid(ent_grant_valid),
       .grant_ready(ent_grant_ready),
       .grant(ent_grant),
@@ -231,7 +233,7 @@ module tb_cmd;
   end
 
   // A command of function fn under tag t, its PRP1 naming the tag
-  task automatic ent_command(input int t, input int fn);
+  task automatic ent_command(input int t, input int fn, input bit admin = 1'b0);
     ent_table[t] = '0;
     ent_table[t].fn = FnW'(fn);
     ent_table[t].dir = DirB2H;
@@ -241,8 +243,10 @@ module tb_cmd;
     ent_alloc = 1'b1;
     ent_alloc_tag = TagW'(t);
     ent_alloc_fn = FnW'(fn);
+    ent_alloc_admin = admin;
     @(negedge clk);
     ent_alloc = 1'b0;
+    ent_alloc_admin = 1'b0;
   endtask
 
   task automatic ent_grant_tags(input int tags[$]);
@@ -1373,6 +1377,21 @@ module tb_cmd;
       idle(30);
       check(ent_xfer_seen.size() == 5, $sformatf(
             "functions: %0d of 5 transfers after the channel opened", ent_xfer_seen.size()));
+      ent_xfer_seen.delete();
+
+      // An admin transfer granted behind five I/O transfers of its function
+      // waits for at most one of them
+      for (int t = 10; t < 15; t++) ent_command(t, 7);
+      ent_command(15, 7, 1'b1);
+      @(negedge clk);
+      ent_fn_room[7] = 1'b0;
+      ent_grant_tags('{10, 11, 12, 13, 14, 15});
+      idle(10);
+      @(negedge clk);
+      ent_fn_room[7] = 1'b1;
+      idle(40);
+      check(ent_xfer_seen.size() == 6 && (ent_xfer_seen[0].tag == TagW'(15) || ent_xfer_seen[1].tag == TagW'(15)),
+            $sformatf("functions: admin tag 15 not among the first two transfers of%s", ent_tags_seen()));
       ent_xfer_seen.delete();
     end
 
