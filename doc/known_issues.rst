@@ -32,7 +32,11 @@ Targets and checks not yet met or run
        build (``make corrupt-full``, seeds 1 to 3) now completes every
        command on each seed and matches the model on 100.00 % of its
        corrupted commands (3,901, 4,041 and 3,984 of them), over its 99.5 %
-       target. Seed 2 gives the same result with the host-to-buffer PI
+       target. Seed 3 also stalled once the granted transfers were kept in
+       one list per function, because a Get Log Page waited about 52,000
+       cycles behind the I/O transfers of its function. Admin transfers
+       now have a list of their own, and seed 3 completes again with
+       100.00 % (4,023 corrupted commands). Seed 2 gives the same result with the host-to-buffer PI
        stage as it was before the PRP list error fix, so its stall was
        removed by earlier changes. Seeds 1 and 3 were not run on that
        version. The table in the verification plan, section Protection

@@ -276,6 +276,10 @@ enterprise build only.
      - Get Log Page commands one after another beside 1,500 SGL and PRP
        commands on eight queues, each within the stall limit, with the
        slowest printed
+   * - admin_beside_io_list
+     - Get Log Page commands one after another beside 600 SGL Reads on slow
+       host memory, whose transfers queue at the function's walk cap. Each
+       must take less than a quarter of the Reads' mean latency.
    * - sgl_loop_walks
      - 16 looping SGLs beside PRP reads. No more than four of them may have
        a segment read outstanding at once, which is how the chasing walk cap
@@ -564,8 +568,9 @@ The name of each PI command carries its fault, format, PRACT, PRCHK and PSDT
 (for example ``pi_read/lbat/sep4096+16/t2/pract1/prchk111/psdt0``), and
 ``make corrupt-full`` counts the misses by fault and format. When the oldest
 command of an SQ has waited 54,000 cycles and nothing of that SQ has
-completed meanwhile, the run fails and prints the commands outstanding,
-oldest first. ``corrupt_pi_ci`` runs 2,000 of the commands in
+completed meanwhile, the run fails and prints the command that waited and
+the commands outstanding, oldest first. Admin commands other than the AER
+count too. ``corrupt_pi_ci`` runs 2,000 of the commands in
 ``make test``, and ``make corrupt-full`` runs all 20,000 on seeds 1, 2 and 3
 outside CI.
 

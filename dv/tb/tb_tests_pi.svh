@@ -716,6 +716,9 @@
                    open_cmds.size(), host.completions, now() - host.last_progress, open_cmds[0].describe(),
                    open_cmds[0].t_submit));
     fail("stall, see the STALL line");
+    if (corrupt_stall_cmd != null)
+      note($sformatf("  waited longest: %s submitted at cycle %0d", corrupt_stall_cmd.describe(),
+                     corrupt_stall_cmd.t_submit));
     note($sformatf("  oldest: PSDT %0d, PRP1 or SGL1 %h, PRP2 %h, MPTR %h, %0s host error", open_cmds[0].sqe.psdt,
                    open_cmds[0].sqe.dptr1, open_cmds[0].sqe.dptr2, open_cmds[0].sqe.mptr,
                    host_read_error_hit.exists(open_cmds[0].serial) ? "met a" : "no"));
@@ -734,6 +737,7 @@
   // Last completion of each SQ, taken from the host's finished list
   int unsigned corrupt_seen;
   longint unsigned corrupt_sq_done[int];
+  tb_cmd corrupt_stall_cmd;
 
   // An SQ whose oldest command has waited stall_limit cycles, with no completion of that SQ
   // meanwhile, has stalled even while other SQs complete. Returns the SQ, or -1 for none.
@@ -747,7 +751,10 @@
       longint unsigned since = c.t_submit;
       if (c.admin && c.sqe.opc == tnv_pkg::OpcAsyncEventReq) continue;
       if (corrupt_sq_done.exists(c.sqid) && corrupt_sq_done[c.sqid] > since) since = corrupt_sq_done[c.sqid];
-      if (now() - since > stall_limit) return c.sqid;
+      if (now() - since > stall_limit) begin
+        corrupt_stall_cmd = c;
+        return c.sqid;
+      end
     end
     return -1;
   endfunction

@@ -16,6 +16,7 @@
       "sgl_meta": t_sgl_meta();
       "sgl_loop_walks": t_sgl_loop_walks();
       "sgl_admin_beside": t_sgl_admin_beside();
+      "admin_beside_io_list": t_admin_beside_io_list();
       default: found = 0;
     endcase
   endtask
@@ -686,6 +687,65 @@
     $display("MEASURE admin_beside_sgl_io_worst_cycles %0d -", worst);
     note($sformatf("%0d Get Log Page commands beside the I/O, the slowest took %0d cycles", admins, worst));
     check(admins > 1, "fewer than two Get Log Page commands ran beside the I/O");
+    finish_checks();
+  endtask
+
+  // Get Log Page commands beside an SGL flood on slow host memory, whose granted transfers queue
+  // at the function's walk cap. The admin transfers must pass that queue, so each Get Log Page
+  // takes less than a quarter of the mean I/O latency.
+  task t_admin_beside_io_list();
+    int unsigned admins = 0;
+    longint unsigned worst = 0;
+    longint unsigned io_total = 0;
+    int unsigned io_count = 0;
+    real io_mean;
+    knobs.quiet();
+    knobs.host_latency = 400;
+    knobs.stall_cycles = 400_000;
+    start();
+    io_queues(8, 32, 64, 2);
+    admin_stop = 0;
+    fork
+      begin
+        wait_cycles(20_000);
+        while (!admin_stop) begin
+          tb_cmd c = tb_build::firmware(tb_model::OpcGetLogPage, {4'h0, 12'(15), 8'h0, 8'h1});
+          host.submit(c, 0);
+          host.wait_cmd(c);
+          if (!c.done) begin
+            stop_now = 1;
+            wait (0);
+          end
+          if (c.t_done - c.t_submit > worst) worst = c.t_done - c.t_submit;
+          admins++;
+          wait_cycles(1000);
+        end
+      end
+    join_none
+    for (int i = 0; i < 600; i++) begin
+      int q = $urandom_range(1, 8);
+      int k;
+      tb_cmd c;
+      lba_slot(q, k);
+      c = tb_sgl::rw(tnv_pkg::OpcRead, 1, 300000 + 16 * longint'(k), 4, 16, 4);
+      lba_holder[k] = c;
+      host.submit(c, q);
+    end
+    host.wait_idle();
+    admin_stop = 1;
+    wait_cycles(10_000);
+    foreach (host.finished[i]) begin
+      if (!host.finished[i].admin) begin
+        io_total += host.finished[i].t_done - host.finished[i].t_submit;
+        io_count++;
+      end
+    end
+    io_mean = io_count != 0 ? real'(io_total) / real'(io_count) : 0.0;
+    note($sformatf("%0d Get Log Page commands beside %0d Reads, the slowest took %0d cycles, the Reads %0.0f on average",
+                   admins, io_count, worst, io_mean));
+    check(admins > 1, "fewer than two Get Log Page commands ran beside the I/O");
+    check(real'(worst) * 4.0 < io_mean, $sformatf("a Get Log Page took %0d cycles, not under a quarter of the Reads' %0.0f",
+                                                  worst, io_mean));
     finish_checks();
   endtask
 
