@@ -112,7 +112,13 @@ Targets and checks not yet met or run
        not yet known. ``tnv_cmd`` misses by 179 ps on its ``fn_map`` path as
        before, and its grant lists add 32 macros (``make synth-tnv_cmd`` and
        ``make synth-tnv_dptr``, run with two threads). The tops have not
-       been synthesized since.
+       been synthesized since. With a separate admin list per function,
+       ``make synth-tnv_cmd`` (two threads) gives 186,796 cells and 64
+       macros, meets the layout estimate with 11.1 ps and misses by
+       348.2 ps by ideal-clock timing on the same ``fn_map`` path into the
+       admin executor, which the change did not touch. Why the macro count
+       doubled with the one extra bit of the grant lists' function RAM has
+       not been looked into.
    * - RAM macros
      - the platform's Verilog views of ``fakeram7_256x256`` and
        ``fakeram7_256x32`` OR the write data into the stored word, and its
