@@ -32,7 +32,11 @@ Targets and checks not yet met or run
        build (``make corrupt-full``, seeds 1 to 3) now completes every
        command on each seed and matches the model on 100.00 % of its
        corrupted commands (3,901, 4,041 and 3,984 of them), over its 99.5 %
-       target. Seed 2 gives the same result with the host-to-buffer PI
+       target. Seed 3 also stalled once the granted transfers were kept in
+       one list per function, because a Get Log Page waited about 52,000
+       cycles behind the I/O transfers of its function. Admin transfers
+       now have a list of their own, and seed 3 completes again with
+       100.00 % (4,023 corrupted commands). Seed 2 gives the same result with the host-to-buffer PI
        stage as it was before the PRP list error fix, so its stall was
        removed by earlier changes. Seeds 1 and 3 were not run on that
        version. The table in the verification plan, section Protection
@@ -81,7 +85,7 @@ Targets and checks not yet met or run
      - see the Synthesis section of the README (``make synth``). Every unit
        and top meets 3000 ps by the layout estimate. By ideal-clock timing
        ``tnv_be`` misses by 708 ps (from the ``seq_msg_valid`` input into its
-       completion queue), ``tnv_cmd`` by 236 ps (from the ``fn_map`` input
+       completion queue), ``tnv_cmd`` by 348 ps (from the ``fn_map`` input
        into the admin executor), ``tnv_dptr`` by 135 ps (from its held
        descriptor read pick into the next read address of a walk, 60 cells
        deep), ``tnv_cpl`` by 67 ps (from the ``fn_stop`` input into the MSI-X
@@ -92,17 +96,20 @@ Targets and checks not yet met or run
        register into the tag table of its last stage). The ``tnv_dptr`` path
        did not change when transfers began to be kept per function, and the
        same run on the RTL before met with 78.6 ps, so the cause of that miss
-       is not known. The ``tnv_cmd`` miss grew from 186 ps on a path whose
-       logic did not change. Registering ``tnv_be``'s sequence message input
+       is not known. The ``tnv_cmd`` miss grew from 186 ps, through 236 ps
+       with the grant lists and 348 ps with their admin lists, on a path
+       whose logic did not change, and the grant lists added 32 macros. Registering ``tnv_be``'s sequence message input
        once took its miss to 447 ps but let ``fn_flr`` fall before FLR_DONE
        was taken. ``fn_flr`` now waits for the FLR_DONE report from
        ``tnv_be``, so that change could be tried again. These misses stand
        after the second attempt at the block's timing. The figures of
-       ``tnv_cmd``, ``tnv_dptr``, ``tnv_arb``, ``tnv_dma`` and both tops were
-       measured on the present RTL, the others on earlier RTL, since which
-       ``tnv_fn`` changed only in its assertions and ``tnv_pi`` only by a
-       type added to its package. Runs of the tops on nearly the same RTL have moved by
-       more than 100 ps between attempts.
+       ``tnv_cmd``, ``tnv_dptr``, ``tnv_arb`` and ``tnv_dma`` were measured
+       on the present RTL, and those of both tops on the present RTL except
+       the admin lists of ``tnv_cmd``'s grant lists. The others come from
+       earlier RTL, since which ``tnv_fn`` changed only in its assertions
+       and ``tnv_pi`` only by a type added to its package. Runs of the tops
+       on nearly the same RTL have moved by more than 100 ps between
+       attempts.
    * - RAM macros
      - the platform's Verilog views of ``fakeram7_256x256`` and
        ``fakeram7_256x32`` OR the write data into the stored word, and its
