@@ -29,19 +29,11 @@ Targets and checks not yet met or run
    * - performance targets
      - every target is met on both builds (README, Measured results). The
        20,000-command corrupted run with PRP, SGL and PI on the enterprise
-       build (``make corrupt-full``, seeds 1 to 3) now completes every
-       command on each seed and matches the model on 100.00 % of its
-       corrupted commands (3,901, 4,041 and 3,984 of them), over its 99.5 %
-       target. Seed 3 also stalled once the granted transfers were kept in
-       one list per function, because a Get Log Page waited about 52,000
-       cycles behind the I/O transfers of its function. Admin transfers
-       now have a list of their own, and seed 3 completes again with
-       100.00 % (4,023 corrupted commands). Seed 2 gives the same result with the host-to-buffer PI
-       stage as it was before the PRP list error fix, so its stall was
-       removed by earlier changes. Seeds 1 and 3 were not run on that
-       version. The table in the verification plan, section Protection
-       information model and corrupted runs, gives the older figures.
-       ``corrupt_pi_ci`` passes on seed 1.
+       build (``make corrupt-full``, seeds 1 to 3) completes every command on
+       each seed and matches the model on 100.00 % of its corrupted commands
+       (3,927, 3,949 and 4,023 of them), over its 99.5 % target. Its earlier
+       stalls and misses are given in the verification plan, section
+       Protection information model and corrupted runs.
    * - formal proofs
      - ``make formal`` runs in CI and passes with no known failure. The
        ``tnv_cpl`` half of "one completion entry per command, never into a
@@ -203,7 +195,7 @@ Weaknesses
   transfers behind it on the channel wait with it until one of those walks
   ends. One such function alone leaves 8 walks and 8 entries to the others.
 - slot_sgl_chase passes with its slowest command of functions 15 and 26 at
-  19,001 cycles against the bound of 20,000 (``make test``), because those
+  18,389 cycles against the bound of 20,000 (``make test``), because those
   functions share the 8 walks that function 7's loops leave.
 - Two functions that chase with 2 tokens each keep them, so a third
   function's chasing walks wait until one of those chases ends, which for a

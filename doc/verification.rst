@@ -584,14 +584,9 @@ count too. ``corrupt_pi_ci`` runs 2,000 of the commands in
 ``make test``, and ``make corrupt-full`` runs all 20,000 on seeds 1, 2 and 3
 outside CI.
 
-The table gives ``make corrupt-full`` on the present RTL, without the checks
-of separate metadata, with the testbench of this section. The earlier
-testbench, which had no write errors and no media tag faults, gave 90.67 %
-on seed 1 and stalled on seeds 2 and 3. Every miss in these runs is on one of
-the four separate formats. The stall on seed 3 of the earlier testbench
-followed a PRP list read error of a protected Write of 512 + 16 byte
-extended blocks, which ``corrupt_pi_list_error`` reproduces. The other
-stalls have not been reduced.
+The table gives ``make corrupt-full`` on the present RTL. Every command
+completes, every valid command with exact data and PI, and no corrupted
+command misses.
 
 .. list-table::
    :header-rows: 1
@@ -604,56 +599,27 @@ stalls have not been reduced.
      - misses and failures
    * - 1
      - 20,000
-     - 4,070 (1,355)
-     - 92.75 %
-     - 295 misses, every one a PI fault on a separate format
-   * - 2
-     - 2,231
-     - not counted
-     - not measured
-     - the run stalls with 321 commands outstanding. The oldest is a valid
-       Write of three 4096 + 8 extended blocks under PRACT on an SGL.
-   * - 3
-     - between 16,745 and 17,000
-     - not counted
-     - not measured
-     - the run stalls with 306 commands outstanding and 254 misses so far.
-       The oldest is a plain SGL Write.
-
-With separate metadata checked in both movers the same runs give the table
-below. Seed 2 meets the target, and seeds 1 and 3 have no miss before they
-stall. On seed 1 the oldest command at the stall is a valid Write whose host
-reads had returned without error 50,000 cycles before, and its data never
-reached the buffer. No host or buffer transaction was issued in the last
-50,000 cycles of the run. ``corrupt_pi_list_error`` still stalls on this RTL.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 18 18 16 38
-
-   * - seed
-     - commands completed
-     - corrupted (with a PI fault)
-     - status matches the model
-     - misses and failures
-   * - 1
-     - 12,532
-     - not counted
-     - not measured, no miss
-     - the run stalls with 317 commands outstanding. The oldest is a valid
-       Write of three 512 + 8 extended type 1 blocks from one PRP page, with
-       no host error.
+     - 3,927 (1,344)
+     - 100.00 %
+     - none
    * - 2
      - 20,000
-     - 4,041 (1,381)
+     - 3,949 (1,285)
      - 100.00 %
      - none
    * - 3
-     - 12,796
-     - not counted
-     - not measured, no miss
-     - the run stalls with 260 commands outstanding. The oldest is a valid
-       Write of three 4096 + 8 separate type 3 blocks under PRACT on an SGL.
+     - 20,000
+     - 4,023 (1,384)
+     - 100.00 %
+     - none
+
+Earlier runs found these faults, each fixed since. Before separate metadata
+was checked, seed 1 matched on 92.75 %, every miss a PI fault on a separate
+format, and seeds 2 and 3 stalled. A protected Write of 512-byte extended
+blocks whose PRP list read failed never completed (``corrupt_pi_list_error``).
+Once granted transfers were kept in one list per function, seed 3 stalled
+because a Get Log Page waited about 52,000 cycles behind its function's I/O
+transfers (``admin_beside_io_list``).
 
 Planned cases
 -------------
