@@ -368,7 +368,7 @@ module tnv_cmd_grant
 
   // With PRACT and MS 8 the host moves no metadata, and extended metadata
   // counts in the host data length
-  assign pi_hidden = (lookup_lbaf.pi_type != '0) && rdata.sqe.cdw12[29] && (lookup_lbaf.ms == 5'd8);
+  assign pi_hidden = pract_hides_pi(lookup_lbaf, rdata.sqe.cdw12[29]);
   assign host_meta_len = (block_cmd && !pi_hidden) ? LenW'(blocks) * LenW'(lookup_lbaf.ms) : '0;
 
   always_comb begin

@@ -342,6 +342,14 @@ package tnv_pkg;
     logic pi_first;
   } tnv_lbaf_t;
 
+  // PRACT with 8 bytes of metadata on a format with PI: the block makes and
+  // strips the PI, and the host moves no metadata
+  /* verilator lint_off UNUSEDSIGNAL */  // the block size and layout fields play no part
+  function automatic logic pract_hides_pi(input tnv_lbaf_t f, input logic pract);
+    return (f.pi_type != 3'd0) && pract && (f.ms == 5'd8);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Back-end messages
   typedef enum logic [3:0] {
     BeCommand = 4'h0,

@@ -301,7 +301,7 @@ module tnv_dma_b2h
 
     // Extended formats and formats with PI, separate metadata included
     assign meta_words = (xfer.pi.lbaf.ms == 5'd8) || (xfer.pi.lbaf.ms == 5'd16);
-    assign hidden = (xfer.pi.lbaf.pi_type != '0) && xfer.pi.pract && (xfer.pi.lbaf.ms == 5'd8);
+    assign hidden = pract_hides_pi(xfer.pi.lbaf, xfer.pi.pract);
     assign host_block = (xfer.pi.lbaf.lbads == 4'd12 ? 13'd4096 : 13'd512) +
         ((xfer.pi.lbaf.extended && !hidden) ? 13'(xfer.pi.lbaf.ms) : 13'd0);
 

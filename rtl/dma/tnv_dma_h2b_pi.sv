@@ -240,7 +240,7 @@ module tnv_dma_h2b_pi
   assign new_seg = beat_valid && !seg_open_q;
   assign other_walk = new_seg && head.walk != cur_walk_q;
   assign resume = saved_q[head.walk] && !head.first;
-  assign hidden = (head.ctl.lbaf.pi_type != 3'd0) && head.ctl.pract && (head.ctl.lbaf.ms == 5'd8);
+  assign hidden = pract_hides_pi(head.ctl.lbaf, head.ctl.pract);
   assign sep = (head.ctl.lbaf.pi_type != 3'd0) && !head.ctl.lbaf.extended && !hidden &&
       (head.ctl.lbaf.ms == 5'd8 || head.ctl.lbaf.ms == 5'd16) && !head.err;
 
