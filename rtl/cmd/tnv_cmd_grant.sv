@@ -55,7 +55,7 @@ module tnv_cmd_grant
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned Patience = 3;
   // Transfers of one function between its pick and tnv_dptr, which keeps room for them
-  localparam int unsigned InFlight = 4;
+  localparam int unsigned InFlight = XferInFlight;
   localparam int unsigned InFlightW = $clog2(InFlight + 1);
 
   typedef struct packed {

@@ -62,6 +62,10 @@ package tnv_pkg;
       has_fn: 1'b1
   };
 
+  // Transfers of one function that tnv_cmd may have between its pick and
+  // tnv_dptr, for which tnv_dptr keeps room in the function's deferred share
+  localparam int unsigned XferInFlight = 4;
+
   // Field widths, sized for the largest build
   localparam int unsigned FnW = 5;
   localparam int unsigned QidW = 10;

@@ -47,7 +47,7 @@ module tnv_dptr
   localparam int unsigned DeferDepth = 16;
   localparam int unsigned FnChaseCap = (NumFn > 1) ? ChaseWalks / 2 : ChaseWalks;
   // Transfers of one function that tnv_cmd_grant may have on their way
-  localparam int unsigned InFlight = 4;
+  localparam int unsigned InFlight = XferInFlight;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the client build has one function and ignores fn
   function automatic logic [FnIdxW-1:0] fn_index(input logic [FnW-1:0] fn);

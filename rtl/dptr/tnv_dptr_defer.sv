@@ -9,7 +9,7 @@ module tnv_dptr_defer
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT,
     parameter int unsigned Depth = 16,
-    parameter int unsigned InFlight = 4,
+    parameter int unsigned InFlight = XferInFlight,
     localparam int unsigned NumFn = Cfg.num_fn,
     localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1,
     localparam int unsigned IdxW = $clog2(Depth)
