@@ -49,18 +49,6 @@ module tnv_dma_h2b_sep
   localparam logic [1:0] CodeApp = 2'd2;
   localparam logic [1:0] CodeRef = 2'd3;
 
-  function automatic logic [15:0] times(input logic [15:0][15:0] matrix, input logic [15:0] value);
-    logic [15:0] result;
-    for (int k = 0; k < 16; k++) result[k] = ^(matrix[k] & value);
-    return result;
-  endfunction
-
-  function automatic logic [15:0] lane_share(input int unsigned lane, input logic [WordW-1:0] word);
-    logic [15:0] result;
-    for (int k = 0; k < 16; k++) result[k] = ^(LaneMask[lane][k] & word);
-    return result;
-  endfunction
-
   // Guard store
   logic guard_we_q;
   logic [GuardAddrW-1:0] guard_waddr_q;

@@ -30,18 +30,6 @@ module tnv_pi_check
     output logic   empty
 );
 
-  function automatic logic [15:0] times(input logic [15:0][15:0] matrix, input logic [15:0] value);
-    logic [15:0] result;
-    for (int k = 0; k < 16; k++) result[k] = ^(matrix[k] & value);
-    return result;
-  endfunction
-
-  function automatic logic [15:0] lane_share(input int unsigned lane, input logic [WordW-1:0] word);
-    logic [15:0] result;
-    for (int k = 0; k < 16; k++) result[k] = ^(LaneMask[lane][k] & word);
-    return result;
-  endfunction
-
   state_t run;
   assign state = run;
 

@@ -1,6 +1,7 @@
 // Types shared by the submodules of tnv_pi and by the movers that hold it
 package tnv_pi_pkg;
   import tnv_pkg::*;
+  import tnv_pi_crc_pkg::*;
 
   localparam int unsigned WordW = 64;
   localparam int unsigned Words = DataW / WordW;
@@ -123,6 +124,20 @@ package tnv_pi_pkg;
     return mode;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // CRC pieces over GF(2): a 16 x 16 matrix times a CRC, and one 8-byte
+  // lane's share of a beat's CRC
+  function automatic logic [15:0] times(input logic [15:0][15:0] matrix, input logic [15:0] value);
+    logic [15:0] result;
+    for (int k = 0; k < 16; k++) result[k] = ^(matrix[k] & value);
+    return result;
+  endfunction
+
+  function automatic logic [15:0] lane_share(input int unsigned lane, input logic [WordW-1:0] word);
+    logic [15:0] result;
+    for (int k = 0; k < 16; k++) result[k] = ^(LaneMask[lane][k] & word);
+    return result;
+  endfunction
 
   // Bytes below the given count of words
   function automatic logic [StrbW-1:0] word_strobes(input logic [3:0] count);
