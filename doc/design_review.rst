@@ -77,7 +77,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - A tag is freed only after its DONE or before its COMMAND. A marked tag
        skips its walk at the GRANT, sends a failed TRANSFER_DONE and
        completes at its DONE.
-     - be_tag_fault, abort_at_be, abort_in_transfer, abort_shared_cq; tnv_be unit testbench (message order, injected faults, kills in every tag state). abort_before_be fails (see the known issues)
+     - be_tag_fault, abort_at_be, abort_before_be, abort_in_transfer, abort_shared_cq; tnv_be unit testbench (message order, injected faults, kills in every tag state)
    * - DR-7
      - A controller reset freed a tag while its mover still had payload reads
        draining into a buffer that the back end had given to another
@@ -87,7 +87,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - Gated host requests complete locally with an error. TRANSFER_DONE
        waits until the walk and mover have released the tag and every
        transaction of the tag has its response.
-     - reset_inflight (500 commands in flight); tnv_dma unit testbench (gated function). reset_inflight_enterprise fails (see the known issues)
+     - reset_inflight (500 commands in flight, both builds); tnv_dma unit testbench (gated function)
    * - DR-8
      - The queue context pipeline forwarded only from its compute and write
        stages, but with the RAM read two or three stages ahead of the write
