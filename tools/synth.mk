@@ -70,3 +70,4 @@ $(SYNTH_TOOL_TARGETS): synth-%:
 	@test -s $(SYNTH_DIR)/$*/summary.txt \
 	  || { echo "synth: $* left no summary"; exit 1; }
 	@cat $(SYNTH_DIR)/$*/summary.txt
+	@sh tools/synth_check.sh $(SYNTH_DIR)/$* $*
