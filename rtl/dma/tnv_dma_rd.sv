@@ -288,7 +288,8 @@ module tnv_dma_rd
   logic r_err_q;
   logic [DataW-1:0] r_data_q;
   logic [BeatW:0] arrived[NumId];
-  logic [BeatW-1:0] r_beat;
+  logic [IdW-1:0] r_id_in;
+  logic [BeatW-1:0] r_beat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,15 +301,19 @@ module tnv_dma_rd
     end
   end
 
+  // The beat's place in its slot is looked up as it is captured, counting
+  // the beat of the same ID still in the capture register, so that the
+  // buffer's write address comes straight from flops
+  assign r_id_in = IdW'(host_rsp.r.id);
+
   always_ff @(posedge clk) begin
     if (host_rsp.r_valid && r_ready_q) begin
-      r_id_q   <= IdW'(host_rsp.r.id);
+      r_id_q   <= r_id_in;
       r_err_q  <= host_rsp.r.resp[1];
       r_data_q <= host_rsp.r.data;
+      r_beat_q <= arrived[r_id_in][BeatW-1:0] + BeatW'(r_valid_q && r_id_q == r_id_in);
     end
   end
-
-  assign r_beat = arrived[r_id_q][BeatW-1:0];
 
   always_comb begin
     host_req = '0;
@@ -397,7 +402,7 @@ module tnv_dma_rd
       .raddr({order_head.id, drain_beat}),
       .rdata(rob_rdata),
       .we(r_valid_q),
-      .waddr(RobW'({r_id_q, r_beat})),
+      .waddr(RobW'({r_id_q, r_beat_q})),
       .wdata(r_data_q)
   );
 
@@ -410,7 +415,7 @@ module tnv_dma_rd
       .raddr({order_head.id, drain_beat}),
       .rdata(err_rdata),
       .we(r_valid_q),
-      .waddr(RobW'({r_id_q, r_beat})),
+      .waddr(RobW'({r_id_q, r_beat_q})),
       .wdata(r_err_q)
   );
 
@@ -560,6 +565,9 @@ module tnv_dma_rd
   a_r_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       r_valid_q |-> arrived[r_id_q] < expected[r_id_q]);
+  a_r_beat_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_valid_q |-> r_beat_q == arrived[r_id_q][BeatW-1:0]);
   a_r_last_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       r_valid_q |-> (arrived[r_id_q] + 1'b1 == expected[r_id_q]) == $past(

@@ -128,17 +128,28 @@ module tnv_dma_wr
       .idle(buf_idle)
   );
 
-  // Pick, alternating when both wait
+  // Pick, alternating when both wait. The choice and the gate of each side
+  // are settled before the room is known, to keep the AW ready input off the
+  // gate lookup.
   logic order_room;
+  logic prefer_entry;
+  logic entry_gated;
+  logic mover_gated;
+  logic bus_cand;
+
   assign order_room = aw_slot_free && worder_ready && border_ready && entry_w_ready;
-  assign pick_entry = order_room && hwr_valid && (!mv_head_valid || !last_pick_entry);
-  assign pick_mover = order_room && mv_head_valid && !pick_entry;
+  assign prefer_entry = hwr_valid && (!mv_head_valid || !last_pick_entry);
+  assign pick_entry = order_room && prefer_entry;
+  assign pick_mover = order_room && mv_head_valid && !prefer_entry;
   assign pick = pick_entry || pick_mover;
-  assign pick_fn = pick_entry ? hwr_req.fn : mv_head.fn;
+  assign pick_fn = prefer_entry ? hwr_req.fn : mv_head.fn;
+
   // A burst taken while its gate was high stays dropped, even if the gate
   // has fallen by the time its last beat is in
-  assign pick_gated = gate_pad[pick_fn] && !(pick_mover && mv_head.token) ||
-      (pick_mover && mv_head_drop);
+  assign entry_gated = gate_pad[hwr_req.fn];
+  assign mover_gated = gate_pad[mv_head.fn] && !mv_head.token || mv_head_drop;
+  assign pick_gated = prefer_entry ? entry_gated : mover_gated;
+  assign bus_cand = prefer_entry ? !entry_gated : mv_head_valid && !mv_head.token && !mover_gated;
   assign hwr_ready = pick_entry;
   assign mv_head_ready = pick_mover;
 
@@ -150,9 +161,10 @@ module tnv_dma_wr
     end
   end
 
-  // AW register
+  // AW register. Its fields load whenever it is free, since they are read
+  // only while it is valid.
   logic pick_bus;
-  assign pick_bus = pick && !pick_gated && !(pick_mover && mv_head.token);
+  assign pick_bus = order_room && bus_cand;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,10 +175,10 @@ module tnv_dma_wr
   end
 
   always_ff @(posedge clk) begin
-    if (pick_bus) begin
+    if (aw_slot_free) begin
       aw_q.id <= '0;
-      aw_q.addr <= pick_entry ? hwr_req.addr : mv_head.addr;
-      aw_q.len <= pick_entry ? 8'd0 : 8'(mv_head.last_beat);
+      aw_q.addr <= prefer_entry ? hwr_req.addr : mv_head.addr;
+      aw_q.len <= prefer_entry ? 8'd0 : 8'(mv_head.last_beat);
       aw_q.size <= 3'd6;
       aw_q.burst <= AxiBurstIncr;
       aw_q.cache <= 4'b0011;
