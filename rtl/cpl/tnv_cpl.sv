@@ -107,7 +107,7 @@ module tnv_cpl
   logic [QidW-1:0] sq[NumSlots];
   logic [CidW-1:0] cid[NumSlots];
   logic [FnW-1:0] fn[NumSlots];
-  logic [15:0] slot_sqid[NumSlots];
+  logic [15:0] res_sqid;
   logic [15:0] sqid[NumSlots];
   logic [31:0] dw0[NumSlots];
   tnv_status_t status[NumSlots];
@@ -199,8 +199,11 @@ module tnv_cpl
   logic msg_valid;
   logic msg_ready;
   tnv_hwr_req_t msg;
-  logic raise_valid;
+  logic raise_valid_q;
+  logic [VecW-1:0] raise_vec_q;
+  logic [FnW-1:0] raise_fn_q;
   logic raise_ready;
+  logic raise_free;
 
   // Tag return and fatal status
   logic tag_free_valid_q;
@@ -390,6 +393,8 @@ module tnv_cpl
     op_new.tag = has_tag[op_slot] ? tag[op_slot] : '0;
   end
 
+  // The operation loads whenever the register is free, since it is read only
+  // while valid, which keeps the reset inputs off its enable
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       qop_valid_q <= 1'b0;
@@ -397,10 +402,8 @@ module tnv_cpl
       qop_slot_q <= '0;
     end else if (qop_free) begin
       qop_valid_q <= op_issue;
-      if (op_issue) begin
-        qop_q <= op_new;
-        qop_slot_q <= op_slot;
-      end
+      qop_q <= op_new;
+      qop_slot_q <= op_slot;
     end
   end
 
@@ -515,13 +518,14 @@ module tnv_cpl
   end
 
   // Host writes, MSI-X messages ahead of entries
-  assign hwr_free  = !hwr_valid_q || hwr_ready;
+  assign hwr_free = !hwr_valid_q || hwr_ready;
   assign msg_ready = hwr_free;
+  assign raise_free = !raise_valid_q || raise_ready;
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
       ent_cand[s] = (st[s] == SlotEntry) && !dead[s] && hwr_free && !msg_valid
-                    && (!ien[s] || raise_ready);
+                    && (!ien[s] || raise_free);
     end
   end
 
@@ -537,11 +541,9 @@ module tnv_cpl
       .grant_valid(ent_any)
   );
 
-  // Queue id of each slot as its function numbers it, kept with the POST
-  // result so that the entry path does not subtract
-  for (genvar s = 0; s < NumSlots; s++) begin : g_sqid
-    assign slot_sqid[s] = local_sq(sq[s], fn_map[FnIdxW'(fn[s])]);
-  end
+  // Queue id of the result's slot as its function numbers it, kept with the
+  // POST result so that the entry path does not subtract
+  assign res_sqid = local_sq(sq[res_slot], fn_map[FnIdxW'(fn[res_slot])]);
 
   always_comb begin
     cqe.dw0 = dw0[ent_slot];
@@ -553,7 +555,19 @@ module tnv_cpl
     cqe.status = status[ent_slot];
   end
 
-  assign raise_valid = ent_any && ien[ent_slot];
+  // The interrupt request waits in a register beside the entry, which keeps
+  // the entry grant, and so the reset inputs, off the request queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raise_valid_q <= 1'b0;
+      raise_vec_q <= '0;
+      raise_fn_q <= '0;
+    end else if (raise_free) begin
+      raise_valid_q <= ent_any && ien[ent_slot];
+      raise_vec_q <= vec[ent_slot];
+      raise_fn_q <= fn[ent_slot];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -563,7 +577,7 @@ module tnv_cpl
       hwr_valid_q <= msg_valid || ent_any;
       if (msg_valid) begin
         hwr_q <= msg;
-      end else if (ent_any) begin
+      end else begin
         hwr_q.addr <= addr[ent_slot];
         hwr_q.data <= cqe;
         hwr_q.msi  <= 1'b0;
@@ -651,7 +665,7 @@ module tnv_cpl
                 addr[s] <= qres.addr;
                 phase[s] <= qres.phase;
                 sqhd[s] <= qres.sqhd;
-                sqid[s] <= slot_sqid[s];
+                sqid[s] <= res_sqid;
                 vec[s] <= qres.vec;
                 ien[s] <= qres.ien;
                 st[s] <= SlotEntry;
@@ -710,9 +724,10 @@ module tnv_cpl
   ) u_msix (
       .clk(clk),
       .rst_n(rst_n),
-      .raise_valid(raise_valid),
+      .raise_valid(raise_valid_q),
       .raise_ready(raise_ready),
-      .raise_vec(vec[ent_slot]),
+      .raise_vec(raise_vec_q),
+      .raise_fn(raise_fn_q),
       .msg_valid(msg_valid),
       .msg_ready(msg_ready),
       .msg(msg),
@@ -740,7 +755,8 @@ module tnv_cpl
 
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
-      cpl_fn_busy[f] = msix_busy[f] || (hwr_valid_q && hwr_q.fn == FnW'(f)) || lane_valid[f];
+      cpl_fn_busy[f] = msix_busy[f] || (hwr_valid_q && hwr_q.fn == FnW'(f)) || lane_valid[f]
+                       || (raise_valid_q && raise_fn_q == FnW'(f));
       for (int unsigned s = 0; s < NumSlots; s++) begin
         if (!(st[s] inside {SlotFree, SlotLoad}) && fn[s] == FnW'(f)) cpl_fn_busy[f] = 1'b1;
       end
@@ -780,6 +796,11 @@ module tnv_cpl
   assert property (@(posedge clk) disable iff (!rst_n)
       hwr_valid && !hwr_ready |=> hwr_valid && $stable(
       hwr_req
+  ));
+  a_raise_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      raise_valid_q && !raise_ready |=> raise_valid_q && $stable(
+      {raise_vec_q, raise_fn_q}
   ));
   a_result_expected :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_res |-> order_valid);

@@ -3,7 +3,8 @@
 // bit when the vector, its function or MSI-X itself is off. A scan over the
 // pending bits, one group of 32 vectors a cycle, sends what an unmask opened.
 // Requests leave their queue through interrupt coalescing. An FLR clears the
-// function's entries one a cycle through the RAM port.
+// function's entries, masks and pending bits one vector a cycle, with the
+// entries written through the RAM port.
 module tnv_cpl_msix
   import tnv_pkg::*;
   import tnv_fn_pkg::*;
@@ -16,6 +17,7 @@ module tnv_cpl_msix
     input logic raise_valid,
     output logic raise_ready,
     input logic [VecW-1:0] raise_vec,
+    input logic [FnW-1:0] raise_fn,
     output logic msg_valid,
     input logic msg_ready,
     output tnv_hwr_req_t msg,
@@ -125,7 +127,6 @@ module tnv_cpl_msix
   tnv_be_fn_t flr_map;
   /* verilator lint_on UNUSEDSIGNAL */
   logic flr_go;
-  logic [NumVec-1:0] flr_vec;
   logic [RaiseCntW-1:0] raise_cnt[NumFn];
   logic raise_take_q;
   logic [FnW-1:0] raise_take_fn_q;
@@ -140,6 +141,7 @@ module tnv_cpl_msix
   logic rq_valid;
   logic rq_ready;
   logic [VecIdxW-1:0] rq_vec;
+  logic [FnW-1:0] rq_fn_full;
   logic [FnIdxW-1:0] rq_fn;
   logic rq_on;
   logic rq_open;
@@ -240,13 +242,11 @@ module tnv_cpl_msix
     end
   end
 
-  // FLR: enable, function mask, vector masks and pending bits return to
-  // their reset values at once, and the table entries follow one a cycle
+  // FLR: enable and function mask return to their reset values at once,
+  // which closes every vector of the function, and the table entries, masks
+  // and pending bits follow one vector a cycle
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) flr_hit[f] = flr_valid && (flr_fn == FnW'(f));
-    for (int unsigned v = 0; v < NumVec; v++) begin
-      flr_vec[v] = flr_valid && vec_owner[v].valid && (vec_owner[v].fn == flr_fn);
-    end
     flr_pick = '0;
     for (int f = NumFn - 1; f >= 0; f--) begin
       if (flr_pend[f]) flr_pick = FnIdxW'(f);
@@ -297,11 +297,10 @@ module tnv_cpl_msix
     end
   end
 
-  // Interrupt request queue
+  // Interrupt request queue. The request carries the function of its
+  // completion, which owns the vector, all the way to its message.
   /* verilator lint_off PINCONNECTEMPTY */  // the fill level is not needed
-  // The function is taken with the request so that the busy count of each
-  // function stays balanced if the vector changes owner while queued.
-  assign raise_in = '{fn: owner_pad[VecIdxW'(raise_vec)].fn, vec: raise_vec};
+  assign raise_in = '{fn: raise_fn, vec: raise_vec};
 
   tnv_fifo #(
       .data_t(raise_t),
@@ -355,7 +354,7 @@ module tnv_cpl_msix
     for (int unsigned f = 0; f < NumFn; f++) begin
       fn_busy[f] = (raise_cnt[f] != '0) || (raise_take_q && raise_take_fn_q == FnW'(f))
                    || flr_pend[f] || (flr_active && flr_cur == FnIdxW'(f))
-                   || (rq_valid && owner_pad[rq_vec].fn == FnW'(f))
+                   || (rq_valid && rq_fn_full == FnW'(f))
                    || (rd_valid_q && rd_fn_q == FnIdxW'(f))
                    || (msg_valid_q && msg_q.fn == FnW'(f));
     end
@@ -373,14 +372,17 @@ module tnv_cpl_msix
       .in_valid(q_valid),
       .in_ready(q_ready),
       .in_vec(VecIdxW'(q_head.vec)),
+      .in_fn(q_head.fn),
       .out_valid(rq_valid),
       .out_ready(rq_ready),
       .out_vec(rq_vec),
+      .out_fn(rq_fn_full),
+      .fn_map(fn_map),
       .vec_owner(vec_owner)
   );
 
-  assign rq_fn = FnIdxW'(owner_pad[rq_vec].fn);
-  assign rq_on = owner_pad[rq_vec].valid && fn_on_pad[rq_fn];
+  assign rq_fn = FnIdxW'(rq_fn_full);
+  assign rq_on = fn_on_pad[rq_fn];
   assign rq_open = rq_on && fn_open_pad[rq_fn] && !vmask_pad[rq_vec];
 
   // Message reads, one at a time, land in the message register
@@ -436,7 +438,7 @@ module tnv_cpl_msix
       pend <= '0;
     end else begin
       for (int unsigned v = 0; v < NumVec; v++) begin
-        if (flr_vec[v]) begin
+        if (flr_go && flr_idx == VecIdxW'(v)) begin
           pend[v] <= 1'b0;
         end else if ((set_a_valid && set_a_vec == VecIdxW'(v))
                      || (set_b_valid && set_b_vec == VecIdxW'(v))) begin
@@ -609,7 +611,7 @@ module tnv_cpl_msix
       vmask <= '1;
     end else begin
       for (int unsigned v = 0; v < NumVec; v++) begin
-        if (flr_vec[v]) begin
+        if (flr_go && flr_idx == VecIdxW'(v)) begin
           vmask[v] <= 1'b1;
         end else if (mm_state == MmSimple && mm_kind == KindControl && mm_write && mm_wstrb[0]
                      && mm_vec == VecIdxW'(v)) begin

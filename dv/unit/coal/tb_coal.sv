@@ -24,6 +24,7 @@ module tb_coal;
   logic raise_valid;
   logic raise_ready;
   logic [VecW-1:0] raise_vec;
+  logic [FnW-1:0] raise_fn;
   logic msg_valid;
   logic msg_ready;
   tnv_hwr_req_t msg;
@@ -63,6 +64,7 @@ module tb_coal;
       .raise_valid(raise_valid),
       .raise_ready(raise_ready),
       .raise_vec(raise_vec),
+      .raise_fn(raise_fn),
       .msg_valid(msg_valid),
       .msg_ready(msg_ready),
       .msg(msg),
@@ -233,6 +235,8 @@ module tb_coal;
 
   // Request driver: entries go in at the model when the block takes them
   int rq[$];
+
+  assign raise_fn = FnW'(fn_of(int'(raise_vec)));
 
   always @(posedge clk) begin
     if (!rst_n) begin
