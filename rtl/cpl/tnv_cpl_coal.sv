@@ -166,8 +166,10 @@ module tnv_cpl_coal
     assign fn_coal[f] = (fn_set[f].thr != '0) && (fn_set[f].time_ticks != '0);
   end
 
+  // A state word not yet written may name a function past num_fn, which is
+  // always swept
   assign clean_pad = FnPad'(clean);
-  assign sweep_pad = FnPad'(sweep);
+  assign sweep_pad = FnPad'(sweep) | ~FnPad'({NumFn{1'b1}});
   assign fn_coal_pad = FnPad'(fn_coal_q);
 
   // A function's vectors are filled again when its setting no longer matches
