@@ -80,12 +80,16 @@ Targets and checks not yet met or run
        completion queue), ``tnv_cmd`` by 348 ps (from the ``fn_map`` input
        into the admin executor), ``tnv_dptr`` by 135 ps (from its held
        descriptor read pick into the next read address of a walk, 60 cells
-       deep), ``tnv_cpl`` by 67 ps (from the ``fn_stop`` input into the MSI-X
-       request queue), ``tnv_dma`` by 31 ps (from the host's write response
-       input into the write engine's AW register), the client top by 215 ps
-       (from the host read engine's ID register into the write address of its
-       reorder buffer) and the enterprise top by 601 ps (``tnv_cmd``'s decode
-       register into the tag table of its last stage). The ``tnv_dptr`` path
+       deep), the client top by 62.8 ps (inside ``tnv_cmd``, from the refetch
+       pick register into the refetch request, 51 cells deep) and the
+       enterprise top by 601 ps (``tnv_cmd``'s decode register into the tag
+       table of its last stage). ``tnv_cpl`` now meets with 120.6 ps, where it
+       missed by 67 ps from the ``fn_stop`` input into the MSI-X request
+       queue, and ``tnv_dma`` with 120.1 ps, where it missed by 31 ps from the
+       host's AW ready input into the write engine's AW register. The client
+       top's earlier miss of 215 ps, from the host read engine's ID register
+       into the write address of its reorder buffer, is gone, and every path
+       from that register now has 1,064 ps of slack. The ``tnv_dptr`` path
        did not change when transfers began to be kept per function, and the
        same run on the RTL before met with 78.6 ps, so the cause of that miss
        is not known. The ``tnv_cmd`` miss grew from 186 ps, through 236 ps
@@ -95,9 +99,12 @@ Targets and checks not yet met or run
        was taken. ``fn_flr`` now waits for the FLR_DONE report from
        ``tnv_be``, so that change could be tried again. These misses stand
        after the second attempt at the block's timing. The figures of
-       ``tnv_cmd``, ``tnv_dptr``, ``tnv_arb`` and ``tnv_dma`` were measured
-       on the present RTL, and those of both tops on the present RTL except
-       the admin lists of ``tnv_cmd``'s grant lists. The others come from
+       ``tnv_cpl``, ``tnv_dma`` and the client top (``make synth-tnv_cpl``,
+       ``make synth-tnv_dma``, ``make synth-tnv_client_top``) were measured
+       on the present RTL. Those of ``tnv_cmd``, ``tnv_dptr`` and ``tnv_arb``
+       were measured on the present RTL of those units, and the enterprise
+       top's on earlier RTL without the admin lists of ``tnv_cmd``'s grant
+       lists. The others come from
        earlier RTL, since which ``tnv_fn`` changed only in its assertions
        and ``tnv_pi`` only by a type added to its package. Runs of the tops
        on nearly the same RTL have moved by more than 100 ps between
@@ -156,19 +163,21 @@ Weaknesses
   CSTS.RDY 0) is allowed by the specification and applied, but the admin CQ
   being created keeps the vector of the ``vec_base`` read when the sequence
   started. No test sends one at that moment.
-- The function map makes ``tnv_cpl`` more than twice as large:
-  ``make synth-tnv_cpl`` gave 59,819 cells and 15,691 um2, against 21,376
-  cells and 11,354 um2 with the static split. The reserve lanes took it to
-  71,322 cells and 17,606 um2. Most of it is the coalescing
-  enable of each of the 544 vectors, which selects its owner's state out of
-  32 functions, and the owner lookups of the MSI-X request and pending scan.
-  A table of coalescing enables kept per vector and updated when a
-  function's state changes would remove most of it.
-- The FLR clear of MSI-X entries takes the function's ``vec_base`` and
-  ``vec_count`` from ``fn_map`` when the clear starts, and the masks and
-  pending bits from ``vec_owner`` at the done report. An FN_CONFIG for the
-  function between the two would clear a different set of entries than of
-  masks. Firmware has no reason to send one during an FLR, and no test does.
+- The FLR clear of MSI-X entries, masks and pending bits takes the
+  function's ``vec_base`` and ``vec_count`` from ``fn_map`` when the clear
+  starts, which is after the done report when another function's clear is
+  still running. An FN_CONFIG for the function in between would clear its
+  new range. Firmware has no reason to send one during an FLR, and no test
+  does.
+- Turning interrupt coalescing on for a function makes its interrupt
+  requests wait for the fill of its vectors' enables, and the requests of
+  other functions queued behind them wait too, up to 577 cycles in the
+  enterprise build. No test measures that wait. The enables of a function
+  are filled again only when its setting changes or it goes live, which
+  relies on FN_CONFIG never changing the vectors of a ready function.
+  ``tnv_be`` drops such an FN_CONFIG, and a simulation assertion of
+  ``tnv_cpl_coal`` checks the enable of every vector of a live function
+  that waits for no fill against the function's setting.
 - No top-level test sends an FN_CONFIG whose ranges overlap another
   function's. The overlap fault is shown by the ``tnv_fn`` testbench only.
 - The Murphi model of the context pipeline has one CQ, because a second CQ
@@ -184,8 +193,8 @@ Weaknesses
   build only.
 - Admin commands walk PRP1 and PRP2 whatever PSDT holds, and no test sends
   an admin command with PSDT 01b or 10b.
-- Several timing changes (in ``tnv_cmd``, ``tnv_dma``, ``tnv_dptr`` and
-  ``tnv_qctx``) keep the behaviour and have no test of their own. The
+- Several timing changes (in ``tnv_cmd``, ``tnv_cpl``, ``tnv_dma``,
+  ``tnv_dptr`` and ``tnv_qctx``) keep the behaviour and have no test of their own. The
   synthesis figures and the unchanged unit and top-level tests are their only
   evidence.
 - Two functions that each fill their 8 walks and their 8 entries of
@@ -302,9 +311,10 @@ Weaknesses
 - The share test of the ``tnv_arb`` enterprise testbench keeps the tag pool
   full, so every fetch takes its whole size. With tags short, fetches shrink
   and the shares move away from the weights, which no test measures.
-- Interrupt coalescing keeps its counts in two copies of a 16-bit state
-  RAM, one read by the entries and one by the scan. On the ASAP7 macros they
-  use 16 of every 64 bits and take 10 of the 27 macro tiles that
+- Interrupt coalescing keeps its counts, with the function that raised
+  them, in two copies of a 21-bit state RAM (17 bits in the client build),
+  one read by the entries and one by the scan. On the ASAP7 macros they use
+  21 of every 64 bits and take 10 of the 27 macro tiles that
   ``make synth-tnv_cpl`` gives the unit. Packing four vectors into a word
   needs a write mask in the RAM wrapper. Its scan compares 8-bit tick numbers, so a vector
   that the scan could not visit for 256 ticks (25.6 ms) would wait another

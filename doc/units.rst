@@ -116,9 +116,10 @@ The units use the map as follows.
        function f reaches pool entry ``vec_base + v`` when ``fn_vec_owned``,
        and a PBA dword i gives the pending bits of the function's vectors
        32i to 32i + 31, with zeros past ``vec_count``. Each interrupt request
-       finds its function in ``vec_owner``, and the pending scan looks up
-       the owners of the 32 vectors of the group in turn. Coalescing takes
-       each vector's function from ``vec_owner`` and never coalesces a
+       carries the function of its completion through to its message, and
+       the pending scan looks up the owners of the 32 vectors of the group
+       in turn. Coalescing keeps an enable per vector, filled from the
+       function's vector range (see `Completions`_), and never coalesces a
        ``first`` vector (the function's admin vector) or one without owner.
 
 Queue context operations
@@ -560,7 +561,8 @@ an assertion. The store keeps the transfer records in a ``tnv_ram_1r1w`` of
 16 words and the order, functions, kinds and counts in flops. We keep the records out of flops
 because the synthesis flow cuts a flop array of more than 4,096 bits, such
 as 16 transfer records, to one word whatever the logic around it uses, and
-warns that the netlist then differs from the source.
+warns that the netlist then differs from the source, which fails
+``make synth``.
 
 An SGL walk that follows a Segment or Last Segment descriptor is chasing
 until it next shows a data segment, and a chasing walk issues its descriptor
@@ -700,12 +702,15 @@ error, Data Transfer Error for a host error response, Internal Error for a
 buffer error response, or Compare Failure.
 
 Synthesis of ``tnv_dma`` with both protection stages, the guard store and
-the write engine's burst buffer gives 260,783 cells, 145 macros and
-79,281 um2, with no array cut to one word. It meets the 3.0 ns clock by the
+the write engine's burst buffer gives 260,755 cells, 145 macros and
+79,263 um2, with no array cut to one word. It meets the 3.0 ns clock by the
 layout estimate with 38.4 ps to spare, on the path from the ``xdone_ready``
-input to the ``hwr_rsp_valid`` output, and misses it by ideal-clock timing by
-30.7 ps, from the host's write response input into the write engine's AW
-register. The figures come from ``make synth-tnv_dma``.
+input to the ``hwr_rsp_valid`` output, and by ideal-clock timing with
+120.1 ps, on a path of the separate metadata stage of the host-to-buffer
+mover. The write engine chooses between an entry and a burst, and looks up
+the gate of each, before the host's AW ready input is known, which took the
+path from that input into its AW register off the worst (it missed by
+30.7 ps). The figures come from ``make synth-tnv_dma``.
 
 Protection information
 ----------------------
@@ -967,7 +972,29 @@ the 32 functions of the enterprise build.
 ``tnv_cmd`` drives the Interrupt Coalescing
 value of every function (``coalesce``, CDW11 bits 15:0 as set) and the CD bit
 of every vector (``vec_cd``) to ``tnv_cpl`` as levels, and they take effect
-there on the next cycle.
+there on the next cycle, except as below.
+
+Interrupt coalescing keeps the coalescing enable of each vector's function
+(THR and TIME both non-zero) in a flop per vector, so that no vector selects
+among the settings of 32 functions. A fill writes the flops of one
+function's range, one vector a cycle from ``vec_base`` for ``vec_count``
+vectors. A function is filled when its enable differs from the one last
+filled, and when it goes live, since FN_CONFIG moves vectors only between
+functions that are not ready. Functions that wait for a fill take turns.
+
+Turning coalescing off still takes effect on the next cycle, through the
+function's own enable, and THR and TIME are read from ``coalesce`` at each
+use. Turning it on takes effect once the function's fill is done. Until then
+the function's interrupt requests wait at the head of the request queue, with
+the requests of other functions behind them. The wait is ``vec_count`` + 2
+cycles when no other fill is queued, and 577 cycles at most in the enterprise
+build (544 vectors and one cycle for each of 32 functions, plus one). A
+function that is not yet clean after going live does not coalesce and never
+waits.
+
+With the table, ``make synth-tnv_cpl`` gives 43,802 cells and 14,669 um2
+for the unit, against 71,141 cells and 17,581 um2 when each vector selected
+its owner's enable out of 32 functions.
 
 Registers and events
 --------------------
@@ -1037,11 +1064,11 @@ at a time.
      - ``tnv_regs``, ``tnv_cpl``
      - pulse at the end of a sequence. Disable clears CSTS.RDY, CFS and
        SHST, Shutdown sets SHST to 10b, and Flr returns every BAR0 register
-       of f to reset. At Flr, ``tnv_cpl`` also clears f's MSI-X entries one
-       a cycle from ``vec_base`` for ``vec_count`` entries of ``fn_map[f]``,
-       sets the vector masks and clears the pending bits of the vectors that
-       ``vec_owner`` gives to f, clears MSI-X Enable and Function Mask, and
-       holds ``cpl_fn_busy[f]`` meanwhile.
+       of f to reset. At Flr, ``tnv_cpl`` also clears MSI-X Enable and
+       Function Mask of f at once, then clears the MSI-X entries, sets the
+       vector masks and clears the pending bits one vector a cycle from
+       ``vec_base`` for ``vec_count`` vectors of ``fn_map[f]``, and holds
+       ``cpl_fn_busy[f]`` meanwhile.
 
 Each unit reports a busy level per function: ``cmd_fn_busy`` (a fetch, SQE,
 decoded command or completion request of f not yet handed on),
