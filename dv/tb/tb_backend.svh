@@ -195,7 +195,7 @@ class tb_backend;
       tnv_pkg::BeShutdownDone: t_shutdown_done[r.fn] = now();
       tnv_pkg::BeFlrRequest: begin
         if (!seq_start.exists(r.fn)) t_flr_request[r.fn] = now();
-        arm_reset(r.fn, now());
+        arm_reset(r.fn, now() + StopLagFlr);
       end
       default: ;
     endcase
@@ -227,7 +227,7 @@ class tb_backend;
     case (m.kind)
       tnv_pkg::BeCommand, tnv_pkg::BeAdmin: begin
         if (seq_start.exists(m.fn) && req_since > seq_start[m.fn])
-          fail($sformatf("back end: %s of tag %0d cid %04h for function %0d, presented at %0d and taken at %0d, its reset began at %0d",
+          fail($sformatf("back end: %s of tag %0d cid %04h for function %0d, presented at %0d and taken at %0d, after %0d, the last cycle its reset allows",
                          m.kind == tnv_pkg::BeAdmin ? "ADMIN" : "COMMAND", m.tag, m.sqe.cid, m.fn, req_since, now(),
                          seq_start[m.fn]));
         if (tags.exists(m.tag)) begin
@@ -277,7 +277,7 @@ class tb_backend;
           hist[t.msg.sqe.cid].xfer_status = m.status;
         end
         if (seq_start.exists(t.msg.fn) && req_since > seq_start[t.msg.fn])
-          check(!t.xfer_ok, $sformatf("back end: TRANSFER_DONE of tag %0d with success presented at %0d, the reset of function %0d began at %0d",
+          check(!t.xfer_ok, $sformatf("back end: TRANSFER_DONE of tag %0d with success presented at %0d for function %0d, after %0d, the last cycle its reset allows",
                                       m.tag, req_since, t.msg.fn, seq_start[t.msg.fn]));
         // an orphan or flushed tag gets no DONE
         if (t.orphan || t.flushed) return;
@@ -573,7 +573,8 @@ endclass
 
 tb_backend be;
 
-// Start of a controller reset or FLR of fn, in the cycle its CC write or FLR_REQUEST is taken
+// Start of a controller reset or FLR of fn. t is the last cycle in which the function may still
+// present new traffic (gate_cycle).
 function automatic void arm_reset(int fn, longint unsigned t);
   if (be.seq_start.exists(fn)) return;
   gate_on = 1;

@@ -254,7 +254,7 @@
     host.submit(c, 1);
     wait_cycles(3000);
     foreach (host.fetches[i])
-      check(host.fetches[i].t <= t_shn + 2, $sformatf("SQ %0d slot %0d read at %0d, %0d cycles after the SHN write",
+      check(host.fetches[i].t <= t_shn + StopLagWrite, $sformatf("SQ %0d slot %0d read at %0d, %0d cycles after the SHN write",
                                                       host.fetches[i].sqid, host.fetches[i].slot, host.fetches[i].t,
                                                       host.fetches[i].t - t_shn));
     foreach (late[i]) check(!late[i].done, $sformatf("%s: rung during the shutdown and completed", late[i].describe()));
@@ -1556,7 +1556,7 @@
     knobs.axil_gap_max = gap;
     wait_cycles(2000);
     foreach (host.fetches[i])
-      check(host.fetches[i].t <= t_cc + 2, $sformatf("SQ %0d slot %0d read %0d cycles after the disabling write",
+      check(host.fetches[i].t <= t_cc + StopLagWrite, $sformatf("SQ %0d slot %0d read %0d cycles after the disabling write",
                                                      host.fetches[i].sqid, host.fetches[i].slot, host.fetches[i].t - t_cc));
     host.record_fetches = 0;
     disarm_reset(0);
@@ -1601,7 +1601,7 @@
     wait_cycles(2000);
     check(!c.done, "command rung after the shutdown completed");
     foreach (host.fetches[i])
-      check(host.fetches[i].sqid == 0 || host.fetches[i].t <= t_shn + 2,
+      check(host.fetches[i].sqid == 0 || host.fetches[i].t <= t_shn + StopLagWrite,
             $sformatf("SQ %0d read %0d cycles after the SHN write", host.fetches[i].sqid, host.fetches[i].t - t_shn));
     host.record_fetches = 0;
     reset_fn0(0, none);

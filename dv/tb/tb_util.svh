@@ -166,8 +166,11 @@ int unsigned host_w_by_cmd[int];
 int unsigned host_w_full_by_cmd[int];
 int unsigned host_r_by_cmd[int];
 
-// Reset of one function in progress: no new host request of gate_fn later than two
-// cycles after gate_cycle, the cycle its CC write or FLR_REQUEST was taken
+// Reset of one function in progress. gate_cycle is the last cycle in which a new host
+// request, COMMAND, ADMIN or clean TRANSFER_DONE of gate_fn may still be presented:
+// StopLagWrite cycles after its CC write is taken, or StopLagFlr after its FLR_REQUEST.
+localparam int unsigned StopLagWrite = 3;
+localparam int unsigned StopLagFlr = 2;
 bit gate_on;
 int gate_fn;
 longint unsigned gate_cycle;

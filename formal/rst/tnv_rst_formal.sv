@@ -418,7 +418,8 @@ module tnv_rst_formal
   assign ar_fn = FnByAddress ? host_req.ar.addr[FnTop] : taken_ar_fn;
   assign aw_fn = FnByAddress ? host_req.aw.addr[FnTop] : taken_aw_fn;
 
-  // No new AR or AW of a function from two cycles after its start was taken
+  // No new AR or AW of a function from two cycles after its request reached
+  // tnv_rst, the cycle after the function's stop cycle
   always_comb begin
     if (rst_n) begin
       if (host_req.ar_valid && !ar_held) a_no_new_ar : assert (!win_armed[ar_fn]);

@@ -121,6 +121,18 @@ module tnv_be
     end
   end
 
+  // Stop input register, the last of the stop's registers, so no port of
+  // tnv_rst reaches be_req_valid in the same cycle
+  logic [Cfg.num_fn-1:0] fn_stop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fn_stop_q <= '0;
+    end else begin
+      fn_stop_q <= fn_stop;
+    end
+  end
+
   // Transfer ends wait in a stage while the tag's function and fused link are
   // read, with a spare entry in front so that xdone_ready comes from a flop. A
   // held Write leaves the stage without a message.
@@ -305,7 +317,7 @@ module tnv_be
       .out_tag(out_tag),
       .out_fn(out_fn),
       .out_stopped(out_stopped),
-      .fn_stop(fn_stop),
+      .fn_stop(fn_stop_q),
       .drop_valid(drop_valid),
       .drop_ready(drop_ready),
       .drop_killed(drop_killed),

@@ -196,6 +196,8 @@ module tnv_regs
   logic seq_busy;
   logic seq_wants_qop;
   logic cc_go_ok;
+  logic cc_needs_seq;
+  logic cc_seq_dis;
   logic cc_acc;
   logic cc_write;
   logic cc_start_en;
@@ -329,10 +331,13 @@ module tnv_regs
     endcase
   end
 
-  // When the access can finish. A CC write waits while the enable sequence
-  // works for another function, or while an enable of its own runs, and one
-  // that starts a sequence waits for tnv_rst to take it.
-  assign cc_go_ok = !seq_busy || (!cur_cc.en && cur_rdy);
+  // When the access can finish. Only a CC write that starts an enable, or one
+  // to the function whose enable runs, waits for the enable sequence. Every
+  // other CC write goes at once, so a stop never waits behind another
+  // function's enable. One that starts a sequence waits for tnv_rst to take
+  // the last request.
+  assign cc_needs_seq = (seq_fn == acc_fn) || (!cur_cc.en && cc_new.en && !cur_rdy);
+  assign cc_go_ok = !seq_busy || !cc_needs_seq;
   always_comb begin
     go_write = 1'b0;
     go_read = 1'b0;
@@ -555,11 +560,21 @@ module tnv_regs
   assign cc_drop_refused = cc_write && cur_cc.en && !cc_new.en && !cur_rdy;
 
   // Controller reset and shutdown run in tnv_rst. A write that does both
-  // starts the reset, which takes over the shutdown anyway.
+  // starts the reset, which takes over the shutdown anyway. The request
+  // leaves from a register, the first of the stop's registers.
   assign cc_start_shn = cc_acc && (cc_new.shn != 2'b00) && (cur_cc.shn == 2'b00);
-  assign seq_req_valid = (cc_acc && cur_cc.en && !cc_new.en && cur_rdy) || cc_start_shn;
-  assign seq_req.kind = (cur_cc.en && !cc_new.en && cur_rdy) ? SeqDisable : SeqShutdown;
-  assign seq_req.fn = acc_fn;
+  assign cc_seq_dis = cc_acc && cur_cc.en && !cc_new.en && cur_rdy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_req_valid <= 1'b0;
+      seq_req <= '{kind: SeqDisable, fn: '0};
+    end else if (!seq_req_valid || seq_req_ready) begin
+      seq_req_valid <= cc_seq_dis || cc_start_shn;
+      seq_req.kind <= cc_seq_dis ? SeqDisable : SeqShutdown;
+      seq_req.fn <= acc_fn;
+    end
+  end
 
   // Enable and disable sequence
   tnv_regs_seq #(
@@ -716,7 +731,7 @@ module tnv_regs
   ));
   a_seq_req_with_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_req_valid && seq_req_ready |-> cc_write);
+      seq_req_valid && !$past(seq_req_valid) |-> $past(cc_write));
   a_refused_no_mmio :
   assert property (@(posedge clk) disable iff (!rst_n)
       mmio_valid && !$past(mmio_valid) |-> !$past(acc_refused));

@@ -24,7 +24,6 @@ module tnv_rst
     output logic [Cfg.num_fn-1:0] fn_flr,
     output logic [Cfg.num_fn-1:0] ctrl_reset,
     output logic [Cfg.num_fn-1:0] fn_stop,
-    output logic [Cfg.num_fn-1:0] fn_stop_early,
     output logic [Cfg.num_fn-1:0] fn_quiesce,
     output logic [Cfg.num_fn-1:0] fn_gate,
     input logic [Cfg.num_fn-1:0] cmd_fn_busy,
@@ -316,11 +315,6 @@ module tnv_rst
       fn_quiesce[f] = in_reset[f] || (in_shn[f] && !shn_released[f]) || shn_hold[f];
     end
   end
-
-  // tnv_be must not show a new COMMAND or a clean TRANSFER_DONE in the cycle
-  // after the CC write or FLR_REQUEST is taken, before fn_stop has risen, so
-  // it takes the request itself as the stop.
-  assign fn_stop_early = fn_stop | reset_start;
 
   assign fn_flr = flr_q;
   // The host gate rises with fn_stop. tnv_dma may still raise a piece it took

@@ -54,7 +54,6 @@ module tnv_top
   logic [Cfg.num_fn-1:0] fn_gate;
   logic [Cfg.num_fn-1:0] fn_stop;
   logic [Cfg.num_fn-1:0] fn_flr;
-  logic [Cfg.num_fn-1:0] fn_stop_early;
   logic flr_done_valid;
   logic [FnW-1:0] flr_done_fn;
   logic [Cfg.num_fn-1:0] fn_quiesce;
@@ -212,7 +211,6 @@ module tnv_top
       .fn_flr(fn_flr),
       .ctrl_reset(ctrl_reset),
       .fn_stop(fn_stop),
-      .fn_stop_early(fn_stop_early),
       .fn_quiesce(fn_quiesce),
       .fn_gate(fn_gate),
       .cmd_fn_busy(cmd_fn_busy),
@@ -460,7 +458,7 @@ module tnv_top
       .event_ack_dw0(event_ack_dw0),
       .cfs_set_all(be_cfs_set_all),
       .fn_ctl(fn_ctl),
-      .fn_stop(fn_stop_early),
+      .fn_stop(fn_stop),
       .seq_msg_valid(seq_msg_valid),
       .seq_msg_ready(seq_msg_ready),
       .seq_msg(seq_msg),

@@ -450,6 +450,14 @@ module tb_be;
   bit req_stopped;
   bit stop_at_show;
 
+  // tnv_be registers fn_stop, so a message shows the stop of the cycle before
+  logic [Cfg.num_fn-1:0] fn_stop_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fn_stop_seen <= '0;
+    else fn_stop_seen <= fn_stop;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       be_rsp_valid <= 1'b0;
@@ -458,7 +466,7 @@ module tb_be;
       req_shown = 1'b0;
       req_stopped = 1'b0;
     end else begin
-      stop_at_show = req_shown ? req_stopped : fn_stop[be_req.fn];
+      stop_at_show = req_shown ? req_stopped : fn_stop_seen[be_req.fn];
       req_shown = be_req_valid && !be_req_ready;
       req_stopped = stop_at_show;
       check(flr_done_valid == (be_req_valid && be_req_ready && be_req.kind == BeFlrDone) &&

@@ -302,10 +302,14 @@ module tb_regs;
     s_axil_req.r_ready <= 1'b0;
   endtask
 
+  // A CC write's sequence request leaves from a register after the write, so
+  // we wait until tnv_rst has taken it
   task automatic wr(input logic [15:0] addr, input logic [31:0] data);
     logic [1:0] resp;
     axil_write('0, addr, data, 4'hF, resp);
     check(resp == AxiRespOkay, $sformatf("write %h answered %b", addr, resp));
+    @(posedge clk);
+    while (seq_req_valid) @(posedge clk);
   endtask
 
   task automatic rd_expect(input logic [15:0] addr, input logic [31:0] expected);
@@ -751,7 +755,7 @@ module tb_regs;
     rd_expect(16'h001C, 32'h0);
     finish_test("disable_with_shutdown", failed_at_start);
 
-    // A CC write waits for tnv_rst to take its request
+    // A CC write's request waits in its register until tnv_rst takes it
     failed_at_start = checks_failed;
     wr(16'h0014, 32'h0046_0800);
     enable(12'd7, 12'd7);
@@ -764,7 +768,6 @@ module tb_regs;
         repeat (60) @(posedge clk);
         check(seq_reqs.size() == 0 && seq_req_valid && seq_req.kind == SeqDisable,
               "request held while tnv_rst is not ready");
-        check(!s_axil_rsp.b_valid, "no write response before the request is taken");
         seq_ready_pct = 100;
       end
     join

@@ -30,7 +30,6 @@ module tb_rst;
   logic [NumFn-1:0] fn_flr;
   logic [NumFn-1:0] ctrl_reset;
   logic [NumFn-1:0] fn_stop;
-  logic [NumFn-1:0] fn_stop_early;
   logic flr_done_valid;
   logic [FnW-1:0] flr_done_fn;
   logic [NumFn-1:0] fn_quiesce;
@@ -82,7 +81,6 @@ module tb_rst;
       .fn_flr(fn_flr),
       .ctrl_reset(ctrl_reset),
       .fn_stop(fn_stop),
-      .fn_stop_early(fn_stop_early),
       .fn_quiesce(fn_quiesce),
       .fn_gate(fn_gate),
       .cmd_fn_busy(cmd_fn_busy),
@@ -192,12 +190,10 @@ module tb_rst;
   longint last_clear_at;
   int ctrl_resets[NumFn];
   longint stop_rose_at[NumFn];
-  longint early_rose_at[NumFn];
   longint gate_rose_at[NumFn];
   longint flr_rose_at[NumFn];
   longint flr_fell_at[NumFn];
   logic [NumFn-1:0] stop_q;
-  logic [NumFn-1:0] early_q;
   logic [NumFn-1:0] gate_q;
   logic [NumFn-1:0] flr_q;
   longint flr_evt_at[NumFn];
@@ -212,8 +208,6 @@ module tb_rst;
       for (int f = 0; f < NumFn; f++) begin
         if (ctrl_reset[f]) ctrl_resets[f]++;
         if (fn_stop[f] && !stop_q[f]) stop_rose_at[f] = cycle;
-        if (fn_stop_early[f] && !early_q[f]) early_rose_at[f] = cycle;
-        check(!fn_stop[f] || fn_stop_early[f], $sformatf("fn_stop of %0d without fn_stop_early", f));
         if (fn_gate[f] && !gate_q[f]) gate_rose_at[f] = cycle;
         if (fn_flr[f] && !flr_q[f]) flr_rose_at[f] = cycle;
         if (!fn_flr[f] && flr_q[f]) flr_fell_at[f] = cycle;
@@ -232,7 +226,6 @@ module tb_rst;
         end
       end
       stop_q <= fn_stop;
-      early_q <= fn_stop_early;
       gate_q <= fn_gate;
       flr_q <= fn_flr;
     end else begin

@@ -13,8 +13,6 @@
     repeat (3) @(posedge clk);
     check(stop_rose_at[f] == taken + 1, $sformatf("fn_stop rose %0d cycles after the request",
                                                    stop_rose_at[f] - taken));
-    check(early_rose_at[f] == taken, $sformatf("fn_stop_early rose %0d cycles after the request",
-                                               early_rose_at[f] - taken));
     check(gate_rose_at[f] == taken + 1, $sformatf("fn_gate rose %0d cycles after the request",
                                                    gate_rose_at[f] - taken));
     check(fn_quiesce[f] && !fn_flr[f], "quiesce without FLR");
@@ -183,8 +181,6 @@
     check(flr_rose_at[f] == flr_evt_at[f] + 1, $sformatf("fn_flr rose %0d cycles after FLR_REQUEST",
                                                          flr_rose_at[f] - flr_evt_at[f]));
     check(fn_stop[f] && ctrl_resets[f] == 1, "FLR stops the function");
-    check(early_rose_at[f] == flr_evt_at[f], $sformatf(
-          "fn_stop_early rose %0d cycles after FLR_REQUEST", early_rose_at[f] - flr_evt_at[f]));
     send_flr(f);
     repeat (3) @(posedge clk);
     check(ctrl_resets[f] == 1, "a second FLR_REQUEST is ignored");
