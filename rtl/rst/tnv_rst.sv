@@ -326,8 +326,11 @@ module tnv_rst
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
       msg_want[f] = st[f] inside {FsFlush, FsShnMsg, FsFlrMsg};
+      // An FLR that arrives as the done report would go out restarts the
+      // sequence, so the report waits for the FLR's own end. Sent as a
+      // Disable, it would clear CSTS.RDY before the FLR's register reset.
       done_want[f] = (st[f] == FsShnDone && !shn_released[f])
-                     || (st[f] == FsDone && !shn_sent[f]);
+                     || (st[f] == FsDone && !shn_sent[f] && !restart[f]);
       clr_want[f] = (st[f] == FsClearWait);
     end
   end
