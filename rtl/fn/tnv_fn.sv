@@ -4,8 +4,9 @@
 // global MSI-X vector beside it. A message is taken into a register first and
 // written the cycle after, so both tables change in the same cycle. A valid
 // FN_CONFIG whose queue or vector range overlaps that of another valid
-// function is a protocol fault and is dropped there. tnv_be drops an
-// FN_CONFIG for a ready function before it gets here.
+// function is a protocol fault and is dropped there, and so is one for a
+// function whose controller reset or FLR runs. tnv_be drops an FN_CONFIG for
+// a ready function before it gets here.
 module tnv_fn
   import tnv_pkg::*;
   import tnv_fn_pkg::*;
@@ -20,6 +21,7 @@ module tnv_fn
     /* verilator lint_off UNUSEDSIGNAL */  // CSTS.RDY, for an assertion only
     input tnv_fn_ctl_t fn_ctl[Cfg.num_fn],
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [Cfg.num_fn-1:0] fn_stop,
     output tnv_be_fn_t fn_map[Cfg.num_fn],
     output tnv_vec_owner_t vec_owner[Cfg.num_vec],
     output logic cfg_fault
@@ -32,8 +34,11 @@ module tnv_fn
   localparam int unsigned QEndW = QidW + 1;
 
   logic cfg_fn_ok;
+  logic cfg_stopped;
   logic cfg_take;
+  logic cfg_refused;
   logic cfg_fault_q;
+  logic [31:0] stop_all;
 
   // Message register
   logic upd_valid;
@@ -43,8 +48,13 @@ module tnv_fn
   logic upd_overlap;
   logic upd_write;
 
+  // A function in a reset or FLR keeps its entry. The FLR clears its MSI-X
+  // entries by the map and its masks by the vector owners, which must agree.
+  assign stop_all = 32'(fn_stop);
   assign cfg_fn_ok = (32'(fn_cfg_fn) < NumFn);
-  assign cfg_take  = fn_cfg_valid && cfg_fn_ok;
+  assign cfg_stopped = stop_all[fn_cfg_fn];
+  assign cfg_take = fn_cfg_valid && cfg_fn_ok && !cfg_stopped;
+  assign cfg_refused = fn_cfg_valid && cfg_fn_ok && cfg_stopped;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,7 +114,7 @@ module tnv_fn
     if (!rst_n) begin
       cfg_fault_q <= 1'b0;
     end else begin
-      cfg_fault_q <= upd_valid && upd_overlap;
+      cfg_fault_q <= (upd_valid && upd_overlap) || cfg_refused;
     end
   end
 
@@ -184,6 +194,8 @@ module tnv_fn
 
   a_fault_reported :
   assert property (@(posedge clk) disable iff (!rst_n) upd_valid && upd_overlap |=> cfg_fault);
+  a_refusal_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_refused |=> cfg_fault && !upd_valid);
 `endif
 
 endmodule

@@ -258,6 +258,7 @@ module tnv_top
         .fn_cfg_fn(fn_cfg_fn),
         .fn_cfg(fn_cfg),
         .fn_ctl(fn_ctl),
+        .fn_stop(fn_stop),
         .fn_map(fn_map),
         .vec_owner(vec_owner),
         .cfg_fault(fn_cfg_fault)

@@ -18,6 +18,7 @@ module tb_fn;
   logic [FnW-1:0] fn_cfg_fn;
   tnv_be_fn_t fn_cfg;
   tnv_fn_ctl_t fn_ctl[NumFn];
+  logic [NumFn-1:0] fn_stop;
   tnv_be_fn_t fn_map[NumFn];
   tnv_vec_owner_t vec_owner[NumVec];
   logic cfg_fault;
@@ -31,6 +32,7 @@ module tb_fn;
       .fn_cfg_fn(fn_cfg_fn),
       .fn_cfg(fn_cfg),
       .fn_ctl(fn_ctl),
+      .fn_stop(fn_stop),
       .fn_map(fn_map),
       .vec_owner(vec_owner),
       .cfg_fault(cfg_fault)
@@ -249,6 +251,7 @@ module tb_fn;
     fn_cfg_fn = '0;
     fn_cfg = '0;
     for (int f = 0; f < NumFn; f++) fn_ctl[f] = '0;
+    fn_stop = '0;
     model_reset();
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -412,6 +415,35 @@ module tb_fn;
     end
     @(posedge clk);
     finish_test("ready_untouched", failed_at_start);
+
+    // A function in a reset or FLR keeps its entry, and the message is a
+    // fault. The same message is taken once the stop is over.
+    failed_at_start = checks_failed;
+    faults_before   = faults_seen;
+    fn_stop[9] <= 1'b1;
+    @(posedge clk);
+    fn_cfg_valid <= 1'b1;
+    fn_cfg_fn <= 5'd9;
+    fn_cfg <= '0;
+    fn_cfg.valid <= 1'b1;
+    fn_cfg.io_q_base <= 10'd400;
+    fn_cfg.io_q_count <= 10'd4;
+    fn_cfg.vec_base <= 10'd400;
+    fn_cfg.vec_count <= 10'd5;
+    fn_cfg.tag_quota <= 11'd16;
+    @(posedge clk);
+    fn_cfg_valid <= 1'b0;
+    faults_expected++;
+    settle();
+    check(faults_seen == faults_before + 1, "message for a stopped function is a fault");
+    compare_all("stopped function");
+    fn_stop[9] <= 1'b0;
+    @(posedge clk);
+    send(9, 1'b1, 400, 4, 400, 5, 16);
+    settle();
+    check(faults_seen == faults_before + 1, "message after the stop is taken");
+    compare_all("after the stop");
+    finish_test("stopped_refused", failed_at_start);
 
     // Random layouts
     failed_at_start = checks_failed;
