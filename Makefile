@@ -9,7 +9,7 @@ include tools/tools.mk
 
 export SIM_RUN SIM_SEED SIM_RANDOM_STATE SIM_BUILD_ERROR ELAB_RUN
 
-.PHONY: all ci lint test elab model formal coverage mutants mutants-draw clean corrupt-full
+.PHONY: all ci lint test elab model formal coverage mutants mutants-draw planted clean corrupt-full
 
 all: ci
 
@@ -43,6 +43,10 @@ coverage:
 
 mutants:
 	@dv/mutants/run.sh $(BUILD)/mutants $(JOBS)
+
+# Deliberate test bugs of the reset and queue rules, outside CI
+planted:
+	@dv/planted/run.sh $(BUILD)/planted $(JOBS)
 
 # Full corrupted PRP, SGL and PI runs on the enterprise build, outside CI
 CORRUPT_SEEDS ?= 1 2 3
