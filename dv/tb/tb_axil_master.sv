@@ -87,7 +87,7 @@ module tb_axil_master
             w_done = 1;
             op.t_w = now();
             op.t_a = now();
-            if (op.arm_reset >= 0) arm_reset(op.arm_reset, now() + StopLagWrite);
+            if (op.arm_reset >= 0) arm_reset(op.arm_reset, now(), StopLagWrite);
             req.w_valid <= 1'b0;
           end
           if (!aw_done && !req.aw_valid) begin

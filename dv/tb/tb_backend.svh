@@ -97,6 +97,8 @@ class tb_backend;
 
   // Function sequences, by function: cycles of the messages sent and taken
   longint unsigned seq_start[int];
+  // cycles after seq_start up to the function's stop cycle
+  int unsigned seq_lag[int];
   longint unsigned t_flush[int];
   longint unsigned t_flush_done[int];
   longint unsigned t_shutdown[int];
@@ -127,6 +129,7 @@ class tb_backend;
     locks.delete();
     pending_link = -1;
     seq_start.delete();
+    seq_lag.delete();
     presenting = 0;
   endfunction
 
@@ -195,7 +198,7 @@ class tb_backend;
       tnv_pkg::BeShutdownDone: t_shutdown_done[r.fn] = now();
       tnv_pkg::BeFlrRequest: begin
         if (!seq_start.exists(r.fn)) t_flr_request[r.fn] = now();
-        arm_reset(r.fn, now() + StopLagFlr);
+        arm_reset(r.fn, now(), StopLagFlr);
       end
       default: ;
     endcase
@@ -226,8 +229,8 @@ class tb_backend;
     end
     case (m.kind)
       tnv_pkg::BeCommand, tnv_pkg::BeAdmin: begin
-        if (seq_start.exists(m.fn) && req_since > seq_start[m.fn])
-          fail($sformatf("back end: %s of tag %0d cid %04h for function %0d, presented at %0d and taken at %0d, after %0d, the last cycle its reset allows",
+        if (seq_start.exists(m.fn) && req_since > seq_start[m.fn] + seq_lag[m.fn])
+          fail($sformatf("back end: %s of tag %0d cid %04h for function %0d, presented at %0d and taken at %0d, its reset began at %0d",
                          m.kind == tnv_pkg::BeAdmin ? "ADMIN" : "COMMAND", m.tag, m.sqe.cid, m.fn, req_since, now(),
                          seq_start[m.fn]));
         if (tags.exists(m.tag)) begin
@@ -276,8 +279,8 @@ class tb_backend;
           hist[t.msg.sqe.cid].t_xfer_done = now();
           hist[t.msg.sqe.cid].xfer_status = m.status;
         end
-        if (seq_start.exists(t.msg.fn) && req_since > seq_start[t.msg.fn])
-          check(!t.xfer_ok, $sformatf("back end: TRANSFER_DONE of tag %0d with success presented at %0d for function %0d, after %0d, the last cycle its reset allows",
+        if (seq_start.exists(t.msg.fn) && req_since > seq_start[t.msg.fn] + seq_lag[t.msg.fn])
+          check(!t.xfer_ok, $sformatf("back end: TRANSFER_DONE of tag %0d with success presented at %0d, the reset of function %0d began at %0d",
                                       m.tag, req_since, t.msg.fn, seq_start[t.msg.fn]));
         // an orphan or flushed tag gets no DONE
         if (t.orphan || t.flushed) return;
@@ -573,17 +576,20 @@ endclass
 
 tb_backend be;
 
-// Start of a controller reset or FLR of fn. t is the last cycle in which the function may still
-// present new traffic (gate_cycle).
-function automatic void arm_reset(int fn, longint unsigned t);
+// Start of a controller reset or FLR of fn, in the cycle its CC write or FLR_REQUEST is taken.
+// lag is the number of cycles from there to the function's stop cycle.
+function automatic void arm_reset(int fn, longint unsigned t, int unsigned lag);
   if (be.seq_start.exists(fn)) return;
   gate_on = 1;
   gate_fn = fn;
   gate_cycle = t;
+  gate_lag = lag;
   be.seq_start[fn] = t;
+  be.seq_lag[fn] = lag;
 endfunction
 
 function automatic void disarm_reset(int fn);
   if (gate_fn == fn) gate_on = 0;
   be.seq_start.delete(fn);
+  be.seq_lag.delete(fn);
 endfunction

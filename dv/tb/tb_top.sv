@@ -230,18 +230,18 @@ module tb_top;
 
   function automatic bit gated(logic [63:0] addr, bit write, longint unsigned cycle);
     int fn;
-    if (!gate_on || cycle <= gate_cycle) return 0;
+    if (!gate_on || cycle <= gate_cycle + gate_lag) return 0;
     fn = regions.addr_fn(addr, write);
     return fn == gate_fn || fn < 0;
   endfunction
 
   a_reset_no_new_ar : assert property (@(posedge clk) disable iff (!rst_n)
                                        m_axi_host_req.ar_valid && !host_ar_held |-> !gated(m_axi_host_req.ar.addr, 0, u_clk_if.cycle))
-  else fail($sformatf("host AR at %h of function %0d presented %0d cycles after the last one its reset allows",
+  else fail($sformatf("host AR at %h of function %0d presented %0d cycles after its reset began",
                       m_axi_host_req.ar.addr, gate_fn, u_clk_if.cycle - gate_cycle));
   a_reset_no_new_aw : assert property (@(posedge clk) disable iff (!rst_n)
                                        m_axi_host_req.aw_valid && !host_aw_held |-> !gated(m_axi_host_req.aw.addr, 1, u_clk_if.cycle))
-  else fail($sformatf("host AW at %h of function %0d presented %0d cycles after the last one its reset allows",
+  else fail($sformatf("host AW at %h of function %0d presented %0d cycles after its reset began",
                       m_axi_host_req.aw.addr, gate_fn, u_clk_if.cycle - gate_cycle));
 
   task automatic finish_test();

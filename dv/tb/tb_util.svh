@@ -166,14 +166,16 @@ int unsigned host_w_by_cmd[int];
 int unsigned host_w_full_by_cmd[int];
 int unsigned host_r_by_cmd[int];
 
-// Reset of one function in progress. gate_cycle is the last cycle in which a new host
-// request, COMMAND, ADMIN or clean TRANSFER_DONE of gate_fn may still be presented:
-// StopLagWrite cycles after its CC write is taken, or StopLagFlr after its FLR_REQUEST.
+// Reset of one function in progress. gate_cycle is the cycle its CC write or FLR_REQUEST was
+// taken, and gate_cycle + gate_lag the last cycle in which a new host request, COMMAND, ADMIN
+// or clean TRANSFER_DONE of gate_fn may still be presented (its stop cycle): StopLagWrite
+// cycles after a CC write, StopLagFlr after an FLR_REQUEST.
 localparam int unsigned StopLagWrite = 3;
 localparam int unsigned StopLagFlr = 2;
 bit gate_on;
 int gate_fn;
 longint unsigned gate_cycle;
+int unsigned gate_lag;
 
 // Commands (by serial) that met a random host read or write error, and the order of host write beats
 bit host_read_error_hit[int];
