@@ -210,6 +210,24 @@ module tnv_be
   logic release_pick;
   logic kill_td_pick;
 
+  // Sequence message input register, so that the output pick sees a flop
+  logic seq_valid;
+  logic seq_ready;
+  tnv_seq_msg_t seq_in;
+
+  tnv_skid #(
+      .data_t(tnv_seq_msg_t)
+  ) u_seq_in (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(seq_msg_valid),
+      .in_ready(seq_msg_ready),
+      .in_data(seq_msg),
+      .out_valid(seq_valid),
+      .out_ready(seq_ready),
+      .out_data(seq_in)
+  );
+
   // Sequence messages go first, since they are rare and tnv_rst waits on
   // them. Released Writes and killed tags go ahead of the stage, all as
   // transfer ends. The command side looks only at the stage's valid, to keep
@@ -217,11 +235,11 @@ module tnv_be
   assign xd_send = xd_valid_q && !xd_hold && !xd_wait;
   assign td_waiting = release_valid || kill_td_valid || xd_valid_q;
   assign td_valid = release_valid || kill_td_valid || xd_send;
-  assign seq_pick = seq_msg_valid && enable_q && out_in_ready && !pair_lock_q;
-  assign seq_msg_ready = seq_pick;
+  assign seq_pick = seq_valid && enable_q && out_in_ready && !pair_lock_q;
+  assign seq_ready = seq_pick;
   assign be_cmd_ready = enable_q && out_in_ready &&
-      (pair_lock_q || (!seq_msg_valid && (!td_waiting || !prefer_xdone_q)));
-  assign td_pick = td_valid && out_in_ready && !pair_lock_q && !seq_msg_valid &&
+      (pair_lock_q || (!seq_valid && (!td_waiting || !prefer_xdone_q)));
+  assign td_pick = td_valid && out_in_ready && !pair_lock_q && !seq_valid &&
       (!be_cmd_valid || prefer_xdone_q);
   assign release_pick = td_pick && release_valid;
   assign kill_td_pick = td_pick && !release_valid && kill_td_valid;
@@ -229,15 +247,15 @@ module tnv_be
   assign take_cmd = be_cmd_valid && be_cmd_ready;
   // Event acknowledgements take the output only when nothing else wants it
   assign ack_pick = event_ack_valid && enable_q && out_in_ready && !pair_lock_q &&
-      !seq_msg_valid && !be_cmd_valid && !td_valid;
+      !seq_valid && !be_cmd_valid && !td_valid;
   assign event_ack_ready = ack_pick;
   assign out_in_valid = seq_pick || take_cmd || td_pick || ack_pick;
 
   always_comb begin
     out_in = '0;
     if (seq_pick) begin
-      out_in.kind = seq_msg.kind;
-      out_in.fn   = seq_msg.fn;
+      out_in.kind = seq_in.kind;
+      out_in.fn   = seq_in.fn;
     end else if (take_cmd) begin
       out_in.kind = be_cmd.admin ? BeAdmin : BeCommand;
       out_in.tag = be_cmd.tag;
@@ -627,8 +645,11 @@ module tnv_be
 
   assign kill_hit_rsp = kill_mark && (kill_index == rsp_tag);
   assign drop_ready = !done_s1;
-  assign drop_deletion = (kill_mark && kill_index == send_tag) ? kill_deletion :
-      kill_del_q[send_tag];
+  // A kill of the head command in the cycle it is dropped marks it unless the
+  // tag already holds a mark, whose kind stands. This is what kill_mark gives
+  // for the head, without the command being pushed behind it.
+  assign drop_deletion = (kill_take && kill_index == send_tag && !out_msg.linked && !kill_again)
+      ? kill_deletion : kill_del_q[send_tag];
 
   tnv_be_post #(
       .Cfg(Cfg)
@@ -702,6 +723,21 @@ module tnv_be
   assign scan_hold = (be_rsp_valid && rsp_tag == scan_tag) || (grant_s1 && tag_s1 == scan_tag);
   assign scan_push_ready = !done_s1 && !drop;
 
+  // A granted transfer is counted in the cycle after its function is read,
+  // which comes late out of the tag table's macros
+  logic grant_count_q;
+  logic [FnW-1:0] grant_fn_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_count_q <= 1'b0;
+      grant_fn_q <= '0;
+    end else begin
+      grant_count_q <= grant_taken;
+      if (grant_taken) grant_fn_q <= fn_s1;
+    end
+  end
+
   tnv_be_flush #(
       .Cfg(Cfg)
   ) u_flush (
@@ -712,8 +748,10 @@ module tnv_be
       .tag_in_fn(be_cmd.fn),
       .tag_out_valid(cpl_valid && cpl_ready),
       .tag_out_fn(cpl_fn),
-      .xfer_in_valid(grant_taken),
-      .xfer_in_fn(fn_s1),
+      .xfer_in_valid(grant_count_q),
+      .xfer_in_fn(grant_fn_q),
+      .xfer_now_valid(grant_taken),
+      .xfer_now_fn(fn_s1),
       .xfer_out_valid(send && out_msg.kind == BeTransferDone),
       .xfer_out_fn(out_fn),
       .flush_sent(send && out_msg.kind == BeFlush),
@@ -809,6 +847,10 @@ module tnv_be
   end
 
 `ifndef SYNTHESIS
+  a_drop_deletion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_valid && drop_killed |-> drop_deletion == ((kill_mark && kill_index == send_tag) ?
+      kill_deletion : kill_del_q[send_tag]));
   // Pair shadow for the fused order check. A Compare's clean TRANSFER_DONE
   // marks its Write, and only while the Write's tag still names it.
   logic [NumTags-1:0] shadow_compare_q;

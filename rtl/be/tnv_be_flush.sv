@@ -19,6 +19,8 @@ module tnv_be_flush
     input logic [FnW-1:0] tag_out_fn,
     input logic xfer_in_valid,
     input logic [FnW-1:0] xfer_in_fn,
+    input logic xfer_now_valid,
+    input logic [FnW-1:0] xfer_now_fn,
     input logic xfer_out_valid,
     input logic [FnW-1:0] xfer_out_fn,
     input logic flush_sent,
@@ -75,12 +77,24 @@ module tnv_be_flush
     end
   end
 
-  // A GRANT taken last cycle counts at once. A function's tags count as held
-  // until the walk that frees them is over.
+  // A function's tags count as held until the walk that frees them is over.
+  // The transfer count takes a GRANT a cycle after its function is read, so
+  // the level adds the GRANT being counted and the one just read, and leaves
+  // through a register of its own.
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
       be_fn_tags[f] = (tags_q[f] != '0) || scan_mask_q[f];
-      be_fn_xfer[f] = (xfer_q[f] != '0) || (xfer_in_valid && 32'(xfer_in_fn) == f);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      be_fn_xfer <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        be_fn_xfer[f] <= (xfer_q[f] != '0) || (xfer_in_valid && 32'(xfer_in_fn) == f) ||
+            (xfer_now_valid && 32'(xfer_now_fn) == f);
+      end
     end
   end
 

@@ -219,7 +219,9 @@ module tnv_be_fused
     end
   end
 
-  // Pair bits of the staged tag, following the tag that the stage will hold
+  // Pair bits of the staged tag, following the tag that the stage will hold.
+  // Both tags are looked up and the load picks one after, which keeps the
+  // load decision off the wide selects.
   assign xd_next_index = xd_load ? xd_load_tag : xd_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -227,8 +229,8 @@ module tnv_be_fused
       xd_open_q   <= 1'b0;
       xd_failed_q <= 1'b0;
     end else begin
-      xd_open_q   <= open_stage_d[xd_next_index];
-      xd_failed_q <= failed_d[xd_next_index];
+      xd_open_q   <= xd_load ? open_stage_d[xd_load_tag] : open_stage_d[xd_index];
+      xd_failed_q <= xd_load ? failed_d[xd_load_tag] : failed_d[xd_index];
     end
   end
 

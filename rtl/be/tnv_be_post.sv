@@ -120,6 +120,38 @@ module tnv_be_post
     end
   end
 
+  // Both tables are written a cycle after the command or transfer end is
+  // taken, to keep the output pick off the macros' pins. A GRANT or DONE of
+  // the tag reads them two cycles or more after that, since the message has
+  // to reach be_req first.
+  logic cmd_we_q;
+  logic [TagIdxW-1:0] cmd_tag_q;
+  logic [FnW-1:0] cmd_fn_q;
+  logic td_we_q;
+  logic [TagIdxW-1:0] td_tag_q;
+  tnv_status_t td_status_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_we_q <= 1'b0;
+      td_we_q  <= 1'b0;
+    end else begin
+      cmd_we_q <= cmd_valid;
+      td_we_q  <= td_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_valid) begin
+      cmd_tag_q <= cmd_tag;
+      cmd_fn_q  <= cmd_fn;
+    end
+    if (td_valid) begin
+      td_tag_q <= td_tag;
+      td_status_q <= td_status;
+    end
+  end
+
   // Function by tag, written when the command is taken
   tnv_ram_1r1w #(
       .Depth(NumTags),
@@ -129,9 +161,9 @@ module tnv_be_post
       .re(rsp_grant || rsp_done),
       .raddr(rsp_tag[TagIdxW-1:0]),
       .rdata(fn_s1),
-      .we(cmd_valid),
-      .waddr(cmd_tag),
-      .wdata(cmd_fn)
+      .we(cmd_we_q),
+      .waddr(cmd_tag_q),
+      .wdata(cmd_fn_q)
   );
 
   // Transfer status by tag, read back at DONE
@@ -145,9 +177,9 @@ module tnv_be_post
       .re(rsp_done),
       .raddr(rsp_tag[TagIdxW-1:0]),
       .rdata(xfer_status_rdata),
-      .we(td_valid),
-      .waddr(td_tag),
-      .wdata(td_status)
+      .we(td_we_q),
+      .waddr(td_tag_q),
+      .wdata(td_status_q)
   );
 
   // A GRANT for a function whose FLUSH is outstanding, or whose tags are being
@@ -219,15 +251,43 @@ module tnv_be_post
   assign cpl_push = done_s1_q || drop_valid || scan_free;
   assign cpl_in   = done_s1_q ? done_entry : free_entry;
 
+  // Queue inputs wait a cycle in registers, since the tag's function and the
+  // flush check come late out of the macros. Every queue holds a place for
+  // every tag, so nothing is ever held here.
+  logic grant_push_q;
+  logic kill_td_push_q;
+  logic cpl_push_q;
+  tnv_grant_t grant_in_q;
+  kill_td_t kill_td_in_q;
+  cpl_entry_t cpl_in_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_push_q <= 1'b0;
+      kill_td_push_q <= 1'b0;
+      cpl_push_q <= 1'b0;
+    end else begin
+      grant_push_q <= grant_push;
+      kill_td_push_q <= kill_td_push;
+      cpl_push_q <= cpl_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_push) grant_in_q <= grant_in;
+    if (kill_td_push) kill_td_in_q <= kill_td_in;
+    if (cpl_push) cpl_in_q <= cpl_in;
+  end
+
   tnv_be_queue #(
       .data_t(tnv_grant_t),
       .Depth (NumTags)
   ) u_grant_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(grant_push),
+      .in_valid(grant_push_q),
       .in_ready(grant_in_ready),
-      .in_data(grant_in),
+      .in_data(grant_in_q),
       .out_valid(grant_valid),
       .out_ready(grant_ready),
       .out_data(grant),
@@ -240,9 +300,9 @@ module tnv_be_post
   ) u_kill_td_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(kill_td_push),
+      .in_valid(kill_td_push_q),
       .in_ready(kill_td_in_ready),
-      .in_data(kill_td_in),
+      .in_data(kill_td_in_q),
       .out_valid(kill_td_valid),
       .out_ready(kill_td_ready),
       .out_data(kill_td_out),
@@ -259,9 +319,9 @@ module tnv_be_post
   ) u_cpl_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(cpl_push),
+      .in_valid(cpl_push_q),
       .in_ready(cpl_in_ready),
-      .in_data(cpl_in),
+      .in_data(cpl_in_q),
       .out_valid(cpl_valid),
       .out_ready(cpl_ready),
       .out_data(cpl_out),
@@ -282,13 +342,13 @@ module tnv_be_post
   // Queues never overflow
   a_grant_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_push |-> grant_in_ready && 32'(grant_count) < NumTags);
+      grant_push_q |-> grant_in_ready && 32'(grant_count) < NumTags);
   a_kill_td_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      kill_td_push |-> kill_td_in_ready && 32'(kill_td_count) < NumTags);
+      kill_td_push_q |-> kill_td_in_ready && 32'(kill_td_count) < NumTags);
   a_cpl_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_push |-> cpl_in_ready && 32'(cpl_count) < NumTags);
+      cpl_push_q |-> cpl_in_ready && 32'(cpl_count) < NumTags);
 
   // One completion source a cycle, and a killed tag never reaches tnv_cmd
   a_one_completion_source :
@@ -299,6 +359,10 @@ module tnv_be_post
   assert property (@(posedge clk) disable iff (!rst_n) grant_push |-> !killed_s1_q);
   a_one_response :
   assert property (@(posedge clk) disable iff (!rst_n) !(rsp_grant && rsp_done));
+  a_table_written_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rsp_grant || rsp_done) |-> !(cmd_we_q && cmd_tag_q == rsp_tag[TagIdxW-1:0])
+      && !(td_we_q && td_tag_q == rsp_tag[TagIdxW-1:0]));
 `endif
 
 endmodule
