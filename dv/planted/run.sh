@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
 # Applies each deliberate test bug of table.tsv to a copy of the tree and runs the named
-# top-level test, which must fail by its own checks or its cycle watchdog
+# test, which must fail by its own checks or its cycle watchdog
 set -uo pipefail
 out=${1:-build/planted}
 jobs=${2:-2}
 : "${SIM_RUN:?SIM_RUN not set, run through make}"
 : "${SIM_BUILD_ERROR:?SIM_BUILD_ERROR not set, run through make}"
-table=dv/planted/table.tsv
+table=${PLANTED_TABLE:-dv/planted/table.tsv}
 mkdir -p "$out"
 
 run_row() {
@@ -19,18 +19,25 @@ run_row() {
     echo "GONE $id"
     return
   fi
-  local flist=dv/tb/tb.f name=$test
+  local flist=dv/tb/tb.f top=tb_top name=$test plus verdict
   case "$test" in
+    unit_*) name=${test#unit_}; flist=dv/unit/$name/tb.f; top=tb_$name ;;
     *_enterprise) flist=dv/tb/tb_enterprise.f; name=${test%_enterprise} ;;
   esac
+  plus="+test=$name"
+  verdict="^tb_top $name: [0-9]+ passed, [1-9][0-9]* failed"
+  if [ "$top" != tb_top ]; then
+    plus=""
+    verdict="^$top: [0-9]+ passed, [1-9][0-9]* failed"
+  fi
   # shellcheck disable=SC2086
-  (cd "$dir" && timeout 900 $SIM_RUN -f "$flist" --top tb_top $SIM_SEED 1 "+test=$name" > run.log 2>&1)
+  (cd "$dir" && timeout 900 $SIM_RUN -f "$flist" --top "$top" $SIM_SEED 1 $plus > run.log 2>&1)
   local rc=$?
   if [ $rc -eq 124 ]; then
     echo "TIMEOUT $id"
   elif [ $rc -ne 0 ] && grep -qE "$SIM_BUILD_ERROR" "$dir/run.log"; then
     echo "NOBUILD $id"
-  elif grep -qE "^tb_top $name: [0-9]+ passed, [1-9][0-9]* failed" "$dir/run.log"; then
+  elif grep -qE "$verdict" "$dir/run.log"; then
     echo "KILLED $id"
   elif [ $rc -ne 0 ]; then
     echo "CRASHED $id"

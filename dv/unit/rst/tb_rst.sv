@@ -197,6 +197,10 @@ module tb_rst;
   logic [NumFn-1:0] gate_q;
   logic [NumFn-1:0] flr_q;
   longint flr_evt_at[NumFn];
+  // First cycle of the done state of each function, read inside tnv_rst to aim the sweep
+  localparam logic [3:0] RstDoneState = 4'd11;
+  longint done_entered_at[NumFn];
+  logic [3:0] done_st_q[NumFn];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -205,6 +209,17 @@ module tb_rst;
         msgs.push_back('{kind: seq_msg.kind, fn: int'(seq_msg.fn), at: cycle});
       end
       if (seq_done_valid) dones.push_back('{kind: seq_done.kind, fn: int'(seq_done.fn), at: cycle});
+      // A Disable report never follows an FLR_REQUEST of its function from the cycle before,
+      // which met the report's grant and must have turned the reset into the FLR
+      if (seq_done_valid && seq_done.kind == SeqDisable) begin
+        check(flr_evt_at[int'(seq_done.fn)] != cycle - 1, $sformatf(
+              "Disable report of function %0d at %0d after an FLR_REQUEST at %0d", seq_done.fn,
+              cycle, cycle - 1));
+      end
+      for (int f = 0; f < NumFn; f++) begin
+        if (dut.st[f] == RstDoneState && done_st_q[f] != RstDoneState) done_entered_at[f] = cycle;
+        done_st_q[f] = dut.st[f];
+      end
       for (int f = 0; f < NumFn; f++) begin
         if (ctrl_reset[f]) ctrl_resets[f]++;
         if (fn_stop[f] && !stop_q[f]) stop_rose_at[f] = cycle;

@@ -237,6 +237,48 @@
     finish_test($sformatf("flr_during_disable_fn%0d", f), fails_at_start);
   endtask
 
+  // FLR_REQUEST swept over the end of a controller reset. One that reaches
+  // tnv_rst in the cycle the reset's done report is granted turns the reset
+  // into the FLR: no Disable report, one FLR report, FLR_DONE.
+  task automatic t_flr_at_done(input int f);
+    int fails_at_start;
+    int span;
+    int hits;
+    longint t_req;
+    fails_at_start = checks_failed;
+    msg_ready_pct = 100;
+    qop_ready_pct = 100;
+    flr_clear_cycles = 0;
+    set_busy(f, 0, 0, 0, 0, 0);
+
+    // Calibration: request to done report of an idle function
+    clear_records();
+    request(SeqDisable, f);
+    t_req = req_taken_at;
+    wait_done(f, 3000);
+    span = (dones.size() > 0) ? int'(dones[$].at - t_req) : 0;
+    check(span > 10, $sformatf("calibration reset took %0d cycles", span));
+
+    hits = 0;
+    for (int k = span - 6; k <= span + 1; k++) begin
+      clear_records();
+      request(SeqDisable, f);
+      t_req = req_taken_at;
+      while (cycle < t_req + k - 1) @(posedge clk);
+      send_flr(f);
+      if (flr_evt_at[f] == done_entered_at[f]) hits++;
+      wait_msg(BeFlrDone, f, 3000);
+      wait_flr_end(f);
+      repeat (10) @(posedge clk);
+      check(dones.size() > 0 && dones[$].kind == SeqFlr && dones[$].fn == f, $sformatf(
+            "offset %0d: the sequence did not end with an FLR report", k));
+    end
+    check(hits > 0, "no round put FLR_REQUEST on the done report's grant");
+    msg_ready_pct = 70;
+    qop_ready_pct = 70;
+    finish_test($sformatf("flr_at_done_fn%0d", f), fails_at_start);
+  endtask
+
   // Two functions reset at once keep to their own queues and messages
   task automatic t_two_functions();
     int fails_at_start;
@@ -524,6 +566,7 @@
     t_reset_during_shutdown(0);
     t_flr(0);
     t_flr_during_disable(0);
+    t_flr_at_done(0);
     if (NumFn > 1) begin
       t_disable_steps(OtherFn);
       t_flr(OtherFn);
