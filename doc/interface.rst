@@ -811,22 +811,27 @@ writing function.
 * Otherwise the reset runs as below.
 
 While the reset drains (CC.EN 0, CSTS.RDY 1) the EN bit of a CC write is
-ignored and the other CC fields follow the usual rules. The steps are:
+ignored and the other CC fields follow the usual rules.
+
+The function's traffic stops at its stop cycle, which is the third cycle after
+the CC write is taken. A CC write that clears EN or sets SHN starts its stop
+at once, whatever an enable of another function is doing at the time. For an
+FLR the stop cycle is the second cycle after FLR_REQUEST is taken. The steps
+are:
 
 1. From the cycle after the CC write is taken, doorbells of the function are
-   ignored. From the cycle after that, nothing more is fetched for it, no
-   COMMAND or ADMIN is sent for it, and its CQEs and MSI-X messages that have
-   not yet reached the host write channel are dropped. A message already
-   presented on ``be_req`` when the write is taken keeps its payload until its
-   handshake, as the valid-ready rule requires.
+   ignored. After the stop cycle nothing more is fetched for it, no COMMAND
+   or ADMIN of it is presented on ``be_req`` for the first time, and its CQEs
+   and MSI-X messages that have not yet reached the host write channel are
+   dropped. A message presented on ``be_req`` by the stop cycle keeps its
+   payload until its handshake, as the valid-ready rule requires.
 2. The block raises no ``ar_valid`` or ``aw_valid`` for a new host transaction
-   of the function later than two cycles after the CC write is taken. An AR
-   or AW already presented completes its handshake, and every AW taken gets
-   its W beats.
+   of the function after the stop cycle. An AR or AW already presented
+   completes its handshake, and every AW taken gets its W beats.
 3. Every tag of the function that has a GRANT gets TRANSFER_DONE with a
    nonzero status once its host and buffer transactions have their
-   responses. Only a TRANSFER_DONE presented before the CC write was taken
-   can still carry success. Its status is not specified further, because no
+   responses. Only a TRANSFER_DONE first presented by the stop cycle can
+   still carry success. Its status is not specified further, because no
    CQE is written for the function.
 4. When every such TRANSFER_DONE is sent and every host transaction of the
    function has its response, the block sends FLUSH for the function. The
@@ -857,14 +862,14 @@ A CC write that changes SHN from 00b to 01b (normal) or 10b (abrupt) starts a
 shutdown. The two kinds are handled the same way. CSTS.SHST becomes 01b at
 once. Nothing more is fetched for the function, while doorbells are still
 checked and applied and commands already fetched run to their CQEs and MSI-X
-messages. The block starts no fetch of the function later than two cycles
-after the SHN write is taken. A fetch started before then runs to its end, so
-its SQE read may still be presented after that. When the function has no
+messages. The block starts no fetch of the function after the stop cycle of
+the SHN write, counted as for a controller reset. A fetch started before then
+runs to its end, so its SQE read may still be presented after that. When the function has no
 command in flight, judged over the same 16-cycle window as the waits of a
 controller reset (outstanding AERs do not count), the block sends SHUTDOWN
 for it, and at the back end's SHUTDOWN_DONE CSTS.SHST becomes 10b. A
 shutdown started while CSTS.RDY is 0, or with nothing in flight, sends
-SHUTDOWN within 24 cycles of the CC write.
+SHUTDOWN within 26 cycles of the CC write.
 
 Fetch stays stopped after the shutdown completes. CSTS.SHST returns to 00b
 only at the end of a controller reset or at the next enabling write, as the
@@ -892,7 +897,15 @@ clear. Last, the block sends FLR_DONE. An FLR_REQUEST for a function already
 in FLR is ignored. An FLR_REQUEST during a controller reset of the function
 turns that reset into the FLR, and the register reset takes the place of
 step 6. If the reset has already cleared the function's queues, the FLR runs
-again from step 1 and sends a second FLUSH.
+again from step 1 and sends a second FLUSH. This holds up to and including
+the cycle in which the reset would have cleared CSTS.RDY, so the sequence
+ends as one FLR and CSTS.RDY clears only with the register reset.
+
+An FN_CONFIG for a function in FLR is refused as a protocol fault (`Protocol
+faults`_), so the function's MSI-X entries, masks and pending bits are all
+cleared over the same vector range. This holds for an FN_CONFIG taken from
+the cycle after FLR_REQUEST is taken until the cycle before FLR_DONE is
+taken, and also during a controller reset, whose CSTS.RDY is 1 anyway.
 
 Reset summary
 ~~~~~~~~~~~~~
@@ -1116,8 +1129,9 @@ The client build has one function with 64 I/O queue pairs, 65 vectors and
 all 256 tags, and ignores FN_CONFIG. The enterprise build starts with
 function 0 valid with ``io_q_base`` 0, ``io_q_count`` 64, ``vec_base`` 0,
 ``vec_count`` 65 and ``tag_quota`` 1024, and every other function not valid.
-Firmware sends FN_CONFIG for a function only while its CSTS.RDY is 0, and
-keeps the queue and vector ranges of valid functions apart. An FN_CONFIG
+Firmware sends FN_CONFIG for a function only while its CSTS.RDY is 0 and it
+is not in FLR, and keeps the queue and vector ranges of valid functions
+apart. An FN_CONFIG
 with ``valid`` 1 whose ranges overlap those of another valid function is a
 protocol fault, so firmware moves or removes the old owner first.
 ``vec_count`` counts vector 0 and is at most 512, ``io_q_count`` is at least
@@ -1179,7 +1193,8 @@ These back-end responses are protocol faults:
   tags are freed after FLUSH_DONE (a GRANT taken in the cycle FLUSH is taken
   is still accepted)
 * a message naming a function of ``num_fn`` or more, an FN_CONFIG for a
-  function whose CSTS.RDY is 1, an FN_CONFIG with ``valid`` 1 whose queue
+  function whose CSTS.RDY is 1 or that is in FLR, an FN_CONFIG with
+  ``valid`` 1 whose queue
   range (``io_q_base`` to ``io_q_base + io_q_count`` - 1) or vector range
   overlaps that of another valid function, or a kind above 9
 

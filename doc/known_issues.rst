@@ -76,8 +76,7 @@ Targets and checks not yet met or run
    * - timing
      - see the Synthesis section of the README (``make synth``). Every unit
        and top meets 3000 ps by the layout estimate. By ideal-clock timing
-       ``tnv_be`` misses by 708 ps (from the ``seq_msg_valid`` input into its
-       completion queue), ``tnv_cmd`` by 348 ps (from the ``fn_map`` input
+       ``tnv_cmd`` misses by 348 ps (from the ``fn_map`` input
        into the admin executor), ``tnv_dptr`` by 135 ps (from its held
        descriptor read pick into the next read address of a walk, 60 cells
        deep), ``tnv_cpl`` by 67 ps (from the ``fn_stop`` input into the MSI-X
@@ -90,16 +89,20 @@ Targets and checks not yet met or run
        same run on the RTL before met with 78.6 ps, so the cause of that miss
        is not known. The ``tnv_cmd`` miss grew from 186 ps, through 236 ps
        with the grant lists and 348 ps with their admin lists, on a path
-       whose logic did not change, and the grant lists added 32 macros. Registering ``tnv_be``'s sequence message input
-       once took its miss to 447 ps but let ``fn_flr`` fall before FLR_DONE
-       was taken. ``fn_flr`` now waits for the FLR_DONE report from
-       ``tnv_be``, so that change could be tried again. These misses stand
-       after the second attempt at the block's timing. The figures of
+       whose logic did not change, and the grant lists added 32 macros.
+       ``tnv_be`` now meets the clock by ideal-clock timing (63.2 ps of
+       slack, ``make synth-tnv_be``), against a miss of 708 ps before its
+       sequence message input, its tag table writes, its queue inputs and its
+       transfer level were registered. These misses stand after the second
+       attempt at the block's timing. The figures of ``tnv_be``,
        ``tnv_cmd``, ``tnv_dptr``, ``tnv_arb`` and ``tnv_dma`` were measured
-       on the present RTL, and those of both tops on the present RTL except
-       the admin lists of ``tnv_cmd``'s grant lists. The others come from
-       earlier RTL, since which ``tnv_fn`` changed only in its assertions
-       and ``tnv_pi`` only by a type added to its package. Runs of the tops
+       on the present RTL, and those of both tops before the stop was
+       registered and before the ``tnv_be`` changes above, and without the
+       admin lists of ``tnv_cmd``'s grant lists. The others come from
+       earlier RTL, since which ``tnv_pi`` changed only by a type added to
+       its package, and ``tnv_regs``, ``tnv_rst`` and ``tnv_fn`` gained the
+       registered stop request, lost ``fn_stop_early`` and refuse an
+       FN_CONFIG of a stopped function. Runs of the tops
        on nearly the same RTL have moved by more than 100 ps between
        attempts.
    * - RAM macros
@@ -164,11 +167,6 @@ Weaknesses
   32 functions, and the owner lookups of the MSI-X request and pending scan.
   A table of coalescing enables kept per vector and updated when a
   function's state changes would remove most of it.
-- The FLR clear of MSI-X entries takes the function's ``vec_base`` and
-  ``vec_count`` from ``fn_map`` when the clear starts, and the masks and
-  pending bits from ``vec_owner`` at the done report. An FN_CONFIG for the
-  function between the two would clear a different set of entries than of
-  masks. Firmware has no reason to send one during an FLR, and no test does.
 - No top-level test sends an FN_CONFIG whose ranges overlap another
   function's. The overlap fault is shown by the ``tnv_fn`` testbench only.
 - The Murphi model of the context pipeline has one CQ, because a second CQ
@@ -202,9 +200,18 @@ Weaknesses
   looping SGL is at the 64-segment limit.
 - The two rules that the queue protocol model found (no SQE of an SQ is taken
   while its REWIND result is outstanding, and no completion of a deleting
-  SQ's command goes out before its CONSUME) are enforced in ``tnv_cmd`` and
-  shown by its unit testbench only. Neither has a top-level test, and the
-  model has not been rerun against the RTL.
+  SQ's command goes out before its CONSUME) are enforced in ``tnv_cmd``.
+  With the CONSUME rule taken out (``make planted``, row P4) delete_consume
+  and delete_refetch fail. With the REWIND rule taken out (row P3)
+  rewind_refetch_race, rewind_hold and rewind_fetch_whole still pass, so that
+  rule is shown by the ``tnv_cmd`` unit testbench only. The model has not
+  been rerun against the RTL.
+- An FLR_REQUEST that meets a controller reset's done report at its grant
+  turns the reset into the FLR. Undoing that (``make planted``, row P6) sends
+  a Disable report two cycles after the FLR_REQUEST, when every BAR0 access
+  of the function already gets SLVERR, and the FLR then resets the registers
+  anyway, so no difference shows at the ports and flr_reset_end passes. Only
+  the ``tnv_rst`` unit testbench (flr_at_done) catches it.
 - ``tnv_cmd`` holds the completions of deleting SQs in a buffer of 8, and
   sends an SQE back to be read again when it is full (``tnv_cmd`` in Unit
   interfaces). Each SQE sent back costs a host read, and while a refetch is
@@ -220,17 +227,6 @@ Weaknesses
   Delete's SQE returned. A Compare at the tail that completes with Missing
   Fused Command before the Delete arrives is not of a deleting SQ, and the
   specification lets its SQHD stay short of its slot.
-- No top-level test depends on the host gate. With ``fn_gate`` tied low,
-  reset_inflight, reset_traffic, reset_after_fault, disable_reenable,
-  shutdown_reset, fn_reset and fn_flr still pass, since the units before
-  ``tnv_dma`` stop the function's traffic first. Only flr_traffic raises the
-  testbench's gate check then, and neither reset_inflight nor flr_traffic
-  catches a gate that rises a cycle late. The formal proof of the gate is the
-  only evidence at the bound.
-- By reading ``tnv_rst``: an FLR_REQUEST taken in the cycle a controller
-  reset's done report is granted restarts the sequence as an FLR, and the
-  done report still goes out as a Disable, so CSTS.RDY clears before the
-  FLR's own register reset. No run has reached this case.
 - ``tnv_cmd`` reads no SQE of a stopped function again, and relies on
   ``tnv_arb`` taking the refetches it asked for before the stop.
 - MSI-X table accesses in ``tnv_cpl`` wait out the table clearing sweep
@@ -319,17 +315,6 @@ Weaknesses
   abort_before_be holds ``be_req`` this way. No test fills the target's CQ.
   A Delete I/O SQ that meets a command still queued for ``be_req`` kills it
   through the same kept kill, which only ``unit_rst`` and ``unit_be`` reach.
-- ``tnv_be`` takes the reset of a function from ``fn_stop_early``, which is
-  combinational from ``seq_req`` of ``tnv_regs`` and from ``seq_evt`` of
-  ``tnv_be`` through ``tnv_rst`` to ``be_req_valid`` and the TRANSFER_DONE
-  status. ``make synth-tnv_be`` puts ``fn_stop`` at the unit's worst
-  layout-estimate path (5.5 ps of slack, into ``flr_done_valid``), and the
-  whole path across the three units is timed only in the tops.
-- The stop of step 1 is in time only when ``tnv_regs`` raises ``seq_req`` in
-  the cycle after the CC write is taken. By reading ``tnv_regs``, a CC write
-  that waits while another function's enable runs raises it later, so a
-  COMMAND or a clean TRANSFER_DONE of the function can still be shown after
-  the write was taken. No test sends such a write.
 - With AB 7 (bursts of 128) ``arb_fn32_rr`` never sees more than 8 SQEs in
   a row from one SQ of a function, so a burst above 8 is not carried on to
   the same SQ in later rounds as the ``tnv_arb`` unit interface describes.

@@ -67,6 +67,9 @@ so the numbering above is the identity.
      - level
      - CSTS.RDY of every function, from ``tnv_regs``, read only by the
        assertion that the entry of a ready function never changes
+   * - ``fn_stop``
+     - level
+     - a controller reset or FLR of the function runs, from ``tnv_rst``
    * - ``fn_map``
      - level
      - ``tnv_be_fn_t`` of every function, reserved bits zero
@@ -77,12 +80,17 @@ so the numbering above is the identity.
    * - ``cfg_fault``
      - pulse
      - a valid FN_CONFIG whose queue or vector range overlaps that of
-       another valid function was dropped. ``tnv_top`` ORs it into
-       ``cfs_set_all``.
+       another valid function, or one for a stopped function, was dropped.
+       ``tnv_top`` ORs it into ``cfs_set_all``.
 
 ``tnv_be`` drops an FN_CONFIG for a function whose CSTS.RDY is 1, so that
-rule has one owner and ``tnv_fn`` never sees such a message. ``tnv_fn`` owns
-the overlap rule, since only it holds the table. It compares the message in
+rule has one owner and ``tnv_fn`` never sees such a message. ``tnv_fn`` drops
+one for a function whose ``fn_stop`` is high in the cycle it arrives, which
+covers a function in FLR whose CSTS.RDY is already 0, and reports it on
+``cfg_fault`` in the next cycle. An FLR clears the MSI-X entries by
+``fn_map`` and the masks and pending bits by ``vec_owner``, so neither may
+change under it. ``tnv_fn`` also owns the overlap rule, since only it holds
+the table. It compares the message in
 its register with the entry of every other function, which already holds a
 message taken the cycle before, so of two overlapping messages in a row the
 second is the fault. The fault pulse comes in the cycle after the table
@@ -839,7 +847,8 @@ reflect every handshake up to the previous clock edge.
      - CSTS.RDY of each function, for the FN_CONFIG fault check
    * - ``fn_stop``
      - in
-     - ``fn_stop_early`` of ``tnv_rst``. A COMMAND or ADMIN of the function
+     - ``fn_stop`` of ``tnv_rst``, registered at the input, so it acts one
+       cycle after it rises. A COMMAND or ADMIN of the function
        that is not yet presented on ``be_req`` is dropped, and its tag is
        freed with a completion request that ``tnv_cpl`` discards. A clean
        TRANSFER_DONE that is not yet presented goes out with Data Transfer
@@ -848,7 +857,9 @@ reflect every handshake up to the previous clock edge.
    * - ``seq_msg_valid``, ``seq_msg_ready``, ``seq_msg``
      - in
      - FLUSH, SHUTDOWN or FLR_DONE for ``fn``, sent ahead of every other
-       message except the second half of a fused pair
+       message except the second half of a fused pair. ``tnv_be`` takes it
+       into a two-entry input register first, so it reaches ``be_req`` a
+       cycle later than it is taken.
    * - ``seq_evt_valid``, ``seq_evt``
      - out
      - pulse in the cycle after FLUSH_DONE, SHUTDOWN_DONE or FLR_REQUEST is
@@ -860,7 +871,10 @@ reflect every handshake up to the previous clock edge.
    * - ``be_fn_xfer``
      - out
      - the function has a tag whose GRANT was taken and whose TRANSFER_DONE
-       was not yet sent
+       was not yet sent, from a register, so the level follows the GRANT's
+       stage by one cycle. A GRANT for ``tnv_cmd``, a killed tag's
+       TRANSFER_DONE and every completion request wait one cycle in a
+       register in front of their queues.
    * - ``be_fn_tags``
      - out
      - the function has a tag taken on ``be_cmd`` whose completion request
@@ -986,8 +1000,11 @@ Resets, Abort and deletion
 
 ``tnv_rst`` runs controller reset, shutdown and FLR for each function, and
 the Abort and SQ deletion search. ``tnv_regs`` asks for a reset or shutdown on
-``seq_req`` (``tnv_seq_t``) when the CC write is decoded, and holds the write's
-response until the request is taken. Firmware's FLR_REQUEST comes from
+``seq_req`` (``tnv_seq_t``) from a register loaded when the CC write is
+decoded, and a later CC write waits until the request is taken. Only a CC
+write that starts an enable, or one to the function whose enable runs, waits
+for the enable sequence, so the request of any other CC write leaves in the
+cycle after the write is decoded. Firmware's FLR_REQUEST comes from
 ``tnv_be`` on ``seq_evt``. Every function has its own state machine, so the
 sequences of different functions overlap, and one function runs one sequence
 at a time.
@@ -1005,24 +1022,20 @@ at a time.
        AERs, pending events, masks, features and arbiter state.
    * - ``fn_stop[f]``
      - all
-     - level from the cycle after the request until the sequence ends.
+     - level from the cycle after the request until the sequence ends, so
+       from the third cycle after the CC write is taken on ``s_axil``, or
+       the second after FLR_REQUEST is taken on ``be_rsp``. Every unit
+       takes it from a register of ``tnv_rst``, and no stop path is
+       combinational across units.
        Doorbells of f are ignored, nothing is fetched, SQEs of f still
        arriving are dropped with their tags and credits returned, no COMMAND
        or ADMIN of f is sent, and CQEs and MSI-X messages of f are dropped
        with their tags freed.
-   * - ``fn_stop_early[f]``
-     - ``tnv_be``
-     - ``fn_stop``, and also high in the cycle the disable request or
-       FLR_REQUEST event reaches ``tnv_rst``, which is the cycle after the CC
-       write or FLR_REQUEST is taken. ``tnv_be`` therefore shows no new
-       COMMAND and no clean TRANSFER_DONE of f from that cycle on. The path
-       from ``seq_req`` and ``seq_evt`` to ``be_req_valid`` is combinational.
    * - ``fn_gate[f]``
      - ``tnv_dma``
-     - the same level as ``fn_stop``, two cycles after the CC write is taken
-       on ``s_axil``. Since ``tnv_dma`` may still raise a piece it took the
-       cycle before, this is the latest rise that keeps step 2 of the
-       controller reset.
+     - the same level as ``fn_stop``, so it rises in the stop cycle. Since
+       ``tnv_dma`` may still raise a piece it took the cycle before, this is
+       the latest rise that keeps step 2 of the controller reset.
    * - ``fn_quiesce[f]``
      - ``tnv_arb``
      - nothing fetched for f. High with ``fn_stop`` and during a shutdown,
@@ -1075,10 +1088,13 @@ These rules settle what the specification leaves to the design:
   for a function in reset cannot come, since EN is held while it drains.
 - An FLR during a reset of the same function turns it into the FLR in
   place, with a second ``ctrl_reset`` pulse. If the reset had reached its
-  done report, the FLR starts over from the first step.
+  done report, the FLR starts over from the first step. An FLR that arrives
+  in the very cycle the done report is granted withdraws that report, so
+  the sequence ends with one Flr report and FLR_DONE.
 - ``tnv_be`` shows ``seq_evt`` at most one cycle after it takes the
-  ``be_rsp`` message, so that ``fn_flr`` rises in the cycle after
-  FLR_REQUEST is taken. FLR_DONE may wait in ``tnv_be``'s output register
+  ``be_rsp`` message, so that ``fn_flr`` rises in the second cycle after
+  FLR_REQUEST is taken, and BAR0 accesses taken from the cycle after it get
+  SLVERR. FLR_DONE may wait in ``tnv_be``'s output register
   after ``seq_msg`` hands it over, and the FLR ends only at its
   ``flr_done_valid``.
 

@@ -347,17 +347,18 @@ SQHD never passes a slot whose SQE has not returned, that every command gets
 exactly one completion entry and never into a full CQ, that each MSI-X
 message follows its entry, and that data is exact.
 
-The reset tests start their checks in the cycle the CC write or FLR_REQUEST
-is taken. A concurrent assertion in ``tb_top`` refuses any AR or AW of that
-function first presented more than two cycles later, and the back-end model
-refuses a COMMAND or ADMIN of the function, or a TRANSFER_DONE with success,
-first presented after that cycle. At FLUSH it refuses any granted tag of
+The reset tests check against the function's stop cycle, three cycles after
+the CC write is taken or two after FLR_REQUEST is taken (``StopLagWrite`` and
+``StopLagFlr`` in the testbench). A concurrent assertion in ``tb_top``
+refuses any AR or AW of that function first presented after the stop cycle,
+and the back-end model refuses a COMMAND or ADMIN of the function, or a
+TRANSFER_DONE with success, first presented after it. Both bounds are exact,
+so a gate or a stop that acts one cycle late fails a test (``make planted``,
+rows P1 and P2). At FLUSH the model refuses any granted tag of
 the function still without TRANSFER_DONE. It then answers FLUSH_DONE, drops
 the GRANTs it has not yet presented and holds the function's tags until
 FLUSH_DONE is taken, so that a tag used again too early is caught. CSTS.RDY
-may read 0 only after FLUSH_DONE has been taken. The model is one cycle
-stricter than step 1 of the controller reset, which lets a COMMAND be
-presented and taken in the cycle after the CC write. Every TRANSFER_DONE,
+may read 0 only after FLUSH_DONE has been taken. Every TRANSFER_DONE,
 in a reset or not, must come after the responses of every buffer
 transaction on its tag's region.
 
@@ -676,7 +677,12 @@ Mutants and proofs
 ``make mutants`` applies the rows of dv/mutants/table.tsv, which are deliberate
 test bugs, to copies of the tree and runs each against its test. Every row of
 the units in dv/mutants/active_units.txt is caught, except M19, which is
-accepted as an equivalent fault (see the known issues). ``make model`` runs the
+accepted as an equivalent fault (see the known issues). ``make planted``
+applies the deliberate test bugs of dv/planted/table.tsv in the same way, each
+a rule of the reset sequences or of ``tnv_cmd``'s queue protocol taken out,
+and expects the top-level test named in its row to fail by its own checks or
+its cycle watchdog. It is not in CI, since every row runs a whole top-level
+test. ``make model`` runs the
 two Murphi models, and ``make formal`` the SymbiYosys proofs with their
 concurrent-assertion twins in the simulator (formal/README.rst). CI runs the
 mutants and the proofs. A proof that does not close stays in
