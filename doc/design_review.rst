@@ -8,7 +8,7 @@ and recomputed its budgets. Every fault below was shown with its failing case
 and fixed in the architecture before any RTL was written. Rows DR-13 to DR-18
 come from a second review of the fixed plan, and their rules are part of the
 interface specification. Row DR-19 was found later by a random test and
-fixed in the RTL, and rows DR-20 and DR-21 by reading the RTL. No requirement was eased. The review found no fault
+fixed in the RTL. No requirement was eased. The review found no fault
 in the idle doorbell budget (28 of 30 cycles), the 66 host write beats of a
 4 KiB read against 72 cycles, the number of tags and read IDs needed, the
 reorder buffer size, or the depth of the CRC and byte rotator.
@@ -202,8 +202,9 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - The buffer-to-host mover issues no write burst while a Compare it
        has taken is unfinished, so the write ID never waits on a Compare.
      - corrupt_20k; tnv_dma unit testbench (Compare behind an SQE fetch)
-   * - DR-20
-     - The stop was combinational across three units. ``tnv_be`` took the
+   * - DR-21
+     - Found by reading the RTL, after the plan reviews. The stop was
+       combinational across three units. ``tnv_be`` took the
        reset of a function from a level that ``tnv_rst`` formed from
        ``tnv_regs``' request and ``tnv_be``'s own FLR_REQUEST event in the
        same cycle, so one path ran from the register block's decode through
@@ -218,8 +219,9 @@ reorder buffer size, or the depth of the CRC and byte rotator.
        builds); the back-end model's COMMAND and TRANSFER_DONE checks in
        every reset test; ``tnv_rst`` proof "no host request after enable
        falls"
-   * - DR-21
-     - A CC write behind another function's enable started its stop late.
+   * - DR-22
+     - Found by reading the RTL, after the plan reviews. A CC write behind
+       another function's enable started its stop late.
        A CC write that cleared EN or set SHN waited while the shared enable
        sequencer worked for another function, and its request to
        ``tnv_rst`` went out only when that enable finished. A COMMAND or a
