@@ -326,11 +326,8 @@ module tnv_rst
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
       msg_want[f] = st[f] inside {FsFlush, FsShnMsg, FsFlrMsg};
-      // An FLR that arrives as the done report would go out restarts the
-      // sequence, so the report waits for the FLR's own end. Sent as a
-      // Disable, it would clear CSTS.RDY before the FLR's register reset.
       done_want[f] = (st[f] == FsShnDone && !shn_released[f])
-                     || (st[f] == FsDone && !shn_sent[f] && !restart[f]);
+                     || (st[f] == FsDone && !shn_sent[f]);
       clr_want[f] = (st[f] == FsClearWait);
     end
   end
@@ -401,12 +398,25 @@ module tnv_rst
     end
   end
 
+  // An FLR that arrives as a reset's done report is granted restarts the
+  // sequence, so the report is withdrawn and the FLR reports at its own end.
+  // Sent as a Disable, it would clear CSTS.RDY before the FLR's register
+  // reset. The grant is compared with the event itself to keep the input off
+  // the arbiter.
+  logic done_flr_hit;
+  logic [31:0] flr_q_all;
+
+  assign flr_q_all = 32'(flr_q);
+  assign done_flr_hit = seq_evt_valid && (seq_evt.kind == BeFlrRequest)
+                        && (seq_evt.fn == FnW'(done_idx)) && !flr_q_all[seq_evt.fn]
+                        && (st[done_idx] == FsDone);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid_q <= 1'b0;
       done_q <= '{kind: SeqDisable, fn: '0};
     end else begin
-      done_valid_q <= done_any;
+      done_valid_q <= done_any && !done_flr_hit;
       if (done_any) begin
         done_q.kind <= done_kind;
         done_q.fn <= FnW'(done_idx);
@@ -587,6 +597,9 @@ module tnv_rst
   assert property (@(posedge clk) disable iff (!rst_n) (fn_flr & ~fn_stop) == '0);
   a_ctrl_reset_starts :
   assert property (@(posedge clk) disable iff (!rst_n) (ctrl_reset & ~fn_stop) == '0);
+  a_done_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_any && done_flr_hit |-> restart[done_idx]);
   a_clear_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       clr_busy |-> st[FnIdxW'(clr_fn)] == FsClearRun);
