@@ -95,14 +95,12 @@ Targets and checks not yet met or run
        sequence message input, its tag table writes, its queue inputs and its
        transfer level were registered. These misses stand after the second
        attempt at the block's timing. The figures of ``tnv_be``,
-       ``tnv_cmd``, ``tnv_dptr``, ``tnv_arb`` and ``tnv_dma`` were measured
-       on the present RTL, and those of both tops before the stop was
-       registered and before the ``tnv_be`` changes above, and without the
-       admin lists of ``tnv_cmd``'s grant lists. The others come from
-       earlier RTL, since which ``tnv_pi`` changed only by a type added to
-       its package, and ``tnv_regs``, ``tnv_rst`` and ``tnv_fn`` gained the
-       registered stop request, lost ``fn_stop_early`` and refuse an
-       FN_CONFIG of a stopped function. Runs of the tops
+       ``tnv_regs``, ``tnv_rst``, ``tnv_fn``, ``tnv_cmd``, ``tnv_dptr``,
+       ``tnv_arb`` and ``tnv_dma`` were measured on the present RTL, and
+       those of both tops before the stop was registered and before the
+       ``tnv_be`` changes above, and without the admin lists of
+       ``tnv_cmd``'s grant lists. The others come from earlier RTL, since
+       which ``tnv_pi`` changed only by a type added to its package. Runs of the tops
        on nearly the same RTL have moved by more than 100 ps between
        attempts.
    * - RAM macros
