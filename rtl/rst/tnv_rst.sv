@@ -24,7 +24,6 @@ module tnv_rst
     output logic [Cfg.num_fn-1:0] fn_flr,
     output logic [Cfg.num_fn-1:0] ctrl_reset,
     output logic [Cfg.num_fn-1:0] fn_stop,
-    output logic [Cfg.num_fn-1:0] fn_stop_early,
     output logic [Cfg.num_fn-1:0] fn_quiesce,
     output logic [Cfg.num_fn-1:0] fn_gate,
     input logic [Cfg.num_fn-1:0] cmd_fn_busy,
@@ -317,11 +316,6 @@ module tnv_rst
     end
   end
 
-  // tnv_be must not show a new COMMAND or a clean TRANSFER_DONE in the cycle
-  // after the CC write or FLR_REQUEST is taken, before fn_stop has risen, so
-  // it takes the request itself as the stop.
-  assign fn_stop_early = fn_stop | reset_start;
-
   assign fn_flr = flr_q;
   // The host gate rises with fn_stop. tnv_dma may still raise a piece it took
   // in the cycle before, which is the last one step 2 of the reset allows.
@@ -404,12 +398,25 @@ module tnv_rst
     end
   end
 
+  // An FLR that arrives as a reset's done report is granted restarts the
+  // sequence, so the report is withdrawn and the FLR reports at its own end.
+  // Sent as a Disable, it would clear CSTS.RDY before the FLR's register
+  // reset. The grant is compared with the event itself to keep the input off
+  // the arbiter.
+  logic done_flr_hit;
+  logic [31:0] flr_q_all;
+
+  assign flr_q_all = 32'(flr_q);
+  assign done_flr_hit = seq_evt_valid && (seq_evt.kind == BeFlrRequest)
+                        && (seq_evt.fn == FnW'(done_idx)) && !flr_q_all[seq_evt.fn]
+                        && (st[done_idx] == FsDone);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid_q <= 1'b0;
       done_q <= '{kind: SeqDisable, fn: '0};
     end else begin
-      done_valid_q <= done_any;
+      done_valid_q <= done_any && !done_flr_hit;
       if (done_any) begin
         done_q.kind <= done_kind;
         done_q.fn <= FnW'(done_idx);
@@ -590,6 +597,9 @@ module tnv_rst
   assert property (@(posedge clk) disable iff (!rst_n) (fn_flr & ~fn_stop) == '0);
   a_ctrl_reset_starts :
   assert property (@(posedge clk) disable iff (!rst_n) (ctrl_reset & ~fn_stop) == '0);
+  a_done_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_any && done_flr_hit |-> restart[done_idx]);
   a_clear_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       clr_busy |-> st[FnIdxW'(clr_fn)] == FsClearRun);
