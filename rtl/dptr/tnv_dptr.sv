@@ -600,17 +600,40 @@ module tnv_dptr
   // list never leaves its page, an SGL segment may go on in the next one.
   logic [ListW-1:0] fetch_slot_room;
   logic [ListW-1:0] fetch_page_room;
-  logic [HaddrW-1:3] fetch_next_addr;
+  logic [PageW-1:3] fetch_next_off;
+  logic fetch_next_page;
 
   assign fetch_free = SlotCountW'(Slots) - fetch_used;
   assign fetch_slot_room = (ListW'(fetch_free) << EntryW) - ListW'(fetch_addr[5:3]);
   assign fetch_page_room = ListW'(PageEntries) - ListW'(fetch_addr[PageW-1:3]);
   assign fetch_room = (fetch_page_room < fetch_slot_room) ? fetch_page_room : fetch_slot_room;
   assign fetch_entries = (fetch_left < fetch_room) ? fetch_left : fetch_room;
-  assign fetch_next_addr = fetch_addr + (HaddrW - 3)'(fetch_entries);
+  assign {fetch_next_page, fetch_next_off} = ListW'(fetch_addr[PageW-1:3]) + fetch_entries;
   assign fetch_span = ListW'(fetch_addr[5:3]) + fetch_entries + ListW'(7);
   assign fetch_beats = SlotCountW'(fetch_span >> 3);
   assign fetch_take = fetch_held_q && fetch_want[fetch_idx] && fetch_in_ready;
+
+  // A read that ends at its page's end leaves the page offset at zero, and
+  // the walk's page number goes up a cycle later. Adding the 61-bit address
+  // behind the sizing made a carry chain of 60 cells, and the walk cannot be
+  // taken in that cycle, since the held walk is kept out of the next pick.
+  logic page_up_q;
+  logic [WalkW-1:0] page_up_walk_q;
+  logic [HaddrW-1:PageW] page_up_base_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_up_q <= 1'b0;
+      page_up_walk_q <= '0;
+      page_up_base_q <= '0;
+    end else begin
+      page_up_q <= fetch_take && fetch_next_page;
+      if (fetch_take && fetch_next_page) begin
+        page_up_walk_q <= fetch_idx;
+        page_up_base_q <= fetch_addr[HaddrW-1:PageW];
+      end
+    end
+  end
 
   always_comb begin
     fetch_req = '0;
@@ -695,6 +718,10 @@ module tnv_dptr
       end
     end else begin
       for (int unsigned w = 0; w < NumWalks; w++) begin
+        if (page_up_q && page_up_walk_q == WalkW'(w)) begin
+          fetch_addr_q[w][HaddrW-1:PageW] <= page_up_base_q + 1'b1;
+        end
+
         if (start_take && free_walk == WalkW'(w)) begin
           active_q[w] <= 1'b1;
         end else if (release_valid && release_walk == WalkW'(w)) begin
@@ -755,7 +782,7 @@ module tnv_dptr
 
         // Descriptor request issued
         if (fetch_take && fetch_sel_q[w]) begin
-          fetch_addr_q[w] <= fetch_next_addr;
+          fetch_addr_q[w][PageW-1:3] <= fetch_next_off;
           fetch_left_q[w] <= fetch_left - fetch_entries;
           tail_q[w] <= tail_q[w] + SlotW'(fetch_beats);
         end
@@ -903,6 +930,9 @@ module tnv_dptr
   a_fetch_in_page :
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_take |-> 32'(fetch_addr_q[fetch_idx][PageW-1:3]) + 32'(fetch_entries) <= PageEntries);
+  a_page_up_before_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      page_up_q |-> !(fetch_take && fetch_idx == page_up_walk_q));
   a_beat_whole_entries :
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_take |-> beat_q.first_byte[2:0] == '0 && beat_q.byte_count[2:0] == '0);
