@@ -18,6 +18,7 @@ rtl/cmd/tnv_cmd_refetch.sv
 rtl/cmd/tnv_cmd_fetch.sv
 rtl/cmd/tnv_cmd_decode.sv
 rtl/cmd/tnv_cmd_admin_park.sv
+rtl/cmd/tnv_cmd_admin_range.sv
 rtl/cmd/tnv_cmd_admin.sv
 rtl/cmd/tnv_cmd_event.sv
 rtl/cmd/tnv_cmd_grant.sv

@@ -7,7 +7,6 @@
 module tnv_cmd_admin
   import tnv_pkg::*;
   import tnv_cmd_pkg::*;
-  import tnv_fn_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT
 ) (
@@ -118,19 +117,32 @@ module tnv_cmd_admin
   logic mark;
   logic unmark;
 
-  // Function ranges from the function map
+  // Function ranges, from copies of the function map. A command waits in
+  // StCheck while a change of the map is on its way to the copies.
+  localparam tnv_cmd_range_t NoRange = '{io_base: QidW'(Cfg.num_fn) - 1'b1, default: '0};
+
   logic [Cfg.num_fn-1:0] io_created;
-  /* verilator lint_off UNUSEDSIGNAL */  // tag quota and reserved bits belong elsewhere
-  tnv_be_fn_t cur_map;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [QidW-1:0] cur_io_first;
+  tnv_cmd_range_t fn_range[Cfg.num_fn];
+  logic range_busy;
+  tnv_cmd_range_t cur_range;
   logic [QidW-1:0] cur_io_count;
   logic [VecW-1:0] cur_vec_count;
+  logic check;
 
-  assign cur_map = (32'(cur.fn) < Cfg.num_fn) ? fn_map[FnIdxW'(cur.fn)] : '0;
-  assign cur_io_first = cur_map.io_q_base;
-  assign cur_io_count = cur_map.valid ? cur_map.io_q_count : '0;
-  assign cur_vec_count = cur_map.valid ? cur_map.vec_count : '0;
+  tnv_cmd_admin_range #(
+      .Cfg(Cfg)
+  ) u_range (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fn_map(fn_map),
+      .range(fn_range),
+      .busy(range_busy)
+  );
+
+  assign cur_range = (32'(cur.fn) < Cfg.num_fn) ? fn_range[FnIdxW'(cur.fn)] : NoRange;
+  assign cur_io_count = cur_range.io_count;
+  assign cur_vec_count = cur_range.vec_count;
+  assign check = state == StCheck && !range_busy;
 
   // Queues created here, so the Create and Delete checks keep their order
   logic [Cfg.num_q-1:0] sq_exists;
@@ -166,7 +178,7 @@ module tnv_cmd_admin
   assign qprio = cur.cdw11[2:1];
   assign qid_bad = qid == '0 || qid > 16'(cur_io_count);
   assign cqid_bad = cqid == '0 || cqid > 16'(cur_io_count);
-  assign io_base = QidW'(Cfg.num_fn) + cur_io_first - 1'b1;
+  assign io_base = cur_range.io_base;
   assign q_global = io_base + QidW'(qid);
   assign cq_global = io_base + QidW'(cqid);
   assign iv_owned = 32'(iv) < 32'(cur_vec_count);
@@ -198,7 +210,7 @@ module tnv_cmd_admin
   assign coalesce_out = coalesce;
   assign vec_cd_out = vec_cd;
   assign ivc_iv = cur.cdw11[15:0];
-  assign ivc_vec = VecIdxW'(fn_global_vec(cur_map, ivc_iv));
+  assign ivc_vec = VecIdxW'(cur_range.vec_base + VecW'(ivc_iv));
 
   // Reads of per-function and per-queue state, guarded against indices past
   // the end of the arrays
@@ -268,7 +280,7 @@ module tnv_cmd_admin
         chk_qop.cq = q_global;
         chk_qop.base = cur.dptr1;
         chk_qop.qsize_m1 = qsize;
-        chk_qop.vec = fn_global_vec(cur_map, iv);
+        chk_qop.vec = cur_range.vec_base + VecW'(iv);
         chk_qop.ien = ien;
       end
       OpcCreateIoSq: begin
@@ -422,26 +434,28 @@ module tnv_cmd_admin
           end
         end
         StCheck: begin
-          cpl_req <= '0;
-          cpl_req.has_tag <= 1'b1;
-          cpl_req.tag <= cur.tag;
-          cpl_req.fn <= cur.fn;
-          if (cur_retry && park_reset) begin
-            cpl_req.status <= status_of(SctGeneric, ScAbortRequested);
-            cpl_valid <= 1'b1;
-            state <= StCpl;
-          end else if (chk_kill) begin
-            kill_req <= '{kind: KillAbort, fn: cur.fn, sq: abort_sq, cid: cur.cdw10[31:16]};
-            kill_park <= 1'b0;
-            state <= StKill;
-          end else if (need_qop && chk_status == '0) begin
-            qop   <= chk_qop;
-            state <= StQop;
-          end else begin
-            cpl_req.status <= chk_status;
-            cpl_req.dw0 <= chk_dw0;
-            cpl_valid <= 1'b1;
-            state <= StCpl;
+          if (check) begin
+            cpl_req <= '0;
+            cpl_req.has_tag <= 1'b1;
+            cpl_req.tag <= cur.tag;
+            cpl_req.fn <= cur.fn;
+            if (cur_retry && park_reset) begin
+              cpl_req.status <= status_of(SctGeneric, ScAbortRequested);
+              cpl_valid <= 1'b1;
+              state <= StCpl;
+            end else if (chk_kill) begin
+              kill_req <= '{kind: KillAbort, fn: cur.fn, sq: abort_sq, cid: cur.cdw10[31:16]};
+              kill_park <= 1'b0;
+              state <= StKill;
+            end else if (need_qop && chk_status == '0) begin
+              qop   <= chk_qop;
+              state <= StQop;
+            end else begin
+              cpl_req.status <= chk_status;
+              cpl_req.dw0 <= chk_dw0;
+              cpl_valid <= 1'b1;
+              state <= StCpl;
+            end
           end
         end
         StQop: begin
@@ -569,8 +583,7 @@ module tnv_cmd_admin
 
   // Deleting SQs, marked once a Delete passes its checks and unmarked when
   // that Delete completes
-  assign mark = state == StCheck && cur.opc == OpcDeleteIoSq && !cur_retry && need_qop
-      && chk_status == '0;
+  assign mark = check && cur.opc == OpcDeleteIoSq && !cur_retry && need_qop && chk_status == '0;
   assign unmark = state == StCpl && cpl_ready && cur_marked;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -606,7 +619,7 @@ module tnv_cmd_admin
       io_created <= '0;
       for (int unsigned v = 0; v < Cfg.num_vec; v++) vec_owner[v] <= '0;
     end else begin
-      if (state == StCheck && !need_qop && chk_status == '0 && !cur_retry) begin
+      if (check && !need_qop && chk_status == '0 && !cur_retry) begin
         if (set_arb) begin
           arb_q[fn_idx] <= '{
               hpw: cur.cdw11[31:24],
@@ -619,7 +632,7 @@ module tnv_cmd_admin
         if (set_aec) aec[fn_idx] <= cur.cdw11;
         if (set_ivc) vec_cd[ivc_vec] <= cur.cdw11[16];
       end
-      if (state == StCheck && set_ivc && chk_status == '0 && !cur_retry) begin
+      if (check && set_ivc && chk_status == '0 && !cur_retry) begin
         vec_owner[ivc_vec] <= fn_idx;
       end
       if (result && qres.err == QerrNone && (qop.op == QopCreateCq || qop.op == QopCreateSq)) begin

@@ -60,6 +60,15 @@ package tnv_cmd_pkg;
     logic [63:0] dptr1;
   } tnv_cmd_admin_t;
 
+  // Queue and vector range of one function, as the admin executor checks it.
+  // The global number of the function's I/O queue q is io_base + q.
+  typedef struct packed {
+    logic [QidW-1:0] io_base;
+    logic [QidW-1:0] io_count;
+    logic [VecW-1:0] vec_base;
+    logic [VecW-1:0] vec_count;
+  } tnv_cmd_range_t;
+
   // Status made by the block; transfer errors and aborts can be retried
   function automatic tnv_status_t status_of(input logic [2:0] sct, input logic [7:0] sc);
     tnv_status_t status;

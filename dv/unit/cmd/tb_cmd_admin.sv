@@ -40,20 +40,30 @@ module tb_cmd;
   logic [15:0] coalesce[Cfg.num_fn];
   logic [Cfg.num_vec-1:0] vec_cd;
 
-  // Functions 0 to 3 own 16 I/O queues and 16 vectors each
+  // Functions 0 to 3 own 16 I/O queues and 16 vectors each, until a test
+  // moves function 2 as an FN_CONFIG would
   logic [Cfg.num_fn-1:0] fn_rdy = '1;
+  tnv_be_fn_t map_set[Cfg.num_fn];
+
+  initial begin
+    for (int f = 0; f < Cfg.num_fn; f++) begin
+      map_set[f] = '0;
+      if (f < NumFnUsed) begin
+        map_set[f].io_q_base = QidW'(f * QPerFn);
+        map_set[f].io_q_count = QidW'(QPerFn);
+        map_set[f].vec_base = VecW'(f * QPerFn);
+        map_set[f].vec_count = VecW'(QPerFn);
+        map_set[f].tag_quota = (TagW + 1)'(64);
+        map_set[f].valid = 1'b1;
+      end
+    end
+  end
 
   for (genvar f = 0; f < Cfg.num_fn; f++) begin : g_map
     always_comb begin
-      fn_map[f] = '0;
+      fn_map[f] = map_set[f];
       fn_ctl[f] = '0;
       if (f < NumFnUsed) begin
-        fn_map[f].io_q_base = QidW'(f * QPerFn);
-        fn_map[f].io_q_count = QidW'(QPerFn);
-        fn_map[f].vec_base = VecW'(f * QPerFn);
-        fn_map[f].vec_count = VecW'(QPerFn);
-        fn_map[f].tag_quota = (TagW + 1)'(64);
-        fn_map[f].valid = 1'b1;
         fn_ctl[f] = '{en: 1'b1, rdy: fn_rdy[f], ams: '0, iosqes: 4'd6, iocqes: 4'd4, shn: '0};
       end
     end
@@ -257,6 +267,40 @@ module tb_cmd;
     return done(t) && cpl_by_tag[t].status.sct == sct && cpl_by_tag[t].status.sc == sc;
   endfunction
 
+  // Function 2's entry after a move
+  function automatic tnv_be_fn_t moved_entry(input int q_base, input int q_count, input int v_base,
+                                             input int v_count);
+    tnv_be_fn_t entry;
+    entry = map_set[2];
+    entry.io_q_base = QidW'(q_base);
+    entry.io_q_count = QidW'(q_count);
+    entry.vec_base = VecW'(v_base);
+    entry.vec_count = VecW'(v_count);
+    return entry;
+  endfunction
+
+  // One admin command of function 2 to an idle executor, with function 2's
+  // entry changed at a negative edge. With shift 0 the DUT first samples the
+  // new entry a cycle before it takes the command, with 1 in the same cycle
+  // and with 2 a cycle after, the earliest that the command can be checked.
+  task automatic send_beside_move(input int shift, input tnv_be_fn_t entry, input logic [7:0] opc,
+                                  input logic [31:0] cdw10, input logic [31:0] cdw11,
+                                  output int t);
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    check(cmd_q.size() == 0 && !cmd_valid, "executor idle before the move");
+    t = send(2, opc, cdw10, cdw11);
+    repeat (shift) @(negedge clk);
+    map_set[2] = entry;
+  endtask
+
+  function automatic tnv_qop_t op_of(input int t);
+    tnv_qop_t found;
+    found = '0;
+    foreach (ops_seen[i]) if (int'(ops_seen[i].tag) == t) found = ops_seen[i];
+    return found;
+  endfunction
+
   initial begin
     int fails_at_start;
     int t;
@@ -356,6 +400,45 @@ module tb_cmd;
     wait_done(t, 500, "Delete of SQ 8 after its last POST");
     check(ok_status(t), "Delete of SQ 8 succeeds");
     finish_test("delete_after_reset", fails_at_start);
+
+    // Function 2 moves between two ranges as FN_CONFIG would move it. Every
+    // command taken near the move is checked against the new ranges: the
+    // queue count of Number of Queues, the queue id check and the global
+    // queue and vector numbers of Create I/O CQ.
+    fails_at_start = checks_failed;
+    for (int shift = 0; shift < 3; shift++) begin
+      tnv_be_fn_t wide;
+      tnv_be_fn_t narrow;
+      int wide_cq;
+      tnv_qop_t op;
+      wide = moved_entry(200, 12, 300, 12);
+      narrow = moved_entry(240, 4, 340, 4);
+      wide_cq = 12 - shift;
+      map_set[2] = wide;
+
+      send_beside_move(shift, narrow, OpcGetFeatures, {24'h0, FidNumQueues}, 32'h0, t);
+      wait_done(t, 200, "Number of Queues beside a move");
+      check(ok_status(t) && cpl_by_tag[t].dw0 == {16'd3, 16'd3}, $sformatf(
+            "shift %0d: Number of Queues gives 4 queues, dw0 %h", shift, cpl_by_tag[t].dw0));
+
+      send_beside_move(shift, wide, OpcCreateIoCq, {16'd15, 16'(wide_cq)},
+                       {16'(wide_cq - 1), 14'h0, 1'b1, 1'b1}, t);
+      wait_done(t, 200, "Create I/O CQ beside a move");
+      op = op_of(t);
+      check(ok_status(t), $sformatf("shift %0d: Create I/O CQ %0d succeeds", shift, wide_cq));
+      check(op.op == QopCreateCq && int'(op.cq) == Cfg.num_fn + 200 + wide_cq - 1, $sformatf(
+            "shift %0d: CQ %0d is global queue %0d, not %0d", shift, wide_cq,
+            Cfg.num_fn + 200 + wide_cq - 1, op.cq));
+      check(int'(op.vec) == 300 + wide_cq - 1, $sformatf(
+            "shift %0d: vector %0d is global vector %0d, not %0d", shift, wide_cq - 1,
+            300 + wide_cq - 1, op.vec));
+
+      send_beside_move(shift, narrow, OpcCreateIoCq, {16'd15, 16'd5}, 32'h1, t);
+      wait_done(t, 200, "Create I/O CQ past the new count beside a move");
+      check(has_status(t, SctCmdSpecific, ScInvalidQueueId), $sformatf(
+            "shift %0d: CQ 5 of 4 is an Invalid Queue Identifier", shift));
+    end
+    finish_test("range_after_config", fails_at_start);
 
     $display("tb_cmd: %0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0 || checks_failed != 0) $fatal(1, "tb_cmd: failures");
