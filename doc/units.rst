@@ -491,6 +491,19 @@ that ``tnv_cmd`` decodes completes with Command Aborted due to SQ Deletion and
 never reaches the back end, and the mark is removed when the Delete
 completes.
 
+The executor checks queue ids and vectors against its own copies of the
+function ranges (``tnv_cmd_admin_range``), not against ``fn_map`` itself.
+A first register takes ``fn_map`` as it is, and a second holds what the
+checks need a cycle later: the global number of each function's I/O queue 0,
+its I/O queue count, its vector base and its vector count, with both counts
+zero while the function is not valid. In the cycle after ``fn_map`` changes,
+a command in the check waits, so every admin command that the executor takes
+from the cycle before the change on is checked against the new ranges. For
+example, a Get Features Number of Queues taken in the cycle before an
+FN_CONFIG for its function reaches ``fn_map`` waits one cycle in the check and
+reports the new count. The wait is not visible at the block's ports, because
+an admin command reaches the executor several cycles after its SQE is taken.
+
 Every I/O SQ has its own place for a parked Delete (``tnv_cmd_admin_park``),
 so any number of Deletes can wait at once and none waits for room. The
 place holds the Delete's tag, function and QID in a RAM of one word per I/O
