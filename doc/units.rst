@@ -471,12 +471,16 @@ the transfers of other functions pass.
 
 The tag table entry (``tnv_tagtab_t``) carries ``route``, which tells
 ``tnv_rst`` where the command goes. ``RouteBackEnd`` is a COMMAND or ADMIN
-pushed to ``be_cmd`` alone in the cycle of the write. ``RouteFused`` is a half
-of a fused pair, which goes to ``be_cmd`` with its partner or is completed by
-``tnv_cmd`` when the partner is missing. ``RouteLocal`` is a command that
-``tnv_cmd`` completes at decode or executes itself, the Abort among them, and
-it never reaches ``tnv_be``. The Compare of a pair decoded after its Write may
-be pushed to ``be_cmd`` a cycle before its entry is written.
+pushed to ``be_cmd`` alone. ``RouteFused`` is a half of a fused pair, which
+goes to ``be_cmd`` with its partner or is completed by ``tnv_cmd`` when the
+partner is missing. ``RouteLocal`` is a command that ``tnv_cmd`` completes at
+decode or executes itself, the Abort among them, and it never reaches
+``tnv_be``. The entry leaves the last stage through a register, in the cycle
+after the decision that gives the tag. A command is therefore pushed to
+``be_cmd`` at most a cycle before its entry is written, and ``tnv_be`` takes
+it in the cycle of the write at the earliest. The entry of the second tag of
+a pair is written at the pairing decision, so that this holds for both
+halves.
 
 ``tnv_cmd``'s admin executor asks ``tnv_rst`` to search for the target of an
 Abort on ``kill_req`` (``tnv_kill_req_t`` with ``KillAbort``, the SQID turned
@@ -940,8 +944,10 @@ reset. The kill status goes out with DNR, More and CRD clear.
 Completions
 -----------
 
-``tnv_cmd`` writes the tag table entry (``tnv_tagtab_t``, pulse) when it
-allocates a tag, before any completion request for it. Completion requests
+``tnv_cmd`` writes the tag table entry (``tnv_tagtab_t``, pulse) in the cycle
+after it allocates a tag. A completion request for the tag can come in the
+cycle of the write at the earliest, and ``tnv_cpl`` then takes the entry
+from the write instead of its RAM. Completion requests
 (``tnv_cpl_req_t``) come from ``tnv_cmd`` and ``tnv_be``. With ``has_tag`` the
 entry's SQ, CID and function come from the tag table and the tag is returned
 with ``tag_free`` once the entry is posted or dropped. Without it, ``sq``,

@@ -75,6 +75,7 @@ module tnv_cmd
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
   localparam int unsigned QIdxW = $clog2(Cfg.num_q);
+  localparam int unsigned SqGroups = (Cfg.num_q + SqGroupSize - 1) / SqGroupSize;
 
   // Input register
   logic a_valid;
@@ -165,6 +166,9 @@ module tnv_cmd
 
   logic c_valid;
   tnv_cmd_dec_t c;
+  logic [Cfg.num_fn-1:0] c_fn_hot;
+  logic [SqGroups-1:0] c_sq_group;
+  logic [SqGroupSize-1:0] c_sq_member;
   logic [QidW-1:0] b_sq;
   logic b_busy;
   logic [FnW-1:0] b_fn;
@@ -280,6 +284,9 @@ module tnv_cmd
       .lookup_lbaf(lookup_lbaf),
       .c_valid(c_valid),
       .c(c),
+      .c_fn_hot(c_fn_hot),
+      .c_sq_group(c_sq_group),
+      .c_sq_member(c_sq_member),
       .b_sq(b_sq),
       .b_busy(b_busy),
       .b_fn(b_fn)
@@ -457,6 +464,9 @@ module tnv_cmd
       .rst_n(rst_n),
       .c_valid(c_valid),
       .c(c),
+      .c_fn_hot(c_fn_hot),
+      .c_sq_group(c_sq_group),
+      .c_sq_member(c_sq_member),
       .advance(advance),
       .sq_deleting(sq_deleting),
       .c_deleting(c_deleting),

@@ -6,7 +6,8 @@ module tnv_cmd_decode
   import tnv_pkg::*;
   import tnv_cmd_pkg::*;
 #(
-    parameter tnv_cfg_t Cfg = TNV_CLIENT
+    parameter tnv_cfg_t Cfg = TNV_CLIENT,
+    localparam int unsigned SqGroups = (Cfg.num_q + SqGroupSize - 1) / SqGroupSize
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,6 +38,9 @@ module tnv_cmd_decode
     // Decoded command, and the SQ of the one behind it
     output logic c_valid,
     output tnv_cmd_dec_t c,
+    output logic [Cfg.num_fn-1:0] c_fn_hot,
+    output logic [SqGroups-1:0] c_sq_group,
+    output logic [SqGroupSize-1:0] c_sq_member,
     output logic [QidW-1:0] b_sq,
     output logic b_busy,
     output logic [FnW-1:0] b_fn
@@ -300,6 +304,30 @@ module tnv_cmd_decode
       c.status <= b_status;
     end
   end
+
+  // Function and SQ of stage C decoded, for the lookups of the last stage.
+  // Its decision gates the tag and command table writes and is the longest
+  // path of the block, so it starts from these flops of small fan-out
+  // instead of c.fn and c.sq, which the data paths load heavily.
+  (* keep *) logic [Cfg.num_fn-1:0] fn_hot_q;
+  (* keep *) logic [SqGroups-1:0] sq_group_q;
+  (* keep *) logic [SqGroupSize-1:0] sq_member_q;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      for (int unsigned f = 0; f < Cfg.num_fn; f++) fn_hot_q[f] <= b.fn == FnW'(f);
+      for (int unsigned g = 0; g < SqGroups; g++) begin
+        sq_group_q[g] <= b.sq[QidW-1:SqGroupW] == (QidW - SqGroupW)'(g);
+      end
+      for (int unsigned m = 0; m < SqGroupSize; m++) begin
+        sq_member_q[m] <= b.sq[SqGroupW-1:0] == SqGroupW'(m);
+      end
+    end
+  end
+
+  assign c_fn_hot = fn_hot_q;
+  assign c_sq_group = sq_group_q;
+  assign c_sq_member = sq_member_q;
 
   assign b_sq = b.sq;
   assign b_busy = b_valid;

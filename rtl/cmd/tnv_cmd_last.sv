@@ -8,6 +8,7 @@ module tnv_cmd_last
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT,
     localparam int unsigned TagIdxW = $clog2(Cfg.num_tags),
+    localparam int unsigned SqGroups = (Cfg.num_q + SqGroupSize - 1) / SqGroupSize,
     localparam int unsigned OutCountW = $clog2(4 + 1)
 ) (
     input logic clk,
@@ -16,6 +17,9 @@ module tnv_cmd_last
     // Decoded command
     input logic c_valid,
     input tnv_cmd_dec_t c,
+    input logic [Cfg.num_fn-1:0] c_fn_hot,
+    input logic [SqGroups-1:0] c_sq_group,
+    input logic [SqGroupSize-1:0] c_sq_member,
     output logic advance,
     input logic [Cfg.num_q-1:0] sq_deleting,
     output logic c_deleting,
@@ -184,8 +188,7 @@ module tnv_cmd_last
   assign c_good = c.kind != KindRetry && c.kind != KindFetchError;
   assign c_second = c.kind == KindIo && c.fuse_second;
   assign c_first = c.kind == KindIo && c.fuse_first;
-  assign c_deleting = 32'(c.sq) < Cfg.num_q && sq_deleting[QIdxW'(c.sq)];
-  assign c_stop = 32'(c.fn) < Cfg.num_fn && fn_stop[FnIdxW'(c.fn)];
+  assign c_stop = (fn_stop & c_fn_hot) != '0;
   assign partner_h = h_valid && c.normal;
   assign partner_l = c.normal && c.first && query_link_valid;
   assign partner_w = wait_hit;
@@ -213,6 +216,24 @@ module tnv_cmd_last
   assign front_ok = query_consumed || query_front;
   assign cpl_room = c_deleting ? late_in_ready || (front_ok && front_in_ready) : cpl_in_ready;
 
+  // Deleting flag of the command's SQ, by group and member. SQs past num_q
+  // read the padding, which is zero.
+  localparam int unsigned SqPad = SqGroups * SqGroupSize;
+
+  logic [SqPad-1:0] deleting_pad;
+  logic [SqGroups-1:0] group_deleting;
+
+  assign deleting_pad = SqPad'(sq_deleting);
+
+  always_comb begin
+    for (int unsigned g = 0; g < SqGroups; g++) begin
+      group_deleting[g] = c_sq_group[g]
+          && ((deleting_pad[g*SqGroupSize+:SqGroupSize] & c_sq_member) != '0);
+    end
+  end
+
+  assign c_deleting = group_deleting != '0;
+
   // Standalone action of the command in the last stage
   act_e act;
   tnv_status_t act_status;
@@ -228,7 +249,7 @@ module tnv_cmd_last
       act = ActCplUntagged;
       act_status = status_of(SctGeneric, ScDataXferError);
     end else if (c.kind == KindAer && !c.fail) begin
-      if (32'(c.fn) >= Cfg.num_fn || aer_full[FnIdxW'(c.fn)]) begin
+      if (c_fn_hot == '0 || (aer_full & c_fn_hot) != '0) begin
         act = ActCplUntagged;
         act_status = status_of(SctCmdSpecific, ScAerLimitExceeded);
       end else begin
@@ -419,19 +440,37 @@ module tnv_cmd_last
   assign link_take = partner_l && (missing_step || decide_step || (main_done && wait_convert));
   assign aer_push = main_done && act == ActAer;
 
-  // Tag table entry, written when the tag is given
+  // Tag table entry of the tag given here. It leaves through a register,
+  // because the tag tables of tnv_cpl and tnv_rst decode the tag into a
+  // thousand words and the decision behind the write is already long. The
+  // entry of a pair's second tag is written at the decision, a cycle before
+  // the pair's last half goes out, so that no half reaches tnv_be before
+  // its entry.
+  logic tag_write;
+  tnv_tagtab_t tag_entry;
+
   always_comb begin
-    tagtab_valid = (main_done && act_tagged && !bounce) || (finish_step);
-    tagtab.tag = finish_step ? x_tag : alloc_tag;
-    tagtab.sq = c.sq;
-    tagtab.cid = c.sqe.cid;
-    tagtab.fn = c.fn;
-    if (finish_step || act inside {ActHold, ActWait, ActLink, ActRewind}) begin
-      tagtab.route = RouteFused;
+    tag_write = (main_done && act_tagged && !bounce) || decide_step;
+    tag_entry.tag = decide_step ? x_tag : alloc_tag;
+    tag_entry.sq = c.sq;
+    tag_entry.cid = c.sqe.cid;
+    tag_entry.fn = c.fn;
+    if (decide_step || act inside {ActHold, ActWait, ActLink, ActRewind}) begin
+      tag_entry.route = RouteFused;
     end else if (act == ActBe) begin
-      tagtab.route = RouteBackEnd;
+      tag_entry.route = RouteBackEnd;
     end else begin
-      tagtab.route = RouteLocal;
+      tag_entry.route = RouteLocal;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tagtab_valid <= 1'b0;
+      tagtab <= '0;
+    end else begin
+      tagtab_valid <= tag_write;
+      if (tag_write) tagtab <= tag_entry;
     end
   end
 
@@ -534,6 +573,16 @@ module tnv_cmd_last
   end
 
 `ifndef SYNTHESIS
+  a_stop_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid |-> c_stop == (32'(c.fn) < Cfg.num_fn && fn_stop[FnIdxW'(c.fn)]));
+  a_deleting_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid |-> c_deleting == (32'(c.sq) < Cfg.num_q && sq_deleting[QIdxW'(c.sq)]));
+  a_aer_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid |-> (c_fn_hot == '0 || (aer_full & c_fn_hot) != '0)
+          == (32'(c.fn) >= Cfg.num_fn || aer_full[FnIdxW'(c.fn)]));
   a_bounce_deleting :
   assert property (@(posedge clk) disable iff (!rst_n)
       bounce |-> c_deleting && cstate == CsMain && c.kind != KindRetry && !alloc && !c_cpl);
@@ -553,7 +602,7 @@ module tnv_cmd_last
   assert property (@(posedge clk) disable iff (!rst_n) main_done && act == ActHold |-> !h_valid);
   a_tag_before_cpl :
   assert property (@(posedge clk) disable iff (!rst_n)
-      c_cpl && c_cpl_data.has_tag && cstate == CsMain |-> tagtab_valid);
+      c_cpl && c_cpl_data.has_tag && cstate == CsMain |-> tag_write);
 `endif
 
 endmodule

@@ -7,6 +7,10 @@ package tnv_cmd_pkg;
   localparam int unsigned EntW = 5;
   localparam int unsigned SlotOffW = 3;
 
+  // The last stage finds its SQ's deleting flag in groups of 32 SQs
+  localparam int unsigned SqGroupW = 5;
+  localparam int unsigned SqGroupSize = 1 << SqGroupW;
+
   typedef enum logic [2:0] {
     KindIo,
     KindAdminHw,
