@@ -57,13 +57,15 @@ module tnv_cmd_refetch
 
   logic pend_in_ready;
 
-  // Lowest entry and slot first. The pick is registered before the address
-  // is added, so neither search meets an adder.
+  // Lowest entry and slot first. The pick is registered with its entry's base
+  // before the address is added, so neither the search nor the table read
+  // meets an adder.
   logic refetch_pick;
   logic pick_valid;
   logic [EntW-1:0] pick_entry_q;
   logic [OffW-1:0] pick_off_q;
   logic [QptrW-1:0] pick_slot_q;
+  logic [HaddrW-7:0] pick_base_q;
   logic refetch_load;
   logic refetch_sent;
 
@@ -98,12 +100,14 @@ module tnv_cmd_refetch
       pick_entry_q <= '0;
       pick_off_q <= '0;
       pick_slot_q <= '0;
+      pick_base_q <= '0;
     end else if (pick_load) begin
       pick_valid <= 1'b1;
       pick_entry_q <= pick_entry;
       pick_off_q <= pick_off;
       pick_slot_q <= (ent_wrap[pick_entry] && pick_off != '0) ? '0
           : ent_slot[pick_entry] + QptrW'(pick_off);
+      pick_base_q <= ent_base[pick_entry];
     end else if (refetch_load) begin
       pick_valid <= 1'b0;
     end
@@ -126,7 +130,7 @@ module tnv_cmd_refetch
     end else if (refetch_load) begin
       refetch_valid <= 1'b1;
       notice_q <= 1'b0;
-      refetch_req.addr <= {ent_base[pick_entry_q], 6'b0} + HaddrW'({pick_slot_q, 6'b0});
+      refetch_req.addr <= {pick_base_q, 6'b0} + HaddrW'({pick_slot_q, 6'b0});
       refetch_req.count <= 4'd1;
       refetch_req.sq <= ent_sq[pick_entry_q];
       refetch_req.slot <= pick_slot_q;
@@ -177,6 +181,9 @@ module tnv_cmd_refetch
   assert property (@(posedge clk) disable iff (!rst_n) notice_load |-> ent_valid[notice_entry]);
   a_pick_open :
   assert property (@(posedge clk) disable iff (!rst_n) pick_load |-> ent_valid[pick_entry]);
+  a_pick_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refetch_load |-> pick_base_q == ent_base[pick_entry_q]);
 `endif
 
 endmodule
