@@ -77,31 +77,51 @@ Targets and checks not yet met or run
      - see the Synthesis section of the README (``make synth``). Every unit
        and top meets 3000 ps by the layout estimate. By ideal-clock timing
        ``tnv_be`` misses by 708 ps (from the ``seq_msg_valid`` input into its
-       completion queue), ``tnv_cmd`` by 348 ps (from the ``fn_map`` input
-       into the admin executor), ``tnv_dptr`` by 135 ps (from its held
-       descriptor read pick into the next read address of a walk, 60 cells
-       deep), ``tnv_cpl`` by 67 ps (from the ``fn_stop`` input into the MSI-X
-       request queue), ``tnv_dma`` by 31 ps (from the host's write response
-       input into the write engine's AW register), the client top by 215 ps
-       (from the host read engine's ID register into the write address of its
-       reorder buffer) and the enterprise top by 601 ps (``tnv_cmd``'s decode
-       register into the tag table of its last stage). The ``tnv_dptr`` path
-       did not change when transfers began to be kept per function, and the
-       same run on the RTL before met with 78.6 ps, so the cause of that miss
-       is not known. The ``tnv_cmd`` miss grew from 186 ps, through 236 ps
-       with the grant lists and 348 ps with their admin lists, on a path
-       whose logic did not change, and the grant lists added 32 macros. Registering ``tnv_be``'s sequence message input
-       once took its miss to 447 ps but let ``fn_flr`` fall before FLR_DONE
-       was taken. ``fn_flr`` now waits for the FLR_DONE report from
-       ``tnv_be``, so that change could be tried again. These misses stand
-       after the second attempt at the block's timing. The figures of
-       ``tnv_cmd``, ``tnv_dptr``, ``tnv_arb`` and ``tnv_dma`` were measured
-       on the present RTL, and those of both tops on the present RTL except
-       the admin lists of ``tnv_cmd``'s grant lists. The others come from
-       earlier RTL, since which ``tnv_fn`` changed only in its assertions
-       and ``tnv_pi`` only by a type added to its package. Runs of the tops
-       on nearly the same RTL have moved by more than 100 ps between
-       attempts.
+       completion queue), ``tnv_cmd`` by 116 ps (from the round-robin pick of
+       its grant lists into the pick's own mask, 54 cells deep), ``tnv_cpl``
+       by 67 ps (from the ``fn_stop`` input into the MSI-X request queue),
+       ``tnv_dma`` by 31 ps (from the host's write response input into the
+       write engine's AW register), the client top by 215 ps (from the host
+       read engine's ID register into the write address of its reorder buffer)
+       and the enterprise top by 318 ps (from the ``tag_s1_q`` register of
+       ``tnv_be``'s completion stage into the transfer register of its flush
+       stage, 29 cells deep). ``tnv_dptr`` meets with 96.4 ps
+       (``make synth-tnv_dptr``, 135 ps short before). ``tnv_cmd``'s admin
+       executor now checks against registered copies of the function ranges,
+       which closed its path from the ``fn_map`` input (348 ps short before),
+       and a run of ``make synth-tnv_cmd`` with that change alone met with
+       7.0 ps. The changes to the last stage and the refetch that followed
+       moved the unit's worst paths (``make synth-tnv_cmd`` on the present
+       RTL) to the grant lists' pick (116 ps short), the ``qres`` input into
+       the fetch table's queue bases (86 ps) and the decode stage's LBA end
+       (67 ps), three paths whose logic did not change and which had met by
+       30 ps or more in the run before. No attempt has been made at them. The
+       ``tnv_dptr`` miss came from the next read address of a walk, which
+       added the entry count to the whole 61-bit address, and synthesis built
+       the carry into the page number as a chain of about 25 cells (1.1 ns)
+       behind the read's sizing. A read now adds its entries to the page
+       offset only, and one that ends at its page's end raises the walk's page
+       number a cycle later. In the enterprise top, the last stage of
+       ``tnv_cmd`` decided from the function and SQ of its decode register,
+       which also drive its data paths and, through the tag table entry,
+       ``tnv_cpl`` and ``tnv_rst``. In a run on the RTL before, which missed
+       by 708 ps, one of those nets alone took 1.4 ns. The last stage now
+       takes its lookups from predecoded flops and sends the tag table entry
+       through a register, and the enterprise top's miss went from 601 ps to
+       318 ps (``make synth-tnv_enterprise_top``), with no path of ``tnv_cmd``
+       or ``tnv_dptr`` among its 200 worst ends. Registering ``tnv_be``'s
+       sequence message input once took its miss to 447 ps but let ``fn_flr``
+       fall before FLR_DONE was taken. ``fn_flr`` now waits for the FLR_DONE
+       report from ``tnv_be``, so that change could be tried again. These
+       misses stand after the second attempt at the block's timing. The
+       figures of ``tnv_cmd``, ``tnv_dptr`` and the enterprise top were
+       measured on the present RTL, those of ``tnv_arb`` and ``tnv_dma`` on
+       RTL whose logic has not changed since, and that of the client top on
+       RTL before the admin lists of ``tnv_cmd``'s grant lists and the timing
+       changes of ``tnv_cmd`` and ``tnv_dptr``. The others come from earlier
+       RTL, since which ``tnv_fn`` changed only in its assertions and
+       ``tnv_pi`` only by a type added to its package. Runs of the tops on
+       nearly the same RTL have moved by more than 100 ps between attempts.
    * - RAM macros
      - the platform's Verilog views of ``fakeram7_256x256`` and
        ``fakeram7_256x32`` OR the write data into the stored word, and its
@@ -184,10 +204,21 @@ Weaknesses
   build only.
 - Admin commands walk PRP1 and PRP2 whatever PSDT holds, and no test sends
   an admin command with PSDT 01b or 10b.
+- The ``tnv_cpl`` proof assumes that no completion request of a tag comes
+  in the cycle in which the tag's entry is written. Since ``tnv_cmd`` sends
+  the entry through a register, a completion that ``tnv_cmd`` makes in its
+  last stage can reach ``tnv_cpl`` in that cycle, and ``tnv_cpl`` then reads
+  the entry from the write. The proof does not cover that case, and whether
+  a top-level test reaches it was not checked. Found by reasoning.
 - Several timing changes (in ``tnv_cmd``, ``tnv_dma``, ``tnv_dptr`` and
   ``tnv_qctx``) keep the behaviour and have no test of their own. The
   synthesis figures and the unchanged unit and top-level tests are their only
-  evidence.
+  evidence. The wait of ``tnv_cmd``'s admin executor after a change of the
+  function map has a case of its own (range_after_config in
+  unit_cmd_enterprise). The page split of ``tnv_dptr``'s read address, the
+  predecoded selects of ``tnv_cmd``'s last stage and its refetch base
+  register are compared by assertions with the logic they replace, in every
+  run that reaches them.
 - Two functions that each fill their 8 walks and their 8 entries of
   ``tnv_dptr``'s deferred store, with looping SGLs for example, take every
   walk and the whole store in the enterprise build. A transfer of a third

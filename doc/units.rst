@@ -945,7 +945,8 @@ Completions
 -----------
 
 ``tnv_cmd`` writes the tag table entry (``tnv_tagtab_t``, pulse) in the cycle
-after it allocates a tag. A completion request for the tag can come in the
+after it allocates a tag, or for the second tag of a fused pair, in the cycle
+after the pairing decision. A completion request for the tag can come in the
 cycle of the write at the earliest, and ``tnv_cpl`` then takes the entry
 from the write instead of its RAM. Completion requests
 (``tnv_cpl_req_t``) come from ``tnv_cmd`` and ``tnv_be``. With ``has_tag`` the
