@@ -76,31 +76,41 @@ Targets and checks not yet met or run
    * - timing
      - see the Synthesis section of the README (``make synth``). Every unit
        and top meets 3000 ps by the layout estimate. By ideal-clock timing
-       ``tnv_cmd`` misses by 348 ps (from the ``fn_map`` input
-       into the admin executor), ``tnv_dptr`` by 135 ps (from its held
-       descriptor read pick into the next read address of a walk, 60 cells
-       deep), the client top by 62.8 ps (inside ``tnv_cmd``, from the refetch
-       pick register into the refetch request, 51 cells deep) and the
-       enterprise top by 601 ps (``tnv_cmd``'s decode register into the tag
-       table of its last stage). ``tnv_cpl`` now meets with 120.6 ps, where it
-       missed by 67 ps from the ``fn_stop`` input into the MSI-X request
-       queue, and ``tnv_dma`` with 120.1 ps, where it missed by 31 ps from the
-       host's AW ready input into the write engine's AW register. The client
-       top's earlier miss of 215 ps, from the host read engine's ID register
-       into the write address of its reorder buffer, is gone, and every path
-       from that register now has 1,064 ps of slack. The ``tnv_dptr`` path
-       did not change when transfers began to be kept per function, and the
-       same run on the RTL before met with 78.6 ps, so the cause of that miss
-       is not known. The ``tnv_cmd`` miss grew from 186 ps, through 236 ps
-       with the grant lists and 348 ps with their admin lists, on a path
-       whose logic did not change, and the grant lists added 32 macros.
-       ``tnv_be`` now meets the clock by ideal-clock timing (63.2 ps of
-       slack, ``make synth-tnv_be``), against a miss of 708 ps before its
-       sequence message input, its tag table writes, its queue inputs and its
-       transfer level were registered. These misses stand after the second
-       attempt at the block's timing. Runs of the tops
-       on nearly the same RTL have moved by more than 100 ps between
-       attempts.
+       ``tnv_cmd`` misses by 116 ps (from the round-robin pick of its grant
+       lists into the pick's own mask, 54 cells deep), the client top by
+       62.8 ps (inside ``tnv_cmd``, from the refetch pick register into the
+       refetch request, 51 cells deep, measured before the refetch base was
+       registered) and the enterprise top by 318 ps (from the ``tag_s1_q``
+       register of ``tnv_be``'s completion stage into the transfer register of
+       its flush stage, 29 cells deep, measured before the ``tnv_be`` timing
+       changes). ``tnv_be`` meets with 63.2 ps (``make synth-tnv_be``, 708 ps
+       short before its sequence message input, tag table writes, queue
+       inputs and transfer level were registered), ``tnv_cpl`` with 120.6 ps
+       (67 ps short before, from the ``fn_stop`` input into the MSI-X request
+       queue), ``tnv_dma`` with 120.1 ps (31 ps short before, from the host's
+       AW ready input into the write engine's AW register) and ``tnv_dptr``
+       with 96.4 ps (135 ps short before). The client top's earlier miss of
+       215 ps, from the host read engine's ID register into the write address
+       of its reorder buffer, is gone. ``tnv_cmd``'s admin executor now checks
+       against registered copies of the function ranges, which closed its
+       path from the ``fn_map`` input (348 ps short before), and a run of
+       ``make synth-tnv_cmd`` with that change alone met with 7.0 ps. The
+       changes to the last stage and the refetch that followed moved the
+       unit's worst paths to the grant lists' pick (116 ps short), the
+       ``qres`` input into the fetch table's queue bases (86 ps) and the
+       decode stage's LBA end (67 ps), three paths whose logic did not change
+       and which had met by 30 ps or more in the run before. The ``tnv_dptr``
+       miss came from the next read address of a walk, which added the entry
+       count to the whole 61-bit address, and synthesis built the carry into
+       the page number as a chain of about 25 cells behind the read's sizing.
+       A read now adds its entries to the page offset only, and one that ends
+       at its page's end raises the walk's page number a cycle later. In the
+       enterprise top, the last stage of ``tnv_cmd`` decided from the function
+       and SQ of its decode register, and one of those nets alone took 1.4 ns.
+       The last stage now takes its lookups from predecoded flops and sends
+       the tag table entry through a register. These misses stand after the
+       second attempt at the block's timing. Runs of the tops on nearly the
+       same RTL have moved by more than 100 ps between attempts.
    * - RAM macros
      - the platform's Verilog views of ``fakeram7_256x256`` and
        ``fakeram7_256x32`` OR the write data into the stored word, and its
@@ -179,10 +189,21 @@ Weaknesses
   build only.
 - Admin commands walk PRP1 and PRP2 whatever PSDT holds, and no test sends
   an admin command with PSDT 01b or 10b.
+- The ``tnv_cpl`` proof assumes that no completion request of a tag comes
+  in the cycle in which the tag's entry is written. Since ``tnv_cmd`` sends
+  the entry through a register, a completion that ``tnv_cmd`` makes in its
+  last stage can reach ``tnv_cpl`` in that cycle, and ``tnv_cpl`` then reads
+  the entry from the write. The proof does not cover that case, and whether
+  a top-level test reaches it was not checked. Found by reasoning.
 - Several timing changes (in ``tnv_cmd``, ``tnv_cpl``, ``tnv_dma``,
   ``tnv_dptr`` and ``tnv_qctx``) keep the behaviour and have no test of their own. The
   synthesis figures and the unchanged unit and top-level tests are their only
-  evidence.
+  evidence. The wait of ``tnv_cmd``'s admin executor after a change of the
+  function map has a case of its own (range_after_config in
+  unit_cmd_enterprise). The page split of ``tnv_dptr``'s read address, the
+  predecoded selects of ``tnv_cmd``'s last stage and its refetch base
+  register are compared by assertions with the logic they replace, in every
+  run that reaches them.
 - Two functions that each fill their 8 walks and their 8 entries of
   ``tnv_dptr``'s deferred store, with looping SGLs for example, take every
   walk and the whole store in the enterprise build. A transfer of a third
