@@ -36,7 +36,8 @@ module tnv_arb
     input logic [1:0] tag_return_admin,
     input logic refetch_valid,
     output logic refetch_ready,
-    input tnv_fetch_req_t refetch_req
+    input tnv_fetch_req_t refetch_req,
+    output logic [Cfg.num_fn-1:0] arb_fn_busy
 );
 
   localparam int unsigned NumQ = Cfg.num_q;
@@ -612,6 +613,51 @@ module tnv_arb
     end
   end
 
+  // FETCHes per function, from the pick to their result. Results come back in
+  // pick order, so a FIFO of function numbers names the function of each
+  // result, since the result's own fn is that of the SQ's context.
+  localparam int unsigned FetchFnCountW = InflightW;
+
+  logic [FnW-1:0] fetch_fn_head;
+  logic [FetchFnCountW-1:0] fetch_fn_count[NumFn];
+  /* verilator lint_off UNUSEDSIGNAL */  // the FIFO never fills and its count is not needed
+  logic fetch_fn_in_ready;
+  logic fetch_fn_out_valid;
+  logic [$clog2(FifoDepth + 1)-1:0] fetch_fn_fill;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tnv_fifo #(
+      .data_t(logic [FnW-1:0]),
+      .Depth (FifoDepth)
+  ) u_fetch_fn (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(pick_en),
+      .in_ready(fetch_fn_in_ready),
+      .in_data(pick_data.fn),
+      .out_valid(fetch_fn_out_valid),
+      .out_ready(res_fetch),
+      .out_data(fetch_fn_head),
+      .count(fetch_fn_fill)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < NumFn; f++) fetch_fn_count[f] <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        fetch_fn_count[f] <= fetch_fn_count[f]
+            + FetchFnCountW'(pick_en && fn_index(pick_data.fn) == FnIndexW'(f))
+            - FetchFnCountW'(res_fetch && fn_index(fetch_fn_head) == FnIndexW'(f));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) arb_fn_busy[f] = (fetch_fn_count[f] != '0);
+  end
+
   // ---------------------------------------------------------------------------
   // Tags per function: quota and admin reserve
   // ---------------------------------------------------------------------------
@@ -743,6 +789,10 @@ module tnv_arb
   assert property (@(posedge clk) disable iff (!rst_n) reads_used <= ReadsW'(FetchReads));
   a_entries_range :
   assert property (@(posedge clk) disable iff (!rst_n) entries_used <= ReadsW'(FetchReads));
+  a_fetch_fn_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_en |-> fetch_fn_in_ready);
+  a_fetch_fn_known :
+  assert property (@(posedge clk) disable iff (!rst_n) res_fetch |-> fetch_fn_out_valid);
   a_entry_free_owned :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_entry_free |-> entries_used != '0);
   logic [FnSlots-1:0] fn_ready_at;

@@ -12,6 +12,11 @@ package tnv_fn_pkg;
   localparam int unsigned FnDefaultIoQueues = 64;
   localparam int unsigned FnDefaultVectors = 65;
 
+  // Cycles from the unit state a busy level describes to the level tnv_rst
+  // waits on: one register in the unit or at the top of tnv_rst, and one more
+  // in tnv_rst
+  localparam int unsigned FnLevelDelay = 2;
+
   /* verilator lint_off UNUSEDSIGNAL */  // each function reads a few fields of its arguments
   function automatic int unsigned min_count(input int unsigned a, input int unsigned b);
     return (a < b) ? a : b;

@@ -16,7 +16,8 @@ module tnv_qctx
     output logic [NumSrc-1:0] qop_ready,
     input tnv_qop_t qop[NumSrc],
     output logic qres_valid,
-    output tnv_qres_t qres
+    output tnv_qres_t qres,
+    output logic [Cfg.num_fn-1:0] qctx_fn_busy
 );
 
   localparam int unsigned NumQ = Cfg.num_q;
@@ -385,6 +386,31 @@ module tnv_qctx
 
   always_ff @(posedge clk) begin
     if (s3_valid) qres <= s3_qres;
+  end
+
+  // Busy level of each function: an operation from the cycle after it is
+  // taken until its result is shown. The result names the queue's function,
+  // so the operation's own is carried alongside.
+  localparam int unsigned Stages = 4;
+  localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
+
+  logic [FnW-1:0] stage_fn[Stages];
+  logic [Stages-1:0] stage_valid;
+
+  assign stage_valid = {qres_valid, s3_valid, s2_valid, s1_valid};
+
+  always_ff @(posedge clk) begin
+    if (accept) stage_fn[0] <= pick.fn;
+    for (int unsigned k = 1; k < Stages; k++) stage_fn[k] <= stage_fn[k-1];
+  end
+
+  always_comb begin
+    qctx_fn_busy = '0;
+    for (int unsigned k = 0; k < Stages; k++) begin
+      if (stage_valid[k] && 32'(stage_fn[k]) < Cfg.num_fn) begin
+        qctx_fn_busy[FnIdxW'(stage_fn[k])] = 1'b1;
+      end
+    end
   end
 
 `ifndef SYNTHESIS

@@ -44,7 +44,8 @@ module tnv_regs
     /* verilator lint_on UNUSEDSIGNAL */
     input logic cfs_set_all,
     input logic cfs_set_valid,
-    input logic [FnW-1:0] cfs_set_fn
+    input logic [FnW-1:0] cfs_set_fn,
+    output logic [Cfg.num_fn-1:0] regs_fn_busy
 );
 
   localparam int unsigned NumFn = Cfg.num_fn;
@@ -561,6 +562,30 @@ module tnv_regs
   assign seq_req.kind = (cur_cc.en && !cc_new.en && cur_rdy) ? SeqDisable : SeqShutdown;
   assign seq_req.fn = acc_fn;
 
+  // Busy level of each function: its doorbells from the output register to
+  // their results, and its admin queue creation
+  logic [EventCntW-1:0] fn_db_inflight[NumFn];
+  logic db_res;
+
+  assign db_res = regs_res && qres.op inside {QopSqDoorbell, QopCqDoorbell};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < NumFn; f++) fn_db_inflight[f] <= '0;
+    end else begin
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        fn_db_inflight[f] <= fn_db_inflight[f] + EventCntW'(db_load && acc_fn == FnW'(f))
+                             - EventCntW'(db_res && qres.tag[FnW-1:0] == FnW'(f));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      regs_fn_busy[f] = (fn_db_inflight[f] != '0) || (seq_busy && seq_fn == FnW'(f));
+    end
+  end
+
   // Enable and disable sequence
   tnv_regs_seq #(
       .Cfg(Cfg)
@@ -720,6 +745,9 @@ module tnv_regs
   a_refused_no_mmio :
   assert property (@(posedge clk) disable iff (!rst_n)
       mmio_valid && !$past(mmio_valid) |-> !$past(acc_refused));
+  a_db_fn_result_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      db_res |-> fn_db_inflight[FnIdxW'(qres.tag[FnW-1:0])] != '0);
   a_single_issue :
   assert property (@(posedge clk) disable iff (!rst_n) !(db_load && seq_load));
 `endif

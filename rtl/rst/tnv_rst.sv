@@ -32,6 +32,9 @@ module tnv_rst
     input logic [Cfg.num_fn-1:0] be_fn_tags,
     input logic [Cfg.num_fn-1:0] cpl_fn_busy,
     input logic [Cfg.num_fn-1:0] dma_fn_busy,
+    input logic [Cfg.num_fn-1:0] arb_fn_busy,
+    input logic [Cfg.num_fn-1:0] regs_fn_busy,
+    input logic [Cfg.num_fn-1:0] qctx_fn_busy,
     output logic seq_msg_valid,
     input logic seq_msg_ready,
     output tnv_seq_msg_t seq_msg,
@@ -68,12 +71,13 @@ module tnv_rst
   localparam int unsigned InflightW = 8;
   localparam int unsigned ArbN = (NumFn > 1) ? NumFn : 2;
 
-  // Busy levels must stay low this many cycles in a row before a step ends.
-  // This covers hand-offs between units, where one level falls a cycle or
-  // two before the next unit's rises, and work already started when fn_stop
-  // or fn_quiesce rose.
-  localparam int unsigned QuietCycles = 16;
-  localparam int unsigned QuietW = $clog2(QuietCycles);
+  // A wait ends at the first low level that describes the units at least
+  // StopDelay cycles after the wait began. By then fn_stop and fn_quiesce
+  // have reached every unit, also through a register at its input, so no
+  // new item of the function can appear after that sample.
+  localparam int unsigned StopDelay = 2;
+  localparam int unsigned SettleCycles = FnLevelDelay + StopDelay;
+  localparam int unsigned SettleW = $clog2(SettleCycles + 1);
 
   typedef enum logic [3:0] {
     FsIdle,
@@ -106,16 +110,27 @@ module tnv_rst
   logic [NumFn-1:0] en_rise;
   logic [NumFn-1:0] ctrl_reset_q;
   logic [NumFn-1:0] en_q;
-  logic [QuietW-1:0] quiet[NumFn];
-  logic [NumFn-1:0] quiet_busy;
-  logic [NumFn-1:0] quiet_done;
+  logic [SettleW-1:0] settle[NumFn];
+  logic [NumFn-1:0] wait_busy;
+  logic [NumFn-1:0] wait_done;
 
-  // Busy levels, registered
+  // Busy levels, all delayed by FnLevelDelay from the state they describe.
+  // tnv_cmd registers its level itself, the other units do not.
   logic [NumFn-1:0] cmd_busy_q;
+  logic [NumFn-1:0] xfer_busy_p;
   logic [NumFn-1:0] xfer_busy_q;
+  logic [NumFn-1:0] tags_busy_p;
   logic [NumFn-1:0] tags_busy_q;
+  logic [NumFn-1:0] cpl_busy_p;
   logic [NumFn-1:0] cpl_busy_q;
+  logic [NumFn-1:0] dma_busy_p;
   logic [NumFn-1:0] dma_busy_q;
+  logic [NumFn-1:0] arb_busy_p;
+  logic [NumFn-1:0] arb_busy_q;
+  logic [NumFn-1:0] regs_busy_p;
+  logic [NumFn-1:0] regs_busy_q;
+  logic [NumFn-1:0] qctx_busy_p;
+  logic [NumFn-1:0] qctx_busy_q;
   logic [NumFn-1:0] any_busy;
 
   // Starts and back-end events
@@ -178,20 +193,41 @@ module tnv_rst
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_busy_q  <= '0;
+      xfer_busy_p <= '0;
       xfer_busy_q <= '0;
+      tags_busy_p <= '0;
       tags_busy_q <= '0;
+      cpl_busy_p  <= '0;
       cpl_busy_q  <= '0;
+      dma_busy_p  <= '0;
       dma_busy_q  <= '0;
+      arb_busy_p  <= '0;
+      arb_busy_q  <= '0;
+      regs_busy_p <= '0;
+      regs_busy_q <= '0;
+      qctx_busy_p <= '0;
+      qctx_busy_q <= '0;
     end else begin
       cmd_busy_q  <= cmd_fn_busy;
-      xfer_busy_q <= be_fn_xfer;
-      tags_busy_q <= be_fn_tags;
-      cpl_busy_q  <= cpl_fn_busy;
-      dma_busy_q  <= dma_fn_busy;
+      xfer_busy_p <= be_fn_xfer;
+      xfer_busy_q <= xfer_busy_p;
+      tags_busy_p <= be_fn_tags;
+      tags_busy_q <= tags_busy_p;
+      cpl_busy_p  <= cpl_fn_busy;
+      cpl_busy_q  <= cpl_busy_p;
+      dma_busy_p  <= dma_fn_busy;
+      dma_busy_q  <= dma_busy_p;
+      arb_busy_p  <= arb_fn_busy;
+      arb_busy_q  <= arb_busy_p;
+      regs_busy_p <= regs_fn_busy;
+      regs_busy_q <= regs_busy_p;
+      qctx_busy_p <= qctx_fn_busy;
+      qctx_busy_q <= qctx_busy_p;
     end
   end
 
-  assign any_busy = cmd_busy_q | xfer_busy_q | tags_busy_q | cpl_busy_q | dma_busy_q;
+  assign any_busy = cmd_busy_q | xfer_busy_q | tags_busy_q | cpl_busy_q | dma_busy_q | arb_busy_q
+                    | regs_busy_q | qctx_busy_q;
 
   // Requests and events per function
   assign seq_req_ready = 1'b1;
@@ -218,15 +254,15 @@ module tnv_rst
     end
   end
 
-  // Quiet windows
+  // Waits on the busy levels
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
       unique case (st[f])
-        FsStop: quiet_busy[f] = xfer_busy_q[f] || dma_busy_q[f];
-        FsShnDrain, FsDrain, FsFlrRegs: quiet_busy[f] = any_busy[f];
-        default: quiet_busy[f] = 1'b1;
+        FsStop: wait_busy[f] = xfer_busy_q[f] || dma_busy_q[f];
+        FsShnDrain, FsDrain, FsFlrRegs: wait_busy[f] = any_busy[f];
+        default: wait_busy[f] = 1'b1;
       endcase
-      quiet_done[f] = !quiet_busy[f] && (quiet[f] == QuietW'(QuietCycles - 1));
+      wait_done[f] = !wait_busy[f] && (settle[f] == SettleW'(SettleCycles));
     end
   end
 
@@ -236,18 +272,18 @@ module tnv_rst
       st_next[f] = st[f];
       unique case (st[f])
         FsIdle: if (req_shn[f]) st_next[f] = FsShnDrain;
-        FsShnDrain: if (quiet_done[f]) st_next[f] = FsShnMsg;
+        FsShnDrain: if (wait_done[f]) st_next[f] = FsShnMsg;
         FsShnMsg: if (msg_load && msg_grant[f]) st_next[f] = FsShnWait;
         FsShnWait: if (evt_shn_done[f]) st_next[f] = FsShnDone;
         FsShnDone: if (shn_released[f] || (done_any && done_grant[f])) st_next[f] = FsIdle;
-        FsStop: if (quiet_done[f]) st_next[f] = FsFlush;
+        FsStop: if (wait_done[f]) st_next[f] = FsFlush;
         FsFlush: if (msg_load && msg_grant[f]) st_next[f] = FsFlushWait;
         FsFlushWait: if (evt_flush_done[f]) st_next[f] = FsDrain;
-        FsDrain: if (quiet_done[f]) st_next[f] = FsClearWait;
+        FsDrain: if (wait_done[f]) st_next[f] = FsClearWait;
         FsClearWait: if (clr_start && clr_grant[f]) st_next[f] = FsClearRun;
         FsClearRun: if (clr_finish && clr_fn == FnW'(f)) st_next[f] = FsDone;
         FsDone: if (done_any && done_grant[f]) st_next[f] = is_flr[f] ? FsFlrRegs : FsIdle;
-        FsFlrRegs: if (quiet_done[f]) st_next[f] = FsFlrMsg;
+        FsFlrRegs: if (wait_done[f]) st_next[f] = FsFlrMsg;
         FsFlrMsg: if (msg_load && msg_grant[f]) st_next[f] = FsFlrSent;
         FsFlrSent: if (flr_done_valid && flr_done_fn == FnW'(f)) st_next[f] = FsIdle;
         default: st_next[f] = FsIdle;
@@ -260,7 +296,7 @@ module tnv_rst
     if (!rst_n) begin
       for (int unsigned f = 0; f < NumFn; f++) begin
         st[f] <= FsIdle;
-        quiet[f] <= '0;
+        settle[f] <= '0;
       end
       is_flr <= '0;
       flr_q <= '0;
@@ -275,8 +311,8 @@ module tnv_rst
         st[f] <= st_next[f];
         en_q[f] <= fn_ctl[f].en;
 
-        if (st_next[f] != st[f] || quiet_busy[f]) quiet[f] <= '0;
-        else if (quiet[f] != QuietW'(QuietCycles - 1)) quiet[f] <= quiet[f] + 1'b1;
+        if (st_next[f] != st[f]) settle[f] <= '0;
+        else if (settle[f] != SettleW'(SettleCycles)) settle[f] <= settle[f] + 1'b1;
 
         if (evt_flr[f] && !flr_q[f]) begin
           is_flr[f] <= 1'b1;
@@ -522,6 +558,15 @@ module tnv_rst
   );
 
 `ifndef SYNTHESIS
+  // Functions past the drain of a reset, for the drain check of tnv_top
+  logic [NumFn-1:0] drained;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      drained[f] = st[f] inside {FsClearWait, FsClearRun, FsDone};
+    end
+  end
+
   // Sequences started and not yet reported, per function
   logic [NumFn-1:0] dis_open;
   logic [NumFn-1:0] shn_open;

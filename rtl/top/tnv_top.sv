@@ -86,6 +86,9 @@ module tnv_top
   logic [Cfg.num_fn-1:0] cpl_fn_busy;
   logic [Cfg.num_fn-1:0] cpl_lane_done;
   logic [Cfg.num_fn-1:0] dma_fn_busy;
+  logic [Cfg.num_fn-1:0] arb_fn_busy;
+  logic [Cfg.num_fn-1:0] regs_fn_busy;
+  logic [Cfg.num_fn-1:0] qctx_fn_busy;
 
   // Register side channels
   logic mmio_valid;
@@ -220,6 +223,9 @@ module tnv_top
       .be_fn_tags(be_fn_tags),
       .cpl_fn_busy(cpl_fn_busy),
       .dma_fn_busy(dma_fn_busy),
+      .arb_fn_busy(arb_fn_busy),
+      .regs_fn_busy(regs_fn_busy),
+      .qctx_fn_busy(qctx_fn_busy),
       .seq_msg_valid(seq_msg_valid),
       .seq_msg_ready(seq_msg_ready),
       .seq_msg(seq_msg),
@@ -309,7 +315,8 @@ module tnv_top
       .fn_map(fn_map),
       .cfs_set_all(cfs_set_all),
       .cfs_set_valid(cfs_set_valid),
-      .cfs_set_fn(cfs_set_fn)
+      .cfs_set_fn(cfs_set_fn),
+      .regs_fn_busy(regs_fn_busy)
   );
 
   tnv_qctx #(
@@ -322,7 +329,8 @@ module tnv_top
       .qop_ready(qop_ready),
       .qop(qop),
       .qres_valid(qres_valid),
-      .qres(qres)
+      .qres(qres),
+      .qctx_fn_busy(qctx_fn_busy)
   );
 
   tnv_arb #(
@@ -350,7 +358,8 @@ module tnv_top
       .tag_return_admin(tag_return_admin),
       .refetch_valid(refetch_valid),
       .refetch_ready(refetch_ready),
-      .refetch_req(refetch_req)
+      .refetch_req(refetch_req),
+      .arb_fn_busy(arb_fn_busy)
   );
 
   tnv_cmd #(

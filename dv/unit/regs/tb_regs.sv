@@ -41,6 +41,7 @@ module tb_regs;
   logic cfs_set_all;
   logic cfs_set_valid;
   logic [FnW-1:0] cfs_set_fn;
+  logic [Cfg.num_fn-1:0] regs_fn_busy;
 
   tnv_regs #(
       .Cfg(Cfg)
@@ -73,7 +74,8 @@ module tb_regs;
       .fn_map(fn_map),
       .cfs_set_all(cfs_set_all),
       .cfs_set_valid(cfs_set_valid),
-      .cfs_set_fn(cfs_set_fn)
+      .cfs_set_fn(cfs_set_fn),
+      .regs_fn_busy(regs_fn_busy)
   );
 
   int checks_failed;
@@ -188,6 +190,23 @@ module tb_regs;
         qres_valid <= 1'b0;
         qres <= '0;
       end
+    end
+  end
+
+  // The busy level covers every operation from the output register to its
+  // result, and the creation between its two operations
+  bit creating;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (qop_valid || results.size() > 0 || qres_valid || creating) begin
+        check(regs_fn_busy[0], $sformatf("busy level low with %0d operations open",
+                                         results.size() + int'(qop_valid)));
+      end
+      if (qop_valid && qop.op == QopCreateCq) creating = 1'b1;
+      if (qres_valid && (qres.op == QopCreateSq || qres.err != QerrNone)) creating = 1'b0;
+    end else begin
+      creating = 1'b0;
     end
   end
 
@@ -838,6 +857,38 @@ module tb_regs;
     settle();
     check(ops.size() == n + 1, "doorbells applied again");
     finish_test("stopped_doorbells", failed_at_start);
+
+    // FLR while the admin queue creation is held off by the queue contexts:
+    // the busy level stays up until the creation's last result is back
+    failed_at_start = checks_failed;
+    wr(16'h0014, 32'h0046_0800);
+    send_done(SeqDisable);
+    wait_ready(1'b0);
+    seq_reqs.delete();
+    settle();
+    check(!regs_fn_busy[0], "busy level low when idle");
+    qop_ready_pct = 0;
+    enable(12'd7, 12'd7);
+    repeat (5) @(posedge clk);
+    check(regs_fn_busy[0], "busy level up once the creation starts");
+    @(posedge clk);
+    fn_flr[0] <= 1'b1;
+    fn_stop[0] <= 1'b1;
+    repeat (300) @(posedge clk);
+    check(regs_fn_busy[0], "busy level up while the creation is held off in FLR");
+    n = ops.size();
+    qop_ready_pct = 100;
+    while (creating) @(posedge clk);
+    repeat (3) @(posedge clk);
+    check(ops.size() == n + 2, $sformatf("%0d of 2 creations issued", ops.size() - n));
+    check(!regs_fn_busy[0], "busy level falls after the admin SQ result");
+    send_done(SeqFlr);
+    @(posedge clk);
+    fn_flr[0] <= 1'b0;
+    fn_stop[0] <= 1'b0;
+    rd_expect(16'h0014, 32'h0);
+    rd_expect(16'h001C, 32'h0);
+    finish_test("flr_during_enable", failed_at_start);
 
     $display("tb_regs: %0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0 || checks_failed != 0) $fatal(1, "tb_regs: failures");

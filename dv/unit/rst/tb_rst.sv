@@ -10,7 +10,11 @@ module tb_rst;
 `endif
   localparam int NumFn = Cfg.num_fn;
   localparam int NumTags = Cfg.num_tags;
-  localparam int QuietCycles = 16;
+  // A wait ends once the levels tnv_rst sees are low, and they describe the
+  // units FnLevelDelay cycles back. The first StopDelay cycles of a wait are
+  // still covered, because the stop reaches the units through a register.
+  localparam int LevelDelay = tnv_fn_pkg::FnLevelDelay;
+  localparam int StopDelay = 2;
   localparam int ResultLatency = 5;
   localparam int WatchdogCycles = 400000;
   localparam int OtherFn = (NumFn > 1) ? 3 : 0;
@@ -42,6 +46,9 @@ module tb_rst;
   logic [NumFn-1:0] cpl_busy_tb;
   logic [NumFn-1:0] cpl_busy_flr;
   logic [NumFn-1:0] dma_fn_busy;
+  logic [NumFn-1:0] arb_fn_busy;
+  logic [NumFn-1:0] regs_fn_busy;
+  logic [NumFn-1:0] qctx_fn_busy;
   logic seq_msg_valid;
   logic seq_msg_ready;
   tnv_seq_msg_t seq_msg;
@@ -90,6 +97,9 @@ module tb_rst;
       .be_fn_tags(be_fn_tags),
       .cpl_fn_busy(cpl_fn_busy),
       .dma_fn_busy(dma_fn_busy),
+      .arb_fn_busy(arb_fn_busy),
+      .regs_fn_busy(regs_fn_busy),
+      .qctx_fn_busy(qctx_fn_busy),
       .seq_msg_valid(seq_msg_valid),
       .seq_msg_ready(seq_msg_ready),
       .seq_msg(seq_msg),
@@ -224,7 +234,8 @@ module tb_rst;
           end
           if (seq_msg.kind == BeShutdown) begin
             check(!(cmd_fn_busy[f] || be_fn_xfer[f] || be_fn_tags[f] || cpl_fn_busy[f]
-                    || dma_fn_busy[f]), $sformatf("SHUTDOWN of %0d while busy", f));
+                    || dma_fn_busy[f] || arb_fn_busy[f] || regs_fn_busy[f]),
+                  $sformatf("SHUTDOWN of %0d while busy", f));
           end
           if (seq_msg.kind == BeFlrDone) begin
             check(!cpl_fn_busy[f], $sformatf("FLR_DONE of %0d while tnv_cpl is busy", f));
@@ -261,6 +272,9 @@ module tb_rst;
         tnv_qres_t r;
         check(qop.op == QopClear, $sformatf("operation %s from tnv_rst", qop.op.name()));
         check(qop.sq == qop.cq, "clear names one queue number");
+        check(!regs_fn_busy[int'(qop.fn)] && !arb_fn_busy[int'(qop.fn)],
+              $sformatf("queue clear of function %0d while its queue operations are open",
+                        int'(qop.fn)));
         clears[int'(qop.sq)] = clears.exists(int'(qop.sq)) ? clears[int'(qop.sq)] + 1 : 1;
         last_clear_at = cycle;
         r = '0;

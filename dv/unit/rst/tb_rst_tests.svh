@@ -22,24 +22,18 @@
     repeat (200) @(posedge clk);
     check(count_msgs(BeFlush, f) == 0, "no FLUSH while a granted tag waits for TRANSFER_DONE");
 
-    // A short dip of the levels is not the end of the transfers
-    set_busy(f, 1, 0, 1, 0, 0);
-    repeat (QuietCycles / 2) @(posedge clk);
-    set_busy(f, 1, 1, 1, 0, 1);
-    repeat (100) @(posedge clk);
-    check(count_msgs(BeFlush, f) == 0, "no FLUSH after a dip shorter than the quiet window");
-
     // Every TRANSFER_DONE sent, but a host transaction still has no response
     set_busy(f, 1, 0, 1, 0, 1);
     repeat (100) @(posedge clk);
     check(count_msgs(BeFlush, f) == 0, "no FLUSH while a host transaction is outstanding");
 
+    // The wait ends on the first low level, with no quiet window
     set_busy(f, 1, 0, 1, 0, 0);
     dropped = cycle;
     wait_msg(BeFlush, f, 200);
     if (msgs.size() > 0) begin
-      check(msgs[0].at - dropped >= QuietCycles, $sformatf("FLUSH %0d cycles after the drain",
-                                                           msgs[0].at - dropped));
+      check(msgs[0].at - dropped >= LevelDelay && msgs[0].at - dropped <= LevelDelay + 4,
+            $sformatf("FLUSH %0d cycles after the drain", msgs[0].at - dropped));
     end
     repeat (200) @(posedge clk);
     check(clears.num() == 0, "no queue cleared while tags are held");
@@ -53,6 +47,35 @@
     repeat (3) @(posedge clk);
     check(!fn_stop[f] && !fn_quiesce[f] && !fn_gate[f], "levels fall at the end");
     check(count_msgs(BeFlush, f) == 1, "one FLUSH");
+
+    // A transfer taken just before the stop reached its unit raises its level
+    // in the first cycles of the wait, and the wait still covers it
+    clear_records();
+    request(SeqDisable, f);
+    repeat (StopDelay - 1) @(posedge clk);
+    set_busy(f, 0, 1, 0, 0, 0);
+    repeat (200) @(posedge clk);
+    check(count_msgs(BeFlush, f) == 0, "no FLUSH past a level raised as the stop arrived");
+    set_busy(f, 0, 0, 0, 0, 0);
+    wait_done(f, 2000);
+    check(count_msgs(BeFlush, f) == 1 && dones.size() == 1, "reset ends after the late level");
+
+    // Reset of an idle function, timed from the request with every ready high
+    clear_records();
+    qop_ready_pct = 100;
+    msg_ready_pct = 100;
+    request(SeqDisable, f);
+    taken = req_taken_at;
+    wait_done(f, 2000);
+    qop_ready_pct = 70;
+    msg_ready_pct = 70;
+    if (msgs.size() > 0 && dones.size() > 0) begin
+      check(msgs[0].at - taken <= LevelDelay + StopDelay + 6,
+            $sformatf("idle reset sent FLUSH %0d cycles after the request", msgs[0].at - taken));
+      $display("tb_rst: idle reset sends FLUSH %0d cycles after the request", msgs[0].at - taken);
+      $display("tb_rst: idle reset reports %0d cycles after FLUSH_DONE with %0d queues",
+               dones[0].at - (msgs[0].at + flush_delay), io_count(f) + 1);
+    end
     finish_test($sformatf("disable_steps_fn%0d", f), fails_at_start);
   endtask
 
@@ -89,10 +112,10 @@
     repeat (3) @(posedge clk);
     check(!fn_quiesce[f], "the next enable lets fetch run again");
 
-    // With nothing in flight, SHUTDOWN follows within the quiet window
+    // With nothing in flight, SHUTDOWN follows within a few cycles
     clear_records();
     request(SeqShutdown, f);
-    wait_msg(BeShutdown, f, QuietCycles + 10);
+    wait_msg(BeShutdown, f, LevelDelay + StopDelay + 8);
     wait_done(f, 500);
     request(SeqDisable, f);
     wait_done(f, 2000);
@@ -106,7 +129,7 @@
     hold_shutdown_done = 1'b1;
     fn_ctl[f].en = 1'b0;
     request(SeqShutdown, f);
-    wait_msg(BeShutdown, f, QuietCycles + 10);
+    wait_msg(BeShutdown, f, LevelDelay + StopDelay + 8);
     fn_ctl[f].en = 1'b1;
     repeat (3) @(posedge clk);
     check(!fn_quiesce[f], "an enable during the shutdown lets fetch run");
@@ -239,6 +262,43 @@
     check(count_msgs(BeFlush, f) == 1, "one FLUSH");
     check_clears(f, "FLR during disable");
     finish_test($sformatf("flr_during_disable_fn%0d", f), fails_at_start);
+  endtask
+
+  // An FLR that starts while the admin queue creation of tnv_regs is held off
+  // by the queue contexts: the queue clears wait for the creation's result
+  task automatic t_flr_during_enable(input int f);
+    int fails_at_start;
+    int held;
+    fails_at_start = checks_failed;
+    clear_records();
+    held = 300;
+    @(posedge clk);
+    regs_fn_busy[f] <= 1'b1;
+    send_flr(f);
+    wait_msg(BeFlush, f, 500);
+    repeat (held) @(posedge clk);
+    check(clears.num() == 0, "no queue cleared while the admin queues are being created");
+    check(dones.size() == 0, "no done report during the creation");
+    @(posedge clk);
+    regs_fn_busy[f] <= 1'b0;
+    wait_done(f, 2000);
+    check(dones.size() == 1 && dones[0].kind == SeqFlr, "one FLR done report");
+    check_clears(f, "FLR during the enable");
+    wait_msg(BeFlrDone, f, 500);
+    wait_flr_end(f);
+
+    // A FETCH still in the queue contexts holds the clears the same way
+    clear_records();
+    @(posedge clk);
+    arb_fn_busy[f] <= 1'b1;
+    request(SeqDisable, f);
+    repeat (held) @(posedge clk);
+    check(clears.num() == 0, "no queue cleared while a FETCH is open");
+    @(posedge clk);
+    arb_fn_busy[f] <= 1'b0;
+    wait_done(f, 2000);
+    check_clears(f, "disable after a FETCH");
+    finish_test($sformatf("flr_during_enable_fn%0d", f), fails_at_start);
   endtask
 
   // Two functions reset at once keep to their own queues and messages
@@ -506,6 +566,9 @@
     be_fn_tags = '0;
     cpl_busy_tb = '0;
     dma_fn_busy = '0;
+    arb_fn_busy = '0;
+    regs_fn_busy = '0;
+    qctx_fn_busy = '0;
     tagtab_valid = 1'b0;
     tagtab = '0;
     tag_free_valid = 1'b0;
@@ -528,9 +591,11 @@
     t_reset_during_shutdown(0);
     t_flr(0);
     t_flr_during_disable(0);
+    t_flr_during_enable(0);
     if (NumFn > 1) begin
       t_disable_steps(OtherFn);
       t_flr(OtherFn);
+      t_flr_during_enable(OtherFn);
       t_two_functions();
     end
     t_abort();
