@@ -607,4 +607,196 @@ module tnv_top
       .cfs_set_fn(cfs_set_fn)
   );
 
+`ifndef SYNTHESIS
+  // Drain rule. When tnv_rst sees every busy level of a function low, then
+  // FnLevelDelay cycles earlier no channel between the units carried an item
+  // of that function and none of its host or buffer transactions waited for
+  // a response. After the drain of a reset no such item appears at all. The
+  // function of a tag is kept from the tag table writes, and the function of
+  // a buffer transaction is that of the granted region it falls in.
+  localparam int unsigned NumFn = Cfg.num_fn;
+  localparam int unsigned NumTags = Cfg.num_tags;
+  localparam int unsigned FnIdxW = (NumFn > 1) ? $clog2(NumFn) : 1;
+
+  logic [FnW-1:0] drain_tag_fn[2**TagW];
+  logic [2**TagW-1:0] drain_tag_granted;
+  logic [BaddrW-1:0] drain_tag_buf[2**TagW];
+  logic [FnW-1:0] drain_ctx_fn[logic [CtxW-1:0]];
+  logic [FnW-1:0] drain_host_rd[2**HostIdW][$];
+  logic [FnW-1:0] drain_host_wr[2**HostIdW][$];
+  logic [FnW-1:0] drain_buf_rd[$];
+  logic [FnW-1:0] drain_buf_wr[$];
+  logic [FnW+2:0] drain_qctx[$];
+  int drain_open[NumFn][2+NumSrc];
+  logic [NumFn-1:0] drain_items;
+
+  function automatic logic [FnW-1:0] drain_buf_fn(input logic [BaddrW-1:0] addr);
+    logic found = 1'b0;
+    logic [BaddrW-1:0] best = '0;
+    logic [FnW-1:0] fn = '1;
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      if (drain_tag_granted[t] && drain_tag_buf[t] <= addr && (!found || drain_tag_buf[t] > best))
+      begin
+        found = 1'b1;
+        best = drain_tag_buf[t];
+        fn = drain_tag_fn[t];
+      end
+    end
+    return fn;
+  endfunction
+
+  function automatic logic [FnW-1:0] drain_ctx(input logic [CtxW-1:0] ctx);
+    if (drain_ctx_fn.exists(ctx)) return drain_ctx_fn[ctx];
+    return '1;
+  endfunction
+
+  // Labels and transactions still open
+  always_ff @(posedge clk) begin
+    logic [FnW-1:0] fn;
+    int delta[NumFn][2+NumSrc];
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      for (int unsigned k = 0; k < 2 + NumSrc; k++) delta[f][k] = 0;
+    end
+    if (!core_rst_n) begin
+      drain_tag_granted <= '0;
+      drain_ctx_fn.delete();
+      for (int unsigned i = 0; i < 2 ** HostIdW; i++) begin
+        drain_host_rd[i].delete();
+        drain_host_wr[i].delete();
+      end
+      drain_buf_rd.delete();
+      drain_buf_wr.delete();
+      drain_qctx.delete();
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        for (int unsigned k = 0; k < 2 + NumSrc; k++) drain_open[f][k] <= 0;
+      end
+    end else begin
+      if (tagtab_valid) drain_tag_fn[tagtab.tag] <= tagtab.fn;
+      if (grant_valid && grant_ready) begin
+        drain_tag_granted[grant.tag] <= 1'b1;
+        drain_tag_buf[grant.tag] <= grant.buf_addr;
+      end
+      if (xdone_valid && xdone_ready) drain_tag_granted[xdone.tag] <= 1'b0;
+      /* verilator lint_off BLKSEQ */
+      if (drd_req_valid && drd_req_ready) drain_ctx_fn[drd_req.ctx] = drd_req.fn;
+      /* verilator lint_on BLKSEQ */
+
+      if (m_axi_host_req.ar_valid && m_axi_host_rsp.ar_ready) begin
+        fn = u_dma.u_rd.ar_fn_q;
+        drain_host_rd[m_axi_host_req.ar.id].push_back(fn);
+        delta[FnIdxW'(fn)][0]++;
+      end
+      if (m_axi_host_rsp.r_valid && m_axi_host_req.r_ready && m_axi_host_rsp.r.last) begin
+        fn = drain_host_rd[m_axi_host_rsp.r.id].pop_front();
+        delta[FnIdxW'(fn)][0]--;
+      end
+      if (m_axi_host_req.aw_valid && m_axi_host_rsp.aw_ready) begin
+        fn = u_dma.u_wr.aw_fn_q;
+        drain_host_wr[m_axi_host_req.aw.id].push_back(fn);
+        delta[FnIdxW'(fn)][0]++;
+      end
+      if (m_axi_host_rsp.b_valid && m_axi_host_req.b_ready) begin
+        fn = drain_host_wr[m_axi_host_rsp.b.id].pop_front();
+        delta[FnIdxW'(fn)][0]--;
+      end
+      if (m_axi_buf_req.ar_valid && m_axi_buf_rsp.ar_ready) begin
+        fn = drain_buf_fn(m_axi_buf_req.ar.addr);
+        drain_buf_rd.push_back(fn);
+        if (32'(fn) < NumFn) delta[FnIdxW'(fn)][1]++;
+      end
+      if (m_axi_buf_rsp.r_valid && m_axi_buf_req.r_ready && m_axi_buf_rsp.r.last) begin
+        fn = drain_buf_rd.pop_front();
+        if (32'(fn) < NumFn) delta[FnIdxW'(fn)][1]--;
+      end
+      if (m_axi_buf_req.aw_valid && m_axi_buf_rsp.aw_ready) begin
+        fn = drain_buf_fn(m_axi_buf_req.aw.addr);
+        drain_buf_wr.push_back(fn);
+        if (32'(fn) < NumFn) delta[FnIdxW'(fn)][1]++;
+      end
+      if (m_axi_buf_rsp.b_valid && m_axi_buf_req.b_ready) begin
+        fn = drain_buf_wr.pop_front();
+        if (32'(fn) < NumFn) delta[FnIdxW'(fn)][1]--;
+      end
+      // Operations inside tnv_qctx, which answers them in the order taken
+      for (int unsigned q = 0; q < NumSrc; q++) begin
+        if (qop_valid[q] && qop_ready[q] && q != 32'(QsrcRst)) begin
+          drain_qctx.push_back({3'(q), qop[q].fn});
+          delta[FnIdxW'(qop[q].fn)][2+q]++;
+        end else if (qop_valid[q] && qop_ready[q]) begin
+          drain_qctx.push_back({3'(q), FnW'('1)});
+        end
+      end
+      if (qres_valid) begin
+        logic [FnW+2:0] head;
+        head = drain_qctx.pop_front();
+        a_drain_qctx_order : assert (head[FnW+:3] == 3'(qres.src));
+        if (head[FnW+:3] != 3'(QsrcRst)) delta[FnIdxW'(head[FnW-1:0])][2+head[FnW+:3]]--;
+      end
+
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        for (int unsigned k = 0; k < 2 + NumSrc; k++) begin
+          drain_open[f][k] <= drain_open[f][k] + delta[f][k];
+        end
+      end
+    end
+  end
+
+  // Items on the channels between units, one bit per kind for the message:
+  // host transactions (0), queue operations presented by each source (1 to
+  // 5), the channels (6 to 18), buffer transactions (19) and the operations
+  // of each source inside tnv_qctx (20 to 24). The queue clears of tnv_rst
+  // are the drain's own work and do not count.
+  localparam int unsigned DrainKinds = 25;
+  logic [NumFn-1:0][DrainKinds-1:0] drain_kind;
+
+  always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
+    tnv_fetch_ctx_t sqe_ctx;
+    /* verilator lint_on UNUSEDSIGNAL */
+    sqe_ctx = tnv_fetch_ctx_t'(sqe_beat.ctx);
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      drain_kind[f] = '0;
+      drain_kind[f][0] = (drain_open[f][0] != 0);
+      drain_kind[f][19] = (drain_open[f][1] != 0);
+      for (int unsigned s = 0; s < NumSrc; s++) drain_kind[f][20+s] = (drain_open[f][2+s] != 0);
+      for (int unsigned s = 0; s < NumSrc; s++) begin
+        if (s != 32'(QsrcRst) && qop_valid[s] && qop[s].fn == FnW'(f)) drain_kind[f][1+s] = 1'b1;
+      end
+      drain_kind[f][6] = fetch_valid && fetch_req.fn == FnW'(f);
+      drain_kind[f][7] = refetch_valid && refetch_req.fn == FnW'(f);
+      drain_kind[f][8] = sqe_valid && sqe_ctx.fn == FnW'(f);
+      drain_kind[f][9] = be_cmd_valid && be_cmd.fn == FnW'(f);
+      drain_kind[f][10] = grant_valid && drain_tag_fn[grant.tag] == FnW'(f);
+      drain_kind[f][11] = xfer_valid && xfer.fn == FnW'(f);
+      drain_kind[f][12] = (drd_req_valid && drd_req.fn == FnW'(f))
+                          || (drd_beat_valid && drain_ctx(drd_beat.ctx) == FnW'(f));
+      drain_kind[f][13] = (h2b_seg_valid && h2b_xfer.fn == FnW'(f))
+                          || (b2h_seg_valid && b2h_xfer.fn == FnW'(f));
+      drain_kind[f][14] = xdone_valid && drain_tag_fn[xdone.tag] == FnW'(f);
+      drain_kind[f][15] = cmd_cpl_valid && cmd_cpl.fn == FnW'(f);
+      drain_kind[f][16] = be_cpl_valid && be_cpl.fn == FnW'(f);
+      drain_kind[f][17] = hwr_valid && hwr_req.fn == FnW'(f);
+      drain_kind[f][18] = hwr_rsp_valid && hwr_rsp.fn == FnW'(f);
+      drain_items[f] = |drain_kind[f];
+    end
+  end
+
+  for (genvar f = 0; f < Cfg.num_fn; f++) begin : g_drain
+    a_drain_exact :
+    assert property (@(posedge clk) disable iff (!core_rst_n)
+        !u_rst.any_busy[f] |-> !$past(
+        drain_items[f], FnLevelDelay
+    ))
+    else $error("function %0d idle to tnv_rst with items of kinds %b", f, $past(
+        drain_kind[f], FnLevelDelay
+    ));
+
+    // Once the drain of a reset has ended, nothing of the function moves
+    a_drain_holds :
+    assert property (@(posedge clk) disable iff (!core_rst_n)
+        u_rst.drained[f] |-> !drain_items[f])
+    else $error("function %0d drained with items of kinds %b", f, drain_kind[f]);
+  end
+`endif
+
 endmodule
