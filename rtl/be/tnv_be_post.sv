@@ -272,6 +272,7 @@ module tnv_be_post
     cpl_req = '0;
     cpl_req.has_tag = 1'b1;
     cpl_req.tag = cpl_out.tag;
+    cpl_req.fn = cpl_out.fn;
     cpl_req.dw0 = cpl_out.dw0;
     cpl_req.status = cpl_out.status;
   end

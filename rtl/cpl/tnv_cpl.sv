@@ -734,15 +734,15 @@ module tnv_cpl
       .vec_cd(vec_cd)
   );
 
-  // Busy levels for tnv_rst. A slot still loading its tag table entry does
-  // not know its function yet, and the requester's own level covers it.
+  // Busy levels for tnv_rst. A slot still loading its tag table entry counts
+  // for the function its requester named.
   assign flr_clear = seq_done_valid && (seq_done.kind == SeqFlr);
 
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
       cpl_fn_busy[f] = msix_busy[f] || (hwr_valid_q && hwr_q.fn == FnW'(f)) || lane_valid[f];
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        if (!(st[s] inside {SlotFree, SlotLoad}) && fn[s] == FnW'(f)) cpl_fn_busy[f] = 1'b1;
+        if (st[s] != SlotFree && fn[s] == FnW'(f)) cpl_fn_busy[f] = 1'b1;
       end
     end
   end

@@ -774,7 +774,7 @@ module tnv_top
                           || (b2h_seg_valid && b2h_xfer.fn == FnW'(f));
       drain_kind[f][14] = xdone_valid && drain_tag_fn[xdone.tag] == FnW'(f);
       drain_kind[f][15] = cmd_cpl_valid && cmd_cpl.fn == FnW'(f);
-      drain_kind[f][16] = be_cpl_valid && be_cpl.fn == FnW'(f);
+      drain_kind[f][16] = be_cpl_valid && drain_tag_fn[be_cpl.tag] == FnW'(f);
       drain_kind[f][17] = hwr_valid && hwr_req.fn == FnW'(f);
       drain_kind[f][18] = hwr_rsp_valid && hwr_rsp.fn == FnW'(f);
       drain_items[f] = |drain_kind[f];
