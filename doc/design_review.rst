@@ -8,7 +8,8 @@ and recomputed its budgets. Every fault below was shown with its failing case
 and fixed in the architecture before any RTL was written. Rows DR-13 to DR-18
 come from a second review of the fixed plan, and their rules are part of the
 interface specification. Row DR-19 was found later by a random test and
-fixed in the RTL. No requirement was eased. The review found no fault
+fixed in the RTL, and row DR-20 was found later by reasoning about the reset
+path and fixed in the RTL. No requirement was eased. The review found no fault
 in the idle doorbell budget (28 of 30 cycles), the 66 host write beats of a
 4 KiB read against 72 cycles, the number of tags and read IDs needed, the
 reorder buffer size, or the depth of the CRC and byte rotator.
@@ -202,3 +203,22 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - The buffer-to-host mover issues no write burst while a Compare it
        has taken is unfinished, so the write ID never waits on a Compare.
      - corrupt_20k; tnv_dma unit testbench (Compare behind an SQE fetch)
+   * - DR-20
+     - Drains rested on 16-cycle quiet windows. The waits of a reset,
+       shutdown or FLR ended once the busy levels had been low for 16 cycles
+       in a row, which trusted every unit to raise its level within 8 cycles
+       and every hand-off to leave the levels low for less. Nothing checked
+       that outside the ``tnv_rst`` unit testbench. An admin queue creation
+       held off by the queue contexts during an FLR had no level at all, so
+       the queue clears could pass it and leave the admin queue pair valid
+       after the FLR.
+     - high
+     - Every unit's level covers each item of the function it holds, from
+       the cycle after it takes the item until the next unit has taken it,
+       and host and buffer transactions count until their responses. New
+       levels cover FETCHes in ``tnv_arb``, operations in ``tnv_qctx`` and
+       doorbells and the admin queue creation in ``tnv_regs``, and
+       ``tnv_cpl`` counts a completion while its slot loads. A wait ends
+       at the first low level, after only the fixed register delay that the
+       interface specification gives in section Controller reset.
+     - assertions a_drain_exact and a_drain_holds in every top-level run of both builds (reset_inflight, flr_traffic, fn_flr); shutdown_traffic (a completion in a loading slot of tnv_cpl); tnv_rst unit testbench (disable_steps, flr_during_enable); tnv_regs unit testbench (flr_during_enable)

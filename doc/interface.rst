@@ -844,11 +844,19 @@ and frees the tag, and no CQE is written for it. The same steps end a
 controller reset after a back-end protocol fault has set CSTS.CFS. A tag
 whose DONE was dropped is freed at FLUSH_DONE, so CSTS.RDY still clears.
 
-Each wait of steps 3 to 5 ends only after the function has been idle for 16
-cycles in a row, so a sequence takes some tens of cycles even for an idle
-function. For example, a reset of a function with nothing in flight sends
-FLUSH about 20 cycles after the CC write, and CSTS.RDY clears about 20
-cycles after FLUSH_DONE plus one cycle per queue of the function.
+The waits of steps 3 to 5 are exact. Every unit keeps a busy level per
+function that is high while it holds an item of the function, from the cycle
+after it takes the item until the next unit has taken it, and a host or
+buffer transaction counts until its response is in. The levels reach
+``tnv_rst`` two cycles after the state they describe, and this is the only
+delay in the rule. A wait ends in the first cycle in which every level it
+watches is low, but not before it has run four cycles, so that the levels
+it ends on describe the units after the stop has reached them. No idle
+window is needed on top of that. For example, a reset of a function with
+nothing in flight sends FLUSH 7 cycles after ``tnv_rst`` takes the request,
+and CSTS.RDY clears about 17 cycles after FLUSH_DONE plus two cycles per
+queue of the function (one clear a cycle, in two rounds). The ``unit_rst``
+run of ``make test`` prints both figures.
 
 Shutdown
 ~~~~~~~~
@@ -860,11 +868,11 @@ checked and applied and commands already fetched run to their CQEs and MSI-X
 messages. The block starts no fetch of the function later than two cycles
 after the SHN write is taken. A fetch started before then runs to its end, so
 its SQE read may still be presented after that. When the function has no
-command in flight, judged over the same 16-cycle window as the waits of a
-controller reset (outstanding AERs do not count), the block sends SHUTDOWN
-for it, and at the back end's SHUTDOWN_DONE CSTS.SHST becomes 10b. A
-shutdown started while CSTS.RDY is 0, or with nothing in flight, sends
-SHUTDOWN within 24 cycles of the CC write.
+command in flight, judged by the same rule as the waits of a controller
+reset (outstanding AERs do not count), the block sends SHUTDOWN for it, and
+at the back end's SHUTDOWN_DONE CSTS.SHST becomes 10b. A shutdown started
+while CSTS.RDY is 0, or with nothing in flight, sends SHUTDOWN within 14
+cycles of the CC write.
 
 Fetch stays stopped after the shutdown completes. CSTS.SHST returns to 00b
 only at the end of a controller reset or at the next enabling write, as the

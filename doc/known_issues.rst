@@ -345,14 +345,17 @@ Weaknesses
 - In the unequal layout of ``fn32_unequal`` function 23 owns a single queue,
   which is in use, so its probe has no Create I/O CQ with the vector past
   its range. The Interrupt Vector Configuration probe covers that vector.
-- An FLR that starts while ``tnv_regs`` is still creating the function's
-  admin queues relies on the creation ending within the first quiet window
-  of the FLR (16 cycles). A queue context channel held off longer than that
-  could let the creation land after the queue clears and leave the admin
-  queue pair valid after the FLR. No test drives this case.
-- The reset and shutdown waits of ``tnv_rst`` trust each unit to raise its
-  busy level within 8 cycles of ``fn_stop`` or ``fn_quiesce``, and hand-offs
-  between units to leave the levels low for fewer than 8 cycles. The unit
-  testbench checks ``tnv_rst`` against this rule, and no test checks the
-  other units against it yet.
+- The drain assertion ``a_drain_exact`` counts the channels that carry
+  commands, transfers, completions and queue operations, and the host and
+  buffer transactions. It does not count the event channels (``reg_event``,
+  ``fw_event``, ``event_ack``), ``kill_req``, ``kill_tag``, ``tag_return``,
+  ``msix_ctl`` or ``mmio``, which carry no traffic that a drain waits for,
+  and it names the function of a buffer transaction by the granted region
+  that holds its address. It sees only what is on a channel, so an item
+  that a unit holds between taking it and raising its level shows only
+  through ``a_drain_holds`` after a reset or through a test's own checks
+  (``shutdown_traffic`` found such a cycle in ``tnv_cpl``, now fixed).
+- ``unit_rst`` checks that a shutdown with nothing in flight sends SHUTDOWN
+  within 12 cycles of the request reaching ``tnv_rst``. No top-level test
+  measures the bound of 14 cycles from the CC write.
 

@@ -1043,17 +1043,68 @@ at a time.
        ``vec_owner`` gives to f, clears MSI-X Enable and Function Mask, and
        holds ``cpl_fn_busy[f]`` meanwhile.
 
-Each unit reports a busy level per function: ``cmd_fn_busy`` (a fetch, SQE,
-decoded command or completion request of f not yet handed on),
-``be_fn_xfer`` (a granted tag of f without TRANSFER_DONE), ``be_fn_tags`` (a
-tag of f in use at the back end or in its queue), ``cpl_fn_busy`` (a
-completion, host write or MSI-X message of f in ``tnv_cpl``, or its FLR clear)
-and ``dma_fn_busy`` (a host read or write of f without its response).
-``tnv_rst`` registers them and ends a wait only after the levels it watches
-have been low for 16 cycles in a row. A unit must therefore raise its level
-within 8 cycles of ``fn_stop`` or ``fn_quiesce`` for work it took before,
-and a hand-off between units may leave both levels low for a few cycles,
-but never for 8.
+Each unit reports a busy level per function. A level is high from the cycle
+after the unit takes an item of the function until the next unit has taken
+it from the unit's output register, so the levels of a hand-off overlap by a
+cycle and never leave a gap. ``tnv_cmd`` registers its level once, and
+``tnv_rst`` registers the other levels twice and ``cmd_fn_busy`` once, so
+every level it waits on has the delay given in the interface specification
+(section Controller reset). The top-level assertion ``a_drain_exact`` at the
+end of ``tnv_top`` checks the rule in every run of both builds: when
+``tnv_rst`` sees every level of f low, then that delay earlier no channel
+between the units carried an item of f and no host or buffer transaction of
+f was waiting for its response. A second assertion, ``a_drain_holds``,
+checks that no such item appears after the drain of a reset has ended.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - level
+     - unit
+     - items of f it covers
+   * - ``regs_fn_busy``
+     - ``tnv_regs``
+     - a doorbell operation from the output register to its result, and the
+       admin queue creation from its start to the admin SQ's result, also
+       while the queue contexts hold it off
+   * - ``arb_fn_busy``
+     - ``tnv_arb``
+     - a FETCH from the pick to its result. A FIFO of function numbers names
+       the function of each result, since the result carries the SQ's.
+   * - ``qctx_fn_busy``
+     - ``tnv_qctx``
+     - an operation from the cycle after it is taken until its result is
+       shown, with the operation's own function carried down the pipeline
+   * - ``cmd_fn_busy``
+     - ``tnv_cmd``
+     - a fetch table entry (from the FETCH result until its SQEs are
+       consumed), the check stages, the admin executor with its parked
+       Deletes, the late completions and the entries of each output queue
+   * - ``be_fn_xfer``
+     - ``tnv_be``
+     - a tag whose GRANT was taken and whose TRANSFER_DONE was not yet sent,
+       which covers the transfer in ``tnv_cmd``'s grant lists, the walks and
+       the deferred store of ``tnv_dptr`` and both movers
+   * - ``be_fn_tags``
+     - ``tnv_be``
+     - a tag taken on ``be_cmd`` whose completion request was not yet taken
+       by ``tnv_cpl``, or the walk after FLUSH_DONE
+   * - ``cpl_fn_busy``
+     - ``tnv_cpl``
+     - a completion from the cycle after ``tnv_cpl`` takes it, also while its
+       slot loads the tag table entry (counted for the function the requester
+       named), a host write or MSI-X message in ``tnv_cpl``, or the MSI-X
+       clear of an FLR
+   * - ``dma_fn_busy``
+     - ``tnv_dma``
+     - a host read or write from the cycle ``tnv_dma`` takes it until its
+       response has drained
+
+The FLUSH wait watches ``be_fn_xfer`` and ``dma_fn_busy``, and every other
+wait watches every level. Because the admin queue creation counts, an FLR
+that starts while the creation is held off by the queue contexts clears the
+function's queues only after the creation's last result.
 
 A reset or FLR of f goes through these steps. After the request, FLUSH waits
 for ``be_fn_xfer`` and ``dma_fn_busy`` of f. After FLUSH_DONE every level of

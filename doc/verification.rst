@@ -361,6 +361,14 @@ presented and taken in the cycle after the CC write. Every TRANSFER_DONE,
 in a reset or not, must come after the responses of every buffer
 transaction on its tag's region.
 
+Two assertions at the end of ``tnv_top`` check the drain rule in every
+top-level run of both builds. ``a_drain_exact`` fails when ``tnv_rst`` sees
+every busy level of a function low while, at the state those levels
+describe, a channel between the units carried an item of the function or a
+host or buffer transaction of it waited for its response. ``a_drain_holds``
+fails when such an item appears after the drain of a reset has ended. The
+unit interfaces list the levels.
+
 The end of a controller reset is not visible at the ports, so
 first_access_after places its access within 8 cycles of CSTS.RDY falling
 and checks that spacing. SHUTDOWN_DONE and FLR_DONE are the testbench's own
