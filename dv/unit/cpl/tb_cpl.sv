@@ -132,6 +132,25 @@ module tb_cpl;
     forever #5 clk = ~clk;
   end
 
+  // A completion counts in the busy level from the cycle after it is taken,
+  // also while its slot loads the tag table entry
+  logic taken_q;
+  logic [FnW-1:0] taken_fn_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      taken_q <= 1'b0;
+    end else begin
+      if (taken_q) begin
+        check(cpl_fn_busy[taken_fn_q],
+              $sformatf("busy level of function %0d low after its completion was taken",
+                        taken_fn_q));
+      end
+      taken_q <= (cmd_cpl_valid && cmd_cpl_ready) || (be_cpl_valid && be_cpl_ready);
+      taken_fn_q <= (cmd_cpl_valid && cmd_cpl_ready) ? cmd_cpl.fn : be_cpl.fn;
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
