@@ -361,5 +361,5 @@ Weaknesses
   (``shutdown_traffic`` found such a cycle in ``tnv_cpl``, now fixed).
 - ``unit_rst`` checks that a shutdown with nothing in flight sends SHUTDOWN
   within 12 cycles of the request reaching ``tnv_rst``. No top-level test
-  measures the bound of 14 cycles from the CC write.
+  measures the bound of 15 cycles from the CC write.
 

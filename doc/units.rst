@@ -1106,8 +1106,9 @@ at a time.
 Each unit reports a busy level per function. A level is high from the cycle
 after the unit takes an item of the function until the next unit has taken
 it from the unit's output register, so the levels of a hand-off overlap by a
-cycle and never leave a gap. ``tnv_cmd`` registers its level once, and
-``tnv_rst`` registers the other levels twice and ``cmd_fn_busy`` once, so
+cycle and never leave a gap. ``tnv_cmd`` and ``tnv_be`` register
+``cmd_fn_busy`` and ``be_fn_xfer`` once, and ``tnv_rst`` registers those two
+once more and the other levels twice, so
 every level it waits on has the delay given in the interface specification
 (section Controller reset). The top-level assertion ``a_drain_exact`` at the
 end of ``tnv_top`` checks the rule in every run of both builds: when

@@ -114,9 +114,9 @@ module tnv_rst
   logic [NumFn-1:0] wait_done;
 
   // Busy levels, all delayed by FnLevelDelay from the state they describe.
-  // tnv_cmd registers its level itself, the other units do not.
+  // tnv_cmd and tnv_be register their transfer levels themselves, the other
+  // levels are not registered at their source.
   logic [NumFn-1:0] cmd_busy_q;
-  logic [NumFn-1:0] xfer_busy_p;
   logic [NumFn-1:0] xfer_busy_q;
   logic [NumFn-1:0] tags_busy_p;
   logic [NumFn-1:0] tags_busy_q;
@@ -192,7 +192,6 @@ module tnv_rst
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_busy_q  <= '0;
-      xfer_busy_p <= '0;
       xfer_busy_q <= '0;
       tags_busy_p <= '0;
       tags_busy_q <= '0;
@@ -208,8 +207,7 @@ module tnv_rst
       qctx_busy_q <= '0;
     end else begin
       cmd_busy_q  <= cmd_fn_busy;
-      xfer_busy_p <= be_fn_xfer;
-      xfer_busy_q <= xfer_busy_p;
+      xfer_busy_q <= be_fn_xfer;
       tags_busy_p <= be_fn_tags;
       tags_busy_q <= tags_busy_p;
       cpl_busy_p  <= cpl_fn_busy;
