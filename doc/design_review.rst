@@ -202,3 +202,32 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - The buffer-to-host mover issues no write burst while a Compare it
        has taken is unfinished, so the write ID never waits on a Compare.
      - corrupt_20k; tnv_dma unit testbench (Compare behind an SQE fetch)
+   * - DR-21
+     - Found by reading the RTL, after the plan reviews. The stop was
+       combinational across three units. ``tnv_be`` took the
+       reset of a function from a level that ``tnv_rst`` formed from
+       ``tnv_regs``' request and ``tnv_be``'s own FLR_REQUEST event in the
+       same cycle, so one path ran from the register block's decode through
+       the reset sequencer to ``be_req_valid`` and the TRANSFER_DONE status.
+     - medium
+     - The stop is registered at each unit boundary: the request leaves
+       ``tnv_regs`` from a register, ``tnv_rst`` drives ``fn_stop`` from its
+       state, and ``tnv_be`` registers it at its input. The specification's
+       counts grew by those registers and are stated once, as the stop
+       cycle.
+     - reset_gate_traffic (host gate one cycle late and tied low, both
+       builds); the back-end model's COMMAND and TRANSFER_DONE checks in
+       every reset test; ``tnv_rst`` proof "no host request after enable
+       falls"
+   * - DR-22
+     - Found by reading the RTL, after the plan reviews. A CC write behind
+       another function's enable started its stop late.
+       A CC write that cleared EN or set SHN waited while the shared enable
+       sequencer worked for another function, and its request to
+       ``tnv_rst`` went out only when that enable finished. A COMMAND or a
+       clean TRANSFER_DONE of the function could follow the write.
+     - high
+     - Only a CC write that starts an enable, or one to the function whose
+       enable runs, waits for the sequencer. Every other CC write starts
+       its sequence at once.
+     - reset_other_enable (enterprise build)

@@ -24,7 +24,6 @@ module tnv_rst
     output logic [Cfg.num_fn-1:0] fn_flr,
     output logic [Cfg.num_fn-1:0] ctrl_reset,
     output logic [Cfg.num_fn-1:0] fn_stop,
-    output logic [Cfg.num_fn-1:0] fn_stop_early,
     output logic [Cfg.num_fn-1:0] fn_quiesce,
     output logic [Cfg.num_fn-1:0] fn_gate,
     input logic [Cfg.num_fn-1:0] cmd_fn_busy,
@@ -317,11 +316,6 @@ module tnv_rst
     end
   end
 
-  // tnv_be must not show a new COMMAND or a clean TRANSFER_DONE in the cycle
-  // after the CC write or FLR_REQUEST is taken, before fn_stop has risen, so
-  // it takes the request itself as the stop.
-  assign fn_stop_early = fn_stop | reset_start;
-
   assign fn_flr = flr_q;
   // The host gate rises with fn_stop. tnv_dma may still raise a piece it took
   // in the cycle before, which is the last one step 2 of the reset allows.
@@ -332,8 +326,11 @@ module tnv_rst
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
       msg_want[f] = st[f] inside {FsFlush, FsShnMsg, FsFlrMsg};
+      // An FLR that arrives as the done report would go out restarts the
+      // sequence, so the report waits for the FLR's own end. Sent as a
+      // Disable, it would clear CSTS.RDY before the FLR's register reset.
       done_want[f] = (st[f] == FsShnDone && !shn_released[f])
-                     || (st[f] == FsDone && !shn_sent[f]);
+                     || (st[f] == FsDone && !shn_sent[f] && !restart[f]);
       clr_want[f] = (st[f] == FsClearWait);
     end
   end
