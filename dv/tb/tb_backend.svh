@@ -102,6 +102,8 @@ class tb_backend;
   longint unsigned t_shutdown[int];
   longint unsigned t_shutdown_done[int];
   longint unsigned t_flr_request[int];
+  // every FLR_REQUEST taken, the one of a sequence already running included
+  longint unsigned t_flr_taken[int];
   longint unsigned t_flr_done[int];
   int unsigned n_flush[int];
   int unsigned n_shutdown[int];
@@ -110,6 +112,8 @@ class tb_backend;
   bit hold_shutdown_done;
   // be_req_ready held low from the cycle a FLUSH_DONE is taken, to catch FLR_DONE on the port
   bit hold_req_after_flush_done;
+  // at FLUSH, every host transaction of the function must have its response
+  bit check_host_at_flush;
   // cycle the message now on be_req was first presented, and whether be_rsp presents outq[0]
   longint unsigned req_since;
   bit presenting;
@@ -195,6 +199,7 @@ class tb_backend;
       tnv_pkg::BeShutdownDone: t_shutdown_done[r.fn] = now();
       tnv_pkg::BeFlrRequest: begin
         if (!seq_start.exists(r.fn)) t_flr_request[r.fn] = now();
+        t_flr_taken[r.fn] = now();
         arm_reset(r.fn, now());
       end
       default: ;
@@ -537,6 +542,14 @@ class tb_backend;
       jobs.delete(i);
       i--;
     end
+  endfunction
+
+  // A FLUSH first presented while a host transaction of its function waits for its response
+  function void flush_presented(int fn);
+    if (!check_host_at_flush) return;
+    check(!host_open_fn.exists(fn) || host_open_fn[fn] == 0,
+          $sformatf("back end: FLUSH of function %0d presented with %0d of its host transactions unanswered", fn,
+                    host_open_fn.exists(fn) ? host_open_fn[fn] : 0));
   endfunction
 
   function void inject_unknown(tnv_pkg::tnv_be_rsp_kind_e kind, int tag);

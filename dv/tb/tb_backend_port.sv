@@ -32,6 +32,7 @@ module tb_backend_port
       if (req_valid && !req_held) begin
         be.req_since = now();
         if (req.kind == BeFlrDone) flr_done_offered[req.fn] = now();
+        if (req.kind == BeFlush) be.flush_presented(req.fn);
       end
       req_held <= req_valid && !req_ready;
       if (req_valid && req_ready) begin

@@ -17,6 +17,7 @@ module tb_host_mem
     int unsigned sent;
     longint unsigned at;
     logic [1:0] burst_resp;
+    int fn;
   endclass
 
   class write_burst;
@@ -26,6 +27,7 @@ module tb_host_mem
     int unsigned beats;
     int unsigned taken;
     logic [1:0] resp;
+    int fn;
   endclass
 
   read_burst reads[int][$];
@@ -36,6 +38,7 @@ module tb_host_mem
   logic [1:0] b_resp[$];
   int b_id[$];
   int b_owner[$];
+  int b_fn[$];
   int unsigned beats_total;
 
 
@@ -85,6 +88,9 @@ module tb_host_mem
     // a rule on a PRP list or SQE fails the whole burst that covers it
     r.burst_resp = take_error(0, 0, ar.addr, ar.addr + bytes);
     r.owner = owner_of(ar.addr, 0);
+    r.fn = regions.addr_fn(ar.addr, 0);
+    host_reads_open++;
+    host_open_fn[r.fn]++;
     host_for(ar.addr, 0).on_fetch_ar(ar.addr, bytes);
     if (r.owner != 0) open_xfers[r.owner]++;
     if (reads.exists(r.id)) begin
@@ -110,6 +116,10 @@ module tb_host_mem
           $sformatf("host AW addr %h id %0d cache %b prot %b", aw.addr, aw.id, aw.cache, aw.prot));
     w.resp = take_error(1, 0, aw.addr, aw.addr + bytes);
     w.owner = owner_of(aw.addr, 1);
+    w.fn = regions.addr_fn(aw.addr, 1);
+    host_aws_open++;
+    host_w_owed += w.beats;
+    host_open_fn[w.fn]++;
     if (w.owner != 0) open_xfers[w.owner]++;
     writes.push_back(w);
   endfunction
@@ -141,11 +151,15 @@ module tb_host_mem
       host_read_error_hit[w.owner] = 1;
     end
     w.taken++;
+    host_w_owed--;
     if (w.taken == w.beats) begin
+      host_aws_open--;
+      host_b_open++;
       b_due.push_back(now() + knobs.host_bvalid_delay);
       b_resp.push_back(w.resp);
       b_id.push_back(w.id);
       b_owner.push_back(w.owner);
+      b_fn.push_back(w.fn);
       void'(writes.pop_front());
     end
   endfunction
@@ -153,6 +167,7 @@ module tb_host_mem
   logic [1:0] beat_resp;
   longint unsigned beat_line;
   int b_taken_owner;
+  int b_taken_fn;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,8 +178,14 @@ module tb_host_mem
       w_early.delete();
       b_id.delete();
       b_owner.delete();
+      b_fn.delete();
       b_due.delete();
       open_xfers.delete();
+      host_open_fn.delete();
+      host_reads_open = 0;
+      host_aws_open = 0;
+      host_w_owed = 0;
+      host_b_open = 0;
       b_resp.delete();
     end else begin
       // read address
@@ -180,6 +201,8 @@ module tb_host_mem
         current.sent++;
         if (current.sent == current.beats) begin
           if (current.owner != 0) open_xfers[current.owner]--;
+          host_reads_open--;
+          host_open_fn[current.fn]--;
           void'(reads[current.id].pop_front());
           current = null;
         end
@@ -212,19 +235,22 @@ module tb_host_mem
       if (req.w_valid && rsp.w_ready) w_early.push_back(req.w);
       while (w_early.size() != 0 && writes.size() != 0) take_w(w_early.pop_front());
       rsp.aw_ready <= $urandom_range(0, 99) < knobs.host_ready_pct;
-      rsp.w_ready <= $urandom_range(0, 99) < knobs.host_ready_pct;
+      rsp.w_ready <= $urandom_range(0, 99) < (knobs.host_w_ready_pct >= 0 ? knobs.host_w_ready_pct : knobs.host_ready_pct);
 
       // write responses in order on the one ID
       if (rsp.b_valid && req.b_ready) begin
         rsp.b_valid <= 1'b0;
         if (b_taken_owner != 0) open_xfers[b_taken_owner]--;
         b_taken_owner = 0;
+        host_b_open--;
+        host_open_fn[b_taken_fn]--;
       end
       if (!(rsp.b_valid && !req.b_ready) && b_due.size() != 0 && b_due[0] <= now()) begin
         rsp.b_valid <= 1'b1;
         rsp.b.id <= b_id[0];
         rsp.b.resp <= b_resp[0];
         b_taken_owner = b_owner.pop_front();
+        b_taken_fn = b_fn.pop_front();
         void'(b_id.pop_front());
         void'(b_due.pop_front());
         void'(b_resp.pop_front());

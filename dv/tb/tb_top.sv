@@ -244,6 +244,29 @@ module tb_top;
   else fail($sformatf("host AW at %h of function %0d presented %0d cycles after its reset began", m_axi_host_req.aw.addr,
                       gate_fn, u_clk_if.cycle - gate_cycle));
 
+  // New host requests, and the open host transactions when a reset begins, for the tests that
+  // time a reset against them. The counts are taken at the edge the reset is armed or the next.
+  longint unsigned snapshot_cycle;
+  always @(posedge clk) begin
+    if (rst_n && m_axi_host_req.ar_valid && !host_ar_held) begin
+      automatic tb_region r = regions.find(m_axi_host_req.ar.addr, 0);
+      note_host_request(u_clk_if.cycle, r == null ? -1 : r.fn, r == null ? -1 : int'(r.kind), 0,
+                        m_axi_host_req.ar.addr);
+    end
+    if (rst_n && m_axi_host_req.aw_valid && !host_aw_held) begin
+      automatic tb_region r = regions.find(m_axi_host_req.aw.addr, 1);
+      note_host_request(u_clk_if.cycle, r == null ? -1 : r.fn, r == null ? -1 : int'(r.kind), 1,
+                        m_axi_host_req.aw.addr);
+    end
+    if (gate_on && gate_cycle != snapshot_cycle) begin
+      snapshot_cycle = gate_cycle;
+      gate_reads_open = host_reads_open;
+      gate_aws_open = host_aws_open;
+      gate_w_owed = host_w_owed;
+      gate_b_open = host_b_open;
+    end
+  end
+
   task automatic finish_test();
     $display("tb_top %s: %0d passed, %0d failed", test_name, checks_passed, checks_failed);
     if (checks_failed != 0 || checks_passed == 0) $fatal(1, "tb_top %s failed", test_name);

@@ -41,6 +41,8 @@ class tb_knobs;
   int unsigned host_jitter = 64;
   bit host_reorder = 1;
   int unsigned host_ready_pct = 90;
+  // w_ready alone, when set; host_ready_pct otherwise
+  int host_w_ready_pct = -1;
   int unsigned host_rvalid_pct = 100;
   int unsigned host_bvalid_delay = 4;
   int unsigned host_err_per_100k_beats = 0;
@@ -171,6 +173,55 @@ int unsigned host_r_by_cmd[int];
 bit gate_on;
 int gate_fn;
 longint unsigned gate_cycle;
+
+// Host transactions open on m_axi_host: reads without their last beat, AWs still owed W
+// beats, bursts waiting for B, and every open transaction by function (-1 outside every region)
+int unsigned host_reads_open;
+int unsigned host_aws_open;
+int unsigned host_w_owed;
+int unsigned host_b_open;
+int unsigned host_open_fn[int];
+// the same counts in the cycle the last reset began
+int unsigned gate_reads_open;
+int unsigned gate_aws_open;
+int unsigned gate_w_owed;
+int unsigned gate_b_open;
+
+// AR and AW first presented on m_axi_host, the last 4,096 of them
+typedef struct {
+  longint unsigned t;
+  int fn;
+  int kind;
+  bit write;
+  longint unsigned addr;
+} tb_host_req_seen_t;
+
+tb_host_req_seen_t host_req_seen[$];
+
+function automatic void note_host_request(longint unsigned t, int fn, int kind, bit write, longint unsigned addr);
+  tb_host_req_seen_t s;
+  s.t = t;
+  s.fn = fn;
+  s.kind = kind;
+  s.write = write;
+  s.addr = addr;
+  host_req_seen.push_back(s);
+  if (host_req_seen.size() > 4096) void'(host_req_seen.pop_front());
+endfunction
+
+// Cycles in [t0, t1] in which a new AR (or AW) of fn was first presented
+function automatic int unsigned host_request_cycles(int fn, bit write, longint unsigned t0, longint unsigned t1);
+  int unsigned n = 0;
+  longint unsigned last = 0;
+  for (int i = host_req_seen.size() - 1; i >= 0 && host_req_seen[i].t >= t0; i--) begin
+    tb_host_req_seen_t s = host_req_seen[i];
+    if (s.fn == fn && s.write == write && s.t <= t1 && s.t != last) begin
+      n++;
+      last = s.t;
+    end
+  end
+  return n;
+endfunction
 
 // Commands (by serial) that met a random host read or write error, and the order of host write beats
 bit host_read_error_hit[int];
