@@ -168,6 +168,15 @@ enterprise build only.
    * - coal_basic, coal_reset
      - Interrupt Coalescing by count and by time, CD, an I/O CQ on the admin
        vector, and a controller reset with entries counted
+   * - msix_change_pending
+     - CD set, and THR and TIME set to 0, while entries are counted (their
+       message within one scan pass of the Set Features entry), and CD and
+       THR changed on a masked vector with its pending bit set or with
+       entries counted, each unmask then sending one message. On the
+       enterprise build, function 1 reset with a vector pending and entries
+       counted, and an FN_CONFIG that moves its vectors up by one: each new
+       vector reads the entry, mask and pending bit of the old one above it,
+       and the counted entries send nothing.
    * - random_mix, corrupt_20k_ci, corrupt_20k
      - random traffic, and the 20,000-command run with one command in five
        corrupted, bad doorbells and host read errors
@@ -257,6 +266,35 @@ enterprise build only.
    * - abort_delete_race
      - an Abort and a Delete I/O SQ of the same SQ in one admin doorbell, in
        both orders, with the target waiting for its GRANT
+   * - reset_gate_traffic
+     - a controller reset and an FLR in turn, taken while the payload reads
+       of 128 KiB Writes stream out (a new AR in 3 of the 4 cycles up to it,
+       IDs free) and the host writes of 128 KiB Reads are owed W beats and
+       wait for B (one W cycle in seven, B 1,000 cycles late)
+   * - flr_reset_end
+     - FLR_REQUEST taken one cycle later each round, from 12 cycles before
+       to 9 after the cycle CSTS.RDY falls in a calibration reset. Exactly
+       one FLR_DONE, SLVERR for every access in between, reset values
+       after, and a second FLUSH when the reset was seen to end first.
+   * - reset_other_enable, shutdown_other_enable, flr_other_enable
+       (enterprise build)
+     - a CC write clearing EN, a CC write setting SHN or an FLR_REQUEST of
+       function 0, busy with Reads and Writes on CQs of 8 entries, 0 to 28
+       cycles after function 1's enabling write, in steps of 2. A doorbell
+       of function 0 rung right after it is never fetched, and function 1
+       becomes ready and runs its commands every round.
+   * - delete_sq_reset
+     - a Delete I/O SQ waiting for its Reads at the back end when a
+       controller reset or FLR begins. Neither completes, Deletes of the old
+       SQ and CQ ids after the new enable get Invalid Queue Identifier, and
+       a Delete with Reads in their transfer then completes after them.
+   * - fn_config_in_reset (enterprise build)
+     - an FN_CONFIG of function 1 with 2 queues and 4 vectors in place of 8
+       and 9, taken during its controller reset and during its FLR. It is
+       dropped with CSTS.CFS set in function 0. Through the reset the MSI-X
+       entries, masks and pending bits of vectors 3 and 5 stay as written
+       and the kept pending bit sends its message at the unmask. After the
+       FLR all 9 vectors read their reset values.
    * - delete_sq_abort, delete_consume, delete_refetch
      - Delete I/O SQ with commands at the back end and with commands in
        their transfer, and deletions racing slow SQE reads returned out of
@@ -271,6 +309,16 @@ enterprise build only.
        the credit back at 24 times one cycle apart around the return of its
        second read, which is where the rewind of its slot meets a fetch of
        the Write's block.
+   * - rewind_refetch_race
+     - a fused Compare that ends a fetch read on a CQ with credit for that
+       read only, while a beat three slots earlier fails and its second read
+       returns after 0 to 31 cycles, one more each round. The pair is read
+       again whole, the failed slot exactly twice.
+   * - delete_consume_race
+     - a Delete I/O SQ taken 900 to 1,325 cycles after the SQ's one fetch
+       read of 8 Reads (1,200 cycles), whose third SQE fails once and is
+       read again 600 cycles later. Every entry the block writes itself
+       carries an SQHD past its own slot.
    * - perf_idle_latency, perf_read_4k
      - the latency and throughput figures of the README
    * - sgl_rw, sgl_compare, sgl_fused
@@ -359,7 +407,9 @@ may read 0 only after FLUSH_DONE has been taken. The model is one cycle
 stricter than step 1 of the controller reset, which lets a COMMAND be
 presented and taken in the cycle after the CC write. Every TRANSFER_DONE,
 in a reset or not, must come after the responses of every buffer
-transaction on its tag's region.
+transaction on its tag's region. In reset_gate_traffic the back-end model also
+refuses a FLUSH first presented while a host transaction of its function
+waits for its response.
 
 The end of a controller reset is not visible at the ports, so
 first_access_after places its access within 8 cycles of CSTS.RDY falling
@@ -369,9 +419,10 @@ after it, and the first after FLR_DONE exactly one cycle after it.
 
 An Abort must write its CQE within 300 cycles of its SQE returning from the
 host while the admin CQ has room. The tests print each time as
-``abort_<case>_cycles`` with the bound. In the two rewind tests a read that
+``abort_<case>_cycles`` with the bound. In the three rewind tests a read that
 starts at the Compare's slot must not follow a read that started past it,
-and in rewind_fetch_whole the read after a rewind must hold the Write too.
+and in rewind_fetch_whole and rewind_refetch_race the read after a rewind
+must hold the Write too.
 In the deletion tests every command that the block completes itself (never
 sent to the back end, or Data Transfer Error after three failed reads) must
 carry an SQHD past its own slot.

@@ -169,6 +169,7 @@ class tb_tests;
         if (!found) run_fn2(name, found);
         if (!found) run_reset(name, found);
         if (!found) run_pi(name, found);
+        if (!found) run_reset_race(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase
@@ -1375,4 +1376,5 @@ class tb_tests;
   `include "tb_tests_rst.svh"
   `include "tb_tests_fn2.svh"
   `include "tb_tests_pi.svh"
+  `include "tb_tests_reset_race.svh"
 endclass
