@@ -319,6 +319,12 @@ enterprise build only.
        read of 8 Reads (1,200 cycles), whose third SQE fails once and is
        read again 600 cycles later. Every entry the block writes itself
        carries an SQHD past its own slot.
+   * - delete_last_before_consume
+     - a Flush, the only command of its SQ, answered one cycle after its
+       COMMAND, and a Delete I/O SQ rung from 8 cycles before to 23 cycles
+       after the SQ's doorbell, with SQE reads of 4 cycles and another SQ
+       busy beside it. The SQ is created again at once, and the first
+       entries of the new SQ must carry SQHDs of its own slots.
    * - perf_idle_latency, perf_read_4k
      - the latency and throughput figures of the README
    * - sgl_rw, sgl_compare, sgl_fused

@@ -8,6 +8,7 @@
       "msix_change_pending": t_msix_change_pending();
       "rewind_refetch_race": t_rewind_refetch_race();
       "delete_consume_race": t_delete_consume_race();
+      "delete_last_before_consume": t_delete_last_before_consume();
       "fn_config_in_reset": begin
         if (TbEnterprise) t_fn_config_in_reset();
         else fail("fn_config_in_reset needs a second function, which only the enterprise build has");
@@ -1229,3 +1230,99 @@
       if (cmds[i].done && !(be.hist.exists(cmds[i].sqe.cid) && be.hist[cmds[i].sqe.cid].t_command > t_round)) n++;
     return n;
   endfunction
+
+  // A Flush, the only command of its SQ, completes at once at the back end (DONE one cycle after
+  // COMMAND), and a Delete I/O SQ of that SQ is rung from 8 cycles before to 23 cycles after the
+  // SQ's doorbell, one cycle more each round, with SQE reads returning after 4 cycles and SQ 2
+  // kept busy beside it. The SQ is created again as soon as the Delete completes. A Flush that
+  // was fetched must complete before the Delete, with success or Command Aborted due to SQ
+  // Deletion and an SQHD past its slot, and the new SQ's
+  // first entries must carry SQHDs of its own slots only, which a CONSUME of the old SQ applied
+  // late would break.
+  bit consume_flood;
+
+  task t_delete_last_before_consume();
+    tb_cmd c, del, fl;
+    tb_cmd fresh[$];
+    int unsigned fetched = 0;
+    start();
+    create_cq(1, 16, 1, 1, c);
+    create_sq(1, 16, 1, c);
+    create_cq(2, 64, 2, 1, c);
+    create_sq(2, 64, 2, c);
+    knobs.host_latency = 4;
+    knobs.host_jitter = 0;
+    knobs.host_ready_pct = 100;
+    knobs.be_latency = 1;
+    knobs.be_jitter = 0;
+    knobs.be_ready_pct = 100;
+    knobs.axil_gap_max = 0;
+    consume_flood = 1;
+    fork
+      while (consume_flood) begin
+        tb_cmd r = tb_build::read(1, 12500 + $urandom_range(0, 63), 1);
+        host.submit(r, 2);
+        if (host.outstanding.size() > 40) host.wait_cmd(r, 20000);
+      end
+    join_none
+    for (int round = 0; round < 32; round++) begin
+      int offset = round - 8;
+      longint unsigned t;
+      tb_sq_state s = host.sqs[1];
+      fl = tb_build::flush(1);
+      fl.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortSqDeleted);
+      del = tb_build::delete_q(1, 1);
+      host.place(fl, 1);
+      host.place(del, 0);
+      if (offset < 0) begin
+        host.ring(0, t);
+        wait_cycles(-offset);
+        host.ring(1, t);
+      end else begin
+        host.ring(1, t);
+        wait_cycles(offset);
+        host.ring(0, t);
+      end
+      host.wait_cmd(del, 20000);
+      check(del.succeeded(), $sformatf("round %0d: Delete I/O SQ ended %0h/%02h", round, del.status.sct, del.status.sc));
+      // the host takes entries a few cycles after they land
+      if (s.returned[fl.slot]) host.wait_cmd(fl, 200);
+      wait_cycles(20);
+      if (s.returned[fl.slot]) begin
+        fetched++;
+        check(fl.done && fl.t_cqe < del.t_cqe && fl.cqe_slot_consumed,
+              $sformatf("round %0d: fetched Flush done %0d status %0h/%02h, entry at %0d with SQHD %0d, Delete's at %0d", round,
+                        fl.done, fl.status.sct, fl.status.sc, fl.t_cqe, fl.cqe_sqhd, del.t_cqe));
+        note($sformatf("round %0d: Delete rung %0d cycles after the SQ, Flush %0h/%02h %0s, its entry %0d cycles before the Delete's",
+                       round, offset, fl.status.sct, fl.status.sc, be.hist.exists(fl.sqe.cid) ? "at the back end" : "kept in the block",
+                       longint'(del.t_cqe) - longint'(fl.t_cqe)));
+      end else begin
+        check(!fl.done, $sformatf("round %0d: Flush completed without its SQE read", round));
+        note($sformatf("round %0d: Delete rung %0d cycles after the SQ, Flush never fetched", round, offset));
+        host.outstanding.delete({16'h1, fl.sqe.cid});
+      end
+      host.drop_sq(1);
+      create_sq(1, 16, 1, c);
+      fresh.delete();
+      for (int i = 0; i < 3; i++) begin
+        c = tb_build::read(1, 12000 + 4 * round + i, 1);
+        fresh.push_back(c);
+        host.submit(c, 1, i == 2);
+      end
+      foreach (fresh[i]) host.wait_cmd(fresh[i], 20000);
+      foreach (fresh[i]) check(fresh[i].succeeded() && fresh[i].cqe_slot_consumed,
+                               $sformatf("round %0d: %s on the new SQ ended %0h/%02h with SQHD %0d", round,
+                                         fresh[i].describe(), fresh[i].status.sct, fresh[i].status.sc, fresh[i].cqe_sqhd));
+    end
+    consume_flood = 0;
+    note($sformatf("%0d of 32 Flushes were fetched before their Delete took the SQ", fetched));
+    check(fetched >= 4, $sformatf("only %0d Flushes fetched before their Delete", fetched));
+    knobs.be_latency = 200;
+    knobs.be_jitter = 100;
+    knobs.be_ready_pct = 90;
+    knobs.axil_gap_max = 2;
+    knobs.host_latency = 400;
+    knobs.host_jitter = 64;
+    knobs.host_ready_pct = 90;
+    finish_checks();
+  endtask
