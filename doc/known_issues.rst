@@ -133,6 +133,12 @@ Targets and checks not yet met or run
 Weaknesses
 ----------
 
+- The example of the specification's Controller reset section, CSTS.RDY
+  clearing about 20 cycles after FLUSH_DONE plus one cycle per queue, leaves
+  out the walk over the function's tags at FLUSH_DONE (up to ``num_tags``
+  cycles, section Function resets). For an idle function with only its admin
+  queues, flr_reset_end reads CSTS.RDY at 0 about 414 cycles after FLUSH_DONE
+  on the client build and about 1,180 on the enterprise build.
 - A Read or Compare with PI that also meets a host read error (a PRP list or
   SGL descriptor read) may end with either status in the top-level model,
   because the specification gives their order only for Writes.

@@ -1208,7 +1208,7 @@
                                   at_be ? $sformatf("@be%0d", longint'(be.hist[x.sqe.cid].t_command) - longint'(t_fetch)) : "")};
         end
         note($sformatf("round %0d: Delete's SQE returned %0d cycles after the SQ's fetch read was taken, %0d of 8 Reads completed by the block, %0d so far behind the failed slot, slots:%s",
-                       round, t_del_ret - t_fetch, outstanding_own(sq1, t_round), held, seen));
+                       round, t_del_ret - t_fetch, own_completions(sq1, t_round), held, seen));
       end
       host.drop_sq(1);
       err_rules.delete();
@@ -1224,7 +1224,7 @@
     finish_checks();
   endtask
 
-  function int unsigned outstanding_own(tb_cmd cmds[$], longint unsigned t_round);
+  function int unsigned own_completions(tb_cmd cmds[$], longint unsigned t_round);
     int unsigned n = 0;
     foreach (cmds[i])
       if (cmds[i].done && !(be.hist.exists(cmds[i].sqe.cid) && be.hist[cmds[i].sqe.cid].t_command > t_round)) n++;
