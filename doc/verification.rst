@@ -294,7 +294,10 @@ enterprise build only.
        dropped with CSTS.CFS set in function 0. Through the reset the MSI-X
        entries, masks and pending bits of vectors 3 and 5 stay as written
        and the kept pending bit sends its message at the unmask. After the
-       FLR all 9 vectors read their reset values.
+       FLR all 9 vectors read their reset values. Last comes the same
+       FN_CONFIG during an FLR of function 1 while CSTS.RDY is 0, which the
+       specification applies, since it refuses an FN_CONFIG only for a
+       function with CSTS.RDY 1 (``FnConfigInIdleFlrRefused`` in the test).
    * - delete_sq_abort, delete_consume, delete_refetch
      - Delete I/O SQ with commands at the back end and with commands in
        their transfer, and deletions racing slow SQE reads returned out of
@@ -312,13 +315,15 @@ enterprise build only.
    * - rewind_refetch_race
      - a fused Compare that ends a fetch read on a CQ with credit for that
        read only, while a beat three slots earlier fails and its second read
-       returns after 0 to 31 cycles, one more each round. The pair is read
-       again whole, the failed slot exactly twice.
+       returns after 0 to 31 cycles, one more each round, with the first
+       read's beats one cycle in five. The pair is read again whole, the
+       failed slot exactly twice.
    * - delete_consume_race
      - a Delete I/O SQ taken 900 to 1,325 cycles after the SQ's one fetch
        read of 8 Reads (1,200 cycles), whose third SQE fails once and is
        read again 600 cycles later. Every entry the block writes itself
-       carries an SQHD past its own slot.
+       carries an SQHD past its own slot, and no SQE that returns more than
+       64 cycles after the Delete's may reach the back end.
    * - delete_last_before_consume
      - a Flush, the only command of its SQ, answered one cycle after its
        COMMAND, and a Delete I/O SQ rung from 8 cycles before to 23 cycles
