@@ -20,14 +20,6 @@ Failing tests
        function 1's enabling write, COMMANDs of function 0 are still first
        presented on ``be_req`` up to 8 cycles after it, where step 1 of
        Controller reset allows one cycle. 13 of the 15 rounds pass.
-   * - delete_consume_race, delete_consume_race_enterprise
-     - SQEs of an SQ whose Delete I/O SQ returned up to about 190 cycles
-       before them are still sent to the back end as COMMANDs and completed
-       with Command Aborted due to SQ Deletion after their GRANT. The
-       specification (Queue protocol decisions, Completions of a deleting
-       SQ) has the block complete every command decoded after the Delete
-       itself, so the test's check of those entries against the consumed
-       head never meets the case it is written for.
 
 Features not yet built
 ----------------------

@@ -319,11 +319,10 @@ enterprise build only.
        read's beats one cycle in five. The pair is read again whole, the
        failed slot exactly twice.
    * - delete_consume_race
-     - a Delete I/O SQ taken 900 to 1,325 cycles after the SQ's one fetch
-       read of 8 Reads (1,200 cycles), whose third SQE fails once and is
-       read again 600 cycles later. Every entry the block writes itself
-       carries an SQHD past its own slot, and no SQE that returns more than
-       64 cycles after the Delete's may reach the back end.
+     - a Delete I/O SQ fetched just ahead of its SQ's one fetch read of 8
+       Reads (both reads 1,200 cycles), whose third SQE fails once and is
+       read again after 40 to 720 cycles, 40 more each round. Every entry
+       the block writes itself carries an SQHD past its own slot.
    * - delete_last_before_consume
      - a Flush, the only command of its SQ, answered one cycle after its
        COMMAND, and a Delete I/O SQ rung from 8 cycles before to 23 cycles

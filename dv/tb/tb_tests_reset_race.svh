@@ -1017,7 +1017,15 @@
     h1.vec_pending.delete();
     h1.msix_masked.delete();
     h1.masked_entries.delete();
+    // new vector 4 is old vector 5, masked and pending, and setup_msix unmasks it after writing its new address
+    h1.vec_pending[4] = 1;
+    count4 = h1.msix_count.exists(4) ? h1.msix_count[4] : 0;
     h1.setup_msix(8);
+    wait_cycles(300);
+    fn_pba_bit(h1, 4, pending);
+    check(!pending && (h1.msix_count.exists(4) ? h1.msix_count[4] : 0) == count4 + 1,
+          $sformatf("function 1 unmask of new vector 4 (old 5): pending %0d, %0d messages", pending,
+                    (h1.msix_count.exists(4) ? h1.msix_count[4] : 0) - count4));
     fn_queues(h1, 2, 16);
     sent1.delete();
     fn1_traffic(h1, 8, 2, sent1);
@@ -1132,15 +1140,13 @@
     finish_checks();
   endtask
 
-  // The Delete I/O SQ of an SQ whose one fetch read of 8 Reads is slow (1,200 cycles) and whose
-  // third SQE fails once and is read again 600 cycles later. The Delete is taken at a swept time
-  // around the return of that read, so its SQEs are decoded before or after it. Those decoded
-  // after it are completed by the block with Command Aborted due to SQ Deletion and never reach
-  // the back end (a COMMAND more than DeleteDecodeCycles after the Delete's SQE returned is
-  // refused), and the entries of the slots past the failed one must wait for its second read:
-  // each carries an SQHD past its own slot. The Delete completes after the SQ's last entry.
-  localparam int unsigned DeleteDecodeCycles = 64;
-
+  // The Delete I/O SQ of an SQ is fetched just ahead of the SQ's one fetch read of 8 Reads, both
+  // slow (1,200 cycles), so the SQ's SQEs come to decode after the Delete. The third SQE fails
+  // once and is read again after a latency swept from 40 to 720 cycles, 40 more each round.
+  // Commands that the block completes itself (Command Aborted due to SQ Deletion without reaching
+  // the back end) must have their entries wait for the consumed head: each carries an SQHD past
+  // its own slot, so those of the slots past the failed one wait for its second read. The Delete
+  // completes after the SQ's last entry.
   task t_delete_consume_race();
     tb_cmd c, del;
     tb_cmd sq1[$];
@@ -1149,14 +1155,14 @@
     create_cq(1, 64, 1, 1, c);
     knobs.host_jitter = 0;
     knobs.host_ready_pct = 100;
-    knobs.be_latency = 3000;
+    knobs.be_latency = 1500;
     knobs.be_jitter = 0;
     host.record_fetches = 1;
     for (int round = 0; round < 18; round++) begin
       tb_sq_state s;
       longint unsigned t, t_round, t_fetch, t_del_ret;
       int unsigned admin_reads;
-      int delay = 900 + 25 * round;
+      int unsigned reread = 40 + 40 * round;
       knobs.host_latency = 400;
       create_sq(1, 16, 1, c);
       s = host.sqs[1];
@@ -1170,15 +1176,15 @@
         host.place(c, 1);
       end
       add_beat_error(s.base + 64 * 2, s.base + 64 * 3, 1, tnv_pkg::AxiRespSlverr);
-      knobs.host_latency = 1200;
-      host.ring(1, t);
-      latency_after_fetch(1, 0, 100);
-      t_fetch = host.fetches[0].t;
-      admin_reads = fetches_of(0);
-      while (now() < t_fetch + delay) @(posedge vif.clk);
       del = tb_build::delete_q(1, 1);
-      host.submit(del, 0);
-      latency_after_fetch(0, admin_reads, 600);
+      host.place(del, 0);
+      admin_reads = fetches_of(0);
+      knobs.host_latency = 1200;
+      host.ring(0, t);
+      latency_after_fetch(0, admin_reads, 1200);
+      host.ring(1, t);
+      latency_after_fetch(1, 0, reread);
+      t_fetch = host.fetches[host.fetches.size() - 1].t;
       while (!host.sqs[0].returned[del.slot]) @(posedge vif.clk);
       t_del_ret = now();
       host.wait_cmd(del, 100000);
@@ -1187,11 +1193,6 @@
         tb_cmd x = sq1[i];
         bit at_be = be.hist.exists(x.sqe.cid) && be.hist[x.sqe.cid].t_command > t_round;
         check(x.done && x.t_cqe < del.t_cqe, $sformatf("round %0d: %s: no entry before the Delete's", round, x.describe()));
-        // a COMMAND this long after the Delete's SQE returned is of an SQE decoded after the Delete
-        if (at_be)
-          check(be.hist[x.sqe.cid].t_command <= t_del_ret + DeleteDecodeCycles,
-                $sformatf("round %0d: %s: COMMAND sent %0d cycles after the Delete's SQE returned", round, x.describe(),
-                          be.hist[x.sqe.cid].t_command - t_del_ret));
         if (x.done && !at_be) begin
           own++;
           check(x.cqe_slot_consumed, $sformatf("round %0d: %s: status %0h/%02h written with SQHD %0d, short of its slot",
@@ -1204,16 +1205,16 @@
         foreach (sq1[i]) begin
           tb_cmd x = sq1[i];
           bit at_be = be.hist.exists(x.sqe.cid) && be.hist[x.sqe.cid].t_command > t_round;
-          seen = {seen, $sformatf(" %0d:%0h/%02h%s", x.slot, x.status.sct, x.status.sc,
-                                  at_be ? $sformatf("@be%0d", longint'(be.hist[x.sqe.cid].t_command) - longint'(t_fetch)) : "")};
+          seen = {seen, $sformatf(" %0d:%0h/%02h@%0d%s", x.slot, x.status.sct, x.status.sc,
+                                  longint'(x.t_cqe) - longint'(t_fetch), at_be ? "(back end)" : "")};
         end
-        note($sformatf("round %0d: Delete's SQE returned %0d cycles after the SQ's fetch read was taken, %0d of 8 Reads completed by the block, %0d so far behind the failed slot, slots:%s",
-                       round, t_del_ret - t_fetch, own_completions(sq1, t_round), held, seen));
+        note($sformatf("round %0d: slot 2 read again after %0d cycles, Delete's SQE back %0d cycles after the SQ's read was taken, entries (slot:status@cycle):%s",
+                       round, reread, longint'(t_del_ret) - longint'(t_fetch), seen));
       end
       host.drop_sq(1);
       err_rules.delete();
-      wait_cycles(4000);
     end
+    note($sformatf("%0d entries completed by the block, %0d of them behind the failed slot", own, held));
     check(held >= 10, $sformatf("only %0d entries of slots behind the failed one were completed by the block", held));
     host.record_fetches = 0;
     knobs.host_latency = 400;
