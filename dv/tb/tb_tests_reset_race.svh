@@ -1058,9 +1058,9 @@
   // and its slot rewound, and its Write needs a later read. A beat of the same read three slots
   // earlier fails. The read's beats come one cycle in five at random, and the one-SQE read of the
   // failed slot returns after a latency swept one cycle a round from 0 to 31, which puts its
-  // return before, on and after the Compare's beat and the rewind. The rewound pair must then be read whole, no read of the Compare's slot may follow a
-  // read past it, the failed slot is read exactly twice, and every command completes once with
-  // success.
+  // return before, on and after the Compare's beat and the rewind. The rewound pair must then be
+  // read whole, no read of the Compare's slot may follow a read past it, the failed slot is read
+  // exactly twice, and every command completes once with success.
   task t_rewind_refetch_race();
     tb_cmd cmp, wr, c;
     tb_cmd all[$];
@@ -1141,7 +1141,7 @@
   endtask
 
   // The Delete I/O SQ of an SQ is fetched just ahead of the SQ's one fetch read of 8 Reads, both
-  // slow (1,200 cycles), so the SQ's SQEs come to decode after the Delete. The third SQE fails
+  // slow (1,200 cycles), so the Delete is ahead of those SQEs in fetch order. The third SQE fails
   // once and is read again after a latency swept from 40 to 720 cycles, 40 more each round.
   // Commands that the block completes itself (Command Aborted due to SQ Deletion without reaching
   // the back end) must have their entries wait for the consumed head: each carries an SQHD past
@@ -1237,9 +1237,8 @@
   // SQ's doorbell, one cycle more each round, with SQE reads returning after 4 cycles and SQ 2
   // kept busy beside it. The SQ is created again as soon as the Delete completes. A Flush that
   // was fetched must complete before the Delete, with success or Command Aborted due to SQ
-  // Deletion and an SQHD past its slot, and the new SQ's
-  // first entries must carry SQHDs of its own slots only, which a CONSUME of the old SQ applied
-  // late would break.
+  // Deletion and an SQHD past its slot, and the new SQ's first entries must carry SQHDs of its
+  // own slots only, which a CONSUME of the old SQ applied late would break.
   bit consume_flood;
 
   task t_delete_last_before_consume();
