@@ -125,6 +125,14 @@ Targets and checks not yet met or run
 Weaknesses
 ----------
 
+- No top-level test shows the rule that no SQE of an SQ is taken while its
+  rewind's result is outstanding. With the rule taken out of a copy of the
+  RTL, rewind_hold, rewind_fetch_whole and rewind_refetch_race still pass,
+  and no port stimulus that would show it is known.
+- flr_reset_end cannot tell an FLR_REQUEST taken in the cycle the controller
+  reset reports its end from one taken just after, because the reset's
+  CSTS.RDY clear then falls inside the FLR's SLVERR window and the FLR runs
+  again from step 1. That case is left to the ``tnv_rst`` unit testbench.
 - The example of the specification's Controller reset section, CSTS.RDY
   clearing about 20 cycles after FLUSH_DONE plus one cycle per queue, leaves
   out the walk over the function's tags at FLUSH_DONE (up to ``num_tags``
