@@ -132,7 +132,7 @@ Weaknesses
 - flr_reset_end cannot tell an FLR_REQUEST taken in the cycle the controller
   reset reports its end from one taken just after, because the reset's
   CSTS.RDY clear then falls inside the FLR's SLVERR window and the FLR runs
-  again from step 1. That case is left to the ``tnv_rst`` unit testbench.
+  again from step 1. It can only be seen inside ``tnv_rst``.
 - The example of the specification's Controller reset section, CSTS.RDY
   clearing about 20 cycles after FLUSH_DONE plus one cycle per queue, leaves
   out the walk over the function's tags at FLUSH_DONE (up to ``num_tags``
