@@ -9,8 +9,17 @@ failure does not fail CI while it is listed in dv/tests/known_failures.txt.
 Failing tests
 -------------
 
-No test of ``make test`` is listed as a known failure
-(dv/tests/known_failures.txt holds only its header).
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - why it fails
+   * - reset_other_enable_enterprise
+     - when function 0's CC write clearing EN is taken 5 or 9 cycles after
+       function 1's enabling write, COMMANDs of function 0 are still first
+       presented on ``be_req`` up to 8 cycles after it, where step 1 of
+       Controller reset allows one cycle. 13 of the 15 rounds pass.
 
 Features not yet built
 ----------------------
@@ -119,6 +128,20 @@ Targets and checks not yet met or run
 Weaknesses
 ----------
 
+- No top-level test shows the rule that no SQE of an SQ is taken while its
+  rewind's result is outstanding. With the rule taken out of a copy of the
+  RTL, rewind_hold, rewind_fetch_whole and rewind_refetch_race still pass,
+  and no port stimulus that would show it is known.
+- flr_reset_end cannot tell an FLR_REQUEST taken in the cycle the controller
+  reset reports its end from one taken just after, because the reset's
+  CSTS.RDY clear then falls inside the FLR's SLVERR window and the FLR runs
+  again from step 1. It can only be seen inside ``tnv_rst``.
+- The example of the specification's Controller reset section, CSTS.RDY
+  clearing about 20 cycles after FLUSH_DONE plus one cycle per queue, leaves
+  out the walk over the function's tags at FLUSH_DONE (up to ``num_tags``
+  cycles, section Function resets). For an idle function with only its admin
+  queues, flr_reset_end reads CSTS.RDY at 0 about 414 cycles after FLUSH_DONE
+  on the client build and about 1,180 on the enterprise build.
 - A Read or Compare with PI that also meets a host read error (a PRP list or
   SGL descriptor read) may end with either status in the top-level model,
   because the specification gives their order only for Writes.
