@@ -9,17 +9,7 @@ failure does not fail CI while it is listed in dv/tests/known_failures.txt.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - test
-     - why it fails
-   * - reset_other_enable_enterprise
-     - when function 0's CC write clearing EN is taken 5 or 9 cycles after
-       function 1's enabling write, COMMANDs of function 0 are still first
-       presented on ``be_req`` up to 8 cycles after it, where step 1 of
-       Controller reset allows one cycle. 13 of the 15 rounds pass.
+Every test passes.
 
 Features not yet built
 ----------------------
