@@ -230,6 +230,20 @@ enterprise build only.
        later read fails. Neither half may reach the back end or complete,
        a pair on the same LBAs then succeeds, and more commands than tags
        follow.
+   * - shutdown_fused_split, delete_fused_split
+     - the same three split pairs with one failed beat, met by a normal
+       shutdown or by Delete I/O SQ while the second read of the failed
+       slot is out at the host. Under the shutdown the pair succeeds before
+       SHUTDOWN, nothing is read after the stop cycle of the SHN write, and
+       a command rung afterwards never completes. Under the deletion both
+       halves complete once with the same status (success or Command Aborted
+       due to SQ Deletion) before the Delete.
+   * - compare_beside_list_read
+     - a Compare of 8 to 24 KiB beside a 128 KiB Read whose PRP list is read
+       from the host, on another SQ or right behind it, with host reads
+       reordered, 300 to 500 cycles long and their data valid one cycle in
+       two. One Compare in four has altered data. Every command completes
+       with its status and the Read's data match the model.
    * - reset_aer_discard
      - a controller reset and an FLR with a masked event type and a pending
        event, then with two AERs outstanding and an event raised while the
@@ -318,6 +332,16 @@ enterprise build only.
        returns after 0 to 31 cycles, one more each round, with the first
        read's beats one cycle in five. The pair is read again whole, the
        failed slot exactly twice.
+   * - rewind_partner_race
+     - a fused Compare ending a fetch read on a CQ with credit for that read,
+       with one entry given back at times swept one cycle a round around the
+       return of the Compare's beat, and the Write's read returning at once.
+       The later read either misses the Compare, which is rewound and read
+       again with its Write, or is in flight, and the Compare then pairs with
+       the Write from it. The sweep is repeated over 11 cycles with the back
+       end taking 2 to 16 cycles and doorbells of three other SQs, and it
+       must cross from one outcome to the other. Every command succeeds and
+       the Compare's slot is read at most twice.
    * - delete_consume_race
      - a Delete I/O SQ fetched just ahead of its SQ's one fetch read of 8
        Reads (both reads 1,200 cycles), whose third SQE fails once and is

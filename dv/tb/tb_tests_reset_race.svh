@@ -7,6 +7,10 @@
       "delete_sq_reset": t_delete_sq_reset();
       "msix_change_pending": t_msix_change_pending();
       "rewind_refetch_race": t_rewind_refetch_race();
+      "rewind_partner_race": t_rewind_partner_race();
+      "shutdown_fused_split": t_fused_split_stop(0);
+      "delete_fused_split": t_fused_split_stop(1);
+      "compare_beside_list_read": t_compare_beside_list_read();
       "delete_consume_race": t_delete_consume_race();
       "delete_last_before_consume": t_delete_last_before_consume();
       "fn_config_in_reset": begin
@@ -1137,6 +1141,339 @@
     end
     host.record_fetches = 0;
     knobs.host_latency = 400;
+    finish_checks();
+  endtask
+
+  // A fused Compare ends a fetch read of SQ 1 because the CQ has credit for that read only, and
+  // the host gives one entry back at a time swept one cycle a round around the return of the
+  // Compare's beat. The read of the Write's block then either misses the Compare, which is
+  // rewound and read again with its Write, or is already in flight, in which case the rewind
+  // finds the head moved and the Compare must pair with the first SQE of that read. The Write's
+  // read returns at once. After the first 48 rounds the sweep narrows to 11 cycles around the
+  // point where the rewind fails, repeated with the back end taking 2 to 16 cycles, so that the
+  // completions of the first read, and doorbells of SQs 2 to 4 that repeat their tails, meet the
+  // rewind at the queue context and delay its result. Every command must complete once with
+  // success.
+  bit rewind_load;
+
+  function int unsigned open_on(int sqid);
+    int unsigned n = 0;
+    foreach (host.outstanding[k]) if (host.outstanding[k].sqid == sqid) n++;
+    return n;
+  endfunction
+
+  // Doorbells that repeat each SQ's tail reach the queue context without a fetch
+  task rewind_background();
+    while (rewind_load) begin
+      for (int q = 2; q <= 4; q++) host.wr(tb_host::sq_doorbell(q), host.sqs[q].tail);
+      @(posedge vif.clk);
+    end
+  endtask
+
+  task t_rewind_partner_race();
+    tb_cmd cmp, wr, c, primer;
+    tb_cmd all[$];
+    longint unsigned t;
+    int unsigned joined = 0, rewound = 0;
+    int unsigned slow = 120;
+    start();
+    create_cq(1, 9, 1, 1, c);
+    create_sq(1, 32, 1, c);
+    create_cq(2, 64, 2, 1, c);
+    for (int q = 2; q <= 4; q++) create_sq(q, 32, 2, c);
+    knobs.host_jitter = 0;
+    knobs.host_ready_pct = 100;
+    knobs.host_rvalid_pct = 100;
+    knobs.axil_gap_max = 0;
+    knobs.be_latency = 20;
+    knobs.be_jitter = 0;
+    host.record_fetches = 1;
+    for (int round = 0; round < 136; round++) begin
+      tb_sq_state s = host.sqs[1];
+      int unsigned base = s.tail;
+      int unsigned cslot = base + 7;
+      int first = -1, reads_of_cmp = 0;
+      bit load = round >= 48;
+      int offset = load ? -10 + (round - 48) % 11 : -16 + round;
+      int unsigned be_wait = load ? 2 + 2 * ((round - 48) / 11) : 20;
+      longint unsigned t_first;
+      string reads = "";
+      check(base % 16 == 0, $sformatf("round %0d: SQ 1 tail %0d not at the start of a round", round, base));
+      all.delete();
+      host.fetches.delete();
+      knobs.host_latency = slow;
+
+      // one entry held at the host leaves credit for slots 1 to 7
+      host.cqs[1].stalled = 1;
+      primer = tb_build::read(1, 7000 + 16 * round, 1);
+      all.push_back(primer);
+      host.submit(primer, 1);
+      wait_cycles(3 * slow + 200);
+
+      for (int i = 1; i < 7; i++) begin
+        c = tb_build::read(1, 7000 + 16 * round + i, 1);
+        all.push_back(c);
+        host.place(c, 1);
+      end
+      fused_pair(1, 7100 + 16 * round, 2, 1, cmp, wr);
+      host.place(cmp, 1);
+      host.place(wr, 1);
+      for (int i = 9; i < 16; i++) begin
+        c = tb_build::read(1, 7000 + 16 * round + i, 1);
+        all.push_back(c);
+        host.place(c, 1);
+      end
+      knobs.be_latency = be_wait;
+      host.ring(1, t);
+
+      // the read up to the Compare, then fast reads
+      t = now();
+      while (first < 0 && now() - t < 20000) begin
+        @(posedge vif.clk);
+        foreach (host.fetches[i]) if (host.fetches[i].sqid == 1 && host.fetches[i].slot == base + 1) first = i;
+      end
+      check(first >= 0, $sformatf("round %0d: no read of slot %0d", round, base + 1));
+      t_first = first >= 0 ? host.fetches[first].t : now();
+      knobs.host_latency = 0;
+      if (load) begin
+        rewind_load = 1;
+        fork
+          rewind_background();
+        join_none
+      end
+      while (longint'(now()) < longint'(t_first) + longint'(slow) + 7 + offset) @(posedge vif.clk);
+      host.release_cq(1);
+      wait_cycles(100);
+      rewind_load = 0;
+      host.wait_idle();
+      knobs.be_latency = 20;
+
+      check(cmp.succeeded() && wr.succeeded(), $sformatf("round %0d: fused pair ended %0h/%02h and %0h/%02h", round,
+                                                         cmp.status.sct, cmp.status.sc, wr.status.sct, wr.status.sc));
+      foreach (all[i]) check(all[i].succeeded(), $sformatf("round %0d: %s status %0h/%02h", round, all[i].describe(),
+                                                           all[i].status.sct, all[i].status.sc));
+      foreach (host.fetches[i]) begin
+        tb_fetch_rec f = host.fetches[i];
+        if (f.sqid != 1) continue;
+        if (f.slot <= cslot && cslot < f.slot + f.count) reads_of_cmp++;
+        reads = {reads, $sformatf(" %0d+%0d@%0d", f.slot - base, f.count, longint'(f.t) - longint'(t_first))};
+      end
+      if (reads_of_cmp == 1) joined++;
+      else rewound++;
+      check(reads_of_cmp <= 2, $sformatf("round %0d: the Compare's slot read %0d times", round, reads_of_cmp));
+      note($sformatf("round %0d: one entry given back %0d cycles after the read of slot 1%s, reads (slot+count@cycle):%s",
+                     round, int'(slow) + 7 + offset,
+                     load ? $sformatf(" beside doorbells, back end %0d cycles", be_wait) : "", reads));
+    end
+    note($sformatf("%0d rounds paired the Compare with a read already in flight, %0d rewound it", joined, rewound));
+    check(joined != 0 && rewound != 0, "the sweep never crossed from a rewound Compare to one paired with a later read");
+    host.record_fetches = 0;
+    knobs.host_latency = 400;
+    knobs.be_latency = 200;
+    finish_checks();
+  endtask
+
+  // Fused pairs split by a shutdown or a deletion
+
+  // A fused pair whose one half is taken while the other is read again after one failed beat, or
+  // whose Compare ends one fetch read and whose Write sits in a later read that fails once. Once
+  // the second read of the failed slot is out at the host (1,500 cycles), either a shutdown starts
+  // (CC.SHN 01b) or the SQ is deleted, with the Delete's SQE read in 100 cycles. A shutdown lets
+  // both fetched halves run, so the pair succeeds before SHUTDOWN, and a command rung after the
+  // SHN write is never fetched. A deletion completes each half once with success or Command
+  // Aborted due to SQ Deletion, the same for both, and the Delete completes after them.
+  task t_fused_split_stop(bit by_delete);
+    tb_cmd cmp, wr, c, del, late;
+    tb_cmd cut[$];
+    tb_cmd none[$];
+    longint unsigned t0, t, t_stop;
+    bit [31:0] v, cc;
+    start();
+    io_queues(1, 32, 32);
+    knobs.host_jitter = 0;
+    knobs.be_jitter = 0;
+    host.record_fetches = 1;
+    for (int round = 0; round < 6; round++) begin
+      tb_sq_state s = host.sqs[1];
+      int kind = round % 3;
+      int waiting;
+      int reread = -1;
+      string what = kind == 0 ? "Compare taken, Write read again" : kind == 1 ? "Write taken, Compare read again" :
+                                "Compare ending a fetch, Write in a later failing read";
+      knobs.host_latency = 400;
+      host.fetches.delete();
+      cut.delete();
+      fused_pair(1, 9000 + 8 * round, 2, 1, cmp, wr);
+      if (by_delete) begin
+        cmp.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortSqDeleted);
+        wr.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortSqDeleted);
+      end
+      if (kind < 2) begin
+        host.place(cmp, 1);
+        host.place(wr, 1);
+        waiting = kind == 0 ? wr.slot : cmp.slot;
+        add_beat_error(s.base + 64 * waiting, s.base + 64 * waiting + 64, 1, tnv_pkg::AxiRespSlverr);
+        host.ring(1, t);
+      end else begin
+        // seven reads and the Compare fill one block, the Write opens the next
+        while (s.tail % 8 != 0) begin
+          c = tb_build::read(1, 9200 + 8 * round + s.tail % 8, 1);
+          host.submit(c, 1);
+          host.wait_cmd(c, 20000);
+        end
+        for (int i = 0; i < 7; i++) begin
+          c = tb_build::read(1, 9100 + 8 * round + i, 1);
+          cut.push_back(c);
+          host.place(c, 1);
+        end
+        host.place(cmp, 1);
+        host.ring(1, t);
+        wait_cycles(20);
+        host.place(wr, 1);
+        waiting = wr.slot;
+        add_beat_error(s.base + 64 * waiting, s.base + 64 * waiting + 64, 1, tnv_pkg::AxiRespSlverr);
+        host.ring(1, t);
+      end
+      foreach (cut[i]) host.wait_cmd(cut[i], 20000);
+
+      // the second read of the failed slot, slow
+      t0 = now();
+      while (s.error_returns[waiting] == 0 && now() - t0 < 20000) @(posedge vif.clk);
+      check(s.error_returns[waiting] != 0, $sformatf("round %0d: the failing SQE read never returned", round));
+      knobs.host_latency = 1500;
+      t0 = now();
+      while (reread < 0 && now() - t0 < 20000) begin
+        int n = 0;
+        @(posedge vif.clk);
+        foreach (host.fetches[i]) begin
+          tb_fetch_rec f = host.fetches[i];
+          if (f.sqid == 1 && f.slot <= waiting && waiting < f.slot + f.count) n++;
+        end
+        if (n >= 2) reread = n;
+      end
+      check(reread >= 0, $sformatf("round %0d: slot %0d was not read again", round, waiting));
+      knobs.host_latency = 100;
+      wait_cycles(100);
+      check(!cmp.done && !wr.done, $sformatf("round %0d: a half of the split pair completed before the %s", round,
+                                             by_delete ? "Delete" : "SHN write"));
+      note($sformatf("round %0d: %s with %s, slot %0d read again", round, by_delete ? "Delete I/O SQ" : "shutdown", what,
+                     waiting));
+
+      if (!by_delete) begin
+        host.rd(RegCc, cc);
+        host.reg_write(RegCc, cc | 32'h4000, t_stop);
+        host.fetches.delete();
+        late = tb_build::read(1, 9300 + round, 1);
+        host.submit(late, 1);
+        t0 = now();
+        while (!(be.t_shutdown.exists(0) && be.t_shutdown[0] > t_stop) && now() - t0 < 20000) @(posedge vif.clk);
+        check(be.t_shutdown.exists(0) && be.t_shutdown[0] > t_stop,
+              $sformatf("round %0d: SHUTDOWN not sent within 20000 cycles of the SHN write", round));
+        check(cmp.done && wr.done && cmp.succeeded() && wr.succeeded(),
+              $sformatf("round %0d: fused pair ended %0d:%0h/%02h and %0d:%0h/%02h across the shutdown", round,
+                        cmp.done, cmp.status.sct, cmp.status.sc, wr.done, wr.status.sct, wr.status.sc));
+        if (be.t_shutdown.exists(0) && be.t_shutdown[0] > t_stop)
+          check(cmp.t_cqe < be.t_shutdown[0] && wr.t_cqe < be.t_shutdown[0],
+                $sformatf("round %0d: the pair's entries at %0d and %0d, SHUTDOWN at %0d", round, cmp.t_cqe, wr.t_cqe,
+                          be.t_shutdown[0]));
+        t0 = now();
+        do host.rd(RegCsts, v); while (v[3:2] != 2'b10 && now() - t0 < 20000);
+        check(v[3:0] == 4'b1001, $sformatf("round %0d: CSTS %08h after the shutdown, expected SHST 10b and RDY", round, v));
+        foreach (host.fetches[i])
+          check(host.fetches[i].t <= t_stop + StopLagWrite,
+                $sformatf("round %0d: SQ %0d slot %0d read %0d cycles after the SHN write", round, host.fetches[i].sqid,
+                          host.fetches[i].slot, host.fetches[i].t - t_stop));
+        check(!late.done, $sformatf("round %0d: %s rung during the shutdown and completed", round, late.describe()));
+        reset_fn0(0, none);
+        err_rules.delete();
+        reenable_fn0(0);
+        io_queues(1, 32, 32);
+      end else begin
+        del = tb_build::delete_q(1, 1);
+        host.submit(del, 0);
+        host.wait_cmd(del, 20000);
+        check(del.done && del.succeeded(), $sformatf("round %0d: Delete I/O SQ did not succeed", round));
+        check(cmp.done && wr.done, $sformatf("round %0d: a half of the split pair had no entry after the Delete's",
+                                             round));
+        check(cmp.done && wr.done && cmp.status == wr.status,
+              $sformatf("round %0d: the pair's halves ended %0h/%02h and %0h/%02h", round, cmp.status.sct,
+                        cmp.status.sc, wr.status.sct, wr.status.sc));
+        check(cmp.t_cqe < del.t_cqe && wr.t_cqe < del.t_cqe,
+              $sformatf("round %0d: the pair's entries at %0d and %0d, the Delete's at %0d", round, cmp.t_cqe,
+                        wr.t_cqe, del.t_cqe));
+        note($sformatf("round %0d: pair ended %0h/%02h", round, cmp.status.sct, cmp.status.sc));
+        knobs.host_latency = 400;
+        wait_cycles(2000);
+        host.drop_sq(1);
+        err_rules.delete();
+        create_sq(1, 32, 1, c);
+      end
+
+      // the pair's LBAs again, with a fused pair that must succeed
+      knobs.host_latency = 400;
+      fused_pair(1, 9000 + 8 * round, 2, 1, cmp, wr);
+      submit_pair(cmp, wr, 1);
+      host.wait_idle();
+      check(cmp.succeeded() && wr.succeeded(), $sformatf("round %0d: fused pair after the %s ended %0h/%02h and %0h/%02h",
+                                                         round, by_delete ? "Delete" : "shutdown", cmp.status.sct,
+                                                         cmp.status.sc, wr.status.sct, wr.status.sc));
+    end
+    host.record_fetches = 0;
+    for (int i = 0; i < 40; i++) host.submit(tb_build::read(1, 9400 + i, 1), 1, i % 8 == 7);
+    finish_checks();
+  endtask
+
+  // Compare beside a Read with a PRP list
+
+  // A Compare of 8 to 24 KiB on SQ 1 and a 128 KiB Read, whose PRP list is read from the host, on
+  // SQ 2 or right behind the Compare on SQ 1. The Read is rung 0 to 28 cycles after the Compare,
+  // and host reads come back after 300 cycles with up to 200 more, reordered, and with read data
+  // valid one cycle in two. The Compare's host data are then read while the Read waits for its
+  // list beat behind them. One Compare in four is given altered data. Every command must
+  // complete with its status and the Read's data must match the model.
+  task t_compare_beside_list_read();
+    tb_cmd cmp, rd;
+    tb_cmd all[$];
+    int unsigned block;
+    longint unsigned t;
+    start();
+    io_queues(2, 32, 32);
+    block = model.ns[1].block;
+    knobs.host_latency = 300;
+    knobs.host_jitter = 200;
+    knobs.host_reorder = 1;
+    knobs.host_rvalid_pct = 50;
+    knobs.be_latency = 20;
+    knobs.be_jitter = 0;
+    for (int round = 0; round < 24; round++) begin
+      int unsigned cmp_nlb = (8192 + 8192 * (round % 3)) / block;
+      bit same_sq = round % 2 == 1;
+      all.delete();
+      cmp = tb_build::compare(1, 20000 + 64 * round, cmp_nlb, round % 4 == 3);
+      rd = tb_build::read(1, 40000 + 256 * round, 131072 / block);
+      check(rd.list_pages.size() != 0, $sformatf("round %0d: the Read of %0d bytes has no PRP list", round, rd.nbytes));
+      all.push_back(cmp);
+      all.push_back(rd);
+      if (same_sq) begin
+        host.place(cmp, 1);
+        host.place(rd, 1);
+        host.ring(1, t);
+      end else begin
+        host.submit(cmp, 1);
+        wait_cycles(4 * (round / 2 % 8));
+        host.submit(rd, 2);
+      end
+      host.wait_idle();
+      foreach (all[i])
+        check(all[i].done && all[i].status_ok(), $sformatf("round %0d: %s ended %0h/%02h", round, all[i].describe(),
+                                                            all[i].status.sct, all[i].status.sc));
+      note($sformatf("round %0d: Compare of %0d bytes%s, Read %s, Compare %0h/%02h", round, cmp.nbytes,
+                     round % 4 == 3 ? " with altered data" : "", same_sq ? "behind it on SQ 1" :
+                     $sformatf("on SQ 2 after %0d cycles", 4 * (round / 2 % 8)), cmp.status.sct, cmp.status.sc));
+    end
+    knobs.host_latency = 400;
+    knobs.host_rvalid_pct = 100;
+    knobs.be_latency = 200;
     finish_checks();
   endtask
 
