@@ -1334,13 +1334,21 @@
         add_beat_error(s.base + 64 * waiting, s.base + 64 * waiting + 64, 1, tnv_pkg::AxiRespSlverr);
         host.ring(1, t);
       end
-      foreach (cut[i]) host.wait_cmd(cut[i], 20000);
-
       // the second read of the failed slot, slow
+      t0 = now();
+      while (reread < 0 && now() - t0 < 20000) begin
+        @(posedge vif.clk);
+        foreach (host.fetches[i]) begin
+          tb_fetch_rec f = host.fetches[i];
+          if (f.sqid == 1 && f.slot <= waiting && waiting < f.slot + f.count) reread = 0;
+        end
+      end
+      knobs.host_latency = 1500;
+      reread = -1;
+      foreach (cut[i]) host.wait_cmd(cut[i], 20000);
       t0 = now();
       while (s.error_returns[waiting] == 0 && now() - t0 < 20000) @(posedge vif.clk);
       check(s.error_returns[waiting] != 0, $sformatf("round %0d: the failing SQE read never returned", round));
-      knobs.host_latency = 1500;
       t0 = now();
       while (reread < 0 && now() - t0 < 20000) begin
         int n = 0;
