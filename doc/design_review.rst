@@ -41,7 +41,9 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - The Compare is dropped and the fetch head rewound if no later fetch is
        in flight. The SQ's next fetch takes both SQEs with two credits. Pairs
        on a 2-entry CQ complete with Missing Fused Command.
-     - fused_block_boundary, fused_wrap, fused_eight_sq, fused_missing, fused_cq2; queue protocol model. Reset, shutdown and deletion while a pair is split: not yet covered
+     - fused_block_boundary, fused_wrap, fused_eight_sq, fused_missing,
+       fused_cq2, and reset_fused_split, shutdown_fused_split and
+       delete_fused_split for a split pair; queue protocol model
    * - DR-3
      - A Compare read its host data through the reorder buffer while the
        read-direction PI path belonged to a Read waiting for a PRP list beat
@@ -51,7 +53,8 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - Compare is moved by the buffer-to-host mover, which issues its host
        reads only after taking the command, so the comparator waits only on
        buffer reads.
-     - tnv_dma unit testbench (Compare with reads of other walks alongside). The top-level case with a 128 KiB Read: not yet covered
+     - tnv_dma unit testbench (Compare with reads of other walks
+       alongside); compare_beside_list_read (both builds)
    * - DR-4
      - An AER held its admin CQ reservation until an event came. With a
        2-entry admin CQ, an AER followed by Create I/O CQ hung the admin

@@ -119,9 +119,24 @@ Weaknesses
 ----------
 
 - No top-level test shows the rule that no SQE of an SQ is taken while its
-  rewind's result is outstanding. With the rule taken out of a copy of the
-  RTL, rewind_hold, rewind_fetch_whole and rewind_refetch_race still pass,
-  and no port stimulus that would show it is known.
+  rewind's result is outstanding. The rule matters when a fused Compare ends
+  a fetch read, its rewind is sent, and a later read of the SQ was already
+  in flight. The rewind then fails, and the Compare is linked to the first
+  SQE of that read when the result arrives. A Write decoded before the
+  result would find no partner and complete with Missing Fused Command,
+  leaving the Compare behind. The rewind's notice waits until the later
+  fetch's result is back, and from that cycle the rewind reaches its result
+  about 9 cycles later, while the Write needs about 10 even when the host
+  returns the SQE read at once, so the Write always finds the link set.
+  rewind_partner_race drives that case (47 of its 136 rounds end with a
+  failed rewind, counted by a probe in a copy of the testbench), with
+  doorbells of three other SQs and completions of the first read sent to
+  the queue context beside the rewind. Every failed rewind still took exactly 5
+  cycles from its issue to its result. With the rule taken
+  out (``make planted``, row P3) rewind_partner_race, rewind_refetch_race,
+  rewind_hold and rewind_fetch_whole pass, so the rule is shown by the
+  ``tnv_cmd`` unit testbench only. It would become visible at the ports if
+  the rewind's way to the queue context grew by two cycles.
 - flr_reset_end cannot tell an FLR_REQUEST taken in the cycle the controller
   reset reports its end from one taken just after, because the reset's
   CSTS.RDY clear then falls inside the FLR's SLVERR window and the FLR runs
@@ -215,10 +230,8 @@ Weaknesses
   while its REWIND result is outstanding, and no completion of a deleting
   SQ's command goes out before its CONSUME) are enforced in ``tnv_cmd``.
   With the CONSUME rule taken out (``make planted``, row P4) delete_consume
-  and delete_refetch fail. With the REWIND rule taken out (row P3)
-  rewind_refetch_race, rewind_hold and rewind_fetch_whole still pass, so that
-  rule is shown by the ``tnv_cmd`` unit testbench only. The model has not
-  been rerun against the RTL.
+  and delete_refetch fail. The REWIND rule is not seen at the ports (above).
+  The model has not been rerun against the RTL.
 - An FLR_REQUEST that meets a controller reset's done report at its grant
   turns the reset into the FLR. Undoing that (``make planted``, row P6) sends
   a Disable report two cycles after the FLR_REQUEST, when every BAR0 access
