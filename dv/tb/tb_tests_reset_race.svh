@@ -1436,9 +1436,10 @@
   // A Compare of 8 to 24 KiB on SQ 1 and a 128 KiB Read, whose PRP list is read from the host, on
   // SQ 2 or right behind the Compare on SQ 1. The Read is rung 0 to 28 cycles after the Compare,
   // and host reads come back after 300 cycles with up to 200 more, reordered, and with read data
-  // valid one cycle in two. The Compare's host data are then read while the Read waits for its
-  // list beat behind them. One Compare in four is given altered data. Every command must
-  // complete with its status and the Read's data must match the model.
+  // valid one cycle in two, so that the Compare's host data can be read while the Read waits for
+  // its list beat behind them. The test does not see whether a round reached that order. One
+  // Compare in four is given altered data. Every command must complete with its status and the
+  // Read's data must match the model.
   task t_compare_beside_list_read();
     tb_cmd cmp, rd;
     tb_cmd all[$];
