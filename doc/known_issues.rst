@@ -137,10 +137,6 @@ Weaknesses
   rewind_hold and rewind_fetch_whole pass, so the rule is shown by the
   ``tnv_cmd`` unit testbench only. It would become visible at the ports if
   the rewind's way to the queue context grew by two cycles.
-- compare_beside_list_read aims its timing at a Compare whose host data
-  are read while a 128 KiB Read waits for a PRP list beat behind them, but
-  it does not record the order of those reads at the host port, so it is
-  not known how many of its 24 rounds reached that case.
 - flr_reset_end cannot tell an FLR_REQUEST taken in the cycle the controller
   reset reports its end from one taken just after, because the reset's
   CSTS.RDY clear then falls inside the FLR's SLVERR window and the FLR runs

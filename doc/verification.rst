@@ -242,8 +242,11 @@ enterprise build only.
      - a Compare of 8 to 24 KiB beside a 128 KiB Read whose PRP list is read
        from the host, on another SQ or right behind it, with host reads
        reordered, 300 to 500 cycles long and their data valid one cycle in
-       two. One Compare in four has altered data. Every command completes
-       with its status and the Read's data match the model.
+       two. A round counts when the Read's first list read is issued
+       between the Compare's first data read and its last data beat, and
+       at least 6 of the 24 must (all 24 do on both builds with seed 1).
+       One Compare in four has altered data. Every command completes with
+       its status and the Read's data match the model.
    * - reset_aer_discard
      - a controller reset and an FLR with a masked event type and a pending
        event, then with two AERs outstanding and an event raised while the

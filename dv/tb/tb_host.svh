@@ -98,6 +98,11 @@ class tb_host;
 
   // SQE fetch reads, recorded when a test asks for them
   bit record_fetches;
+  // host reads of data and PRP lists, by command
+  bit record_reads;
+  longint unsigned list_ar_t[int][$];
+  longint unsigned data_ar_t[int][$];
+  longint unsigned data_beat_t[int];
   tb_fetch_rec fetches[$];
 
   // status of corrupted commands against the model
@@ -403,6 +408,11 @@ class tb_host;
   function void on_fetch_ar(longint unsigned addr, longint unsigned nbytes);
     tb_region r;
     tb_fetch_rec f;
+    if (record_reads) begin
+      r = regions.find(addr, 0);
+      if (r != null && r.kind == RegionPrpList) list_ar_t[r.owner].push_back(now());
+      if (r != null && r.kind == RegionDataOut) data_ar_t[r.owner].push_back(now());
+    end
     if (!record_fetches) return;
     r = regions.find(addr, 0);
     if (r == null || r.kind != RegionSq || !sqs.exists(r.owner)) return;
@@ -423,6 +433,7 @@ class tb_host;
     tb_sq_state s;
     int unsigned slot;
     if (regions.payload_line(line_addr)) host_r_payload_beats++;
+    if (record_reads && r != null && r.kind == RegionDataOut) data_beat_t[r.owner] = now();
     if (r == null || r.kind != RegionSq || !sqs.exists(r.owner)) return;
     s = sqs[r.owner];
     slot = (line_addr - s.base) / 64;

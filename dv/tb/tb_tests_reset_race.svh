@@ -1437,13 +1437,15 @@
   // SQ 2 or right behind the Compare on SQ 1. The Read is rung 0 to 28 cycles after the Compare,
   // and host reads come back after 300 cycles with up to 200 more, reordered, and with read data
   // valid one cycle in two, so that the Compare's host data can be read while the Read waits for
-  // its list beat behind them. The test does not see whether a round reached that order. One
-  // Compare in four is given altered data. Every command must complete with its status and the
-  // Read's data must match the model.
+  // its list beat behind them. A round counts as reaching that order when the Read's first list
+  // read is issued after the Compare's first data read and before its last data beat, and at
+  // least 6 rounds must. One Compare in four is given altered data. Every command must complete
+  // with its status and the Read's data must match the model.
   task t_compare_beside_list_read();
     tb_cmd cmp, rd;
     tb_cmd all[$];
     int unsigned block;
+    int unsigned reached = 0;
     longint unsigned t;
     start();
     io_queues(2, 32, 32);
@@ -1454,6 +1456,7 @@
     knobs.host_rvalid_pct = 50;
     knobs.be_latency = 20;
     knobs.be_jitter = 0;
+    host.record_reads = 1;
     for (int round = 0; round < 24; round++) begin
       int unsigned cmp_nlb = (8192 + 8192 * (round % 3)) / block;
       bit same_sq = round % 2 == 1;
@@ -1476,10 +1479,20 @@
       foreach (all[i])
         check(all[i].done && all[i].status_ok(), $sformatf("round %0d: %s ended %0h/%02h", round, all[i].describe(),
                                                             all[i].status.sct, all[i].status.sc));
-      note($sformatf("round %0d: Compare of %0d bytes%s, Read %s, Compare %0h/%02h", round, cmp.nbytes,
-                     round % 4 == 3 ? " with altered data" : "", same_sq ? "behind it on SQ 1" :
-                     $sformatf("on SQ 2 after %0d cycles", 4 * (round / 2 % 8)), cmp.status.sct, cmp.status.sc));
+      begin
+        bit behind = host.list_ar_t.exists(rd.serial) && host.data_ar_t.exists(cmp.serial) &&
+                     host.data_beat_t.exists(cmp.serial) && host.list_ar_t[rd.serial][0] > host.data_ar_t[cmp.serial][0] &&
+                     host.list_ar_t[rd.serial][0] < host.data_beat_t[cmp.serial];
+        if (behind) reached++;
+        note($sformatf("round %0d: Compare of %0d bytes%s, Read %s, Compare %0h/%02h%s", round, cmp.nbytes,
+                       round % 4 == 3 ? " with altered data" : "", same_sq ? "behind it on SQ 1" :
+                       $sformatf("on SQ 2 after %0d cycles", 4 * (round / 2 % 8)), cmp.status.sct, cmp.status.sc,
+                       behind ? ", list read among the Compare's data reads" : ""));
+      end
     end
+    note($sformatf("%0d of 24 rounds read the Read's PRP list among the Compare's data reads", reached));
+    check(reached >= 6, $sformatf("only %0d rounds read the Read's PRP list among the Compare's data reads", reached));
+    host.record_reads = 0;
     knobs.host_latency = 400;
     knobs.host_rvalid_pct = 100;
     knobs.be_latency = 200;
