@@ -128,11 +128,16 @@ Weaknesses
   fetch's result is back, and from that cycle the rewind reaches its result
   about 9 cycles later, while the Write needs about 10 even when the host
   returns the SQE read at once, so the Write always finds the link set.
-  rewind_partner_race drives that case (47 of its 136 rounds end with a
+  rewind_partner_race drives that case (75 of its 180 rounds end with a
   failed rewind, counted by a probe in a copy of the testbench), with
   doorbells of three other SQs and completions of the first read sent to
-  the queue context beside the rewind. Every failed rewind still took exactly 5
-  cycles from its issue to its result. With the rule taken
+  the queue context beside the rewind, and with a failed slot ahead of the
+  Compare whose second read shares the channel of the rewind's notice. The
+  queue context never delayed a failed rewind (5 cycles from its issue to
+  its result each time). The second read did delay the notice, and its SQE
+  was then decoded while the rewind was out, but the Write still came at
+  least one cycle after the result. An SQE other than the partner taken in
+  that window changes nothing at the ports. With the rule taken
   out (``make planted``, row P3) rewind_partner_race, rewind_refetch_race,
   rewind_hold and rewind_fetch_whole pass, so the rule is shown by the
   ``tnv_cmd`` unit testbench only. It would become visible at the ports if

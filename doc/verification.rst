@@ -342,9 +342,10 @@ enterprise build only.
        The later read either misses the Compare, which is rewound and read
        again with its Write, or is in flight, and the Compare then pairs with
        the Write from it. The sweep is repeated over 11 cycles with the back
-       end taking 2 to 16 cycles and doorbells of three other SQs, and it
-       must cross from one outcome to the other. Every command succeeds and
-       the Compare's slot is read at most twice.
+       end taking 2 to 16 cycles and doorbells of three other SQs, and
+       again with one of the four slots ahead of the Compare failing once.
+       The sweep must cross from one outcome to the other. Every command
+       succeeds and the Compare's slot is read at most twice.
    * - delete_consume_race
      - a Delete I/O SQ fetched just ahead of its SQ's one fetch read of 8
        Reads (both reads 1,200 cycles), whose third SQE fails once and is

@@ -1152,15 +1152,11 @@
   // read returns at once. After the first 48 rounds the sweep narrows to 11 cycles around the
   // point where the rewind fails, repeated with the back end taking 2 to 16 cycles, so that the
   // completions of the first read, and doorbells of SQs 2 to 4 that repeat their tails, meet the
-  // rewind at the queue context and delay its result. Every command must complete once with
-  // success.
+  // rewind at the queue context and delay its result. The last 44 rounds sweep the same 11
+  // cycles with one of slots 3 to 6 failing once, so that its second read goes out on the
+  // channel that carries the rewind's notice and returns while the rewind is out. Every command
+  // must complete once with success.
   bit rewind_load;
-
-  function int unsigned open_on(int sqid);
-    int unsigned n = 0;
-    foreach (host.outstanding[k]) if (host.outstanding[k].sqid == sqid) n++;
-    return n;
-  endfunction
 
   // Doorbells that repeat each SQ's tail reach the queue context without a fetch
   task rewind_background();
@@ -1188,13 +1184,14 @@
     knobs.be_latency = 20;
     knobs.be_jitter = 0;
     host.record_fetches = 1;
-    for (int round = 0; round < 136; round++) begin
+    for (int round = 0; round < 180; round++) begin
       tb_sq_state s = host.sqs[1];
       int unsigned base = s.tail;
       int unsigned cslot = base + 7;
       int first = -1, reads_of_cmp = 0;
-      bit load = round >= 48;
-      int offset = load ? -10 + (round - 48) % 11 : -16 + round;
+      bit load = round >= 48 && round < 136;
+      bit refetch = round >= 136;
+      int offset = load ? -10 + (round - 48) % 11 : refetch ? -10 + (round - 136) % 11 : -16 + round;
       int unsigned be_wait = load ? 2 + 2 * ((round - 48) / 11) : 20;
       longint unsigned t_first;
       string reads = "";
@@ -1223,6 +1220,8 @@
         all.push_back(c);
         host.place(c, 1);
       end
+      if (refetch) add_beat_error(s.base + 64 * (cslot - 1 - (round - 136) / 11),
+                                  s.base + 64 * (cslot - (round - 136) / 11), 1, tnv_pkg::AxiRespSlverr);
       knobs.be_latency = be_wait;
       host.ring(1, t);
 
@@ -1247,6 +1246,7 @@
       rewind_load = 0;
       host.wait_idle();
       knobs.be_latency = 20;
+      err_rules.delete();
 
       check(cmp.succeeded() && wr.succeeded(), $sformatf("round %0d: fused pair ended %0h/%02h and %0h/%02h", round,
                                                          cmp.status.sct, cmp.status.sc, wr.status.sct, wr.status.sc));
@@ -1263,7 +1263,8 @@
       check(reads_of_cmp <= 2, $sformatf("round %0d: the Compare's slot read %0d times", round, reads_of_cmp));
       note($sformatf("round %0d: one entry given back %0d cycles after the read of slot 1%s, reads (slot+count@cycle):%s",
                      round, int'(slow) + 7 + offset,
-                     load ? $sformatf(" beside doorbells, back end %0d cycles", be_wait) : "", reads));
+                     load ? $sformatf(" beside doorbells, back end %0d cycles", be_wait) :
+                     refetch ? $sformatf(", slot %0d failing once", 6 - (round - 136) / 11) : "", reads));
     end
     note($sformatf("%0d rounds paired the Compare with a read already in flight, %0d rewound it", joined, rewound));
     check(joined != 0 && rewound != 0, "the sweep never crossed from a rewound Compare to one paired with a later read");
