@@ -9,8 +9,7 @@ failure does not fail CI while it is listed in dv/tests/known_failures.txt.
 Failing tests
 -------------
 
-No test of ``make test`` is listed as a known failure
-(dv/tests/known_failures.txt holds only its header).
+Every test passes.
 
 Features not yet built
 ----------------------
@@ -125,6 +124,40 @@ Targets and checks not yet met or run
 Weaknesses
 ----------
 
+- No top-level test shows the rule that no SQE of an SQ is taken while its
+  rewind's result is outstanding. The rule matters when a fused Compare ends
+  a fetch read, its rewind is sent, and a later read of the SQ was already
+  in flight. The rewind then fails, and the Compare is linked to the first
+  SQE of that read when the result arrives. A Write decoded before the
+  result would find no partner and complete with Missing Fused Command,
+  leaving the Compare behind. The rewind's notice waits until the later
+  fetch's result is back, and from that cycle the rewind reaches its result
+  about 9 cycles later, while the Write needs about 10 even when the host
+  returns the SQE read at once, so the Write always finds the link set.
+  rewind_partner_race drives that case (75 of its 180 rounds end with a
+  failed rewind, counted by a probe in a copy of the testbench), with
+  doorbells of three other SQs and completions of the first read sent to
+  the queue context beside the rewind, and with a failed slot ahead of the
+  Compare whose second read shares the channel of the rewind's notice. The
+  queue context never delayed a failed rewind (5 cycles from its issue to
+  its result each time). The second read did delay the notice, and its SQE
+  was then decoded while the rewind was out, but the Write still came at
+  least one cycle after the result. An SQE other than the partner taken in
+  that window changes nothing at the ports. With the rule taken
+  out (``make planted``, row P3) rewind_partner_race, rewind_refetch_race,
+  rewind_hold and rewind_fetch_whole pass, so the rule is shown by the
+  ``tnv_cmd`` unit testbench only. It would become visible at the ports if
+  the rewind's way to the queue context grew by two cycles.
+- flr_reset_end cannot tell an FLR_REQUEST taken in the cycle the controller
+  reset reports its end from one taken just after, because the reset's
+  CSTS.RDY clear then falls inside the FLR's SLVERR window and the FLR runs
+  again from step 1. It can only be seen inside ``tnv_rst``.
+- The example of the specification's Controller reset section, CSTS.RDY
+  clearing about 20 cycles after FLUSH_DONE plus one cycle per queue, leaves
+  out the walk over the function's tags at FLUSH_DONE (up to ``num_tags``
+  cycles, section Function resets). For an idle function with only its admin
+  queues, flr_reset_end reads CSTS.RDY at 0 about 414 cycles after FLUSH_DONE
+  on the client build and about 1,180 on the enterprise build.
 - A Read or Compare with PI that also meets a host read error (a PRP list or
   SGL descriptor read) may end with either status in the top-level model,
   because the specification gives their order only for Writes.
@@ -220,10 +253,8 @@ Weaknesses
   while its REWIND result is outstanding, and no completion of a deleting
   SQ's command goes out before its CONSUME) are enforced in ``tnv_cmd``.
   With the CONSUME rule taken out (``make planted``, row P4) delete_consume
-  and delete_refetch fail. With the REWIND rule taken out (row P3)
-  rewind_refetch_race, rewind_hold and rewind_fetch_whole still pass, so that
-  rule is shown by the ``tnv_cmd`` unit testbench only. The model has not
-  been rerun against the RTL.
+  and delete_refetch fail. The REWIND rule is not seen at the ports (above).
+  The model has not been rerun against the RTL.
 - An FLR_REQUEST that meets a controller reset's done report at its grant
   turns the reset into the FLR. Undoing that (``make planted``, row P6) sends
   a Disable report two cycles after the FLR_REQUEST, when every BAR0 access

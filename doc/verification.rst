@@ -168,6 +168,15 @@ enterprise build only.
    * - coal_basic, coal_reset
      - Interrupt Coalescing by count and by time, CD, an I/O CQ on the admin
        vector, and a controller reset with entries counted
+   * - msix_change_pending
+     - CD set, and THR and TIME set to 0, while entries are counted (their
+       message within one scan pass of the Set Features entry), and CD and
+       THR changed on a masked vector with its pending bit set or with
+       entries counted, each unmask then sending one message. On the
+       enterprise build, function 1 reset with a vector pending and entries
+       counted, and an FN_CONFIG that moves its vectors up by one: each new
+       vector reads the entry, mask and pending bit of the old one above it,
+       and the counted entries send nothing.
    * - random_mix, corrupt_20k_ci, corrupt_20k
      - random traffic, and the 20,000-command run with one command in five
        corrupted, bad doorbells and host read errors
@@ -221,6 +230,23 @@ enterprise build only.
        later read fails. Neither half may reach the back end or complete,
        a pair on the same LBAs then succeeds, and more commands than tags
        follow.
+   * - shutdown_fused_split, delete_fused_split
+     - the same three split pairs with one failed beat, met by a normal
+       shutdown or by Delete I/O SQ while the second read of the failed
+       slot is out at the host. Under the shutdown the pair succeeds before
+       SHUTDOWN, nothing is read after the stop cycle of the SHN write, and
+       a command rung afterwards never completes. Under the deletion both
+       halves complete once with the same status (success or Command Aborted
+       due to SQ Deletion) before the Delete.
+   * - compare_beside_list_read
+     - a Compare of 8 to 24 KiB beside a 128 KiB Read whose PRP list is read
+       from the host, on another SQ or right behind it, with host reads
+       reordered, 300 to 500 cycles long and their data valid one cycle in
+       two. A round counts when the Read's first list read is issued
+       between the Compare's first data read and its last data beat, and
+       at least 6 of the 24 must (all 24 do on both builds with seed 1).
+       One Compare in four has altered data. Every command completes with
+       its status and the Read's data match the model.
    * - reset_aer_discard
      - a controller reset and an FLR with a masked event type and a pending
        event, then with two AERs outstanding and an event raised while the
@@ -257,6 +283,38 @@ enterprise build only.
    * - abort_delete_race
      - an Abort and a Delete I/O SQ of the same SQ in one admin doorbell, in
        both orders, with the target waiting for its GRANT
+   * - reset_gate_traffic
+     - a controller reset and an FLR in turn, taken while the payload reads
+       of 128 KiB Writes stream out (a new AR in 3 of the 4 cycles up to it,
+       IDs free) and the host writes of 128 KiB Reads are owed W beats and
+       wait for B (one W cycle in seven, B 1,000 cycles late)
+   * - flr_reset_end
+     - FLR_REQUEST taken one cycle later each round, from 12 cycles before
+       to 9 after the cycle CSTS.RDY falls in a calibration reset. Exactly
+       one FLR_DONE, SLVERR for every access in between, reset values
+       after, and a second FLUSH when the reset was seen to end first.
+   * - reset_other_enable, shutdown_other_enable, flr_other_enable
+       (enterprise build)
+     - a CC write clearing EN, a CC write setting SHN or an FLR_REQUEST of
+       function 0, busy with Reads and Writes on CQs of 8 entries, 0 to 28
+       cycles after function 1's enabling write, in steps of 2. A doorbell
+       of function 0 rung right after it is never fetched, and function 1
+       becomes ready and runs its commands every round.
+   * - delete_sq_reset
+     - a Delete I/O SQ waiting for its Reads at the back end when a
+       controller reset or FLR begins. Neither completes, Deletes of the old
+       SQ and CQ ids after the new enable get Invalid Queue Identifier, and
+       a Delete with Reads in their transfer then completes after them.
+   * - fn_config_in_reset (enterprise build)
+     - an FN_CONFIG of function 1 with 2 queues and 4 vectors in place of 8
+       and 9, taken during its controller reset and during its FLR. It is
+       dropped with CSTS.CFS set in function 0. Through the reset the MSI-X
+       entries, masks and pending bits of vectors 3 and 5 stay as written
+       and the kept pending bit sends its message at the unmask. After the
+       FLR all 9 vectors read their reset values. Last comes the same
+       FN_CONFIG during an FLR of function 1 while CSTS.RDY is 0, which the
+       specification applies, since it refuses an FN_CONFIG only for a
+       function with CSTS.RDY 1 (``FnConfigInIdleFlrRefused`` in the test).
    * - delete_sq_abort, delete_consume, delete_refetch
      - Delete I/O SQ with commands at the back end and with commands in
        their transfer, and deletions racing slow SQE reads returned out of
@@ -271,6 +329,34 @@ enterprise build only.
        the credit back at 24 times one cycle apart around the return of its
        second read, which is where the rewind of its slot meets a fetch of
        the Write's block.
+   * - rewind_refetch_race
+     - a fused Compare that ends a fetch read on a CQ with credit for that
+       read only, while a beat three slots earlier fails and its second read
+       returns after 0 to 31 cycles, one more each round, with the first
+       read's beats one cycle in five. The pair is read again whole, the
+       failed slot exactly twice.
+   * - rewind_partner_race
+     - a fused Compare ending a fetch read on a CQ with credit for that read,
+       with one entry given back at times swept one cycle a round around the
+       return of the Compare's beat, and the Write's read returning at once.
+       The later read either misses the Compare, which is rewound and read
+       again with its Write, or is in flight, and the Compare then pairs with
+       the Write from it. The sweep is repeated over 11 cycles with the back
+       end taking 2 to 16 cycles and doorbells of three other SQs, and
+       again with one of the four slots ahead of the Compare failing once.
+       The sweep must cross from one outcome to the other. Every command
+       succeeds and the Compare's slot is read at most twice.
+   * - delete_consume_race
+     - a Delete I/O SQ fetched just ahead of its SQ's one fetch read of 8
+       Reads (both reads 1,200 cycles), whose third SQE fails once and is
+       read again after 40 to 720 cycles, 40 more each round. Every entry
+       the block writes itself carries an SQHD past its own slot.
+   * - delete_last_before_consume
+     - a Flush, the only command of its SQ, answered one cycle after its
+       COMMAND, and a Delete I/O SQ rung from 8 cycles before to 23 cycles
+       after the SQ's doorbell, with SQE reads of 4 cycles and another SQ
+       busy beside it. The SQ is created again at once, and the first
+       entries of the new SQ must carry SQHDs of its own slots.
    * - perf_idle_latency, perf_read_4k
      - the latency and throughput figures of the README
    * - sgl_rw, sgl_compare, sgl_fused
@@ -360,7 +446,9 @@ the GRANTs it has not yet presented and holds the function's tags until
 FLUSH_DONE is taken, so that a tag used again too early is caught. CSTS.RDY
 may read 0 only after FLUSH_DONE has been taken. Every TRANSFER_DONE,
 in a reset or not, must come after the responses of every buffer
-transaction on its tag's region.
+transaction on its tag's region. In reset_gate_traffic the back-end model also
+refuses a FLUSH first presented while a host transaction of its function
+waits for its response.
 
 Two assertions at the end of ``tnv_top`` check the drain rule in every
 top-level run of both builds. ``a_drain_exact`` fails when ``tnv_rst`` sees
@@ -378,9 +466,10 @@ after it, and the first after FLR_DONE exactly one cycle after it.
 
 An Abort must write its CQE within 300 cycles of its SQE returning from the
 host while the admin CQ has room. The tests print each time as
-``abort_<case>_cycles`` with the bound. In the two rewind tests a read that
+``abort_<case>_cycles`` with the bound. In the three rewind tests a read that
 starts at the Compare's slot must not follow a read that started past it,
-and in rewind_fetch_whole the read after a rewind must hold the Write too.
+and in rewind_fetch_whole and rewind_refetch_race the read after a rewind
+must hold the Write too.
 In the deletion tests every command that the block completes itself (never
 sent to the back end, or Data Transfer Error after three failed reads) must
 carry an SQHD past its own slot.
