@@ -203,8 +203,20 @@ Weaknesses
 - The two rules that the queue protocol model found (no SQE of an SQ is taken
   while its REWIND result is outstanding, and no completion of a deleting
   SQ's command goes out before its CONSUME) are enforced in ``tnv_cmd`` and
-  shown by its unit testbench only. Neither has a top-level test, and the
-  model has not been rerun against the RTL.
+  shown by its unit testbench and the ``queue_delete`` model only. Neither
+  has a top-level test.
+- A command run by a mover completes without waiting for the CONSUME over
+  its slot. When it is a deleting SQ's last command, the Delete I/O SQ can
+  complete with that CONSUME still in ``tnv_cmd``, which then reaches a
+  deleted or newly created SQ. The ``queue_delete`` model finds this in
+  eight steps when it lets the movers run that fast (verification plan,
+  Queue protocol models). The RTL relies on the CONSUME leaving ``tnv_cmd``
+  a few cycles after the take, long before any back-end completion, and no
+  test tries to stretch that window.
+- The ``queue_delete`` model never leaves a Compare alone after its REWIND,
+  so the late buffer pushing out its oldest completion is not reached there
+  either. Its late and front buffers hold one completion each, against 8 and
+  2 in the RTL.
 - ``tnv_cmd`` holds the completions of deleting SQs in a buffer of 8, and
   sends an SQE back to be read again when it is full (``tnv_cmd`` in Unit
   interfaces). Each SQE sent back costs a host read, and while a refetch is

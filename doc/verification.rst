@@ -677,8 +677,102 @@ Mutants and proofs
 test bugs, to copies of the tree and runs each against its test. Every row of
 the units in dv/mutants/active_units.txt is caught, except M19, which is
 accepted as an equivalent fault (see the known issues). ``make model`` runs the
-two Murphi models, and ``make formal`` the SymbiYosys proofs with their
+Murphi models (below), and ``make formal`` the SymbiYosys proofs with their
 concurrent-assertion twins in the simulator (formal/README.rst). CI runs the
 mutants and the proofs. A proof that does not close stays in
 formal/known_failures.txt, is reported by every run, and is in the known
 issues.
+
+Queue protocol models
+---------------------
+
+``make model`` runs three Murphi models with Rumur, each stopped after five
+minutes. ``qctx_pipe`` checks the queue context pipeline against sequential
+operation. ``queue_proto`` runs the queue protocol between the host and the
+controller with the rules as the interface specification states them (Queue
+protocol decisions), and it first found the two rules that ``tnv_cmd`` now
+enforces: no SQE of an SQ is taken while its REWIND result is outstanding, and
+no completion of a deleting SQ's command goes out before its CONSUME.
+``queue_delete`` runs the same protocol for one SQ with those rules as
+``tnv_cmd`` and ``tnv_arb`` build them, while the host deletes the SQ:
+
+* a REWIND waits until ``tnv_arb`` has taken its notice, and from then until
+  the result no FETCH of the SQ is picked;
+* a command of a deleting SQ that ``tnv_cmd`` completes itself waits in the
+  late buffer until the CONSUME over its slot has gone to the queue context.
+  When the late buffer is full, it takes the front buffer if nothing but its
+  own take holds up that CONSUME, and is otherwise sent back to be read again;
+* a fused partner read back from the command table waits in the last stage
+  for a place;
+* a Compare left alone by its REWIND takes the late buffer only, and pushes
+  out the oldest completion there when it is full;
+* a failed SQE read is read again while the consumed head waits at its slot,
+  and CONSUME moves over the slots taken so far;
+* commands run by the movers complete without waiting for a CONSUME.
+
+The model is cut down to run within five minutes. Its sizes against the RTL
+are below, and the model file lists what it leaves out (a second SQ,
+asynchronous events, controller reset, and the third failed read with its
+Data Transfer Error completion).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - quantity
+     - model
+     - RTL
+   * - late buffer
+     - 1
+     - 8
+   * - front buffer
+     - 1
+     - 2
+   * - SQ, CQ entries
+     - 4, 4
+     - up to 65,536
+   * - command identifiers
+     - 3
+     - 65,536
+   * - failed reads in each life of the SQ
+     - 1, on a plain command
+     - any, up to three for each SQE
+   * - fetch reads in flight
+     - 2
+     - 32
+
+As built, the rules leave one race open. A command run by a mover completes
+without waiting for the CONSUME over its slot, so when it is the SQ's last
+command its POST can bring the in-flight count to zero while that CONSUME is
+still in ``tnv_cmd``. The Delete I/O SQ then completes, and the CONSUME
+reaches the queue context afterwards, on a deleted or newly created SQ.
+With ``MOVER_AFTER_CONSUME`` set false the model finds this in eight steps:
+the host writes one command, it is fetched and taken, the host deletes the
+SQ, the mover writes the data, ``tnv_cpl`` posts the entry, and the Delete
+completes with the CONSUME still due. In the RTL the CONSUME leaves
+``tnv_cmd`` a few cycles after the take, well before any back-end
+completion, but nothing enforces that order. The committed model keeps
+``MOVER_AFTER_CONSUME`` true, which stands for that latency, and then finds
+no error. Its covers show that a deleting SQ's SQE is sent back to be read
+again, that the front buffer is used and that a partner is read back on a
+deleting SQ. A Compare is never left alone by its REWIND in the model,
+because a REWIND that finds the fetch head moved always has the later fetch
+that moved it, so the late buffer never pushes a completion out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 20 30
+
+   * - model
+     - rules
+     - result
+     - states, time
+   * - ``queue_delete``
+     - as built, ``MOVER_AFTER_CONSUME`` true
+     - no error, every cover reached
+     - 1,408,632 states, 57 s
+   * - ``queue_delete``
+     - as built, ``MOVER_AFTER_CONSUME`` false
+     - Delete I/O SQ completes with a CONSUME due
+     - 8 steps
+
