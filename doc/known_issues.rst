@@ -174,7 +174,10 @@ Weaknesses
 - The Murphi model of the context pipeline has one CQ, because a second CQ
   did not finish. A CQ number changed by a CreateSq ahead is checked only by
   directed cases in the ``tnv_qctx`` testbench. The model takes about 220 s on
-  8 cores and may pass five minutes on a smaller machine.
+  8 cores and may pass five minutes on a smaller machine. On a machine shared
+  with other jobs (load average above 70 on 8 cores) ``make model`` stopped
+  both ``qctx_pipe`` and ``queue_proto`` at five minutes, ``queue_proto`` with
+  its liveness check about a fifth done, so ``make model`` failed there.
 - The Murphi model of the queue protocol is too small to reach the DR-1 case
   (SQHD given as the fetch head). The top-level tests cover DR-1.
 - In the enterprise build one function's looping SGLs can hold all 8 of its

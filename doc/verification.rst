@@ -759,6 +759,13 @@ deleting SQ. A Compare is never left alone by its REWIND in the model,
 because a REWIND that finds the fetch head moved always has the later fetch
 that moved it, so the late buffer never pushes a completion out.
 
+The first row was measured by ``make model`` on a machine shared with other
+jobs (load average above 70 on 8 cores), the second by the same model
+compiled with ``MOVER_AFTER_CONSUME`` false and run on one thread, which gives
+the shortest trace. In that ``make model`` run, ``qctx_pipe`` and
+``queue_proto`` did not finish within their five minutes (see the known
+issues).
+
 .. list-table::
    :header-rows: 1
    :widths: 20 30 20 30
@@ -770,7 +777,7 @@ that moved it, so the late buffer never pushes a completion out.
    * - ``queue_delete``
      - as built, ``MOVER_AFTER_CONSUME`` true
      - no error, every cover reached
-     - 1,408,632 states, 57 s
+     - 1,408,632 states, 128 s
    * - ``queue_delete``
      - as built, ``MOVER_AFTER_CONSUME`` false
      - Delete I/O SQ completes with a CONSUME due
