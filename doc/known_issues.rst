@@ -176,8 +176,8 @@ Weaknesses
   directed cases in the ``tnv_qctx`` testbench. The model takes about 220 s on
   8 cores and may pass five minutes on a smaller machine. On a machine shared
   with other jobs (load average above 70 on 8 cores) ``make model`` stopped
-  both ``qctx_pipe`` and ``queue_proto`` at five minutes, ``queue_proto`` with
-  its liveness check about a fifth done, so ``make model`` failed there.
+  both ``qctx_pipe`` and ``queue_proto`` at five minutes, ``queue_proto``
+  early in its liveness check, so ``make model`` failed there.
 - The Murphi model of the queue protocol is too small to reach the DR-1 case
   (SQHD given as the fetch head). The top-level tests cover DR-1.
 - In the enterprise build one function's looping SGLs can hold all 8 of its
