@@ -15,6 +15,7 @@ command -v sby > /dev/null || { echo "formal: sby not found"; echo "formal: 0 pa
 proofs=(
   "qctx qctx qctx - induction"
   "cpl_cover cpl cpl cover cover"
+  "cpl_live cpl cpl live induction"
   "rst_bmc rst rst bmc bounded check to depth 48"
   "be4_cover be be4_cover - cover"
   "be_cover be be_cover - cover"
@@ -75,7 +76,7 @@ run_sim() {
     $plus > "$out/$name.log" 2>&1)
   rc=$?
   took=$(($(date +%s) - start))
-  if [ "$rc" -eq 0 ] && ! grep -q "u_check\." "$out/$name.log"; then
+  if [ "$rc" -eq 0 ] && ! grep -q "u_check[a-z_]*\." "$out/$name.log"; then
     echo "formal: $name checkers held (${took} s)"
   else
     echo "formal: $name FAILED (rc $rc, ${took} s, see $out/$name.log)"

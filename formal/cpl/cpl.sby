@@ -2,6 +2,7 @@
 bmc
 prove
 cover
+live
 
 [options]
 bmc: mode bmc
@@ -10,14 +11,18 @@ prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 14
+live: mode prove
+live: depth 2
 
 [engines]
 bmc: abc bmc3
 prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
+live: smtbmc bitwuzla
 
 [script]
-read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal
+~live: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal
+live: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal -G Live=1 -G Bound=35
 prep -top tnv_cpl_formal
 memory_map
 opt -fast

@@ -7,7 +7,11 @@
 module tnv_cpl_formal
   import tnv_pkg::*;
   import tnv_fn_pkg::*;
-(
+#(
+    // Live adds a fair environment and the bound on the entry write
+    parameter bit Live = 1'b0,
+    parameter int unsigned Bound = 64
+) (
     input logic clk,
     input logic rst_n,
     input tnv_fn_ctl_t fn_ctl,
@@ -775,6 +779,105 @@ module tnv_cpl_formal
       c_reserved_post : cover (w_post_take && w_req.reserve);
       c_tagged_entry : cover (entry_take && hwr_req.addr == watch_addr && w_req.has_tag);
       c_parked : cover (w_res_reserve && qres.err == QerrCqFull);
+    end
+  end
+
+  // Progress. With the function live, the queue contexts and the host taking
+  // every operation and write, no MSI-X vector owned, no MSI-X control
+  // traffic, and the watched request's own RESERVE and POST answered without
+  // error and with interrupts off for its CQ, its entry is taken by the host
+  // at most Bound cycles after the request entered its slot. The proof keeps
+  // an upper bound of the cycles left in each step and shows that it drops
+  // every cycle. In the two round-robin arbiters of the slots, the position
+  // after the last winner moves towards the watched slot at every grant, so
+  // the cycles left there are its distance from that position.
+  if (Live) begin : g_live
+    localparam int unsigned OpLeft = NumSlots + Latency + 1;
+    localparam int unsigned EntryLeft = NumSlots;
+
+    logic [7:0] w_age;
+    logic w_age_valid;
+    int unsigned op_dist;
+    int unsigned entry_dist;
+    int unsigned w_left;
+
+    function automatic int unsigned mask_start(input logic [NumSlots-1:0] mask);
+      for (int unsigned i = 0; i < NumSlots; i++) begin
+        if (mask[i]) return i;
+      end
+      return 0;
+    endfunction
+
+    function automatic logic mask_form(input logic [NumSlots-1:0] mask);
+      return ((~mask) & ((~mask) + 1'b1)) == '0;
+    endfunction
+
+    assign op_dist = (32'(w_slot) + NumSlots - mask_start(dut.u_op_arb.mask)) % NumSlots;
+    assign entry_dist = (32'(w_slot) + NumSlots - mask_start(dut.u_ent_arb.mask)) % NumSlots;
+
+    always_comb begin
+      if (rst_n) begin
+        assume (fn_ctl.en && fn_ctl.rdy && !ctrl_reset && !fn_stop && !seq_done_valid);
+        assume (qop_ready && hwr_ready && !msix_ctl_valid);
+        assume (!vec_owner[0].valid && !vec_owner[1].valid);
+        if (res_watched) assume (cpl_res_free.err == QerrNone && !cpl_res_free.ien);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        w_age <= '0;
+        w_age_valid <= 1'b0;
+      end else if (w_admit) begin
+        w_age <= '0;
+        w_age_valid <= 1'b1;
+      end else if (w_age_valid && !w_entry_done && w_age != '1) begin
+        w_age <= w_age + 1'b1;
+      end
+    end
+
+    // Cycles left: load, RESERVE round, POST round, entry arbitration
+    always_comb begin
+      w_left = 0;
+      if (hwr_watched) begin
+        w_left = 0;
+      end else if (w_slot_active) begin
+        unique case (w_state)
+          3'd1: w_left = 1 + (dut.resv_done[w_slot] ? 0 : OpLeft) + OpLeft + EntryLeft;
+          3'd2: w_left = op_dist + 1 + Latency + 1 + (dut.resv_done[w_slot] ? 0 : OpLeft) +
+                         EntryLeft;
+          3'd3: begin
+            w_left = (dut.resv_done[w_slot] ? 0 : OpLeft) + EntryLeft;
+            if (qop_watched) w_left += Latency + 1;
+            for (int unsigned d = 0; d < Latency; d++) begin
+              if (pipe_valid[d] && pipe_watched[d]) w_left += Latency - d;
+            end
+          end
+          3'd4: w_left = entry_dist + 1;
+          default: w_left = 0;
+        endcase
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        s_live_excused : assert (!w_excused);
+        s_live_msix : assert (!dut.u_msix.msg_valid_q && !dut.u_msix.rd_valid_q &&
+                              !dut.u_msix.scan_valid_q);
+        s_live_masks : assert (mask_form(dut.u_op_arb.mask) && mask_form(dut.u_ent_arb.mask));
+        s_live_age : assert (w_age_valid == w_slot_valid);
+        if (w_slot_active && w_state == 3'd4) s_live_ien : assert (!dut.ien[w_slot]);
+        if (w_age_valid && !w_entry_done) begin
+          s_live_left : assert (32'(w_age) + w_left <= Bound);
+          s_live_place : assert (w_slot_active || hwr_watched);
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n && w_age_valid && !w_entry_done && 32'(w_age) >= Bound) begin
+        a_entry_in_time : assert (entry_take && hwr_req.addr == watch_addr);
+      end
     end
   end
 
