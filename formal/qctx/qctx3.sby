@@ -6,7 +6,7 @@ depth 5
 smtbmc bitwuzla
 
 [script]
-read_slang tnv_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_qctx_pkg.sv tnv_qctx_exec.sv tnv_qctx.sv tnv_qctx_ref.sv tnv_qctx_formal.sv --top tnv_qctx_formal
+read_slang tnv_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_qctx_pkg.sv tnv_qctx_exec.sv tnv_qctx.sv tnv_qctx_ref.sv tnv_qctx_formal.sv --top tnv_qctx_formal -G NumSrc=2 -G BaseW=16
 prep -top tnv_qctx_formal
 # The tiny context RAMs prove faster as flops
 memory_map

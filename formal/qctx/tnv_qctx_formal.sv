@@ -5,15 +5,17 @@ module tnv_qctx_formal
 #(
     parameter int unsigned NumQ = 3,
     parameter int unsigned SizeMin = 4,
-    parameter int unsigned SizeMax = 4
+    parameter int unsigned SizeMax = 4,
+    parameter int unsigned NumSrc = 5,
+    // Queue base bits that may be set; fewer keep the address adders small
+    parameter int unsigned BaseW = HaddrW
 ) (
     input logic clk,
     input logic rst_n,
-    input logic [4:0] req_valid,
-    input tnv_qop_t [4:0] req
+    input logic [NumSrc-1:0] req_valid,
+    input tnv_qop_t [NumSrc-1:0] req
 );
 
-  localparam int unsigned NumSrc = 5;
   localparam int unsigned Depth = 4;
   localparam int unsigned AddrW = $clog2(NumQ);
   // Copies of each forward select in tnv_qctx
@@ -274,6 +276,7 @@ module tnv_qctx_formal
         if (r.op == QopCreateSq || r.op == QopCreateCq) begin
           assume (r.qsize_m1 >= SizeM1Min && r.qsize_m1 <= SizeM1Max);
           assume (r.base[PageW-1:0] == '0);
+          if (BaseW < HaddrW) assume ((r.base >> BaseW) == '0);
         end
         if (r.op == QopFetch) assume (r.limit != '0);
         if (r.op == QopCreateCq) assume (!cq_referenced[r.cq]);
@@ -391,7 +394,8 @@ module tnv_qctx_formal
           s_sq_model_size : assert (u_ref.sq_after[q].size_m1 >= SizeM1Min &&
                                     u_ref.sq_after[q].size_m1 <= SizeM1Max);
           s_sq_model_cq : assert (32'(u_ref.sq_after[q].cq) < NumQ);
-          s_sq_model_base : assert (u_ref.sq_after[q].base[PageW-1:0] == '0);
+          s_sq_model_base : assert (u_ref.sq_after[q].base[PageW-1:0] == '0 &&
+                                    (BaseW >= HaddrW || (u_ref.sq_after[q].base >> BaseW) == '0));
         end
         s_cq_valid : assert (ram_cq[q].valid == u_ref.cq_after[q].valid);
         if (ram_cq[q].valid) begin
@@ -406,7 +410,8 @@ module tnv_qctx_formal
           s_cq_attached : assert (ram_cq[q].attached == u_ref.cq_after[q].attached);
           s_cq_model_size : assert (u_ref.cq_after[q].size_m1 >= SizeM1Min &&
                                     u_ref.cq_after[q].size_m1 <= SizeM1Max);
-          s_cq_model_base : assert (u_ref.cq_after[q].base[PageW-1:0] == '0);
+          s_cq_model_base : assert (u_ref.cq_after[q].base[PageW-1:0] == '0 &&
+                                    (BaseW >= HaddrW || (u_ref.cq_after[q].base >> BaseW) == '0));
         end
       end
       if (rst_n && dut.sweep_busy) begin
