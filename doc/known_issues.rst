@@ -35,16 +35,29 @@ Targets and checks not yet met or run
        stalls and misses are given in the verification plan, section
        Protection information model and corrupted runs.
    * - formal proofs
-     - ``make formal`` runs in CI and passes with no known failure. The
+     - ``make formal`` runs in CI. Its last run, on a machine shared with
+       other jobs (load average 45 to 60 on 8 cores), failed: ``qctx`` and
+       ``cpl_cover``, which passed before in 234 s and 229 s, reached the
+       1800 s limit. ``qctx3``, the queue context proof at three queues, is
+       a known failure (formal/known_failures.txt). Its induction step has
+       not finished within that limit in any run, even cut down to two
+       requesters and queue bases below 64 KiB, so a queue number compare
+       that drops a bit is still not looked for. The
        ``tnv_cpl`` half of "one completion entry per command, never into a
        full CQ" closes by k-induction at depth 4 for one request followed
        from RESERVE and POST to its entry, and shows that an entry is written
-       at most once and a request never lost, not that the entry is written
-       at all. The queue context proof, which also gives the queue context
-       half, runs at two queues of two to four entries (k-induction at depth
-       5). At three queues it takes about ten minutes and runs only with
-       ``FORMAL_FULL``, so a queue number compare that drops a bit is not
-       looked for in CI. The tag pool proof (four tags, depth 6) and the
+       at most once and a request never lost. ``cpl_live`` shows that the
+       entry is written, within 35 cycles of the request entering its slot
+       (k-induction at depth 2), but only while the function stays live, the
+       queue contexts and the host take everything, no MSI-X vector is owned
+       and the request's own RESERVE and POST succeed with interrupts off.
+       The wait of a ``reserve`` request in its lane for a slot and the delay
+       from MSI-X messages are not bounded, and its simulator twin checks the
+       entry step only. The queue context proof, which also gives the queue
+       context half, runs at two queues of two to four entries with five
+       requesters, and at three queues of four entries with two requesters
+       and queue bases below 64 KiB (``qctx3``), both by k-induction at depth
+       5. The tag pool proof (four tags, depth 6) and the
        back-end tag order proof at two and four tags (depth 8) close, and the
        release queue bound of ``tnv_be`` is proved at those sizes only.
        "No host request after enable falls" closes on ``tnv_rst`` with the
@@ -53,11 +66,10 @@ Targets and checks not yet met or run
        bounded run reaches a window's end only in its last steps, and window
        ends rest mostly on the induction. The queue context proof assumes
        that UNRESERVE gives back only a reservation no command holds, so the
-       real AER flow is outside it. With one run at a time
-       (``FORMAL_JOBS=1 make formal``) the whole run took 14 minutes, and
-       with four at a time on eight cores it should take about four, which
-       was not measured. Times and depths of each run are in the Results of
-       Formal proofs.
+       real AER flow is outside it. On that machine the whole run took 44
+       minutes with four runs at a time. A run pinned to two cores beside it
+       was stopped before its end, so its time is not known. Times and depths
+       of each run are in the Results of Formal proofs.
    * - coverage
      - ``make coverage`` is not in CI. Its last whole run gave 98.8 % of
        lines (2,932 of 2,968) and 97.8 % of branches (2,139 of 2,186) over
