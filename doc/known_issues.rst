@@ -226,8 +226,12 @@ Weaknesses
   deleted or newly created SQ. The ``queue_delete`` model finds this in
   eight steps when it lets the movers run that fast (verification plan,
   Queue protocol models). The RTL relies on the CONSUME leaving ``tnv_cmd``
-  a few cycles after the take, long before any back-end completion, and no
-  test tries to stretch that window.
+  a few cycles after the take, long before any back-end completion.
+  delete_last_before_consume aims at the window with a Flush that the back
+  end ends one cycle after its COMMAND and a Delete rung over 32 cycle
+  offsets around it, and in its run on the client build (seed 1) the Flush's
+  entry came at closest two cycles before the Delete's, with no CONSUME
+  late. No port stimulus was found that holds a CONSUME back longer.
 - The ``queue_delete`` model never leaves a Compare alone after its REWIND,
   so the late buffer pushing out its oldest completion is not reached there
   either. Its late and front buffers hold one completion each, against 8 and
