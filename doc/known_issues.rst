@@ -67,9 +67,11 @@ Targets and checks not yet met or run
        ends rest mostly on the induction. The queue context proof assumes
        that UNRESERVE gives back only a reservation no command holds, so the
        real AER flow is outside it. On that machine the whole run took 44
-       minutes with four runs at a time. A run pinned to two cores beside it
-       was stopped before its end, so its time is not known. Times and depths
-       of each run are in the Results of Formal proofs.
+       minutes with four runs at a time. A run pinned to two cores
+       (``taskset -c 0,1``), started beside it, passed in 68 minutes with
+       ``qctx3`` as its known failure, while the load fell to about 11 at its
+       end. Times and depths of each run are in the Results of Formal
+       proofs.
    * - coverage
      - ``make coverage`` is not in CI. Its last whole run gave 98.8 % of
        lines (2,932 of 2,968) and 97.8 % of branches (2,139 of 2,186) over
