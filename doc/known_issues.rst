@@ -35,8 +35,9 @@ Targets and checks not yet met or run
        stalls and misses are given in the verification plan, section
        Protection information model and corrupted runs.
    * - formal proofs
-     - ``make formal`` runs in CI. Its last run, on a machine shared with
-       other jobs (load average 45 to 60 on 8 cores), failed: ``qctx`` and
+     - ``make formal`` runs in CI. Its run with default parallelism, on a
+       machine shared with other jobs (load average 45 to 60 on 8 cores),
+       failed: ``qctx`` and
        ``cpl_cover``, which passed before in 234 s and 229 s, reached the
        1800 s limit. ``qctx3``, the queue context proof at three queues, is
        a known failure (formal/known_failures.txt). Its induction step has
