@@ -34,16 +34,30 @@ Targets and checks not yet met or run
        stalls and misses are given in the verification plan, section
        Protection information model and corrupted runs.
    * - formal proofs
-     - ``make formal`` runs in CI and passes with no known failure. The
+     - ``make formal`` runs in CI. Its run with default parallelism, on a
+       machine shared with other jobs (load average 45 to 60 on 8 cores),
+       failed: ``qctx`` and
+       ``cpl_cover``, which passed before in 234 s and 229 s, reached the
+       1800 s limit. ``qctx3``, the queue context proof at three queues, is
+       a known failure (formal/known_failures.txt). Its induction step has
+       not finished within that limit in any run, even cut down to two
+       requesters and queue bases below 64 KiB, so a queue number compare
+       that drops a bit is still not looked for. The
        ``tnv_cpl`` half of "one completion entry per command, never into a
        full CQ" closes by k-induction at depth 4 for one request followed
        from RESERVE and POST to its entry, and shows that an entry is written
-       at most once and a request never lost, not that the entry is written
-       at all. The queue context proof, which also gives the queue context
-       half, runs at two queues of two to four entries (k-induction at depth
-       5). At three queues it takes about ten minutes and runs only with
-       ``FORMAL_FULL``, so a queue number compare that drops a bit is not
-       looked for in CI. The tag pool proof (four tags, depth 6) and the
+       at most once and a request never lost. ``cpl_live`` shows that the
+       entry is written, within 35 cycles of the request entering its slot
+       (k-induction at depth 2), but only while the function stays live, the
+       queue contexts and the host take everything, no MSI-X vector is owned
+       and the request's own RESERVE and POST succeed with interrupts off.
+       The wait of a ``reserve`` request in its lane for a slot and the delay
+       from MSI-X messages are not bounded, and its simulator twin checks the
+       entry step only. The queue context proof, which also gives the queue
+       context half, runs at two queues of two to four entries with five
+       requesters, and at three queues of four entries with two requesters
+       and queue bases below 64 KiB (``qctx3``), both by k-induction at depth
+       5. The tag pool proof (four tags, depth 6) and the
        back-end tag order proof at two and four tags (depth 8) close, and the
        release queue bound of ``tnv_be`` is proved at those sizes only.
        "No host request after enable falls" closes on ``tnv_rst`` with the
@@ -52,11 +66,12 @@ Targets and checks not yet met or run
        bounded run reaches a window's end only in its last steps, and window
        ends rest mostly on the induction. The queue context proof assumes
        that UNRESERVE gives back only a reservation no command holds, so the
-       real AER flow is outside it. With one run at a time
-       (``FORMAL_JOBS=1 make formal``) the whole run took 14 minutes, and
-       with four at a time on eight cores it should take about four, which
-       was not measured. Times and depths of each run are in the Results of
-       Formal proofs.
+       real AER flow is outside it. On that machine the whole run took 44
+       minutes with four runs at a time. A run pinned to two cores
+       (``taskset -c 0,1``), started beside it, passed in 68 minutes with
+       ``qctx3`` as its known failure, while the load fell to about 11 at its
+       end. Times and depths of each run are in the Results of Formal
+       proofs.
    * - coverage
      - ``make coverage`` is not in CI. Its last whole run gave 98.8 % of
        lines (2,932 of 2,968) and 97.8 % of branches (2,139 of 2,186) over
@@ -212,7 +227,10 @@ Weaknesses
 - The Murphi model of the context pipeline has one CQ, because a second CQ
   did not finish. A CQ number changed by a CreateSq ahead is checked only by
   directed cases in the ``tnv_qctx`` testbench. The model takes about 220 s on
-  8 cores and may pass five minutes on a smaller machine.
+  8 cores and may pass five minutes on a smaller machine. On a machine shared
+  with other jobs (load average above 70 on 8 cores) ``make model`` stopped
+  both ``qctx_pipe`` and ``queue_proto`` at five minutes, ``queue_proto``
+  early in its liveness check, so ``make model`` failed there.
 - The Murphi model of the queue protocol is too small to reach the DR-1 case
   (SQHD given as the fetch head). The top-level tests cover DR-1.
 - In the enterprise build one function's looping SGLs can hold all 8 of its
@@ -254,13 +272,30 @@ Weaknesses
   SQ's command goes out before its CONSUME) are enforced in ``tnv_cmd``.
   With the CONSUME rule taken out (``make planted``, row P4) delete_consume
   and delete_refetch fail. The REWIND rule is not seen at the ports (above).
-  The model has not been rerun against the RTL.
+  The ``queue_delete`` model runs both rules as ``tnv_cmd`` builds them
+  (verification plan, Queue protocol models).
 - An FLR_REQUEST that meets a controller reset's done report at its grant
   turns the reset into the FLR. Undoing that (``make planted``, row P6) sends
   a Disable report two cycles after the FLR_REQUEST, when every BAR0 access
   of the function already gets SLVERR, and the FLR then resets the registers
   anyway, so no difference shows at the ports and flr_reset_end passes. Only
   the ``tnv_rst`` unit testbench (flr_at_done) catches it.
+- A command run by a mover completes without waiting for the CONSUME over
+  its slot. When it is a deleting SQ's last command, the Delete I/O SQ can
+  complete with that CONSUME still in ``tnv_cmd``, which then reaches a
+  deleted or newly created SQ. The ``queue_delete`` model finds this in
+  eight steps when it lets the movers run that fast (verification plan,
+  Queue protocol models). The RTL relies on the CONSUME leaving ``tnv_cmd``
+  a few cycles after the take, long before any back-end completion.
+  delete_last_before_consume aims at the window with a Flush that the back
+  end ends one cycle after its COMMAND and a Delete rung over 32 cycle
+  offsets around it, and in its run on the client build (seed 1) the Flush's
+  entry came at closest two cycles before the Delete's, with no CONSUME
+  late. No port stimulus was found that holds a CONSUME back longer.
+- The ``queue_delete`` model never leaves a Compare alone after its REWIND,
+  so the late buffer pushing out its oldest completion is not reached there
+  either. Its late and front buffers hold one completion each, against 8 and
+  2 in the RTL.
 - ``tnv_cmd`` holds the completions of deleting SQs in a buffer of 8, and
   sends an SQE back to be read again when it is full (``tnv_cmd`` in Unit
   interfaces). Each SQE sent back costs a host read, and while a refetch is

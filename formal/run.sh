@@ -13,8 +13,10 @@ command -v sby > /dev/null || { echo "formal: sby not found"; echo "formal: 0 pa
 # name, folder, .sby file, task (- for none), what a pass means. The longest
 # runs go first, so that they start together.
 proofs=(
+  "qctx3 qctx qctx3 - induction"
   "qctx qctx qctx - induction"
   "cpl_cover cpl cpl cover cover"
+  "cpl_live cpl cpl live induction"
   "rst_bmc rst rst bmc bounded check to depth 48"
   "be4_cover be be4_cover - cover"
   "be_cover be be_cover - cover"
@@ -25,11 +27,6 @@ proofs=(
   "rst_prove rst rst prove induction"
   "rst_cover rst rst cover cover"
 )
-# The queue context proof at three queues takes about ten minutes, so it runs
-# only when asked for
-if [ -n "${FORMAL_FULL:-}" ]; then
-  proofs=("qctx3 qctx qctx3 - induction" "${proofs[@]}")
-fi
 
 # The same properties as concurrent assertions in the simulator: file list,
 # top, seed and test. The reset runs hold the top-level testbench's own check
@@ -75,7 +72,7 @@ run_sim() {
     $plus > "$out/$name.log" 2>&1)
   rc=$?
   took=$(($(date +%s) - start))
-  if [ "$rc" -eq 0 ] && ! grep -q "u_check\." "$out/$name.log"; then
+  if [ "$rc" -eq 0 ] && ! grep -q "u_check[a-z_]*\." "$out/$name.log"; then
     echo "formal: $name checkers held (${took} s)"
   else
     echo "formal: $name FAILED (rc $rc, ${took} s, see $out/$name.log)"
