@@ -112,6 +112,7 @@ class tb_tests;
       "small_queues": t_small_queues();
       "read_reorder": t_read_reorder();
       "err_payload": t_err_payload();
+      "err_buffer_resp": t_err_buffer_resp();
       "err_sqe_fetch": t_err_sqe_fetch();
       "bad_doorbells": t_bad_doorbells();
       "be_tag_fault": t_be_tag_fault();
@@ -774,6 +775,30 @@ class tb_tests;
     host.submit(c, 1);
     c = tb_build::read(1, 950, 1);
     host.submit(c, 1);
+    finish_checks();
+    foreach (err_rules[i]) check(err_rules[i].hits == 1, $sformatf("error rule %0d fired %0d times", i, err_rules[i].hits));
+  endtask
+
+  // The buffer responses that err_payload does not give: DECERR on a read, SLVERR on a write
+  task t_err_buffer_resp();
+    tb_cmd c;
+    start();
+    io_queues(2, 16, 16);
+    add_error(0, 1, 0, 64'hFF_FFFF_FFFF, 1, tnv_pkg::AxiRespDecerr);
+    c = tb_build::read(1, 900, 1);
+    c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScInternalError);
+    host.submit(c, 1);
+    host.wait_cmd(c);
+    add_error(1, 1, 0, 64'hFF_FFFF_FFFF, 1, tnv_pkg::AxiRespSlverr);
+    c = tb_build::write(1, 950, 1);
+    c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScInternalError);
+    host.submit(c, 2);
+    host.wait_cmd(c);
+
+    // media left alone by the failed Write, and both queues still working
+    c = tb_build::read(1, 950, 1);
+    host.submit(c, 1);
+    for (int i = 0; i < 8; i++) host.submit(tb_build::read(2, 100 + i, 1), 1 + i % 2);
     finish_checks();
     foreach (err_rules[i]) check(err_rules[i].hits == 1, $sformatf("error rule %0d fired %0d times", i, err_rules[i].hits));
   endtask
