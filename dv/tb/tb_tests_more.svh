@@ -160,6 +160,7 @@
     bit need_plain[int];
     real pct;
     void'($value$plusargs("commands=%d", commands));
+    commands = knobs.scaled(commands);
     knobs.host_err_per_100k_beats = 100;
     start();
     io_queues(nq, 32, 64, 2);

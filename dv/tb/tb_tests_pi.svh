@@ -774,6 +774,7 @@
     real pct;
     longint unsigned stall_limit;
     void'($value$plusargs("commands=%d", commands));
+    commands = knobs.scaled(commands);
     knobs.host_err_per_100k_beats = 100;
     knobs.host_write_err_per_100k_beats = 100;
     knobs.max_cycles = 64'd40_000_000;

@@ -565,6 +565,7 @@
     bit need_plain[int];
     real pct;
     void'($value$plusargs("commands=%d", commands));
+    commands = knobs.scaled(commands);
     void'($value$plusargs("sgl_fault=%d", sgl_fault));
     knobs.host_err_per_100k_beats = 100;
     start();

@@ -66,6 +66,14 @@ class tb_knobs;
   longint unsigned max_cycles = 3_000_000;
   longint unsigned stall_cycles = 60_000;
 
+  // command counts of the corrupted random runs in percent, lowered only for coverage runs
+  int unsigned command_pct = 100;
+
+  function int unsigned scaled(int unsigned commands);
+    longint unsigned n = longint'(commands) * command_pct / 100;
+    return n == 0 ? 1 : int'(n);
+  endfunction
+
   function void quiet();
     host_jitter = 0;
     host_ready_pct = 100;
