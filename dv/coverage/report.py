@@ -22,6 +22,7 @@ def parse_lines(text):
 def read_points(paths):
     points = collections.defaultdict(int)
     shown = {}
+    bins = collections.defaultdict(int)
     for path in paths:
         with open(path, encoding="latin-1") as handle:
             for row in handle:
@@ -34,13 +35,18 @@ def read_points(paths):
                         key, value = item.split("\x02", 1)
                         fields[key] = value
                 name = fields.get("f", "")
+                kind = fields.get("t", "")
+                # Cover points of the testbench: covergroup bins and cover properties
+                if name.startswith("dv/tb/") and kind in ("covergroup", "user"):
+                    label = fields.get("h", "") if kind == "covergroup" else f"{name}:{fields['l']}"
+                    bins[label] += int(match.group(2))
+                    continue
                 if not name.startswith("rtl/"):
                     continue
-                kind = fields.get("t", "")
                 key = (name, int(fields["l"]), int(fields.get("n", 0)), kind, fields.get("o", ""))
                 points[key] += int(match.group(2))
                 shown[key] = parse_lines(fields.get("S", fields["l"]))
-    return points, shown
+    return points, shown, bins
 
 
 def read_exclusions(path):
@@ -100,7 +106,7 @@ def main():
         print("coverage: no coverage data")
         return 1
 
-    points, shown = read_points(args.data)
+    points, shown, bins = read_points(args.data)
     rules = read_exclusions(args.exclusions)
     lines = {}
     branches = {}
@@ -145,6 +151,9 @@ def main():
         for key, hit in sorted(branches.items()):
             if not hit:
                 report.write(f"{key[0]}:{key[1]} branch {key[4]}\n")
+        report.write("\ncover points\n")
+        for label, count in sorted(bins.items()):
+            report.write(f"{label:60} {count:9}{'' if count else '  NOT HIT'}\n")
 
     hit_l = sum(lines.values())
     hit_b = sum(branches.values())
@@ -155,6 +164,15 @@ def main():
           f"{sum(r['used'] > 0 for r in rules)} exclusions; see {args.report}")
     if line_share < TARGET or branch_share < TARGET:
         print("coverage: FAILED: below target")
+        failed = True
+    missed = sorted(label for label, count in bins.items() if count == 0)
+    print(f"coverage: cover points {len(bins) - len(missed)}/{len(bins)} bins hit")
+    if not bins:
+        print("coverage: FAILED: no cover point found in the data")
+        failed = True
+    for label in missed:
+        print(f"coverage: cover point not hit: {label}")
+    if missed:
         failed = True
     if failed:
         return 1

@@ -88,6 +88,10 @@ module tb_axil_master
             op.t_w = now();
             op.t_a = now();
             if (op.arm_reset >= 0) arm_reset(op.arm_reset, now());
+            if (cover_points != null) begin
+              if (op.addr == RegCc && op.strb == 4'hF) cover_points.cc_write(op.fn, op.data);
+              cover_points.axil_access(op.fn, op.hold);
+            end
             req.w_valid <= 1'b0;
           end
           if (!aw_done && !req.aw_valid) begin
@@ -113,6 +117,7 @@ module tb_axil_master
         ReadAddr: begin
           if (req.ar_valid && rsp.ar_ready) begin
             op.t_a = now();
+            if (cover_points != null) cover_points.axil_access(op.fn, op.hold);
             req.ar_valid <= 1'b0;
             req.r_ready <= 1'b1;
             state = ReadData;

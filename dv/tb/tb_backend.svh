@@ -192,9 +192,13 @@ class tb_backend;
         foreach (tags[i]) if (tags[i].flushed && tags[i].msg.fn == r.fn) gone.push_back(i);
         foreach (gone[i]) tags.delete(gone[i]);
       end
-      tnv_pkg::BeShutdownDone: t_shutdown_done[r.fn] = now();
+      tnv_pkg::BeShutdownDone: begin
+        t_shutdown_done[r.fn] = now();
+        if (cover_points != null) cover_points.shutdown_end[r.fn] = now();
+      end
       tnv_pkg::BeFlrRequest: begin
         if (!seq_start.exists(r.fn)) t_flr_request[r.fn] = now();
+        if (cover_points != null) cover_points.flr_request(r.fn);
         arm_reset(r.fn, now());
       end
       default: ;
@@ -323,6 +327,7 @@ class tb_backend;
       tnv_pkg::BeFlrDone: begin
         n_flr_done[m.fn]++;
         t_flr_done[m.fn] = now();
+        if (cover_points != null) cover_points.flr_end[m.fn] = now();
       end
       default: n_other++;
     endcase

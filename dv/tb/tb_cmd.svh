@@ -101,6 +101,10 @@ class tb_cmd;
   bit corrupt;
   // protection information expectations, null for a command without them
   tb_pi_info pi;
+  // cover points: SGL descriptor kinds the walk passed, in the SQE [0] and in segments [1],
+  // and the stage of an Abort's target when the Abort was placed
+  bit [1:0][3:0] sgl_kinds;
+  int abort_stage = -1;
 
   // result
   bit submitted;

@@ -135,6 +135,7 @@ class tb_host;
     op.addr = addr;
     op.data = data;
     op.fn = fn;
+    if (cover_points != null) cover_points.doorbell(this, addr, data);
     reg_op(op);
     t_w = op.t_w;
     if (op.resp != tnv_pkg::AxiRespOkay && !op.aborted && !(in_flr && op.resp == tnv_pkg::AxiRespSlverr))
@@ -326,6 +327,8 @@ class tb_host;
     end
     c.sqid = sqid;
     c.slot = s.tail;
+    if (c.admin && c.sqe.opc == tnv_pkg::OpcAbort && cover_points != null)
+      c.abort_stage = cover_points.abort_stage(this, c);
     if (!c.fixed_cid && (!c.exp_cid_ffff || c.sqe.cid == 0)) c.sqe.cid = new_cid(s);
     mem.write_line(s.base + 64 * s.tail, c.sqe, '1);
     s.slot_cmd[s.tail] = c;
@@ -456,7 +459,10 @@ class tb_host;
               $sformatf("CQ %0d: entry for SQ %0d cid %04h written while the CQ was full (%0d entries held, head %0d)",
                         r.owner, e.sqid, e.cid, cqs[r.owner].held, cqs[r.owner].released_head));
         cqs[r.owner].held++;
-        if (cqs[r.owner].held == cqs[r.owner].size - 1) cqs[r.owner].full_seen++;
+        if (cqs[r.owner].held == cqs[r.owner].size - 1) begin
+          cqs[r.owner].full_seen++;
+          if (cover_points != null) cover_points.cq_full(this, r.owner);
+        end
         // every entry on a programmed, unmasked vector sends its own message
         if (cqs[r.owner].ien && msix_data.exists(cqs[r.owner].vec) && !msix_off) begin
           if (msix_fn_mask || (msix_masked.exists(cqs[r.owner].vec) && msix_masked[cqs[r.owner].vec]))
@@ -478,6 +484,7 @@ class tb_host;
           $sformatf("MSI-X vector %0d message %08h strobes %b", vec, data, strb));
     check(vec_pending.exists(vec) && vec_pending[vec] != 0,
           $sformatf("MSI-X vector %0d message with no completion entry waiting for one", vec));
+    if (fn == 0 && vec_pending.exists(vec) && cover_points != null) cover_points.msix(vec, vec_pending[vec]);
     if (vec_pending.exists(vec) && vec_pending[vec] != 0) vec_pending[vec]--;
     foreach (cqs[q]) begin
       if (cqs[q].vec == vec && cqs[q].ien && cqs[q].entries_since_msi != 0) begin
@@ -577,6 +584,7 @@ class tb_host;
     end else
       check(c.status_ok(), $sformatf("%s: status %0h/%02h, expected %0h/%02h", c.describe(),
                                      c.status.sct, c.status.sc, c.exp_sct, c.exp_sc));
+    if (cover_points != null) cover_points.completion(c, fn);
     if (c.status_ok()) begin
       bit dnr = c.done_status ? c.exp_dnr : tb_model::status_dnr(c.status.sct, c.status.sc);
       check(c.status.dnr == dnr && c.status.more == 0 && c.status.crd == 0,

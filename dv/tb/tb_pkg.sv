@@ -20,6 +20,9 @@ package tb_pkg;
   tb_region_map regions;
   tb_model model;
 
+  typedef class tb_cover;
+  tb_cover cover_points;
+
   `include "tb_pi.svh"
   `include "tb_backend.svh"
   `include "tb_host.svh"
@@ -29,6 +32,7 @@ package tb_pkg;
 
   `include "tb_build.svh"
   `include "tb_sgl.svh"
+  `include "tb_cover.svh"
   `include "tb_tests.svh"
 
 endpackage

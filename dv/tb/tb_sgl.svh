@@ -30,6 +30,8 @@ class tb_sgl_walk;
   bit span_bucket[$];
   longint unsigned seg_addr[$];
   longint unsigned seg_len[$];
+  // kinds of the descriptors read, in the SQE [0] and in segments [1]
+  bit [1:0][3:0] kinds;
 
   function bit ok();
     return sct == 0 && sc == 0;
@@ -109,6 +111,7 @@ class tb_sgl;
       if (w.descriptors > SglMaxDescriptors) w.error(tnv_pkg::ScInvalidSglCount);
       else if (sub == SglSubOffset) w.error(tnv_pkg::ScSglOffsetInvalid);
       if (!w.ok()) return w;
+      if (kind <= SglLastSegment) w.kinds[from_host][kind] = 1;
       case (kind)
         SglDataBlock, SglBitBucket: begin
           if (sub != SglSubAddress || (kind == SglBitBucket && (!to_host || meta))) w.error(tnv_pkg::ScInvalidSglType);
@@ -250,6 +253,7 @@ class tb_sgl;
     if (c.exp_sct != 0 || c.exp_sc != 0 || c.nbytes == 0) return;
     w = walk(host.mem, first, c.nbytes, to_host);
     last_walk = w;
+    c.sgl_kinds |= w.kinds;
     if (!w.ok()) c.expect_status(w.sct, w.sc);
     foreach (w.seg_addr[i]) c.region_ids.push_back(host.regions.add(RegionPrpList, w.seg_addr[i], w.seg_len[i], c.serial));
     foreach (w.span_addr[i]) begin
@@ -288,6 +292,7 @@ class tb_sgl;
       end
       c.region_ids.push_back(host.regions.add(RegionPrpList, mptr, SglDescBytes, c.serial));
       w = walk(host.mem, read_desc(host.mem, mptr), c.meta_len, to_host, 1, last_walk);
+      c.sgl_kinds |= w.kinds;
       if (!w.ok()) c.expect_status(w.sct, w.sc);
       foreach (w.seg_addr[i]) c.region_ids.push_back(host.regions.add(RegionPrpList, w.seg_addr[i], w.seg_len[i], c.serial));
       foreach (w.span_addr[i]) begin

@@ -1523,6 +1523,7 @@
     check(be.t_flush_done.exists(0) && be.t_flush_done[0] > t_cc && be.t_flush_done[0] < t_en,
           "CC.EN set by a write taken before the reset's FLUSH_DONE");
     check(t_en - t_last_ignored <= 8, $sformatf("CC writes %0d cycles apart around the fall of CSTS.RDY", t_en - t_last_ignored));
+    if (ignored != 0 && t_en - t_last_ignored <= 8) cover_points.cg_reset_first_access.sample(ResetController);
     disarm_reset(0);
     host.forget_all();
     // the enable uses the kept admin queue registers

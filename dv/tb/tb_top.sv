@@ -84,6 +84,7 @@ module tb_top;
     tb_pkg::vif = u_clk_if;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     knobs = new();
+    cover_points = new();
     host_mem = new(32'h1105_7000);
     buf_mem = new(32'hB0FF_0000);
     regions = new();
@@ -158,6 +159,26 @@ module tb_top;
                        backend));
         reset_fault_seen = 1;
       end else checks_passed++;
+    end
+  end
+
+  // Cover points at the ports
+  always @(negedge rst_n) if (cover_points != null) cover_points.pin_reset();
+
+  always @(posedge clk) begin
+    if (rst_n && cover_points != null) begin
+      if (m_axi_host_rsp.r_valid && m_axi_host_req.r_ready && m_axi_host_rsp.r.resp[1])
+        cover_points.cg_axi_error.sample(ChannelHostR, m_axi_host_rsp.r.resp);
+      if (m_axi_host_rsp.b_valid && m_axi_host_req.b_ready && m_axi_host_rsp.b.resp[1])
+        cover_points.cg_axi_error.sample(ChannelHostB, m_axi_host_rsp.b.resp);
+      if (m_axi_buf_rsp.r_valid && m_axi_buf_req.r_ready && m_axi_buf_rsp.r.resp[1])
+        cover_points.cg_axi_error.sample(ChannelBufferR, m_axi_buf_rsp.r.resp);
+      if (m_axi_buf_rsp.b_valid && m_axi_buf_req.b_ready && m_axi_buf_rsp.b.resp[1])
+        cover_points.cg_axi_error.sample(ChannelBufferB, m_axi_buf_rsp.b.resp);
+      if (s_axil_rsp.r_valid && s_axil_req.r_ready && s_axil_rsp.r_resp == AxiRespSlverr)
+        cover_points.cg_axil_error.sample(0);
+      if (s_axil_rsp.b_valid && s_axil_req.b_ready && s_axil_rsp.b_resp == AxiRespSlverr)
+        cover_points.cg_axil_error.sample(1);
     end
   end
 
