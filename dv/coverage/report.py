@@ -39,6 +39,7 @@ def read_points(paths):
                 # Cover points of the testbench: covergroup bins and cover properties
                 if name.startswith("dv/tb/") and kind in ("covergroup", "user"):
                     label = fields.get("h", "") if kind == "covergroup" else f"{name}:{fields['l']}"
+                    label = label.replace("__vlAnonCG_", "")
                     bins[label] += int(match.group(2))
                     continue
                 if not name.startswith("rtl/"):

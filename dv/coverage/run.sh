@@ -52,25 +52,30 @@ fi
 
 build_one() {
   local name=$1 flist=$2 top=$3
-  local user=()
-  [[ $name == top_* ]] && user=(--coverage-user)
+  # the top-level benches are the long pole of the builds, so their C++ compiles in parallel
+  local user=() make_jobs=1
+  [[ $name == top_* ]] && user=(--coverage-user) && make_jobs=$jobs
   # COVERAGE_REUSE keeps a bench built earlier in the same folder
   if [ -n "${COVERAGE_REUSE:-}" ] && [ -x "$out/obj/$name/sim" ]; then
     echo "BUILT $name"
     return
   fi
-  if verilator --binary --timing --assert --coverage-line "${user[@]}" -Wno-fatal -Wno-lint -Wno-style \
-      --top-module "$top" -f "$flist" -Mdir "$out/obj/$name" -o sim -j 1 \
-      > "$out/log/build_$name.log" 2>&1; then
+  local rc TIMEFORMAT="%R %U %S $name"
+  { time verilator --binary --timing --assert --coverage-line "${user[@]}" -Wno-fatal -Wno-lint -Wno-style \
+      --top-module "$top" -f "$flist" -Mdir "$out/obj/$name" -o sim -j "$make_jobs" \
+      > "$out/log/build_$name.log" 2>&1; } 2>> "$out/build_times.txt"
+  rc=$?
+  if [ $rc -eq 0 ]; then
     echo "BUILT $name"
   else
     echo "BUILD-FAILED $name"
   fi
 }
 export -f build_one
-export out
+export out jobs
 
 start=$(date +%s)
+rm -f "$out/build_times.txt"
 xargs -P "$jobs" -L 1 bash -c 'build_one "$@"' _ < "$benches" | sort > "$out/builds.txt"
 built=$(date +%s)
 
@@ -81,22 +86,24 @@ run_one() {
   [ "$plus" = - ] && plus=""
   local sim="$out/obj/$bench/sim"
   [ -x "$sim" ] || { echo "NOT-BUILT $name $seed"; return; }
-  local t0=$SECONDS
+  local rc TIMEFORMAT="%R %U %S $name $seed"
   # shellcheck disable=SC2086
-  if timeout 900 "$sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  { time timeout 900 "$sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
       +verilator+coverage+file+"$out/dat/${name}_$seed.dat" $plus \
-      > "$out/log/${name}_$seed.log" 2>&1; then
+      > "$out/log/${name}_$seed.log" 2>&1; } 2>> "$out/times.txt"
+  rc=$?
+  if [ $rc -eq 0 ]; then
     echo "PASS $name $seed"
   else
     echo "FAIL $name $seed"
   fi
-  echo "$((SECONDS - t0)) $name $seed" >> "$out/times.txt"
 }
 export -f run_one
 
-# Longest runs first, by the times of the last run in this folder, so that none starts last
+# Longest runs first, by the CPU times of the last run in this folder, so that none starts last.
+# Times are wall, user and system seconds of each build and run.
 if [ -f "$out/times.txt" ]; then
-  awk 'NR == FNR { t[$2 " " $3] = $1; next } { k = $1 " " $2; print ((k in t) ? t[k] : 100000), $0 }' \
+  awk 'NR == FNR { t[$4 " " $5] = $2 + $3; next } { k = $1 " " $2; print ((k in t) ? t[k] : 100000), $0 }' \
     "$out/times.txt" "$runs" |
     sort -s -k1,1nr | cut -d' ' -f2- > "$out/runs_sorted.txt"
   mv "$out/times.txt" "$out/times_last.txt"
@@ -104,7 +111,9 @@ else
   cp "$runs" "$out/runs_sorted.txt"
 fi
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$out/runs_sorted.txt" | sort > "$out/results.txt"
-echo "coverage: builds $((built - start)) s, runs $(($(date +%s) - built)) s on $jobs jobs"
+cpu() { awk '{ s += $2 + $3 } END { printf "%d", s }' "$1" 2> /dev/null || echo 0; }
+echo "coverage: on $jobs jobs, builds $((built - start)) s ($(cpu "$out/build_times.txt") s of CPU)," \
+  "runs $(($(date +%s) - built)) s ($(cpu "$out/times.txt") s of CPU)"
 
 shopt -s nullglob
 python3 dv/coverage/report.py --exclusions dv/coverage/exclusions.txt \

@@ -18,8 +18,7 @@ typedef enum int {
 typedef enum int {
   AbortInBlock,
   AbortWaitGrant,
-  AbortInTransfer,
-  AbortAfterTransfer,
+  AbortStarted,
   AbortNoCommand,
   AbortNoQueue,
   AbortAdminTarget
@@ -66,6 +65,7 @@ class tb_cover;
   int unsigned coal_time;
   bit coal_off[int];
 
+  // Each kind alone and in traffic, and each stage of the commands met by some reset
   covergroup cg_reset with function sample (int kind, int stage);
     option.per_instance = 1;
     cp_kind: coverpoint kind {
@@ -74,14 +74,17 @@ class tb_cover;
       bins shutdown = {ResetShutdown};
       bins flr = {ResetFlr};
     }
+    cp_traffic: coverpoint stage != StageIdle {
+      bins alone = {0};
+      bins in_traffic = {1};
+    }
     cp_stage: coverpoint stage {
-      bins idle = {StageIdle};
       bins queued = {StageQueued};
       bins command = {StageCommand};
       bins granted = {StageGranted};
       bins transfer_done = {StageTransferDone};
     }
-    x_kind_stage: cross cp_kind, cp_stage;
+    x_kind_traffic: cross cp_kind, cp_traffic;
   endgroup
 
   covergroup cg_reset_first_access with function sample (int kind);
@@ -99,8 +102,7 @@ class tb_cover;
     cp_stage: coverpoint stage {
       bins in_block = {AbortInBlock};
       bins wait_grant = {AbortWaitGrant};
-      bins in_transfer = {AbortInTransfer};
-      bins after_transfer = {AbortAfterTransfer};
+      bins started = {AbortStarted};
       bins no_command = {AbortNoCommand};
       bins no_queue = {AbortNoQueue};
       bins admin_target = {AbortAdminTarget};
@@ -328,7 +330,8 @@ class tb_cover;
 
   // Abort
 
-  // Stage of an Abort's target when the Abort is placed in its SQ
+  // Stage of an Abort's target when the Abort is placed in its SQ. A target whose transfer has
+  // started, or that moves no data and was sent, is past the point where it can be killed.
   function int abort_stage(tb_host h, tb_cmd command);
     int sqid = command.sqe.cdw10[15:0];
     bit [15:0] cid = command.sqe.cdw10[31:16];
@@ -341,9 +344,9 @@ class tb_cover;
     target = h.outstanding[key];
     if (!be.hist.exists(cid) || be.hist[cid].t_command < target.t_submit) return AbortInBlock;
     record = be.hist[cid];
+    if (target.nbytes == 0 && target.meta_len == 0) return AbortStarted;
     if (record.t_grant == 0 || record.t_grant < record.t_command) return AbortWaitGrant;
-    if (record.t_xfer_done < record.t_grant) return AbortInTransfer;
-    return AbortAfterTransfer;
+    return AbortStarted;
   endfunction
 
   // Completions
