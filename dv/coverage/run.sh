@@ -52,8 +52,9 @@ fi
 
 build_one() {
   local name=$1 flist=$2 top=$3
-  # the top-level benches are the long pole of the builds, so their C++ compiles in parallel
-  local user=() make_jobs=1
+  # Verilator splits a bench's C++ into as many files as it has compile jobs. A single file of the
+  # top-level or DMA benches takes 7 to 13 minutes of CPU, so every bench compiles in parallel.
+  local user=() make_jobs=2
   [[ $name == top_* ]] && user=(--coverage-user) && make_jobs=$jobs
   # COVERAGE_REUSE keeps a bench built earlier in the same folder
   if [ -n "${COVERAGE_REUSE:-}" ] && [ -x "$out/obj/$name/sim" ]; then
