@@ -779,11 +779,17 @@ class tb_tests;
     foreach (err_rules[i]) check(err_rules[i].hits == 1, $sformatf("error rule %0d fired %0d times", i, err_rules[i].hits));
   endtask
 
-  // The buffer responses that err_payload does not give: DECERR on a read, SLVERR on a write
+  // The responses that err_payload does not give: DECERR on a host data write, DECERR on a
+  // buffer read and SLVERR on a buffer write
   task t_err_buffer_resp();
     tb_cmd c;
     start();
     io_queues(2, 16, 16);
+    c = tb_build::read(1, 700, 4);
+    add_error(1, 0, c.seg_addr[2], c.seg_addr[2] + 64, 1, tnv_pkg::AxiRespDecerr);
+    c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScDataXferError);
+    host.submit(c, 2);
+    host.wait_cmd(c);
     add_error(0, 1, 0, 64'hFF_FFFF_FFFF, 1, tnv_pkg::AxiRespDecerr);
     c = tb_build::read(1, 900, 1);
     c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScInternalError);
