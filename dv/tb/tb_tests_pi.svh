@@ -3,7 +3,7 @@
   task run_pi(string name, output bit found);
     found = 1;
     case (name)
-      "pi_ref_last_128k", "pi_tag_misses", "pi_formats", "pi_type2_type3", "pi_fused", "pi_full_beats",
+      "pi_ref_last_128k", "pi_tag_misses", "pi_formats", "pi_type2_type3", "pi_compare_ref", "pi_fused", "pi_full_beats",
       "random_mix_pi", "corrupt_pi_ci", "corrupt_pi", "corrupt_pi_list_error": begin
         if (!TbEnterprise) begin
           fail($sformatf("%s needs protection information, which only the enterprise build has", name));
@@ -14,6 +14,7 @@
           "pi_tag_misses": t_pi_tag_misses();
           "pi_formats": t_pi_formats();
           "pi_type2_type3": t_pi_type2_type3();
+          "pi_compare_ref": t_pi_compare_ref();
           "pi_fused": t_pi_fused();
           "pi_full_beats": t_pi_full_beats();
           "random_mix_pi": t_random_mix_pi();
@@ -405,6 +406,28 @@
   endtask
 
   // Type 2 reference tags from ILBRT, PRACT made tags, and the escapes of each type
+  // Compares with ILBRT one off on every protected format, which only type 2 checks
+  task t_pi_compare_ref();
+    tb_cmd c;
+    pi_format_t f[$];
+    start();
+    io_queues(2, 16, 16);
+    pi_namespaces();
+    pi_format_list(f);
+    foreach (f[n]) begin
+      int unsigned nlb = f[n].block == 4096 ? 4 : 16;
+      if (f[n].pi_type == 0) continue;
+      c = pi_cmd(tnv_pkg::OpcCompare, f[n].nsid, 41000 + 100 * n, nlb, 0, 3'b111, n % 3);
+      c.sqe.cdw14 += 1;
+      pi_predict(c);
+      if (f[n].pi_type == 2)
+        void'(expect_sc(c, tnv_pkg::SctMediaIntegrity, tnv_pkg::ScRefTagCheck, "type 2 Compare with ILBRT off by one"));
+      else void'(expect_sc(c, tnv_pkg::SctGeneric, tnv_pkg::ScSuccess, "Compare with ILBRT off by one, no type 2 check"));
+      pi_run(c, 1 + n % 2);
+    end
+    finish_checks();
+  endtask
+
   task t_pi_type2_type3();
     tb_cmd c;
     pi_format_t f[$];
