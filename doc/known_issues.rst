@@ -59,17 +59,27 @@ Targets and checks not yet met or run
        was not measured. Times and depths of each run are in the Results of
        Formal proofs.
    * - coverage
-     - ``make coverage`` is not in CI. Its last whole run gave 98.8 % of
-       lines (2,932 of 2,968) and 97.8 % of branches (2,139 of 2,186) over
-       the 229 runs of ``make test``, with no exclusion, and took about 25
-       minutes on 8 cores. That run failed, because 15 runs failed under
-       Verilator only. Each of the 15 has since passed under Verilator on
-       its own, with the RTL and testbench changes described under Coverage
-       in the verification document, but the whole target has not been run
-       again, so whether it passes now is not known. Those changes were also
-       run under Verilator with every test whose testbench lines they touch
-       (delete_consume, err_sqe_fetch, cq2_two_prio, sgl_admin_beside,
-       sgl_loop_walks and perf_write_128k).
+     - ``make coverage`` runs in CI, with the cover points of the testbench
+       (Coverage in the verification document). Its last whole run, before
+       the cover points, gave 98.8 % of lines and 97.8 % of branches and
+       failed on 15 runs that failed under Verilator only. No whole run of
+       the present tree has finished, so whether ``make coverage`` passes
+       and its present line and branch figures are not known. A whole run
+       was started on a shared machine and had finished its builds and 19
+       of its 234 runs when this was written, each of which passed, among
+       them the 15 runs that had failed under Verilator only. In the runs
+       read for the cover points 117 of 118 bins were hit. The one not hit,
+       a Compare failing its reference tag check, has the new test
+       pi_compare_ref, which passes in the simulator and has not yet run
+       under Verilator.
+   * - CI time
+     - ``make ci`` should finish well inside the 120 minutes of CI on 2
+       cores and aims at half an hour on 8. Estimated from CPU time, not
+       measured (Coverage, Run time, in the verification document), it
+       takes about 125 minutes on 2 cores and about 35 on 8, so both are
+       missed. The coverage builds compile in parallel and the corrupted
+       runs are cut to a quarter under coverage. The next lever is a lower
+       optimization level for the coverage builds, not yet tried.
    * - layout
      - ``make pnr``, equivalence of routed netlists and the gate-level test
        from X have not been run.
@@ -356,3 +366,12 @@ Weaknesses
   testbench checks ``tnv_rst`` against this rule, and no test checks the
   other units against it yet.
 
+- The doorbell cover point judges each doorbell by the host model's own view
+  of its queues when the write is issued, and the Abort cover point takes
+  the stage of the target when the Abort is placed in its SQ. A doorbell in
+  the window that the interface specification leaves to timing, or a target
+  that moves on before the Abort is executed, is therefore counted by what
+  the test meant, not by what the block did. The tests that aim at these
+  cases check the block's outcome themselves.
+- The queued stage of the reset cover point is seen for function 0 only,
+  because the hosts of further functions belong to the tests that make them.

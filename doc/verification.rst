@@ -14,8 +14,8 @@ assertions on, back-pressures every port at random unless it measures
 performance, and ends on a cycle watchdog if it hangs. Expected values come
 from the testbench's own models. ``make test`` runs everything below in the
 simulator, each unit testbench on seeds 1 and 2. ``make coverage`` runs the
-same list again under Verilator, which counts line and branch coverage
-(below).
+same list again under Verilator, which counts line and branch coverage and
+the hits of the cover points (below).
 
 Unit testbenches
 ----------------
@@ -156,8 +156,8 @@ enterprise build only.
        Get and Set Features
    * - multi_queue, shared_cq, cq_stall, small_queues, cq2_two_prio
      - several queues, SQs sharing a CQ, a stalled CQ, queues of 2 entries
-   * - read_reorder, err_payload, err_sqe_fetch, err_cqe_write, media_error,
-       be_tag_fault, bad_doorbells
+   * - read_reorder, err_payload, err_buffer_resp, err_sqe_fetch,
+       err_cqe_write, media_error, be_tag_fault, bad_doorbells
      - reordered and failing host responses, SQE refetch, back-end errors and
        protocol faults, doorbell checks and their events
    * - fused_basic, fused_block_boundary, fused_wrap, fused_missing,
@@ -320,6 +320,9 @@ enterprise build only.
      - ILBRT off by one for each type, tags made under PRACT from LBAT and
        ILBRT and read back with matching and other values, and the escapes
        of each type over a damaged guard
+   * - pi_compare_ref (enterprise build)
+     - a Compare with ILBRT one off on every format with PI, which fails
+       its reference tag check on type 2 only
    * - pi_fused (enterprise build)
      - fused Compare and Write with PI on every format: a match, a Compare
        whose media fails its guard, and a Write whose own application tag
@@ -634,22 +637,279 @@ Coverage
 --------
 
 ``make coverage`` builds every unit testbench and both top-level testbenches
-under Verilator with line coverage, runs every test of ``make test`` on the
-same seeds, merges the counts and reports the RTL's figures by file, with
-every line and branch that no run reached. A line counts as covered when any
-instance of its module executes it in any run, and a branch is each arm of an
-``if``, ``else``, ``case`` item or conditional operator inside procedural code.
-Continuous assignments carry no count of their own in Verilator, so they are
-not in the figures. Verilator draws its random numbers differently from the
-simulator of ``make test``, so the same seed gives other stimulus, and a test
-that fails there fails ``make coverage`` unless it is a known failure. The
-target is 90% of lines and of branches. Exclusions go in
+under Verilator with line coverage, the top-level ones also with user
+coverage, runs every test of ``make test`` on the same seeds, merges the
+counts, and reports the RTL's figures by file, every line and branch that no
+run reached, and the hits of every cover point. A line counts as covered when
+any instance of its module executes it in any run, and a branch is each arm
+of an ``if``, ``else``, ``case`` item or conditional operator inside
+procedural code. Continuous assignments carry no count of their own in
+Verilator, so they are not in the figures. Verilator draws its random numbers
+differently from the simulator of ``make test``, so the same seed gives other
+stimulus, and a test that fails there fails ``make coverage`` unless it is a
+known failure.
+
+The target is 90 % of lines and of branches, and every bin of every cover
+point hit at least once over all runs. Exclusions go in
 dv/coverage/exclusions.txt, each with its reason, and an exclusion that
 matches nothing fails the run. There are none at present.
 
-The last whole run of ``make coverage`` gave 98.8 % of lines and 97.8 % of
-branches. It is not part of CI, because it takes about 25 minutes on 8 cores
-(see the known issues).
+The corrupted random runs (``corrupt_20k_ci``, ``corrupt_20k``,
+``corrupt_sgl_ci`` and ``corrupt_pi_ci``) take most of the time of a coverage
+run, so ``make coverage`` runs a quarter of their commands
+(``+command_pct=25``, set by ``COVERAGE_COMMAND_PCT``). ``make test`` runs them
+in full. The benches are built with the top-level ones first, and the runs
+start longest first by the times of the previous run in the same build
+folder, so that no long run starts last.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are covergroups of ``tb_cover`` (dv/tb/tb_cover.svh). They
+are sampled by monitors of the ports in ``tb_top`` and by the host, back-end
+and register models, never from inside the design. A command's cover points
+are sampled when its completion entry is checked, and only when its status
+matches the model. Verilator's ``get_coverage()`` returns 0, so the hits are
+read from the coverage files, where each bin and each cross bin is one point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 46 32
+
+   * - covergroup
+     - bins
+     - sampled
+   * - ``cg_reset``
+     - ``rst_n``, controller reset, shutdown and FLR, each alone and in
+       traffic, and every stage of the function's commands met by some
+       reset: submitted but not yet at the back end, COMMAND sent, granted,
+       TRANSFER_DONE sent
+     - at ``rst_n`` falling, at the CC write that clears EN or sets SHN, and
+       at FLR_REQUEST, from the host and back-end models
+   * - ``cg_reset_first_access``
+     - an access presented during ``rst_n`` and served first after it, one
+       taken 1 to 3 cycles after SHUTDOWN_DONE, one exactly 1 cycle after
+       FLR_DONE, and a CC write that starts an enable within 8 cycles of one
+       ignored in the drain of a controller reset
+     - at the access handshake on ``s_axil``, and for the controller reset
+       in first_access_after, whose check gives that spacing
+   * - ``cg_abort``
+     - the Abort's target held in the block, waiting for its GRANT, with its
+       transfer started (or sent, when it moves no data), with no open
+       command of that CID, on an SQ that does not exist, and on the admin
+       SQ, and the Abort's outcome, aborted or not
+     - stage when the Abort is placed in the admin SQ, outcome from its
+       DW0
+   * - ``cg_sgl_descriptor``
+     - data block, bit bucket, segment and last segment, each in the SQE and
+       in a segment read from the host
+     - descriptors that the reference walk of the command read
+   * - ``cg_sgl_error``
+     - SGL Descriptor Type Invalid, Invalid SGL Last Segment, Invalid Number
+       of SGL Descriptors, SGL Data Length Invalid, SGL Metadata Length
+       Invalid, SGL Offset Invalid and SGL Data Block Granularity Invalid
+     - status of an SGL command
+   * - ``cg_pi``
+     - type 0 to 3, 512 and 4,096-byte blocks with 8 and 16 bytes of
+       metadata, extended and separate, PI in all 8 bytes, first or last of
+       16, PRACT off, on with the metadata moved, and on with MS 8 hiding
+       it, the check passed or failed on guard, application tag or reference
+       tag, crossed with Read, Write and Compare
+     - a Read, Write or Compare on a namespace with metadata
+   * - ``cg_pi_fault_block``
+     - a PI check failing in the first, a middle or the last block
+     - the model's failing block of a command that failed a PI check
+   * - ``cg_cq_full``
+     - the admin CQ, an I/O CQ of one SQ and an I/O CQ shared by several SQs
+       holding size - 1 entries
+     - each entry written, by the host model
+   * - ``cg_doorbell_error``
+     - SQ and CQ doorbells of an absent queue, SQ tail and CQ head not below
+       the size, SQ tail moved back, CQ head past the entries written
+     - each doorbell write, judged by the host's own view of its queues
+   * - ``cg_axi_error``
+     - SLVERR and DECERR on the host R and B channels and on the data buffer
+       R and B channels
+     - each response beat taken on the ports
+   * - ``cg_axil_error``
+     - SLVERR on the ``s_axil`` R and B channels
+     - each response taken on ``s_axil``
+   * - ``cg_coalescing``
+     - a message sent at the aggregation threshold, one sent by the
+       aggregation time with fewer entries, and messages of a vector with CD
+       set and of the admin vector while coalescing is on
+     - each MSI-X message of function 0, against the Interrupt Coalescing
+       and Interrupt Vector Configuration features last set
+
+err_buffer_resp was added for ``cg_axi_error``, because err_payload gives
+SLVERR on host data writes and buffer reads and DECERR on buffer writes
+only, and a DECERR on a host data write otherwise comes only at random in
+``corrupt_pi_ci``. pi_compare_ref was added for the Compare with a reference
+tag miss in ``cg_pi``, which no directed test made and the corrupted runs
+make only at random.
+
+Results
+~~~~~~~
+
+The last whole run of ``make coverage``, before the cover points were
+added, gave 98.8 % of lines (2,932 of 2,968) and 97.8 % of branches (2,139
+of 2,186) over the 229 runs of ``make test``, with no exclusion. It failed,
+because 15 runs failed under Verilator only. Each of them has since passed
+under Verilator on its own, with the changes described below.
+
+No whole run of the present tree has finished yet. One was started with
+three jobs on the shared machine described under Run time. When these
+figures were written it had finished its builds and 19 of its 234 runs,
+each of which passed, among them the 15 runs that had failed under
+Verilator only. The line and branch figures of the present tree and the
+Verilator verdict of the other runs are therefore not known. The cover
+points were read from runs of the top-level benches made beside it, each
+of which passed:
+
+* 20 client runs on a bench of the present testbench: reset_aer_discard,
+  flr_first_access, flr_traffic, reset_traffic, shutdown_traffic,
+  shutdown_reset, reset_inflight, axil_first_access, first_access_after,
+  reset_fused_split, abort_stages, reset_stale_writes, abort_busy_targets,
+  abort_in_transfer, abort_before_be, abort_at_be, abort_delete_race,
+  abort_local, abort_shared_cq and delete_sq_abort
+* 23 client runs and 2 enterprise runs on benches built before
+  ``cg_reset`` and ``cg_abort`` took their present bins, and before
+  err_buffer_resp added its DECERR on a host data write. Their other
+  covergroups are the present ones, and only those were read from them.
+  The client runs were bad_doorbells, err_buffer_resp, abort_stages,
+  abort_busy_targets, abort_in_transfer, abort_before_be, abort_at_be,
+  abort_shared_cq, first_access_after, flr_first_access, axil_first_access,
+  shutdown_traffic, flr_traffic, reset_traffic, reset_inflight, coal_basic,
+  sgl_invalid, sgl_limits, err_payload, cq_stall, aer_admin_cq2,
+  err_cqe_write and shutdown_reset, and the enterprise runs were
+  corrupt_pi_ci (at a quarter of its commands, as in ``make coverage``)
+  and sgl_meta.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - covergroup
+     - bins, crosses included
+     - hit
+   * - ``cg_abort``
+     - 8
+     - 8
+   * - ``cg_axi_error``
+     - 14
+     - 14
+   * - ``cg_axil_error``
+     - 2
+     - 2
+   * - ``cg_coalescing``
+     - 4
+     - 4
+   * - ``cg_cq_full``
+     - 3
+     - 3
+   * - ``cg_doorbell_error``
+     - 6
+     - 6
+   * - ``cg_pi``
+     - 35
+     - 34
+   * - ``cg_pi_fault_block``
+     - 3
+     - 3
+   * - ``cg_reset``
+     - 18
+     - 18
+   * - ``cg_reset_first_access``
+     - 4
+     - 4
+   * - ``cg_sgl_descriptor``
+     - 14
+     - 14
+   * - ``cg_sgl_error``
+     - 7
+     - 7
+   * - all
+     - 118
+     - 117
+
+The one bin not hit is a Compare failing its reference tag check
+(``cg_pi``, ``x_opcode_check``), which no directed test made and the
+quarter-length ``corrupt_pi_ci`` did not reach. pi_compare_ref was added for
+it. It passes in the simulator and has not yet run under Verilator.
+
+Run time
+~~~~~~~~
+
+``make ci`` aims at half an hour on 8 cores and must finish within 120
+minutes on 2. Coverage adds most of the new time, and its builds cost more
+than its runs: Verilator compiles each bench's C++ at ``-Os``, and one file of
+the client top-level bench took 6.5 minutes of CPU (two builds, 391 s and
+401 s), of the enterprise top-level bench 19 minutes (1,138 s), and of
+each ``tnv_dma`` bench about 10. ``make coverage`` therefore hands the top-level
+benches as many compile jobs as it has, and the unit benches two, so that
+Verilator splits their C++ into that many files.
+
+The figures below were worked out from CPU time, because the machine they
+were measured on was shared with other work at a load of 40 to 80 on 8
+cores, which made every wall-clock time several times too long. The CPU
+seconds of each build and run come from the shell's ``time`` around it (as
+``make coverage`` now records them in its build folder) and from the CPU
+figure that Verilator prints at the end of each run. A step's time on n
+cores is its CPU time over n, which holds while the step has many more jobs
+than cores and no single job as long as that quotient.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 18 18
+
+   * - step
+     - CPU time and its source
+     - 8 cores
+     - 2 cores
+   * - ``make coverage``, builds
+     - about 80 min: the builds above, the other unit benches measured or
+       scaled by their C++ size (about 21 s of CPU per MB)
+     - 10 min
+     - 40 min
+   * - ``make coverage``, runs
+     - about 42 min: 4.7 s a run on average over 23 client runs, enterprise
+       runs about 3.3 times as long (fetch_bad_sq took 13.6 s on the client
+       build and 45.3 s on the enterprise build), and the corrupted runs at
+       a quarter of their commands
+     - 6 min
+     - 21 min
+   * - ``make test``
+     - about 90 min: eight runs of both builds took 1.7 to 2.0 times their
+       Verilator CPU time in the simulator with one thread, and
+       ``corrupt_20k_ci`` took 50 s. ``corrupt_pi_ci`` took 77 s under
+       Verilator at a quarter of its commands, so about 10 min in the
+       simulator in full.
+     - 12 min
+     - 45 min
+   * - ``make formal``
+     - measured by its own run (Formal proofs, Results): 14 min with one
+       proof at a time on two cores
+     - 4 min
+     - 14 min
+   * - ``make mutants``
+     - not measured: 30 unit testbench runs in the simulator, taken as
+       10 min
+     - 2 min
+     - 5 min
+   * - ``make lint`` and ``make elab``
+     - 41 s and 9 s
+     - 1 min
+     - 1 min
+   * - ``make ci``
+     - about 4 h 10 min
+     - about 35 min
+     - about 125 min
+
+By this estimate ``make ci`` misses both its aim of half an hour on 8 cores
+and the 120 minutes of CI on 2 cores (see the known issues). The coverage
+builds are the largest single part, so a lower optimization level for them
+is the next lever, at the cost of slower runs. That trade has not been
+measured.
 
 Two faults of Verilator 5.052 made runs fail there that pass in the
 simulator, and the RTL and testbenches are written around them:
