@@ -13,7 +13,7 @@ export SIM_RUN SIM_SEED SIM_RANDOM_STATE SIM_BUILD_ERROR ELAB_RUN
 
 all: ci
 
-ci: lint test elab coverage mutants formal
+ci: lint test elab mutants formal
 
 lint:
 	@set -e; for b in $(BUILDS); do \

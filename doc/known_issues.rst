@@ -39,7 +39,8 @@ Targets and checks not yet met or run
        failed: ``qctx`` and
        ``cpl_cover``, which passed before in 234 s and 229 s, reached the
        1800 s limit. ``qctx3``, the queue context proof at three queues, is
-       a known failure (formal/known_failures.txt). Its induction step has
+       a known failure (formal/known_failures.txt) and runs only with
+       ``FORMAL_FULL``, not in CI. Its induction step has
        not finished within that limit in any run, even cut down to two
        requesters and queue bases below 64 KiB, so a queue number compare
        that drops a bit is still not looked for. The
@@ -73,7 +74,9 @@ Targets and checks not yet met or run
        end. Times and depths of each run are in the Results of Formal
        proofs.
    * - coverage
-     - ``make coverage`` runs in CI, with the cover points of the testbench
+     - ``make coverage`` is not in CI, because no whole run of the present
+       tree has finished and its time would take ``make ci`` past the CI
+       limit on 2 cores (below). It has the cover points of the testbench
        (Coverage in the verification document). Its last whole run, before
        the cover points, gave 98.8 % of lines and 97.8 % of branches and
        failed on 15 runs that failed under Verilator only. No whole run of
@@ -88,10 +91,10 @@ Targets and checks not yet met or run
        under Verilator.
    * - CI time
      - ``make ci`` should finish well inside the 120 minutes of CI on 2
-       cores and aims at half an hour on 8. Estimated from CPU time, not
-       measured (Coverage, Run time, in the verification document), it
-       takes about 125 minutes on 2 cores and about 35 on 8, so both are
-       missed. The coverage builds compile in parallel and the corrupted
+       cores and aims at half an hour on 8. With coverage it would take
+       about 125 minutes on 2 cores and about 35 on 8, estimated from CPU
+       time and not measured (Coverage, Run time, in the verification
+       document), so coverage stays outside ``make ci`` until it is faster. The coverage builds compile in parallel and the corrupted
        runs are cut to a quarter under coverage. The next lever is a lower
        optimization level for the coverage builds, not yet tried.
    * - layout

@@ -1003,8 +1003,10 @@ than cores and no single job as long as that quotient.
      - about 35 min
      - about 125 min
 
-By this estimate ``make ci`` misses both its aim of half an hour on 8 cores
-and the 120 minutes of CI on 2 cores (see the known issues). The coverage
+By this estimate ``make ci`` with coverage would miss both its aim of half
+an hour on 8 cores and the 120 minutes of CI on 2 cores, so ``make coverage``
+stays outside ``make ci`` (see the known issues). Without it the same
+figures give about 19 minutes on 8 cores and about 65 on 2. The coverage
 builds are the largest single part, so a lower optimization level for them
 is the next lever, at the cost of slower runs. That trade has not been
 measured.
