@@ -53,3 +53,4 @@ clean:
 	rm -rf $(BUILD)
 
 include tools/synth.mk
+include tools/pnr.mk

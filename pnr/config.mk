@@ -1,0 +1,43 @@
+# Layout of one unit or top on ASAP7 with the stock flow. The caller sets
+# PNR_TOP, PNR_NETLIST (the synthesized netlist) and WORK_HOME.
+
+PNR_HOME := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_HOME)/constraints.sdc
+
+# Slow corner for the steps, both corners for timing
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros behind the wrappers
+PNR_MACROS = fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan. A unit with many ports for its cells gets a lower utilization,
+# so that its edge holds a pin on every M4 and M5 track it needs.
+PNR_UTILIZATION_tnv_regs = 12
+PNR_UTILIZATION_tnv_fn = 6
+PNR_UTILIZATION_tnv_pi = 9
+PNR_UTILIZATION_tnv_rst = 35
+PNR_UTILIZATION_tnv_cpl = 16
+export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_TOP)),40)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+
+# Recovery and removal are timed only once the reset tree is buffered
+export PRE_FLOORPLAN_TCL = $(PNR_HOME)/unplaced.tcl
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(PNR_HOME)/unplaced.tcl
+export PRE_GLOBAL_PLACE_TCL = $(PNR_HOME)/unplaced.tcl
+
+# Per-corner slack, routing and size figures for the report check
+export POST_FINAL_REPORT_TCL = $(PNR_HOME)/signoff.tcl
