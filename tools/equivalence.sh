@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Equivalence of one netlist to its RTL with eqcheck, macros compared at their pins
 # usage: equivalence.sh TOP NETLIST FOLDER FILE_LIST [PARAMETER]
+# Exit status: that of eqcheck, or 9 where the check could not be set up
 set -euo pipefail
 
 top=$1
@@ -24,9 +25,9 @@ macro_libs=(
   "$lib_dir/fakeregfile_128x64.lib"
 )
 for lib in "${libs[@]}" "${macro_libs[@]}"; do
-  test -r "$lib" || { echo "equivalence: Liberty file missing: $lib"; exit 1; }
+  test -r "$lib" || { echo "equivalence: Liberty file missing: $lib"; exit 9; }
 done
-test -s "$netlist" || { echo "equivalence: netlist missing: $netlist"; exit 1; }
+test -s "$netlist" || { echo "equivalence: netlist missing: $netlist"; exit 9; }
 
 # eqcheck refuses links and inputs in its own folder, so the inputs go one
 # folder below a real path
@@ -45,7 +46,7 @@ done
 gatesyn ref "${ref_args[@]}" \
   --findings "$folder/in/findings.txt" \
   -o "$folder/in/ref.v" > "$folder/ref.log" 2>&1 \
-  || { echo "equivalence: $top: reference not written, see $folder/ref.log"; exit 1; }
+  || { echo "equivalence: $top: reference not written, see $folder/ref.log"; exit 9; }
 
 quoted_libs=$(printf "'%s', " "${libs[@]}" "${macro_libs[@]}")
 cat > "$folder/job.yaml" <<JOB

@@ -38,7 +38,7 @@ $(PNR_TARGETS): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(PNR_EXE)" || { echo "pnr: laypnr not found"; exit 1; }
 	@command -v eqcheck > /dev/null || { echo "pnr: eqcheck not found"; exit 1; }
-	@rm -f $(PNR_DIR)/$*/row.txt $(PNR_DIR)/$*/passed
+	@rm -f $(PNR_DIR)/$*/row.txt $(PNR_DIR)/$*/equivalence.txt $(PNR_DIR)/$*/passed
 	@$(MAKE) --no-print-directory synth-$* SYNTH_DIR=$(call pnr_synth_dir,$*) \
 	  $(if $(call pnr_reduced_cfg,$*),SYNTH_UNIT_CFG=$(call pnr_reduced_cfg,$*))
 	@rm -rf $(PNR_DIR)/$*/flow
@@ -60,14 +60,18 @@ $(PNR_TARGETS): pnr-%:
 	cat $(PNR_DIR)/$*/row.txt; \
 	if [ $$flow -ne 0 ]; then \
 	  echo "pnr: $* flow failed, see $(PNR_DIR)/$*/flow.log"; \
-	  grep -E '^\[ERROR|^Error' $(PNR_DIR)/$*/flow.log | head -5; exit 1; \
+	  grep -E '^\[ERROR|^Error' $(PNR_DIR)/$*/flow.log | head -5; \
 	fi; \
-	if [ $$check -ne 0 ]; then echo "pnr: $* reports fail the check"; exit 1; fi
-	@tools/equivalence.sh $* \
+	if [ $$check -ne 0 ]; then echo "pnr: $* reports fail the check"; fi; \
+	equivalence=0; \
+	tools/equivalence.sh $* \
 	  $(PNR_DIR)/$*/flow/results/asap7/$*/base/6_final.v \
 	  $(PNR_DIR)/$*/equivalence \
 	  $(call synth_file_list,$*) \
-	  $(call pnr_parameter,$*)
+	  $(call pnr_parameter,$*) \
+	|| equivalence=$$?; \
+	echo "$$equivalence" > $(PNR_DIR)/$*/equivalence.txt; \
+	test $$flow -eq 0 && test $$check -eq 0 && test $$equivalence -eq 0
 	@touch $(PNR_DIR)/$*/passed
 
 # Table of every top that has a row, in reStructuredText
@@ -75,7 +79,7 @@ pnr-table:
 	@{ echo ".. list-table::"; \
 	  echo "   :header-rows: 1"; \
 	  echo ""; \
-	  for heading in unit size cells macros "cell area (um2)" "die area (um2)" "router DRC violations" "WC setup slack (ps)" "WC hold slack (ps)" "BC setup slack (ps)" "BC hold slack (ps)" passed; do \
+	  for heading in unit size cells macros "cell area (um2)" "die area (um2)" "router DRC violations" "WC setup slack (ps)" "WC hold slack (ps)" "BC setup slack (ps)" "BC hold slack (ps)" "equivalence" passed; do \
 	    if [ "$$heading" = unit ]; then echo "   * - $$heading"; else echo "     - $$heading"; fi; \
 	  done; \
 	  for top in $(PNR_TOPS); do \
@@ -86,6 +90,13 @@ pnr-table:
 	      field=$$(echo $$field); \
 	      if [ $$first = 1 ]; then echo "   * - \`\`$$field\`\`"; first=0; else echo "     - $$field"; fi; \
 	    done; \
+	    case "$$(cat $(PNR_DIR)/$$top/equivalence.txt 2>/dev/null)" in \
+	      0) echo "     - proved";; \
+	      1) echo "     - differs";; \
+	      2) echo "     - no answer";; \
+	      ""|9) echo "     - not run";; \
+	      *) echo "     - refused (exit $$(cat $(PNR_DIR)/$$top/equivalence.txt))";; \
+	    esac; \
 	    if [ -e $(PNR_DIR)/$$top/passed ]; then echo "     - yes"; else echo "     - no"; fi; \
 	  done; } > $(PNR_DIR)/layout_table.rst
 	@cat $(PNR_DIR)/layout_table.rst
