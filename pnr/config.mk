@@ -20,6 +20,7 @@ PNR_MACROS = fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export MACRO_PLACE_HALO = 2 2
+export POST_MACRO_PLACE_TCL = $(PNR_HOME)/macro_snap.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan. A unit with many ports for its cells gets a lower utilization,
