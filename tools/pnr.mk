@@ -108,6 +108,7 @@ GATE_TOP ?= tnv_client_top
 GATE_TESTS ?= perf_idle_latency smoke
 GATE_SEED ?= 1
 GATE_DIR ?= $(PNR_DIR)/gate
+GATE_SIM_OPTIONS ?=
 GATE_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
@@ -121,7 +122,7 @@ pnr-gate:
 	@failed=""; \
 	for test in $(GATE_TESTS); do \
 	  log=$(GATE_DIR)/$${test}_$(GATE_SEED).log; \
-	  if timeout 3600 poppy sim -f dv/gate/tb.f $(SYNTH_DIR)/$(GATE_TOP)/$(GATE_TOP).v $(GATE_CELLS) \
+	  if timeout 3600 poppy sim $(GATE_SIM_OPTIONS) -f dv/gate/tb.f $(SYNTH_DIR)/$(GATE_TOP)/$(GATE_TOP).v $(GATE_CELLS) \
 	       -nospecify --top tb_top --seed $(GATE_SEED) +test=$$test > $$log 2>&1 \
 	     && grep -q 'tb_gate_known: [1-9][0-9]* cycles checked, 0 with' $$log; then \
 	    echo "gate: PASS $$test $(GATE_SEED)"; \
