@@ -6,12 +6,18 @@ set signoff [open $signoff_file w]
 # Worst setup and hold slack of each corner
 foreach corner $::env(CORNERS) {
   foreach {kind delay} {setup max hold min} {
-    set paths [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1]
-    if {[llength $paths] == 0} {
+    # One path per path group, so the worst is the least of them
+    set worst ""
+    foreach path [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1] {
+      set slack [$path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    if {$worst eq ""} {
       puts $signoff "slack_${kind}_$corner none"
     } else {
-      set slack [[lindex $paths 0] slack]
-      puts $signoff [format "slack_${kind}_%s %.2f" $corner [sta::time_sta_ui $slack]]
+      puts $signoff [format "slack_${kind}_%s %.2f" $corner [sta::time_sta_ui $worst]]
     }
   }
 }
