@@ -45,7 +45,6 @@ $(PNR_TARGETS): pnr-%:
 	@mkdir -p $(PNR_DIR)/$*/flow
 	@echo "pnr: $* ($(call pnr_size,$*)), log in $(PNR_DIR)/$*/flow.log"
 	@start=$$(date +%s); flow=0; \
-	POST_FLOORPLAN_TCL=$(abspath tools/align_ports.tcl) \
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
 	  WORK_HOME=$(abspath $(PNR_DIR)/$*/flow) \
