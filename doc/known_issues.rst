@@ -71,8 +71,42 @@ Targets and checks not yet met or run
        (delete_consume, err_sqe_fetch, cq2_two_prio, sgl_admin_beside,
        sgl_loop_walks and perf_write_128k).
    * - layout
-     - ``make pnr``, equivalence of routed netlists and the gate-level test
-       from X have not been run.
+     - ``make pnr`` has been run unit by unit through ``pnr-<unit>``, on
+       the RTL of commit 990afac, one unit at a time on four cores (README,
+       Layout). ``tnv_regs`` and ``tnv_fn`` pass: every net routed, no
+       router violation, setup and hold met at WC and BC, and the routed
+       netlist proved equal to its RTL. ``tnv_qctx`` ends with 163 router
+       violations and ``tnv_pi`` misses hold (both below), and their routed
+       netlists were also proved equal to their RTL. ``tnv_rst``,
+       ``tnv_cpl``, ``tnv_dptr``, ``tnv_be``, ``tnv_cmd``, ``tnv_arb``,
+       ``tnv_dma`` and the client top have not been laid out with the
+       present flow settings, for lack of machine time, so ``make pnr`` as a
+       whole has not passed or been run end to end. No unit was laid out at
+       a reduced size, and the enterprise top is not laid out whole. The
+       gate-level runs of the client top from X pass (README, Gate-level
+       run).
+   * - layout hold at ports
+     - ``tnv_pi`` misses hold at its inputs after two attempts. With port
+       delays from the ideal clock it missed by 266.9 ps at WC and 160.2 ps
+       at BC. With the port clock following the unit's own tree it missed by
+       143.1 ps at WC and 125.1 ps at BC, and that change also took
+       ``tnv_fn`` from a pass to a 95.1 ps hold miss at BC, so it was
+       dropped. In both runs hold repair stopped at its buffer limit (14,006
+       and 14,045 buffers, for 8,062 port bits). The ideal-clock ports are
+       the cause: the unit's clock tree is about 345 ps deep at WC on a die
+       floorplanned at 9 % utilization for its pins, and every input must be
+       padded by that much.
+   * - layout at macro pins
+     - the router cannot end a wire inside a macro's M4 signal pin without a
+       corner, end-of-line or wide-metal spacing violation against the
+       macro's own supply strap 0.048 um away. ``tnv_qctx`` (30 macros) left
+       3,966 violations with the stock flow. Routing the same placement again
+       with wires allowed off the track grid left 3,815, and a mending pass
+       on the routed design left 3,877.
+       Moving each macro so that its pin edge lies on an M5 track
+       (pnr/macro_snap.tcl, now part of the flow) left 163, all on M5 and
+       its vias beside pin-dense macro edges. A flow that ends with
+       violations has no extraction, so such a unit gets no slack figures.
    * - timing
      - see the Synthesis section of the README (``make synth``). Every unit
        and top meets 3000 ps by the layout estimate. By ideal-clock timing
@@ -107,7 +141,7 @@ Targets and checks not yet met or run
        ``fakeram7_256x32`` OR the write data into the stored word, and its
        view of ``fakeregfile_128x64`` has one port against the two of its
        Liberty. A gate-level simulation must therefore use our models of
-       the macros. None has been run.
+       the macros, as ``make pnr-gate`` does.
    * - mutants
      - the table holds 31 rows, one more than the 30 planned, because the
        rows of ``tnv_fn`` were drawn three instead of two. M19 survives and
