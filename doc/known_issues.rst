@@ -95,7 +95,8 @@ Targets and checks not yet met or run
        and 14,045 buffers, for 8,062 port bits). The ideal-clock ports are
        the cause: the unit's clock tree is about 345 ps deep at WC on a die
        floorplanned at 9 % utilization for its pins, and every input must be
-       padded by that much.
+       padded by that much. Pins on M6 and M7 as well would allow a smaller
+       die and a shallower tree, which has not been tried.
    * - layout at macro pins
      - the router cannot end a wire inside a macro's M4 signal pin without a
        corner, end-of-line or wide-metal spacing violation against the
