@@ -77,8 +77,10 @@ Targets and checks not yet met or run
        router violation, setup and hold met at WC and BC, and the routed
        netlist proved equal to its RTL. ``tnv_qctx`` ends with 163 router
        violations and ``tnv_pi`` misses hold (both below), and their routed
-       netlists were also proved equal to their RTL. ``tnv_rst``,
-       ``tnv_cpl``, ``tnv_dptr``, ``tnv_be``, ``tnv_cmd``, ``tnv_arb``,
+       netlists were also proved equal to their RTL. ``tnv_cpl`` (27
+       macros) ends with 27 router violations, at places the router reports
+       as holding more nets than tracks, so it has no timing figures. ``tnv_rst``,
+       ``tnv_dptr``, ``tnv_be``, ``tnv_cmd``, ``tnv_arb``,
        ``tnv_dma`` and the client top have not been laid out with the
        present flow settings, for lack of machine time, so ``make pnr`` as a
        whole has not passed or been run end to end. No unit was laid out at
