@@ -79,7 +79,8 @@ Targets and checks not yet met or run
        violations and ``tnv_pi`` misses hold (both below), and their routed
        netlists were also proved equal to their RTL. ``tnv_cpl`` (27
        macros) ends with 27 router violations, at places the router reports
-       as holding more nets than tracks, so it has no timing figures. ``tnv_rst``,
+       as holding more nets than tracks, so it has no timing figures, and its
+       equivalence check had not finished when this was written. ``tnv_rst``,
        ``tnv_dptr``, ``tnv_be``, ``tnv_cmd``, ``tnv_arb``,
        ``tnv_dma`` and the client top have not been laid out with the
        present flow settings, for lack of machine time, so ``make pnr`` as a
