@@ -110,9 +110,11 @@ Targets and checks not yet met or run
        registered) and the enterprise top by 318 ps (from the ``tag_s1_q``
        register of ``tnv_be``'s completion stage into the transfer register of
        its flush stage, 29 cells deep, measured before the ``tnv_be`` timing
-       changes). ``tnv_be`` meets with 63.2 ps (``make synth-tnv_be``, 708 ps
+       changes). ``tnv_be`` meets with 12.9 ps (``make synth-tnv_be``, 708 ps
        short before its sequence message input, tag table writes, queue
-       inputs and transfer level were registered), ``tnv_cpl`` with 120.6 ps
+       inputs and transfer level were registered, and 149.3 ps short from
+       ``be_rsp`` into the tag state in a later run, before each tag's state
+       was written from its own check), ``tnv_cpl`` with 120.6 ps
        (67 ps short before, from the ``fn_stop`` input into the MSI-X request
        queue), ``tnv_dma`` with 120.1 ps (31 ps short before, from the host's
        AW ready input into the write engine's AW register) and ``tnv_dptr``

@@ -508,6 +508,30 @@ module tnv_be
       !(be_rsp.kind == BeFnConfig && rsp_fn_ready);
   assign rsp_fault = rsp_take && !grant_ok && !done_ok && !other_ok;
 
+  // Each tag's state is written from a check against its own state, so the
+  // num_tags-wide select behind grant_ok and done_ok stays off the write
+  // path. Assertions at the end tie the two forms together.
+  logic grant_fields_ok;
+  logic grant_len_in_range;
+  logic [NumTags-1:0] rsp_tag_hit;
+  logic [NumTags-1:0] grant_hit;
+  logic [NumTags-1:0] done_hit;
+
+  assign grant_fields_ok = rsp_take && rsp_is_grant && rsp_tag_known &&
+      (be_rsp.payload.grant.buf_addr[5:0] == '0);
+  assign grant_len_in_range = (be_rsp.payload.grant.xfer_len != '0) &&
+      (be_rsp.payload.grant.xfer_len <= LenW'(Cfg.mdts_bytes));
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumTags; i++) begin
+      rsp_tag_hit[i] = (rsp_tag == TagIdxW'(i));
+      grant_hit[i] = grant_fields_ok && rsp_tag_hit[i] && (tag_state_q[i] == TagWaitGrant) &&
+          (!admin_q[i] || grant_len_in_range);
+      done_hit[i] = rsp_take && rsp_is_done && rsp_tag_known && rsp_tag_hit[i] &&
+          ((tag_state_q[i] == TagWaitDone) || (tag_state_q[i] == TagWaitGrant));
+    end
+  end
+
   // Second stage
   logic grant_s1;
   logic done_s1;
@@ -553,8 +577,10 @@ module tnv_be
       if (td_pick && (out_in.status.sct != SctGeneric || out_in.status.sc != ScSuccess)) begin
         xfer_failed_q[out_in.tag[TagIdxW-1:0]] <= 1'b1;
       end
-      if (grant_ok) tag_state_q[rsp_tag] <= TagGranted;
-      if (done_ok) tag_state_q[rsp_tag] <= TagFree;
+      for (int unsigned i = 0; i < NumTags; i++) begin
+        if (grant_hit[i]) tag_state_q[i] <= TagGranted;
+        if (done_hit[i]) tag_state_q[i] <= TagFree;
+      end
       if (grant_fault) tag_state_q[tag_s1] <= TagWaitGrant;
       if (scan_free) tag_state_q[scan_tag] <= TagFree;
 
@@ -629,6 +655,7 @@ module tnv_be
       .xd_status(xd_status),
       .done_valid(done_ok),
       .done_tag(rsp_tag),
+      .done_hit(done_hit),
       .free_valid(free_valid),
       .free_tag(free_tag),
       .free_partner_valid(drop && out_msg.linked),
@@ -847,6 +874,12 @@ module tnv_be
   end
 
 `ifndef SYNTHESIS
+  a_grant_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_hit == (grant_ok ? (NumTags'(1) << rsp_tag) : '0));
+  a_done_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_hit == (done_ok ? (NumTags'(1) << rsp_tag) : '0));
   a_drop_deletion :
   assert property (@(posedge clk) disable iff (!rst_n)
       drop_valid && drop_killed |-> drop_deletion == ((kill_mark && kill_index == send_tag) ?

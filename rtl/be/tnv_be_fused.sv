@@ -37,6 +37,7 @@ module tnv_be_fused
     output tnv_status_t xd_status,
     input logic done_valid,
     input logic [TagIdxW-1:0] done_tag,
+    input logic [Cfg.num_tags-1:0] done_hit,
     input logic free_valid,
     input logic [TagIdxW-1:0] free_tag,
     input logic free_partner_valid,
@@ -200,7 +201,7 @@ module tnv_be_fused
     // The tags closed below are never granted, so never in the stage, which
     // keeps the response check off the stage's open bit
     open_stage_d = open_d;
-    if (done_valid) open_d[done_tag] = 1'b0;
+    open_d = open_d & ~done_hit;
     if (free_valid) begin
       open_d[free_tag] = 1'b0;
       held_d[free_tag] = 1'b0;
@@ -280,6 +281,9 @@ module tnv_be_fused
   assert property (@(posedge clk) disable iff (!rst_n)
       free_valid |-> !(xd_retire && xd_index == free_tag) && !(release_valid &&
       release_xdone.tag[TagIdxW-1:0] == free_tag));
+  a_done_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_hit == (done_valid ? (NumTags'(1) << done_tag) : '0));
   a_compare_not_held :
   assert property (@(posedge clk) disable iff (!rst_n) xd_compare |-> !xd_hold);
 `endif
