@@ -309,7 +309,18 @@ was taken. So a FETCH either reaches the queue context before the REWIND,
 which then fails, or after the REWIND's result has marked the SQ for a pair.
 A notice waits on the channel while a FETCH of its SQ is out, and refetches
 wait behind it. ``tnv_arb`` looks the SQ up from a register, so a notice is
-taken in its second cycle on the channel at the earliest.
+taken in its second cycle on the channel at the earliest. A pick of the SQ in
+the notice's first cycle is still allowed, and the notice then waits for that
+FETCH's result.
+
+A refetch is taken into an input register in ``tnv_arb`` before it competes
+with the Fetch results for the read output, which keeps the channel and
+``fetch_ready`` off the pick. This adds one cycle from the refetch channel to
+``tnv_dma``, and the channel takes at most one refetch every other cycle,
+because ``refetch_ready`` is low while the register is full. The pick counts
+a held refetch against the read slots whether or not it leaves in that cycle.
+A notice is taken only after the refetch ahead of it has left the register,
+so the channel keeps its order.
 
 A slot being read again stays unconsumed until its SQE has been decoded. A
 fused command whose partner slot is being read again waits for that refetch

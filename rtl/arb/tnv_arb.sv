@@ -328,6 +328,8 @@ module tnv_arb
   logic [InflightW-1:0] fetch_inflight;
   logic refetch_take;
   logic reads_refetch_ready;
+  logic refetch_held_q;
+  tnv_fetch_req_t refetch_held_req_q;
   logic notice;
   logic [FifoCountW-1:0] fifo_count;
   logic reads_ok;
@@ -351,20 +353,24 @@ module tnv_arb
   end
 
   assign qop_free = !qop_valid || qop_ready;
-  // Both read counts are checked ahead of the pick
+  // Both read counts are checked ahead of the pick. A held refetch is counted
+  // whether or not it leaves this cycle, which keeps fetch_ready off the pick.
   logic reads_ok_one;
   logic reads_ok_two;
 
-  assign reads_ok_one = (reads_used + ReadsW'(refetch_take) + ReadsW'(1)) <= ReadsW'(FetchReads);
-  assign reads_ok_two = (reads_used + ReadsW'(refetch_take) + ReadsW'(2)) <= ReadsW'(FetchReads);
+  assign reads_ok_one = (reads_used + ReadsW'(refetch_held_q) + ReadsW'(1)) <= ReadsW'(FetchReads);
+  assign reads_ok_two = (reads_used + ReadsW'(refetch_held_q) + ReadsW'(2)) <= ReadsW'(FetchReads);
   assign reads_ok = pick_data.marked ? reads_ok_two : reads_ok_one;
   assign fifo_ok = (InflightW'(fifo_count) + fetch_inflight) < InflightW'(FifoDepth);
   assign entries_ok = entries_used < ReadsW'(FetchReads);
-  // The SQ of a REWIND notice on the refetch channel is not picked, so the
-  // notice can be taken in the same cycle without looking at the pick
+  // The SQ of a notice that has waited a cycle is not picked, so the notice
+  // can be taken without looking at the pick. The SQ comes from a register to
+  // keep the channel off the pick.
   logic notice_pick;
+  logic notice_wait_q;
+  logic [QidW-1:0] notice_sq_q;
 
-  assign notice_pick = notice && (pick_sq == refetch_req.sq);
+  assign notice_pick = notice_wait_q && (pick_sq == notice_sq_q);
   assign pick_go = top_found && !pick_last && qop_free && pick_data.allowed && !fn_changed &&
       reads_ok && entries_ok && fifo_ok && !notice_pick;
 
@@ -715,16 +721,35 @@ module tnv_arb
       .result_read(res_read),
       .result_split(qres.wrap_split),
       .room(reads_used < ReadsW'(FetchReads)),
-      .refetch_valid(refetch_valid && !notice),
+      .refetch_valid(refetch_held_q),
       .refetch_ready(reads_refetch_ready),
-      .refetch_req(refetch_req),
+      .refetch_req(refetch_held_req_q),
       .fetch_valid(fetch_valid),
       .fetch_ready(fetch_ready),
       .fetch_req(fetch_req),
       .queued(fifo_count)
   );
 
-  assign refetch_take = refetch_valid && !notice && reads_refetch_ready;
+  assign refetch_take = refetch_held_q && reads_refetch_ready;
+
+  // Refetch input register
+  logic refetch_load;
+
+  assign refetch_load = refetch_valid && !notice && !refetch_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refetch_held_q <= 1'b0;
+      refetch_held_req_q <= '0;
+    end else begin
+      if (refetch_load) begin
+        refetch_held_q <= 1'b1;
+        refetch_held_req_q <= refetch_req;
+      end else if (refetch_take) begin
+        refetch_held_q <= 1'b0;
+      end
+    end
+  end
 
   // REWIND notices from tnv_cmd (a refetch of no SQE). One is taken only while
   // no FETCH of its SQ is out, and the SQ is then not picked until the
@@ -737,22 +762,28 @@ module tnv_arb
   // The SQ lookup is registered and a notice is taken at the earliest in its
   // second cycle on the channel, to keep the 544-way lookup off the path from
   // refetch_req to refetch_ready. The lookup stays true for that cycle,
-  // because the notice's payload holds, its SQ is not picked while it waits
-  // (notice_pick), and only a pick sets sq_busy.
-  logic notice_wait_q;
+  // because the notice's payload holds, a pick of its SQ in the first cycle
+  // clears the lookup, its SQ is not picked after that (notice_pick), and only
+  // a pick sets sq_busy. A notice also waits for the refetch held ahead of it,
+  // so the channel keeps its order.
   logic notice_free_q;
+  logic notice_picked;
 
   assign notice = refetch_valid && refetch_req.count == '0;
   assign notice_take = notice && refetch_ready;
-  assign refetch_ready = notice ? notice_wait_q && notice_free_q : reads_refetch_ready;
+  assign refetch_ready = notice ? notice_wait_q && notice_free_q && !refetch_held_q :
+      !refetch_held_q;
+  assign notice_picked = pick_en && (pick_sq == refetch_req.sq);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       notice_wait_q <= 1'b0;
       notice_free_q <= 1'b0;
+      notice_sq_q   <= '0;
     end else begin
       notice_wait_q <= notice && !notice_take;
-      notice_free_q <= |notice_hit && (notice_hit & (sq_busy | sq_hold)) == '0;
+      notice_free_q <= |notice_hit && (notice_hit & (sq_busy | sq_hold)) == '0 && !notice_picked;
+      notice_sq_q   <= refetch_req.sq;
     end
   end
 
@@ -812,6 +843,14 @@ module tnv_arb
   a_notice_sq_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       notice_take |-> |notice_hit && (notice_hit & (sq_busy | sq_hold)) == '0);
+  a_notice_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      notice_wait_q |-> notice && refetch_req.sq == notice_sq_q);
+  a_refetch_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refetch_held_q && !refetch_take |=> refetch_held_q && $stable(
+      refetch_held_req_q
+  ));
   a_notice_no_pick :
   assert property (@(posedge clk) disable iff (!rst_n)
       notice_take |-> !(pick_en && pick_sq == refetch_req.sq));
