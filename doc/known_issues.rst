@@ -103,9 +103,9 @@ Targets and checks not yet met or run
    * - timing
      - see the Synthesis section of the README (``make synth``). Every unit
        and top meets 3000 ps by the layout estimate. By ideal-clock timing
-       ``tnv_cmd`` misses by 116 ps (from the round-robin pick of its grant
-       lists into the pick's own mask, 54 cells deep), the client top by
-       62.8 ps (inside ``tnv_cmd``, from the refetch pick register into the
+       ``tnv_cmd`` misses by 1.3 ps (from the ``refetch_ready`` input into
+       the queue base register of the refetch pick, 16 cells deep), the
+       client top by 62.8 ps (inside ``tnv_cmd``, from the refetch pick register into the
        refetch request, 51 cells deep, measured before the refetch base was
        registered) and the enterprise top by 318 ps (from the ``tag_s1_q``
        register of ``tnv_be``'s completion stage into the transfer register of
@@ -126,7 +126,17 @@ Targets and checks not yet met or run
        unit's worst paths to the grant lists' pick (116 ps short), the
        ``qres`` input into the fetch table's queue bases (86 ps) and the
        decode stage's LBA end (67 ps), three paths whose logic did not change
-       and which had met by 30 ps or more in the run before. The ``tnv_dptr``
+       and which had met by 30 ps or more in the run before. The
+       round-robin arbiter now forms, at each position, the OR of the
+       requests below it in log2 of its width levels and loads its mask
+       from that OR, where it used to subtract twice across the whole
+       request vector. Its grants and mask are the same as before. With
+       that change alone the unit missed by 169 ps, on a path that had met
+       before, from the fetch table's CONSUME pick into the wait counts of
+       the late completion buffer. Those counts now select between two
+       sums formed from registers, and with both changes the grant pick
+       meets with 14.8 ps, the queue bases with 5.6 ps and the LBA end
+       with more than 30 ps (``make synth-tnv_cmd``). The ``tnv_dptr``
        miss came from the next read address of a walk, which added the entry
        count to the whole 61-bit address, and synthesis built the carry into
        the page number as a chain of about 25 cells behind the read's sizing.

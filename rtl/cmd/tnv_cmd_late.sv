@@ -54,9 +54,15 @@ module tnv_cmd_late
   // CONSUMEs decided but not yet handed to the queue context: the output
   // register of the fetch table and the two-deep operation queue
   logic [PendW-1:0] pend;
+  logic [PendW-1:0] pend_kept;
+  logic [PendW-1:0] pend_added;
   logic [PendW-1:0] pend_next;
 
-  assign pend_next = pend + PendW'(consume_issue) - PendW'(consume_sent);
+  // consume_issue comes late from the fetch table's CONSUME pick, so both
+  // counts are formed from registers and it only selects between them
+  assign pend_kept  = pend - PendW'(consume_sent);
+  assign pend_added = pend_kept + 1'b1;
+  assign pend_next  = consume_issue ? pend_added : pend_kept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) pend <= '0;

@@ -12,30 +12,45 @@ module tnv_rr_arb #(
     output logic grant_valid
 );
 
+  // Bit i is set when any bit below i is set. The OR is built in log2(N)
+  // levels because a subtract chain is too slow for the wide arbiters.
+  function automatic logic [N-1:0] any_below(input logic [N-1:0] bits);
+    logic [N-1:0] acc;
+    acc = bits << 1;
+    for (int unsigned shift = 1; shift < N; shift = shift * 2) begin
+      acc = acc | (acc << shift);
+    end
+    return acc;
+  endfunction
+
   logic [N-1:0] mask;
   logic [N-1:0] masked_req;
-  logic [N-1:0] masked_grant;
-  logic [N-1:0] plain_grant;
+  logic [N-1:0] masked_below;
+  logic [N-1:0] req_below;
+  logic masked_any;
 
   assign masked_req = req & mask;
-  assign masked_grant = masked_req & ~(masked_req - 1'b1);
-  assign plain_grant = req & ~(req - 1'b1);
-  assign grant = (masked_req != '0) ? masked_grant : plain_grant;
+  assign masked_below = any_below(masked_req);
+  assign req_below = any_below(req);
+  assign masked_any = (masked_req != '0);
+  assign grant = masked_any ? (masked_req & ~masked_below) : (req & ~req_below);
   assign grant_valid = (req != '0);
 
+  // Index of the one-hot grant
   always_comb begin
     grant_idx = '0;
     for (int unsigned i = 0; i < N; i++) begin
-      if (grant[i]) grant_idx = IdxW'(i);
+      grant_idx = grant_idx | (IdxW'(i) & {IdxW{grant[i]}});
     end
   end
 
-  // Next mask keeps every position above the winner
+  // Next mask keeps every position above the winner, that is every position
+  // with a request below it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask <= '1;
     end else if (advance && grant_valid) begin
-      mask <= ~((grant << 1) - 1'b1);
+      mask <= masked_any ? masked_below : req_below;
     end
   end
 
