@@ -862,6 +862,9 @@ module tnv_cpl_formal
     always_comb begin
       if (rst_n) begin
         s_live_excused : assert (!w_excused);
+        // Requests carry their function and are not checked against the
+        // vector owner, so the message path is kept idle by MSI-X staying off.
+        s_live_msix_off : assert (dut.u_msix.msix_en == '0);
         s_live_msix : assert (!dut.u_msix.msg_valid_q && !dut.u_msix.rd_valid_q &&
                               !dut.u_msix.scan_valid_q);
         s_live_masks : assert (mask_form(dut.u_op_arb.mask) && mask_form(dut.u_ent_arb.mask));
