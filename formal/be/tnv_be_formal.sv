@@ -422,6 +422,13 @@ module tnv_be_formal
       if (dut.u_post.done_s1_q && dut.u_post.tag_s1_q[IdxW-1:0] == IdxW'(t)) begin
         cpl_copies[t] += 1'b1;
       end
+      // Input registers of the grant and completion queues
+      if (dut.u_post.grant_push_q && dut.u_post.grant_in_q.tag[IdxW-1:0] == IdxW'(t)) begin
+        grant_copies[t] += 1'b1;
+      end
+      if (dut.u_post.cpl_push_q && dut.u_post.cpl_in_q.tag[IdxW-1:0] == IdxW'(t)) begin
+        cpl_copies[t] += 1'b1;
+      end
     end
   end
 
@@ -477,14 +484,16 @@ module tnv_be_formal
                                 32'(dut.u_fused.u_release_queue.u_buf.count) +
                                 32'(dut.u_fused.u_release_queue.read_pending_q) <= BufDepth &&
                                 32'(dut.u_fused.u_release_queue.ram_count_q) <= ReleaseDepth);
-      s_kill_queue_empty : assert (dut.u_post.u_kill_td_queue.count == '0 &&
+      s_kill_queue_empty : assert (!dut.u_post.kill_td_push_q &&
+                                   dut.u_post.u_kill_td_queue.count == '0 &&
                                    dut.u_post.u_kill_td_queue.ram_count_q == '0 &&
                                    !dut.u_post.u_kill_td_queue.read_pending_q &&
                                    dut.u_post.u_kill_td_queue.u_buf.count == '0);
       s_sequencer_idle : assert (dut.kill_q == '0 && dut.u_flush.flush_q == '0 &&
                                  dut.u_flush.shutdown_q == '0 && dut.u_flush.scan_mask_q == '0 &&
                                  dut.u_post.flushing_q == '0 && !dut.u_out.main_killed &&
-                                 !dut.u_out.spare_killed);
+                                 !dut.u_out.spare_killed && dut.fn_stop_q == '0 &&
+                                 !dut.u_seq_in.main_full && !dut.u_seq_in.spare_full);
       s_queue_tags : assert (grant_copies[NumTags] == '0 && release_copies[NumTags] == '0 &&
                              cpl_copies[NumTags] == '0);
       s_release_bound : assert (release_total <= ReleaseDepth);
@@ -493,6 +502,9 @@ module tnv_be_formal
       s_one_response : assert (!(dut.u_post.grant_s1_q && dut.u_post.done_s1_q));
       s_s1_tag : assert (!(dut.u_post.grant_s1_q || dut.u_post.done_s1_q) ||
                          32'(dut.u_post.tag_s1_q) < NumTags);
+      s_push_tags : assert ((!dut.u_post.grant_push_q ||
+                             32'(dut.u_post.grant_in_q.tag) < NumTags) &&
+                            (!dut.u_post.cpl_push_q || 32'(dut.u_post.cpl_in_q.tag) < NumTags));
       s_out_order : assert (!out_spare_full || out_main_full);
       s_out_kinds : assert (!out_main_full || dut.u_out.main_data.kind == BeCommand ||
                             dut.u_out.main_data.kind == BeAdmin ||
