@@ -863,7 +863,7 @@ module tnv_cpl_formal
       if (rst_n) begin
         s_live_excused : assert (!w_excused);
         s_live_msix : assert (!dut.u_msix.msg_valid_q && !dut.u_msix.rd_valid_q &&
-                              !dut.u_msix.scan_valid_q);
+                              !dut.u_msix.scan_valid_q && dut.u_msix.msix_en == '0);
         s_live_masks : assert (mask_form(dut.u_op_arb.mask) && mask_form(dut.u_ent_arb.mask));
         s_live_age : assert (w_age_valid == w_slot_valid);
         if (w_slot_active && w_state == 3'd4) s_live_ien : assert (!dut.ien[w_slot]);
