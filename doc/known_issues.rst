@@ -38,7 +38,8 @@ Targets and checks not yet met or run
        machine shared with other jobs (load average 45 to 60 on 8 cores),
        failed: ``qctx`` and
        ``cpl_cover``, which passed before in 234 s and 229 s, reached the
-       1800 s limit. ``qctx3``, the queue context proof at three queues, is
+       1800 s limit. A later run with four jobs, at a load average of 24
+       falling to 3, passed every run. ``qctx3``, the queue context proof at three queues, is
        a known failure (formal/known_failures.txt) and runs only with
        ``FORMAL_FULL``, not in CI. Its induction step has
        not finished within that limit in any run, even cut down to two
