@@ -140,55 +140,47 @@ Targets and checks not yet met or run
        its vias beside pin-dense macro edges. A flow that ends with
        violations has no extraction, so such a unit gets no slack figures.
    * - timing
-     - see the Synthesis section of the README (``make synth``). Every unit
-       and top meets 3000 ps by the layout estimate. By ideal-clock timing
-       ``tnv_cmd`` misses by 1.3 ps (from the ``refetch_ready`` input into
-       the queue base register of the refetch pick, 16 cells deep), the
-       client top by 62.8 ps (inside ``tnv_cmd``, from the refetch pick register into the
-       refetch request, 51 cells deep, measured before the refetch base was
-       registered) and the enterprise top by 318 ps (from the ``tag_s1_q``
-       register of ``tnv_be``'s completion stage into the transfer register of
-       its flush stage, 29 cells deep, measured before the ``tnv_be`` timing
-       changes). ``tnv_be`` meets with 12.9 ps (``make synth-tnv_be``, 708 ps
-       short before its sequence message input, tag table writes, queue
-       inputs and transfer level were registered, and 149.3 ps short from
-       ``be_rsp`` into the tag state in a later run, before each tag's state
-       was written from its own check), ``tnv_cpl`` with 120.6 ps
-       (67 ps short before, from the ``fn_stop`` input into the MSI-X request
-       queue), ``tnv_dma`` with 120.1 ps (31 ps short before, from the host's
-       AW ready input into the write engine's AW register) and ``tnv_dptr``
-       with 96.4 ps (135 ps short before). The client top's earlier miss of
-       215 ps, from the host read engine's ID register into the write address
-       of its reorder buffer, is gone. ``tnv_cmd``'s admin executor now checks
-       against registered copies of the function ranges, which closed its
-       path from the ``fn_map`` input (348 ps short before), and a run of
-       ``make synth-tnv_cmd`` with that change alone met with 7.0 ps. The
-       changes to the last stage and the refetch that followed moved the
-       unit's worst paths to the grant lists' pick (116 ps short), the
-       ``qres`` input into the fetch table's queue bases (86 ps) and the
-       decode stage's LBA end (67 ps), three paths whose logic did not change
-       and which had met by 30 ps or more in the run before. The
-       round-robin arbiter now forms, at each position, the OR of the
-       requests below it in log2 of its width levels and loads its mask
-       from that OR, where it used to subtract twice across the whole
-       request vector. Its grants and mask are the same as before. With
-       that change alone the unit missed by 169 ps, on a path that had met
-       before, from the fetch table's CONSUME pick into the wait counts of
-       the late completion buffer. Those counts now select between two
-       sums formed from registers, and with both changes the grant pick
-       meets with 14.8 ps, the queue bases with 5.6 ps and the LBA end
-       with more than 30 ps (``make synth-tnv_cmd``). The ``tnv_dptr``
-       miss came from the next read address of a walk, which added the entry
-       count to the whole 61-bit address, and synthesis built the carry into
-       the page number as a chain of about 25 cells behind the read's sizing.
-       A read now adds its entries to the page offset only, and one that ends
-       at its page's end raises the walk's page number a cycle later. In the
-       enterprise top, the last stage of ``tnv_cmd`` decided from the function
-       and SQ of its decode register, and one of those nets alone took 1.4 ns.
-       The last stage now takes its lookups from predecoded flops and sends
-       the tag table entry through a register. These misses stand after the
-       second attempt at the block's timing. Runs of the tops on nearly the
-       same RTL have moved by more than 100 ps between attempts.
+     - see the Synthesis section of the README, whose figures were all
+       measured by ``make synth`` on the RTL as it stands. Every unit and top
+       meets 3000 ps by the layout estimate. By ideal-clock timing five miss,
+       so ``make synth`` fails: ``tnv_dma`` by 236.4 ps (from the read
+       engine's order pointer ``u_rd.u_order.rd_ptr`` into its per-function
+       piece counts, 39 cells deep), ``tnv_dptr`` by 158.9 ps (from
+       ``start_deferred_q`` into a walk's ``fetch_left_q``, 40 cells deep),
+       ``tnv_cmd`` by 1.3 ps (from the ``refetch_ready`` input into the queue
+       base register of the refetch pick, 16 cells deep), the client top by
+       116.4 ps (inside ``tnv_arb``, from the pick's ``l1_upper`` register into
+       ``tag_free``, 48 cells deep) and the enterprise top by 105.7 ps (inside
+       ``tnv_arb``, from ``sq_prio`` into the pick's ``l1_fn_lower``, 53 cells
+       deep). ``tnv_dma`` met with 120.1 ps and ``tnv_dptr`` with 96.4 ps in
+       runs earlier the same day, before the round-robin arbiter that both
+       use was rewritten for ``tnv_cmd``'s grant pick, so those two misses
+       are new and no attempt has been made at them.
+       The fixes made were these. ``tnv_be`` (708 ps short before) now meets
+       with 12.9 ps: its sequence message input, tag table writes, queue
+       inputs and transfer level are registered, and each tag writes its own
+       state from its own check of ``be_rsp``, so the 1,024-way select is off
+       the write path. ``tnv_arb`` (211.4 ps short after the per-function
+       FETCH count) meets with 12.4 ps, since a refetch waits in a register
+       before the pick sees it. ``tnv_cpl`` (67 ps short) meets with 48.7 ps
+       after the per-vector coalescing table and a register in front of the
+       MSI-X request queue. ``tnv_cmd`` (348 ps short) checks against
+       registered copies of the function ranges, its last stage takes its
+       lookups from predecoded flops and sends the tag table entry through a
+       register, the refetch base is registered, the late completion
+       buffer's wait counts select between sums formed from registers, and
+       the round-robin arbiter forms, at each position, the OR of the
+       requests below it in log2 of its width levels and loads its mask from
+       that OR, where it used to subtract twice across the request vector
+       (its grants and mask are the same as before). ``tnv_dptr`` adds a
+       descriptor read's entries to the page offset only, and a read that
+       ends at its page's end raises the walk's page number a cycle later.
+       The client top's earlier miss of 215 ps (the read engine's ID register
+       into the write address of its reorder buffer) and the enterprise top's
+       of 601 ps (``tnv_cmd``'s decode register into the tag table) are gone.
+       Runs of nearly the same RTL have moved by more than 100 ps between
+       attempts, and a fix in one unit has more than once moved the worst
+       path of another.
    * - RAM macros
      - the platform's Verilog views of ``fakeram7_256x256`` and
        ``fakeram7_256x32`` OR the write data into the stored word, and its
