@@ -171,6 +171,7 @@ class tb_tests;
         if (!found) run_reset(name, found);
         if (!found) run_pi(name, found);
         if (!found) run_reset_race(name, found);
+        if (!found) run_corner(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase
@@ -1408,4 +1409,5 @@ class tb_tests;
   `include "tb_tests_fn2.svh"
   `include "tb_tests_pi.svh"
   `include "tb_tests_reset_race.svh"
+  `include "tb_tests_corner.svh"
 endclass
