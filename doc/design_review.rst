@@ -64,7 +64,8 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - The AER gives its reservation back at decode. Its completion reserves
        an entry just before it is written and waits in the per-CQ stall
        while the CQ is full.
-     - aer_admin_cq2
+     - aer_admin_cq2; aer_full_fns (enterprise build, AER completions
+       waiting on the full admin CQs of seven functions)
    * - DR-5
      - An AER outstanding across a controller reset or FLR completed after
        the next enable, with a CID the host had reused, and was written
@@ -81,7 +82,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - A tag is freed only after its DONE or before its COMMAND. A marked tag
        skips its walk at the GRANT, sends a failed TRANSFER_DONE and
        completes at its DONE.
-     - be_tag_fault, abort_at_be, abort_before_be, abort_in_transfer, abort_shared_cq; tnv_be unit testbench (message order, injected faults, kills in every tag state)
+     - be_tag_fault, abort_at_be, abort_before_be, abort_in_transfer, abort_shared_cq, abort_full_cq; tnv_be unit testbench (message order, injected faults, kills in every tag state)
    * - DR-7
      - A controller reset freed a tag while its mover still had payload reads
        draining into a buffer that the back end had given to another
@@ -154,7 +155,9 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - A command may use 256 descriptors in all, zero-length data blocks
        included, and the next one ends the walk with an SGL error. A mover
        whose next segment is not ready parks the command and serves another.
-     - sgl_limits, sgl_self_segment, sgl_mover_park; tnv_dptr and tnv_dma unit testbenches (parked walks beside a PRP walk)
+     - sgl_limits, sgl_self_segment, sgl_mover_park; tnv_dptr unit
+       testbench (256 descriptors pass and 257 fail); tnv_dma unit testbench
+       (parked walks beside PRP walks)
    * - DR-15
      - One bad beat in an SQE fetch read failed all of its up to eight SQEs
        with Data Transfer Error and CID FFFFh. Good commands never ran and the

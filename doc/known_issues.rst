@@ -294,8 +294,6 @@ Weaknesses
   the loops end. The specification's caps promise no more, so sgl_loop_walks
   and sgl_mover_park, whose queues share one function, run on the client
   build only.
-- Admin commands walk PRP1 and PRP2 whatever PSDT holds, and no test sends
-  an admin command with PSDT 01b or 10b.
 - The ``tnv_cpl`` proof assumes that no completion request of a tag comes
   in the cycle in which the tag's entry is written. Since ``tnv_cmd`` sends
   the entry through a register, a completion that ``tnv_cmd`` makes in its
@@ -373,11 +371,16 @@ Weaknesses
   after reset (65 cycles in the client build, 544 in the enterprise build).
 - A function's AER completions pass ``tnv_cpl`` one at a time, so a second
   one of the same function waits in ``tnv_cmd`` while the first waits for
-  room in the admin CQ. Only the top-level test ``aer_admin_cq2`` and the
-  unit testbenches run AER completions, and no top-level test fills the
-  admin CQs of several functions at once. A lane takes the end of its slot a
-  cycle late, and the wake by a credit result in that very cycle is not
-  aimed at by any test.
+  room in the admin CQ. aer_full_fns (enterprise build) fills the admin CQs
+  of seven functions with AER completions at once. A lane takes the end of
+  its slot a cycle late, and the wake by a credit result in that very cycle
+  is not aimed at by any test.
+- EVENT_ACK goes out when an AER is paired with its event, before its
+  completion is written. In aer_full_fns (seed 1) 20 EVENT_ACKs had gone out
+  while only 13 of the AER completions had room in the held admin CQs. The
+  specification says both that EVENT_ACK is sent as the AER completes and
+  that it carries the DW0 of the completion just written, so the test counts
+  the EVENT_ACKs only after every completion is written.
 - Parked Delete I/O SQ commands are released after a reset of their function
   by a sweep of its I/O queue range, one SQ a cycle, so the reset waits up to
   ``io_q_count`` cycles more (64 with the default range). A Delete that parks
@@ -453,7 +456,9 @@ Weaknesses
 - An Abort whose target is killed before it reaches ``tnv_be`` answers only
   once the target's CQE is posted. While ``be_req`` is held, or the target's
   CQ is full, the admin executor waits and runs no other admin command.
-  abort_before_be holds ``be_req`` this way. No test fills the target's CQ.
+  abort_before_be holds ``be_req`` this way, and abort_full_cq does so with
+  the target holding the last free entry of its CQ, on an I/O CQ and on the
+  admin CQ.
   A Delete I/O SQ that meets a command still queued for ``be_req`` kills it
   through the same kept kill, which only ``unit_rst`` and ``unit_be`` reach.
 - With AB 7 (bursts of 128) ``arb_fn32_rr`` never sees more than 8 SQEs in
@@ -481,9 +486,6 @@ Weaknesses
   that a unit holds between taking it and raising its level shows only
   through ``a_drain_holds`` after a reset or through a test's own checks
   (``shutdown_traffic`` found such a cycle in ``tnv_cpl``, now fixed).
-- ``unit_rst`` checks that a shutdown with nothing in flight sends SHUTDOWN
-  within 12 cycles of the request reaching ``tnv_rst``. No top-level test
-  measures the bound of 15 cycles from the CC write.
 
 - The doorbell cover point judges each doorbell by the host model's own view
   of its queues when the write is issued, and the Abort cover point takes

@@ -122,6 +122,19 @@
     host.wr(RegCc, cc & ~32'hC000);
     wait_cycles(100);
     shutdown_measure("normal shutdown with CSTS.RDY 0", 2'b01, worst);
+
+    // shutdown after an enable refused for CC.MPS 1, whose CSTS.CFS the next CC write clearing EN
+    // clears
+    host.wr(RegCc, 32'h0046_0000);
+    host.wr(RegCc, 32'h0046_0081);
+    host.rd(RegCsts, csts);
+    check(csts == 32'h2, $sformatf("CSTS %08h after an enable with CC.MPS 1, expected CFS alone", csts));
+    host.allow_cfs = 1;
+    shutdown_measure("abrupt shutdown after a refused enable", 2'b10, worst);
+    host.wr(RegCc, 32'h0046_8080);
+    host.rd(RegCsts, csts);
+    check(csts[1:0] == 2'b00, $sformatf("CSTS %08h after EN cleared on a refused enable", csts));
+    host.allow_cfs = 0;
     host.enable(32, 32);
     host.rd(RegCsts, csts);
     check(csts == 32'h1, $sformatf("CSTS %08h after the enable that follows a shutdown with CSTS.RDY 0", csts));
