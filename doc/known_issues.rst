@@ -375,9 +375,10 @@ Weaknesses
   of seven functions with AER completions at once. A lane takes the end of
   its slot a cycle late, and the wake by a credit result in that very cycle
   is not aimed at by any test.
-- EVENT_ACK goes out when an AER is paired with its event, before its
-  completion is written. In aer_full_fns (seed 1) 20 EVENT_ACKs had gone out
-  while only 13 of the AER completions had room in the held admin CQs. The
+- The EVENT_ACK of an AER completion can go out while the completion still
+  waits for room in a full admin CQ. In aer_full_fns (seed 1) 20 EVENT_ACKs
+  had gone out while only 13 of the AER completions had room in the held
+  admin CQs, one more than those written in each of the seven functions. The
   specification says both that EVENT_ACK is sent as the AER completes and
   that it carries the DW0 of the completion just written, so the test counts
   the EVENT_ACKs only after every completion is written.
