@@ -9,7 +9,19 @@ failure does not fail CI while it is listed in dv/tests/known_failures.txt.
 Failing tests
 -------------
 
-Every test passes.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - reason
+   * - shutdown_in_enable (both builds)
+     - an SHN write taken while the function's own enable is still creating
+       its admin queues (CSTS.RDY 0) sends SHUTDOWN up to 20 cycles after
+       the write, against the specification's 15 (section Shutdown). The
+       shutdown waits for the enable to finish: an SHN write taken 4 to 8
+       cycles after the enabling write gives SHUTDOWN 20 down to 16 cycles
+       after it, and from 9 cycles on the bound holds.
 
 Features not yet built
 ----------------------

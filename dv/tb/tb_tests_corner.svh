@@ -4,6 +4,7 @@
     found = 1;
     case (name)
       "shutdown_idle_bound": t_shutdown_idle_bound();
+      "shutdown_in_enable": t_shutdown_in_enable();
       "abort_full_cq": t_abort_full_cq();
       "admin_psdt": t_admin_psdt();
       "aer_full_fns": begin
@@ -142,6 +143,56 @@
     io_queues(1, 16, 16);
     traffic(8, 1, 16384);
     $display("MEASURE shutdown_idle_worst_cycles%s %0d %0d", build_suffix, worst, ShutdownIdleBound);
+    finish_checks();
+  endtask
+
+  // SHN write taken while the function's own enable creates its admin queues (CSTS.RDY 0), one
+  // cycle later each round. The enable still ends with CSTS.RDY set.
+  task t_shutdown_in_enable();
+    longint unsigned worst = 0;
+    bit [31:0] csts;
+    knobs.be_ready_pct = 100;
+    knobs.axil_gap_max = 0;
+    be.sequence_delay = 50;
+    start(32, 32, 2);
+    for (int d = 0; d < 8; d++) begin
+      longint unsigned asq = host.alloc_pages(1);
+      longint unsigned acq = host.alloc_pages(1);
+      longint unsigned t_en, t_shn, t0, lag;
+      int unsigned shutdowns;
+      shutdown_reset_enable(0);
+      host.wr(RegCc, 32'h0046_0000);
+      host.wr(RegAqa, 32'h001F_001F);
+      host.wr(RegAsq, asq[31:0]);
+      host.wr(RegAsq + 4, asq[63:32]);
+      host.wr(RegAcq, acq[31:0]);
+      host.wr(RegAcq + 4, acq[63:32]);
+      shutdowns = be.n_shutdown.exists(0) ? be.n_shutdown[0] : 0;
+      host.reg_write(RegCc, 32'h0046_0001, t_en);
+      wait_cycles(d);
+      host.reg_write(RegCc, 32'h0046_4001, t_shn);
+      t0 = now();
+      while ((be.n_shutdown.exists(0) ? be.n_shutdown[0] : 0) == shutdowns && now() - t0 < 2000) @(posedge vif.clk);
+      if ((be.n_shutdown.exists(0) ? be.n_shutdown[0] : 0) == shutdowns) begin
+        fail($sformatf("SHN write %0d cycles after the enabling write: no SHUTDOWN", t_shn - t_en));
+        continue;
+      end
+      lag = be.t_shutdown[0] - t_shn;
+      if (lag > worst) worst = lag;
+      note($sformatf("SHN write %0d cycles after the enabling write: SHUTDOWN %0d cycles after it", t_shn - t_en, lag));
+      check(lag <= ShutdownIdleBound, $sformatf(
+            "SHN write %0d cycles after the enabling write: SHUTDOWN %0d cycles after it, bound %0d", t_shn - t_en, lag,
+            ShutdownIdleBound));
+      t0 = now();
+      do host.rd(RegCsts, csts); while (csts[3:2] != 2'b10 && now() - t0 < 3000);
+      check(csts[3:0] == 4'b1001, $sformatf("CSTS %08h after a shutdown taken during the enable", csts));
+    end
+    shutdown_reset_enable(0);
+    host.enable(32, 32);
+    host.setup_msix(2);
+    io_queues(1, 16, 16);
+    traffic(8, 1, 16384);
+    $display("MEASURE shutdown_in_enable_worst_cycles%s %0d %0d", build_suffix, worst, ShutdownIdleBound);
     finish_checks();
   endtask
 
