@@ -390,10 +390,13 @@ Weaknesses
 - The EVENT_ACK of an AER completion can go out while the completion still
   waits for room in a full admin CQ. In aer_full_fns (seed 1) 20 EVENT_ACKs
   had gone out while only 13 of the AER completions had room in the held
-  admin CQs, one more than those written in each of the seven functions. The
-  specification says both that EVENT_ACK is sent as the AER completes and
-  that it carries the DW0 of the completion just written, so the test counts
-  the EVENT_ACKs only after every completion is written.
+  admin CQs, one more than those written in each of the seven functions.
+  When a controller reset then discards such a completion (function 14 in
+  that test), firmware has had its EVENT_ACK although the host never sees
+  the entry. The specification says both that EVENT_ACK is sent as the AER
+  completes and that it carries the DW0 of the completion just written, so
+  the test counts the EVENT_ACKs only after every completion is written and
+  allows one for the discarded completion.
 - Parked Delete I/O SQ commands are released after a reset of their function
   by a sweep of its I/O queue range, one SQ a cycle, so the reset waits up to
   ``io_q_count`` cycles more (64 with the default range). A Delete that parks

@@ -447,11 +447,13 @@
 
   task t_aer_full_fns();
     int parked[$] = '{1, 4, 9, 14, 22, 27, 31};
+    int reset_fn = 14;
     int users[$] = '{0, 1, 4, 9, 14, 22, 27, 31};
     bit [2:0] types[4] = '{tnv_pkg::AerTypeError, tnv_pkg::AerTypeSmart, tnv_pkg::AerTypeNotice,
                            tnv_pkg::AerTypeVendor};
     tb_cmd aers[int][$];
     tb_cmd side[$];
+    tb_cmd written_before_reset[$];
     int unsigned acq[int];
     int unsigned acks_held;
     int unsigned ack_count[bit [31:0]];
@@ -525,8 +527,46 @@
     fn_latency_report("function 0 beside full admin CQs of seven functions", side, FnStallBound,
                       "aer_full_fns_other_worst_cycles");
 
-    // all released in one cycle
-    foreach (parked[i]) fn_host[parked[i]].release_cq(0);
+    // a controller reset of one function discards its completion still waiting for room, and
+    // its next AER answers a new event
+    begin
+      tb_host h = fn_host[reset_fn];
+      tb_cmd a = tb_build::aer();
+      tnv_pkg::tnv_be_rsp_t r = '0;
+      longint unsigned t_cc, t0;
+      bit [31:0] csts;
+      clear_enable(h, t_cc);
+      wait_rdy_low(h, t_cc, csts);
+      disarm_reset(reset_fn);
+      h.forget_all();
+      wait_cycles(300);
+      check(aers[reset_fn][acq[reset_fn]-1].t_cqe == 0,
+            $sformatf("function %0d: the AER completion waiting for room was written after its reset", reset_fn));
+      h.enable(32, acq[reset_fn]);
+      fn_msix_entry(h, 0);
+      h.model.predict_admin(a);
+      a.check_dw0 = 1;
+      a.exp_dw0 = tb_model::event_dw0(tnv_pkg::AerTypeSmart, aer_info(reset_fn, 4), 8'hC4);
+      h.submit(a, 0);
+      t0 = now();
+      while (!h.sqs[0].returned[a.slot] && now() - t0 < 5000) @(posedge vif.clk);
+      wait_cycles(200);
+      r.kind = tnv_pkg::BeEventRaise;
+      r.fn = 5'(reset_fn);
+      r.payload.event_raise.event_type = tnv_pkg::AerTypeSmart;
+      r.payload.event_raise.event_info = aer_info(reset_fn, 4);
+      r.payload.event_raise.log_page = 8'hC4;
+      be.outq.push_back(r);
+      h.wait_cmd(a, 20000);
+      for (int k = 0; k < acq[reset_fn] - 1; k++) written_before_reset.push_back(aers[reset_fn][k]);
+      aers[reset_fn].delete();
+      aers[reset_fn].push_back(a);
+      check(fn_host[parked[0]].cqs[0].held == acq[parked[0]] - 1,
+            $sformatf("function %0d: its held admin CQ changed during the reset of function %0d", parked[0], reset_fn));
+    end
+
+    // the others released in one cycle
+    foreach (parked[i]) if (parked[i] != reset_fn) fn_host[parked[i]].release_cq(0);
     foreach (parked[i]) begin
       int f = parked[i];
       for (int k = 0; k < aers[f].size(); k++) fn_host[f].wait_cmd(aers[f][k], 20000);
@@ -535,8 +575,7 @@
       if (ack_count.exists(be.event_acks[i])) ack_count[be.event_acks[i]]++;
       else ack_count[be.event_acks[i]] = 1;
     end
-    check(be.event_acks.size() == 4 * parked.size(), $sformatf("%0d EVENT_ACKs for %0d AER completions",
-                                                               be.event_acks.size(), 4 * parked.size()));
+    // the discarded completion may have had its EVENT_ACK (see the known issues), so it is not counted
     foreach (parked[i]) begin
       int f = parked[i];
       for (int k = 0; k < aers[f].size(); k++)
@@ -545,5 +584,11 @@
                         ack_count.exists(aers[f][k].exp_dw0) ? ack_count[aers[f][k].exp_dw0] : 0,
                         aers[f][k].exp_dw0));
     end
+    foreach (written_before_reset[k])
+      check(ack_count.exists(written_before_reset[k].exp_dw0) && ack_count[written_before_reset[k].exp_dw0] == 1,
+            $sformatf("function %0d AER %0d written before its reset: EVENT_ACK count wrong", reset_fn, k));
+    check(be.event_acks.size() >= 4 * parked.size() && be.event_acks.size() <= 4 * parked.size() + 1,
+          $sformatf("%0d EVENT_ACKs for %0d AER completions written and one discarded", be.event_acks.size(),
+                    4 * parked.size()));
     fn_finish(users);
   endtask
