@@ -47,7 +47,7 @@
           $sformatf("%s: CSTS %08h after SHUTDOWN_DONE, expected SHST 10b", what, csts));
   endtask
 
-  // Controller reset that ends a shutdown, then a new enable with two queue pairs
+  // Controller reset that ends a shutdown, then a new enable with one queue pair
   task shutdown_reset_enable(bit queues = 1);
     longint unsigned t_cc;
     bit [31:0] csts;
