@@ -18,7 +18,8 @@ Failing tests
    * - shutdown_in_enable (both builds)
      - an SHN write taken while the function's own enable is still creating
        its admin queues (CSTS.RDY 0) sends SHUTDOWN up to 20 cycles after
-       the write, against the specification's 15 (section Shutdown). The
+       the write, against the 15 of the interface specification (section
+       Shutdown). The
        shutdown waits for the enable to finish: an SHN write taken 4 to 8
        cycles after the enabling write gives SHUTDOWN 20 down to 16 cycles
        after it, and from 9 cycles on the bound holds.
@@ -474,7 +475,11 @@ Weaknesses
   CQ is full, the admin executor waits and runs no other admin command.
   abort_before_be holds ``be_req`` this way, and abort_full_cq does so with
   the target holding the last free entry of its CQ, on an I/O CQ and on the
-  admin CQ.
+  admin CQ. The specification does not say whether a message already
+  presented on a held ``be_req`` counts as queued ahead of the target, so
+  both tests also accept an Abort that completes while ``be_req`` is held,
+  provided its target was never sent and its entry came first. On the
+  present RTL neither completes until ``be_req`` is released.
   A Delete I/O SQ that meets a command still queued for ``be_req`` kills it
   through the same kept kill, which only ``unit_rst`` and ``unit_be`` reach.
 - With AB 7 (bursts of 128) ``arb_fn32_rr`` never sees more than 8 SQEs in
