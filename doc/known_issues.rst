@@ -478,8 +478,9 @@ Weaknesses
   admin CQ. The specification does not say whether a message already
   presented on a held ``be_req`` counts as queued ahead of the target, so
   both tests also accept an Abort that completes while ``be_req`` is held,
-  provided its target was never sent and its entry came first. On the
-  present RTL neither completes until ``be_req`` is released.
+  provided its target was never sent and its entry came first. In
+  abort_full_cq (seeds 1 to 4) neither completes until ``be_req`` is
+  released.
   A Delete I/O SQ that meets a command still queued for ``be_req`` kills it
   through the same kept kill, which only ``unit_rst`` and ``unit_be`` reach.
 - With AB 7 (bursts of 128) ``arb_fn32_rr`` never sees more than 8 SQEs in
