@@ -877,7 +877,11 @@ function has no command in flight, judged by the same rule as the waits of a
 controller reset (outstanding AERs do not count), the block sends SHUTDOWN
 for it, and at the back end's SHUTDOWN_DONE CSTS.SHST becomes 10b. A
 shutdown started while CSTS.RDY is 0, or with nothing in flight, sends
-SHUTDOWN within 15 cycles of the CC write.
+SHUTDOWN within 15 cycles of the CC write. The admin queue creation of an
+enable counts as in flight: a shutdown started while an enable is still
+creating the admin queues lets it finish and set CSTS.RDY, as a controller
+reset does, and sends SHUTDOWN within 15 cycles of the cycle in which
+CSTS.RDY is set.
 
 Fetch stays stopped after the shutdown completes. CSTS.SHST returns to 00b
 only at the end of a controller reset or at the next enabling write, as the
