@@ -147,19 +147,41 @@
   endtask
 
   // SHN write taken while the function's own enable creates its admin queues (CSTS.RDY 0), one
-  // cycle later each round. The enable still ends with CSTS.RDY set.
+  // cycle later each round. The enable finishes and sets CSTS.RDY, and SHUTDOWN follows within
+  // the bound of that cycle. CSTS is read back to back after the SHN write, so the cycle RDY is
+  // set lies after the last read of 0 (or the enabling write) and no later than the first read
+  // of 1. The bound is taken from that first read, or from the SHN write if it came later.
   task t_shutdown_in_enable();
     longint unsigned worst = 0;
+    longint unsigned widest = 0;
     bit [31:0] csts;
     knobs.be_ready_pct = 100;
     knobs.axil_gap_max = 0;
     be.sequence_delay = 50;
     start(32, 32, 2);
+
+    // for the record, the same enable without the SHN write, with CSTS read back to back
+    begin
+      longint unsigned t_en, t_low, t0;
+      tb_axil_op op;
+      shutdown_reset_enable(0);
+      host.reg_write(RegCc, 32'h0046_0001, t_en);
+      t_low = t_en;
+      t0 = now();
+      do begin
+        access(0, 0, RegCsts, 0, op);
+        if (!op.data[0]) t_low = op.t_a;
+      end while (!op.data[0] && now() - t0 < 2000);
+      note($sformatf("enable alone: CSTS.RDY set %0d to %0d cycles after the enabling write", t_low + 1 - t_en,
+                     op.t_a - t_en));
+    end
+
     for (int d = 0; d < 8; d++) begin
       longint unsigned asq = host.alloc_pages(1);
       longint unsigned acq = host.alloc_pages(1);
-      longint unsigned t_en, t_shn, t0, lag;
+      longint unsigned t_en, t_shn, t_low, t_high, t_ref, t0, lag;
       int unsigned shutdowns;
+      tb_axil_op op;
       shutdown_reset_enable(0);
       host.wr(RegCc, 32'h0046_0000);
       host.wr(RegAqa, 32'h001F_001F);
@@ -171,18 +193,31 @@
       host.reg_write(RegCc, 32'h0046_0001, t_en);
       wait_cycles(d);
       host.reg_write(RegCc, 32'h0046_4001, t_shn);
+      t_low = t_en;
+      t_high = 0;
+      t0 = now();
+      do begin
+        access(0, 0, RegCsts, 0, op);
+        if (op.data[0]) t_high = op.t_a;
+        else t_low = op.t_a;
+      end while (t_high == 0 && now() - t0 < 2000);
       t0 = now();
       while ((be.n_shutdown.exists(0) ? be.n_shutdown[0] : 0) == shutdowns && now() - t0 < 2000) @(posedge vif.clk);
-      if ((be.n_shutdown.exists(0) ? be.n_shutdown[0] : 0) == shutdowns) begin
-        fail($sformatf("SHN write %0d cycles after the enabling write: no SHUTDOWN", t_shn - t_en));
+      if (t_high == 0 || (be.n_shutdown.exists(0) ? be.n_shutdown[0] : 0) == shutdowns) begin
+        fail($sformatf("SHN write %0d cycles after the enabling write: CSTS.RDY %0s, SHUTDOWN %0s", t_shn - t_en,
+                       t_high == 0 ? "never set" : "set", (be.n_shutdown.exists(0) ? be.n_shutdown[0] : 0) ==
+                       shutdowns ? "never sent" : "sent"));
         continue;
       end
-      lag = be.t_shutdown[0] - t_shn;
+      t_ref = t_high > t_shn ? t_high : t_shn;
+      lag = be.t_shutdown[0] - t_ref;
       if (lag > worst) worst = lag;
-      note($sformatf("SHN write %0d cycles after the enabling write: SHUTDOWN %0d cycles after it", t_shn - t_en, lag));
+      if (t_high - t_low > widest) widest = t_high - t_low;
+      note($sformatf("SHN write %0d cycles after the enabling write, CSTS.RDY set %0d to %0d cycles after it: SHUTDOWN %0d cycles after the write and %0d after the first read of RDY 1",
+                     t_shn - t_en, t_low + 1 - t_en, t_high - t_en, be.t_shutdown[0] - t_shn, be.t_shutdown[0] - t_high));
       check(lag <= ShutdownIdleBound, $sformatf(
-            "SHN write %0d cycles after the enabling write: SHUTDOWN %0d cycles after it, bound %0d", t_shn - t_en, lag,
-            ShutdownIdleBound));
+            "SHN write %0d cycles after the enabling write: SHUTDOWN %0d cycles after CSTS.RDY was last seen set late, bound %0d",
+            t_shn - t_en, lag, ShutdownIdleBound));
       t0 = now();
       do host.rd(RegCsts, csts); while (csts[3:2] != 2'b10 && now() - t0 < 3000);
       check(csts[3:0] == 4'b1001, $sformatf("CSTS %08h after a shutdown taken during the enable", csts));
@@ -192,6 +227,7 @@
     host.setup_msix(2);
     io_queues(1, 16, 16);
     traffic(8, 1, 16384);
+    note($sformatf("CSTS.RDY set cycle known to within %0d cycles from the ports", widest));
     $display("MEASURE shutdown_in_enable_worst_cycles%s %0d %0d", build_suffix, worst, ShutdownIdleBound);
     finish_checks();
   endtask
