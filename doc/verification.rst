@@ -357,6 +357,40 @@ enterprise build only.
        after the SQ's doorbell, with SQE reads of 4 cycles and another SQ
        busy beside it. The SQ is created again at once, and the first
        entries of the new SQ must carry SQHDs of its own slots.
+   * - shutdown_idle_bound
+     - a shutdown with nothing in flight: after traffic with two AERs
+       outstanding, with four entries written but held by the host, right
+       after an enable, with CSTS.RDY 0, and after an enable refused for
+       CC.MPS. SHUTDOWN must be presented within 15 cycles of the SHN write,
+       and SHST must read 01b at once and 10b after SHUTDOWN_DONE.
+   * - shutdown_in_enable
+     - an SHN write taken 4 to 11 cycles after the enabling write, while the
+       admin queues are still created. The enable must still set CSTS.RDY,
+       and SHUTDOWN must follow within 15 cycles of the first CSTS read that
+       returns RDY 1 (the ports show the RDY cycle no closer, see the known
+       issues).
+   * - abort_full_cq
+     - an Abort of a Read that takes the last free entry of a CQ of 4 whose
+       other entries the host holds, then of a forwarded Identify that takes,
+       with its Abort, the last two entries of an admin CQ of 4. Each target
+       waits behind three COMMANDs on a held ``be_req``. No further SQE of
+       the full queue may be read, the outcome must be one the
+       specification allows for the target's stage, and a target never sent
+       must have its entry written before its Abort's.
+   * - admin_psdt
+     - Identify, Get Log Page and vendor commands with PSDT 01b, 10b and
+       11b, on one page, two pages and PRP lists in both directions, and
+       Create and Delete I/O queues and Get Features with the same PSDT.
+       Each succeeds with its data moved by PRP1 and PRP2, its ADMIN
+       message carries the PSDT, and Reads and Writes run on the queues.
+   * - aer_full_fns (enterprise build)
+     - seven functions with admin CQs of 2 or 4 entries that the host holds,
+       four AERs each and their four events raised at once. Each CQ must
+       fill with its oldest AERs while the rest wait, and function 0's admin
+       and I/O work must complete within 20,000 cycles meanwhile. A
+       controller reset of function 14 then discards its waiting completion,
+       and after the release every AER completes with its own event and one
+       EVENT_ACK.
    * - perf_idle_latency, perf_read_4k
      - the latency and throughput figures of the README
    * - sgl_rw, sgl_compare, sgl_fused
