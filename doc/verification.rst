@@ -389,8 +389,9 @@ enterprise build only.
        fill with its oldest AERs while the rest wait, and function 0's admin
        and I/O work must complete within 20,000 cycles meanwhile. A
        controller reset of function 14 then discards its waiting completion,
-       and after the release every AER completes with its own event and one
-       EVENT_ACK.
+       and a new AER of it answers a new event. After the release every AER
+       of the other functions completes with its own event, and each written
+       completion has exactly one EVENT_ACK.
    * - perf_idle_latency, perf_read_4k
      - the latency and throughput figures of the README
    * - sgl_rw, sgl_compare, sgl_fused
