@@ -13,7 +13,23 @@ export SIM_RUN SIM_SEED SIM_RANDOM_STATE SIM_BUILD_ERROR ELAB_RUN
 
 all: ci
 
-ci: lint test elab mutants formal
+# lint and elab first, then the long checks side by side, so that no core
+# waits for the tail of one of them. Each check's output is printed whole when
+# it ends. The runs are limited in CPU seconds, not wall seconds.
+CI_CHECKS = test coverage formal mutants
+
+ci: lint elab
+	@start=$$(date +%s); rc=0; \
+	$(MAKE) --no-print-directory -k -j $(words $(CI_CHECKS)) --output-sync=target \
+	  $(addprefix ci-,$(CI_CHECKS)) || rc=$$?; \
+	echo "ci: checks ended with status $$rc after $$(( $$(date +%s) - start )) s on $(JOBS) jobs"; \
+	exit $$rc
+
+ci-%:
+	@start=$$(date +%s); rc=0; \
+	$(MAKE) --no-print-directory $* || rc=$$?; \
+	echo "ci: $* ended with status $$rc after $$(( $$(date +%s) - start )) s"; \
+	exit $$rc
 
 lint:
 	@set -e; for b in $(BUILDS); do \

@@ -61,6 +61,10 @@ if [ "$total" -eq 0 ]; then
   exit 1
 fi
 
+# Each run is limited in CPU seconds rather than wall seconds, because make ci
+# runs its checks side by side and a loaded machine stretches wall time
+cpu_limit=${TEST_CPU_LIMIT:-900}
+
 run_one() {
   local name=$1 seed=$2 flist=$3 top=$4 module=$5
   shift 5
@@ -71,17 +75,38 @@ run_one() {
   random=${random//MODULE/$module}
   local plus=""
   [ "$top" = tb_top ] && plus="+test=${name%_enterprise} $extra"
+  local rc TIMEFORMAT="%R %U %S $name $seed"
   # shellcheck disable=SC2086
-  if timeout 600 $SIM_RUN -f "$flist" --top "$top" $SIM_SEED "$seed" $random $plus > "$log" 2>&1; then
+  { time sh -c 'ulimit -t "$0" && exec "$@"' "$cpu_limit" timeout $((cpu_limit * 8)) $SIM_RUN -f "$flist" \
+      --top "$top" $SIM_SEED "$seed" $random $plus > "$log" 2>&1; } 2>> "$out/times.txt"
+  rc=$?
+  if [ $rc -eq 0 ]; then
     echo "PASS $name $seed"
   else
+    [ $rc -eq 152 ] || [ $rc -eq 137 ] && echo "test: stopped at the limit of $cpu_limit CPU seconds" >> "$log"
+    [ $rc -eq 124 ] && echo "test: stopped at the wall-clock backstop" >> "$log"
     echo "FAIL $name $seed"
   fi
 }
 export -f run_one
-export out
+export out cpu_limit
 
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$list" | sort > "$out/results.txt"
+# Longest runs first, so that none starts last. The CPU times of an earlier
+# run in the same folder give the order; without them the enterprise top-level
+# runs go first, as they take about three times as long as the client ones.
+if [ -f "$out/times.txt" ]; then
+  mv "$out/times.txt" "$out/times_last.txt"
+  awk 'FILENAME == ARGV[1] { t[$4 " " $5] = $2 + $3; next } { k = $1 " " $2; print ((k in t) ? t[k] : 100000), $0 }' \
+    "$out/times_last.txt" "$list" | sort -s -k1,1nr | cut -d' ' -f2- > "$out/tests_sorted.txt"
+else
+  { grep -E '^[^ ]+_enterprise ' "$list" | grep -v '^unit_'; grep -vE '^[^ ]+_enterprise ' "$list" | grep -v '^unit_'
+    grep '^unit_' "$list"; } > "$out/tests_sorted.txt"
+fi
+rm -f "$out/times.txt"
+
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$out/tests_sorted.txt" | sort > "$out/results.txt"
+echo "test: $(wc -l < "$out/results.txt") runs on $jobs jobs, $(awk '{ s += $2 + $3 } END { printf "%d", s }' \
+  "$out/times.txt") s of CPU"
 
 known=dv/tests/known_failures.txt
 passed=0; failed=0; known_failed=0; fixed=0

@@ -29,9 +29,10 @@ run_mutant() {
     *) flist="dv/tb/tb.f"; top="tb_top"; plus="+test=$test" ;;
   esac
   # shellcheck disable=SC2086
-  (cd "$dir" && timeout 600 $SIM_RUN -f "$flist" --top "$top" $SIM_SEED 1 $plus > run.log 2>&1)
+  # A CPU limit rather than a wall-clock one, as make ci runs its checks side by side
+  (cd "$dir" && ulimit -t 900 && exec timeout 7200 $SIM_RUN -f "$flist" --top "$top" $SIM_SEED 1 $plus > run.log 2>&1)
   local rc=$?
-  if [ $rc -eq 124 ]; then
+  if [ $rc -eq 124 ] || [ $rc -eq 137 ] || [ $rc -eq 152 ]; then
     echo "TIMEOUT $id"
   elif [ $rc -ne 0 ] && grep -qE "$SIM_BUILD_ERROR" "$dir/run.log"; then
     echo "NOBUILD $id"
