@@ -139,6 +139,7 @@ module tnv_dptr
   logic [FnIdxW-1:0] defer_fn;
   logic defer_seg;
   tnv_xfer_t defer_xfer;
+  start_fields_t defer_fields;
   logic [FnIdxW-1:0] start_fn;
   logic start_is_seg;
   logic start_deferred_q;
@@ -196,7 +197,8 @@ module tnv_dptr
       .start(defer_start),
       .start_fn(defer_fn),
       .start_seg(defer_seg),
-      .start_xfer(defer_xfer)
+      .start_xfer(defer_xfer),
+      .start_fields_q(defer_fields)
   );
 
   // A deferred transfer's record comes from the store's RAM a cycle after the start
@@ -222,44 +224,70 @@ module tnv_dptr
 
   assign start_xfer_q = start_deferred_q ? defer_xfer : start_in_xfer_q;
 
-  // First look at the pointers, one cycle after the start
-  logic [PageW-1:0] start_offset;
-  logic [PagesW-1:0] start_span_pages;
-  logic [PageW-1:0] unused_span_offset;
-  logic [PagesW-1:0] start_entries;
-  logic [ListW-1:0] start_list_room;
-  logic [ListW-1:0] start_list_entries;
-  logic start_uses_list;
-  logic start_list_bad;
-  walk_ctx_t start_ctx;
+  // First look at the pointers, one cycle after the start. Both sources are
+  // decoded side by side and the results selected, because a select of the
+  // whole record in front of the page arithmetic made the walk start the
+  // unit's worst path. The deferred store hands over its fields from flops.
+  typedef struct packed {
+    walk_ctx_t ctx;
+    logic [ListW-1:0] list_left;
+  } start_walk_t;
 
-  assign start_offset = start_xfer_q.dptr1[PageW-1:0];
-  assign {start_span_pages, unused_span_offset} = start_xfer_q.len + LenW'(start_offset) - 1'b1;
-  assign start_entries = (start_xfer_q.len == '0) ? '0 : start_span_pages;
-  assign start_uses_list = (start_entries > PagesW'(1));
-  assign start_list_bad = (start_xfer_q.dptr2[2:0] != '0);
-  assign start_list_room = ListW'(PageEntries) - ListW'(start_xfer_q.dptr2[PageW-1:3]);
-  assign start_list_entries = (start_entries > PagesW'(start_list_room)) ? start_list_room :
-      ListW'(start_entries);
+  function automatic start_walk_t start_walk(input start_fields_t x);
+    logic [PageW-1:0] offset;
+    logic [PageW:0] span_low;
+    logic [PagesW-1:0] len_pages;
+    logic [PagesW-1:0] span_pages;
+    logic [PagesW-1:0] entries;
+    logic [ListW-1:0] list_room;
+    logic [ListW-1:0] list_entries;
+    logic uses_list;
+    logic list_bad;
+    start_walk_t result;
 
-  always_comb begin
-    start_ctx = '0;
-    start_ctx.state = WalkFirst;
-    start_ctx.remaining = start_xfer_q.len;
-    start_ctx.entries_left = start_entries;
-    start_ctx.page_left = start_list_entries;
-    start_ctx.seg_kind = SegSingle;
-    if (start_xfer_q.psdt == 2'b11) begin
-      start_ctx.state = WalkError;
-      start_ctx.error = generic_status(ScInvalidField);
-    end else if (start_xfer_q.psdt != 2'b00) begin
-      start_ctx.state = WalkSgl1;
-      start_ctx.page_left = ListW'(1);
-    end else if (start_xfer_q.dptr1[1:0] != '0) begin
-      start_ctx.state = WalkError;
-      start_ctx.error = generic_status(ScInvalidPrpOffset);
+    // Pages from the first byte to the last, that is the upper bits of
+    // len + offset - 1. The carry out of the page bits is worked out apart
+    // and picks one of three counts formed from the length alone.
+    offset = x.dptr1_off;
+    span_low = {1'b0, x.len[PageW-1:0]} + {1'b0, offset};
+    len_pages = x.len[LenW-1:PageW];
+    if (span_low == '0) span_pages = len_pages - 1'b1;
+    else if (span_low > (PageW + 1)'(PageBytes)) span_pages = len_pages + 1'b1;
+    else span_pages = len_pages;
+    entries = (x.len == '0) ? '0 : span_pages;
+    uses_list = (entries > PagesW'(1));
+    list_bad = (x.dptr2_off[2:0] != '0);
+    list_room = ListW'(PageEntries) - ListW'(x.dptr2_off[PageW-1:3]);
+    list_entries = (entries > PagesW'(list_room)) ? list_room : ListW'(entries);
+
+    result = '0;
+    result.ctx.state = WalkFirst;
+    result.ctx.remaining = x.len;
+    result.ctx.entries_left = entries;
+    result.ctx.page_left = list_entries;
+    result.ctx.seg_kind = SegSingle;
+    if (x.psdt == 2'b11) begin
+      result.ctx.state = WalkError;
+      result.ctx.error = generic_status(ScInvalidField);
+    end else if (x.psdt != 2'b00) begin
+      result.ctx.state = WalkSgl1;
+      result.ctx.page_left = ListW'(1);
+    end else if (x.dptr1_off[1:0] != '0) begin
+      result.ctx.state = WalkError;
+      result.ctx.error = generic_status(ScInvalidPrpOffset);
     end
-  end
+    result.list_left = (result.ctx.state == WalkFirst && uses_list && !list_bad) ?
+        list_entries : '0;
+    return result;
+  endfunction
+
+  start_walk_t start_from_in;
+  start_walk_t start_from_defer;
+  start_walk_t start_info;
+
+  assign start_from_in = start_walk(start_fields(start_in_xfer_q));
+  assign start_from_defer = start_walk(defer_fields);
+  assign start_info = start_deferred_q ? start_from_defer : start_from_in;
 
   // Step engine, stage A: pick a walk and read its head descriptor beat
   logic [NumWalks-1:0] step_ready;
@@ -730,11 +758,10 @@ module tnv_dptr
         end
 
         if (start_valid_q && start_walk_q == WalkW'(w)) begin
-          ctx_q[w] <= start_ctx;
+          ctx_q[w] <= start_info.ctx;
           chase_q[w] <= 1'b0;
           fetch_addr_q[w] <= start_xfer_q.dptr2[HaddrW-1:3];
-          fetch_left_q[w] <= (start_ctx.state == WalkFirst && start_uses_list && !start_list_bad) ?
-              start_list_entries : '0;
+          fetch_left_q[w] <= start_info.list_left;
           head_q[w] <= '0;
           tail_q[w] <= '0;
           started_q[w] <= 1'b0;
@@ -904,6 +931,34 @@ module tnv_dptr
         fetch_take && fetch_sel_q[w] && chase_q[w] && !token_q[w] |->
         fn_under_cap[w] || !other_wait[w]);
   end
+
+  // Stage B forms the bytes left after a PRP page beside its compare
+  function automatic logic [LenW-1:0] rest_after(input logic [LenW-1:0] remaining,
+                                                 input logic [LenW-1:0] room);
+    return remaining - ((remaining < room) ? remaining : room);
+  endfunction
+
+  a_step_first_rest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid_q && b_ctx_q.state == WalkFirst |-> b_ctx_next.remaining == rest_after(
+      b_ctx_q.remaining, LenW'(PageBytes) - LenW'(b_xfer_q.dptr1[PageW-1:0])
+  ));
+  a_step_page_rest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid_q && b_ctx_q.state == WalkList && b_data_seg |-> b_ctx_next.remaining == rest_after(
+      b_ctx_q.remaining, LenW'(PageBytes)
+  ));
+
+  // The walk start decodes both sources and selects afterwards
+  a_start_select :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid_q |-> start_info == start_walk(
+      start_fields(start_xfer_q)
+  ));
+  a_start_pages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid_q && start_xfer_q.len != '0 |-> start_info.ctx.entries_left == PagesW'(
+      (start_xfer_q.len + LenW'(start_xfer_q.dptr1[PageW-1:0]) - 1'b1) >> PageW
+  ));
 
   a_stage_b_current :
   assert property (@(posedge clk) disable iff (!rst_n)

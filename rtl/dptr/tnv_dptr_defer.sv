@@ -6,6 +6,7 @@
 // functions and counts in flops.
 module tnv_dptr_defer
   import tnv_pkg::*;
+  import tnv_dptr_pkg::*;
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT,
     parameter int unsigned Depth = 16,
@@ -30,7 +31,8 @@ module tnv_dptr_defer
     output logic start,
     output logic [FnIdxW-1:0] start_fn,
     output logic start_seg,
-    output tnv_xfer_t start_xfer
+    output tnv_xfer_t start_xfer,
+    output start_fields_t start_fields_q
 );
 
   // Half the entries per function once there are several
@@ -142,6 +144,30 @@ module tnv_dptr_defer
     end
   end
 
+  // The fields that the walk start decodes are kept in flops as well and
+  // registered at the start. Taking them from the RAM put the wrapper's
+  // output select in front of the start's page arithmetic.
+  start_fields_t fields_q[Depth];
+  start_fields_t pick_fields;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < Depth; e++) begin
+      if (push && free_first[e]) fields_q[e] <= start_fields(push_xfer);
+    end
+  end
+
+  always_comb begin
+    pick_fields = '0;
+    for (int unsigned e = 0; e < Depth; e++) begin
+      pick_fields =
+          start_fields_t'(pick_fields | (fields_q[e] & {$bits(start_fields_t) {pick[e]}}));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) start_fields_q <= pick_fields;
+  end
+
   // Transfer records, read in the start cycle and used in the next
   tnv_ram_1r1w #(
       .Depth(Depth),
@@ -187,6 +213,18 @@ module tnv_dptr_defer
 
   a_fn_order :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> order_break == '0);
+
+  logic start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) start_q <= 1'b0;
+    else start_q <= start;
+  end
+
+  a_fields_match :
+  assert property (@(posedge clk) disable iff (!rst_n) start_q |-> start_fields_q == start_fields(
+      start_xfer
+  ));
 
   for (genvar e = 0; e < Depth; e++) begin : g_entry_check
     a_older_valid :

@@ -61,6 +61,25 @@ package tnv_dptr_pkg;
     logic meta;
   } walk_ctx_t;
 
+  // Fields of a transfer that the walk start decodes
+  typedef struct packed {
+    logic [1:0] psdt;
+    logic [PageW-1:0] dptr1_off;
+    logic [PageW-1:0] dptr2_off;
+    logic [LenW-1:0] len;
+  } start_fields_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the rest of the record is not decoded at the start
+  function automatic start_fields_t start_fields(input tnv_xfer_t x);
+    start_fields_t f;
+    f.psdt = x.psdt;
+    f.dptr1_off = x.dptr1[PageW-1:0];
+    f.dptr2_off = x.dptr2[PageW-1:0];
+    f.len = x.len;
+    return f;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Offset and field errors are final, a failed descriptor read may be retried
   function automatic tnv_status_t generic_status(input logic [7:0] sc);
     tnv_status_t s;

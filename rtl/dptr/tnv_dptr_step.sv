@@ -33,14 +33,25 @@ module tnv_dptr_step
   logic [LenW-1:0] first_room;
   logic [LenW-1:0] first_len;
   logic [LenW-1:0] page_len;
+  logic first_end;
+  logic page_end;
+  logic [LenW-1:0] first_rest;
+  logic [LenW-1:0] page_rest;
   logic chain;
   logic [ListW-1:0] hop_room;
   logic [ListW-1:0] hop_entries;
 
   assign entry = beat[entry_idx*64+:64];
   assign first_room = LenW'(PageBytes) - LenW'(xfer.dptr1[PageW-1:0]);
-  assign first_len = (ctx.remaining < first_room) ? ctx.remaining : first_room;
-  assign page_len = (ctx.remaining < LenW'(PageBytes)) ? ctx.remaining : LenW'(PageBytes);
+  assign first_end = (ctx.remaining <= first_room);
+  assign page_end = (ctx.remaining <= LenW'(PageBytes));
+  assign first_len = first_end ? ctx.remaining : first_room;
+  assign page_len = page_end ? ctx.remaining : LenW'(PageBytes);
+
+  // The bytes left after a page are formed beside the compare rather than
+  // from its result, which kept a 32-bit subtract behind a select
+  assign first_rest = first_end ? '0 : ctx.remaining - first_room;
+  assign page_rest = page_end ? '0 : ctx.remaining - LenW'(PageBytes);
 
   // The last entry of a list page chains only when more than one data entry is left
   assign chain = (ctx.page_left == ListW'(1)) && (ctx.entries_left > PagesW'(1));
@@ -131,8 +142,8 @@ module tnv_dptr_step
         data_seg = 1'b1;
         seg.addr = xfer.dptr1;
         seg.len = first_len;
-        data_end = (ctx.remaining == first_len);
-        ctx_next.remaining = ctx.remaining - first_len;
+        data_end = first_end;
+        ctx_next.remaining = first_rest;
         ctx_next.error = generic_status(ScInvalidPrpOffset);
         if (data_end) ctx_next.state = WalkEnd;
         else if (ctx.entries_left == PagesW'(1)) ctx_next.state = WalkSecond;
@@ -184,8 +195,8 @@ module tnv_dptr_step
           data_seg = 1'b1;
           seg.addr = entry;
           seg.len = page_len;
-          data_end = (ctx.remaining == page_len);
-          ctx_next.remaining = ctx.remaining - page_len;
+          data_end = page_end;
+          ctx_next.remaining = page_rest;
           ctx_next.entries_left = ctx.entries_left - 1'b1;
           ctx_next.page_left = ctx.page_left - 1'b1;
           if (data_end) ctx_next.state = WalkEnd;
