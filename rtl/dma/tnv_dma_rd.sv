@@ -95,7 +95,11 @@ module tnv_dma_rd
 
   order_t order_in;
   order_t order_head;
+  order_t order_out;
   logic order_in_ready;
+  logic order_push;
+  logic order_out_valid;
+  logic order_out_take;
   logic order_head_valid;
   logic order_pop;
   logic [IdW:0] order_count;
@@ -225,24 +229,55 @@ module tnv_dma_rd
   assign alloc = grant_valid && ar_slot_free && order_in_ready;
   assign alloc_gated = gate_pad[split_fn[grant_idx]];
 
-  // Issue order and piece records
+  // Granted source's piece, selected by the one-hot grant
+  logic [HaddrW-1:0] grant_addr;
+  logic [FnW-1:0] grant_fn;
+  logic [CtxW-1:0] grant_ctx;
+  logic [BeatW-1:0] grant_last_beat;
+  logic [5:0] grant_last_lane;
+  logic grant_first;
+  logic grant_last;
 
+  always_comb begin
+    grant_addr = '0;
+    grant_fn = '0;
+    grant_ctx = '0;
+    grant_last_beat = '0;
+    grant_last_lane = '0;
+    for (int unsigned s = 0; s < NumSrc; s++) begin
+      grant_addr = grant_addr | (split_addr[s] & {HaddrW{grant[s]}});
+      grant_fn = grant_fn | (split_fn[s] & {FnW{grant[s]}});
+      grant_ctx = grant_ctx | (split_ctx[s] & {CtxW{grant[s]}});
+      grant_last_beat = grant_last_beat | (piece_last_beat[s] & {BeatW{grant[s]}});
+      grant_last_lane = grant_last_lane | (piece_last_lane[s] & {6{grant[s]}});
+    end
+    grant_first = |(split_first & grant);
+    grant_last  = |(piece_last & grant);
+  end
+
+  // Issue order and piece records
   assign order_in = '{
           id: free_id,
-          last_beat: piece_last_beat[grant_idx],
+          last_beat: grant_last_beat,
           src: grant_idx,
-          fn: split_fn[grant_idx],
+          fn: grant_fn,
           gated: alloc_gated
       };
 
   assign info_in = '{
-          ctx: split_ctx[grant_idx],
+          ctx: grant_ctx,
           src: grant_idx,
-          off: split_addr[grant_idx][OffW-1:0],
-          last_lane: piece_last_lane[grant_idx],
-          req_first: split_first[grant_idx],
-          req_last: piece_last[grant_idx]
+          off: grant_addr[OffW-1:0],
+          last_lane: grant_last_lane,
+          req_first: grant_first,
+          req_last: grant_last
       };
+
+  // The order head sits in a register of its own, so that the drain decision
+  // starts from flops rather than from the read of a 128-entry FIFO. A piece
+  // goes straight to an empty head when the FIFO is empty too.
+  assign order_push = alloc && (order_head_valid || order_out_valid);
+  assign order_out_take = order_out_valid && (!order_head_valid || order_pop);
 
   tnv_fifo #(
       .data_t(order_t),
@@ -251,14 +286,30 @@ module tnv_dma_rd
       .clk(clk),
       .rst_n(rst_n),
       .clear(1'b0),
-      .in_valid(alloc),
+      .in_valid(order_push),
       .in_ready(order_in_ready),
       .in_data(order_in),
-      .out_valid(order_head_valid),
-      .out_ready(order_pop),
-      .out_data(order_head),
+      .out_valid(order_out_valid),
+      .out_ready(order_out_take),
+      .out_data(order_out),
       .count(order_count)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_head_valid <= 1'b0;
+    end else if (!order_head_valid || order_pop) begin
+      order_head_valid <= order_out_valid || (alloc && !order_head_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_out_take) begin
+      order_head <= order_out;
+    end else if (alloc && !order_head_valid) begin
+      order_head <= order_in;
+    end
+  end
 
   // AR register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -269,11 +320,12 @@ module tnv_dma_rd
     end
   end
 
+  // A gated piece loads the fields too, behind a low valid
   always_ff @(posedge clk) begin
-    if (alloc && !alloc_gated) begin
+    if (alloc) begin
       ar_q.id <= HostIdW'(free_id);
-      ar_q.addr <= split_addr[grant_idx];
-      ar_q.len <= 8'(piece_last_beat[grant_idx]);
+      ar_q.addr <= grant_addr;
+      ar_q.len <= 8'(grant_last_beat);
       ar_q.size <= 3'd6;
       ar_q.burst <= AxiBurstIncr;
       ar_q.cache <= 4'b0011;
@@ -372,7 +424,7 @@ module tnv_dma_rd
       for (int unsigned f = 0; f < NumFn; f++) fn_pieces_q[f] <= '0;
     end else begin
       for (int unsigned f = 0; f < NumFn; f++) begin
-        fn_pieces_q[f] <= fn_pieces_q[f] + (IdW + 1)'(alloc && fn_match(split_fn[grant_idx], f)) -
+        fn_pieces_q[f] <= fn_pieces_q[f] + (IdW + 1)'(alloc && fn_match(grant_fn, f)) -
             (IdW + 1)'(order_pop && fn_match(order_head.fn, f));
       end
     end
@@ -502,7 +554,7 @@ module tnv_dma_rd
   logic [31:0] gate_pad_q;
 
   always_ff @(posedge clk) begin
-    if (alloc && !alloc_gated) ar_fn_q <= split_fn[grant_idx];
+    if (alloc && !alloc_gated) ar_fn_q <= grant_fn;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -544,7 +596,7 @@ module tnv_dma_rd
   end
 
   always_ff @(posedge clk) begin
-    if (alloc) expected[free_id] <= (BeatW + 1)'(piece_last_beat[grant_idx]) + 1'b1;
+    if (alloc) expected[free_id] <= (BeatW + 1)'(grant_last_beat) + 1'b1;
   end
 
   a_rready_high :
@@ -587,9 +639,42 @@ module tnv_dma_rd
   a_fetch_budget :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_used <= UseW'(FetchMax));
   a_order_matches_ids :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(order_count) + 32'($countones(
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(order_count) + 32'(order_head_valid) +
+      32'($countones(
       id_free
   )) == NumId);
+
+  // The registered head against a plain FIFO of the same pieces. The head
+  // may lag the FIFO by a cycle, never lead it or differ from it.
+  order_t ref_head;
+  logic ref_valid;
+  logic ref_in_ready;
+  logic [IdW:0] ref_count_unused;
+
+  tnv_fifo #(
+      .data_t(order_t),
+      .Depth (NumId)
+  ) u_order_ref (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(alloc),
+      .in_ready(ref_in_ready),
+      .in_data(order_in),
+      .out_valid(ref_valid),
+      .out_ready(order_pop),
+      .out_data(ref_head),
+      .count(ref_count_unused)
+  );
+
+  a_order_ref_room :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> ref_in_ready);
+  a_order_head_ref :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_head_valid |-> ref_valid && order_head == ref_head);
+  a_order_head_lag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_valid && !order_head_valid |-> order_out_valid);
   a_payload_budget :
   assert property (@(posedge clk) disable iff (!rst_n) payload_used <= UseW'(PayloadMax));
   for (genvar s = 0; s < NumSrc; s++) begin : g_req_assert
