@@ -347,7 +347,11 @@ waits like any other. If the next read of that slot returns the SQE, the
 command completes with its own CID and Command Aborted due to SQ Deletion,
 not with CID FFFFh. A refetch is
 entered in the queue of refetches in flight when it is loaded into the
-request register, so at most 8 are outstanding.
+channel's output buffer, so at most 8 are outstanding. That buffer has two
+places and takes a request while its second place is free, so
+``refetch_ready`` goes no further than the buffer. A picked slot waits one
+cycle while its address is added, so ``tnv_cmd`` offers at most one refetch
+every other cycle, which is what ``tnv_arb`` takes.
 
 ``tnv_arb`` issues one FETCH per pick with a limit of min(2^AB, 8, tags
 available, quota left). Functions take one pick each per round, so a burst

@@ -201,6 +201,9 @@ module tnv_cmd_admin
   tnv_arb_weights_t arb_q[Cfg.num_fn];
   logic [15:0] coalesce[Cfg.num_fn];
   logic [31:0] aec[Cfg.num_fn];
+  logic aec_write_q;
+  logic [FnIdxW-1:0] aec_fn_q;
+  logic [31:0] aec_value_q;
   logic [Cfg.num_vec-1:0] vec_cd;
   logic [FnIdxW-1:0] vec_owner[Cfg.num_vec];
   logic [15:0] ivc_iv;
@@ -230,7 +233,8 @@ module tnv_cmd_admin
   assign cur_ctl = (32'(cur.fn) < Cfg.num_fn) ? fn_ctl[FnIdxW'(cur.fn)] : '0;
   assign cur_arb = (32'(cur.fn) < Cfg.num_fn) ? arb_q[FnIdxW'(cur.fn)] : ArbDefault;
   assign cur_coalesce = (32'(cur.fn) < Cfg.num_fn) ? coalesce[FnIdxW'(cur.fn)] : '0;
-  assign cur_aec = (32'(cur.fn) < Cfg.num_fn) ? aec[FnIdxW'(cur.fn)] : '0;
+  assign cur_aec = (32'(cur.fn) >= Cfg.num_fn) ? '0 :
+      (aec_write_q && aec_fn_q == FnIdxW'(cur.fn)) ? aec_value_q : aec[FnIdxW'(cur.fn)];
   assign cur_io_created = (32'(cur.fn) < Cfg.num_fn) && io_created[FnIdxW'(cur.fn)];
   assign q_cq_exists = (32'(q_global) < Cfg.num_q) && cq_exists[QIdxW'(q_global)];
   assign q_sq_exists = (32'(q_global) < Cfg.num_q) && sq_exists[QIdxW'(q_global)];
@@ -582,8 +586,10 @@ module tnv_cmd_admin
   );
 
   // Deleting SQs, marked once a Delete passes its checks and unmarked when
-  // that Delete completes
-  assign mark = check && cur.opc == OpcDeleteIoSq && !cur_retry && need_qop && chk_status == '0;
+  // that Delete completes. The mark takes the Delete's own checks rather than
+  // the status of the shared check, which was too late for every SQ's bit.
+  assign mark = check && cur.opc == OpcDeleteIoSq && !cur_retry
+      && !(qid_bad || !q_sq_exists || q_sq_deleting);
   assign unmark = state == StCpl && cpl_ready && cur_marked;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -629,7 +635,6 @@ module tnv_cmd_admin
           };
         end
         if (set_coalesce) coalesce[fn_idx] <= cur.cdw11[15:0];
-        if (set_aec) aec[fn_idx] <= cur.cdw11;
         if (set_ivc) vec_cd[ivc_vec] <= cur.cdw11[16];
       end
       if (check && set_ivc && chk_status == '0 && !cur_retry) begin
@@ -659,6 +664,7 @@ module tnv_cmd_admin
           cq_small[QIdxW'(qres.cq)]  <= 1'b0;
         end
       end
+      if (aec_write_q) aec[aec_fn_q] <= aec_value_q;
       for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
         if (ctrl_reset[f]) begin
           arb_q[f] <= ArbDefault;
@@ -673,7 +679,47 @@ module tnv_cmd_admin
     end
   end
 
+  // The event configuration is written a cycle after its check, since the
+  // check's verdict came too late for the write of every function's word.
+  // Reads in that cycle take the new value from the register.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aec_write_q <= 1'b0;
+      aec_fn_q <= '0;
+      aec_value_q <= '0;
+    end else begin
+      aec_write_q <= check && !need_qop && chk_status == '0 && !cur_retry && set_aec
+          && !ctrl_reset[fn_idx];
+      aec_fn_q <= fn_idx;
+      aec_value_q <= cur.cdw11;
+    end
+  end
+
 `ifndef SYNTHESIS
+  // The late write against a copy written at the check
+  logic [31:0] aec_ref[Cfg.num_fn];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < Cfg.num_fn; f++) aec_ref[f] <= '0;
+    end else begin
+      if (check && !need_qop && chk_status == '0 && !cur_retry && set_aec) begin
+        aec_ref[fn_idx] <= cur.cdw11;
+      end
+      for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+        if (ctrl_reset[f]) aec_ref[f] <= '0;
+      end
+    end
+  end
+
+  a_aec_ref :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(cur.fn) < Cfg.num_fn |-> cur_aec == aec_ref[FnIdxW'(cur.fn)]);
+
+  a_mark_checks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark == (check && cur.opc == OpcDeleteIoSq && !cur_retry && need_qop && chk_status == '0));
+
   a_qop_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       qop_valid && !qop_ready |=> qop_valid && $stable(

@@ -146,7 +146,17 @@ module tnv_cmd_decode
   assign meta_len = (lbaf.extended && (opc_write || opc_read || opc_compare))
       ? LenW'(blocks) * LenW'(lbaf.ms) : '0;
   assign psdt_bad = sqe.psdt == 2'b11;
-  assign lba_end = {1'b0, sqe.cdw11, sqe.cdw10} + 65'(blocks);
+
+  // Last LBA plus one. The block count reaches only the low 17 bits, so the
+  // upper bits are formed with and without the carry and picked by it.
+  logic [17:0] lba_end_low;
+  logic [47:0] lba_end_high;
+  logic [47:0] lba_end_high_up;
+
+  assign lba_end_low = {1'b0, sqe.cdw10[16:0]} + {1'b0, blocks};
+  assign lba_end_high = {1'b0, sqe.cdw11, sqe.cdw10[31:17]};
+  assign lba_end_high_up = lba_end_high + 1'b1;
+  assign lba_end = {lba_end_low[17] ? lba_end_high_up : lba_end_high, lba_end_low[16:0]};
 
   // Admin opcodes handled in hardware
   assign fid = sqe.cdw10[7:0];
@@ -338,6 +348,9 @@ module tnv_cmd_decode
   assert property (@(posedge clk) disable iff (!rst_n) c_valid && !c.fail |-> c.status == '0);
   a_early_is_fail :
   assert property (@(posedge clk) disable iff (!rst_n) c_valid && c.early_fail |-> c.fail);
+  a_lba_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid |-> b_lba_end == {1'b0, b.sqe.cdw11, b.sqe.cdw10} + 65'({1'b0, b.sqe.cdw12[15:0]} + 17'd1));
 `endif
 
 endmodule

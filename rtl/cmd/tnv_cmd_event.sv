@@ -70,7 +70,7 @@ module tnv_cmd_event
 
   // Function ready to complete an AER
   logic [Cfg.num_fn-1:0] fn_ready;
-  logic [Cfg.num_fn-1:0] pick_onehot_unused;
+  logic [Cfg.num_fn-1:0] pick_grant;
   logic [FnIdxW-1:0] pick_fn;
   logic pick_valid;
   logic [2:0] pick_type;
@@ -98,40 +98,53 @@ module tnv_cmd_event
         .rst_n(rst_n),
         .req(fn_ready),
         .advance(load),
-        .grant(pick_onehot_unused),
+        .grant(pick_grant),
         .grant_idx(pick_fn),
         .grant_valid(pick_valid)
     );
   end else begin : g_single
-    assign pick_onehot_unused = fn_ready;
+    assign pick_grant = fn_ready;
     assign pick_fn = '0;
     assign pick_valid = fn_ready[0];
   end
 
   assign pick_reset = 32'(pick_fn) < Cfg.num_fn && ctrl_reset[pick_fn];
 
-  // State of the picked function, guarded against an index past the end
-  logic [NumTypes-1:0] pick_open;
+  // State of the picked function. Each function's oldest open event and its
+  // fields are found ahead of the pick and selected by the one-hot grant,
+  // which keeps the arbiter in front of a single select.
+  logic [2:0] fn_type[Cfg.num_fn];
+  logic [CidW-1:0] fn_cid[Cfg.num_fn];
+  logic [7:0] fn_info[Cfg.num_fn];
+  logic [7:0] fn_log[Cfg.num_fn];
   logic [CidW-1:0] pick_cid;
   logic [7:0] pick_info;
   logic [7:0] pick_log;
 
   always_comb begin
-    pick_open = '0;
-    pick_cid  = '0;
-    if (32'(pick_fn) < Cfg.num_fn) begin
-      pick_open = pending[pick_fn] & ~masked[pick_fn];
-      pick_cid  = aer_cids[pick_fn][aer_rd[pick_fn]];
+    for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+      logic [NumTypes-1:0] open;
+      open = pending[f] & ~masked[f];
+      fn_type[f] = '0;
+      for (int t = NumTypes - 1; t >= 0; t--) begin
+        if (open[t]) fn_type[f] = 3'(t);
+      end
+      fn_cid[f]  = aer_cids[f][aer_rd[f]];
+      fn_info[f] = info[f][fn_type[f]];
+      fn_log[f]  = log_page[f][fn_type[f]];
     end
+  end
+
+  always_comb begin
     pick_type = '0;
-    for (int t = NumTypes - 1; t >= 0; t--) begin
-      if (pick_open[t]) pick_type = 3'(t);
-    end
+    pick_cid  = '0;
     pick_info = '0;
     pick_log  = '0;
-    if (32'(pick_fn) < Cfg.num_fn) begin
-      pick_info = info[pick_fn][pick_type];
-      pick_log  = log_page[pick_fn][pick_type];
+    for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+      pick_type = pick_type | (fn_type[f] & {3{pick_grant[f]}});
+      pick_cid  = pick_cid | (fn_cid[f] & {CidW{pick_grant[f]}});
+      pick_info = pick_info | (fn_info[f] & {8{pick_grant[f]}});
+      pick_log  = pick_log | (fn_log[f] & {8{pick_grant[f]}});
     end
   end
 
@@ -295,6 +308,23 @@ module tnv_cmd_event
   end
 
 `ifndef SYNTHESIS
+  // The one-hot select against a lookup by the picked index
+  logic [NumTypes-1:0] ref_open;
+  logic [2:0] ref_type;
+
+  always_comb begin
+    ref_open = pending[pick_fn] & ~masked[pick_fn];
+    ref_type = '0;
+    for (int t = NumTypes - 1; t >= 0; t--) begin
+      if (ref_open[t]) ref_type = 3'(t);
+    end
+  end
+
+  a_pick_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid |-> pick_type == ref_type && pick_cid == aer_cids[pick_fn][aer_rd[pick_fn]]
+      && pick_info == info[pick_fn][ref_type] && pick_log == log_page[pick_fn][ref_type]);
+
   a_aer_push_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       aer_push |-> aer_room && !aer_full[FnIdxW'(aer_fn)]);

@@ -162,12 +162,8 @@ module tnv_cmd_fetch
 
   // Open
   logic open;
-  /* verilator lint_off UNUSEDSIGNAL */  // the base of an SQ is 64-byte aligned
-  logic [HaddrW-1:0] open_base;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign open = qres_valid && qres.op == QopFetch && qres.count != '0;
-  assign open_base = qres.addr - HaddrW'({qres.slot, 6'b0});
 
   // Lowest free entry
   logic [NumEnt-1:0] free_onehot;
@@ -178,6 +174,34 @@ module tnv_cmd_fetch
     free_entry = '0;
     for (int unsigned j = 0; j < NumEnt; j++) begin
       if (free_onehot[j]) free_entry |= EntW'(j);
+    end
+  end
+
+  // The SQ base is worked out from the fetch address a cycle after the open.
+  // The slot is taken from the low address bits at the open, and the borrow
+  // from the upper bits at the write. Only a refetch reads the base, and that
+  // needs a failed beat of the entry first.
+  localparam int unsigned BaseW = HaddrW - 6;
+  localparam int unsigned UpperW = BaseW - QptrW;
+
+  logic base_valid_q;
+  logic [EntW-1:0] base_entry_q;
+  logic [QptrW:0] base_low_q;
+  logic [UpperW-1:0] base_upper_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_valid_q <= 1'b0;
+      base_entry_q <= '0;
+      base_low_q   <= '0;
+      base_upper_q <= '0;
+    end else begin
+      base_valid_q <= open;
+      if (open) begin
+        base_entry_q <= free_entry;
+        base_low_q   <= {1'b0, qres.addr[6+:QptrW]} - {1'b0, qres.slot};
+        base_upper_q <= qres.addr[HaddrW-1:6+QptrW];
+      end
     end
   end
 
@@ -566,7 +590,6 @@ module tnv_cmd_fetch
         ent_slot[free_entry] <= qres.slot;
         ent_count[free_entry] <= CntW'(qres.count);
         ent_wrap[free_entry] <= qres.wrap_split;
-        ent_base[free_entry] <= open_base[HaddrW-1:6];
         ent_at_tail[free_entry] <= qres.sq_avail == '0;
         ent_small_cq[free_entry] <= 32'(qres.cq) < Cfg.num_q && cq_small[QIdxW'(qres.cq)];
         ent_received[free_entry] <= 1'b0;
@@ -592,6 +615,12 @@ module tnv_cmd_fetch
             ent_prev[free_entry] <= EntW'(j);
           end
         end
+      end
+
+      if (base_valid_q) begin
+        ent_base[base_entry_q] <= {
+          base_upper_q - UpperW'(base_low_q[QptrW]), base_low_q[QptrW-1:0]
+        };
       end
 
       // Beats in fetch order
@@ -688,6 +717,23 @@ module tnv_cmd_fetch
       && !ent_need[bounce_entry][bounce_off]);
   a_beat_known :
   assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> rx_match || pend_valid);
+  a_base_before_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_load |-> !(base_valid_q && base_entry_q == pick_entry));
+
+  // The base in two parts against the plain difference
+  logic [BaseW-1:0] base_ref_q;
+
+  always_ff @(posedge clk) begin
+    if (open) base_ref_q <= qres.addr[HaddrW-1:6] - BaseW'(qres.slot);
+  end
+
+  a_base_parts :
+  assert property (@(posedge clk) disable iff (!rst_n) base_valid_q |=> ent_base[$past(
+      base_entry_q
+  )] == $past(
+      base_ref_q
+  ));
   a_refetch_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_take && !rx_match |-> ent_valid[pend_entry]

@@ -170,7 +170,6 @@ module tnv_cmd_grant
   logic [NumLists-1:0] pickable_q;
   logic [NumLists-1:0] pick_grant;
   logic [ListIdxW-1:0] pick_idx;
-  logic [FnIdxW-1:0] pick_fn;
   logic pick_any;
   logic pick;
   logic [TagIdxW-1:0] pick_tag;
@@ -178,13 +177,30 @@ module tnv_cmd_grant
   logic load_q;
   logic [ListIdxW-1:0] load_fn_q;
 
+  // A pick is taken off its list's count and added to its function's
+  // transfers a cycle later, from the registered pick, which keeps the
+  // arbiter off every count. Until then the pending pick is allowed for
+  // wherever a count is read.
+  logic [NumLists-1:0] pop_pending;
+  logic [NumFn-1:0] flight_pending;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NumLists; l++) begin
+      pop_pending[l] = p_valid_q && p_fn_q == ListIdxW'(l);
+    end
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      flight_pending[f] = p_valid_q && list_fn(p_fn_q) == FnIdxW'(f);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pickable_q <= '0;
     end else begin
       for (int unsigned l = 0; l < NumLists; l++) begin
-        pickable_q[l] <= (count_q[l] != '0) && xfer_fn_room[l/2] &&
-            (flight_q[l/2] < InFlightW'(InFlight));
+        pickable_q[l] <= (count_q[l] != '0) && !(pop_pending[l] && count_q[l] == ListCountW'(1))
+            && xfer_fn_room[l/2]
+            && ((flight_q[l/2] + InFlightW'(flight_pending[l/2])) < InFlightW'(InFlight));
       end
     end
   end
@@ -201,31 +217,35 @@ module tnv_cmd_grant
       .grant_valid(pick_any)
   );
 
-  assign pick_fn = list_fn(pick_idx);
 
   assign pick = pick_any && !p_valid_q && !q_valid_q;
+
+  // Append. A tag appended to a list of one whose tag is picked in the same
+  // cycle is linked behind it like any other, and the pick counts as one from
+  // a longer list, so the head is loaded from the next-tag RAM. Setting the
+  // head directly would put the arbiter in front of every head register.
+  logic [TagIdxW-1:0] append_tail;
+  logic [ListCountW-1:0] append_count;
+  logic append_head;
+  logic link_write;
+  logic [NumLists-1:0] append_behind;
+
+  assign append_tail = tail_q[append_fn];
+  assign append_count = count_q[append_fn];
+  assign append_head = (append_count == '0) ||
+      (append_count == ListCountW'(1) && pop_pending[append_fn]);
+  assign link_write = append_valid && !append_head;
 
   always_comb begin
     pick_tag = '0;
     pick_several = 1'b0;
     for (int unsigned l = 0; l < NumLists; l++) begin
+      append_behind[l] = append_valid && append_fn == ListIdxW'(l);
       pick_tag = pick_tag | (head_q[l] & {TagIdxW{pick_grant[l]}});
-      pick_several = pick_several | (pick_grant[l] && count_q[l] > ListCountW'(1));
+      pick_several = pick_several | (pick_grant[l] &&
+          (count_q[l] > ListCountW'(1) || append_behind[l]));
     end
   end
-
-  // Append. A list left empty by this cycle's pick takes the tag as its head
-  // directly, since the next-tag word of the old head is about to be read.
-  logic [TagIdxW-1:0] append_tail;
-  logic [ListCountW-1:0] append_count;
-  logic append_head;
-  logic link_write;
-
-  assign append_tail = tail_q[append_fn];
-  assign append_count = count_q[append_fn];
-  assign append_head = (append_count == '0) ||
-      (append_count == ListCountW'(1) && pick && pick_grant[append_fn]);
-  assign link_write = append_valid && !append_head;
 
   tnv_ram_1r1w #(
       .Depth(Cfg.num_tags),
@@ -291,7 +311,7 @@ module tnv_cmd_grant
         logic push;
         logic pop;
         push = append_valid && append_fn == ListIdxW'(l);
-        pop  = pick && pick_grant[l];
+        pop  = pop_pending[l];
         if (push) begin
           tail_q[l] <= append_tag;
           if (append_head) head_q[l] <= append_tag;
@@ -302,7 +322,7 @@ module tnv_cmd_grant
 
       for (int unsigned f = 0; f < NumFn; f++) begin
         logic pop;
-        pop = pick && pick_fn == FnIdxW'(f);
+        pop = flight_pending[f];
         if (pop && !(xfer_take && xfer_fn == FnIdxW'(f))) flight_q[f] <= flight_q[f] + 1'b1;
         else if (!pop && xfer_take && xfer_fn == FnIdxW'(f)) flight_q[f] <= flight_q[f] - 1'b1;
       end
@@ -420,6 +440,61 @@ module tnv_cmd_grant
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_grant));
   a_head_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) load_q |-> !(pick && pick_grant[load_fn_q]));
+
+  // Every pick takes the oldest tag of its list, by a plain queue per list
+  logic [TagIdxW-1:0] ref_tags[NumLists] [Cfg.num_tags];
+  logic [TagIdxW-1:0] ref_rd  [NumLists];
+  logic [TagIdxW-1:0] ref_wr  [NumLists];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned l = 0; l < NumLists; l++) begin
+        ref_rd[l] <= '0;
+        ref_wr[l] <= '0;
+      end
+    end else begin
+      if (append_valid) begin
+        ref_tags[append_fn][ref_wr[append_fn]] <= append_tag;
+        ref_wr[append_fn] <= ref_wr[append_fn] + 1'b1;
+      end
+      if (pick) ref_rd[pick_idx] <= ref_rd[pick_idx] + 1'b1;
+    end
+  end
+
+  // Counts taken at the pick against the late ones
+  logic [ListCountW-1:0] count_ref[NumLists];
+  logic [InFlightW-1:0] flight_ref[NumFn];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned l = 0; l < NumLists; l++) count_ref[l] <= '0;
+      for (int unsigned f = 0; f < NumFn; f++) flight_ref[f] <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NumLists; l++) begin
+        count_ref[l] <= count_ref[l] + ListCountW'(append_valid && append_fn == ListIdxW'(l))
+            - ListCountW'(pick && pick_grant[l]);
+      end
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        flight_ref[f] <= flight_ref[f] + InFlightW'(pick && list_fn(pick_idx) == FnIdxW'(f)) -
+            InFlightW'(xfer_take && xfer_fn == FnIdxW'(f));
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NumLists; l++) begin : g_count_ref
+    a_count_ref :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count_q[l] - ListCountW'(pop_pending[l]) == count_ref[l]);
+  end
+  for (genvar f = 0; f < NumFn; f++) begin : g_flight_ref
+    a_flight_ref :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flight_q[f] + InFlightW'(flight_pending[f]) == flight_ref[f]);
+  end
+
+  a_pick_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick |-> pick_tag == ref_tags[pick_idx][ref_rd[pick_idx]]);
   a_xfer_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) xfer_take |-> flight_q[xfer_fn] != '0);
   a_xfer_stable :

@@ -44,6 +44,8 @@ module tnv_cmd_late
   logic [SlotOffW-1:0] item_off[Depth];
   logic [Depth-1:0] item_covered;
   logic [PendW-1:0] item_wait[Depth];
+  logic [PendW-1:0] item_wait_q[Depth];
+  logic [Depth-1:0] item_extra_q;
 
   logic [IdxW-1:0] wr_ptr;
   logic [IdxW-1:0] rd_ptr;
@@ -59,7 +61,9 @@ module tnv_cmd_late
   logic [PendW-1:0] pend_next;
 
   // consume_issue comes late from the fetch table's CONSUME pick, so both
-  // counts are formed from registers and it only selects between them
+  // counts are formed from registers and it only selects between them. An
+  // item keeps the CONSUME issued in its cycle as a bit of its own beside the
+  // wait count, since synthesis had merged that select back into the sum.
   assign pend_kept  = pend - PendW'(consume_sent);
   assign pend_added = pend_kept + 1'b1;
   assign pend_next  = consume_issue ? pend_added : pend_kept;
@@ -82,6 +86,12 @@ module tnv_cmd_late
   assign out_req = item_req[rd_ptr];
   assign pop = out_valid && out_ready;
 
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      item_wait[i] = item_wait_q[i] + PendW'(item_extra_q[i]);
+    end
+  end
+
   logic push_cover;
   assign push_cover = cover_valid && cover_entry == push_entry
       && {1'b0, push_off} < cover_upto;
@@ -97,17 +107,20 @@ module tnv_cmd_late
         item_req[i] <= '0;
         item_entry[i] <= '0;
         item_off[i] <= '0;
-        item_wait[i] <= '0;
+        item_wait_q[i] <= '0;
       end
+      item_extra_q <= '0;
     end else begin
       // Cover and count down
       for (int unsigned i = 0; i < Depth; i++) begin
         if (item_valid[i] && !item_covered[i] && cover_valid && cover_entry == item_entry[i]
             && {1'b0, item_off[i]} < cover_upto) begin
           item_covered[i] <= 1'b1;
-          item_wait[i] <= pend_next;
+          item_wait_q[i]  <= pend_kept;
+          item_extra_q[i] <= consume_issue;
         end else if (item_covered[i] && item_wait[i] != '0 && consume_sent) begin
-          item_wait[i] <= item_wait[i] - 1'b1;
+          item_wait_q[i]  <= item_wait[i] - 1'b1;
+          item_extra_q[i] <= 1'b0;
         end
       end
 
@@ -125,7 +138,8 @@ module tnv_cmd_late
         item_entry[wr_ptr] <= push_entry;
         item_off[wr_ptr] <= push_off;
         item_covered[wr_ptr] <= push_consumed || push_cover;
-        item_wait[wr_ptr] <= pend_next;
+        item_wait_q[wr_ptr] <= pend_kept;
+        item_extra_q[wr_ptr] <= consume_issue;
         wr_ptr <= wr_ptr + 1'b1;
       end
     end
@@ -144,6 +158,32 @@ module tnv_cmd_late
       consume_issue && !consume_sent |-> pend != '1);
   a_pend_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) consume_sent |-> pend != '0 || consume_issue);
+
+  // The wait counts against counts written from pend_next
+  logic [PendW-1:0] wait_ref[Depth];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < Depth; i++) wait_ref[i] <= '0;
+    end else begin
+      for (int unsigned i = 0; i < Depth; i++) begin
+        if (item_valid[i] && !item_covered[i] && cover_valid && cover_entry == item_entry[i]
+            && {1'b0, item_off[i]} < cover_upto) begin
+          wait_ref[i] <= pend_next;
+        end else if (item_covered[i] && wait_ref[i] != '0 && consume_sent) begin
+          wait_ref[i] <= wait_ref[i] - 1'b1;
+        end
+      end
+      if (push) wait_ref[wr_ptr] <= pend_next;
+    end
+  end
+
+  for (genvar i = 0; i < Depth; i++) begin : g_wait_check
+    a_wait_ref :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        item_valid[i] |-> item_wait[i] == wait_ref[i]);
+  end
+
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && !out_ready |=> out_valid && $stable(

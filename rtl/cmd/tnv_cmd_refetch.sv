@@ -55,6 +55,14 @@ module tnv_cmd_refetch
     logic [OffW-1:0] off;
   } pend_t;
 
+  // Request with the entry of a notice, so that the notice counts as sent
+  // only when tnv_arb takes it
+  typedef struct packed {
+    tnv_fetch_req_t req;
+    logic notice;
+    logic [EntW-1:0] entry;
+  } out_t;
+
   logic pend_in_ready;
 
   // Lowest entry and slot first. The pick is registered with its entry's base
@@ -84,14 +92,33 @@ module tnv_cmd_refetch
     end
   end
 
-  // A notice goes first, since its REWIND holds up the SQ
-  logic notice_q;
+  // The address is added a cycle after the pick, so a pick waits a cycle
+  // before it can leave. That matches tnv_arb, which takes a refetch every
+  // other cycle at most.
+  logic pick_fresh_q;
+  logic [HaddrW-1:0] pick_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pick_fresh_q <= 1'b0;
+    else pick_fresh_q <= pick_load;
+  end
+
+  always_ff @(posedge clk) begin
+    pick_addr_q <= {pick_base_q, 6'b0} + HaddrW'({pick_slot_q, 6'b0});
+  end
+
+  // A notice goes first, since its REWIND holds up the SQ. Requests wait in
+  // a skid buffer whose room comes from flops, which keeps refetch_ready off
+  // the pick and the fetch table.
+  logic out_room;
+  out_t out_load;
+  out_t out_head;
 
   assign refetch_sent = refetch_valid && refetch_ready;
-  assign notice_load = (!refetch_valid || refetch_sent) && notice_valid;
-  assign refetch_load = (!refetch_valid || refetch_sent) && pick_valid && pend_in_ready
-      && !notice_valid;
-  assign notice_sent = refetch_sent && notice_q;
+  assign notice_load = out_room && notice_valid;
+  assign refetch_load = out_room && pick_valid && !pick_fresh_q && pend_in_ready && !notice_valid;
+  assign notice_sent = refetch_sent && out_head.notice;
+  assign notice_sent_entry = out_head.entry;
   assign pick_load = (!pick_valid || refetch_load) && refetch_pick;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -113,35 +140,41 @@ module tnv_cmd_refetch
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refetch_valid <= 1'b0;
-      refetch_req <= '0;
-      notice_q <= 1'b0;
-      notice_sent_entry <= '0;
-    end else if (notice_load) begin
-      refetch_valid <= 1'b1;
-      refetch_req <= '0;
-      refetch_req.count <= 4'd0;
-      refetch_req.sq <= ent_sq[notice_entry];
-      refetch_req.fn <= ent_fn[notice_entry];
-      notice_q <= 1'b1;
-      notice_sent_entry <= notice_entry;
-    end else if (refetch_load) begin
-      refetch_valid <= 1'b1;
-      notice_q <= 1'b0;
-      refetch_req.addr <= {pick_base_q, 6'b0} + HaddrW'({pick_slot_q, 6'b0});
-      refetch_req.count <= 4'd1;
-      refetch_req.sq <= ent_sq[pick_entry_q];
-      refetch_req.slot <= pick_slot_q;
-      refetch_req.fn <= ent_fn[pick_entry_q];
-    end else if (refetch_sent) begin
-      refetch_valid <= 1'b0;
+  always_comb begin
+    out_load = '0;
+    if (notice_valid) begin
+      out_load.req.count = 4'd0;
+      out_load.req.sq = ent_sq[notice_entry];
+      out_load.req.fn = ent_fn[notice_entry];
+      out_load.notice = 1'b1;
+      out_load.entry = notice_entry;
+    end else begin
+      out_load.req.addr = pick_addr_q;
+      out_load.req.count = 4'd1;
+      out_load.req.sq = ent_sq[pick_entry_q];
+      out_load.req.slot = pick_slot_q;
+      out_load.req.fn = ent_fn[pick_entry_q];
+      out_load.entry = pick_entry_q;
     end
   end
 
+  tnv_skid #(
+      .data_t(out_t)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(notice_load || refetch_load),
+      .in_ready(out_room),
+      .in_data(out_load),
+      .out_valid(refetch_valid),
+      .out_ready(refetch_ready),
+      .out_data(out_head)
+  );
+
+  assign refetch_req = out_head.req;
+
   // Refetches in flight, answered in issue order. Each is queued as it is
-  // loaded into the request register, where the room was checked, so a load
+  // loaded into the skid buffer, where the room was checked, so a load
   // and the send of the one before cannot both take the last place.
   logic pend_push;
   pend_t pend_push_data;
@@ -181,6 +214,9 @@ module tnv_cmd_refetch
   assert property (@(posedge clk) disable iff (!rst_n) notice_load |-> ent_valid[notice_entry]);
   a_pick_open :
   assert property (@(posedge clk) disable iff (!rst_n) pick_load |-> ent_valid[pick_entry]);
+  a_pick_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refetch_load |-> pick_addr_q == {pick_base_q, 6'b0} + HaddrW'({pick_slot_q, 6'b0}));
   a_pick_base :
   assert property (@(posedge clk) disable iff (!rst_n)
       refetch_load |-> pick_base_q == ent_base[pick_entry_q]);
