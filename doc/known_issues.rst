@@ -142,20 +142,42 @@ Targets and checks not yet met or run
    * - timing
      - see the Synthesis section of the README, whose figures were all
        measured by ``make synth`` on the RTL as it stands. Every unit and top
-       meets 3000 ps by the layout estimate. By ideal-clock timing five miss,
-       so ``make synth`` fails: ``tnv_dma`` by 236.4 ps (from the read
-       engine's order pointer ``u_rd.u_order.rd_ptr`` into its per-function
-       piece counts, 39 cells deep), ``tnv_dptr`` by 158.9 ps (from
-       ``start_deferred_q`` into a walk's ``fetch_left_q``, 40 cells deep),
-       ``tnv_cmd`` by 1.3 ps (from the ``refetch_ready`` input into the queue
-       base register of the refetch pick, 16 cells deep), the client top by
+       meets 3000 ps by the layout estimate. By ideal-clock timing three miss,
+       so ``make synth`` fails: ``tnv_cmd`` by 95.7 ps (from the fetch
+       table's ``ent_consumed`` through the CONSUME pick into the late
+       completion buffer's ``item_covered``, 50 cells deep), the client top by
        116.4 ps (inside ``tnv_arb``, from the pick's ``l1_upper`` register into
        ``tag_free``, 48 cells deep) and the enterprise top by 105.7 ps (inside
        ``tnv_arb``, from ``sq_prio`` into the pick's ``l1_fn_lower``, 53 cells
-       deep). ``tnv_dma`` met with 120.1 ps and ``tnv_dptr`` with 96.4 ps in
-       runs earlier the same day, before the round-robin arbiter that both
-       use was rewritten for ``tnv_cmd``'s grant pick, so those two misses
-       are new and no attempt has been made at them.
+       deep). ``tnv_dma`` and ``tnv_dptr`` missed by 236.4 ps and 158.9 ps
+       after the round-robin arbiter was rewritten, on paths that do not pass
+       through it, and now meet. ``tnv_dma`` (101.5 ps) keeps the read
+       engine's order head in a register in front of the order FIFO and
+       loads the AR register from a one-hot select of the granted source.
+       ``tnv_dptr`` (177.6 ps) decodes a new and a deferred transfer side by
+       side at the walk start, takes the deferred one's fields from flops
+       beside the store's RAM, picks the page count among three by the carry
+       out of the page offset, and forms the bytes left after a PRP page
+       beside its compare. ``tnv_cmd`` missed by 1.3 ps, from the
+       ``refetch_ready`` input into the refetch pick's base register. That
+       path is gone, since refetch requests now wait in a two-place buffer
+       whose room comes from registers and a pick's address is added a cycle
+       before it can leave. The first run with that change was 29.3 ps
+       short on other paths, and six more runs followed, each mending paths
+       that an earlier run had shown short: the fetch table forms an entry's
+       SQ base a cycle after the open in two parts, the grant lists take a
+       pick off their counts a cycle later and link a tag appended behind a
+       picked one like any other, output counts take a push a cycle late,
+       the late buffer keeps the CONSUME issued with an item as a bit of its
+       own, the decode stage adds the last LBA in two parts, the admin
+       executor writes the event configuration a cycle after its check and
+       marks a deleting SQ from the Delete's own checks, and the event pick
+       selects by its one-hot grant. Those runs missed by 68.4, 32.1, 119.1,
+       124.9, 39.9 and, on the RTL as it stands, 95.7 ps. Every run met the
+       layout estimate, which synthesis optimizes against, with less than
+       40 ps to spare, and the paths that the ideal-clock report shows short
+       pass through nets of high fan-out, whose buffers synthesis leaves to
+       layout.
        The fixes made were these. ``tnv_be`` (708 ps short before) now meets
        with 12.9 ps: its sequence message input, tag table writes, queue
        inputs and transfer level are registered, and each tag writes its own
@@ -310,7 +332,17 @@ Weaknesses
   unit_cmd_enterprise). The page split of ``tnv_dptr``'s read address, the
   predecoded selects of ``tnv_cmd``'s last stage and its refetch base
   register are compared by assertions with the logic they replace, in every
-  run that reaches them.
+  run that reaches them. So are ``tnv_dptr``'s walk start decode, page count
+  and deferred fields and its stage B rest after a PRP page, the order head
+  of ``tnv_dma``'s read engine (against a plain FIFO), and in ``tnv_cmd`` the
+  SQ base, the grant lists' counts and pick order, the output counts, the
+  late buffer's wait counts, the last LBA, the event configuration, the
+  Delete mark and the event pick. Three of these changes move cycles at a
+  port and have only the existing tests: ``tnv_cmd`` offers a refetch at
+  most every other cycle and can hold two requests on the refetch channel,
+  a gated piece of ``tnv_dma``'s read engine that arrives as the order head
+  leaves drains a cycle later, and its AR register takes a gated piece's
+  fields behind a low valid.
 - Two functions that each fill their 8 walks and their 8 entries of
   ``tnv_dptr``'s deferred store, with looping SGLs for example, take every
   walk and the whole store in the enterprise build. A transfer of a third
