@@ -586,10 +586,8 @@ module tnv_cmd_admin
   );
 
   // Deleting SQs, marked once a Delete passes its checks and unmarked when
-  // that Delete completes. The mark takes the Delete's own checks rather than
-  // the status of the shared check, which was too late for every SQ's bit.
-  assign mark = check && cur.opc == OpcDeleteIoSq && !cur_retry
-      && !(qid_bad || !q_sq_exists || q_sq_deleting);
+  // that Delete completes
+  assign mark = check && cur.opc == OpcDeleteIoSq && !cur_retry && need_qop && chk_status == '0;
   assign unmark = state == StCpl && cpl_ready && cur_marked;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -715,10 +713,6 @@ module tnv_cmd_admin
   a_aec_ref :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(cur.fn) < Cfg.num_fn |-> cur_aec == aec_ref[FnIdxW'(cur.fn)]);
-
-  a_mark_checks :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mark == (check && cur.opc == OpcDeleteIoSq && !cur_retry && need_qop && chk_status == '0));
 
   a_qop_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
