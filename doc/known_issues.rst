@@ -143,9 +143,9 @@ Targets and checks not yet met or run
      - see the Synthesis section of the README, whose figures were all
        measured by ``make synth`` on the RTL as it stands. Every unit and top
        meets 3000 ps by the layout estimate. By ideal-clock timing three miss,
-       so ``make synth`` fails: ``tnv_cmd`` by 95.7 ps (from the fetch
-       table's ``ent_consumed`` through the CONSUME pick into the late
-       completion buffer's ``item_covered``, 50 cells deep), the client top by
+       so ``make synth`` fails: ``tnv_cmd`` by 39.9 ps (from the read pointer
+       of the fetch table's entry order FIFO ``u_fetch.u_order.rd_ptr`` into
+       the entries' ``ent_need`` bits, 41 cells deep), the client top by
        116.4 ps (inside ``tnv_arb``, from the pick's ``l1_upper`` register into
        ``tag_free``, 48 cells deep) and the enterprise top by 105.7 ps (inside
        ``tnv_arb``, from ``sq_prio`` into the pick's ``l1_fn_lower``, 53 cells
@@ -163,21 +163,22 @@ Targets and checks not yet met or run
        path is gone, since refetch requests now wait in a two-place buffer
        whose room comes from registers and a pick's address is added a cycle
        before it can leave. The first run with that change was 29.3 ps
-       short on other paths, and six more runs followed, each mending paths
+       short on other paths, and five more runs followed, each mending paths
        that an earlier run had shown short: the fetch table forms an entry's
        SQ base a cycle after the open in two parts, the grant lists take a
        pick off their counts a cycle later and link a tag appended behind a
        picked one like any other, output counts take a push a cycle late,
        the late buffer keeps the CONSUME issued with an item as a bit of its
        own, the decode stage adds the last LBA in two parts, the admin
-       executor writes the event configuration a cycle after its check and
-       marks a deleting SQ from the Delete's own checks, and the event pick
-       selects by its one-hot grant. Those runs missed by 68.4, 32.1, 119.1,
-       124.9, 39.9 and, on the RTL as it stands, 95.7 ps. Every run met the
-       layout estimate, which synthesis optimizes against, with less than
-       40 ps to spare, and the paths that the ideal-clock report shows short
-       pass through nets of high fan-out, whose buffers synthesis leaves to
-       layout.
+       executor writes the event configuration a cycle after its check, and
+       the event pick selects by its one-hot grant. Those runs missed by
+       68.4, 32.1, 119.1, 124.9 and 39.9 ps. A seventh also marked a deleting
+       SQ from the Delete's own checks and missed by 95.7 ps on another path,
+       so that change was taken back, and the RTL as it stands misses by
+       39.9 ps again. Every run met the layout estimate, which synthesis
+       optimizes against, with less than 40 ps to spare, and the paths that
+       the ideal-clock report shows short pass through nets of high fan-out,
+       whose buffers synthesis leaves to layout.
        The fixes made were these. ``tnv_be`` (708 ps short before) now meets
        with 12.9 ps: its sequence message input, tag table writes, queue
        inputs and transfer level are registered, and each tag writes its own
@@ -336,8 +337,8 @@ Weaknesses
   and deferred fields and its stage B rest after a PRP page, the order head
   of ``tnv_dma``'s read engine (against a plain FIFO), and in ``tnv_cmd`` the
   SQ base, the grant lists' counts and pick order, the output counts, the
-  late buffer's wait counts, the last LBA, the event configuration, the
-  Delete mark and the event pick. Three of these changes move cycles at a
+  late buffer's wait counts, the last LBA, the event configuration and the
+  event pick. Three of these changes move cycles at a
   port and have only the existing tests: ``tnv_cmd`` offers a refetch at
   most every other cycle and can hold two requests on the refetch channel,
   a gated piece of ``tnv_dma``'s read engine that arrives as the order head
