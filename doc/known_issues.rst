@@ -431,6 +431,14 @@ Weaknesses
   unused for two cycles. When a function reaches its quota, its SQs can still
   win level one of their group of 32 for up to three cycles, and the other SQs
   of that group are not picked meanwhile.
+- Level one of the ``tnv_arb`` pick sees the tag flags, the shared pool's
+  included, a cycle late, which keeps their fan-out off the tree. When the
+  pool runs short, a group whose winner no longer has its tags is passed over
+  for one more cycle, even where another of its SQs could take the tags left.
+  When tags come back, an SQ that waited for them is picked a cycle later
+  than before. A Fetch result that arrives in the cycle in which the read
+  before it leaves for ``tnv_dma`` goes out a cycle later, through the queue
+  of results, since only an empty output register takes a result directly.
 - ``tnv_cmd`` returns a freed tag's credit one cycle later than before, since
   the tag's function is read from a table of its own (eight
   ``fakeregfile_128x64`` macros in the enterprise build, each 6 bits used of

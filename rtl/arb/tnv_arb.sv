@@ -179,19 +179,26 @@ module tnv_arb
   logic sync_drop;
   logic [NumFn-1:0] sync_onehot;
 
+  // Lowest requesting function, each bit against the OR of those below it so
+  // that no chain runs through the functions. The SQs match it by the one-hot
+  // form, padded like the other per-function values.
+  logic [NumFn-1:0] sync_drop_at;
+  logic [FnSlots-1:0] sync_at;
+
+  assign sync_at = FnSlots'(sync_onehot);
+
   always_comb begin
-    sync_valid = 1'b0;
     sync_fn = '0;
-    sync_onehot = '0;
-    for (int f = int'(NumFn) - 1; f >= 0; f--) begin
-      if (fn_sync_req[f]) begin
-        sync_valid = 1'b1;
-        sync_fn = FnW'(f);
-        sync_onehot = '0;
-        sync_onehot[f] = 1'b1;
-      end
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      logic [NumFn-1:0] below;
+      below = '0;
+      for (int unsigned b = 0; b < f; b++) below[b] = 1'b1;
+      sync_onehot[f] = fn_sync_req[f] && !(|(fn_sync_req & below));
+      if (sync_onehot[f]) sync_fn = sync_fn | FnW'(f);
     end
-    sync_drop = |(sync_onehot & (fn_drop_req | fn_drop_now));
+    sync_valid = |fn_sync_req;
+    sync_drop_at = sync_onehot & (fn_drop_req | fn_drop_now);
+    sync_drop = |sync_drop_at;
   end
 
   // The sync as it stands while no control changes, for the pick
@@ -262,13 +269,21 @@ module tnv_arb
   logic [QPad-1:0] sq_rr_done;
   logic [FnW-1:0] sq_fn[QPad];
   logic [1:0] sq_prio[QPad];
+  logic [RankW-1:0] sq_rank_credited[QPad];
+  logic [RankW-1:0] sq_rank_spent[QPad];
   logic [ClassW-1:0] sq_class[QPad];
   logic top_found;
   logic [KeyW-1:0] pick_key;
   tnv_arb_pick_t pick_data;
+  logic [QPad-1:0] pick_at;
+  logic pick_watched;
 
   // SQs whose REWIND notice was taken, held from fetch until the result
   logic [QPad-1:0] sq_hold;
+
+  // A REWIND notice that has waited a cycle, and its SQ
+  logic notice_wait_q;
+  logic [QidW-1:0] notice_sq_q;
 
   tnv_arb_pick #(
       .Cfg(Cfg)
@@ -288,6 +303,8 @@ module tnv_arb
       .sq_rr_done(sq_rr_done),
       .sq_fn(sq_fn),
       .sq_prio(sq_prio),
+      .sq_rank_credited(sq_rank_credited),
+      .sq_rank_spent(sq_rank_spent),
       .io_tags_one(io_tags_one),
       .io_tags_two(io_tags_two),
       .fn_admin_ok(fn_admin_ok),
@@ -298,10 +315,13 @@ module tnv_arb
       .fn_allowed_at(pick_allowed_at),
       .sync_valid(stable_sync_valid),
       .sync_fn(stable_sync_fn),
+      .watch_sq(notice_sq_q),
       .sq_class(sq_class),
       .pick_found(top_found),
       .pick_key(pick_key),
-      .pick(pick_data)
+      .pick(pick_data),
+      .pick_at(pick_at),
+      .pick_watched(pick_watched)
   );
 
   // ---------------------------------------------------------------------------
@@ -367,10 +387,8 @@ module tnv_arb
   // can be taken without looking at the pick. The SQ comes from a register to
   // keep the channel off the pick.
   logic notice_pick;
-  logic notice_wait_q;
-  logic [QidW-1:0] notice_sq_q;
 
-  assign notice_pick = notice_wait_q && (pick_sq == notice_sq_q);
+  assign notice_pick = notice_wait_q && pick_watched;
   assign pick_go = top_found && !pick_last && qop_free && pick_data.allowed && !fn_changed &&
       reads_ok && entries_ok && fifo_ok && !notice_pick;
 
@@ -477,17 +495,16 @@ module tnv_arb
       .res_credited(res_create_credit != '0),
       .pick_go(pick_go),
       .pick_en(pick_en),
-      .pick_sq(pick_sq),
+      .pick_at(pick_at),
       .pick_fn(pick_data.fn),
       .pick_fn_round(pick_key[KeyW-1]),
       .pick_class_round(pick_key[0]),
       .pick_class(pick_data.class_id),
       .pick_refill(pick_refill),
-      .sync_valid(sync_valid),
-      .sync_fn(sync_fn),
+      .sync_at(sync_at),
       .sync_drop(sync_drop),
-      .sync_allowed(fn_allowed_at[fn_index(sync_fn)]),
-      .sync_wrr(fn_wrr_at[fn_index(sync_fn)]),
+      .sync_allowed(|(sync_at & fn_allowed_at)),
+      .sync_wrr(|(sync_at & fn_wrr_at)),
       .sq_class(sq_class),
       .sq_valid(sq_valid),
       .sq_work(sq_work),
@@ -502,6 +519,8 @@ module tnv_arb
       .sq_rr_done(sq_rr_done),
       .sq_fn(sq_fn),
       .sq_prio(sq_prio),
+      .sq_rank_credited(sq_rank_credited),
+      .sq_rank_spent(sq_rank_spent),
       .res_sq_busy(res_sq_busy)
   );
 
@@ -556,8 +575,10 @@ module tnv_arb
         if (res_spent) wrr_credit[fn_index(qres.fn)][qres.prio] <= '0;
         else wrr_credit[fn_index(qres.fn)][qres.prio] <= res_credit_before - WeightW'(qres.count);
       end
-      if (sync_drop) begin
-        for (int unsigned c = 1; c < 4; c++) wrr_credit[fn_index(sync_fn)][c] <= '0;
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        if (sync_drop_at[f]) begin
+          for (int unsigned c = 1; c < 4; c++) wrr_credit[f][c] <= '0;
+        end
       end
     end
   end
@@ -575,6 +596,41 @@ module tnv_arb
   logic [ReadsW-1:0] reads_base;
   logic [InflightW-1:0] inflight_base;
 
+  // The count registers take a pick in the cycle after it, from flops, to keep
+  // their adders off the pick. Each count below adds that pick back in, so every
+  // reader still sees counts that include the last pick.
+  logic issued_q;
+  logic issued_marked_q;
+  logic [LimitW-1:0] issued_limit_q;
+  logic [FnIndexW-1:0] issued_fn_q;
+  logic [CreditW-1:0] issued_tags;
+  logic [CreditW-1:0] tag_free_q;
+  logic [CreditW-1:0] tag_pending_q;
+  logic [ReadsW-1:0] reads_used_q;
+  logic [ReadsW-1:0] entries_used_q;
+  logic [InflightW-1:0] fetch_inflight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_q <= 1'b0;
+      issued_marked_q <= 1'b0;
+      issued_limit_q <= '0;
+      issued_fn_q <= '0;
+    end else begin
+      issued_q <= pick_en;
+      issued_marked_q <= pick_data.marked;
+      issued_limit_q <= pick_limit;
+      issued_fn_q <= pick_fn_index;
+    end
+  end
+
+  assign issued_tags = issued_q ? CreditW'(issued_limit_q) : '0;
+  assign tag_free = tag_free_q - issued_tags;
+  assign tag_pending = tag_pending_q + issued_tags;
+  assign reads_used = reads_used_q + (issued_q ? (issued_marked_q ? ReadsW'(2) : ReadsW'(1)) : '0);
+  assign entries_used = entries_used_q + ReadsW'(issued_q);
+  assign fetch_inflight = fetch_inflight_q + InflightW'(issued_q);
+
   assign entries_base = entries_used - ReadsW'(res_fetch && qres.count == '0) -
       ReadsW'(fetch_entry_free);
   assign tag_free_base = tag_free + (res_fetch ? CreditW'(res_limit) - CreditW'(qres.count) : '0) +
@@ -584,38 +640,19 @@ module tnv_arb
       (res_fetch ? ReadsW'(res_reads_reserved) - ReadsW'(res_reads) : '0) - ReadsW'(fetch_done);
   assign inflight_base = fetch_inflight - InflightW'(res_fetch);
 
-  // Every limit a pick can take is applied ahead of it, so the pick only selects
-  localparam int unsigned LimitIndexW = $clog2(FetchMax);
-  logic [CreditW-1:0] tag_free_less[FetchMax];
-  logic [CreditW-1:0] tag_pending_more[FetchMax];
-  logic [ReadsW-1:0] reads_base_one;
-  logic [ReadsW-1:0] reads_base_two;
-  logic [LimitIndexW-1:0] pick_limit_index;
-
-  always_comb begin
-    for (int unsigned k = 0; k < FetchMax; k++) begin
-      tag_free_less[k] = tag_free_base - CreditW'(k + 1);
-      tag_pending_more[k] = tag_pending_base + CreditW'(k + 1);
-    end
-  end
-
-  assign reads_base_one = reads_base + ReadsW'(1);
-  assign reads_base_two = reads_base + ReadsW'(2);
-  assign pick_limit_index = LimitIndexW'(pick_limit - LimitW'(1));
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_free <= CreditW'(NumTags);
-      tag_pending <= '0;
-      reads_used <= '0;
-      entries_used <= '0;
-      fetch_inflight <= '0;
+      tag_free_q <= CreditW'(NumTags);
+      tag_pending_q <= '0;
+      reads_used_q <= '0;
+      entries_used_q <= '0;
+      fetch_inflight_q <= '0;
     end else begin
-      entries_used <= pick_en ? entries_base + ReadsW'(1) : entries_base;
-      tag_free <= pick_en ? tag_free_less[pick_limit_index] : tag_free_base;
-      tag_pending <= pick_en ? tag_pending_more[pick_limit_index] : tag_pending_base;
-      reads_used <= pick_en ? (pick_data.marked ? reads_base_two : reads_base_one) : reads_base;
-      fetch_inflight <= pick_en ? inflight_base + InflightW'(1) : inflight_base;
+      tag_free_q <= tag_free_base;
+      tag_pending_q <= tag_pending_base;
+      reads_used_q <= reads_base;
+      entries_used_q <= entries_base;
+      fetch_inflight_q <= inflight_base;
     end
   end
 
@@ -625,7 +662,7 @@ module tnv_arb
   localparam int unsigned FetchFnCountW = InflightW;
 
   logic [FnW-1:0] fetch_fn_head;
-  logic [FetchFnCountW-1:0] fetch_fn_count[NumFn];
+  logic [FetchFnCountW-1:0] fetch_fn_count_q[NumFn];
   /* verilator lint_off UNUSEDSIGNAL */  // the FIFO never fills and its count is not needed
   logic fetch_fn_in_ready;
   logic fetch_fn_out_valid;
@@ -648,20 +685,28 @@ module tnv_arb
       .count(fetch_fn_fill)
   );
 
+  // Counted a cycle after the pick, like the counts above
+  logic [NumFn-1:0] issued_at;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) issued_at[f] = issued_q && (issued_fn_q == FnIndexW'(f));
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned f = 0; f < NumFn; f++) fetch_fn_count[f] <= '0;
+      for (int unsigned f = 0; f < NumFn; f++) fetch_fn_count_q[f] <= '0;
     end else begin
       for (int unsigned f = 0; f < NumFn; f++) begin
-        fetch_fn_count[f] <= fetch_fn_count[f]
-            + FetchFnCountW'(pick_en && fn_index(pick_data.fn) == FnIndexW'(f))
+        fetch_fn_count_q[f] <= fetch_fn_count_q[f] + FetchFnCountW'(issued_at[f])
             - FetchFnCountW'(res_fetch && fn_index(fetch_fn_head) == FnIndexW'(f));
       end
     end
   end
 
   always_comb begin
-    for (int unsigned f = 0; f < NumFn; f++) arb_fn_busy[f] = (fetch_fn_count[f] != '0);
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      arb_fn_busy[f] = (fetch_fn_count_q[f] != '0) || issued_at[f];
+    end
   end
 
   // ---------------------------------------------------------------------------

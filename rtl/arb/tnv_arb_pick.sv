@@ -28,6 +28,8 @@ module tnv_arb_pick
     input logic [QPad-1:0] sq_rr_done,
     input logic [FnW-1:0] sq_fn[QPad],
     input logic [1:0] sq_prio[QPad],
+    input logic [RankW-1:0] sq_rank_credited[QPad],
+    input logic [RankW-1:0] sq_rank_spent[QPad],
     input logic io_tags_one,
     input logic io_tags_two,
     input logic [FnSlots-1:0] fn_admin_ok,
@@ -38,10 +40,13 @@ module tnv_arb_pick
     input logic [FnSlots-1:0] fn_allowed_at,
     input logic sync_valid,
     input logic [FnW-1:0] sync_fn,
+    input logic [QidW-1:0] watch_sq,
     output logic [ClassW-1:0] sq_class[QPad],
     output logic pick_found,
     output logic [KeyW-1:0] pick_key,
-    output tnv_arb_pick_t pick
+    output tnv_arb_pick_t pick,
+    output logic [QPad-1:0] pick_at,
+    output logic pick_watched
 );
 
   localparam int unsigned NumQ = Cfg.num_q;
@@ -76,16 +81,16 @@ module tnv_arb_pick
 
       if (sq_admin[i]) begin
         sq_class[i] = ClassAdmin;
-        rank = RankAdmin;
       end else if (!sq_wrr[i]) begin
         sq_class[i] = ClassPlain;
-        rank = RankPlain;
       end else begin
         sq_class[i] = {1'b0, sq_prio[i]};
-        if (sq_prio[i] == PrioUrgent) rank = RankUrgent;
-        else if (sq_credited[i]) rank = RankCredited + RankW'(sq_prio[i]);
-        else rank = RankSpent + RankW'(sq_prio[i]);
       end
+
+      // The WRR ranks come from flops, so the key is only a select
+      if (!sq_admin[i] && !sq_wrr[i]) rank = RankPlain;
+      else if (sq_credited[i]) rank = sq_rank_credited[i];
+      else rank = sq_rank_spent[i];
       sq_key[i] = {sq_fn_done[i], rank, sq_rr_done[i]};
     end
   end
@@ -105,18 +110,20 @@ module tnv_arb_pick
     end
   end
 
-  // A function at its quota leaves level one through these flops, which follow
-  // its flags a cycle late. Level two checks the flags themselves.
-  logic [QPad-1:0] sq_quota_ok;
+  // Level one sees the tag flags of each SQ's function, pool included, through
+  // these flops, a cycle late. This keeps the flags' fan-out to every SQ off the
+  // tree. Level two checks the flags themselves, so a stale winner is only passed
+  // over.
+  logic [QPad-1:0] sq_tags_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sq_quota_ok <= '0;
+      sq_tags_ok <= '0;
     end else begin
       for (int unsigned i = 0; i < QPad; i++) begin
-        if (sq_admin[i]) sq_quota_ok[i] <= 1'b1;
-        else if (sq_marked[i]) sq_quota_ok[i] <= fn_io_two[fn_index(sq_fn[i])];
-        else sq_quota_ok[i] <= fn_io_one[fn_index(sq_fn[i])];
+        if (sq_admin[i]) sq_tags_ok[i] <= fn_admin_ok[i%FnSlots];
+        else if (sq_marked[i]) sq_tags_ok[i] <= fn_io_two[fn_index(sq_fn[i])];
+        else sq_tags_ok[i] <= fn_io_one[fn_index(sq_fn[i])];
       end
     end
   end
@@ -133,36 +140,62 @@ module tnv_arb_pick
   logic [NumGroups-1:0] l1_marked;
   logic [ClassW-1:0] l1_class[NumGroups];
 
+  // The function number goes through the select already decoded in two parts,
+  // as level two reads it
+  localparam int unsigned GroupDataW = LeafW + 4 + 8;
+
   for (genvar g = 0; g < NumGroups; g++) begin : g_group
     logic [GroupSize-1:0] group_valid;
     logic [GroupSize-1:0][KeyW-1:0] group_key;
-    logic [GroupSize-1:0][LeafW-1:0] group_data;
+    logic [GroupSize-1:0][GroupDataW-1:0] group_data;
     logic found;
     logic [KeyW-1:0] min_key;
-    logic [LeafW-1:0] min_data;
+    logic [GroupSize-1:0] min_winner;
+    logic [GroupDataW-1:0] min_data;
     logic [LocalW-1:0] min_index;
+    logic [LeafW-1:0] min_leaf;
+    logic [3:0] min_fn_upper;
+    logic [7:0] min_fn_lower;
+    logic [3:0] winner_upper;
+    logic [7:0] winner_lower;
 
     for (genvar k = 0; k < GroupSize; k++) begin : g_leaf
-      assign group_valid[k] = elig[g*GroupSize+k] && sq_quota_ok[g*GroupSize+k];
+      assign group_valid[k] = ready[g*GroupSize+k] && sq_tags_ok[g*GroupSize+k];
       assign group_key[k] = sq_key[g*GroupSize+k];
       assign group_data[k] = {
-        sq_fn[g*GroupSize+k], sq_marked[g*GroupSize+k], sq_class[g*GroupSize+k]
+        sq_fn[g*GroupSize+k],
+        sq_marked[g*GroupSize+k],
+        sq_class[g*GroupSize+k],
+        4'd1 << sq_fn[g*GroupSize+k][FnW-1-:2],
+        8'd1 << sq_fn[g*GroupSize+k][FnW-3-:3]
       };
     end
 
     tnv_arb_min #(
         .N(GroupSize),
         .KeyW(KeyW),
-        .DataW(LeafW)
+        .DataW(GroupDataW)
     ) u_min (
         .valid(group_valid),
         .key(group_key),
         .data(group_data),
         .found(found),
         .min_key(min_key),
+        .winner(min_winner),
         .min_data(min_data),
         .min_index(min_index)
     );
+
+    assign {min_leaf, min_fn_upper, min_fn_lower} = min_data;
+
+    // Winner index in two decoded parts
+    always_comb begin
+      for (int unsigned j = 0; j < 4; j++) winner_upper[j] = |min_winner[j*8+:8];
+      for (int unsigned m = 0; m < 8; m++) begin
+        winner_lower[m] = 1'b0;
+        for (int unsigned j = 0; j < 4; j++) winner_lower[m] |= min_winner[j*8+m];
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -180,11 +213,11 @@ module tnv_arb_pick
         l1_found[g] <= found;
         l1_key[g] <= min_key;
         l1_local[g] <= min_index;
-        l1_upper[g] <= 4'd1 << min_index[4:3];
-        l1_lower[g] <= 8'd1 << min_index[2:0];
-        {l1_fn[g], l1_marked[g], l1_class[g]} <= min_data;
-        l1_fn_upper[g] <= 4'd1 << min_data[LeafW-1-:2];
-        l1_fn_lower[g] <= 8'd1 << min_data[LeafW-3-:3];
+        l1_upper[g] <= winner_upper;
+        l1_lower[g] <= winner_lower;
+        {l1_fn[g], l1_marked[g], l1_class[g]} <= min_leaf;
+        l1_fn_upper[g] <= min_fn_upper;
+        l1_fn_lower[g] <= min_fn_lower;
       end
     end
   end
@@ -254,19 +287,34 @@ module tnv_arb_pick
     };
   end
 
+  logic [NumGroups-1:0] top_winner;
+
   tnv_arb_min #(
       .N(NumGroups),
       .KeyW(KeyW),
-      .DataW(TopW)
+      .DataW(TopW),
+      .Matrix(1'b1)
   ) u_top (
       .valid(top_valid),
       .key(top_key),
       .data(top_data),
       .found(pick_found),
       .min_key(pick_key),
+      .winner(top_winner),
       .min_data(pick_data),
       .min_index(pick_group)
   );
+
+  // The picked SQ one-hot over every SQ, and whether it is watch_sq, from the
+  // winners without their encoded index
+  logic [NumGroups-1:0] watch_at;
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_pick_at
+    assign pick_at[g*GroupSize+:GroupSize] = top_winner[g] ? g_top[g].winner : '0;
+    assign watch_at[g] = (watch_sq == QidW'(g * GroupSize + l1_local[g]));
+  end
+
+  assign pick_watched = |(top_winner & watch_at);
 
   always_comb begin
     pick = '0;
@@ -287,6 +335,22 @@ module tnv_arb_pick
     a_winner_index :
     assert property (@(posedge clk) disable iff (!rst_n)
         l1_found[g] |-> g_top[g].winner == (GroupSize'(1) << l1_local[g]));
+  end
+  for (genvar g = 0; g < NumGroups; g++) begin : g_level_one_check
+    a_level_one_winner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $onehot0(g_group[g].min_winner) && (|g_group[g].min_winner == g_group[g].found));
+  end
+  a_top_winner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(top_winner) && (|top_winner == pick_found));
+  a_pick_at :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_found |-> pick_at == (QPad'(1) << pick_sq) && pick_watched == (pick_sq == watch_sq));
+  for (genvar i = 0; i < QPad; i++) begin : g_key_check
+    a_key_rank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sq_key[i][KeyW-2-:RankW] == rank_of(sq_admin[i], sq_wrr[i], sq_prio[i], sq_credited[i]));
   end
   a_burst_range :
   assert property (@(posedge clk) disable iff (!rst_n)

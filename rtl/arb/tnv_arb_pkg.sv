@@ -25,6 +25,15 @@ package tnv_arb_pkg;
 
   localparam logic [1:0] PrioUrgent = 2'd0;
 
+  function automatic logic [RankW-1:0] rank_of(input logic admin, input logic wrr,
+                                               input logic [1:0] prio, input logic credited);
+    if (admin) return RankAdmin;
+    else if (!wrr) return RankPlain;
+    else if (prio == PrioUrgent) return RankUrgent;
+    else if (credited) return RankCredited + RankW'(prio);
+    else return RankSpent + RankW'(prio);
+  endfunction
+
   // The SQ picked, with what the issue needs of its function worked out beside
   // the tree: fetch allowed, a spent class that must wait, and the burst cap
   typedef struct packed {

@@ -43,7 +43,13 @@ module tnv_arb_reads
   assign refetch_ready = out_free && room;
   assign refetch_take = refetch_valid && refetch_ready;
   assign fifo_pop = out_free && !refetch_take && fifo_out_valid;
-  assign bypass = out_free && !refetch_take && !fifo_out_valid && result_valid;
+
+  // A result skips the FIFO only into an empty output register, so that the
+  // FIFO's write enable does not wait for fetch_ready
+  logic out_idle;
+
+  assign out_idle = !split_wait && !fetch_valid;
+  assign bypass = out_idle && !(refetch_valid && room) && !fifo_out_valid && result_valid;
   assign fifo_push = result_valid && !bypass;
   assign next = fifo_out_valid ? fifo_head : result_entry;
 
@@ -68,11 +74,37 @@ module tnv_arb_reads
   // out, so that the ready of the first read only selects it.
   logic [HaddrW-1:0] base_addr;
 
+  // The slot is taken from its own bits of the address, and the bits above
+  // take the borrow through a select between their value and their value less
+  // one, so that no carry runs the whole 64 bits
+  localparam int unsigned SlotLow = 6;
+  localparam int unsigned SlotHigh = SlotLow + QptrW;
+  localparam int unsigned UpperW = HaddrW - SlotHigh;
+
+  logic [QptrW:0] slot_diff;
+  logic [UpperW-1:0] upper;
+  logic [UpperW-1:0] upper_less;
+
+  assign slot_diff = {1'b0, fetch_req.addr[SlotHigh-1:SlotLow]} - {1'b0, fetch_req.slot};
+  assign upper = fetch_req.addr[HaddrW-1:SlotHigh];
+
+  // Each bit of the decrement flips when every bit below it is zero
+  always_comb begin
+    for (int unsigned i = 0; i < UpperW; i++) begin
+      logic [UpperW-1:0] below;
+      below = '0;
+      for (int unsigned b = 0; b < i; b++) below[b] = 1'b1;
+      upper_less[i] = upper[i] ^ !(|(upper & below));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_addr <= '0;
     end else if (split_wait) begin
-      base_addr <= fetch_req.addr - HaddrW'({fetch_req.slot, 6'b0});
+      base_addr <= {
+        slot_diff[QptrW] ? upper_less : upper, slot_diff[QptrW-1:0], fetch_req.addr[SlotLow-1:0]
+      };
     end
   end
 
@@ -84,7 +116,7 @@ module tnv_arb_reads
       split_wait <= 1'b0;
     end else if (split_wait) begin
       fetch_valid <= 1'b1;
-      split_wait <= 1'b0;
+      split_wait  <= 1'b0;
     end else if (fetch_valid && fetch_ready && second) begin
       fetch_req.addr <= base_addr;
       fetch_req.slot <= '0;
@@ -94,14 +126,16 @@ module tnv_arb_reads
         fetch_valid <= 1'b1;
         fetch_req <= refetch_req;
         second <= 1'b0;
-      end else if (fifo_out_valid || result_valid) begin
-        fetch_valid <= !next.split;
-        fetch_req   <= next.read;
-        if (next.split) fetch_req.count <= 4'd1;
-        second <= next.split;
-        split_wait <= next.split;
       end else begin
-        fetch_valid <= 1'b0;
+        // An empty register takes the result's fields whether or not a result
+        // is there, to keep result_valid off the load of every field
+        fetch_valid <= (fifo_out_valid || bypass) && !next.split;
+        second <= (fifo_out_valid || bypass) && next.split;
+        split_wait <= (fifo_out_valid || bypass) && next.split;
+        if (fifo_out_valid || out_idle) begin
+          fetch_req <= next.read;
+          if (next.split) fetch_req.count <= 4'd1;
+        end
       end
     end
   end
@@ -116,6 +150,10 @@ module tnv_arb_reads
   ));
   a_split_waits :
   assert property (@(posedge clk) disable iff (!rst_n) split_wait |-> !fetch_valid && second);
+  a_base_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) split_wait |=> base_addr == $past(
+      fetch_req.addr - HaddrW'({fetch_req.slot, 6'b0})
+  ));
   a_split_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid && result_split |-> result_read.count == 4'd2);

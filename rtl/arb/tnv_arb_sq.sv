@@ -7,7 +7,9 @@ module tnv_arb_sq
 #(
     parameter tnv_cfg_t Cfg = TNV_CLIENT,
     localparam int unsigned NumGroups = (Cfg.num_q + GroupSize - 1) / GroupSize,
-    localparam int unsigned QPad = NumGroups * GroupSize
+    localparam int unsigned QPad = NumGroups * GroupSize,
+    localparam int unsigned FnIndexW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1,
+    localparam int unsigned FnSlots = 1 << FnIndexW
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,14 +35,13 @@ module tnv_arb_sq
     input logic res_credited,
     input logic pick_go,
     input logic pick_en,
-    input logic [QidW-1:0] pick_sq,
+    input logic [QPad-1:0] pick_at,
     input logic [FnW-1:0] pick_fn,
     input logic pick_fn_round,
     input logic pick_class_round,
     input logic [ClassW-1:0] pick_class,
     input logic pick_refill,
-    input logic sync_valid,
-    input logic [FnW-1:0] sync_fn,
+    input logic [FnSlots-1:0] sync_at,
     input logic sync_drop,
     input logic sync_allowed,
     input logic sync_wrr,
@@ -58,11 +59,19 @@ module tnv_arb_sq
     output logic [QPad-1:0] sq_rr_done,
     output logic [FnW-1:0] sq_fn[QPad],
     output logic [1:0] sq_prio[QPad],
+    output logic [RankW-1:0] sq_rank_credited[QPad],
+    output logic [RankW-1:0] sq_rank_spent[QPad],
     output logic res_sq_busy
 );
 
   localparam int unsigned NumQ = Cfg.num_q;
   localparam int unsigned NumFn = Cfg.num_fn;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the client build has one function and reads no bit
+  function automatic logic [FnIndexW-1:0] fn_index(input logic [FnW-1:0] fn);
+    return (NumFn > 1) ? fn[FnIndexW-1:0] : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [QPad-1:0] sq_holder;
   logic [QidW-1:0] sq_cq[QPad];
@@ -135,9 +144,9 @@ module tnv_arb_sq
 
   always_comb begin
     for (int unsigned i = 0; i < QPad; i++) begin
-      pick_hit[i] = pick_en && (pick_sq == QidW'(i));
+      pick_hit[i] = pick_en && pick_at[i];
       pick_fn_match[i] = (sq_fn[i] == pick_fn);
-      sync_match[i] = sync_valid && (sq_fn[i] == sync_fn);
+      sync_match[i] = sync_at[fn_index(sq_fn[i])];
     end
   end
 
@@ -287,6 +296,22 @@ module tnv_arb_sq
     end
   end
 
+  // Each SQ's WRR rank with and without credit, from the next priority, so that
+  // the pick only selects by sq_wrr and sq_credited
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < QPad; i++) begin
+        sq_rank_credited[i] <= rank_of(sq_admin[i], 1'b1, 2'd0, 1'b1);
+        sq_rank_spent[i] <= rank_of(sq_admin[i], 1'b1, 2'd0, 1'b0);
+      end
+    end else begin
+      for (int unsigned i = 0; i < QPad; i++) begin
+        sq_rank_credited[i] <= rank_of(sq_admin[i], 1'b1, sq_prio_next[i], 1'b1);
+        sq_rank_spent[i] <= rank_of(sq_admin[i], 1'b1, sq_prio_next[i], 1'b0);
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   a_pick_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_hit));
@@ -296,6 +321,12 @@ module tnv_arb_sq
       |(res_sq_hit & res_cq_match));
   a_one_holder :
   assert property (@(posedge clk) disable iff (!rst_n) res_claim |-> !res_cq_held);
+  for (genvar i = 0; i < QPad; i++) begin : g_rank_check
+    a_rank_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sq_rank_credited[i] == rank_of(sq_admin[i], 1'b1, sq_prio[i], 1'b1) &&
+        sq_rank_spent[i] == rank_of(sq_admin[i], 1'b1, sq_prio[i], 1'b0));
+  end
 `endif
 
 endmodule
