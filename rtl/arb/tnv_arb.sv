@@ -188,13 +188,20 @@ module tnv_arb
   assign sync_at = FnSlots'(sync_onehot);
 
   always_comb begin
-    sync_fn = '0;
     for (int unsigned f = 0; f < NumFn; f++) begin
       logic [NumFn-1:0] below;
       below = '0;
       for (int unsigned b = 0; b < f; b++) below[b] = 1'b1;
       sync_onehot[f] = fn_sync_req[f] && !(|(fn_sync_req & below));
-      if (sync_onehot[f]) sync_fn = sync_fn | FnW'(f);
+    end
+    for (int unsigned b = 0; b < FnW; b++) begin
+      logic [NumFn-1:0] column;
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        logic [FnW-1:0] number;
+        number = FnW'(f);
+        column[f] = number[b];
+      end
+      sync_fn[b] = |(sync_onehot & column);
     end
     sync_valid = |fn_sync_req;
     sync_drop_at = sync_onehot & (fn_drop_req | fn_drop_now);
@@ -203,19 +210,28 @@ module tnv_arb
 
   // The sync as it stands while no control changes, for the pick
   logic [NumFn-1:0] stable_sync_req;
+  logic [NumFn-1:0] stable_sync_at;
   logic stable_sync_valid;
   logic [FnW-1:0] stable_sync_fn;
 
   always_comb begin
     stable_sync_req = fn_drop_req | (fn_allowed_q ^ fn_synced_allowed) | (fn_wrr_q ^ fn_synced_wrr);
-    stable_sync_valid = 1'b0;
-    stable_sync_fn = '0;
-    for (int f = int'(NumFn) - 1; f >= 0; f--) begin
-      if (stable_sync_req[f]) begin
-        stable_sync_valid = 1'b1;
-        stable_sync_fn = FnW'(f);
-      end
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      logic [NumFn-1:0] below;
+      below = '0;
+      for (int unsigned b = 0; b < f; b++) below[b] = 1'b1;
+      stable_sync_at[f] = stable_sync_req[f] && !(|(stable_sync_req & below));
     end
+    for (int unsigned b = 0; b < FnW; b++) begin
+      logic [NumFn-1:0] column;
+      for (int unsigned f = 0; f < NumFn; f++) begin
+        logic [FnW-1:0] number;
+        number = FnW'(f);
+        column[f] = number[b];
+      end
+      stable_sync_fn[b] = |(stable_sync_at & column);
+    end
+    stable_sync_valid = |stable_sync_req;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -43,9 +43,10 @@ module tnv_arb_min #(
     end
 
     always_comb begin
-      min_key = '0;
-      for (int unsigned k = 0; k < N; k++) begin
-        if (winner[k]) min_key = min_key | key[k];
+      for (int unsigned b = 0; b < KeyW; b++) begin
+        logic [N-1:0] column;
+        for (int unsigned k = 0; k < N; k++) column[k] = key[k][b];
+        min_key[b] = |(winner & column);
       end
     end
   end else begin : g_narrow
@@ -135,15 +136,22 @@ module tnv_arb_min #(
     end
   end
 
-  // Winner's data and index
+  // Winner's data and index, each bit an OR over the entries so that no chain
+  // runs through them
   always_comb begin
-    min_data  = '0;
-    min_index = '0;
-    for (int unsigned k = 0; k < N; k++) begin
-      if (winner[k]) begin
-        min_data  = min_data | data[k];
-        min_index = min_index | IndexW'(k);
+    for (int unsigned b = 0; b < DataW; b++) begin
+      logic [N-1:0] column;
+      for (int unsigned k = 0; k < N; k++) column[k] = data[k][b];
+      min_data[b] = |(winner & column);
+    end
+    for (int unsigned b = 0; b < IndexW; b++) begin
+      logic [N-1:0] column;
+      for (int unsigned k = 0; k < N; k++) begin
+        logic [IndexW-1:0] index;
+        index = IndexW'(k);
+        column[k] = index[b];
       end
+      min_index[b] = |(winner & column);
     end
   end
 

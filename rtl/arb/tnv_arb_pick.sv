@@ -275,9 +275,14 @@ module tnv_arb_pick
     // The burst field carries the function's whole cap: burst, quota left and,
     // for the admin SQ, the tags it may take
     always_comb begin
-      cap = '0;
-      for (int unsigned f = 0; f < FnSlots; f++) begin
-        if (fn_hot[f]) cap |= (l1_class[g] == ClassAdmin) ? fn_admin_cap[f] : fn_io_cap[f];
+      for (int unsigned b = 0; b < BurstW; b++) begin
+        logic [FnSlots-1:0] admin_column;
+        logic [FnSlots-1:0] io_column;
+        for (int unsigned f = 0; f < FnSlots; f++) begin
+          admin_column[f] = fn_admin_cap[f][b];
+          io_column[f] = fn_io_cap[f][b];
+        end
+        cap[b] = (l1_class[g] == ClassAdmin) ? |(fn_hot & admin_column) : |(fn_hot & io_column);
       end
     end
 
