@@ -320,7 +320,10 @@ with the Fetch results for the read output, which keeps the channel and
 because ``refetch_ready`` is low while the register is full. The pick counts
 a held refetch against the read slots whether or not it leaves in that cycle.
 A notice is taken only after the refetch ahead of it has left the register,
-so the channel keeps its order.
+so the channel keeps its order. A Fetch result goes straight into the read
+output register only when that register is empty, and otherwise waits in a
+queue of eight results, so a result that arrives in the cycle in which the
+read ahead of it leaves goes out one cycle later.
 
 A slot being read again stays unconsumed until its SQE has been decoded. A
 fused command whose partner slot is being read again waits for that refetch
