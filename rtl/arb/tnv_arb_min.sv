@@ -23,10 +23,7 @@ module tnv_arb_min #(
     output logic [IndexW-1:0] min_index
 );
 
-  // Digits of two bits, but for a first one of three where the width is odd
-  localparam int unsigned Digits = (KeyW >= 2) ? KeyW / 2 : 1;
-  localparam int unsigned FirstW = KeyW - 2 * (Digits - 1);
-  localparam int unsigned LastW = (Digits == 1) ? FirstW : 2;
+  localparam int unsigned Digits = (KeyW + 1) / 2;
   localparam int unsigned Levels = (N > 1) ? $clog2(N) : 0;
 
   if (Matrix) begin : g_matrix
@@ -53,17 +50,15 @@ module tnv_arb_min #(
       end
     end
   end else begin : g_narrow
-    // Narrowing, one digit a step
+    // Narrowing, one digit of up to two bits a step
     for (genvar d = 0; d < Digits; d++) begin : g_digit
-      localparam int unsigned Width = (d == 0) ? FirstW : 2;
-      localparam int unsigned Hi = (d == 0) ? KeyW - 1 : KeyW - 1 - FirstW - 2 * (d - 1);
+      localparam int unsigned Hi = KeyW - 1 - 2 * d;
+      localparam int unsigned Width = (Hi >= 1) ? 2 : 1;
       localparam int unsigned Lo = Hi + 1 - Width;
       localparam int unsigned Values = 1 << Width;
 
       logic [N-1:0] cand_in;
-      /* verilator lint_off UNUSEDSIGNAL */  // the last digit's go to the find-first instead
       logic [N-1:0] cand_out;
-      /* verilator lint_on UNUSEDSIGNAL */
       logic [Values-1:0][N-1:0] column;
       logic [Values-1:0] present;
       logic [Values-1:0] take;
@@ -81,28 +76,22 @@ module tnv_arb_min #(
         end
       end
 
-      // Smallest value present, and every entry of it
       always_comb begin
-        for (int unsigned v = 0; v < Values; v++) present[v] = |(cand_in & column[v]);
+        logic seen;
+        seen  = 1'b0;
+        digit = '0;
         for (int unsigned v = 0; v < Values; v++) begin
-          logic [Values-1:0] smaller;
-          smaller = '0;
-          for (int unsigned u = 0; u < v; u++) smaller[u] = 1'b1;
-          take[v] = present[v] && !(|(present & smaller));
+          present[v] = |(cand_in & column[v]);
+          take[v] = present[v] && !seen;
+          if (take[v]) digit = Width'(v);
+          seen = seen || present[v];
         end
-        for (int unsigned b = 0; b < Width; b++) begin
-          logic [Values-1:0] with_bit;
-          for (int unsigned v = 0; v < Values; v++) begin
-            logic [Width-1:0] value;
-            value = Width'(v);
-            with_bit[v] = value[b];
-          end
-          digit[b] = |(take & with_bit);
-        end
-        for (int unsigned k = 0; k < N; k++) begin
-          logic [Values-1:0] row;
-          for (int unsigned v = 0; v < Values; v++) row[v] = column[v][k];
-          cand_out[k] = cand_in[k] && |(take & row);
+      end
+
+      always_comb begin
+        cand_out = '0;
+        for (int unsigned v = 0; v < Values; v++) begin
+          if (take[v]) cand_out = cand_out | (cand_in & column[v]);
         end
       end
 
@@ -111,7 +100,7 @@ module tnv_arb_min #(
 
     // Lowest index of each value of the last digit, from a prefix OR in log2(N)
     // levels, and the one of the smallest value present
-    localparam int unsigned LastValues = 1 << LastW;
+    localparam int unsigned LastValues = 1 << (KeyW - 2 * (Digits - 1));
 
     logic [LastValues-1:0][N-1:0] first;
 
