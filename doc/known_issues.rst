@@ -149,22 +149,39 @@ Targets and checks not yet met or run
        ``start_deferred_q`` into a walk's ``fetch_left_q``, 40 cells deep),
        ``tnv_cmd`` by 1.3 ps (from the ``refetch_ready`` input into the queue
        base register of the refetch pick, 16 cells deep), the client top by
-       116.4 ps (inside ``tnv_arb``, from the pick's ``l1_upper`` register into
-       ``tag_free``, 48 cells deep) and the enterprise top by 105.7 ps (inside
-       ``tnv_arb``, from ``sq_prio`` into the pick's ``l1_fn_lower``, 53 cells
-       deep). ``tnv_dma`` met with 120.1 ps and ``tnv_dptr`` with 96.4 ps in
-       runs earlier the same day, before the round-robin arbiter that both
-       use was rewritten for ``tnv_cmd``'s grant pick, so those two misses
+       155.5 ps (inside ``tnv_qctx``, from ``s2_sq_sel_s3`` into ``s3_sq``, 55
+       cells deep) and the enterprise top by 270.2 ps (inside ``tnv_rst``, from
+       ``st`` into ``done_q``, 49 cells deep). ``tnv_dma`` met with 120.1 ps
+       and ``tnv_dptr`` with 96.4 ps in runs earlier the same day, before the
+       round-robin arbiter that both use was rewritten for ``tnv_cmd``'s grant pick, so those two misses
        are new and no attempt has been made at them.
        The fixes made were these. ``tnv_be`` (708 ps short before) now meets
        with 12.9 ps: its sequence message input, tag table writes, queue
        inputs and transfer level are registered, and each tag writes its own
        state from its own check of ``be_rsp``, so the 1,024-way select is off
        the write path. ``tnv_arb`` (211.4 ps short after the per-function
-       FETCH count) meets with 12.4 ps, since a refetch waits in a register
-       before the pick sees it. ``tnv_cpl`` (67 ps short) meets with 48.7 ps
-       after the per-vector coalescing table and a register in front of the
-       MSI-X request queue. ``tnv_cmd`` (348 ps short) checks against
+       FETCH count) met with 12.4 ps once a refetch waited in a register
+       before the pick sees it. Inside the tops it then missed by 116.4 ps
+       (client, from the pick's ``l1_upper`` into ``tag_free``) and 105.7 ps
+       (enterprise, from ``sq_prio`` into the pick's ``l1_fn_lower``). In a
+       first attempt the counts take a pick in the cycle after it, the WRR
+       ranks come from flops, level one narrows each group of 32 by key
+       digits and sees the tag flags through flops, and level two compares
+       the group keys pairwise ahead. ``tnv_arb`` now meets alone with
+       115.4 ps and inside the client top with 132.8 ps (level one, from
+       ``sq_valid`` into ``l1_class``, 44 cells deep), but inside the
+       enterprise top it still misses by 65.8 ps (from ``sq_credited`` into
+       level one's ``l1_fn_upper``, 45 cells deep, 24 endpoints short). A
+       second attempt narrowed level one in two digits instead of three. It
+       gave 128.5 ps alone and 267.7 ps inside the client top, but missed by
+       95.3 ps inside the enterprise top, so it was taken back, and this miss
+       stays with 65.8 ps as its best figure. Its paths run through nets of
+       20 to 35 loads that synthesis leaves on single small drivers. The
+       figures inside the tops come from timing reports of the netlists of
+       ``make synth-tnv_client_top`` and ``make synth-tnv_enterprise_top``,
+       whose own reports list only their worst 200 endpoints.
+       ``tnv_cpl`` (67 ps short) meets with 48.7 ps after the per-vector
+       coalescing table and a register in front of the MSI-X request queue. ``tnv_cmd`` (348 ps short) checks against
        registered copies of the function ranges, its last stage takes its
        lookups from predecoded flops and sends the tag table entry through a
        register, the refetch base is registered, the late completion
