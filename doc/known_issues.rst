@@ -146,10 +146,11 @@ Targets and checks not yet met or run
        so ``make synth`` fails: ``tnv_cmd`` by 39.9 ps (from the read pointer
        of the fetch table's entry order FIFO ``u_fetch.u_order.rd_ptr`` into
        the entries' ``ent_need`` bits, 41 cells deep), the client top by
-       116.4 ps (inside ``tnv_arb``, from the pick's ``l1_upper`` register into
-       ``tag_free``, 48 cells deep) and the enterprise top by 105.7 ps (inside
-       ``tnv_arb``, from ``sq_prio`` into the pick's ``l1_fn_lower``, 53 cells
-       deep). ``tnv_dma`` and ``tnv_dptr`` missed by 236.4 ps and 158.9 ps
+       155.5 ps (inside ``tnv_qctx``, from ``s2_sq_sel_s3`` into ``s3_sq``, 55
+       cells deep) and the enterprise top by 270.2 ps (inside ``tnv_rst``, from
+       ``st`` into ``done_q``, 49 cells deep). These two top figures come from
+       the ``tnv_arb`` changes below before the ``tnv_cmd``, ``tnv_dptr`` and
+       ``tnv_dma`` changes above joined them. ``tnv_dma`` and ``tnv_dptr`` missed by 236.4 ps and 158.9 ps
        after the round-robin arbiter was rewritten, on paths that do not pass
        through it, and now meet. ``tnv_dma`` (101.5 ps) keeps the read
        engine's order head in a register in front of the order FIFO and
@@ -184,10 +185,28 @@ Targets and checks not yet met or run
        inputs and transfer level are registered, and each tag writes its own
        state from its own check of ``be_rsp``, so the 1,024-way select is off
        the write path. ``tnv_arb`` (211.4 ps short after the per-function
-       FETCH count) meets with 12.4 ps, since a refetch waits in a register
-       before the pick sees it. ``tnv_cpl`` (67 ps short) meets with 48.7 ps
-       after the per-vector coalescing table and a register in front of the
-       MSI-X request queue. ``tnv_cmd`` (348 ps short) checks against
+       FETCH count) met with 12.4 ps once a refetch waited in a register
+       before the pick sees it. Inside the tops it then missed by 116.4 ps
+       (client, from the pick's ``l1_upper`` into ``tag_free``) and 105.7 ps
+       (enterprise, from ``sq_prio`` into the pick's ``l1_fn_lower``). In a
+       first attempt the counts take a pick in the cycle after it, the WRR
+       ranks come from flops, level one narrows each group of 32 by key
+       digits and sees the tag flags through flops, and level two compares
+       the group keys pairwise ahead. ``tnv_arb`` now meets alone with
+       115.4 ps and inside the client top with 132.8 ps (level one, from
+       ``sq_valid`` into ``l1_class``, 44 cells deep), but inside the
+       enterprise top it still misses by 65.8 ps (from ``sq_credited`` into
+       level one's ``l1_fn_upper``, 45 cells deep, 24 endpoints short). A
+       second attempt narrowed level one in two digits instead of three. It
+       gave 128.5 ps alone and 267.7 ps inside the client top, but missed by
+       95.3 ps inside the enterprise top, so it was taken back, and this miss
+       stays with 65.8 ps as its best figure. Its paths run through nets of
+       20 to 35 loads that synthesis leaves on single small drivers. The
+       figures inside the tops come from timing reports of the netlists of
+       ``make synth-tnv_client_top`` and ``make synth-tnv_enterprise_top``,
+       whose own reports list only their worst 200 endpoints.
+       ``tnv_cpl`` (67 ps short) meets with 48.7 ps after the per-vector
+       coalescing table and a register in front of the MSI-X request queue. ``tnv_cmd`` (348 ps short) checks against
        registered copies of the function ranges, its last stage takes its
        lookups from predecoded flops and sends the tag table entry through a
        register, the refetch base is registered, the late completion
@@ -479,6 +498,14 @@ Weaknesses
   unused for two cycles. When a function reaches its quota, its SQs can still
   win level one of their group of 32 for up to three cycles, and the other SQs
   of that group are not picked meanwhile.
+- Level one of the ``tnv_arb`` pick sees the tag flags, the shared pool's
+  included, a cycle late, which keeps their fan-out off the tree. When the
+  pool runs short, a group whose winner no longer has its tags is passed over
+  for one more cycle, even where another of its SQs could take the tags left.
+  When tags come back, an SQ that waited for them is picked a cycle later
+  than before. A Fetch result that arrives in the cycle in which the read
+  before it leaves for ``tnv_dma`` goes out a cycle later, through the queue
+  of results, since only an empty output register takes a result directly.
 - ``tnv_cmd`` returns a freed tag's credit one cycle later than before, since
   the tag's function is read from a table of its own (eight
   ``fakeregfile_128x64`` macros in the enterprise build, each 6 bits used of
