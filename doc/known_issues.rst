@@ -149,12 +149,13 @@ Targets and checks not yet met or run
        ``start_deferred_q`` into a walk's ``fetch_left_q``, 40 cells deep),
        ``tnv_cmd`` by 1.3 ps (from the ``refetch_ready`` input into the queue
        base register of the refetch pick, 16 cells deep), the client top by
-       155.5 ps (inside ``tnv_qctx``, from ``s2_sq_sel_s3`` into ``s3_sq``, 55
-       cells deep) and the enterprise top by 270.2 ps (inside ``tnv_rst``, from
-       ``st`` into ``done_q``, 49 cells deep). ``tnv_dma`` met with 120.1 ps
-       and ``tnv_dptr`` with 96.4 ps in runs earlier the same day, before the
-       round-robin arbiter that both use was rewritten for ``tnv_cmd``'s grant pick, so those two misses
-       are new and no attempt has been made at them.
+       40.5 ps (inside ``tnv_cmd``, from ``u_fetch.ent_consumed`` into
+       ``u_out.u_front.item_wait_q``, 44 cells deep) and the enterprise top by
+       246.9 ps (inside ``tnv_arb``, from ``sq_credited`` into level one's
+       ``l1_fn``, 45 cells deep). ``tnv_dma`` met with 120.1 ps and
+       ``tnv_dptr`` with 96.4 ps in runs earlier the same day, before the
+       round-robin arbiter that both use was rewritten for ``tnv_cmd``'s grant
+       pick, so those two misses are new and no attempt has been made at them.
        The fixes made were these. ``tnv_be`` (708 ps short before) now meets
        with 12.9 ps: its sequence message input, tag table writes, queue
        inputs and transfer level are registered, and each tag writes its own
@@ -175,13 +176,20 @@ Targets and checks not yet met or run
        second attempt narrowed level one in two digits instead of three. It
        gave 128.5 ps alone and 267.7 ps inside the client top, but missed by
        95.3 ps inside the enterprise top, so it was taken back, and this miss
-       stays with 65.8 ps as its best figure. Its paths run through nets of
-       20 to 35 loads that synthesis leaves on single small drivers. The
-       figures inside the tops come from timing reports of the netlists of
-       ``make synth-tnv_client_top`` and ``make synth-tnv_enterprise_top``,
-       whose own reports list only their worst 200 endpoints.
+       stays with 65.8 ps as its best figure. Those top figures were taken
+       before the present ``tnv_cmd``, ``tnv_dptr`` and ``tnv_dma`` changes.
+       With them the same ``tnv_arb`` misses inside the client top too, by
+       31.0 ps (from ``sq_valid`` into level one's ``l1_marked``, 46 cells
+       deep, 3 endpoints short), and inside the enterprise top by 246.9 ps
+       (61 endpoints short), which is then that top's worst path. Its
+       paths run through nets of 12 to 35 loads that synthesis leaves on
+       single small drivers. The figures inside the tops come from timing
+       reports of the netlists of ``make synth-tnv_client_top`` and ``make
+       synth-tnv_enterprise_top``, whose own reports list only their worst
+       200 endpoints.
        ``tnv_cpl`` (67 ps short) meets with 48.7 ps after the per-vector
-       coalescing table and a register in front of the MSI-X request queue. ``tnv_cmd`` (348 ps short) checks against
+       coalescing table and a register in front of the
+       MSI-X request queue. ``tnv_cmd`` (348 ps short) checks against
        registered copies of the function ranges, its last stage takes its
        lookups from predecoded flops and sends the tag table entry through a
        register, the refetch base is registered, the late completion
