@@ -1342,7 +1342,7 @@ module tb_cmd;
       ent_grant_tags(grants);
       idle(30);
       foreach (ent_xfer_seen[k]) begin
-        int t = int'(ent_xfer_seen[k].tag);
+        automatic int t = int'(ent_xfer_seen[k].tag);
         check(ent_xfer_seen[k].dptr1 == 64'h1000_0000 + 64'(t) && ent_xfer_seen[k].buf_addr ==
               40'h40_0000 + 40'(t * 4096) && int'(ent_xfer_seen[k].fn) == ent_fn_of(t),
               $sformatf("functions: record of tag %0d", t));
