@@ -1,31 +1,42 @@
 #!/usr/bin/env bash
-# Builds every testbench with line and branch coverage, runs every test, and reports the RTL's figures
-# and the testbench's cover points. Usage: run.sh [out [jobs [name...]]]. Names (unit_cmd, smoke,
-# smoke_enterprise) pick runs from the full list, to look into one; the figures then cover those only.
+# Line and branch coverage of the RTL and the testbench's cover points, from the tests of make test.
+# Usage: run.sh [out [jobs [name...]]]. Names (unit_cmd, smoke, smoke_enterprise) pick runs from the
+# full list, to look into one; the figures then cover those only.
 set -uo pipefail
 out=${1:-build/coverage}
 jobs=${2:-4}
 shift $(($# < 2 ? $# : 2))
 picked=("$@")
-# The corrupted random runs are scaled to this share of their commands (percent)
+
+# The corrupted random runs at this share of their commands (percent)
 command_pct=${COVERAGE_COMMAND_PCT:-25}
+# C++ optimization of the models (see Coverage, Run time, in the verification document)
+opt_top=${COVERAGE_OPT_TOP:--O1}
+opt_unit=${COVERAGE_OPT_UNIT:--O0}
+opt_runtime=${COVERAGE_OPT_RUNTIME:--O1}
+# C++ files of a top-level bench, compiled in parallel
+top_groups=${COVERAGE_TOP_GROUPS:-4}
+# Limits in CPU seconds per process, for runs and for each step of a build, so that a loaded
+# machine does not fail them. The wall-clock limit, eight times as long, is only a backstop.
+run_cpu=${COVERAGE_RUN_CPU:-900}
+build_cpu=${COVERAGE_BUILD_CPU:-1800}
+
 mkdir -p "$out/obj" "$out/dat" "$out/log"
 out=$(cd "$out" && pwd)
 command -v verilator > /dev/null || { echo "coverage: verilator not found"; exit 1; }
-rm -f "$out"/dat/*.dat
+rm -f "$out"/dat/*.dat "$out/build_times.txt" "$out/results.txt" "$out/builds.txt"
 
-# Testbenches: name, file list, top module. The top-level ones come first, because they take longest
-# to build, and carry the cover points.
+# Benches: name, file list, top module. The top-level ones carry the cover points.
 benches="$out/benches.txt"
-echo "top_client dv/tb/tb.f tb_top" > "$benches"
-echo "top_enterprise dv/tb/tb_enterprise.f tb_top" >> "$benches"
+echo "top_enterprise dv/tb/tb_enterprise.f tb_top" > "$benches"
+echo "top_client dv/tb/tb.f tb_top" >> "$benches"
 for tbf in dv/unit/*/tb.f; do
   unit=$(basename "$(dirname "$tbf")")
   echo "unit_$unit $tbf tb_$unit" >> "$benches"
   [ -f "dv/unit/$unit/tb_enterprise.f" ] && echo "unit_${unit}_enterprise dv/unit/$unit/tb_enterprise.f tb_$unit" >> "$benches"
 done
 
-# Runs: name, seed, bench, plusargs; unit testbenches on seeds 1 and 2 as in make test
+# Runs: name, seed, bench, plusargs; unit benches on seeds 1 and 2 as in make test
 runs="$out/runs.txt"
 : > "$runs"
 while read -r name _ _; do
@@ -35,7 +46,6 @@ while read -r name _ _; do
   esac
 done < "$benches"
 grep -v '^\s*#' dv/tests/list.txt | grep -v '^\s*$' | while read -r name seed builds extra; do
-  # xargs -L joins a line that ends in a blank with the next, so none may
   plus="+test=$name +command_pct=$command_pct${extra:+ $extra}"
   case "$builds" in client|both) echo "$name $seed top_client $plus" >> "$runs" ;; esac
   case "$builds" in enterprise|both) echo "${name}_enterprise $seed top_enterprise $plus" >> "$runs" ;; esac
@@ -50,73 +60,184 @@ if [ ${#picked[@]} -ne 0 ]; then
   mv "$out/benches_picked.txt" "$benches"
 fi
 
+# Longest runs first, by CPU seconds of the last run in this folder, else of the last whole run
+# (dv/coverage/run_cpu.txt). A run found in neither goes first.
+sources=()
+[ -f dv/coverage/run_cpu.txt ] && sources+=(dv/coverage/run_cpu.txt)
+if [ -f "$out/times.txt" ]; then
+  mv "$out/times.txt" "$out/times_last.txt"
+  sources+=("$out/times_last.txt")
+fi
+awk -v runs="$runs" '
+  FILENAME == runs { k = $1 " " $2; print ((k in t) ? t[k] : 100000), $0; next }
+  /^#/ { next }
+  FILENAME ~ /run_cpu.txt$/ { t[$1 " " $2] = $3; next }
+  { t[$4 " " $5] = $2 + $3 }' "${sources[@]}" "$runs" |
+  sort -s -k1,1nr > "$out/runs_sorted.txt"
+
+limited() {
+  local cpu=$1
+  shift
+  sh -c 'ulimit -t "$0" && exec "$@"' "$cpu" timeout $((8 * cpu)) "$@"
+  local rc=$?
+  case $rc in
+    124) echo "coverage: stopped by the wall-clock backstop of $((8 * cpu)) s" ;;
+    137 | 152) echo "coverage: stopped by the CPU limit of $cpu s, or killed" ;;
+  esac
+  return $rc
+}
+
+# Verilator's runtime library is the same for every bench, so it is compiled once and copied into
+# each bench's folder after Verilation, newer than the makefile that would rebuild it.
+flags=(--timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style)
+build_runtime() {
+  local dir="$out/obj/runtime"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  printf 'module tnv_cov_runtime;\n  initial #1 $finish;\nendmodule\n' > "$dir/runtime.sv"
+  limited "$build_cpu" verilator --cc --exe --main "${flags[@]}" --top-module tnv_cov_runtime \
+    -Mdir "$dir" "$dir/runtime.sv" &&
+    limited "$build_cpu" make -C "$dir" -f Vtnv_cov_runtime.mk -j "$jobs" OPT_GLOBAL="$opt_runtime" \
+      verilated.o verilated_cov.o verilated_covergroup.o verilated_timing.o verilated_threads.o
+}
+
 build_one() {
   local name=$1 flist=$2 top=$3
-  # Verilator splits a bench's C++ into as many files as it has compile jobs. A single file of the
-  # top-level or DMA benches takes 7 to 13 minutes of CPU, so every bench compiles in parallel.
-  local user=() make_jobs=2
-  [[ $name == top_* ]] && user=(--coverage-user) && make_jobs=$jobs
+  local dir="$out/obj/$name" user=() opt=$opt_unit groups=1
+  if [[ $name == top_* ]]; then
+    user=(--coverage-user)
+    opt=$opt_top
+    groups=$top_groups
+  fi
   # COVERAGE_REUSE keeps a bench built earlier in the same folder
-  if [ -n "${COVERAGE_REUSE:-}" ] && [ -x "$out/obj/$name/sim" ]; then
-    echo "BUILT $name"
-    return
+  if [ -n "${COVERAGE_REUSE:-}" ] && [ -x "$dir/sim" ]; then
+    echo "coverage: reused $dir/sim"
+    return 0
   fi
-  local rc TIMEFORMAT="%R %U %S $name"
-  { time verilator --binary --timing --assert --coverage-line "${user[@]}" -Wno-fatal -Wno-lint -Wno-style \
-      --top-module "$top" -f "$flist" -Mdir "$out/obj/$name" -o sim -j "$make_jobs" \
-      > "$out/log/build_$name.log" 2>&1; } 2>> "$out/build_times.txt"
-  rc=$?
-  if [ $rc -eq 0 ]; then
-    echo "BUILT $name"
-  else
-    echo "BUILD-FAILED $name"
-  fi
+  rm -f "$dir/sim"
+  limited "$build_cpu" verilator --cc --exe --main "${flags[@]}" "${user[@]}" --top-module "$top" -f "$flist" \
+    -Mdir "$dir" -o sim --output-groups "$groups" || return 1
+  cp "$out"/obj/runtime/verilated*.o "$dir/" || return 1
+  limited "$build_cpu" make -C "$dir" -f "V$top.mk" -j "$((groups < jobs ? groups : jobs))" OPT_FAST="$opt" OPT_SLOW=-O0 OPT_GLOBAL="$opt_runtime" sim
 }
-export -f build_one
-export out jobs
-
-start=$(date +%s)
-rm -f "$out/build_times.txt"
-xargs -P "$jobs" -L 1 bash -c 'build_one "$@"' _ < "$benches" | sort > "$out/builds.txt"
-built=$(date +%s)
 
 run_one() {
   local name=$1 seed=$2 bench=$3
   shift 3
   local plus="$*"
   [ "$plus" = - ] && plus=""
-  local sim="$out/obj/$bench/sim"
-  [ -x "$sim" ] || { echo "NOT-BUILT $name $seed"; return; }
-  local rc TIMEFORMAT="%R %U %S $name $seed"
   # shellcheck disable=SC2086
-  { time timeout 900 "$sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-      +verilator+coverage+file+"$out/dat/${name}_$seed.dat" $plus \
-      > "$out/log/${name}_$seed.log" 2>&1; } 2>> "$out/times.txt"
-  rc=$?
-  if [ $rc -eq 0 ]; then
-    echo "PASS $name $seed"
-  else
-    echo "FAIL $name $seed"
-  fi
+  limited "$run_cpu" "$out/obj/$bench/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$out/dat/${name}_$seed.dat" $plus
 }
-export -f run_one
 
-# Longest runs first, by the CPU times of the last run in this folder, so that none starts last.
-# Times are wall, user and system seconds of each build and run.
-if [ -f "$out/times.txt" ]; then
-  awk 'NR == FNR { t[$4 " " $5] = $2 + $3; next } { k = $1 " " $2; print ((k in t) ? t[k] : 100000), $0 }' \
-    "$out/times.txt" "$runs" |
-    sort -s -k1,1nr | cut -d' ' -f2- > "$out/runs_sorted.txt"
-  mv "$out/times.txt" "$out/times_last.txt"
-else
-  cp "$runs" "$out/runs_sorted.txt"
+# One pool of jobs for builds and runs. Every build starts first, the top-level ones before the
+# units, and a bench's runs may start once it is built, so that runs fill the time the top-level
+# benches take to compile. Times are wall, user and system seconds.
+declare -A job_of=()
+declare -A built=()
+builds_left=()
+while read -r line; do builds_left+=("$line"); done < "$benches"
+mapfile -t runs_left < "$out/runs_sorted.txt"
+running=0
+start=$(date +%s)
+
+launch() {
+  local kind=$1 tag=$2 log=$3
+  shift 3
+  (
+    TIMEFORMAT="%R %U %S $tag"
+    { time "$@" > "$log" 2>&1; } 2> "$log.time"
+  ) &
+  job_of[$!]="$kind $tag"
+  running=$((running + 1))
+}
+
+timed_runtime() {
+  local TIMEFORMAT="%R %U %S runtime"
+  { time build_runtime > "$out/log/build_runtime.log" 2>&1; } 2>> "$out/build_times.txt"
+}
+if ! timed_runtime; then
+  echo "coverage: FAILED: Verilator runtime did not build, see $out/log/build_runtime.log"
+  exit 1
 fi
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$out/runs_sorted.txt" | sort > "$out/results.txt"
+
+next_run() {
+  # the longest queued run whose bench is built
+  local i cpu name seed bench rest
+  for i in "${!runs_left[@]}"; do
+    read -r cpu name seed bench rest <<< "${runs_left[$i]}"
+    case "${built[$bench]:-}" in
+      yes)
+        unset "runs_left[$i]"
+        launch run "$name $seed" "$out/log/${name}_$seed.log" run_one "$name" "$seed" "$bench" $rest
+        return 0 ;;
+      failed)
+        unset "runs_left[$i]"
+        echo "NOT-BUILT $name $seed" >> "$out/results.txt"
+        ;;
+    esac
+  done
+  return 1
+}
+
+while :; do
+  while [ "$running" -lt "$jobs" ]; do
+    if [ ${#builds_left[@]} -ne 0 ]; then
+      read -r name flist top <<< "${builds_left[0]}"
+      builds_left=("${builds_left[@]:1}")
+      launch build "$name" "$out/log/build_$name.log" build_one "$name" "$flist" "$top"
+    elif ! next_run; then
+      break
+    fi
+  done
+  [ "$running" -eq 0 ] && break
+  wait -n -p done_pid
+  rc=$?
+  [ -n "${done_pid:-}" ] || continue
+  read -r kind tag <<< "${job_of[$done_pid]}"
+  unset "job_of[$done_pid]"
+  running=$((running - 1))
+  if [ "$kind" = build ]; then
+    log="$out/log/build_$tag.log"
+    cat "$log.time" >> "$out/build_times.txt"
+    if [ $rc -eq 0 ]; then
+      built[$tag]=yes
+      echo "BUILT $tag" >> "$out/builds.txt"
+    else
+      built[$tag]=failed
+      echo "BUILD-FAILED $tag" >> "$out/builds.txt"
+    fi
+  else
+    read -r name seed <<< "$tag"
+    cat "$out/log/${name}_$seed.log.time" >> "$out/times.txt"
+    rm -f "$out/log/${name}_$seed.log.time"
+    if [ $rc -eq 0 ]; then
+      echo "PASS $tag" >> "$out/results.txt"
+    else
+      echo "FAIL $tag" >> "$out/results.txt"
+    fi
+  fi
+done
+# Runs left in the queue had no bench
+for line in "${runs_left[@]}"; do
+  read -r _ name seed _ <<< "$line"
+  echo "NOT-BUILT $name $seed" >> "$out/results.txt"
+done
+
 cpu() { awk '{ s += $2 + $3 } END { printf "%d", s }' "$1" 2> /dev/null || echo 0; }
-echo "coverage: on $jobs jobs, builds $((built - start)) s ($(cpu "$out/build_times.txt") s of CPU)," \
-  "runs $(($(date +%s) - built)) s ($(cpu "$out/times.txt") s of CPU)"
+echo "coverage: on $jobs jobs, $(($(date +%s) - start)) s, builds $(cpu "$out/build_times.txt") s of CPU," \
+  "runs $(cpu "$out/times.txt") s of CPU"
+
+# CPU seconds of each run, for the order of the next whole run in a fresh folder
+if [ ${#picked[@]} -eq 0 ]; then
+  { echo "# CPU seconds of each coverage run, written by dv/coverage/run.sh as run_cpu.txt in its folder"
+    awk '{ printf "%s %s %.1f\n", $4, $5, $2 + $3 }' "$out/times.txt" | sort -k3,3nr; } > "$out/run_cpu.txt"
+fi
 
 shopt -s nullglob
+sort -o "$out/builds.txt" "$out/builds.txt"
+sort -o "$out/results.txt" "$out/results.txt"
 python3 dv/coverage/report.py --exclusions dv/coverage/exclusions.txt \
   --builds "$out/builds.txt" --results "$out/results.txt" \
   --known dv/tests/known_failures.txt dv/coverage/known_failures.txt --report "$out/report.txt" "$out"/dat/*.dat
