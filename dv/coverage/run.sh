@@ -60,8 +60,9 @@ if [ ${#picked[@]} -ne 0 ]; then
   mv "$out/benches_picked.txt" "$benches"
 fi
 
-# Longest runs first, by CPU seconds of the last run in this folder, else of the last whole run
-# (dv/coverage/run_cpu.txt). A run found in neither goes first.
+# Longest runs first, by CPU seconds of the last run in this folder, else of a whole run kept in
+# dv/coverage/run_cpu.txt. Runs found in neither go first, the random and corrupted ones and then
+# those of the enterprise build, which take longest.
 sources=()
 [ -f dv/coverage/run_cpu.txt ] && sources+=(dv/coverage/run_cpu.txt)
 if [ -f "$out/times.txt" ]; then
@@ -69,7 +70,12 @@ if [ -f "$out/times.txt" ]; then
   sources+=("$out/times_last.txt")
 fi
 awk -v runs="$runs" '
-  FILENAME == runs { k = $1 " " $2; print ((k in t) ? t[k] : 100000), $0; next }
+  FILENAME == runs {
+    k = $1 " " $2
+    guess = 100000 + ($1 ~ /^(random|corrupt)/ ? 2000 : 0) + ($3 == "top_enterprise" ? 1000 : 0)
+    print ((k in t) ? t[k] : guess), $0
+    next
+  }
   /^#/ { next }
   FILENAME ~ /run_cpu.txt$/ { t[$1 " " $2] = $3; next }
   { t[$4 " " $5] = $2 + $3 }' "${sources[@]}" "$runs" |
