@@ -18,7 +18,7 @@ opt_runtime=${COVERAGE_OPT_RUNTIME:--O1}
 top_groups=${COVERAGE_TOP_GROUPS:-4}
 # Limits in CPU seconds per process, for runs and for each step of a build, so that a loaded
 # machine does not fail them. The wall-clock limit, eight times as long, is only a backstop.
-run_cpu=${COVERAGE_RUN_CPU:-900}
+run_cpu=${COVERAGE_RUN_CPU:-1800}
 build_cpu=${COVERAGE_BUILD_CPU:-1800}
 
 mkdir -p "$out/obj" "$out/dat" "$out/log"
