@@ -75,29 +75,37 @@ Targets and checks not yet met or run
        end. Times and depths of each run are in the Results of Formal
        proofs.
    * - coverage
-     - ``make coverage`` is not in CI, because no whole run of the present
-       tree has finished and its time would take ``make ci`` past the CI
-       limit on 2 cores (below). It has the cover points of the testbench
-       (Coverage in the verification document). Its last whole run, before
-       the cover points, gave 98.8 % of lines and 97.8 % of branches and
-       failed on 15 runs that failed under Verilator only. No whole run of
-       the present tree has finished, so whether ``make coverage`` passes
-       and its present line and branch figures are not known. A whole run
-       was started on a shared machine and had finished its builds and 19
-       of its 234 runs when this was written, each of which passed, among
-       them the 15 runs that had failed under Verilator only. In the runs
-       read for the cover points 117 of 118 bins were hit. The one not hit,
-       a Compare failing its reference tag check, has the new test
-       pi_compare_ref, which passes in the simulator and has not yet run
-       under Verilator.
+     - ``make coverage`` is not in CI yet, and no whole run of the present
+       tree has finished, so whether it passes and its line and branch
+       figures are not known. Its last whole run, before the cover points,
+       gave 98.8 % of lines and 97.8 % of branches. A whole run was started
+       on a machine shared at a load of 35 to 50 on 8 cores and was stopped
+       unfinished after 127 of its 261 runs (all 105 client runs, 16 unit
+       runs and 6 enterprise runs). These reach 95.9 % of lines, 92.8 % of
+       branches and 79 of the 118 cover bins, and every bin not hit belongs
+       to enterprise runs that did not run. Two runs fail under Verilator
+       only and are listed in dv/coverage/known_failures.txt. In
+       sgl_mover_park (client, seed 1) 16 of the 24 chasing SGL writes get
+       no completion for 60,000 cycles, and in unit_be (seed 1) one CFS
+       pulse is missing at the end of the reset case (62 for 63 faults).
+       Both pass in the simulator on the same seed and under Verilator on
+       seed 2, and whether the RTL or the testbench is at fault is not yet
+       known. unit_cmd also failed under Verilator, from a testbench fault
+       that is fixed (Coverage, Runs that differ under Verilator, in the
+       verification document), and now passes under Verilator and in the
+       simulator. The one cover bin not hit in earlier runs, a Compare
+       failing its reference tag check, has the test pi_compare_ref, which
+       has not yet run under Verilator.
    * - CI time
      - ``make ci`` should finish well inside the 120 minutes of CI on 2
-       cores and aims at half an hour on 8. With coverage it would take
-       about 125 minutes on 2 cores and about 35 on 8, estimated from CPU
-       time and not measured (Coverage, Run time, in the verification
-       document), so coverage stays outside ``make ci`` until it is faster. The coverage builds compile in parallel and the corrupted
-       runs are cut to a quarter under coverage. The next lever is a lower
-       optimization level for the coverage builds, not yet tried.
+       cores and aims at half an hour on 8. ``make coverage`` now builds at
+       ``-O1`` and ``-O0`` instead of ``-Os``, compiles Verilator's runtime
+       once, and starts runs as their bench is built. Its whole cost is
+       estimated at about 110 CPU-minutes, about 32 of them builds
+       (Coverage, Run time, in the verification document). That is measured
+       in part and is well above the hour meant for coverage. The runs are
+       the larger part, and shorter random runs under coverage are the next
+       lever, not yet tried.
    * - layout
      - ``make pnr`` has been run unit by unit through ``pnr-<unit>``, on
        earlier RTL, one unit at a time on four cores (README,

@@ -756,9 +756,19 @@ The corrupted random runs (``corrupt_20k_ci``, ``corrupt_20k``,
 ``corrupt_sgl_ci`` and ``corrupt_pi_ci``) take most of the time of a coverage
 run, so ``make coverage`` runs a quarter of their commands
 (``+command_pct=25``, set by ``COVERAGE_COMMAND_PCT``). ``make test`` runs them
-in full. The benches are built with the top-level ones first, and the runs
-start longest first by the times of the previous run in the same build
-folder, so that no long run starts last.
+in full.
+
+Builds and runs share one pool of ``JOBS`` jobs. Every build is started
+first, the enterprise top-level bench before the client one and the unit
+benches after them, and a bench's runs may start as soon as it is built, so
+the runs fill the time the enterprise bench takes to compile. Runs start
+longest first, by their CPU time in the last run in the same build folder.
+Without one, the random and corrupted runs go first and then the other runs
+of the enterprise build. Each run and each step of a build is limited in CPU
+seconds (1,800 for a run and for one compiler process), so that a loaded
+machine cannot make it time out, and a wall-clock limit eight times as long
+stops a job that hangs. Either stop fails the run or build, with a line in
+its log that names the limit.
 
 Cover points
 ~~~~~~~~~~~~
@@ -855,14 +865,32 @@ of 2,186) over the 229 runs of ``make test``, with no exclusion. It failed,
 because 15 runs failed under Verilator only. Each of them has since passed
 under Verilator on its own, with the changes described below.
 
-No whole run of the present tree has finished yet. One was started with
-three jobs on the shared machine described under Run time. When these
-figures were written it had finished its builds and 19 of its 234 runs,
-each of which passed, among them the 15 runs that had failed under
-Verilator only. The line and branch figures of the present tree and the
-Verilator verdict of the other runs are therefore not known. The cover
-points were read from runs of the top-level benches made beside it, each
-of which passed:
+No whole run of the present tree has finished since. A run of ``make
+coverage`` was started with three jobs on the shared machine described under
+Run time. It was moved to the present script while its last benches were
+still compiling, and kept the benches built by then at ``-Os``. The
+enterprise top-level bench finished its ``-Os`` build beside it, and some
+unit benches were built at ``-O0`` in separate build folders of the same
+script, whose coverage files were merged by dv/coverage/report.py with
+those of the main run. At this load the run could not finish within the time it was given.
+When it was stopped, 127 of its 261 runs had finished: all 105 client runs,
+16 of the 32 unit runs, and 6 enterprise runs. Every
+one passed except sgl_mover_park (client, seed 1) and unit_be (seed 1),
+which fail under Verilator only and whose cause has not been found (see the
+known issues). Those two pass in the simulator on the same seed and under
+Verilator on seed 2, and fail the same way with initial values of zero, so
+they depend on Verilator's stimulus and not on uninitialized state. Merged,
+the 127 runs reach 95.9 % of lines (3,121 of 3,256) and 92.8 % of branches
+(2,223 of 2,396), and hit 79 of the 118 cover bins. These are not figures
+of ``make coverage``. Most enterprise runs are missing, and every bin not
+hit belongs to them (PI, PI fault blocks and SGL Metadata Length Invalid).
+Among the runs that passed are the ones that failed under Verilator only in
+the last whole run and were run here: unit_fn, fetch_bad_sq on the client
+build, and fn_reset, fn_flr, fn_isolation,
+fn32_equal, fn32_unequal and fn32_reset on the enterprise build.
+
+Before that, the cover points were read from runs of the top-level benches,
+each of which passed:
 
 * 20 client runs on a bench of the present testbench: reset_aer_discard,
   flr_first_access, flr_traffic, reset_traffic, shutdown_traffic,
@@ -939,77 +967,118 @@ Run time
 ~~~~~~~~
 
 ``make ci`` aims at half an hour on 8 cores and must finish within 120
-minutes on 2. Coverage adds most of the new time, and its builds cost more
-than its runs: Verilator compiles each bench's C++ at ``-Os``, and one file of
-the client top-level bench took 6.5 minutes of CPU (two builds, 391 s and
-401 s), of the enterprise top-level bench 19 minutes (1,138 s), and of
-each ``tnv_dma`` bench about 10. ``make coverage`` therefore hands the top-level
-benches as many compile jobs as it has, and the unit benches two, so that
-Verilator splits their C++ into that many files.
+minutes on 2, and coverage's share of it is aimed at about an hour of CPU.
+Most of that goes to compiling the C++ that Verilator writes for the
+top-level benches, which is large because every instance of every module is
+written out with its coverage counters: 20 MB for the client bench and 54 MB
+for the enterprise bench, against 2 to 10 MB for a unit bench.
 
-The figures below were worked out from CPU time, because the machine they
-were measured on was shared with other work at a load of 40 to 80 on 8
-cores, which made every wall-clock time several times too long. The CPU
-seconds of each build and run come from the shell's ``time`` around it (as
-``make coverage`` now records them in its build folder) and from the CPU
-figure that Verilator prints at the end of each run. A step's time on n
-cores is its CPU time over n, which holds while the step has many more jobs
-than cores and no single job as long as that quotient.
+The times below are CPU seconds (user and system, from the shell's
+``time``), because the machine they were taken on was shared at a load of 35
+to 50 on 8 cores, which made every wall-clock time 5 to 10 times its CPU
+time. ``make coverage`` keeps the same figures for each build and run in
+``build_times.txt`` and ``times.txt`` of its build folder and prints their
+sums at the end.
+
+The levers were measured on the client top-level bench, from one Verilation
+(16 s) whose C++ was compiled in each way:
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 36 18 18
+   :widths: 40 20 40
 
-   * - step
-     - CPU time and its source
-     - 8 cores
-     - 2 cores
-   * - ``make coverage``, builds
-     - about 80 min: the builds above, the other unit benches measured or
-       scaled by their C++ size (about 21 s of CPU per MB)
-     - 10 min
-     - 40 min
-   * - ``make coverage``, runs
-     - about 42 min: 4.7 s a run on average over 23 client runs, enterprise
-       runs about 3.3 times as long (fetch_bad_sq took 13.6 s on the client
-       build and 45.3 s on the enterprise build), and the corrupted runs at
-       a quarter of their commands
-     - 6 min
-     - 21 min
-   * - ``make test``
-     - about 90 min: eight runs of both builds took 1.7 to 2.0 times their
-       Verilator CPU time in the simulator with one thread, and
-       ``corrupt_20k_ci`` took 50 s. ``corrupt_pi_ci`` took 77 s under
-       Verilator at a quarter of its commands, so about 10 min in the
-       simulator in full.
-     - 12 min
-     - 45 min
-   * - ``make formal``
-     - measured by its own run (Formal proofs, Results): 14 min with one
-       proof at a time on two cores
-     - 4 min
-     - 14 min
-   * - ``make mutants``
-     - not measured: 30 unit testbench runs in the simulator, taken as
-       10 min
-     - 2 min
-     - 5 min
-   * - ``make lint`` and ``make elab``
-     - 41 s and 9 s
-     - 1 min
-     - 1 min
-   * - ``make ci``
-     - about 4 h 10 min
-     - about 35 min
-     - about 125 min
+   * - C++ build
+     - CPU s
+     - note
+   * - ``-Os`` in 3 files, as before
+     - 443
+     - Verilation included
+   * - ``-O0`` in 234 files (no grouping)
+     - 522
+     - each file loads the 129 MB precompiled header
+   * - ``-O0`` in 4 files
+     - 205
+     -
+   * - ``-O1`` in 4 files
+     - 365
+     -
+   * - runtime library, once per bench
+     - 21 to 25
+     - 21 benches
 
-By this estimate ``make ci`` with coverage would miss both its aim of half
-an hour on 8 cores and the 120 minutes of CI on 2 cores, so ``make coverage``
-stays outside ``make ci`` (see the known issues). Without it the same
-figures give about 19 minutes on 8 cores and about 65 on 2. The coverage
-builds are the largest single part, so a lower optimization level for them
-is the next lever, at the cost of slower runs. That trade has not been
+One file of the RTL's model (0.8 MB) took 16.5, 9.3 and 5.0 s at ``-Os``,
+``-O1`` and ``-O0``, and one of the testbench's classes (0.5 MB) 24.6, 20.5
+and 11.1 s. Runs of the same bench, by Verilator's own CPU figure:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - client run
+     - ``-Os``
+     - ``-O1``
+     - ``-O0``
+   * - smoke
+     - 0.66
+     - 0.57
+     - 2.6
+   * - random_mix
+     - 33.6
+     - 28.2
+     - over 209, stopped
+   * - corrupt_20k_ci at 25 %
+     - 20.0
+     - 14.4
+     -
+   * - fetch_bad_sq
+     - 13.7
+     - 10.7
+     -
+
+The coverage files of these four runs are the same at ``-Os`` and ``-O1``.
+``-O1`` is therefore both cheaper to build and about a fifth faster to run
+than ``-Os``, and ``-O0`` costs far more in runs than it saves in the build
+of a top-level bench. ``make coverage`` builds the top-level benches at
+``-O1`` in four C++ files each (``COVERAGE_OPT_TOP``,
+``COVERAGE_TOP_GROUPS``), and the unit benches at ``-O0`` in one file
+(``COVERAGE_OPT_UNIT``), because most unit runs take well under a second.
+Verilator's runtime library is the same for every bench, so it is compiled
+once and copied into each bench's folder. ``--threads 1`` is no lever,
+because it is already Verilator 5.052's default. Fewer C++ files cost less
+CPU but leave one long compile job at the end of the enterprise build, so
+four is a compromise for the wall time on 8 cores.
+
+With these settings the enterprise top-level bench took 546 s of CPU to
+build, against more than 1,400 s at ``-Os`` in three files, and its largest
+compile job peaked at 1.28 GB of resident memory (``/usr/bin/time -v``). The
+unit benches at ``-O0`` in one file took 6 s (``ram_1rw``) to 186 s
+(``dma``), for example 48 s for ``cmd`` against 184 s at ``-Os`` in two
+files, and 57 s for the enterprise ``arb`` against 224 s. The enterprise
+``arb`` bench has the longest unit run, 29.6 s at ``-Os`` and 218 s at
+``-O0``, so for that bench ``-O0`` costs a little more than it saves.
+
+The runs cost more than the builds. The 105 client runs took 1,222 s of CPU
+at ``-Os``. The longest were corrupt_20k at a quarter of its commands (86
+s), read_reorder (57 s and 51 s on seeds 1 and 2), admin_beside_io_list (36
+s), random_mix and random_mix_sgl (32 to 34 s on each seed) and
+perf_write_128k (33 s). Enterprise runs take longer: fn32_equal and
+fn32_unequal took 216 s each, fn_reset and fn_flr 60 s, fn32_reset 48 s and
+fn_isolation 35 s, while the enterprise smoke run took 3.3 s at ``-O1``.
+From these, a whole run with the present settings comes to about 32
+CPU-minutes of builds (measured for both top-level benches and 8 of the 19
+unit benches, five more scaled from their time at ``-Os`` and six guessed)
+and about 80 of runs (the client runs as measured, the 124 enterprise runs
+taken as 35 s each at ``-Os``, and ``-O1`` as 0.8 times ``-Os``), so about
+110 CPU-minutes. That is an estimate, not a measurement, and it is well
+above the hour that coverage is meant to take in ``make ci``. The
+next lever is the length of the long runs under coverage alone. The
+testbench scales the corrupted runs by ``+command_pct``, and the same knob
+could scale random_mix, random_mix_sgl and random_mix_pi, whose command
+counts are fixed. Its effect on the figures and cover points has not been
 measured.
+
+Runs that differ under Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Two faults of Verilator 5.052 made runs fail there that pass in the
 simulator, and the RTL and testbenches are written around them:
@@ -1029,6 +1098,15 @@ of a deleting SQ failing their reads, delete_refetch gave a CID FFFFh entry
 to the wrong command. The host model now gives it to a command whose slot
 never returned its SQE, because a slot sent back after its third failed read
 can be read again and complete with its own CID.
+
+A declaration with an initial value inside a loop of an ``initial`` block
+declares a static variable, whose initializer runs once, at time zero. In
+``tb_cmd`` the record check of the enterprise grant reader declared its tag
+that way, so under Verilator unit_cmd on seed 1 compared every transfer
+with a tag taken before any transfer had been made (197), while the
+simulator passed it. The variable is now ``automatic``. slang reports such a
+declaration (``-Wexplicit-static``), and it finds no other in the unit or
+top-level testbenches.
 
 Mutants and proofs
 ------------------
