@@ -3,7 +3,10 @@
 set -uo pipefail
 out=${1:-build/formal}
 limit=${FORMAL_TIMEOUT:-1800}
-jobs=${FORMAL_JOBS:-$(($(nproc) / 2))}
+# Half the cores, and two on a small machine, where one run at a time would
+# leave a core idle behind the longest proof
+cores=$(nproc)
+jobs=${FORMAL_JOBS:-$((cores > 4 ? cores / 2 : 2))}
 [ "$jobs" -ge 1 ] || jobs=1
 here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$out"
@@ -11,13 +14,20 @@ out=$(cd "$out" && pwd)
 command -v sby > /dev/null || { echo "formal: sby not found"; echo "formal: 0 passed, 1 failed"; exit 1; }
 
 # name, folder, .sby file, task (- for none), what a pass means. The longest
-# runs go first, so that they start together.
+# runs go first, so that they start together. The queue context proofs run as
+# one task for each group of properties (see README.rst).
 proofs=(
-  "qctx qctx qctx - induction"
   "cpl_cover cpl cpl cover cover"
-  "cpl_live cpl cpl live induction"
   "rst_bmc rst rst bmc bounded check to depth 48"
+  "cpl_live cpl cpl live induction"
   "be4_cover be be4_cover - cover"
+)
+for size in qctx3 qctx; do
+  for group in budget stage12 stage3 inflight next rest match model result pend ctx; do
+    proofs+=("${size}_$group qctx $size $group induction, $group group")
+  done
+done
+proofs+=(
   "be_cover be be_cover - cover"
   "cpl_prove cpl cpl prove induction"
   "be4 be be4 - induction"
@@ -26,11 +36,6 @@ proofs=(
   "rst_prove rst rst prove induction"
   "rst_cover rst rst cover cover"
 )
-# The queue context proof at three queues has not closed within the time
-# limit, so it runs only when asked for
-if [ -n "${FORMAL_FULL:-}" ]; then
-  proofs=("qctx3 qctx qctx3 - induction" "${proofs[@]}")
-fi
 
 # The same properties as concurrent assertions in the simulator: file list,
 # top, seed and test. The reset runs hold the top-level testbench's own check
@@ -47,26 +52,39 @@ checked=(
   "dv/tb/tb.f tb_top 1 flr_traffic"
 )
 
+# CPU seconds of the finished children of this shell. The builtin runs
+# here and not in a command substitution, whose fork would count nothing.
+child_cpu() {
+  times > "$1"
+  awk 'NR == 2 {
+    n = split($0, t, " "); s = 0
+    for (i = 1; i <= n; i++) { split(t[i], p, "m"); s += p[1] * 60 + p[2] }
+    printf "%d", s + 0.5 }' "$1"
+  rm -f "$1"
+}
+
 run_proof() {
-  local name=$1 dir=$2 file=$3 task=$4 kind="${*:5}" start rc took status
+  local name=$1 dir=$2 file=$3 task=$4 kind="${*:5}" start rc took cpu status
   [ "$task" = - ] && task=""
   start=$(date +%s)
   # shellcheck disable=SC2086
   (cd "$here/$dir" && timeout "$limit" sby -f "$file.sby" $task -d "$out/$name" > "$out/$name.log" 2>&1)
   rc=$?
   took=$(($(date +%s) - start))
+  child_cpu "$out/$name.times" > "$out/$name.cpu"
+  cpu=$(cat "$out/$name.cpu")
   status=$(awk '{print $1}' "$out/$name/status" 2>/dev/null)
   if [ "$rc" -eq 0 ] && [ "$status" = PASS ]; then
-    echo "formal: $name passed, $kind (${took} s)"
+    echo "formal: $name passed, $kind (${took} s, cpu ${cpu} s)"
   else
     [ "$rc" -eq 124 ] && status="TIMEOUT after ${limit} s"
-    echo "formal: $name FAILED: ${status:-no status} (${took} s, see $out/$name.log)"
+    echo "formal: $name FAILED: ${status:-no status} (${took} s, cpu ${cpu} s, see $out/$name.log)"
     grep -h "failed assertion\|counterexample\|unreached cover" "$out/$name.log" | sed 's/^/  /' | head -5
   fi
 }
 
 run_sim() {
-  local list=$1 top=$2 seed=$3 test=${4:-} name plus start rc took
+  local list=$1 top=$2 seed=$3 test=${4:-} name plus start rc took cpu
   name="sim_${top}${test:+_$test}"
   [[ "$list" == *enterprise* ]] && name="${name}_enterprise"
   plus=${test:++test=$test}
@@ -76,10 +94,12 @@ run_sim() {
     $plus > "$out/$name.log" 2>&1)
   rc=$?
   took=$(($(date +%s) - start))
+  child_cpu "$out/$name.times" > "$out/$name.cpu"
+  cpu=$(cat "$out/$name.cpu")
   if [ "$rc" -eq 0 ] && ! grep -q "u_check[a-z_]*\." "$out/$name.log"; then
-    echo "formal: $name checkers held (${took} s)"
+    echo "formal: $name checkers held (${took} s, cpu ${cpu} s)"
   else
-    echo "formal: $name FAILED (rc $rc, ${took} s, see $out/$name.log)"
+    echo "formal: $name FAILED (rc $rc, ${took} s, cpu ${cpu} s, see $out/$name.log)"
   fi
 }
 
@@ -120,6 +140,8 @@ while read -r _ name _; do
     failed=$((failed + 1))
   fi
 done < <(cat "$out"/result_* | grep "^formal: .*FAILED")
+cpu_total=$(cat "$out"/result_* | grep -o "cpu [0-9]* s" | awk '{s += $2} END {print s + 0}')
+echo "formal: ${cpu_total} cpu seconds in all, $jobs runs at a time"
 rm -f "$out"/result_*
 echo "formal: $passed passed, $failed failed, $known_failed known failures"
 [ "$failed" -eq 0 ] && [ $((passed + known_failed)) -eq "$n" ]

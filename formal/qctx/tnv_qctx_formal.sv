@@ -2,6 +2,7 @@
 module tnv_qctx_formal
   import tnv_pkg::*;
   import tnv_qctx_pkg::*;
+  import tnv_qctx_ref_pkg::*;
 #(
     parameter int unsigned NumQ = 3,
     parameter int unsigned SizeMin = 4,
@@ -115,54 +116,63 @@ module tnv_qctx_formal
     end
   end
 
-  // Reference model, fed in result order
-  tnv_qerr_e seen_err;
-  logic expect_ok;
-  tnv_qerr_e expect_err;
-  logic err_open;
-  logic [QcntW-1:0] expect_count;
-  logic [QptrW-1:0] expect_slot;
-  logic [HaddrW-1:0] expect_addr;
-  logic expect_wrap_split;
-  logic expect_phase;
-  logic [QptrW-1:0] expect_sqhd;
-  logic check_count;
-  logic check_slot;
-  logic check_phase;
-  logic check_sqhd;
-  logic check_avail;
-  logic [QcntW-1:0] expect_avail;
-  logic check_credit;
-  logic [QcntW-1:0] expect_credit;
+  // Reference model. It takes the operation in the write stage, with the error
+  // that stage holds, and its expectations are registered to meet the result a
+  // cycle later. The model's state is then the state the RAMs hold, and one
+  // model step serves both the result check and the induction.
+  typedef struct packed {
+    logic ok;
+    tnv_qerr_e err;
+    logic err_open;
+    logic check_count;
+    logic [QcntW-1:0] count;
+    logic check_slot;
+    logic [QptrW-1:0] slot;
+    logic [HaddrW-1:0] addr;
+    logic wrap_split;
+    logic check_phase;
+    logic phase;
+    logic post_room;
+    logic check_sqhd;
+    logic [QptrW-1:0] sqhd;
+    logic check_avail;
+    logic [QcntW-1:0] avail;
+    logic check_credit;
+    logic [QcntW-1:0] credit;
+  } expect_t;
 
-  assign seen_err = qres.err;
+  expect_t expect_now;
+  expect_t expect_due;
 
   tnv_qctx_ref #(
       .NumQ(NumQ)
   ) u_ref (
       .clk(clk),
       .rst_n(rst_n),
-      .op_valid(pend_valid[Depth-1]),
-      .op(pend_op[Depth-1]),
-      .seen_err(seen_err),
-      .expect_ok(expect_ok),
-      .expect_err(expect_err),
-      .err_open(err_open),
-      .expect_count(expect_count),
-      .expect_slot(expect_slot),
-      .expect_addr(expect_addr),
-      .expect_wrap_split(expect_wrap_split),
-      .expect_phase(expect_phase),
-      .expect_sqhd(expect_sqhd),
-      .check_count(check_count),
-      .check_slot(check_slot),
-      .check_phase(check_phase),
-      .check_sqhd(check_sqhd),
-      .check_avail(check_avail),
-      .expect_avail(expect_avail),
-      .check_credit(check_credit),
-      .expect_credit(expect_credit)
+      .op_valid(pend_valid[2]),
+      .op(pend_op[2]),
+      .seen_err(dut.s3_res.err),
+      .expect_ok(expect_now.ok),
+      .expect_err(expect_now.err),
+      .err_open(expect_now.err_open),
+      .expect_count(expect_now.count),
+      .expect_slot(expect_now.slot),
+      .expect_addr(expect_now.addr),
+      .expect_wrap_split(expect_now.wrap_split),
+      .expect_phase(expect_now.phase),
+      .expect_sqhd(expect_now.sqhd),
+      .check_count(expect_now.check_count),
+      .check_slot(expect_now.check_slot),
+      .check_phase(expect_now.check_phase),
+      .check_sqhd(expect_now.check_sqhd),
+      .check_avail(expect_now.check_avail),
+      .expect_avail(expect_now.avail),
+      .check_credit(expect_now.check_credit),
+      .expect_credit(expect_now.credit),
+      .post_room(expect_now.post_room)
   );
+
+  always_ff @(posedge clk) expect_due <= expect_now;
 
   function automatic logic [QcntW-1:0] used(input logic [QptrW-1:0] to, input logic [QptrW-1:0] from,
                                             input logic [QptrW-1:0] size_m1);
@@ -206,6 +216,10 @@ module tnv_qctx_formal
       if (pend_valid[d]) begin
         if (is_struct(pend_op[d].op)) pend_struct = 1'b1;
         if (is_use(pend_op[d].op)) pend_use = 1'b1;
+      end
+    end
+    for (int unsigned d = 0; d < Depth - 1; d++) begin
+      if (pend_valid[d]) begin
         for (int unsigned q = 0; q < NumQ; q++) begin
           if (32'(pend_op[d].sq) == q) begin
             if (pend_op[d].op == QopConsume) pend_consumed[q] += QcntW'(pend_op[d].value);
@@ -309,21 +323,49 @@ module tnv_qctx_formal
         a_result_src : assert (qres.src == tnv_qsrc_e'(pend_src[Depth-1]));
         a_result_op : assert (qres.op == rop.op);
         a_result_tag : assert (qres.tag == rop.tag);
-        a_result_allowed : assert (expect_ok);
-        if (!err_open) a_result_err : assert (qres.err == expect_err);
-        if (check_count) a_result_count : assert (qres.count == expect_count);
-        if (check_slot) begin
-          a_result_slot : assert (qres.slot == expect_slot);
-          a_result_addr : assert (qres.addr == expect_addr);
+        a_result_allowed : assert (expect_due.ok);
+        a_result_err : assert (qres.err == expect_due.err);
+        if (expect_due.check_count) a_result_count : assert (qres.count == expect_due.count);
+        if (expect_due.check_slot) begin
+          a_result_slot : assert (qres.slot == expect_due.slot);
+          a_result_addr : assert (qres.addr == expect_due.addr);
         end
-        if (check_slot && rop.op == QopFetch) begin
-          a_result_split : assert (qres.wrap_split == expect_wrap_split);
+        if (expect_due.check_slot && rop.op == QopFetch) begin
+          a_result_split : assert (qres.wrap_split == expect_due.wrap_split);
         end
-        if (check_phase) a_result_phase : assert (qres.phase == expect_phase);
-        if (check_phase) a_post_room : assert (u_ref.post_room);
-        if (check_sqhd) a_result_sqhd : assert (qres.sqhd == expect_sqhd);
-        if (check_avail) a_result_avail : assert (qres.sq_avail == expect_avail);
-        if (check_credit) a_result_credit : assert (qres.cq_credit == expect_credit);
+        if (expect_due.check_phase) begin
+          a_result_phase : assert (qres.phase == expect_due.phase);
+          a_post_room : assert (expect_due.post_room);
+        end
+        if (expect_due.check_sqhd) a_result_sqhd : assert (qres.sqhd == expect_due.sqhd);
+        if (expect_due.check_avail) a_result_avail : assert (qres.sq_avail == expect_due.avail);
+        if (expect_due.check_credit) begin
+          a_result_credit : assert (qres.cq_credit == expect_due.credit);
+        end
+      end
+    end
+  end
+
+  // The result the write stage will report
+  always_comb begin
+    if (rst_n && dut.s3_valid) begin
+      s_s3_allowed : assert (expect_now.ok);
+      s_s3_err : assert (dut.s3_qres.err == expect_now.err);
+      if (expect_now.check_count) s_s3_count : assert (dut.s3_qres.count == expect_now.count);
+      if (expect_now.check_slot) begin
+        s_s3_slot : assert (dut.s3_qres.slot == expect_now.slot &&
+                            dut.s3_qres.addr == expect_now.addr);
+      end
+      if (expect_now.check_slot && pend_op[2].op == QopFetch) begin
+        s_s3_split : assert (dut.s3_qres.wrap_split == expect_now.wrap_split);
+      end
+      if (expect_now.check_phase) begin
+        s_s3_phase : assert (dut.s3_qres.phase == expect_now.phase && expect_now.post_room);
+      end
+      if (expect_now.check_sqhd) s_s3_sqhd : assert (dut.s3_qres.sqhd == expect_now.sqhd);
+      if (expect_now.check_avail) s_s3_avail : assert (dut.s3_qres.sq_avail == expect_now.avail);
+      if (expect_now.check_credit) begin
+        s_s3_credit : assert (dut.s3_qres.cq_credit == expect_now.credit);
       end
     end
   end
@@ -368,50 +410,50 @@ module tnv_qctx_formal
           a_cq_credit_ring : assert (QcntW'(ram_cq[q].credit) ==
                                      QcntW'(ram_cq[q].size_m1) -
                                      used(ram_cq[q].tail, ram_cq[q].head, ram_cq[q].size_m1) -
-                                     u_ref.cq_after[q].reserved);
+                                     u_ref.cq_state[q].reserved);
         end
       end
     end
   end
 
-  // Induction strengthening: the words in RAM are the model's state after the
-  // operation now being reported, and the pipeline holds the accepted operations
+  // Induction strengthening: the words in RAM are the model's state, and the
+  // pipeline holds the accepted operations
   for (genvar q = 0; q < NumQ; q++) begin : g_match
     always_comb begin
       if (rst_n && !dut.sweep_busy) begin
-        s_sq_valid : assert (ram_sq[q].valid == u_ref.sq_after[q].valid);
+        s_sq_valid : assert (ram_sq[q].valid == u_ref.sq_state[q].valid);
         if (ram_sq[q].valid) begin
-          s_sq_deleting : assert (ram_sq[q].deleting == u_ref.sq_after[q].deleting);
-          s_sq_fn : assert (ram_sq[q].fn == u_ref.sq_after[q].fn);
-          s_sq_base : assert (ram_sq[q].base == u_ref.sq_after[q].base[HaddrW-1:PageW]);
-          s_sq_size : assert (ram_sq[q].size_m1 == u_ref.sq_after[q].size_m1);
-          s_sq_tail : assert (ram_sq[q].tail == u_ref.sq_after[q].tail);
-          s_sq_fetch : assert (ram_sq[q].fetch_head == u_ref.sq_after[q].fetch_head);
-          s_sq_cons : assert (ram_sq[q].cons_head == u_ref.sq_after[q].cons_head);
-          s_sq_cq : assert (ram_sq[q].cq == u_ref.sq_after[q].cq);
-          s_sq_prio : assert (ram_sq[q].prio == u_ref.sq_after[q].prio);
-          s_sq_inflight : assert (ram_sq[q].inflight == u_ref.sq_after[q].inflight);
-          s_sq_model_size : assert (u_ref.sq_after[q].size_m1 >= SizeM1Min &&
-                                    u_ref.sq_after[q].size_m1 <= SizeM1Max);
-          s_sq_model_cq : assert (32'(u_ref.sq_after[q].cq) < NumQ);
-          s_sq_model_base : assert (u_ref.sq_after[q].base[PageW-1:0] == '0 &&
-                                    (BaseW >= HaddrW || (u_ref.sq_after[q].base >> BaseW) == '0));
+          s_sq_deleting : assert (ram_sq[q].deleting == u_ref.sq_state[q].deleting);
+          s_sq_fn : assert (ram_sq[q].fn == u_ref.sq_state[q].fn);
+          s_sq_base : assert (ram_sq[q].base == u_ref.sq_state[q].base[HaddrW-1:PageW]);
+          s_sq_size : assert (ram_sq[q].size_m1 == u_ref.sq_state[q].size_m1);
+          s_sq_tail : assert (ram_sq[q].tail == u_ref.sq_state[q].tail);
+          s_sq_fetch : assert (ram_sq[q].fetch_head == u_ref.sq_state[q].fetch_head);
+          s_sq_cons : assert (ram_sq[q].cons_head == u_ref.sq_state[q].cons_head);
+          s_sq_cq : assert (ram_sq[q].cq == u_ref.sq_state[q].cq);
+          s_sq_prio : assert (ram_sq[q].prio == u_ref.sq_state[q].prio);
+          s_sq_inflight : assert (ram_sq[q].inflight == u_ref.sq_state[q].inflight);
+          s_sq_model_size : assert (u_ref.sq_state[q].size_m1 >= SizeM1Min &&
+                                    u_ref.sq_state[q].size_m1 <= SizeM1Max);
+          s_sq_model_cq : assert (32'(u_ref.sq_state[q].cq) < NumQ);
+          s_sq_model_base : assert (u_ref.sq_state[q].base[PageW-1:0] == '0 &&
+                                    (BaseW >= HaddrW || (u_ref.sq_state[q].base >> BaseW) == '0));
         end
-        s_cq_valid : assert (ram_cq[q].valid == u_ref.cq_after[q].valid);
+        s_cq_valid : assert (ram_cq[q].valid == u_ref.cq_state[q].valid);
         if (ram_cq[q].valid) begin
-          s_cq_fn : assert (ram_cq[q].fn == u_ref.cq_after[q].fn);
-          s_cq_base : assert (ram_cq[q].base == u_ref.cq_after[q].base[HaddrW-1:PageW]);
-          s_cq_size : assert (ram_cq[q].size_m1 == u_ref.cq_after[q].size_m1);
-          s_cq_tail : assert (ram_cq[q].tail == u_ref.cq_after[q].tail);
-          s_cq_head : assert (ram_cq[q].head == u_ref.cq_after[q].head);
-          s_cq_phase : assert (ram_cq[q].phase == u_ref.cq_after[q].phase);
-          s_cq_vec : assert (ram_cq[q].vec == u_ref.cq_after[q].vec);
-          s_cq_ien : assert (ram_cq[q].ien == u_ref.cq_after[q].ien);
-          s_cq_attached : assert (ram_cq[q].attached == u_ref.cq_after[q].attached);
-          s_cq_model_size : assert (u_ref.cq_after[q].size_m1 >= SizeM1Min &&
-                                    u_ref.cq_after[q].size_m1 <= SizeM1Max);
-          s_cq_model_base : assert (u_ref.cq_after[q].base[PageW-1:0] == '0 &&
-                                    (BaseW >= HaddrW || (u_ref.cq_after[q].base >> BaseW) == '0));
+          s_cq_fn : assert (ram_cq[q].fn == u_ref.cq_state[q].fn);
+          s_cq_base : assert (ram_cq[q].base == u_ref.cq_state[q].base[HaddrW-1:PageW]);
+          s_cq_size : assert (ram_cq[q].size_m1 == u_ref.cq_state[q].size_m1);
+          s_cq_tail : assert (ram_cq[q].tail == u_ref.cq_state[q].tail);
+          s_cq_head : assert (ram_cq[q].head == u_ref.cq_state[q].head);
+          s_cq_phase : assert (ram_cq[q].phase == u_ref.cq_state[q].phase);
+          s_cq_vec : assert (ram_cq[q].vec == u_ref.cq_state[q].vec);
+          s_cq_ien : assert (ram_cq[q].ien == u_ref.cq_state[q].ien);
+          s_cq_attached : assert (ram_cq[q].attached == u_ref.cq_state[q].attached);
+          s_cq_model_size : assert (u_ref.cq_state[q].size_m1 >= SizeM1Min &&
+                                    u_ref.cq_state[q].size_m1 <= SizeM1Max);
+          s_cq_model_base : assert (u_ref.cq_state[q].base[PageW-1:0] == '0 &&
+                                    (BaseW >= HaddrW || (u_ref.cq_state[q].base >> BaseW) == '0));
         end
       end
       if (rst_n && dut.sweep_busy) begin
@@ -450,6 +492,190 @@ module tnv_qctx_formal
     end
   end
 
+  // Operations already in the pipeline keep the requester rules they were
+  // accepted under, so that a short induction need not replay their acceptance
+  function automatic logic op_in_range(input tnv_qop_t r);
+    logic ok;
+    ok = 32'(r.sq) < NumQ && 32'(r.cq) < NumQ && 32'(r.fn) < 2 && r.op <= QopUnreserve;
+    if (r.op == QopCreateSq || r.op == QopCreateCq) begin
+      ok = ok && r.qsize_m1 >= SizeM1Min && r.qsize_m1 <= SizeM1Max &&
+          r.base[PageW-1:0] == '0 && (BaseW >= HaddrW || (r.base >> BaseW) == '0);
+    end
+    if (r.op == QopFetch) ok = ok && r.limit != '0;
+    if (r.op == QopConsume) ok = ok && r.value <= SizeM1Max;
+    return ok;
+  endfunction
+
+  logic [2:0] pend_structs;
+
+  always_comb begin
+    pend_structs = '0;
+    for (int unsigned d = 0; d < Depth; d++) begin
+      if (pend_valid[d] && is_struct(pend_op[d].op)) pend_structs += 1'b1;
+    end
+  end
+
+  for (genvar d = 0; d < Depth; d++) begin : g_pend_rules
+    tnv_qop_t p;
+
+    assign p = pend_op[d];
+
+    always_comb begin
+      if (rst_n && pend_valid[d]) s_pend_range : assert (op_in_range(p));
+      if (rst_n && pend_valid[d] && d < Depth - 1) begin
+        if (is_use(p.op)) s_pend_use_live : assert (u_ref.sq_state[p.sq].valid);
+        if (p.op == QopRewind) begin
+          s_pend_rewind_range : assert (p.value <= u_ref.sq_state[p.sq].size_m1);
+        end
+        if (p.op == QopCreateCq) s_pend_cq_free : assert (!cq_referenced[p.cq]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) s_pend_one_struct : assert (pend_structs <= 3'd1);
+  end
+
+  // Induction strengthening one operation ahead. The words in the pipeline are
+  // checked against the model's state after the operation in the write stage,
+  // so that the induction need not go back to the RAM read of every operation
+  // in flight.
+  function automatic logic sq_matches(input tnv_sq_ctx_t w, input tnv_ref_sq_t m);
+    if (w.valid != m.valid) return 1'b0;
+    if (!w.valid) return 1'b1;
+    return w.deleting == m.deleting && w.fn == m.fn && w.base == m.base[HaddrW-1:PageW] &&
+        w.size_m1 == m.size_m1 && w.tail == m.tail && w.fetch_head == m.fetch_head &&
+        w.cons_head == m.cons_head && w.cq == m.cq && w.prio == m.prio &&
+        w.inflight == m.inflight && QcntW'(w.avail) == used(m.tail, m.fetch_head, m.size_m1);
+  endfunction
+
+  function automatic logic cq_matches(input tnv_cq_ctx_t w, input tnv_ref_cq_t m);
+    if (w.valid != m.valid) return 1'b0;
+    if (!w.valid) return 1'b1;
+    return w.fn == m.fn && w.base == m.base[HaddrW-1:PageW] && w.size_m1 == m.size_m1 &&
+        w.tail == m.tail && w.head == m.head && w.phase == m.phase && w.vec == m.vec &&
+        w.ien == m.ien && w.attached == m.attached &&
+        QcntW'(w.credit) == QcntW'(m.size_m1) - used(m.tail, m.head, m.size_m1) - m.reserved;
+  endfunction
+
+  function automatic logic sq_word_ok(input tnv_sq_ctx_t w);
+    if (!w.valid) return 1'b1;
+    return w.tail <= w.size_m1 && w.fetch_head <= w.size_m1 && w.cons_head <= w.size_m1 &&
+        w.avail <= w.size_m1 &&
+        used(w.tail, w.cons_head, w.size_m1) ==
+        used(w.tail, w.fetch_head, w.size_m1) + used(w.fetch_head, w.cons_head, w.size_m1);
+  endfunction
+
+  function automatic logic cq_word_ok(input tnv_cq_ctx_t w);
+    if (!w.valid) return 1'b1;
+    return w.tail <= w.size_m1 && w.head <= w.size_m1 &&
+        QcntW'(w.credit) + used(w.tail, w.head, w.size_m1) <= QcntW'(w.size_m1);
+  endfunction
+
+  // Words once the write stage has written
+  tnv_sq_ctx_t next_sq[NumQ];
+  tnv_cq_ctx_t next_cq[NumQ];
+
+  for (genvar q = 0; q < NumQ; q++) begin : g_next
+    assign next_sq[q] = (dut.s3_valid && dut.s3_sq_write && 32'(dut.s3_sq_num) == q) ?
+        dut.s3_sq : ram_sq[q];
+    assign next_cq[q] = (dut.s3_valid && dut.s3_cq_write && 32'(dut.s3_cq_num) == q) ?
+        dut.s3_cq : ram_cq[q];
+
+    always_comb begin
+      if (rst_n && !dut.sweep_busy) begin
+        s_next_sq : assert (sq_matches(next_sq[q], u_ref.sq_after[q]) && sq_word_ok(next_sq[q]));
+        s_next_cq : assert (cq_matches(next_cq[q], u_ref.cq_after[q]) && cq_word_ok(next_cq[q]));
+      end
+    end
+  end
+
+  // What the compute stage sees: the RAM words as the write stage leaves
+  // them, and the CQ the model picks for its operation
+  tnv_ref_sq_t s2_model_sq;
+  logic s2_sq_based;
+  logic [QidW-1:0] s2_model_cq;
+
+  always_comb begin
+    s2_model_sq = u_ref.sq_after[0];
+    for (int unsigned q = 0; q < NumQ; q++) begin
+      if (32'(dut.s2_op.sq) == q) s2_model_sq = u_ref.sq_after[q];
+    end
+    s2_sq_based = dut.s2_op.op == QopSqDoorbell || dut.s2_op.op == QopFetch ||
+        dut.s2_op.op == QopConsume || dut.s2_op.op == QopRewind || dut.s2_op.op == QopPost ||
+        dut.s2_op.op == QopReserve || dut.s2_op.op == QopUnreserve ||
+        dut.s2_op.op == QopDeleteSq;
+    s2_model_cq = s2_sq_based ? s2_model_sq.cq : dut.s2_op.cq;
+    if (dut.s2_op.op == QopCreateSq) s2_model_cq = dut.s2_op.cq;
+    if (dut.s2_op.op == QopClear && s2_model_sq.valid) s2_model_cq = s2_model_sq.cq;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (dut.s1_valid && !(dut.lw_sq_valid && dut.lw_sq_num == dut.s1_op.sq)) begin
+        s_s1_sq_read : assert (tnv_sq_ctx_t'(dut.sq_rdata) == ram_sq[dut.s1_op.sq[AddrW-1:0]]);
+      end
+      if (dut.s1_valid) begin
+        s_s1_sq : assert (dut.s1_sq == next_sq[dut.s1_op.sq[AddrW-1:0]]);
+      end
+      if (dut.s2_valid) begin
+        s_s2_limit : assert (dut.s2_limit_cap == fetch_cap(dut.s2_op.limit));
+        s_s2_sq : assert (dut.s2_sq_fwd == next_sq[dut.s2_op.sq[AddrW-1:0]]);
+        if (!s2_sq_based || s2_model_sq.valid) begin
+          s_s2_cq_num : assert (dut.s2_cq_num == s2_model_cq);
+        end
+      end
+      if (dut.s2_valid && 32'(dut.s2_cq_num) < NumQ) begin
+        if (!dut.s2_cq_from_s3 && !dut.s2_cq_from_last) begin
+          s_s2_cq_read : assert (tnv_cq_ctx_t'(dut.cq_rdata) == ram_cq[dut.s2_cq_num[AddrW-1:0]]);
+        end
+        s_s2_cq : assert (dut.s2_cq_fwd == next_cq[dut.s2_cq_num[AddrW-1:0]]);
+      end
+    end
+  end
+
+  // The model's own state stays within the rules, before and after the
+  // operation in the write stage
+  function automatic logic model_sq_ok(input tnv_ref_sq_t m);
+    if (!m.valid) return 1'b1;
+    return m.size_m1 >= SizeM1Min && m.size_m1 <= SizeM1Max && m.tail <= m.size_m1 &&
+        m.fetch_head <= m.size_m1 && m.cons_head <= m.size_m1 && 32'(m.cq) < NumQ &&
+        used(m.tail, m.cons_head, m.size_m1) ==
+        used(m.tail, m.fetch_head, m.size_m1) + used(m.fetch_head, m.cons_head, m.size_m1) &&
+        32'(m.fn) < 2 && 32'(m.inflight) <= SizeMax && m.base[PageW-1:0] == '0 &&
+        (BaseW >= HaddrW || (m.base >> BaseW) == '0);
+  endfunction
+
+  function automatic logic model_cq_ok(input tnv_ref_cq_t m);
+    if (!m.valid) return 1'b1;
+    return m.size_m1 >= SizeM1Min && m.size_m1 <= SizeM1Max && m.tail <= m.size_m1 &&
+        m.head <= m.size_m1 && m.reserved <= QcntW'(m.size_m1) &&
+        used(m.tail, m.head, m.size_m1) + m.reserved <= QcntW'(m.size_m1) &&
+        32'(m.fn) < 2 && 32'(m.attached) <= NumQ && m.base[PageW-1:0] == '0 &&
+        (BaseW >= HaddrW || (m.base >> BaseW) == '0);
+  endfunction
+
+  for (genvar q = 0; q < NumQ; q++) begin : g_model_ok
+    always_comb begin
+      if (rst_n) begin
+        s_model_sq : assert (model_sq_ok(u_ref.sq_state[q]) && model_sq_ok(u_ref.sq_after[q]));
+        s_model_cq : assert (model_cq_ok(u_ref.cq_state[q]) && model_cq_ok(u_ref.cq_after[q]));
+        if (!dut.sweep_busy || 32'(q) < 32'(dut.sweep_addr)) begin
+          s_sq_cq_range : assert (32'(ram_sq[q].cq) < NumQ);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (dut.s2_valid) s_s2_cq_range : assert (32'(dut.s2_cq_num) < NumQ);
+      if (dut.s3_valid) begin
+        s_s3_cq_range : assert (32'(dut.s3_cq_num) < NumQ && 32'(dut.s3_sq.cq) < NumQ);
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       s_s1 : assert (dut.s1_valid == pend_valid[0]);
@@ -459,6 +685,7 @@ module tnv_qctx_formal
       s_sweep_empty : assert (!dut.sweep_busy || (!pend_valid[0] && !pend_valid[1] &&
                                                  !pend_valid[2] && !pend_valid[3]));
       s_sweep_addr : assert (!dut.sweep_busy || 32'(dut.sweep_addr) < NumQ);
+      s_sweep_last : assert (!dut.sweep_busy || (!dut.lw_sq_valid && !dut.lw_cq_valid));
       if (pend_valid[0]) s_s1_op : assert (dut.s1_op == pend_op[0] && dut.s1_src == pend_src[0]);
       if (pend_valid[1]) s_s2_op : assert (dut.s2_op == pend_op[1] && dut.s2_src == pend_src[1]);
       if (pend_valid[2]) begin

@@ -5,6 +5,7 @@
 // an outcome open, the model takes the block's own answer from the result.
 module tnv_qctx_ref
   import tnv_pkg::*;
+  import tnv_qctx_ref_pkg::*;
 #(
     parameter int unsigned NumQ = 3
 ) (
@@ -39,382 +40,55 @@ module tnv_qctx_ref
     output logic post_room
 );
 
-  localparam int unsigned PageBits = 12;
-  localparam int unsigned ResW = QcntW;
-  localparam int unsigned FlightBits = TagW + 1;
-  localparam int unsigned AttachBits = QidW + 1;
-
-  typedef struct packed {
-    logic valid;
-    logic deleting;
-    logic [FnW-1:0] fn;
-    logic [HaddrW-1:0] base;
-    logic [QptrW-1:0] size_m1;
-    logic [QptrW-1:0] tail;
-    logic [QptrW-1:0] fetch_head;
-    logic [QptrW-1:0] cons_head;
-    logic [QidW-1:0] cq;
-    logic [1:0] prio;
-    logic [FlightBits-1:0] inflight;
-  } sq_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [FnW-1:0] fn;
-    logic [HaddrW-1:0] base;
-    logic [QptrW-1:0] size_m1;
-    logic [QptrW-1:0] tail;
-    logic [QptrW-1:0] head;
-    logic phase;
-    logic [ResW-1:0] reserved;
-    logic [VecW-1:0] vec;
-    logic ien;
-    logic [AttachBits-1:0] attached;
-  } cq_t;
-
-  sq_t sq_state[NumQ];
-  cq_t cq_state[NumQ];
-  sq_t sq_after[NumQ];
-  cq_t cq_after[NumQ];
-
-  // Ring helpers, counts in entries
-  function automatic logic [QcntW-1:0] used(input logic [QptrW-1:0] to, input logic [QptrW-1:0] from,
-                                            input logic [QptrW-1:0] size_m1);
-    logic [QcntW-1:0] size;
-    size = QcntW'(size_m1) + 1'b1;
-    if (to >= from) return QcntW'(to) - QcntW'(from);
-    return QcntW'(to) + size - QcntW'(from);
-  endfunction
-
-  function automatic logic [QptrW-1:0] advance(input logic [QptrW-1:0] ptr, input logic [QcntW-1:0] n,
-                                               input logic [QptrW-1:0] size_m1);
-    logic [QcntW:0] sum;
-    logic [QcntW:0] size;
-    size = (QcntW + 1)'(size_m1) + 1'b1;
-    sum = (QcntW + 1)'(ptr) + (QcntW + 1)'(n);
-    if (sum >= size) sum = sum - size;
-    return QptrW'(sum);
-  endfunction
-
-  function automatic logic [QcntW-1:0] credit_of(input cq_t c);
-    return QcntW'(c.size_m1) - used(c.tail, c.head, c.size_m1) - c.reserved;
-  endfunction
-
-  function automatic logic [QcntW-1:0] min2(input logic [QcntW-1:0] a, input logic [QcntW-1:0] b);
-    return (a < b) ? a : b;
-  endfunction
-
-  // Operation classes
-  logic sq_op;
-
-  assign sq_op = (op.op == QopSqDoorbell) || (op.op == QopFetch) || (op.op == QopConsume) ||
-      (op.op == QopRewind) || (op.op == QopPost) || (op.op == QopReserve) ||
-      (op.op == QopUnreserve) || (op.op == QopDeleteSq);
-
-  sq_t sq_now;
-  cq_t cq_now;
+  tnv_ref_sq_t sq_state[NumQ];
+  tnv_ref_cq_t cq_state[NumQ];
+  tnv_ref_sq_t sq_after[NumQ];
+  tnv_ref_cq_t cq_after[NumQ];
+  tnv_ref_sq_t [NumQ-1:0] sq_before_bits;
+  tnv_ref_cq_t [NumQ-1:0] cq_before_bits;
+  tnv_ref_sq_t [NumQ-1:0] sq_after_bits;
+  tnv_ref_cq_t [NumQ-1:0] cq_after_bits;
   logic [QidW-1:0] cq_index;
 
-  always_comb begin
-    sq_now = sq_state[0];
-    for (int unsigned q = 0; q < NumQ; q++) if (32'(op.sq) == q) sq_now = sq_state[q];
-    cq_index = sq_op ? sq_now.cq : op.cq;
-    if (op.op == QopCreateSq) cq_index = op.cq;
-    if (op.op == QopClear && sq_now.valid) cq_index = sq_now.cq;
-    cq_now = cq_state[0];
-    for (int unsigned q = 0; q < NumQ; q++) if (32'(cq_index) == q) cq_now = cq_state[q];
+  for (genvar q = 0; q < NumQ; q++) begin : g_state
+    assign sq_before_bits[q] = sq_state[q];
+    assign cq_before_bits[q] = cq_state[q];
+    assign sq_after[q] = sq_after_bits[q];
+    assign cq_after[q] = cq_after_bits[q];
   end
 
-  // One operation
-  sq_t sq_new;
-  cq_t cq_new;
-  logic [QcntW-1:0] fetch_room;
-  logic [QcntW-1:0] fetch_n;
-  logic [QcntW-1:0] fetch_need;
-  logic [QcntW-1:0] sq_avail_now;
-  logic [QcntW-1:0] cq_credit_now;
-  logic [QcntW-1:0] block_left;
-  logic [QcntW-1:0] wrap_left;
-  logic sq_shown;
-  logic cq_shown;
+  tnv_qctx_ref_step #(
+      .NumQ(NumQ)
+  ) u_step (
+      .sq_state(sq_before_bits),
+      .cq_state(cq_before_bits),
+      .op_valid(op_valid),
+      .op(op),
+      .seen_err(seen_err),
+      .expect_ok(expect_ok),
+      .expect_err(expect_err),
+      .err_open(err_open),
+      .expect_count(expect_count),
+      .expect_slot(expect_slot),
+      .expect_addr(expect_addr),
+      .expect_wrap_split(expect_wrap_split),
+      .expect_phase(expect_phase),
+      .expect_sqhd(expect_sqhd),
+      .check_count(check_count),
+      .check_slot(check_slot),
+      .check_phase(check_phase),
+      .check_sqhd(check_sqhd),
+      .check_avail(check_avail),
+      .expect_avail(expect_avail),
+      .check_credit(check_credit),
+      .expect_credit(expect_credit),
+      .post_room(post_room),
+      .sq_after(sq_after_bits),
+      .cq_after(cq_after_bits),
+      .cq_index(cq_index)
+  );
 
-  always_comb begin
-    sq_new = sq_now;
-    cq_new = cq_now;
-    expect_ok = 1'b1;
-    expect_err = QerrNone;
-    err_open = 1'b0;
-    expect_count = '0;
-    expect_slot = '0;
-    expect_addr = '0;
-    expect_wrap_split = 1'b0;
-    expect_phase = 1'b0;
-    expect_sqhd = '0;
-    check_count = 1'b1;
-    check_slot = 1'b0;
-    check_phase = 1'b0;
-    check_sqhd = 1'b0;
-    sq_shown = 1'b0;
-    cq_shown = 1'b0;
-    post_room = 1'b1;
-
-    sq_avail_now = used(sq_now.tail, sq_now.fetch_head, sq_now.size_m1);
-    cq_credit_now = credit_of(cq_now);
-    block_left = QcntW'(8) - QcntW'(sq_now.fetch_head[2:0]);
-    wrap_left = QcntW'(sq_now.size_m1) + 1'b1 - QcntW'(sq_now.fetch_head);
-    fetch_room = min2(block_left, wrap_left);
-    fetch_need = op.pair ? QcntW'(2) : QcntW'(1);
-    fetch_n = min2(min2(sq_avail_now, cq_credit_now), min2(op.limit, fetch_room));
-    if (fetch_n < fetch_need) fetch_n = fetch_need;
-
-    unique case (op.op)
-      QopSqDoorbell: begin
-        if (!sq_now.valid || sq_now.deleting || sq_now.fn != op.fn) begin
-          expect_err = QerrInvalidDoorbell;
-        end else if (op.value > sq_now.size_m1 ||
-                     used(op.value, sq_now.fetch_head, sq_now.size_m1) < sq_avail_now) begin
-          expect_err = QerrInvalidValue;
-          sq_shown = 1'b1;
-        end else if (sq_now.cons_head != sq_now.fetch_head &&
-                     used(op.value, sq_now.cons_head, sq_now.size_m1) <
-                     used(sq_now.tail, sq_now.cons_head, sq_now.size_m1)) begin
-          // A tail between the consumed and fetch heads can go either way
-          err_open = 1'b1;
-          expect_err = seen_err;
-          sq_shown = 1'b1;
-          if (seen_err == QerrNone) sq_new.tail = op.value;
-          else expect_ok = (seen_err == QerrInvalidValue);
-        end else begin
-          sq_new.tail = op.value;
-          sq_shown = 1'b1;
-        end
-      end
-
-      QopCqDoorbell: begin
-        if (!cq_now.valid || cq_now.fn != op.fn) begin
-          expect_err = QerrInvalidDoorbell;
-        end else if (op.value > cq_now.size_m1 ||
-                     used(op.value, cq_now.head, cq_now.size_m1) >
-                     used(cq_now.tail, cq_now.head, cq_now.size_m1)) begin
-          expect_err = QerrInvalidValue;
-          cq_shown = 1'b1;
-        end else begin
-          cq_new.head = op.value;
-          cq_shown = 1'b1;
-        end
-      end
-
-      QopFetch: begin
-        if (!sq_now.valid || !cq_now.valid) begin
-          err_open = 1'b1;
-          expect_err = seen_err;
-          expect_ok = (seen_err != QerrNone);
-        end else if (sq_now.deleting || sq_avail_now < fetch_need) begin
-          expect_err = QerrNoEffect;
-          // An empty SQ whose CQ is also out of credit may report either
-          if (cq_credit_now < fetch_need) begin
-            err_open = 1'b1;
-            expect_err = seen_err;
-            expect_ok = (seen_err == QerrNoEffect) || (seen_err == QerrCqFull);
-          end
-        end else if (cq_credit_now < fetch_need) begin
-          expect_err = QerrCqFull;
-        end else begin
-          expect_count = fetch_n;
-          check_slot = 1'b1;
-          expect_slot = sq_now.fetch_head;
-          expect_addr = sq_now.base + (HaddrW'(sq_now.fetch_head) << 6);
-          expect_wrap_split = op.pair && (wrap_left == QcntW'(1));
-          sq_new.fetch_head = advance(sq_now.fetch_head, fetch_n, sq_now.size_m1);
-          sq_new.inflight = sq_now.inflight + FlightBits'(fetch_n);
-          cq_new.reserved = cq_now.reserved + fetch_n;
-        end
-        sq_shown = sq_now.valid;
-        cq_shown = sq_now.valid && cq_now.valid;
-      end
-
-      QopConsume: begin
-        if (!sq_now.valid) begin
-          err_open = 1'b1;
-          expect_err = seen_err;
-          expect_ok = (seen_err != QerrNone);
-        end else begin
-          sq_new.cons_head = advance(sq_now.cons_head, QcntW'(op.value), sq_now.size_m1);
-          check_sqhd = 1'b1;
-          expect_sqhd = sq_new.cons_head;
-          sq_shown = 1'b1;
-          cq_shown = cq_now.valid;
-        end
-      end
-
-      QopRewind: begin
-        if (!sq_now.valid || !cq_now.valid) begin
-          err_open = 1'b1;
-          expect_err = seen_err;
-          expect_ok = (seen_err != QerrNone);
-        end else if (op.value > sq_now.size_m1 ||
-                     sq_now.fetch_head != advance(op.value, QcntW'(1), sq_now.size_m1)) begin
-          expect_err = QerrNoEffect;
-        end else begin
-          sq_new.fetch_head = op.value;
-          sq_new.inflight = sq_now.inflight - 1'b1;
-          cq_new.reserved = cq_now.reserved - 1'b1;
-        end
-        sq_shown = sq_now.valid;
-        cq_shown = sq_now.valid && cq_now.valid;
-      end
-
-      QopPost: begin
-        if (!sq_now.valid || !cq_now.valid) begin
-          err_open = 1'b1;
-          expect_err = seen_err;
-          expect_ok = (seen_err != QerrNone);
-        end else begin
-          check_slot = 1'b1;
-          expect_slot = cq_now.tail;
-          expect_addr = cq_now.base + (HaddrW'(cq_now.tail) << 4);
-          check_phase = 1'b1;
-          expect_phase = cq_now.phase;
-          post_room = (used(cq_now.tail, cq_now.head, cq_now.size_m1) < QcntW'(cq_now.size_m1)) &&
-              (cq_now.reserved != '0);
-          check_sqhd = 1'b1;
-          expect_sqhd = sq_now.cons_head;
-          sq_new.inflight = sq_now.inflight - 1'b1;
-          expect_count = QcntW'(sq_new.inflight);
-          cq_new.tail = advance(cq_now.tail, QcntW'(1), cq_now.size_m1);
-          cq_new.reserved = cq_now.reserved - 1'b1;
-          if (cq_now.tail == cq_now.size_m1) cq_new.phase = !cq_now.phase;
-        end
-        sq_shown = sq_now.valid;
-        cq_shown = sq_now.valid && cq_now.valid;
-      end
-
-      QopReserve: begin
-        if (!sq_now.valid || !cq_now.valid) begin
-          err_open = 1'b1;
-          expect_err = seen_err;
-          expect_ok = (seen_err != QerrNone) && (seen_err != QerrCqFull);
-        end else if (cq_credit_now == '0) begin
-          expect_err = QerrCqFull;
-        end else begin
-          cq_new.reserved = cq_now.reserved + 1'b1;
-        end
-        sq_shown = sq_now.valid;
-        cq_shown = sq_now.valid && cq_now.valid;
-      end
-
-      QopUnreserve: begin
-        if (!sq_now.valid || !cq_now.valid) begin
-          err_open = 1'b1;
-          expect_err = seen_err;
-          expect_ok = (seen_err != QerrNone);
-        end else begin
-          cq_new.reserved = cq_now.reserved - 1'b1;
-        end
-        sq_shown = sq_now.valid;
-        cq_shown = sq_now.valid && cq_now.valid;
-      end
-
-      QopCreateSq: begin
-        if (sq_now.valid) begin
-          expect_err = QerrInUse;
-        end else if (!cq_now.valid) begin
-          expect_err = QerrNoQueue;
-        end else begin
-          sq_new = '0;
-          sq_new.valid = 1'b1;
-          sq_new.fn = op.fn;
-          sq_new.base = op.base;
-          sq_new.size_m1 = op.qsize_m1;
-          sq_new.cq = op.cq;
-          sq_new.prio = op.prio;
-          cq_new.attached = cq_now.attached + 1'b1;
-          sq_shown = 1'b1;
-          cq_shown = 1'b1;
-        end
-      end
-
-      QopCreateCq: begin
-        if (cq_now.valid) begin
-          expect_err = QerrInUse;
-        end else begin
-          cq_new = '0;
-          cq_new.valid = 1'b1;
-          cq_new.fn = op.fn;
-          cq_new.base = op.base;
-          cq_new.size_m1 = op.qsize_m1;
-          cq_new.phase = 1'b1;
-          cq_new.vec = op.vec;
-          cq_new.ien = op.ien;
-          cq_shown = 1'b1;
-        end
-      end
-
-      QopDeleteSq: begin
-        if (!sq_now.valid) begin
-          expect_err = QerrNoQueue;
-        end else if (sq_now.inflight != '0) begin
-          expect_err = QerrInUse;
-          expect_count = QcntW'(sq_now.inflight);
-          sq_new.deleting = 1'b1;
-          sq_shown = 1'b1;
-          cq_shown = cq_now.valid;
-        end else begin
-          sq_new.valid = 1'b0;
-          sq_new.deleting = 1'b0;
-          if (cq_now.valid) cq_new.attached = cq_now.attached - 1'b1;
-          cq_shown = cq_now.valid;
-        end
-      end
-
-      QopDeleteCq: begin
-        if (!cq_now.valid) begin
-          expect_err = QerrNoQueue;
-        end else if (cq_now.attached != '0) begin
-          expect_err = QerrInUse;
-          cq_shown = 1'b1;
-        end else begin
-          cq_new.valid = 1'b0;
-        end
-      end
-
-      QopClear: begin
-        sq_new.valid = 1'b0;
-        sq_new.deleting = 1'b0;
-        if (sq_now.valid && cq_index != op.cq) begin
-          if (cq_now.valid) cq_new.attached = cq_now.attached - 1'b1;
-        end else begin
-          cq_new.valid = 1'b0;
-        end
-      end
-
-      default: begin
-        err_open = 1'b1;
-        expect_err = seen_err;
-      end
-    endcase
-
-    // State after the operation, for the queues the result may show
-    check_avail = sq_shown && sq_new.valid;
-    expect_avail = used(sq_new.tail, sq_new.fetch_head, sq_new.size_m1);
-    check_credit = cq_shown && cq_new.valid;
-    expect_credit = credit_of(cq_new);
-  end
-
-  // State after the operation, and applied in result order
-  logic sq_touched;
-
-  assign sq_touched = sq_op || (op.op == QopCreateSq) || (op.op == QopClear);
-
-  always_comb begin
-    for (int unsigned q = 0; q < NumQ; q++) begin
-      sq_after[q] = sq_state[q];
-      cq_after[q] = cq_state[q];
-      if (op_valid && sq_touched && 32'(op.sq) == q) sq_after[q] = sq_new;
-      if (op_valid && 32'(cq_index) == q) cq_after[q] = cq_new;
-    end
-  end
-
+  // Applied in result order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned q = 0; q < NumQ; q++) begin
