@@ -2,11 +2,15 @@
 # Runs every formal proof; a failed, undecided or missing proof fails the run unless it is listed as known
 set -uo pipefail
 out=${1:-build/formal}
+# Each process of a run is stopped after FORMAL_TIMEOUT CPU seconds, so that
+# the limit holds whatever else shares the machine, and the whole run after
+# four times that in wall-clock seconds
 limit=${FORMAL_TIMEOUT:-1800}
-# Half the cores, and two on a small machine, where one run at a time would
-# leave a core idle behind the longest proof
+backstop=$((limit * 4))
+# Half the cores, and at least two, so that a small machine does not leave a
+# core idle behind the longest proof
 cores=$(nproc)
-jobs=${FORMAL_JOBS:-$((cores > 4 ? cores / 2 : 2))}
+jobs=${FORMAL_JOBS:-$((cores / 2 > 2 ? cores / 2 : 2))}
 [ "$jobs" -ge 1 ] || jobs=1
 here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$out"
@@ -63,12 +67,28 @@ child_cpu() {
   rm -f "$1"
 }
 
+# The command with both limits
+limited() {
+  sh -c 'ulimit -t "$0" && exec "$@"' "$limit" timeout "$backstop" "$@"
+}
+
+# Which limit stopped a run, if any
+stopped_by() {
+  local rc=$1 log=$2
+  if [ "$rc" -eq 124 ]; then
+    echo "TIMEOUT after ${backstop} s wall-clock"
+  elif [ "$rc" -eq 152 ] || [ "$rc" -eq 137 ] ||
+    grep -q "returncode=-24\|returncode=-9\b\|returncode=152\|returncode=137" "$log"; then
+    echo "CPU LIMIT of ${limit} s"
+  fi
+}
+
 run_proof() {
-  local name=$1 dir=$2 file=$3 task=$4 kind="${*:5}" start rc took cpu status
+  local name=$1 dir=$2 file=$3 task=$4 kind="${*:5}" start rc took cpu status stop
   [ "$task" = - ] && task=""
   start=$(date +%s)
   # shellcheck disable=SC2086
-  (cd "$here/$dir" && timeout "$limit" sby -f "$file.sby" $task -d "$out/$name" > "$out/$name.log" 2>&1)
+  (cd "$here/$dir" && limited sby -f "$file.sby" $task -d "$out/$name" > "$out/$name.log" 2>&1)
   rc=$?
   took=$(($(date +%s) - start))
   child_cpu "$out/$name.times" > "$out/$name.cpu"
@@ -77,20 +97,21 @@ run_proof() {
   if [ "$rc" -eq 0 ] && [ "$status" = PASS ]; then
     echo "formal: $name passed, $kind (${took} s, cpu ${cpu} s)"
   else
-    [ "$rc" -eq 124 ] && status="TIMEOUT after ${limit} s"
+    stop=$(stopped_by "$rc" "$out/$name.log")
+    [ -n "$stop" ] && status=$stop
     echo "formal: $name FAILED: ${status:-no status} (${took} s, cpu ${cpu} s, see $out/$name.log)"
     grep -h "failed assertion\|counterexample\|unreached cover" "$out/$name.log" | sed 's/^/  /' | head -5
   fi
 }
 
 run_sim() {
-  local list=$1 top=$2 seed=$3 test=${4:-} name plus start rc took cpu
+  local list=$1 top=$2 seed=$3 test=${4:-} name plus start rc took cpu stop
   name="sim_${top}${test:+_$test}"
   [[ "$list" == *enterprise* ]] && name="${name}_enterprise"
   plus=${test:++test=$test}
   start=$(date +%s)
   # shellcheck disable=SC2086
-  (cd "$here/.." && timeout "$limit" $SIM_RUN -f "$list" --top "$top" $SIM_SEED "$seed" \
+  (cd "$here/.." && limited $SIM_RUN -f "$list" --top "$top" $SIM_SEED "$seed" \
     $plus > "$out/$name.log" 2>&1)
   rc=$?
   took=$(($(date +%s) - start))
@@ -99,7 +120,8 @@ run_sim() {
   if [ "$rc" -eq 0 ] && ! grep -q "u_check[a-z_]*\." "$out/$name.log"; then
     echo "formal: $name checkers held (${took} s, cpu ${cpu} s)"
   else
-    echo "formal: $name FAILED (rc $rc, ${took} s, cpu ${cpu} s, see $out/$name.log)"
+    stop=$(stopped_by "$rc" "$out/$name.log")
+    echo "formal: $name FAILED (${stop:-rc $rc}, ${took} s, cpu ${cpu} s, see $out/$name.log)"
   fi
 }
 
