@@ -34,17 +34,19 @@ Targets and checks not yet met or run
        stalls and misses are given in the verification plan, section
        Protection information model and corrupted runs.
    * - formal proofs
-     - ``make formal`` runs in CI. Its run with default parallelism, on a
-       machine shared with other jobs (load average 45 to 60 on 8 cores),
-       failed: ``qctx`` and
-       ``cpl_cover``, which passed before in 234 s and 229 s, reached the
-       1800 s limit. A later run with four jobs, at a load average of 24
-       falling to 3, passed every run. ``qctx3``, the queue context proof at three queues, is
-       a known failure (formal/known_failures.txt) and runs only with
-       ``FORMAL_FULL``, not in CI. Its induction step has
-       not finished within that limit in any run, even cut down to two
-       requesters and queue bases below 64 KiB, so a queue number compare
-       that drops a bit is still not looked for. The
+     - ``make formal`` runs in CI, every proof in it passes, and none is
+       listed as a known failure. The queue context proof runs at two queues
+       of two to four entries with five requesters (``qctx``) and at three
+       queues of four entries (``qctx3``), both by k-induction at depth 1 in
+       eleven tasks of one group of properties each (Formal proofs, How the
+       queue context induction closes). ``qctx3`` has two requesters and
+       queue bases below 64 KiB, so more requesters and high base bits are
+       proved at two queues only. At three queues with five requesters and
+       full bases, two of the eleven tasks were run and closed, the
+       requester budget task had not finished after five minutes, and the
+       other eight were not run, so that size is not proved.
+       The queue context proof assumes that UNRESERVE gives back only a
+       reservation no command holds, so the real AER flow is outside it. The
        ``tnv_cpl`` half of "one completion entry per command, never into a
        full CQ" closes by k-induction at depth 4 for one request followed
        from RESERVE and POST to its entry, and shows that an entry is written
@@ -55,25 +57,17 @@ Targets and checks not yet met or run
        and the request's own RESERVE and POST succeed with interrupts off.
        The wait of a ``reserve`` request in its lane for a slot and the delay
        from MSI-X messages are not bounded, and its simulator twin checks the
-       entry step only. The queue context proof, which also gives the queue
-       context half, runs at two queues of two to four entries with five
-       requesters, and at three queues of four entries with two requesters
-       and queue bases below 64 KiB (``qctx3``), both by k-induction at depth
-       5. The tag pool proof (four tags, depth 6) and the
+       entry step only. The tag pool proof (four tags, depth 6) and the
        back-end tag order proof at two and four tags (depth 8) close, and the
        release queue bound of ``tnv_be`` is proved at those sizes only.
        "No host request after enable falls" closes on ``tnv_rst`` with the
        host read and write engines and two functions: bounded at depth 48,
        and by k-induction at depth 4. A reset takes about 44 cycles, so the
        bounded run reaches a window's end only in its last steps, and window
-       ends rest mostly on the induction. The queue context proof assumes
-       that UNRESERVE gives back only a reservation no command holds, so the
-       real AER flow is outside it. On that machine the whole run took 44
-       minutes with four runs at a time. A run pinned to two cores
-       (``taskset -c 0,1``), started beside it, passed in 68 minutes with
-       ``qctx3`` as its known failure, while the load fell to about 11 at its
-       end. Times and depths of each run are in the Results of Formal
-       proofs.
+       ends rest mostly on the induction. The last whole run, two runs at a
+       time on a shared machine, took 34 minutes and 2,545 CPU seconds
+       (Formal proofs, Results). The longest single run, ``cpl_cover``
+       (346 CPU seconds), was not made shorter.
    * - coverage
      - ``make coverage`` is not in CI, because no whole run of the present
        tree has finished and its time would take ``make ci`` past the CI

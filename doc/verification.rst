@@ -985,10 +985,10 @@ than cores and no single job as long as that quotient.
      - 12 min
      - 45 min
    * - ``make formal``
-     - measured by its own run (Formal proofs, Results): 14 min with one
-       proof at a time on two cores
-     - 4 min
-     - 14 min
+     - 42 min (2,545 CPU seconds), measured by ``make formal`` (Formal
+       proofs, Results)
+     - 11 min
+     - 21 min
    * - ``make mutants``
      - not measured: 30 unit testbench runs in the simulator, taken as
        10 min
