@@ -23,11 +23,14 @@ export MACRO_PLACE_HALO = 2 2
 export POST_MACRO_PLACE_TCL = $(PNR_HOME)/macro_snap.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
-# Floorplan. A unit with many ports for its cells gets a lower utilization,
-# so that its edge holds a pin on every M4 and M5 track it needs.
+# Floorplan. Pins go on M4 and M6 at the sides and on M5 and M7 at the top
+# and bottom. A unit with many ports for its cells gets a lower
+# utilization, so that its edge holds a pin for every port.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 PNR_UTILIZATION_tnv_regs = 12
 PNR_UTILIZATION_tnv_fn = 6
-PNR_UTILIZATION_tnv_pi = 9
+PNR_UTILIZATION_tnv_pi = 20
 PNR_UTILIZATION_tnv_rst = 35
 PNR_UTILIZATION_tnv_cpl = 16
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_TOP)),40)
