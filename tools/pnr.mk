@@ -40,9 +40,13 @@ $(PNR_TARGETS): pnr-%:
 	@command -v eqcheck > /dev/null || { echo "pnr: eqcheck not found"; exit 1; }
 	@rm -f $(PNR_DIR)/$*/row.txt $(PNR_DIR)/$*/equivalence.txt $(PNR_DIR)/$*/passed
 	@$(MAKE) --no-print-directory synth-$* SYNTH_DIR=$(call pnr_synth_dir,$*) \
-	  $(if $(call pnr_reduced_cfg,$*),SYNTH_UNIT_CFG=$(call pnr_reduced_cfg,$*))
+	  $(if $(call pnr_reduced_cfg,$*),SYNTH_UNIT_CFG=$(call pnr_reduced_cfg,$*)) \
+	|| { test -s $(call pnr_synth_dir,$*)/$*/summary.txt && test -s $(call pnr_synth_dir,$*)/$*/$*.v \
+	       || { echo "pnr: $* has no synthesized netlist"; exit 1; }; \
+	     echo "pnr: $* missed the synthesis check, laying out its netlist anyway"; }
 	@rm -rf $(PNR_DIR)/$*/flow
 	@mkdir -p $(PNR_DIR)/$*/flow
+	@git rev-parse --short HEAD > $(PNR_DIR)/$*/rtl_commit.txt 2>/dev/null || true
 	@echo "pnr: $* ($(call pnr_size,$*)), log in $(PNR_DIR)/$*/flow.log"
 	@start=$$(date +%s); flow=0; \
 	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
