@@ -38,6 +38,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
+# Route passes. A unit without macros has closed in a few passes. With
+# macros, the violations at their pins inside the supply strap rows do not
+# clear, so we stop after 20 passes rather than 64.
+export DETAILED_ROUTE_END_ITERATION = 20
+
 # Recovery and removal are timed only once the reset tree is buffered
 export PRE_FLOORPLAN_TCL = $(PNR_HOME)/unplaced.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(PNR_HOME)/unplaced.tcl
