@@ -38,10 +38,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
-# Route passes. A unit without macros has closed in a few passes. With
-# macros, the violations at their pins inside the supply strap rows do not
-# clear, so we stop after 20 passes rather than 64.
-export DETAILED_ROUTE_END_ITERATION = 20
+# Route passes. About a quarter of the macros' signal pins lie in the rows
+# of their own M4 supply straps, closer to the strap than the wide-metal
+# spacing, and the router cannot clear those violations. A unit with macros
+# therefore stops after five passes, and the others keep the flow's 64.
+PNR_MACRO_UNITS = tnv_qctx tnv_rst tnv_cpl tnv_dptr tnv_be tnv_cmd tnv_dma tnv_client_top
+export DETAILED_ROUTE_END_ITERATION = $(if $(filter $(PNR_TOP),$(PNR_MACRO_UNITS)),5,64)
 
 # Recovery and removal are timed only once the reset tree is buffered
 export PRE_FLOORPLAN_TCL = $(PNR_HOME)/unplaced.tcl
