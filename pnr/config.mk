@@ -36,13 +36,16 @@ PNR_UTILIZATION_tnv_cpl = 16
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_TOP)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.55
+# Cells kept further apart where routing beside the macro pin edges runs
+# out of M5 tracks
+PNR_PLACE_DENSITY_tnv_cpl = 0.40
+export PLACE_DENSITY = $(or $(PNR_PLACE_DENSITY_$(PNR_TOP)),0.55)
 
-# Route passes. About a quarter of the macros' signal pins lie in the rows
-# of their own M4 supply straps, closer to the strap than the wide-metal
-# spacing, and the router cannot clear those violations. A unit with macros
-# therefore stops after five passes, and the others keep the flow's 64.
-PNR_MACRO_UNITS = tnv_qctx tnv_rst tnv_cpl tnv_dptr tnv_be tnv_cmd tnv_dma tnv_client_top
+# Route passes. On a unit with macros each pass takes minutes and leaves
+# thousands of violations at the macro pins, which the router's closing
+# step after the last pass clears to a few dozen. Such a unit stops after
+# five passes to keep its run near half an hour on this machine, and the
+# others keep the flow's 64.
 export DETAILED_ROUTE_END_ITERATION = $(if $(filter $(PNR_TOP),$(PNR_MACRO_UNITS)),5,64)
 
 # Recovery and removal are timed only once the reset tree is buffered
