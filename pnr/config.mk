@@ -46,6 +46,7 @@ export PLACE_DENSITY = $(or $(PNR_PLACE_DENSITY_$(PNR_TOP)),0.55)
 # step after the last pass clears to a few dozen. Such a unit stops after
 # five passes to keep its run near half an hour on this machine, and the
 # others keep the flow's 64.
+PNR_MACRO_UNITS = tnv_qctx tnv_rst tnv_cpl tnv_dptr tnv_be tnv_cmd tnv_dma tnv_client_top
 export DETAILED_ROUTE_END_ITERATION = $(if $(filter $(PNR_TOP),$(PNR_MACRO_UNITS)),5,64)
 
 # Recovery and removal are timed only once the reset tree is buffered
