@@ -99,46 +99,46 @@ Targets and checks not yet met or run
        runs are cut to a quarter under coverage. The next lever is a lower
        optimization level for the coverage builds, not yet tried.
    * - layout
-     - ``make pnr`` has been run unit by unit through ``pnr-<unit>``, on
-       earlier RTL, one unit at a time on four cores (README,
-       Layout). ``tnv_regs`` and ``tnv_fn`` pass: every net routed, no
-       router violation, setup and hold met at WC and BC, and the routed
-       netlist proved equal to its RTL. ``tnv_qctx`` ends with 163 router
-       violations and ``tnv_pi`` misses hold (both below), and their routed
-       netlists were also proved equal to their RTL. ``tnv_cpl`` (27
-       macros) ends with 27 router violations, at places the router reports
-       as holding more nets than tracks, so it has no timing figures, and its
-       equivalence check had not finished when this was written. ``tnv_rst``,
-       ``tnv_dptr``, ``tnv_be``, ``tnv_cmd``, ``tnv_arb``,
-       ``tnv_dma`` and the client top have not been laid out with the
-       present flow settings, for lack of machine time, so ``make pnr`` as a
-       whole has not passed or been run end to end. No unit was laid out at
-       a reduced size, and the enterprise top is not laid out whole. The
-       gate-level runs of the client top from X pass (README, Gate-level
-       run).
-   * - layout hold at ports
-     - ``tnv_pi`` misses hold at its inputs after two attempts. With port
-       delays from the ideal clock it missed by 266.9 ps at WC and 160.2 ps
-       at BC. With the port clock following the unit's own tree it missed by
-       143.1 ps at WC and 125.1 ps at BC, and that change also took
-       ``tnv_fn`` from a pass to a 95.1 ps hold miss at BC, so it was
-       dropped. In both runs hold repair stopped at its buffer limit (14,006
-       and 14,045 buffers, for 8,062 port bits). The ideal-clock ports are
-       the cause: the unit's clock tree is about 345 ps deep at WC on a die
-       floorplanned at 9 % utilization for its pins, and every input must be
-       padded by that much. Pins on M6 and M7 as well would allow a smaller
-       die and a shallower tree, which has not been tried.
+     - ``make pnr`` was run unit by unit through ``pnr-<unit>``, on three
+       cores of a shared machine with two units at a time, and has not been
+       run as a whole (README, Layout). ``tnv_pi``, ``tnv_regs`` and
+       ``tnv_fn`` pass: every net routed, no router violation, setup and
+       hold met at WC and BC, and the routed netlist proved equal to its
+       RTL. ``tnv_arb`` is routed with no violation and meets setup and
+       hold at both corners, and its equivalence check has not finished. Every unit with macros ends with router violations beside
+       the macro pins (next row), so it has no timing figures. ``tnv_cmd``,
+       ``tnv_dma`` and the client top were not laid out, for lack of machine
+       time. By the rate measured on ``tnv_arb`` (189,653 cells in 35
+       minutes of flow on three shared cores, 3.4 GB at most) all three are
+       expected to finish within an hour on eight cores and in far less
+       than 24 GiB, so each is meant at its full size (the enterprise
+       configuration for the units, the client top whole), and no unit was
+       laid out at a reduced size. The enterprise top is not laid out whole.
+       ``make pnr-gate`` has been run end to end and passes (README,
+       Gate-level run).
    * - layout at macro pins
-     - the router cannot end a wire inside a macro's M4 signal pin without a
-       corner, end-of-line or wide-metal spacing violation against the
-       macro's own supply strap 0.048 um away. ``tnv_qctx`` (30 macros) left
-       3,966 violations with the stock flow. Routing the same placement again
-       with wires allowed off the track grid left 3,815, and a mending pass
-       on the routed design left 3,877.
-       Moving each macro so that its pin edge lies on an M5 track
-       (pnr/macro_snap.tcl, now part of the flow) left 163, all on M5 and
-       its vias beside pin-dense macro edges. A flow that ends with
-       violations has no extraction, so such a unit gets no slack figures.
+     - the units with macros end with router violations on M5 and its vias
+       beside the macros' pin edges, where the router reports more nets than
+       tracks. About a quarter of every macro's M4 signal pins lie in the
+       rows of its own wide M4 supply straps, 0.024 um from the strap end.
+       ``tnv_qctx`` (30 macros), first attempt: 3,966 violations with the
+       stock flow, 3,815 when the same placement was routed again with wires
+       allowed off the track grid, and 3,877 after a mending pass. Second
+       attempt: each macro moved so that its pin edge lies on an M5 track
+       (pnr/macro_snap.tcl, kept in the flow), 163 violations, on the RTL
+       before the present reset and timing changes (best figure). A run on
+       the present RTL was stopped in its third pass, before the router's
+       closing step, so it gives no figure. ``tnv_cpl`` (27 macros), first
+       attempt with the snap: 27 violations on the earlier RTL (best
+       figure). Second attempt, on the present RTL, with a placement
+       density of 0.40 in place of 0.55 and five route passes: 50
+       violations and some nets left unrouted. On the present RTL,
+       ``tnv_dptr`` (15 macros) ends with 84 violations, and its routed
+       netlist is proved equal to its RTL. Violations stop
+       the flow at extraction, so these units have no timing or size
+       figures. Each pass of the router takes minutes on these units, so
+       they stop after five passes (pnr/config.mk), and more passes have
+       not been tried on the present RTL.
    * - timing
      - see the Synthesis section of the README, whose figures were all
        measured by ``make synth`` on the RTL as it stands. Every unit and top
