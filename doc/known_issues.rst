@@ -134,7 +134,10 @@ Targets and checks not yet met or run
        density of 0.40 in place of 0.55 and five route passes: 50
        violations and some nets left unrouted. On the present RTL,
        ``tnv_dptr`` (15 macros) ends with 84 violations, and its routed
-       netlist is proved equal to its RTL. Violations stop
+       netlist is proved equal to its RTL. ``tnv_rst`` (8 macros) ends with
+       18, and its routed netlist is also proved equal to its RTL. A run of ``tnv_be`` (76 macros) had not finished when this was
+       written. An earlier run of it was stopped after five passes, before
+       the router's closing step, so it gives no figure. Violations stop
        the flow at extraction, so these units have no timing or size
        figures. Each pass of the router takes minutes on these units, so
        they stop after five passes (pnr/config.mk), and more passes have
