@@ -101,11 +101,10 @@ Targets and checks not yet met or run
    * - layout
      - ``make pnr`` was run unit by unit through ``pnr-<unit>``, on three
        cores of a shared machine with two units at a time, and has not been
-       run as a whole (README, Layout). ``tnv_pi``, ``tnv_regs`` and
-       ``tnv_fn`` pass: every net routed, no router violation, setup and
-       hold met at WC and BC, and the routed netlist proved equal to its
-       RTL. ``tnv_arb`` is routed with no violation and meets setup and
-       hold at both corners, and its equivalence check has not finished. Every unit with macros ends with router violations beside
+       run as a whole (README, Layout). ``tnv_pi``, ``tnv_regs``, ``tnv_fn``
+       and ``tnv_arb`` pass: every net routed, no router violation, setup
+       and hold met at WC and BC, and the routed netlist proved equal to
+       its RTL. Every unit with macros ends with router violations beside
        the macro pins (next row), so it has no timing figures. ``tnv_cmd``,
        ``tnv_dma`` and the client top were not laid out, for lack of machine
        time. By the rate measured on ``tnv_arb`` (189,653 cells in 35
@@ -135,9 +134,9 @@ Targets and checks not yet met or run
        violations and some nets left unrouted. On the present RTL,
        ``tnv_dptr`` (15 macros) ends with 84 violations, and its routed
        netlist is proved equal to its RTL. ``tnv_rst`` (8 macros) ends with
-       18, and its routed netlist is also proved equal to its RTL. A run of ``tnv_be`` (76 macros) had not finished when this was
-       written. An earlier run of it was stopped after five passes, before
-       the router's closing step, so it gives no figure. Violations stop
+       18, and its routed netlist is also proved equal to its RTL. ``tnv_be`` (76 macros) ends with 2,584
+       and some nets unrouted, most of them on M5 and V4 at the macro pin
+       edges. Violations stop
        the flow at extraction, so these units have no timing or size
        figures. Each pass of the router takes minutes on these units, so
        they stop after five passes (pnr/config.mk), and more passes have
