@@ -134,11 +134,10 @@ Targets and checks not yet met or run
        violations and some nets left unrouted. On the present RTL,
        ``tnv_dptr`` (15 macros) ends with 84 violations, and its routed
        netlist is proved equal to its RTL. ``tnv_rst`` (8 macros) ends with
-       18, and its routed netlist is also proved equal to its RTL. ``tnv_be`` (76 macros) ends with 2,584
-       and some nets unrouted, most of them on M5 and V4 at the macro pin
-       edges. Violations stop
-       the flow at extraction, so these units have no timing or size
-       figures. Each pass of the router takes minutes on these units, so
+       18, and its routed netlist is also proved equal to its RTL.
+       ``tnv_be`` (76 macros) ends with 2,584 and some nets unrouted, most
+       of them on M5 and V4 at the macro pin edges. Violations stop the
+       flow at extraction, so these units have no timing or size figures. Each pass of the router takes minutes on these units, so
        they stop after five passes (pnr/config.mk), and more passes have
        not been tried on the present RTL.
    * - timing
