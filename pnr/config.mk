@@ -23,17 +23,31 @@ export MACRO_PLACE_HALO = 2 2
 export POST_MACRO_PLACE_TCL = $(PNR_HOME)/macro_snap.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
-# Floorplan. A unit with many ports for its cells gets a lower utilization,
-# so that its edge holds a pin on every M4 and M5 track it needs.
+# Floorplan. Pins go on M4 and M6 at the sides and on M5 and M7 at the top
+# and bottom. A unit with many ports for its cells gets a lower
+# utilization, so that its edge holds a pin for every port.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 PNR_UTILIZATION_tnv_regs = 12
 PNR_UTILIZATION_tnv_fn = 6
-PNR_UTILIZATION_tnv_pi = 9
+PNR_UTILIZATION_tnv_pi = 20
 PNR_UTILIZATION_tnv_rst = 35
 PNR_UTILIZATION_tnv_cpl = 16
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_TOP)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.55
+# Cells kept further apart where routing beside the macro pin edges runs
+# out of M5 tracks
+PNR_PLACE_DENSITY_tnv_cpl = 0.40
+export PLACE_DENSITY = $(or $(PNR_PLACE_DENSITY_$(PNR_TOP)),0.55)
+
+# Route passes. On a unit with macros each pass takes minutes and leaves
+# thousands of violations at the macro pins, which the router's closing
+# step after the last pass clears to a few dozen. Such a unit stops after
+# five passes to keep its run near half an hour on this machine, and the
+# others keep the flow's 64.
+PNR_MACRO_UNITS = tnv_qctx tnv_rst tnv_cpl tnv_dptr tnv_be tnv_cmd tnv_dma tnv_client_top
+export DETAILED_ROUTE_END_ITERATION = $(if $(filter $(PNR_TOP),$(PNR_MACRO_UNITS)),5,64)
 
 # Recovery and removal are timed only once the reset tree is buffered
 export PRE_FLOORPLAN_TCL = $(PNR_HOME)/unplaced.tcl
