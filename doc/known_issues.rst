@@ -106,7 +106,7 @@ Targets and checks not yet met or run
        run as a whole (README, Layout). ``tnv_pi``, ``tnv_regs``, ``tnv_fn``
        and ``tnv_arb`` pass: every net routed, no router violation, setup
        and hold met at WC and BC, and the routed netlist proved equal to
-       its RTL. Every unit with macros ends with router violations beside
+       its RTL (``tnv_arb`` on its RTL before the present timing changes). Every unit with macros ends with router violations beside
        the macro pins (next row), so it has no timing figures. ``tnv_cmd``,
        ``tnv_dma`` and the client top were not laid out, for lack of machine
        time. By the rate measured on ``tnv_arb`` (189,653 cells in 35
@@ -133,9 +133,9 @@ Targets and checks not yet met or run
        attempt with the snap: 27 violations on the earlier RTL (best
        figure). Second attempt, on the present RTL, with a placement
        density of 0.40 in place of 0.55 and five route passes: 50
-       violations and some nets left unrouted. On the present RTL,
-       ``tnv_dptr`` (15 macros) ends with 84 violations, and its routed
-       netlist is proved equal to its RTL. ``tnv_rst`` (8 macros) ends with
+       violations and some nets left unrouted. On its RTL before the
+       present timing changes, ``tnv_dptr`` (15 macros) ends with 84
+       violations, and its routed netlist is proved equal to that RTL. ``tnv_rst`` (8 macros) ends with
        18, and its routed netlist is also proved equal to its RTL.
        ``tnv_be`` (76 macros) ends with 2,584 and some nets unrouted, most
        of them on M5 and V4 at the macro pin edges. Violations stop the
