@@ -397,9 +397,12 @@
     return c;
   endfunction
 
+  // A member rather than a local, because Verilator's C++ for a fork that writes a local
+  // associative array does not compile
+  bit [1:0] seen_psdt[bit [15:0]];
+
   task t_admin_psdt();
     bit [1:0] kinds[3] = '{2'b01, 2'b10, 2'b11};
-    bit [1:0] seen_psdt[bit [15:0]];
     tb_cmd sent[$];
     knobs.host_latency = 100;
     knobs.be_latency = 100;
