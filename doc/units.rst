@@ -619,9 +619,20 @@ every token, and another function's chase waits for about one segment read
 of a looping chain. For example, in the enterprise build a function with 16
 looping SGLs runs 8 walks, 4 of them reading, and keeps 8 transfers in the
 store. A Segment walk of a second function starts at once, and the first
-function's next hop hands it a token. Descriptor reads (``drd_req``) carry
-the walk and its first beat slot in ``ctx``, ask for whole 8-byte entries,
-and never cross a 4 KiB page.
+function's next hop hands it a token.
+
+Waiting walks get tokens in round-robin order, through the same pick that
+chooses the walk for the next descriptor read. The pick is registered and its
+read goes out a cycle later, so a chasing walk counts as holding a token from
+the cycle it is picked. Without that, the pick made in the read's cycle still
+saw the freed token, passed over the next waiting walk and was dropped a cycle
+later. With 12 chasing walks on 4 tokens this skipped the same 4 walks at every
+release, and they made no progress for tens of thousands of cycles while the
+others finished. Chasing walks with the same work therefore end close
+together (sgl_chase_order in the verification plan).
+
+Descriptor reads (``drd_req``) carry the walk and its first beat slot in
+``ctx``, ask for whole 8-byte entries, and never cross a 4 KiB page.
 
 Both movers keep, per walk number, the offsets of the data and metadata
 moved so far, so every segment is its own buffer region: it starts at its

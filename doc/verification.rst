@@ -460,9 +460,10 @@ enterprise build only.
        protected formats, and a plain Write after them. PRP1 starts 2,048
        bytes into its page, and every command but the last must end with
        Data Transfer Error.
-   * - sgl_mover_park, perf_write_128k
-     - PRP writes beside SGL writes that chain 64 one-block segments, and the
-       payload share of host read beats for 128 KiB writes
+   * - sgl_mover_park, sgl_chase_order, perf_write_128k
+     - PRP writes beside SGL writes that chain 64 one-block segments, the
+       order in which such writes end, and the payload share of host read
+       beats for 128 KiB writes
 
 Every top-level test also checks that no host access falls outside the
 buffers, lists, SGL segments, queues and MSI-X addresses of live commands and
@@ -655,7 +656,19 @@ with a 400-cycle host and a 200-cycle back end. It prints the PRP queue's
 cycles per command in both runs and fails when the PRP queue goes more than
 8,000 cycles without a completion, which is well below the roughly 26,000
 cycles one chasing SGL takes. It also fails when every SGL Write ended before
-the PRP Writes, because then nothing was parked.
+the PRP Writes, because then nothing was parked. Its host model's stall
+check allows 120,000 cycles without a completion instead of 60,000, because
+the 12 chasing walks share the 4 tokens in turn and end together, about
+80,000 cycles after they start.
+
+sgl_chase_order sends 24 Writes of the same shape on one queue with nothing
+beside them. The first 12 take walks and the others wait in the deferred
+store. The first 12 must complete within 8,000 cycles of each other, and
+before any of the last 12. Under Verilator, sgl_mover_park (seed 1) had
+shown that the token pick could pass over the same four waiting walks at
+every release (``tnv_dptr`` in the units document). On the RTL before the
+fix, sgl_chase_order fails in the simulator on seed 1, with the first 12
+ending 41,816 cycles apart. On the present RTL they end 863 cycles apart.
 
 perf_write_128k sends 48 Writes of 128 KiB on SGLs of 4 KiB data blocks, then
 48 on PRP lists, with the same host and back end. A host read beat carries
@@ -911,10 +924,12 @@ those of the main run. At this load the run could not finish within the time it 
 When it was stopped, 127 of its 261 runs had finished: all 105 client runs,
 16 of the 32 unit runs, and 6 enterprise runs. Every
 one passed except sgl_mover_park (client, seed 1) and unit_be (seed 1),
-which fail under Verilator only and whose cause has not been found (see the
-known issues). Those two pass in the simulator on the same seed and under
-Verilator on seed 2, and fail the same way with initial values of zero, so
-they depend on Verilator's stimulus and not on uninitialized state. Merged,
+which failed under Verilator only. Those two pass in the simulator on the
+same seed and under Verilator on seed 2, and fail the same way with initial
+values of zero, so they depend on Verilator's stimulus and not on
+uninitialized state. The cause of the first was since found in the RTL
+(Runs that differ under Verilator, below), and that of the second is not
+known. Merged,
 the 127 runs reach 95.9 % of lines (3,121 of 3,256) and 92.8 % of branches
 (2,223 of 2,396), and hit 79 of the 118 cover bins. These are not figures
 of ``make coverage``. Most enterprise runs are missing, and every bin not
@@ -1115,8 +1130,9 @@ measured.
 Runs that differ under Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two faults of Verilator 5.052 made runs fail there that pass in the
-simulator, and the RTL and testbenches are written around them:
+Three faults of Verilator 5.052 made runs fail there that pass in the
+simulator, or kept a bench from building, and the RTL and testbenches are
+written around them:
 
 * A ``$past`` or ``$stable`` of a net declared inside a generate loop gets
   one sampling register for every instance, the one of instance 0. In
@@ -1127,8 +1143,24 @@ simulator, and the RTL and testbenches are written around them:
   gets a copy of it, taken when the block starts. A loop that waits for such
   a flag to fall never ends, which is how fetch_bad_sq ran into the cycle
   watchdog. Such flags are members of the test class.
+* A ``fork ... join_none`` block that writes an associative array local to
+  its parent task makes C++ that does not compile, because the array is
+  reached through a constant reference. The array of admin_psdt is
+  therefore a member of the test class.
 
-The other stimulus of Verilator also found a testbench fault. With two SQEs
+The other stimulus of Verilator found an RTL fault. In sgl_mover_park on
+seed 1, 16 of the 24 chasing SGL Writes went 60,000 cycles without a
+completion. Nothing was stuck. Walks 2, 5, 8 and 11 got no chase token for
+more than 30,000 cycles while the other eight kept reading. Each token
+release gave the token to one waiting walk, and the pick made in that walk's
+read cycle passed over the next one and was dropped (``tnv_dptr`` in the
+units document). The simulator's seed 1 showed the same starvation, of six
+walks for 50,000 cycles, but its completions stayed within 60,000 cycles of
+each other. With the fix the walks share the tokens evenly and end
+together, so sgl_mover_park's stall budget went up to 120,000 cycles, and
+sgl_chase_order checks the order.
+
+It also found a testbench fault. With two SQEs
 of a deleting SQ failing their reads, delete_refetch gave a CID FFFFh entry
 to the wrong command. The host model now gives it to a command whose slot
 never returned its SQE, because a slot sent back after its third failed read

@@ -12,6 +12,7 @@
       "random_mix_sgl": t_random_mix_sgl();
       "corrupt_sgl_ci": t_corrupt_sgl(3000);
       "sgl_mover_park": t_sgl_mover_park();
+      "sgl_chase_order": t_sgl_chase_order();
       "perf_write_128k": t_perf_write_128k();
       "sgl_meta": t_sgl_meta();
       "sgl_loop_walks": t_sgl_loop_walks();
@@ -844,6 +845,8 @@
     knobs.quiet();
     knobs.host_latency = 400;
     knobs.be_latency = 200;
+    // 12 chasing walks share the 4 tokens evenly and end together, about 80,000 cycles after they start
+    knobs.stall_cycles = 120000;
     start();
     io_queues(2, 128, 128);
 
@@ -885,6 +888,54 @@
     check(gap <= ParkGapCycles, $sformatf("PRP writes beside SGL writes: %0d cycles with no completion, bound %0d", gap,
                                           ParkGapCycles));
     check(chasing_at_end != 0, "the SGL writes all ended before the PRP writes, so nothing was parked");
+    finish_checks();
+  endtask
+
+  // Chase tokens go round the waiting walks. 24 chasing SGL Writes of 64 segments go to one queue,
+  // 12 take walks and 12 wait in the deferred store. The first 12 have the same work and share the
+  // tokens in turn, a round being about 1,250 cycles, so they must end within ChaseSpreadCycles of
+  // each other and before any of the last 12. A walk that the token pick keeps passing over ends
+  // tens of thousands of cycles after the others.
+  localparam longint unsigned ChaseSpreadCycles = 8000;
+
+  task t_sgl_chase_order();
+    tb_cmd chasers[$];
+    longint unsigned first_twelve_start = 0;
+    longint unsigned first_twelve_end = 0;
+    longint unsigned last_twelve_first = 0;
+    knobs.quiet();
+    knobs.host_latency = 400;
+    knobs.be_latency = 200;
+    knobs.stall_cycles = 120000;
+    start();
+    io_queues(1, 128, 128);
+    for (int i = 0; i < 24; i++) begin
+      tb_sgl_desc_t items[$];
+      int unsigned per_seg[$];
+      tb_cmd c;
+      one_block_segments(64, 64, items, per_seg);
+      c = sgl_items(tnv_pkg::OpcWrite, 1, 22000 + i, 1, items, per_seg);
+      chasers.push_back(c);
+      host.submit(c, 1, i % 8 == 7);
+    end
+    host.wait_idle();
+    foreach (chasers[i]) check(chasers[i].done, $sformatf("%s: not completed", chasers[i].describe()));
+
+    first_twelve_start = chasers[0].t_done;
+    for (int i = 0; i < 12; i++) begin
+      if (chasers[i].t_done < first_twelve_start) first_twelve_start = chasers[i].t_done;
+      if (chasers[i].t_done > first_twelve_end) first_twelve_end = chasers[i].t_done;
+    end
+    last_twelve_first = chasers[12].t_done;
+    for (int i = 12; i < 24; i++) if (chasers[i].t_done < last_twelve_first) last_twelve_first = chasers[i].t_done;
+    note($sformatf("chasing SGL Writes: first 12 done from cycle %0d to %0d, first of the last 12 at cycle %0d",
+                   first_twelve_start, first_twelve_end, last_twelve_first));
+    check(first_twelve_end - first_twelve_start <= ChaseSpreadCycles, $sformatf(
+          "the first 12 chasing SGL Writes completed %0d cycles apart, bound %0d",
+          first_twelve_end - first_twelve_start, ChaseSpreadCycles));
+    check(first_twelve_end < last_twelve_first, $sformatf(
+          "a chasing SGL Write of the first 12 completed at cycle %0d, after one of the last 12 at cycle %0d",
+          first_twelve_end, last_twelve_first));
     finish_checks();
   endtask
 

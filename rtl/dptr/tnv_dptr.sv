@@ -515,7 +515,7 @@ module tnv_dptr
   logic [ListW-1:0] fetch_span;
   logic [SlotCountW-1:0] fetch_beats;
   tnv_hrd_req_t fetch_req;
-  logic chase_room;
+  logic [NumWalks-1:0] chase_room;
 
   // Walks chasing SGL segments with no data segment ready hold a token while
   // they read. A function may take a token past FnChaseCap only while no
@@ -530,8 +530,14 @@ module tnv_dptr
   logic [NumWalks-1:0] fn_over_cap;
   logic [NumWalks-1:0] fn_chase_room;
   logic [NumWalks-1:0] chase_yield;
+  logic [NumWalks-1:0] chase_claim;
+  logic [NumWalks-1:0] claimed[NumWalks];
 
-  assign chase_room = ($countones(token_q) < ChaseWalks);
+  // A chasing walk held for its read counts as holding a token from the pick
+  // on. Otherwise the pick made in its take cycle sees the token still free,
+  // moves the round robin past the next waiting walk and is then dropped,
+  // which can skip the same walks at every release.
+  assign chase_claim = fetch_held_q ? (fetch_sel_q & chase_q & ~token_q) : '0;
 
   always_comb begin
     for (int unsigned w = 0; w < NumWalks; w++) begin
@@ -542,8 +548,10 @@ module tnv_dptr
           (ctx_q[w].state != WalkEnd);
     end
     for (int unsigned w = 0; w < NumWalks; w++) begin
+      claimed[w] = token_q | (chase_claim & ~(NumWalks'(1) << w));
+      chase_room[w] = ($countones(claimed[w]) < ChaseWalks);
       other_wait[w] = ((chase_wait & ~same_fn[w]) != '0);
-      fn_under_cap[w] = ($countones(token_q & same_fn[w]) < FnChaseCap);
+      fn_under_cap[w] = ($countones(claimed[w] & same_fn[w]) < FnChaseCap);
       fn_over_cap[w] = ($countones(token_q & same_fn[w]) > FnChaseCap);
       fn_chase_room[w] = fn_under_cap[w] || !other_wait[w];
       chase_yield[w] = token_q[w] && fn_over_cap[w] && other_wait[w];
@@ -557,7 +565,7 @@ module tnv_dptr
       free = SlotCountW'(Slots) - used_q[w];
       fits = ListW'(fetch_addr_q[w][5:3]) + fetch_left_q[w];
       fetch_want[w] = active_q[w] && (fetch_left_q[w] != '0) && (ctx_q[w].state != WalkEnd) &&
-          (!chase_q[w] || token_q[w] || (chase_room && fn_chase_room[w])) && !start_hold_q[w] &&
+          (!chase_q[w] || token_q[w] || (chase_room[w] && fn_chase_room[w])) && !start_hold_q[w] &&
           ((free >= SlotCountW'(2)) || ((free != '0) && (fits <= (ListW'(free) << EntryW))));
     end
   end
@@ -982,6 +990,10 @@ module tnv_dptr
       beat_take |-> beat_slot == head_q[beat_walk] + SlotW'(used_q[beat_walk] - pending_q[beat_walk]));
   a_chase_cap :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(token_q) <= ChaseWalks);
+  a_chase_claim_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      token_q | chase_claim
+  ) <= ChaseWalks);
   a_fetch_in_page :
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_take |-> 32'(fetch_addr_q[fetch_idx][PageW-1:3]) + 32'(fetch_entries) <= PageEntries);
