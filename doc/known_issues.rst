@@ -162,7 +162,7 @@ Targets and checks not yet met or run
        through it, and now meet. ``tnv_dma`` (101.5 ps) keeps the read
        engine's order head in a register in front of the order FIFO and
        loads the AR register from a one-hot select of the granted source.
-       ``tnv_dptr`` (177.6 ps) decodes a new and a deferred transfer side by
+       ``tnv_dptr`` (185.6 ps) decodes a new and a deferred transfer side by
        side at the walk start, takes the deferred one's fields from flops
        beside the store's RAM, picks the page count among three by the carry
        out of the page offset, and forms the bytes left after a PRP page
@@ -392,10 +392,6 @@ Weaknesses
   between. sgl_mover_park therefore allows 120,000 cycles without a
   completion instead of 60,000. Handing tokens to the oldest waiting walk
   would spread the completions, and was not tried.
-- ``tnv_dptr``'s chase token pick now counts a held chasing pick as a token
-  for every other walk, which adds a population count per walk in front of
-  the fetch pick. ``make synth-tnv_dptr`` was not run after this change, so
-  its timing figure in the timing row is from the RTL before it.
 - Two functions that chase with 2 tokens each keep them, so a third
   function's chasing walks wait until one of those chases ends, which for a
   looping SGL is at the 64-segment limit.
