@@ -85,16 +85,17 @@ Targets and checks not yet met or run
        fixed, sgl_chase_order shows it in the simulator, and sgl_mover_park
        now passes under Verilator on seeds 1 and 2, with a stall budget of
        120,000 cycles (verification plan, SGL model and data-path
-       measurements). In unit_be (seed 1) one CFS pulse is missing at the
-       end of the reset case (62 for 63 faults). It passes in the simulator
-       on the same seed and under Verilator on seed 2, is listed in
-       dv/coverage/known_failures.txt, and whether the RTL or the testbench
-       is at fault is not yet known. unit_cmd also failed under Verilator,
-       from a testbench fault that is fixed (Coverage, Runs that differ
-       under Verilator, in the verification document), and now passes under
-       Verilator and in the simulator. The one cover bin not hit in earlier runs, a Compare
-       failing its reference tag check, has the test pi_compare_ref, which
-       has not yet run under Verilator.
+       measurements). In unit_be (seed 1) one CFS pulse was missing at the
+       end (62 for 63 faults). The testbench injected a fault one cycle
+       before it compared the counts, so its pulse had not come yet. The
+       testbench now stops its responses before that compare, and unit_be
+       passes under Verilator on seeds 1 and 2 and in the simulator.
+       unit_be_enterprise was not run under Verilator. unit_cmd also failed
+       under Verilator, from a testbench fault that is fixed (Coverage, Runs
+       that differ under Verilator, in the verification document), and now
+       passes under Verilator and in the simulator. The one cover bin not
+       hit in earlier runs, a Compare failing its reference tag check, has
+       the test pi_compare_ref, which has not yet run under Verilator.
    * - CI time
      - ``make ci`` should finish well inside the 120 minutes of CI on 2
        cores and aims at half an hour on 8. ``make coverage`` now builds at

@@ -928,8 +928,8 @@ which failed under Verilator only. Those two pass in the simulator on the
 same seed and under Verilator on seed 2, and fail the same way with initial
 values of zero, so they depend on Verilator's stimulus and not on
 uninitialized state. The cause of the first was since found in the RTL
-(Runs that differ under Verilator, below), and that of the second is not
-known. Merged,
+and that of the second in the testbench (Runs that differ under Verilator,
+below). Merged,
 the 127 runs reach 95.9 % of lines (3,121 of 3,256) and 92.8 % of branches
 (2,223 of 2,396), and hit 79 of the 118 cover bins. These are not figures
 of ``make coverage``. Most enterprise runs are missing, and every bin not
@@ -1160,8 +1160,14 @@ each other. With the fix the walks share the tokens evenly and end
 together, so sgl_mover_park's stall budget went up to 120,000 cycles, and
 sgl_chase_order checks the order.
 
-It also found a testbench fault. With two SQEs
-of a deleting SQ failing their reads, delete_refetch gave a CID FFFFh entry
+It also found two testbench faults. The ``tnv_be`` testbench injects random
+faults and side messages until it compares its counts of them with the
+block's pulses, 50 cycles after the last completion. On Verilator's seed 1 a
+fault was taken one cycle before the compare, and its CFS pulse comes two
+cycles after the fault, so unit_be counted 62 pulses for 63 faults. The
+testbench now holds its responses from the last completion on.
+
+With two SQEs of a deleting SQ failing their reads, delete_refetch gave a CID FFFFh entry
 to the wrong command. The host model now gives it to a command whose slot
 never returned its SQE, because a slot sent back after its third failed read
 can be read again and complete with its own CID.

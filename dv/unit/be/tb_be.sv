@@ -1292,6 +1292,9 @@ module tb_be;
         break;
       end
     end
+    // Random faults and side messages go on after the last completion, and one taken in the
+    // last two cycles has not pulsed yet, so they stop before the counts are compared
+    hold_rsp = 1'b1;
     repeat (50) @(posedge clk);
     check(rsp_list.size() == 0 && xdone_list.size() == 0, "model queues drained");
     check(cfs_seen == faults_sent, $sformatf("CFS pulses %0d for %0d faults", cfs_seen, faults_sent
