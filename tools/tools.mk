@@ -1,7 +1,9 @@
 # Commands of the team's tools, included by the Makefile
 
-# Simulator: compile and run one test
-SIM_RUN = poppy sim
+# Simulator: compile and run one test. One thread a run, because the checks
+# run many simulations side by side, and more threads a run then spend more
+# CPU time for the same result (about twice the time under make ci's load).
+SIM_RUN = poppy sim --threads 1 --build-threads 1
 SIM_SEED = --seed
 # Random initial state of the named module; SEED and MODULE are filled in per test
 SIM_RANDOM_STATE = --two-state=random:SEED --two-state-module MODULE
