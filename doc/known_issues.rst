@@ -97,15 +97,18 @@ Targets and checks not yet met or run
        hit in earlier runs, a Compare failing its reference tag check, has
        the test pi_compare_ref, which has not yet run under Verilator.
    * - CI time
-     - ``make ci`` should finish well inside the 120 minutes of CI on 2
-       cores and aims at half an hour on 8. ``make coverage`` now builds at
-       ``-O1`` and ``-O0`` instead of ``-Os``, compiles Verilator's runtime
-       once, and starts runs as their bench is built. Its whole cost is
-       estimated at about 110 CPU-minutes, about 32 of them builds
-       (Coverage, Run time, in the verification document). That is measured
-       in part and is well above the hour meant for coverage. The runs are
-       the larger part, and shorter random runs under coverage are the next
-       lever, not yet tried.
+     - ``make ci`` without coverage took 35 minutes on 8 cores and 269 minutes
+       of CPU time (verification plan, CI run time), so it misses its aim of
+       half an hour on 8 cores, and on 2 cores it would need at least
+       135 minutes of its CPU time alone, more than the 120 minutes of CI. No
+       run on 2 cores was made. ``make test`` is most of it. Assertions take about a third of
+       an enterprise top-level run, which makes cheaper forms of the
+       per-entry assertions the next lever, not yet tried. ``make coverage``
+       is not in ``make ci`` (row above), and by its estimate it would add
+       about 110 CPU-minutes. ``make coverage`` now builds at ``-O1`` and
+       ``-O0`` instead of ``-Os``, compiles Verilator's runtime once, and
+       starts runs as their bench is built. Shorter random runs under
+       coverage are its next lever, not yet tried.
    * - layout
      - ``make pnr`` was run unit by unit through ``pnr-<unit>``, on three
        cores of a shared machine with two units at a time, and has not been

@@ -1181,6 +1181,56 @@ simulator passed it. The variable is now ``automatic``. slang reports such a
 declaration (``-Wexplicit-static``), and it finds no other in the unit or
 top-level testbenches.
 
+CI run time
+-----------
+
+``make ci`` runs ``lint`` and ``elab`` first, and then ``test``, ``formal``
+and ``mutants`` side by side, each with as many jobs as the machine has
+cores, so that no core waits for the tail of one of them. Every simulation,
+proof and coverage run is limited in CPU seconds (``ulimit -t``) with a much
+longer wall-clock limit behind it, because wall time stretches with the load
+of the checks beside it. ``make test`` starts its runs longest first. Each
+simulation runs on one thread: with the simulator's default thread count,
+the top-level runs of a ``make ci`` on 8 cores took 2 to 2.8 times the CPU
+time of the same runs on one thread (``corrupt_sgl_ci`` on the enterprise
+build 315 s against 112 s, ``rw_prp_sizes`` 251 s against 177 s), because
+the threads of a run wait on each other while the machine is full.
+
+The figures below come from one run of ``.ci/run`` on a clean clone with an
+empty HOME, on 8 cores with nothing else running beside it, measured by
+``/usr/bin/time`` around the whole run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - step
+     - wall time on 8 cores
+     - CPU time
+   * - ``lint`` and ``elab``
+     - about 1 min
+     - under 1 min
+   * - ``test`` (271 runs)
+     - 34 min (2,062 s)
+     - 217 min (13,007 s)
+   * - ``formal`` (42 runs, 4 at a time)
+     - 27 min (1,611 s)
+     - 45 min (2,716 s)
+   * - ``mutants``
+     - 3 min (178 s)
+     - about 6 min (the rest of the total)
+   * - ``make ci``
+     - 35 min 20 s
+     - 269 min (16,142 s)
+
+On 2 cores the same work needs at least its CPU time over two, 135 minutes,
+which is more than the 120 minutes of CI. No run on 2 cores was made.
+Most of the CPU time is ``make test`` (217 of the 269 CPU-minutes), and a third of an
+enterprise top-level run goes to the assertions (``cq_stall`` on the
+enterprise build took 26.1 s of CPU with assertions and 17.3 s without).
+Coverage, when it joins ``make ci``, adds about 110 CPU-minutes by the
+estimate of Coverage, Run time.
+
 Mutants and proofs
 ------------------
 
