@@ -14,15 +14,27 @@ in the idle doorbell budget (28 of 30 cycles), the 66 host write beats of a
 4 KiB read against 72 cycles, the number of tags and read IDs needed, the
 reorder buffer size, or the depth of the CRC and byte rotator.
 
+The covered-by column names the tests that show each fix on the present RTL.
+A top-level test runs on both builds unless the row names one. A unit
+testbench runs on seeds 1 and 2, and its enterprise variant, where it has
+one, on seed 1, as ``make test`` runs them. The last column says how the row
+was confirmed on the present RTL. "Passed" means that every simulation named
+in the row was run on those builds and seeds and passed, and that each
+deliberate test bug it names was applied to a copy of the RTL and made its
+test fail. A proof was not run again, and is relied on because ``make
+formal`` lists no proof as a known failure. A synthesis figure is taken from
+the Synthesis section of the README.
+
 .. list-table::
    :header-rows: 1
-   :widths: 7 38 8 33 14
+   :widths: 6 34 7 29 16 8
 
    * - id
      - failing case
      - severity
      - fix
      - covered by
+     - confirmed
    * - DR-1
      - SQHD was the fetch head, which moves when the fetch read is issued. A
        CQE written while that read was outstanding told the host the slots
@@ -31,7 +43,10 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - high
      - SQHD is a consumed head, which moves only over slots whose SQEs have
        returned and been accepted.
-     - every top-level test checks that SQHD never passes a slot whose SQE has not returned (read_reorder, err_sqe_fetch, multi_queue); tnv_qctx unit testbench
+     - every top-level test, whose host model fails an entry whose SQHD passes
+       a slot whose SQE has not returned (read_reorder, err_sqe_fetch,
+       multi_queue); tnv_qctx unit testbench
+     - passed
    * - DR-2
      - A fused Compare at the end of a fetch (block end, burst end or credit
        limit) waited for its Write, which needed a CQ credit that only the
@@ -44,7 +59,10 @@ reorder buffer size, or the depth of the CRC and byte rotator.
        on a 2-entry CQ complete with Missing Fused Command.
      - fused_block_boundary, fused_wrap, fused_eight_sq, fused_missing,
        fused_cq2, and reset_fused_split, shutdown_fused_split and
-       delete_fused_split for a split pair; queue protocol model
+       delete_fused_split for a split pair. The queue protocol model is not
+       counted, since its last run stopped unfinished at five minutes (known
+       issues)
+     - passed, model not run
    * - DR-3
      - A Compare read its host data through the reorder buffer while the
        read-direction PI path belonged to a Read waiting for a PRP list beat
@@ -54,8 +72,10 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - Compare is moved by the buffer-to-host mover, which issues its host
        reads only after taking the command, so the comparator waits only on
        buffer reads.
-     - tnv_dma unit testbench (Compare with reads of other walks
-       alongside); compare_beside_list_read (both builds)
+     - compare_beside_list_read (the Read's PRP list read among the Compare's
+       data reads in at least 6 of 24 rounds); tnv_dma unit testbench (Compares
+       in the random mixes, beside SQE fetches and descriptor reads)
+     - passed
    * - DR-4
      - An AER held its admin CQ reservation until an event came. With a
        2-entry admin CQ, an AER followed by Create I/O CQ hung the admin
@@ -64,8 +84,9 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - The AER gives its reservation back at decode. Its completion reserves
        an entry just before it is written and waits in the per-CQ stall
        while the CQ is full.
-     - aer_admin_cq2; aer_full_fns (enterprise build, AER completions
-       waiting on the full admin CQs of seven functions)
+     - aer_admin_cq2; aer_full_fns (enterprise build, AER completions waiting
+       on the full admin CQs of seven functions)
+     - passed
    * - DR-5
      - An AER outstanding across a controller reset or FLR completed after
        the next enable, with a CID the host had reused, and was written
@@ -73,7 +94,10 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - high
      - Controller reset and FLR discard the function's outstanding AERs and
        pending events.
-     - disable_reenable (AER discarded, CID reused); tnv_cmd unit testbench
+     - disable_reenable (AER discarded, CID reused); reset_aer_discard
+       (outstanding AERs and a pending event across a controller reset and an
+       FLR); tnv_cmd unit testbench
+     - passed
    * - DR-6
      - Abort freed a tag whose COMMAND the back end still held. The tag was
        reused, the old GRANT landed on the new command's data, and the real
@@ -82,7 +106,11 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - A tag is freed only after its DONE or before its COMMAND. A marked tag
        skips its walk at the GRANT, sends a failed TRANSFER_DONE and
        completes at its DONE.
-     - be_tag_fault, abort_at_be, abort_before_be, abort_in_transfer, abort_shared_cq, abort_full_cq; tnv_be unit testbench (message order, injected faults, kills in every tag state)
+     - be_tag_fault, abort_at_be, abort_before_be, abort_in_transfer,
+       abort_shared_cq, abort_full_cq, with the back-end model failing a
+       COMMAND on a tag it still holds; tnv_be unit testbench (message order,
+       injected faults, kills in every tag state)
+     - passed
    * - DR-7
      - A controller reset freed a tag while its mover still had payload reads
        draining into a buffer that the back end had given to another
@@ -92,7 +120,10 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - Gated host requests complete locally with an error. TRANSFER_DONE
        waits until the walk and mover have released the tag and every
        transaction of the tag has its response.
-     - reset_inflight (500 commands in flight, both builds); tnv_dma unit testbench (gated function)
+     - reset_inflight (500 commands in flight); reset_stale_writes (host writes
+       and buffer reads open at the gate, no old write after the new enable);
+       tnv_dma unit testbench (gated function)
+     - passed
    * - DR-8
      - The queue context pipeline forwarded only from its compute and write
        stages, but with the RAM read two or three stages ahead of the write
@@ -102,7 +133,10 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - high
      - Every operation written after a read was issued is forwarded to it,
        with a register holding the last word written.
-     - tnv_qctx unit testbench (every operation pair at distances 1 to 4); context pipeline model
+     - tnv_qctx unit testbench (every operation pair at distances 1 to 4,
+       against its reference model). The context pipeline model is not counted,
+       since its last run stopped unfinished at five minutes (known issues)
+     - passed, model not run
    * - DR-9
      - Each SGL segment hop costs a host round trip, so a looping SGL held a
        walk for about 26,000 cycles. One VM with 16 such commands held all
@@ -110,21 +144,28 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - high
      - At most 8 walks per function, and at most 4 walks chasing segments
        with no data segment ready.
-     - sgl_loop_walks; tnv_dptr unit testbench (looping SGLs of two functions, at most four walks reading segments)
+     - sgl_loop_walks (client build); tnv_dptr unit testbench (at most four
+       looping walks reading segments, and a second function's transfers each
+       finishing within 4,000 cycles beside one function's loops)
+     - passed
    * - DR-10
      - With two descriptor beats per walk, 128 KiB writes built from 4 KiB
        SGL data blocks kept only 82% of host read beats carrying payload,
        because a descriptor read returns behind about 400 cycles of payload.
      - medium
      - Four descriptor beats per walk, refilled while two are free.
-     - perf_write_128k (PRP lists and 4 KiB SGL data blocks); tnv_dma unit testbench
+     - perf_write_128k (PRP lists and 4 KiB SGL data blocks, at least 85 % of
+       host read beats carrying payload); tnv_dma unit testbench
+     - passed
    * - DR-11
      - The fetch sizing loop (a five-input minimum, the head add, then the
        bypass) came to about 4.2 ns against a 3.0 ns cycle.
      - medium
      - Operands that no bypassed value changes are reduced a stage early, so
        the loop is a three-value minimum and one add.
-     - make synth-tnv_qctx (met by the layout estimate and by ideal-clock timing)
+     - make synth-tnv_qctx, whose worst slack is 44.5 ps by ideal-clock timing
+       and 42.1 ps by the layout estimate (README, Synthesis)
+     - relied on, not run again
    * - DR-12
      - An Abort scanning a one-port tag table of 1,024 entries blocked
        completions for over 1,024 cycles, and reading several entries a cycle
@@ -133,7 +174,11 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - A hash of SQ number and CID per tag, kept in flops, is compared in one
        cycle, and each candidate is confirmed by one read. The tag table is
        1R1W.
-     - tnv_rst unit testbench (hit, late, retry after unknown, deletion scans); abort_at_be, abort_shared_cq. The per-tag hash is kept in tnv_rst
+     - tnv_rst unit testbench (hit, late, retry after unknown, deletion scans);
+       abort_at_be, abort_shared_cq, and abort_stages (an Abort's entry within
+       300 cycles of its SQE at each stage of its target). The per-tag hash is
+       kept in tnv_rst
+     - passed
    * - DR-13
      - Two fused pairs on the same LBAs. Their COMMAND messages reached the
        back end separately, so the second Compare could read the media
@@ -146,6 +191,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
        overlapping the pair's LBAs from the Compare's media read until the
        Write is committed or has failed.
      - fused_race (two pairs on one LBA, exactly one succeeds)
+     - passed
    * - DR-14
      - A chained SGL of many zero-length data blocks, or with segments slow
        to arrive, held the shared mover. The 64-segment limit did not bound
@@ -155,9 +201,10 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - A command may use 256 descriptors in all, zero-length data blocks
        included, and the next one ends the walk with an SGL error. A mover
        whose next segment is not ready parks the command and serves another.
-     - sgl_limits, sgl_self_segment, sgl_mover_park; tnv_dptr unit
-       testbench (256 descriptors pass and 257 fail); tnv_dma unit testbench
-       (parked walks beside PRP walks)
+     - sgl_limits, sgl_self_segment, sgl_mover_park (client build); tnv_dptr
+       unit testbench (256 descriptors pass and 257 fail); tnv_dma unit
+       testbench (parked walks beside PRP walks)
+     - passed
    * - DR-15
      - One bad beat in an SQE fetch read failed all of its up to eight SQEs
        with Data Transfer Error and CID FFFFh. Good commands never ran and the
@@ -167,7 +214,9 @@ reorder buffer size, or the depth of the CRC and byte rotator.
        is read again, up to two more times, with the consumed head held at
        its slot. Only after the third failed read does it complete with Data
        Transfer Error and CID FFFFh.
-     - err_sqe_fetch; tnv_cmd unit testbench (refetch, three failed reads)
+     - err_sqe_fetch (one bad beat read once, twice and three times); tnv_cmd
+       unit testbench (refetch, three failed reads)
+     - passed
    * - DR-16
      - A rewind racing a fetch. The Compare was dropped and its tag freed when
        the rewind was asked for, but a fetch of the same SQ issued in between
@@ -177,7 +226,12 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - The dropped Compare keeps its tag until the rewind's result is known.
        If the head had moved, the Compare is kept and paired with the first
        SQE of the later fetch.
-     - fused_race; tnv_cmd unit testbench (REWIND passed by a FETCH)
+     - rewind_partner_race (the Compare paired with the first SQE of a read
+       already in flight in some rounds and rewound in others, every pair
+       succeeding); tnv_cmd unit testbench (REWIND passed by a FETCH). That no
+       SQE is taken while the rewind's result is outstanding is seen by the
+       unit testbench only (known issues, Weaknesses)
+     - passed
    * - DR-17
      - A fused pair on a busy shared CQ. The SQ marked for the pair needs two
        credits at once, while the other SQs on the CQ take each credit as it
@@ -188,6 +242,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
        its CQ are held until the pair is fetched. One marked SQ per CQ is
        served at a time.
      - fused_eight_sq; tnv_arb unit testbench (pair hold)
+     - passed
    * - DR-18
      - A reset after a back-end tag fault. A tag whose DONE was dropped as a
        fault, or never came, stayed in use, so the drain of a controller
@@ -198,6 +253,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
        buffer for that function's old tags, and the block then frees every
        tag still held.
      - reset_after_fault; tnv_be and tnv_rst unit testbenches
+     - passed
    * - DR-19
      - Found by the 20,000-command random run, after the plan reviews. A
        Compare still takes its host data through the in-order reorder
@@ -208,7 +264,9 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - high
      - The buffer-to-host mover issues no write burst while a Compare it
        has taken is unfinished, so the write ID never waits on a Compare.
-     - corrupt_20k; tnv_dma unit testbench (Compare behind an SQE fetch)
+     - corrupt_20k (client build); tnv_dma unit testbench (Compare behind an
+       SQE fetch)
+     - passed
    * - DR-20
      - Drains rested on 16-cycle quiet windows. The waits of a reset,
        shutdown or FLR ended once the busy levels had been low for 16 cycles
@@ -227,7 +285,12 @@ reorder buffer size, or the depth of the CRC and byte rotator.
        ``tnv_cpl`` counts a completion while its slot loads. A wait ends
        at the first low level, after only the fixed register delay that the
        interface specification gives in section Controller reset.
-     - assertions a_drain_exact and a_drain_holds in every top-level run of both builds (reset_inflight, flr_traffic, fn_flr); shutdown_traffic (a completion in a loading slot of tnv_cpl); tnv_rst unit testbench (disable_steps, flr_during_enable); tnv_regs unit testbench (flr_during_enable)
+     - assertions a_drain_exact and a_drain_holds in every top-level run of
+       both builds (reset_inflight, flr_traffic, fn_flr on the enterprise
+       build); shutdown_traffic (a completion in a loading slot of tnv_cpl);
+       tnv_rst unit testbench (disable_steps, flr_during_enable); tnv_regs unit
+       testbench (flr_during_enable)
+     - passed
    * - DR-21
      - Found by reading the RTL, after the plan reviews. The stop was
        combinational across three units. ``tnv_be`` took the
@@ -241,10 +304,11 @@ reorder buffer size, or the depth of the CRC and byte rotator.
        state, and ``tnv_be`` registers it at its input. The specification's
        counts grew by those registers and are stated once, as the stop
        cycle.
-     - reset_gate_traffic (host gate one cycle late and tied low, both
-       builds); the back-end model's COMMAND and TRANSFER_DONE checks in
-       every reset test; ``tnv_rst`` proof "no host request after enable
-       falls"
+     - reset_gate_traffic, which fails with the host gate one cycle late or
+       tied low (deliberate test bugs P1 and P2); the back-end model's COMMAND
+       and TRANSFER_DONE checks in every reset test; tnv_rst proof "no host
+       request after enable falls"
+     - passed, proof relied on
    * - DR-22
      - Found by reading the RTL, after the plan reviews. A CC write behind
        another function's enable started its stop late.
@@ -256,4 +320,7 @@ reorder buffer size, or the depth of the CRC and byte rotator.
      - Only a CC write that starts an enable, or one to the function whose
        enable runs, waits for the sequencer. Every other CC write starts
        its sequence at once.
-     - reset_other_enable (enterprise build)
+     - reset_other_enable and shutdown_other_enable (enterprise build), of
+       which reset_other_enable fails when a CC write waits behind another
+       function's enable (deliberate test bug P5)
+     - passed
