@@ -172,6 +172,7 @@ class tb_tests;
         if (!found) run_pi(name, found);
         if (!found) run_reset_race(name, found);
         if (!found) run_corner(name, found);
+        if (!found) run_pair(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase
@@ -1410,4 +1411,5 @@ class tb_tests;
   `include "tb_tests_pi.svh"
   `include "tb_tests_reset_race.svh"
   `include "tb_tests_corner.svh"
+  `include "tb_tests_pair.svh"
 endclass
