@@ -241,7 +241,9 @@ the Synthesis section of the README.
      - While a marked SQ waits for two credits, fetches of the other SQs on
        its CQ are held until the pair is fetched. One marked SQ per CQ is
        served at a time.
-     - fused_eight_sq; tnv_arb unit testbench (pair hold)
+     - fused_eight_sq; fused_busy_cq (a pair rung beside three SQs that take
+       every returned credit of a 4-entry CQ is read after at most 32 of
+       their SQEs); tnv_arb unit testbench (pair hold)
      - passed
    * - DR-18
      - A reset after a back-end tag fault. A tag whose DONE was dropped as a
