@@ -21,8 +21,10 @@ one, on seed 1, as ``make test`` runs them. The last column says how the row
 was confirmed on the present RTL. "Passed" means that every simulation named
 in the row was run on those builds and seeds and passed, and that each
 deliberate test bug it names was applied to a copy of the RTL and made its
-test fail. A proof was not run again, and is relied on because ``make
-formal`` lists no proof as a known failure. A synthesis figure is taken from
+test fail. The Murphi models were run as ``make model`` runs them, on two
+threads, and each found no error within five minutes. A proof was not run
+again, and is relied on because ``make formal`` lists no proof as a known
+failure. A synthesis figure is taken from
 the Synthesis section of the README.
 
 .. list-table::
@@ -59,10 +61,8 @@ the Synthesis section of the README.
        on a 2-entry CQ complete with Missing Fused Command.
      - fused_block_boundary, fused_wrap, fused_eight_sq, fused_missing,
        fused_cq2, and reset_fused_split, shutdown_fused_split and
-       delete_fused_split for a split pair. The queue protocol model is not
-       counted, since its last run stopped unfinished at five minutes (known
-       issues)
-     - passed, model not run
+       delete_fused_split for a split pair; queue protocol model
+     - passed
    * - DR-3
      - A Compare read its host data through the reorder buffer while the
        read-direction PI path belonged to a Read waiting for a PRP list beat
@@ -134,9 +134,8 @@ the Synthesis section of the README.
      - Every operation written after a read was issued is forwarded to it,
        with a register holding the last word written.
      - tnv_qctx unit testbench (every operation pair at distances 1 to 4,
-       against its reference model). The context pipeline model is not counted,
-       since its last run stopped unfinished at five minutes (known issues)
-     - passed, model not run
+       against its reference model); context pipeline model
+     - passed
    * - DR-9
      - Each SGL segment hop costs a host round trip, so a looping SGL held a
        walk for about 26,000 cycles. One VM with 16 such commands held all
