@@ -22,10 +22,10 @@ was confirmed on the present RTL. "Passed" means that every simulation named
 in the row was run on those builds and seeds and passed, and that each
 deliberate test bug it names was applied to a copy of the RTL and made its
 test fail. The Murphi models were run as ``make model`` runs them, on two
-threads, and each found no error within five minutes. A proof was not run
-again, and is relied on because ``make formal`` lists no proof as a known
-failure. A synthesis figure is taken from
-the Synthesis section of the README.
+threads, and each found no error within five minutes. The synthesis target
+named in a row was run and passed, with the figures of the Synthesis section
+of the README. A proof was not run again, and is relied on because ``make
+formal`` lists no proof as a known failure.
 
 .. list-table::
    :header-rows: 1
@@ -164,7 +164,7 @@ the Synthesis section of the README.
        the loop is a three-value minimum and one add.
      - make synth-tnv_qctx, whose worst slack is 44.5 ps by ideal-clock timing
        and 42.1 ps by the layout estimate (README, Synthesis)
-     - relied on, not run again
+     - passed
    * - DR-12
      - An Abort scanning a one-port tag table of 1,024 entries blocked
        completions for over 1,024 cycles, and reading several entries a cycle
