@@ -346,7 +346,10 @@ Weaknesses
   8 cores and may pass five minutes on a smaller machine. On a machine shared
   with other jobs (load average above 70 on 8 cores) ``make model`` stopped
   both ``qctx_pipe`` and ``queue_proto`` at five minutes, ``queue_proto``
-  early in its liveness check, so ``make model`` failed there.
+  early in its liveness check, so ``make model`` failed there. The latest
+  ``make model`` run, on two threads at a load near 20 on 8 cores, finished
+  both and found no error (``qctx_pipe`` 208 s, ``queue_proto`` 175 s with
+  its liveness check).
 - The Murphi model of the queue protocol is too small to reach the DR-1 case
   (SQHD given as the fetch head). The top-level tests cover DR-1.
 - In the enterprise build one function's looping SGLs can hold all 8 of its
