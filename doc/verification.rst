@@ -161,8 +161,9 @@ enterprise build only.
      - reordered and failing host responses, SQE refetch, back-end errors and
        protocol faults, doorbell checks and their events
    * - fused_basic, fused_block_boundary, fused_wrap, fused_missing,
-       fused_cq2, fused_eight_sq, fused_race, aer_admin_cq2
-     - the cases of the plan reviews on fused pairs and AERs
+       fused_cq2, fused_eight_sq, fused_race, fused_busy_cq, aer_admin_cq2
+     - the cases of the plan reviews on fused pairs and AERs, and a pair
+       waiting on a busy shared CQ while other SQs take its credits
    * - msix_mask, arb_wrr, arb_rr
      - masking and pending bits, arbitration shares
    * - coal_basic, coal_reset
