@@ -221,7 +221,12 @@ Targets and checks not yet met or run
        single small drivers. The figures inside the tops come from timing
        reports of the netlists of ``make synth-tnv_client_top`` and ``make
        synth-tnv_enterprise_top``, whose own reports list only their worst
-       200 endpoints.
+       200 endpoints. Level one now finds each group winner in two register
+       stages, a quarter of the group and then the group, and picks are three
+       cycles apart. ``make synth-tnv_arb`` then meets with 204.9 ps, and no
+       path into level one is among its 200 worst endpoints (the last has
+       236.9 ps). The tops have not yet been synthesized with this change, so
+       the misses inside them above are from the single-stage level one.
        ``tnv_cpl`` (67 ps short) meets with 48.7 ps after the per-vector
        coalescing table and a register in front of the
        MSI-X request queue. ``tnv_cmd`` (348 ps short) checks against
@@ -522,14 +527,15 @@ Weaknesses
   see a returned credit two cycles after ``tag_return``, and its admin reserve
   is held back for that time, so quotas and the pool can leave a few tags
   unused for two cycles. When a function reaches its quota, its SQs can still
-  win level one of their group of 32 for up to three cycles, and the other SQs
+  win level one of their group of 32 for up to four cycles, and the other SQs
   of that group are not picked meanwhile.
-- Level one of the ``tnv_arb`` pick sees the tag flags, the shared pool's
-  included, a cycle late, which keeps their fan-out off the tree. When the
-  pool runs short, a group whose winner no longer has its tags is passed over
-  for one more cycle, even where another of its SQs could take the tags left.
-  When tags come back, an SQ that waited for them is picked a cycle later
-  than before. A Fetch result that arrives in the cycle in which the read
+- Level one of the ``tnv_arb`` pick sees the SQ state two cycles late and the
+  tag flags, the shared pool's included, three cycles late, which keeps the
+  state and the flags' fan-out off the tree. When the pool runs short, a group
+  whose winner no longer has its tags is passed over for up to three cycles,
+  even where another of its SQs could take the tags left. When tags come back,
+  an SQ that waited for them is picked three cycles later at the earliest.
+  A Fetch result that arrives in the cycle in which the read
   before it leaves for ``tnv_dma`` goes out a cycle later, through the queue
   of results, since only an empty output register takes a result directly.
 - ``tnv_cmd`` returns a freed tag's credit one cycle later than before, since
