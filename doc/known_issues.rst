@@ -203,10 +203,10 @@ Targets and checks not yet met or run
        first attempt the counts take a pick in the cycle after it, the WRR
        ranks come from flops, level one narrows each group of 32 by key
        digits and sees the tag flags through flops, and level two compares
-       the group keys pairwise ahead. ``tnv_arb`` now meets alone with
+       the group keys pairwise ahead. ``tnv_arb`` then met alone with
        115.4 ps and inside the client top with 132.8 ps (level one, from
        ``sq_valid`` into ``l1_class``, 44 cells deep), but inside the
-       enterprise top it still misses by 65.8 ps (from ``sq_credited`` into
+       enterprise top it still missed by 65.8 ps (from ``sq_credited`` into
        level one's ``l1_fn_upper``, 45 cells deep, 24 endpoints short). A
        second attempt narrowed level one in two digits instead of three. It
        gave 128.5 ps alone and 267.7 ps inside the client top, but missed by
