@@ -1,8 +1,12 @@
 [tasks]
-bmc
-prove
-cover
-live
+bmc plain
+prove plain
+cover plain
+live fair
+live_cover fair
+lane slots
+lane_cover slots
+skip
 
 [options]
 bmc: mode bmc
@@ -13,16 +17,30 @@ cover: mode cover
 cover: depth 14
 live: mode prove
 live: depth 2
+live_cover: mode cover
+live_cover: depth 16
+lane: mode prove
+lane: depth 2
+lane_cover: mode cover
+lane_cover: depth 12
+skip: mode cover
+skip: depth 17
 
 [engines]
 bmc: abc bmc3
 prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 live: smtbmc bitwuzla
+live_cover: smtbmc bitwuzla
+lane: smtbmc bitwuzla
+lane_cover: smtbmc bitwuzla
+skip: smtbmc bitwuzla
 
 [script]
-~live: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal
-live: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal -G Live=1 -G Bound=35
+plain: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal
+fair: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal -G Live=1 -G Bound=43
+skip: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal -G Live=1 -G Bound=43 -G Skip=1
+slots: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal -G Live=1 -G Bound=43 -G Lane=1 -G LaneBound=132
 prep -top tnv_cpl_formal
 memory_map
 opt -fast

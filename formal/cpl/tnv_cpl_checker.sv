@@ -1,4 +1,4 @@
-// Port checker of tnv_cpl for simulation: the entry step of the cpl progress proof
+// Port checker of tnv_cpl for simulation: the last steps of the cpl progress proofs
 module tnv_cpl_checker
   import tnv_pkg::*;
 #(
@@ -10,13 +10,21 @@ module tnv_cpl_checker
     input logic [Cfg.num_fn-1:0] ctrl_reset,
     input logic [Cfg.num_fn-1:0] fn_stop,
     input logic [Cfg.num_fn-1:0] cpl_fn_busy,
+    input logic cmd_cpl_valid,
+    input logic cmd_cpl_ready,
+    input tnv_cpl_req_t cmd_cpl,
+    input logic be_cpl_valid,
+    input logic be_cpl_ready,
+    input tnv_cpl_req_t be_cpl,
     input logic qres_valid,
     input tnv_qres_t qres,
     input logic hwr_valid,
     input logic hwr_ready,
     input tnv_hwr_req_t hwr_req,
-    // Internal: the MSI-X request queue takes a raise
-    input logic raise_ready
+    // Internal: the MSI-X request queue takes a raise, and the lane register
+    // holds a reserve request
+    input logic raise_ready,
+    input logic lane_req_valid
 );
 
   // One entry per slot of tnv_cpl, and the bound of the proof's entry step
@@ -123,5 +131,32 @@ module tnv_cpl_checker
 
   a_pend_room :
   assert property (@(posedge clk) disable iff (!rst_n) !overflow);
+
+  // A message read waits for the message register, so two messages are taken
+  // in a row only when the port held the first one the cycle before
+  a_msg_spaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_take && $past(msg_take) |-> $past(hwr_valid && !hwr_ready, 2));
+
+  // With one function, no other input is taken into a slot while the lane
+  // register waits unless it could have been taken itself, and the input
+  // arbiter passes it over at most twice. Several functions share the
+  // reserve slot limit, which the proof does not cover.
+  if (Cfg.num_fn == 1) begin : g_lane
+    logic slot_take;
+    logic [1:0] lane_passed;
+
+    assign slot_take = (cmd_cpl_valid && cmd_cpl_ready && !cmd_cpl.reserve) ||
+        (be_cpl_valid && be_cpl_ready && !be_cpl.reserve);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) lane_passed <= '0;
+      else if (!lane_req_valid) lane_passed <= '0;
+      else if (slot_take && lane_passed != '1) lane_passed <= lane_passed + 1'b1;
+    end
+
+    a_lane_turns :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_req_valid |-> lane_passed <= 2'd2);
+  end
 
 endmodule

@@ -10,7 +10,13 @@ module tnv_cpl_formal
 #(
     // Live adds a fair environment and the bound on the entry write
     parameter bit Live = 1'b0,
-    parameter int unsigned Bound = 64
+    parameter int unsigned Bound = 64,
+    // Lane adds interrupts off for every entry and the bound on the lane wait
+    parameter bit Lane = 1'b0,
+    parameter int unsigned LaneBound = 256,
+    // Skip lets the watched entry raise an interrupt, drops the bound and
+    // looks for the entry arbiter passing over it
+    parameter bit Skip = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,6 +40,8 @@ module tnv_cpl_formal
     input logic hwr_ready,
     input logic hwr_rsp_valid,
     input tnv_hwr_rsp_t hwr_rsp,
+    input logic mmio_valid,
+    input tnv_mmio_req_t mmio_req,
     input logic msix_ctl_valid,
     input logic [FnW-1:0] msix_ctl_fn,
     input tnv_be_msix_t msix_ctl,
@@ -151,9 +159,9 @@ module tnv_cpl_formal
       .hwr_req(hwr_req),
       .hwr_rsp_valid(hwr_rsp_valid),
       .hwr_rsp(hwr_rsp),
-      .mmio_valid(1'b0),
+      .mmio_valid(mmio_valid),
       .mmio_ready(mmio_ready),
-      .mmio_req('0),
+      .mmio_req(mmio_req),
       .mmio_rsp_valid(mmio_rsp_valid),
       .mmio_rsp(mmio_rsp),
       .msix_ctl_valid(msix_ctl_valid),
@@ -339,6 +347,25 @@ module tnv_cpl_formal
       if (res_mine && !(res_watched && pipe_op[Latency-1] == QopPost)) begin
         assume (cpl_res_free.addr != watch_addr);
       end
+    end
+  end
+
+  // Register accesses of the MSI-X table, PBA and vector controls, one at a
+  // time as tnv_regs sends them, and only in the live proof
+  logic mmio_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mmio_out <= 1'b0;
+    else if (mmio_valid && mmio_ready) mmio_out <= 1'b1;
+    else if (mmio_rsp_valid) mmio_out <= 1'b0;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (!Live) assume (!mmio_valid);
+      if (mmio_valid) assume (!mmio_out && mmio_req.fn == '0);
+      s_mmio_out : assert (mmio_out == (dut.u_msix.mm_state != 3'd0 ||
+                                        dut.u_msix.mmio_rsp_valid_q));
     end
   end
 
@@ -774,7 +801,7 @@ module tnv_cpl_formal
 
   // Reachability
   always_comb begin
-    if (rst_n) begin
+    if (rst_n && !Live) begin
       c_entry : cover (entry_take && hwr_req.addr == watch_addr);
       c_reserved_post : cover (w_post_take && w_req.reserve);
       c_tagged_entry : cover (entry_take && hwr_req.addr == watch_addr && w_req.has_tag);
@@ -783,17 +810,19 @@ module tnv_cpl_formal
   end
 
   // Progress. With the function live, the queue contexts and the host taking
-  // every operation and write, no MSI-X vector owned, no MSI-X control
-  // traffic, and the watched request's own RESERVE and POST answered without
-  // error and with interrupts off for its CQ, its entry is taken by the host
-  // at most Bound cycles after the request entered its slot. The proof keeps
-  // an upper bound of the cycles left in each step and shows that it drops
-  // every cycle. In the two round-robin arbiters of the slots, the position
-  // after the last winner moves towards the watched slot at every grant, so
-  // the cycles left there are its distance from that position.
+  // every operation and write, and the watched request's own RESERVE and POST
+  // answered without error and with interrupts off for its CQ, its entry is
+  // taken by the host at most Bound cycles after the request entered its
+  // slot. MSI-X, the vector owners, the register accesses and the other
+  // requests' interrupts stay free. The proof keeps an upper bound of the
+  // cycles left in each step and shows that it drops every cycle. In the two
+  // round-robin arbiters of the slots, the position after the last winner
+  // moves towards the watched slot at every grant, so the cycles left there
+  // are its distance from that position. A message holds the entry grant for
+  // its cycle, and the next cycle has none, so each grant costs at most two.
   if (Live) begin : g_live
     localparam int unsigned OpLeft = NumSlots + Latency + 1;
-    localparam int unsigned EntryLeft = NumSlots;
+    localparam int unsigned EntryLeft = 2 * NumSlots;
 
     logic [7:0] w_age;
     logic w_age_valid;
@@ -818,9 +847,8 @@ module tnv_cpl_formal
     always_comb begin
       if (rst_n) begin
         assume (fn_ctl.en && fn_ctl.rdy && !ctrl_reset && !fn_stop && !seq_done_valid);
-        assume (qop_ready && hwr_ready && !msix_ctl_valid);
-        assume (!vec_owner[0].valid && !vec_owner[1].valid);
-        if (res_watched) assume (cpl_res_free.err == QerrNone && !cpl_res_free.ien);
+        assume (qop_ready && hwr_ready);
+        if (res_watched) assume (cpl_res_free.err == QerrNone && (Skip || !cpl_res_free.ien));
       end
     end
 
@@ -853,7 +881,7 @@ module tnv_cpl_formal
               if (pipe_valid[d] && pipe_watched[d]) w_left += Latency - d;
             end
           end
-          3'd4: w_left = entry_dist + 1;
+          3'd4: w_left = 2 * entry_dist + (dut.u_msix.msg_valid_q ? 2 : 1);
           default: w_left = 0;
         endcase
       end
@@ -862,24 +890,177 @@ module tnv_cpl_formal
     always_comb begin
       if (rst_n) begin
         s_live_excused : assert (!w_excused);
-        // Requests carry their function and are not checked against the
-        // vector owner, so the message path is kept idle by MSI-X staying off.
-        s_live_msix_off : assert (dut.u_msix.msix_en == '0);
-        s_live_msix : assert (!dut.u_msix.msg_valid_q && !dut.u_msix.rd_valid_q &&
-                              !dut.u_msix.scan_valid_q);
+        // A message read waits for the message register, so with the host
+        // taking every write no two messages come in a row
+        s_live_msg_gap : assert (!(dut.u_msix.msg_valid_q && dut.u_msix.rd_valid_q));
         s_live_masks : assert (mask_form(dut.u_op_arb.mask) && mask_form(dut.u_ent_arb.mask));
         s_live_age : assert (w_age_valid == w_slot_valid);
-        if (w_slot_active && w_state == 3'd4) s_live_ien : assert (!dut.ien[w_slot]);
+        if (w_slot_active && w_state == 3'd4 && !Skip) s_live_ien : assert (!dut.ien[w_slot]);
         if (w_age_valid && !w_entry_done) begin
-          s_live_left : assert (32'(w_age) + w_left <= Bound);
+          if (!Skip) s_live_left : assert (32'(w_age) + w_left <= Bound);
           s_live_place : assert (w_slot_active || hwr_watched);
         end
       end
     end
 
+    // A message goes out while the watched entry waits for its grant
     always_comb begin
-      if (rst_n && w_age_valid && !w_entry_done && 32'(w_age) >= Bound) begin
+      if (rst_n && !Lane && !Skip) begin
+        c_live_msg_ahead : cover (w_slot_active && w_state == 3'd4 && dut.u_msix.msg_valid_q);
+      end
+    end
+
+    // The entry arbiter moves past a waiting entry with interrupts on
+    int unsigned entry_dist_q;
+    logic entry_wait_q;
+
+    always_ff @(posedge clk) begin
+      entry_dist_q <= entry_dist;
+      entry_wait_q <= rst_n && w_slot_active && w_state == 3'd4;
+    end
+
+    always_comb begin
+      if (rst_n && Skip) begin
+        c_live_skip : cover (w_slot_active && w_state == 3'd4 && dut.ien[w_slot] && entry_wait_q &&
+                             entry_dist > entry_dist_q);
+      end
+    end
+
+    always_comb begin
+      if (rst_n && w_age_valid && !w_entry_done && 32'(w_age) >= Bound && !Skip) begin
         a_entry_in_time : assert (entry_take && hwr_req.addr == watch_addr);
+      end
+    end
+
+    // Lane wait. With interrupts off for every entry and no RESERVE refused
+    // but for a full CQ, no slot is killed and every busy slot frees within
+    // SlotLeft cycles, by the same count as the watched one. While the watched
+    // reserve request waits in the lane register, the input arbiter passes it
+    // over at most twice, and only in cycles with a free slot, since no other
+    // input can be taken without one. Each of those turns costs at most one
+    // slot's cycles left.
+    if (Lane) begin : g_lane
+      localparam int unsigned SlotLeft = 1 + 2 * OpLeft + EntryLeft;
+      localparam int unsigned Turn = SlotLeft + 1;
+
+      logic [7:0] lane_age;
+      logic lane_age_valid;
+      logic w_take_reserve;
+      logic w_in_lane;
+      logic w_in_lane_req;
+      int unsigned in_dist;
+      int unsigned slot_left[NumSlots];
+      int unsigned min_left;
+      int unsigned lane_left;
+
+      function automatic int unsigned in_start(input logic [2:0] mask);
+        for (int unsigned i = 0; i < 3; i++) begin
+          if (mask[i]) return i;
+        end
+        return 0;
+      endfunction
+
+      always_comb begin
+        if (rst_n && res_mine) begin
+          assume (!cpl_res_free.ien);
+          if (pipe_op[Latency-1] == QopReserve) begin
+            assume (cpl_res_free.err == QerrNone || cpl_res_free.err == QerrCqFull);
+          end
+        end
+      end
+
+      assign w_take_reserve = (cmd_take && req_sq(cmd_cpl) == watch_sq) ? cmd_cpl.reserve :
+          be_cpl.reserve;
+      assign w_in_lane = dut.lane_valid[0] && !dut.lane_out[0] &&
+          dut.lane_data[0].sq == watch_sq;
+      assign w_in_lane_req = dut.lane_req_valid && dut.lane_req.sq == watch_sq;
+      assign in_dist = 2 - in_start(dut.u_in_arb.mask);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          lane_age <= '0;
+          lane_age_valid <= 1'b0;
+        end else if (w_take && w_take_reserve) begin
+          lane_age <= '0;
+          lane_age_valid <= 1'b1;
+        end else if (w_admit) begin
+          lane_age_valid <= 1'b0;
+        end else if (lane_age_valid && lane_age != '1) begin
+          lane_age <= lane_age + 1'b1;
+        end
+      end
+
+      // Cycles until each slot is free, as for the watched request
+      always_comb begin
+        for (int unsigned s = 0; s < NumSlots; s++) begin
+          int unsigned op_s;
+          int unsigned entry_s;
+          op_s = (s + NumSlots - mask_start(dut.u_op_arb.mask)) % NumSlots;
+          entry_s = (s + NumSlots - mask_start(dut.u_ent_arb.mask)) % NumSlots;
+          slot_left[s] = 0;
+          unique case (dut.st[s])
+            3'd1: slot_left[s] = 1 + (dut.resv_done[s] ? 0 : OpLeft) + OpLeft + EntryLeft;
+            3'd2: slot_left[s] = op_s + 1 + Latency + 1 + (dut.resv_done[s] ? 0 : OpLeft) +
+                                 EntryLeft;
+            3'd3: begin
+              slot_left[s] = (dut.resv_done[s] ? 0 : OpLeft) + EntryLeft;
+              if (dut.qop_valid_q && dut.qop_slot_q == 3'(s)) slot_left[s] += Latency + 1;
+              for (int unsigned d = 0; d < Latency; d++) begin
+                if (pipe_valid[d] && pipe_slot[d] == 3'(s)) slot_left[s] += Latency - d;
+              end
+            end
+            3'd4: slot_left[s] = 2 * entry_s + (dut.u_msix.msg_valid_q ? 2 : 1);
+            default: slot_left[s] = 0;
+          endcase
+        end
+        min_left = SlotLeft;
+        for (int unsigned s = 0; s < NumSlots; s++) begin
+          if (slot_left[s] < min_left) min_left = slot_left[s];
+        end
+      end
+
+      // Cycles left: into the lane register, then the input arbiter's turns
+      always_comb begin
+        lane_left = 0;
+        if (w_in_lane) begin
+          lane_left = 1 + 2 * Turn + SlotLeft;
+        end else if (w_in_lane_req) begin
+          lane_left = in_dist * Turn + ((dut.slot_free != '0) ? 0 : min_left);
+        end
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          s_lane_masks : assert (((~dut.u_in_arb.mask) & ((~dut.u_in_arb.mask) + 1'b1)) == '0);
+          s_lane_kill : assert (dut.kill == '0);
+          if (w_in_lane) s_lane_waits : assert (!dut.lane_wait[0] && dut.live_q[0]);
+          if (lane_age_valid) begin
+            s_lane_place : assert (w_in_lane || w_in_lane_req);
+            s_lane_left : assert (32'(lane_age) + lane_left <= LaneBound);
+          end
+          if (w_in_lane || w_in_lane_req) s_lane_age : assert (lane_age_valid);
+        end
+      end
+
+      // The watched request in the lane register is passed over, and waits
+      // with seven slots busy
+      always_comb begin
+        if (rst_n) begin
+          c_lane_passed : cover (w_in_lane_req && (dut.in_grant[0] || dut.in_grant[1]));
+          c_lane_busy : cover (w_in_lane_req && dut.slot_free[NumSlots-1:1] == '0);
+        end
+      end
+
+      for (genvar s = 0; s < NumSlots; s++) begin : g_lane_slot
+        always_comb begin
+          if (rst_n && dut.st[s] == 3'd4) s_lane_ien : assert (!dut.ien[s]);
+        end
+      end
+
+      always_comb begin
+        if (rst_n && lane_age_valid && 32'(lane_age) >= LaneBound) begin
+          a_lane_in_time : assert (w_admit);
+        end
       end
     end
   end

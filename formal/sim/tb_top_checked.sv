@@ -62,11 +62,18 @@ module tb_top_checked;
       .ctrl_reset(u_tb.u_dut.u_top.u_cpl.ctrl_reset),
       .fn_stop(u_tb.u_dut.u_top.u_cpl.fn_stop),
       .cpl_fn_busy(u_tb.u_dut.u_top.u_cpl.cpl_fn_busy),
+      .cmd_cpl_valid(u_tb.u_dut.u_top.u_cpl.cmd_cpl_valid),
+      .cmd_cpl_ready(u_tb.u_dut.u_top.u_cpl.cmd_cpl_ready),
+      .cmd_cpl(u_tb.u_dut.u_top.u_cpl.cmd_cpl),
+      .be_cpl_valid(u_tb.u_dut.u_top.u_cpl.be_cpl_valid),
+      .be_cpl_ready(u_tb.u_dut.u_top.u_cpl.be_cpl_ready),
+      .be_cpl(u_tb.u_dut.u_top.u_cpl.be_cpl),
       .qres_valid(u_tb.u_dut.u_top.u_cpl.qres_valid),
       .qres(u_tb.u_dut.u_top.u_cpl.qres),
       .hwr_valid(u_tb.u_dut.u_top.u_cpl.hwr_valid),
       .hwr_ready(u_tb.u_dut.u_top.u_cpl.hwr_ready),
       .hwr_req(u_tb.u_dut.u_top.u_cpl.hwr_req),
-      .raise_ready(u_tb.u_dut.u_top.u_cpl.raise_ready)
+      .raise_ready(u_tb.u_dut.u_top.u_cpl.raise_ready),
+      .lane_req_valid(u_tb.u_dut.u_top.u_cpl.lane_req_valid)
   );
 endmodule
