@@ -24,6 +24,9 @@ proofs=(
   "cpl_cover cpl cpl cover cover"
   "rst_bmc rst rst bmc bounded check to depth 48"
   "cpl_live cpl cpl live induction"
+  "cpl_live_cover cpl cpl live_cover cover"
+  "cpl_lane cpl cpl lane induction"
+  "cpl_lane_cover cpl cpl lane_cover cover"
   "be4_cover be be4_cover - cover"
 )
 for size in qctx3 qctx; do
@@ -42,8 +45,10 @@ proofs+=(
 )
 
 # The same properties as concurrent assertions in the simulator: file list,
-# top, seed and test. The reset runs hold the top-level testbench's own check
-# of the host gate.
+# top, seed, test and, for a random start state, the module it applies to.
+# The reset runs hold the top-level testbench's own check of the host gate.
+# The coalescing state RAM is not reset, so the MSI-X tests start from a
+# random state as make test runs them.
 checked=(
   "formal/sim/be.f tb_be_checked 1"
   "formal/sim/cmd.f tb_cmd_checked 1"
@@ -51,6 +56,8 @@ checked=(
   "formal/sim/top.f tb_top_checked 1 queue_create_delete"
   "formal/sim/top.f tb_top_checked 1 rw_prp_sizes"
   "formal/sim/top.f tb_top_checked 1 reset_inflight"
+  "formal/sim/top.f tb_top_checked 1 msix_change_pending tnv_client_top"
+  "formal/sim/top.f tb_top_checked 1 aer_admin_cq2"
   "dv/tb/tb_enterprise.f tb_top 1 fn_reset"
   "dv/tb/tb_enterprise.f tb_top 1 fn_flr"
   "dv/tb/tb.f tb_top 1 flr_traffic"
@@ -105,14 +112,18 @@ run_proof() {
 }
 
 run_sim() {
-  local list=$1 top=$2 seed=$3 test=${4:-} name plus start rc took cpu stop
+  local list=$1 top=$2 seed=$3 test=${4:-} module=${5:-} name plus random="" start rc took cpu stop
   name="sim_${top}${test:+_$test}"
   [[ "$list" == *enterprise* ]] && name="${name}_enterprise"
   plus=${test:++test=$test}
+  if [ -n "$module" ]; then
+    random=${SIM_RANDOM_STATE//SEED/$seed}
+    random=${random//MODULE/$module}
+  fi
   start=$(date +%s)
   # shellcheck disable=SC2086
   (cd "$here/.." && limited $SIM_RUN -f "$list" --top "$top" $SIM_SEED "$seed" \
-    $plus > "$out/$name.log" 2>&1)
+    $random $plus > "$out/$name.log" 2>&1)
   rc=$?
   took=$(($(date +%s) - start))
   child_cpu "$out/$name.times" > "$out/$name.cpu"
