@@ -51,13 +51,27 @@ Targets and checks not yet met or run
        full CQ" closes by k-induction at depth 4 for one request followed
        from RESERVE and POST to its entry, and shows that an entry is written
        at most once and a request never lost. ``cpl_live`` shows that the
-       entry is written, within 35 cycles of the request entering its slot
-       (k-induction at depth 2), but only while the function stays live, the
-       queue contexts and the host take everything, no MSI-X vector is owned
-       and the request's own RESERVE and POST succeed with interrupts off.
-       The wait of a ``reserve`` request in its lane for a slot and the delay
-       from MSI-X messages are not bounded, and its simulator twin checks the
-       entry step only. The tag pool proof (four tags, depth 6) and the
+       entry is written within 43 cycles of the request entering its slot
+       (k-induction at depth 2), while the function stays live, the queue
+       contexts and the host take everything, and the request's own RESERVE
+       and POST succeed with interrupts off. MSI-X, its register accesses and
+       the other entries' interrupts are free, and the messages that go ahead
+       of the entry are counted in the bound. ``cpl_lane`` bounds the wait of
+       a ``reserve`` request in its lane at 132 cycles (k-induction at depth
+       2), but only with interrupts off for every entry. An entry with
+       interrupts on has no bound. While the MSI-X request queue is full its
+       slot does not ask for the entry grant, and the entry arbiter can pass
+       it over again each time. We found this by reading the RTL, and a cover
+       reaches one such pass, but no trace shows an entry held back for ever
+       (Formal proofs, What the proofs leave out). A RESERVE that finds its
+       CQ full waits for the host to return credit, which is not bounded
+       either. The simulator twins check the last step of each bound only.
+       The lane twin (``a_lane_turns``) has not been seen to fail. On a copy
+       of ``tnv_cpl`` whose lane register waits until every slot is free,
+       ``aer_admin_cq2`` and ``random_mix`` did not fail it, and in
+       ``aer_admin_cq2``, the run that ``make formal`` makes for it, the lane
+       register holds a request for two cycles and no other request is taken
+       meanwhile. The tag pool proof (four tags, depth 6) and the
        back-end tag order proof at two and four tags (depth 8) close, and the
        release queue bound of ``tnv_be`` is proved at those sizes only.
        "No host request after enable falls" closes on ``tnv_rst`` with the
@@ -65,9 +79,10 @@ Targets and checks not yet met or run
        and by k-induction at depth 4. A reset takes about 44 cycles, so the
        bounded run reaches a window's end only in its last steps, and window
        ends rest mostly on the induction. The last whole run, two runs at a
-       time on a shared machine, took 34 minutes and 2,545 CPU seconds
-       (Formal proofs, Results). The longest single run, ``cpl_cover``
-       (346 CPU seconds), was not made shorter.
+       time on a shared machine, took 21 minutes and 1,814 CPU seconds, of
+       which the MSI-X and lane bounds with their covers and simulator runs
+       take 243 (Formal proofs, Results). The longest single run,
+       ``cpl_cover`` (238 CPU seconds), was not made shorter.
    * - coverage
      - ``make coverage`` is not in CI yet, and no whole run of the present
        tree has finished, so whether it passes and its line and branch

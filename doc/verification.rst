@@ -1249,6 +1249,15 @@ mutants and the proofs. A proof that does not close stays in
 formal/known_failures.txt, is reported by every run, and is in the known
 issues.
 
+The completion engine's progress proofs show that an entry whose POST result
+has interrupts off is taken by the host within 43 cycles of its request
+entering a slot, with MSI-X, its register accesses and the other entries'
+interrupts free, and that a ``reserve`` request enters a slot within 132
+cycles of entering its lane when every entry has interrupts off. Both assume
+a live function and a host and queue contexts that take everything, and both
+close by k-induction at depth 2. An entry with interrupts on has no proved
+bound (Known issues, formal proofs).
+
 Queue protocol models
 ---------------------
 
