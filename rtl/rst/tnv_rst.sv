@@ -422,14 +422,23 @@ module tnv_rst
 
   assign done_grant = done_grant_pad[NumFn-1:0];
 
+  // The report's kind and the FLR check select by the one-hot grant rather
+  // than by its encoded index, which keeps the encoder and a 32-way compare
+  // off the path from the states to the report register.
+  logic [NumFn-1:0] shn_done_at;
+  logic [NumFn-1:0] done_at;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      shn_done_at[f] = (st[f] == FsShnDone);
+      done_at[f] = (st[f] == FsDone);
+    end
+  end
+
   always_comb begin
     done_kind = SeqDisable;
-    for (int unsigned f = 0; f < NumFn; f++) begin
-      if (done_idx == FnIdxW'(f)) begin
-        if (st[f] == FsShnDone) done_kind = SeqShutdown;
-        else if (is_flr[f]) done_kind = SeqFlr;
-      end
-    end
+    if (|(done_grant & shn_done_at)) done_kind = SeqShutdown;
+    else if (|(done_grant & is_flr)) done_kind = SeqFlr;
   end
 
   // An FLR that arrives as a reset's done report is granted restarts the
@@ -443,7 +452,7 @@ module tnv_rst
   assign flr_q_all = 32'(flr_q);
   assign done_flr_hit = seq_evt_valid && (seq_evt.kind == BeFlrRequest)
                         && (seq_evt.fn == FnW'(done_idx)) && !flr_q_all[seq_evt.fn]
-                        && (st[done_idx] == FsDone);
+                        && |(done_grant & done_at);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
