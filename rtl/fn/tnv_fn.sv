@@ -153,44 +153,53 @@ module tnv_fn
   end
 
 `ifndef SYNTHESIS
+  // One bit a vector, checked by a single assertion
+  logic [NumVec-1:0] owner_bad;
+
   for (genvar v = 0; v < NumVec; v++) begin : g_owner_check
     tnv_be_fn_t owner_entry;
     logic owner_holds;
 
-    assign owner_entry = fn_map[FnIdxW'(vec_owner[v].fn)];
-    assign owner_holds = fn_vec_owned(owner_entry, 16'(v) - 16'(owner_entry.vec_base));
-
-    a_owner_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n) vec_owner[v].valid |-> owner_holds);
+    assign owner_entry  = fn_map[FnIdxW'(vec_owner[v].fn)];
+    assign owner_holds  = fn_vec_owned(owner_entry, 16'(v) - 16'(owner_entry.vec_base));
+    assign owner_bad[v] = vec_owner[v].valid && !owner_holds;
   end
+
+  a_owner_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) owner_bad == '0)
+  else $error("vectors outside their owner's range: %h", $sampled(owner_bad));
 
   // Table and ready bits one cycle back. Verilator 5.052 gives every instance
   // of a generate loop the $past register of instance 0, so we sample our own
   // copy here and compare against it instead of using $stable or $past.
   tnv_be_fn_t map_past[NumFn];
   logic [NumFn-1:0] rdy_past;
+  logic [NumFn-1:0] fault_past;
+
+  // One bit a function for each rule, each rule checked by one assertion
+  logic [NumFn-1:0] entry_moved;
+  logic [NumFn-1:0] fault_at;
+  logic [NumFn-1:0] ready_held;
 
   always_ff @(posedge clk) begin
     for (int unsigned f = 0; f < NumFn; f++) begin
       map_past[f] <= fn_map[f];
       rdy_past[f] <= fn_ctl[f].rdy;
     end
+    fault_past <= fault_at;
   end
 
   for (genvar f = 0; f < NumFn; f++) begin : g_fn_check
-    tnv_be_fn_t entry;
-    logic rdy;
-
-    assign entry = fn_map[f];
-    assign rdy   = fn_ctl[f].rdy;
-
-    a_fault_dropped :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        upd_valid && upd_overlap && upd_fn == FnIdxW'(f) |=> entry == map_past[f]);
-    a_ready_map_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        rdy && rdy_past[f] |-> entry == map_past[f]);
+    assign entry_moved[f] = fn_map[f] != map_past[f];
+    assign fault_at[f] = upd_valid && upd_overlap && upd_fn == FnIdxW'(f);
+    assign ready_held[f] = fn_ctl[f].rdy && rdy_past[f];
   end
+
+  a_fault_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_at != '0 |=> (entry_moved & fault_past) == '0);
+  a_ready_map_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (entry_moved & ready_held) == '0);
 
   a_fault_reported :
   assert property (@(posedge clk) disable iff (!rst_n) upd_valid && upd_overlap |=> cfg_fault);
