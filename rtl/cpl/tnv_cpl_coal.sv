@@ -498,16 +498,19 @@ module tnv_cpl_coal
   ));
 
   // The table holds the owner's setting for every live function that is not
-  // waiting for a fill
+  // waiting for a fill. One bit a vector, checked by a single assertion.
+  logic [NumVec-1:0] table_bad;
+
   for (genvar v = 0; v < NumVec; v++) begin : g_table_check
     logic [FnIdxW-1:0] owner;
     assign owner = FnIdxW'(vec_owner[v].fn);
-
-    a_table_current :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        vec_owner[v].valid && fn_live[owner] && live_q[owner] && !stale[owner]
-        |-> vec_coal[v] == fn_coal_q[owner]);
+    assign table_bad[v] = vec_owner[v].valid && fn_live[owner] && live_q[owner] && !stale[owner]
+                          && vec_coal[v] != fn_coal_q[owner];
   end
+
+  a_table_current :
+  assert property (@(posedge clk) disable iff (!rst_n) table_bad == '0)
+  else $error("vectors without their owner's setting: %h", $sampled(table_bad));
   a_in_stable :
   assume property (@(posedge clk) disable iff (!rst_n)
       in_valid && !in_ready |=> in_valid && $stable(
