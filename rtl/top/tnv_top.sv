@@ -780,22 +780,20 @@ module tnv_top
     end
   end
 
-  for (genvar f = 0; f < Cfg.num_fn; f++) begin : g_drain
-    a_drain_exact :
-    assert property (@(posedge clk) disable iff (!core_rst_n)
-        !u_rst.any_busy[f] |-> !$past(
-        drain_items[f], FnLevelDelay
-    ))
-    else $error("function %0d idle to tnv_rst with items of kinds %b", f, $past(
-        drain_kind[f], FnLevelDelay
-    ));
+  // Both rules over every function at once, one bit a function
+  a_drain_exact :
+  assert property (@(posedge clk) disable iff (!core_rst_n)
+      ($past(drain_items, FnLevelDelay) & ~u_rst.any_busy) == '0)
+  else
+    $error("busy levels %b with items of kinds %h", $sampled(u_rst.any_busy),
+           $past(drain_kind, FnLevelDelay));
 
-    // Once the drain of a reset has ended, nothing of the function moves
-    a_drain_holds :
-    assert property (@(posedge clk) disable iff (!core_rst_n)
-        u_rst.drained[f] |-> !drain_items[f])
-    else $error("function %0d drained with items of kinds %b", f, drain_kind[f]);
-  end
+  // Once the drain of a reset has ended, nothing of the function moves
+  a_drain_holds :
+  assert property (@(posedge clk) disable iff (!core_rst_n) (drain_items & u_rst.drained) == '0)
+  else
+    $error("functions %b drained with items of kinds %h", $sampled(u_rst.drained),
+           $sampled(drain_kind));
 `endif
 
 endmodule
