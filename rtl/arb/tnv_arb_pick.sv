@@ -352,11 +352,18 @@ module tnv_arb_pick
   a_pick_at :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_found |-> pick_at == (QPad'(1) << pick_sq) && pick_watched == (pick_sq == watch_sq));
+
+  // One bit an SQ, checked by a single assertion
+  logic [QPad-1:0] key_bad;
+
   for (genvar i = 0; i < QPad; i++) begin : g_key_check
-    a_key_rank :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        sq_key[i][KeyW-2-:RankW] == rank_of(sq_admin[i], sq_wrr[i], sq_prio[i], sq_credited[i]));
+    assign key_bad[i] = sq_key[i][KeyW-2-:RankW]
+                        != rank_of(sq_admin[i], sq_wrr[i], sq_prio[i], sq_credited[i]);
   end
+
+  a_key_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) key_bad == '0)
+  else $error("SQs whose key holds another rank: %h", $sampled(key_bad));
   a_burst_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_found |-> pick.burst >= BurstW'(1) && 32'(pick.burst) <= Cfg.fetch_max);

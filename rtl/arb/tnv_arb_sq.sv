@@ -321,12 +321,18 @@ module tnv_arb_sq
       |(res_sq_hit & res_cq_match));
   a_one_holder :
   assert property (@(posedge clk) disable iff (!rst_n) res_claim |-> !res_cq_held);
+
+  // One bit an SQ, checked by a single assertion
+  logic [QPad-1:0] rank_bad;
+
   for (genvar i = 0; i < QPad; i++) begin : g_rank_check
-    a_rank_current :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        sq_rank_credited[i] == rank_of(sq_admin[i], 1'b1, sq_prio[i], 1'b1) &&
-        sq_rank_spent[i] == rank_of(sq_admin[i], 1'b1, sq_prio[i], 1'b0));
+    assign rank_bad[i] = !(sq_rank_credited[i] == rank_of(sq_admin[i], 1'b1, sq_prio[i], 1'b1) &&
+                           sq_rank_spent[i] == rank_of(sq_admin[i], 1'b1, sq_prio[i], 1'b0));
   end
+
+  a_rank_current :
+  assert property (@(posedge clk) disable iff (!rst_n) rank_bad == '0)
+  else $error("SQs with a stale rank: %h", $sampled(rank_bad));
 `endif
 
 endmodule
