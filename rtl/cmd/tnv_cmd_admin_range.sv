@@ -74,10 +74,15 @@ module tnv_cmd_admin_range
   assign busy = busy_q;
 
 `ifndef SYNTHESIS
+  // One bit a function, checked by a single assertion
+  logic [Cfg.num_fn-1:0] range_bad;
+
   for (genvar f = 0; f < Cfg.num_fn; f++) begin : g_check
-    a_range_current :
-    assert property (@(posedge clk) disable iff (!rst_n) !busy |-> range[f] == range_of(map_q[f]));
+    assign range_bad[f] = range[f] != range_of(map_q[f]);
   end
+
+  a_range_current :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> range_bad == '0);
 `endif
 
 endmodule

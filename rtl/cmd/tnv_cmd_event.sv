@@ -335,20 +335,29 @@ module tnv_cmd_event
   ));
   a_cpl_reserves :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_req.reserve);
+
+  // One bit a function for each rule, each rule checked by one assertion
+  logic [Cfg.num_fn-1:0] aer_over;
+  logic [Cfg.num_fn-1:0] event_left;
+  logic [Cfg.num_fn-1:0] stop_raise;
+
   for (genvar f = 0; f < Cfg.num_fn; f++) begin : g_check
-    a_aer_limit :
-    assert property (@(posedge clk) disable iff (!rst_n) aer_count[f] <= 3'(AerMax));
-    a_one_in_flight :
-    assert property (@(posedge clk) disable iff (!rst_n) take[f] |-> !in_flight[f]);
-    a_done_in_flight :
-    assert property (@(posedge clk) disable iff (!rst_n) cpl_lane_done[f] |-> in_flight[f]);
-    a_reset_clears :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ctrl_reset[f] |=> aer_count[f] == '0 && pending[f] == '0);
-    a_stop_no_event :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        fn_stop[f] |-> (raise_reg[f] | raise_fw[f]) == '0);
+    assign aer_over[f]   = aer_count[f] > 3'(AerMax);
+    assign event_left[f] = aer_count[f] != '0 || pending[f] != '0;
+    assign stop_raise[f] = fn_stop[f] && (raise_reg[f] | raise_fw[f]) != '0;
   end
+
+  a_aer_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) aer_over == '0);
+  a_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) (take & in_flight) == '0);
+  a_done_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) (cpl_lane_done & ~in_flight) == '0);
+  a_reset_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrl_reset != '0 |=> (event_left & $past(ctrl_reset)) == '0);
+  a_stop_no_event :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_raise == '0);
 `endif
 
 endmodule

@@ -75,10 +75,15 @@ module tnv_cmd_fn_count
     end
   end
 
+  // One bit a function, checked by a single assertion
+  logic [NumFn-1:0] busy_bad;
+
   for (genvar f = 0; f < NumFn; f++) begin : g_ref_check
-    a_busy_ref :
-    assert property (@(posedge clk) disable iff (!rst_n) busy[f] == (ref_count[f] != '0));
+    assign busy_bad[f] = busy[f] != (ref_count[f] != '0);
   end
+
+  a_busy_ref :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_bad == '0);
 `endif
 
 endmodule

@@ -481,16 +481,23 @@ module tnv_cmd_grant
     end
   end
 
+  // One bit a list or function for each rule, each rule checked by one
+  // assertion
+  logic [NumLists-1:0] count_bad;
+  logic [NumFn-1:0] flight_bad;
+  logic [NumLists-1:0] list_over;
+
   for (genvar l = 0; l < NumLists; l++) begin : g_count_ref
-    a_count_ref :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        count_q[l] - ListCountW'(pop_pending[l]) == count_ref[l]);
+    assign count_bad[l] = count_q[l] - ListCountW'(pop_pending[l]) != count_ref[l];
   end
   for (genvar f = 0; f < NumFn; f++) begin : g_flight_ref
-    a_flight_ref :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        flight_q[f] + InFlightW'(flight_pending[f]) == flight_ref[f]);
+    assign flight_bad[f] = flight_q[f] + InFlightW'(flight_pending[f]) != flight_ref[f];
   end
+
+  a_count_ref :
+  assert property (@(posedge clk) disable iff (!rst_n) count_bad == '0);
+  a_flight_ref :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_bad == '0);
 
   a_pick_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -503,10 +510,11 @@ module tnv_cmd_grant
       xfer
   ));
   for (genvar l = 0; l < NumLists; l++) begin : g_list_check
-    a_list_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        32'(count_q[l]) <= Cfg.num_tags && flight_q[l/2] <= InFlightW'(InFlight));
+    assign list_over[l] = 32'(count_q[l]) > Cfg.num_tags || flight_q[l/2] > InFlightW'(InFlight);
   end
+
+  a_list_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) list_over == '0);
 `endif
 
 endmodule

@@ -178,11 +178,15 @@ module tnv_cmd_late
     end
   end
 
+  // One bit an item, checked by a single assertion
+  logic [Depth-1:0] wait_bad;
+
   for (genvar i = 0; i < Depth; i++) begin : g_wait_check
-    a_wait_ref :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        item_valid[i] |-> item_wait[i] == wait_ref[i]);
+    assign wait_bad[i] = item_valid[i] && item_wait[i] != wait_ref[i];
   end
+
+  a_wait_ref :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_bad == '0);
 
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
