@@ -184,16 +184,21 @@ module tnv_be_flush
   assign scan_fn  = check_fn;
 
 `ifndef SYNTHESIS
+  // One bit a function for each rule, each rule checked by one assertion
+  logic [NumFn-1:0] tags_bad;
+  logic [NumFn-1:0] xfer_bad;
+
   for (genvar f = 0; f < NumFn; f++) begin : g_check
-    a_tags_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        32'(tags_q[f]) <= NumTags && !(tag_out_valid && 32'(tag_out_fn) == f && tags_q[f] == '0 &&
-        !(tag_in_valid && 32'(tag_in_fn) == f)));
-    a_xfer_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        xfer_q[f] <= tags_q[f] && !(xfer_out_valid && 32'(xfer_out_fn) == f && xfer_q[f] == '0 &&
-        !(xfer_in_valid && 32'(xfer_in_fn) == f)));
+    assign tags_bad[f] = !(32'(tags_q[f]) <= NumTags && !(tag_out_valid && 32'(tag_out_fn) == f &&
+        tags_q[f] == '0 && !(tag_in_valid && 32'(tag_in_fn) == f)));
+    assign xfer_bad[f] = !(xfer_q[f] <= tags_q[f] && !(xfer_out_valid && 32'(xfer_out_fn) == f &&
+        xfer_q[f] == '0 && !(xfer_in_valid && 32'(xfer_in_fn) == f)));
   end
+
+  a_tags_range :
+  assert property (@(posedge clk) disable iff (!rst_n) tags_bad == '0);
+  a_xfer_range :
+  assert property (@(posedge clk) disable iff (!rst_n) xfer_bad == '0);
 
   a_functions_known :
   assert property (@(posedge clk) disable iff (!rst_n)
