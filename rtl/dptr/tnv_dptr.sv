@@ -918,27 +918,36 @@ module tnv_dptr
 
 `ifndef SYNTHESIS
   // Walks per function and descriptor buffer occupancy
+  // One bit a function or walk for each rule, each rule checked by one
+  // assertion
+  logic [NumFn-1:0] walks_over;
+  logic [NumWalks-1:0] slots_bad;
+  logic [NumWalks-1:0] fetch_over;
+  logic [NumWalks-1:0] share_bad;
+
   for (genvar f = 0; f < NumFn; f++) begin : g_fn_check
-    a_fn_walks :
-    assert property (@(posedge clk) disable iff (!rst_n) fn_count_q[f] <= FnCountW'(WalksPerFn));
+    assign walks_over[f] = fn_count_q[f] > FnCountW'(WalksPerFn);
   end
 
   for (genvar w = 0; w < NumWalks; w++) begin : g_walk_check
-    a_slots :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        used_q[w] <= SlotCountW'(Slots) && pending_q[w] <= used_q[w]);
-    a_segment_from_active :
-    assert property (@(posedge clk) disable iff (!rst_n) seg_valid_q[w] |-> active_q[w]);
-    a_fetch_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        active_q[w] |-> fetch_left_q[w] <= ListW'(2 * SegDescCap));
-    a_token_while_chasing :
-    assert property (@(posedge clk) disable iff (!rst_n) token_q[w] |-> active_q[w]);
-    a_chase_take_share :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        fetch_take && fetch_sel_q[w] && chase_q[w] && !token_q[w] |->
-        fn_under_cap[w] || !other_wait[w]);
+    assign slots_bad[w] = !(used_q[w] <= SlotCountW'(Slots) && pending_q[w] <= used_q[w]);
+    assign fetch_over[w] = active_q[w] && fetch_left_q[w] > ListW'(2 * SegDescCap);
+    assign share_bad[w] = fetch_take && fetch_sel_q[w] && chase_q[w] && !token_q[w]
+                          && !(fn_under_cap[w] || !other_wait[w]);
   end
+
+  a_fn_walks :
+  assert property (@(posedge clk) disable iff (!rst_n) walks_over == '0);
+  a_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) slots_bad == '0);
+  a_segment_from_active :
+  assert property (@(posedge clk) disable iff (!rst_n) (seg_valid_q & ~active_q) == '0);
+  a_fetch_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_over == '0);
+  a_token_while_chasing :
+  assert property (@(posedge clk) disable iff (!rst_n) (token_q & ~active_q) == '0);
+  a_chase_take_share :
+  assert property (@(posedge clk) disable iff (!rst_n) share_bad == '0);
 
   // Stage B forms the bytes left after a PRP page beside its compare
   function automatic logic [LenW-1:0] rest_after(input logic [LenW-1:0] remaining,

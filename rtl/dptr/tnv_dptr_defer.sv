@@ -191,10 +191,17 @@ module tnv_dptr_defer
   assert property (@(posedge clk) disable iff (!rst_n) start |-> pick != '0);
   a_order_acyclic :
   assert property (@(posedge clk) disable iff (!rst_n) startable != '0 |-> pick != '0);
+
+  // One bit a function, checked by a single assertion
+  logic [NumFn-1:0] share_over;
+
   for (genvar f = 0; f < NumFn; f++) begin : g_fn_check
-    a_share :
-    assert property (@(posedge clk) disable iff (!rst_n) fn_count_q[f] <= ShareW'(Share));
+    assign share_over[f] = fn_count_q[f] > ShareW'(Share);
   end
+
+  a_share :
+  assert property (@(posedge clk) disable iff (!rst_n) share_over == '0);
+
   // Within a function, no entry starts ahead of an older one, except a plain
   // walk ahead of segment walks held by their cap
   logic [Depth-1:0] order_break;
@@ -226,11 +233,15 @@ module tnv_dptr_defer
       start_xfer
   ));
 
+  // One bit an entry, checked by a single assertion
+  logic [Depth-1:0] older_bad;
+
   for (genvar e = 0; e < Depth; e++) begin : g_entry_check
-    a_older_valid :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        valid_q[e] |-> (older_q[e] & ~valid_q) == '0 && !older_q[e][e]);
+    assign older_bad[e] = valid_q[e] && !((older_q[e] & ~valid_q) == '0 && !older_q[e][e]);
   end
+
+  a_older_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) older_bad == '0);
 `endif
 
 endmodule
