@@ -189,10 +189,12 @@ module tnv_fn
     fault_past <= fault_at;
   end
 
-  for (genvar f = 0; f < NumFn; f++) begin : g_fn_check
-    assign entry_moved[f] = fn_map[f] != map_past[f];
-    assign fault_at[f] = upd_valid && upd_overlap && upd_fn == FnIdxW'(f);
-    assign ready_held[f] = fn_ctl[f].rdy && rdy_past[f];
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      entry_moved[f] = fn_map[f] != map_past[f];
+      fault_at[f]    = upd_valid && upd_overlap && upd_fn == FnIdxW'(f);
+      ready_held[f]  = fn_ctl[f].rdy && rdy_past[f];
+    end
   end
 
   a_fault_dropped :
