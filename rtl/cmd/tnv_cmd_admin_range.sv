@@ -77,8 +77,8 @@ module tnv_cmd_admin_range
   // One bit a function, checked by a single assertion
   logic [Cfg.num_fn-1:0] range_bad;
 
-  for (genvar f = 0; f < Cfg.num_fn; f++) begin : g_check
-    assign range_bad[f] = range[f] != range_of(map_q[f]);
+  always_comb begin
+    for (int unsigned f = 0; f < Cfg.num_fn; f++) range_bad[f] = range[f] != range_of(map_q[f]);
   end
 
   a_range_current :

@@ -341,10 +341,12 @@ module tnv_cmd_event
   logic [Cfg.num_fn-1:0] event_left;
   logic [Cfg.num_fn-1:0] stop_raise;
 
-  for (genvar f = 0; f < Cfg.num_fn; f++) begin : g_check
-    assign aer_over[f]   = aer_count[f] > 3'(AerMax);
-    assign event_left[f] = aer_count[f] != '0 || pending[f] != '0;
-    assign stop_raise[f] = fn_stop[f] && (raise_reg[f] | raise_fw[f]) != '0;
+  always_comb begin
+    for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+      aer_over[f]   = aer_count[f] > 3'(AerMax);
+      event_left[f] = aer_count[f] != '0 || pending[f] != '0;
+      stop_raise[f] = fn_stop[f] && (raise_reg[f] | raise_fw[f]) != '0;
+    end
   end
 
   a_aer_limit :

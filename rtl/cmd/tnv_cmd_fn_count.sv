@@ -78,8 +78,8 @@ module tnv_cmd_fn_count
   // One bit a function, checked by a single assertion
   logic [NumFn-1:0] busy_bad;
 
-  for (genvar f = 0; f < NumFn; f++) begin : g_ref_check
-    assign busy_bad[f] = busy[f] != (ref_count[f] != '0);
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) busy_bad[f] = busy[f] != (ref_count[f] != '0);
   end
 
   a_busy_ref :

@@ -487,11 +487,14 @@ module tnv_cmd_grant
   logic [NumFn-1:0] flight_bad;
   logic [NumLists-1:0] list_over;
 
-  for (genvar l = 0; l < NumLists; l++) begin : g_count_ref
-    assign count_bad[l] = count_q[l] - ListCountW'(pop_pending[l]) != count_ref[l];
-  end
-  for (genvar f = 0; f < NumFn; f++) begin : g_flight_ref
-    assign flight_bad[f] = flight_q[f] + InFlightW'(flight_pending[f]) != flight_ref[f];
+  always_comb begin
+    for (int unsigned l = 0; l < NumLists; l++) begin
+      count_bad[l] = count_q[l] - ListCountW'(pop_pending[l]) != count_ref[l];
+      list_over[l] = 32'(count_q[l]) > Cfg.num_tags || flight_q[l/2] > InFlightW'(InFlight);
+    end
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      flight_bad[f] = flight_q[f] + InFlightW'(flight_pending[f]) != flight_ref[f];
+    end
   end
 
   a_count_ref :
@@ -509,10 +512,6 @@ module tnv_cmd_grant
       xfer_valid && !xfer_ready |=> xfer_valid && $stable(
       xfer
   ));
-  for (genvar l = 0; l < NumLists; l++) begin : g_list_check
-    assign list_over[l] = 32'(count_q[l]) > Cfg.num_tags || flight_q[l/2] > InFlightW'(InFlight);
-  end
-
   a_list_bound :
   assert property (@(posedge clk) disable iff (!rst_n) list_over == '0);
 `endif

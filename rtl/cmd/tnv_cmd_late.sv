@@ -181,8 +181,10 @@ module tnv_cmd_late
   // One bit an item, checked by a single assertion
   logic [Depth-1:0] wait_bad;
 
-  for (genvar i = 0; i < Depth; i++) begin : g_wait_check
-    assign wait_bad[i] = item_valid[i] && item_wait[i] != wait_ref[i];
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      wait_bad[i] = item_valid[i] && item_wait[i] != wait_ref[i];
+    end
   end
 
   a_wait_ref :
