@@ -188,11 +188,13 @@ module tnv_be_flush
   logic [NumFn-1:0] tags_bad;
   logic [NumFn-1:0] xfer_bad;
 
-  for (genvar f = 0; f < NumFn; f++) begin : g_check
-    assign tags_bad[f] = !(32'(tags_q[f]) <= NumTags && !(tag_out_valid && 32'(tag_out_fn) == f &&
-        tags_q[f] == '0 && !(tag_in_valid && 32'(tag_in_fn) == f)));
-    assign xfer_bad[f] = !(xfer_q[f] <= tags_q[f] && !(xfer_out_valid && 32'(xfer_out_fn) == f &&
-        xfer_q[f] == '0 && !(xfer_in_valid && 32'(xfer_in_fn) == f)));
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      tags_bad[f] = !(32'(tags_q[f]) <= NumTags && !(tag_out_valid && 32'(tag_out_fn) == f &&
+          tags_q[f] == '0 && !(tag_in_valid && 32'(tag_in_fn) == f)));
+      xfer_bad[f] = !(xfer_q[f] <= tags_q[f] && !(xfer_out_valid && 32'(xfer_out_fn) == f &&
+          xfer_q[f] == '0 && !(xfer_in_valid && 32'(xfer_in_fn) == f)));
+    end
   end
 
   a_tags_range :
