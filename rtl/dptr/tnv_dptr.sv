@@ -925,15 +925,14 @@ module tnv_dptr
   logic [NumWalks-1:0] fetch_over;
   logic [NumWalks-1:0] share_bad;
 
-  for (genvar f = 0; f < NumFn; f++) begin : g_fn_check
-    assign walks_over[f] = fn_count_q[f] > FnCountW'(WalksPerFn);
-  end
-
-  for (genvar w = 0; w < NumWalks; w++) begin : g_walk_check
-    assign slots_bad[w] = !(used_q[w] <= SlotCountW'(Slots) && pending_q[w] <= used_q[w]);
-    assign fetch_over[w] = active_q[w] && fetch_left_q[w] > ListW'(2 * SegDescCap);
-    assign share_bad[w] = fetch_take && fetch_sel_q[w] && chase_q[w] && !token_q[w]
-                          && !(fn_under_cap[w] || !other_wait[w]);
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) walks_over[f] = fn_count_q[f] > FnCountW'(WalksPerFn);
+    for (int unsigned w = 0; w < NumWalks; w++) begin
+      slots_bad[w]  = !(used_q[w] <= SlotCountW'(Slots) && pending_q[w] <= used_q[w]);
+      fetch_over[w] = active_q[w] && fetch_left_q[w] > ListW'(2 * SegDescCap);
+      share_bad[w]  = fetch_take && fetch_sel_q[w] && chase_q[w] && !token_q[w]
+                      && !(fn_under_cap[w] || !other_wait[w]);
+    end
   end
 
   a_fn_walks :

@@ -195,8 +195,8 @@ module tnv_dptr_defer
   // One bit a function, checked by a single assertion
   logic [NumFn-1:0] share_over;
 
-  for (genvar f = 0; f < NumFn; f++) begin : g_fn_check
-    assign share_over[f] = fn_count_q[f] > ShareW'(Share);
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) share_over[f] = fn_count_q[f] > ShareW'(Share);
   end
 
   a_share :
@@ -236,8 +236,10 @@ module tnv_dptr_defer
   // One bit an entry, checked by a single assertion
   logic [Depth-1:0] older_bad;
 
-  for (genvar e = 0; e < Depth; e++) begin : g_entry_check
-    assign older_bad[e] = valid_q[e] && !((older_q[e] & ~valid_q) == '0 && !older_q[e][e]);
+  always_comb begin
+    for (int unsigned e = 0; e < Depth; e++) begin
+      older_bad[e] = valid_q[e] && !((older_q[e] & ~valid_q) == '0 && !older_q[e][e]);
+    end
   end
 
   a_older_valid :
