@@ -785,14 +785,15 @@ module tnv_top
   assert property (@(posedge clk) disable iff (!core_rst_n)
       ($past(drain_items, FnLevelDelay) & ~u_rst.any_busy) == '0)
   else
-    $error("busy levels %b with items of kinds %h", $sampled(u_rst.any_busy),
+    $error("functions %b idle to tnv_rst with items of kinds %h",
+           $past(drain_items, FnLevelDelay) & ~$sampled(u_rst.any_busy),
            $past(drain_kind, FnLevelDelay));
 
   // Once the drain of a reset has ended, nothing of the function moves
   a_drain_holds :
   assert property (@(posedge clk) disable iff (!core_rst_n) (drain_items & u_rst.drained) == '0)
   else
-    $error("functions %b drained with items of kinds %h", $sampled(u_rst.drained),
+    $error("functions %b drained with items of kinds %h", $sampled(drain_items & u_rst.drained),
            $sampled(drain_kind));
 `endif
 
