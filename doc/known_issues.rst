@@ -101,9 +101,14 @@ Targets and checks not yet met or run
        of CPU time (verification plan, CI run time), so it misses its aim of
        half an hour on 8 cores, and on 2 cores it would need at least
        135 minutes of its CPU time alone, more than the 120 minutes of CI. No
-       run on 2 cores was made. ``make test`` is most of it. Assertions take about a third of
-       an enterprise top-level run, which makes cheaper forms of the
-       per-entry assertions the next lever, not yet tried. ``make coverage``
+       run on 2 cores was made. ``make test`` is most of it. Folding the
+       per-entry assertions into one assertion per rule cut the instructions
+       of ``cq_stall`` on the enterprise build from 80.8 to 65.3 billion
+       (58.2 billion without assertions), but side-by-side runs of enterprise
+       top-level tests showed no change of CPU time beyond their noise, while
+       ``fn32_equal`` still took 89 s with assertions against 52 s without
+       (verification plan, CI run time). The cost left has not been found,
+       and no whole ``make test`` has been timed since. ``make coverage``
        is not in ``make ci`` (row above), and by its estimate it would add
        about 110 CPU-minutes. ``make coverage`` now builds at ``-O1`` and
        ``-O0`` instead of ``-Os``, compiles Verilator's runtime once, and

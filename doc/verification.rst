@@ -1231,6 +1231,57 @@ enterprise build took 26.1 s of CPU with assertions and 17.3 s without).
 Coverage, when it joins ``make ci``, adds about 110 CPU-minutes by the
 estimate of Coverage, Run time.
 
+Rules over a table were first written as one assertion per entry, and the
+simulator evaluates every one of them every cycle: 544 each for the vector
+owners of ``tnv_fn``, the enable table of ``tnv_cpl_coal`` and the SQ ranks
+of ``tnv_arb_sq`` and ``tnv_arb_pick`` on the enterprise build, and one per
+function, list, walk or item for rules of ``tnv_fn``, ``tnv_cmd``,
+``tnv_be_flush``, ``tnv_dptr`` and the drain rules of ``tnv_top``. Each such
+rule now computes one bit per entry outside the assertion, and a single
+assertion of the same name requires the vector to be zero and prints it when
+it fails. An implication becomes the antecedent and the negated consequent of
+each bit, and a rule over the next cycle compares with its antecedents one
+cycle back. The properties and the synthesized logic are unchanged. Planted
+faults in copies of the tree fired the folded ``a_owner_in_range``,
+``a_table_current``, ``a_rank_current``, ``a_key_rank`` and
+``a_drain_exact``, and the mutants of the changed files are still killed.
+
+Each pair below ran side by side, the tree before the change beside the
+tree after it, through the script of ``make test`` with one run each on the
+shared 8-core machine at a load average of 17 to 20. The figures are CPU
+seconds (user plus system). Repeated runs of the same tree vary by up to a
+third (``fn32_equal`` before the change took 121 s in one pair and 89 s in
+another, beside 52 s for the same run with the simulator's option that drops
+assertions), so only the client and unit runs show a gain. Instruction
+counts, taken with valgrind's cachegrind and free of that noise, fell for
+``cq_stall`` on the enterprise build from 80.8 to 65.3 billion, against
+58.2 billion without assertions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - before
+     - after
+   * - ``cq_stall``, enterprise
+     - 14.2 s
+     - 14.3 s
+   * - ``fn32_equal``, enterprise
+     - 121.3 s
+     - 120.4 s
+   * - ``random_mix_pi``, enterprise
+     - 65.7 s
+     - 66.4 s
+   * - ``random_mix``, client, seeds 1, 2, 3
+     - 25.6, 28.9, 23.8 s
+     - 23.6, 26.3, 21.9 s
+   * - ``unit_fn``, seeds 1, 2
+     - 0.88, 0.99 s
+     - 0.56, 0.46 s
+   * - ``unit_cpl``, seeds 1, 2
+     - 0.62, 0.37 s
+     - 0.39, 0.35 s
+
 Mutants and proofs
 ------------------
 
