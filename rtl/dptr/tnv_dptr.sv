@@ -917,9 +917,8 @@ module tnv_dptr
   );
 
 `ifndef SYNTHESIS
-  // Walks per function and descriptor buffer occupancy
-  // One bit a function or walk for each rule, each rule checked by one
-  // assertion
+  // Walks per function and descriptor buffer occupancy, one bit a function
+  // or walk for each rule and one assertion per rule
   logic [NumFn-1:0] walks_over;
   logic [NumWalks-1:0] slots_bad;
   logic [NumWalks-1:0] fetch_over;
