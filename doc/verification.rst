@@ -1250,9 +1250,10 @@ Each pair below ran side by side, the tree before the change beside the
 tree after it, through the script of ``make test`` with one run each on the
 shared 8-core machine at a load average of 17 to 20. The figures are CPU
 seconds (user plus system). Repeated runs of the same tree vary by up to a
-third (``fn32_equal`` before the change took 121 s in one pair and 89 s in
-another, beside 52 s for the same run with the simulator's option that drops
-assertions), so only the client and unit runs show a gain. Instruction
+third (``fn32_equal`` took 121, 127 and 89 s before the change in three
+pairs, the last beside 52 s for the same run with the simulator's option
+that drops assertions, and 120 and 136 s after it), so only the client and
+unit runs show a gain. Instruction
 counts, taken with valgrind's cachegrind and free of that noise, fell for
 ``cq_stall`` on the enterprise build from 80.8 to 65.3 billion, against
 58.2 billion without assertions.
