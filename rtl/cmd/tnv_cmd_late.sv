@@ -178,11 +178,17 @@ module tnv_cmd_late
     end
   end
 
-  for (genvar i = 0; i < Depth; i++) begin : g_wait_check
-    a_wait_ref :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        item_valid[i] |-> item_wait[i] == wait_ref[i]);
+  // One bit an item, checked by a single assertion
+  logic [Depth-1:0] wait_bad;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      wait_bad[i] = item_valid[i] && item_wait[i] != wait_ref[i];
+    end
   end
+
+  a_wait_ref :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_bad == '0);
 
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
