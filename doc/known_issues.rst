@@ -280,6 +280,10 @@ Targets and checks not yet met or run
 Weaknesses
 ----------
 
+- A deliberate fault in the decrement of ``tnv_cmd_fn_count`` (applied to
+  a copy of the RTL) is caught by ``unit_cmd`` but not by
+  ``unit_cmd_enterprise``, so the enterprise variant of that bench does not
+  reach the count's decrement rule on its own.
 - No top-level test shows the rule that no SQE of an SQ is taken while its
   rewind's result is outstanding. The rule matters when a fused Compare ends
   a fetch read, its rewind is sent, and a later read of the SQ was already
