@@ -178,11 +178,78 @@ Targets and checks not yet met or run
        so ``make synth`` fails: ``tnv_cmd`` by 39.9 ps (from the read pointer
        of the fetch table's entry order FIFO ``u_fetch.u_order.rd_ptr`` into
        the entries' ``ent_need`` bits, 41 cells deep), the client top by
-       40.5 ps (inside ``tnv_cmd``, from ``u_fetch.ent_consumed`` into
-       ``u_out.u_front.item_wait_q``, 44 cells deep) and the enterprise top by
-       246.9 ps (inside ``tnv_arb``, from ``sq_credited`` into level one's
-       ``l1_fn``, 45 cells deep). ``tnv_dma`` and ``tnv_dptr`` missed by 236.4 ps and 158.9 ps
-       after the round-robin arbiter was rewritten, on paths that do not pass
+       138.7 ps (inside ``tnv_cmd``, from the decode register ``u_decode.c``
+       into the event unit's ``cpl_req``, 41 cells deep, with all of its 200
+       worst endpoints inside ``tnv_cmd``) and the enterprise top by 177.5 ps
+       (inside ``tnv_qctx``, from the CQ context RAM's read register
+       ``u_cq_ram.g_macro.read_q`` into stage three's ``s3_cq``, 52 cells
+       deep, a path that ``tnv_qctx`` alone meets with 44.5 ps). The
+       ``tnv_cmd`` miss stays after eight synthesis runs (below), with
+       29.3 ps as its best figure. The path of the enterprise top has had no
+       attempt of its own.
+
+       Inside the tops the slack of one path differs from that of the same
+       path in its unit alone by 200 to 650 ps, and their worst path has
+       been in a different unit in nearly every run. On the RTL before the
+       two changes below, the client top missed by 196.0 ps (inside
+       ``tnv_arb``, from ``sq_valid`` into level one's ``l1_fn``, 49 cells
+       deep) and the enterprise top by 219.3 ps (inside ``tnv_rst``, from a
+       function's state ``st`` into the done report register ``done_q``,
+       45 cells deep), a path that ``tnv_rst`` alone met with 362.2 ps.
+       Level one of the ``tnv_arb`` pick now finds each group winner in two
+       register stages, a quarter of the group and then the group, and picks
+       are three cycles apart. After that change alone the tops missed by
+       200.0 ps (client, inside ``tnv_cmd``) and 285.9 ps (enterprise, on the
+       same ``tnv_rst`` path), with no ``tnv_arb`` path among their 200
+       worst endpoints. ``tnv_rst`` now selects the kind of its done report
+       and its FLR check by the one-hot grant of the report arbiter instead
+       of by the grant's encoded number, and none of its paths is among the
+       enterprise top's 200 worst endpoints. An experiment that synthesized
+       the enterprise top with its units kept as separate modules (not part
+       of ``make synth``) moved its worst paths into ``tnv_arb``,
+       ``tnv_dptr`` and ``tnv_dma`` (172.5 ps short), so the flat synthesis
+       stays.
+
+       The earlier history of these paths is as follows. ``tnv_arb``
+       (211.4 ps short after the per-function FETCH count) met with 12.4 ps
+       once a refetch waited in a register before the pick sees it. Inside
+       the tops it then missed by 116.4 ps (client, from the pick's
+       ``l1_upper`` into ``tag_free``) and 105.7 ps (enterprise, from
+       ``sq_prio`` into the pick's ``l1_fn_lower``). In a first attempt the
+       counts take a pick in the cycle after it, the WRR ranks come from
+       flops, level one narrows each group of 32 by key digits and sees the
+       tag flags through flops, and level two compares the group keys
+       pairwise ahead. ``tnv_arb`` then met alone with 115.4 ps and inside
+       the client top with 132.8 ps, but inside the enterprise top it missed
+       by 65.8 ps. A second attempt narrowed level one in two digits instead
+       of three and missed by 95.3 ps inside the enterprise top, so it was
+       taken back. Later ``tnv_cmd``, ``tnv_dptr`` and ``tnv_dma`` changes
+       took the single-stage level one to 31.0 ps and 246.9 ps short inside
+       the client and enterprise tops, which the two-stage level one above
+       has removed.
+       ``tnv_cmd`` missed by 1.3 ps, from the ``refetch_ready`` input into
+       the refetch pick's base register. That path is gone, since refetch
+       requests now wait in a two-place buffer whose room comes from
+       registers and a pick's address is added a cycle before it can leave.
+       The first run with that change was 29.3 ps short on other paths, and
+       five more runs followed, each mending paths that an earlier run had
+       shown short: the fetch table forms an entry's SQ base a cycle after
+       the open in two parts, the grant lists take a pick off their counts a
+       cycle later and link a tag appended behind a picked one like any
+       other, output counts take a push a cycle late, the late buffer keeps
+       the CONSUME issued with an item as a bit of its own, the decode stage
+       adds the last LBA in two parts, the admin executor writes the event
+       configuration a cycle after its check, and the event pick selects by
+       its one-hot grant. Those runs missed by 68.4, 32.1, 119.1, 124.9 and
+       39.9 ps. A seventh also marked a deleting SQ from the Delete's own
+       checks and missed by 95.7 ps on another path, so that change was
+       taken back, and the RTL as it stands misses by 39.9 ps again. Every
+       run met the layout estimate, which synthesis optimizes against, with
+       less than 40 ps to spare, and the paths that the ideal-clock report
+       shows short pass through nets of high fan-out, whose buffers
+       synthesis leaves to layout.
+       ``tnv_dma`` and ``tnv_dptr`` missed by 236.4 ps and 158.9 ps after
+       the round-robin arbiter was rewritten, on paths that do not pass
        through it, and now meet. ``tnv_dma`` (101.5 ps) keeps the read
        engine's order head in a register in front of the order FIFO and
        loads the AR register from a one-hot select of the granted source.
@@ -190,82 +257,26 @@ Targets and checks not yet met or run
        side at the walk start, takes the deferred one's fields from flops
        beside the store's RAM, picks the page count among three by the carry
        out of the page offset, and forms the bytes left after a PRP page
-       beside its compare. ``tnv_cmd`` missed by 1.3 ps, from the
-       ``refetch_ready`` input into the refetch pick's base register. That
-       path is gone, since refetch requests now wait in a two-place buffer
-       whose room comes from registers and a pick's address is added a cycle
-       before it can leave. The first run with that change was 29.3 ps
-       short on other paths, and five more runs followed, each mending paths
-       that an earlier run had shown short: the fetch table forms an entry's
-       SQ base a cycle after the open in two parts, the grant lists take a
-       pick off their counts a cycle later and link a tag appended behind a
-       picked one like any other, output counts take a push a cycle late,
-       the late buffer keeps the CONSUME issued with an item as a bit of its
-       own, the decode stage adds the last LBA in two parts, the admin
-       executor writes the event configuration a cycle after its check, and
-       the event pick selects by its one-hot grant. Those runs missed by
-       68.4, 32.1, 119.1, 124.9 and 39.9 ps. A seventh also marked a deleting
-       SQ from the Delete's own checks and missed by 95.7 ps on another path,
-       so that change was taken back, and the RTL as it stands misses by
-       39.9 ps again. Every run met the layout estimate, which synthesis
-       optimizes against, with less than 40 ps to spare, and the paths that
-       the ideal-clock report shows short pass through nets of high fan-out,
-       whose buffers synthesis leaves to layout.
-       The fixes made were these. ``tnv_be`` (708 ps short before) now meets
-       with 12.9 ps: its sequence message input, tag table writes, queue
-       inputs and transfer level are registered, and each tag writes its own
-       state from its own check of ``be_rsp``, so the 1,024-way select is off
-       the write path. ``tnv_arb`` (211.4 ps short after the per-function
-       FETCH count) met with 12.4 ps once a refetch waited in a register
-       before the pick sees it. Inside the tops it then missed by 116.4 ps
-       (client, from the pick's ``l1_upper`` into ``tag_free``) and 105.7 ps
-       (enterprise, from ``sq_prio`` into the pick's ``l1_fn_lower``). In a
-       first attempt the counts take a pick in the cycle after it, the WRR
-       ranks come from flops, level one narrows each group of 32 by key
-       digits and sees the tag flags through flops, and level two compares
-       the group keys pairwise ahead. ``tnv_arb`` then met alone with
-       115.4 ps and inside the client top with 132.8 ps (level one, from
-       ``sq_valid`` into ``l1_class``, 44 cells deep), but inside the
-       enterprise top it still missed by 65.8 ps (from ``sq_credited`` into
-       level one's ``l1_fn_upper``, 45 cells deep, 24 endpoints short). A
-       second attempt narrowed level one in two digits instead of three. It
-       gave 128.5 ps alone and 267.7 ps inside the client top, but missed by
-       95.3 ps inside the enterprise top, so it was taken back, and this miss
-       stays with 65.8 ps as its best figure. Those top figures were taken
-       before the present ``tnv_cmd``, ``tnv_dptr`` and ``tnv_dma`` changes.
-       With them the same ``tnv_arb`` misses inside the client top too, by
-       31.0 ps (from ``sq_valid`` into level one's ``l1_marked``, 46 cells
-       deep, 3 endpoints short), and inside the enterprise top by 246.9 ps
-       (61 endpoints short), which is then that top's worst path. Its
-       paths run through nets of 12 to 35 loads that synthesis leaves on
-       single small drivers. The figures inside the tops come from timing
-       reports of the netlists of ``make synth-tnv_client_top`` and ``make
-       synth-tnv_enterprise_top``, whose own reports list only their worst
-       200 endpoints. Level one now finds each group winner in two register
-       stages, a quarter of the group and then the group, and picks are three
-       cycles apart. ``make synth-tnv_arb`` then meets with 204.9 ps, and no
-       path into level one is among its 200 worst endpoints (the last has
-       236.9 ps). The tops have not yet been synthesized with this change, so
-       the misses inside them above are from the single-stage level one.
-       ``tnv_cpl`` (67 ps short) meets with 48.7 ps after the per-vector
-       coalescing table and a register in front of the
-       MSI-X request queue. ``tnv_cmd`` (348 ps short) checks against
-       registered copies of the function ranges, its last stage takes its
-       lookups from predecoded flops and sends the tag table entry through a
-       register, the refetch base is registered, the late completion
-       buffer's wait counts select between sums formed from registers, and
-       the round-robin arbiter forms, at each position, the OR of the
-       requests below it in log2 of its width levels and loads its mask from
-       that OR, where it used to subtract twice across the request vector
-       (its grants and mask are the same as before). ``tnv_dptr`` adds a
-       descriptor read's entries to the page offset only, and a read that
-       ends at its page's end raises the walk's page number a cycle later.
-       The client top's earlier miss of 215 ps (the read engine's ID register
-       into the write address of its reorder buffer) and the enterprise top's
-       of 601 ps (``tnv_cmd``'s decode register into the tag table) are gone.
-       Runs of nearly the same RTL have moved by more than 100 ps between
-       attempts, and a fix in one unit has more than once moved the worst
-       path of another.
+       beside its compare. ``tnv_be`` (708 ps short before) meets with
+       12.9 ps: its sequence message input, tag table writes, queue inputs
+       and transfer level are registered, and each tag writes its own state
+       from its own check of ``be_rsp``, so the 1,024-way select is off the
+       write path. ``tnv_cpl`` (67 ps short) meets with 48.7 ps after the
+       per-vector coalescing table and a register in front of the MSI-X
+       request queue. ``tnv_cmd`` (348 ps short) checks against registered
+       copies of the function ranges, its last stage takes its lookups from
+       predecoded flops and sends the tag table entry through a register,
+       the refetch base is registered, the late completion buffer's wait
+       counts select between sums formed from registers, and the round-robin
+       arbiter forms, at each position, the OR of the requests below it in
+       log2 of its width levels and loads its mask from that OR, where it
+       used to subtract twice across the request vector (its grants and mask
+       are the same as before). ``tnv_dptr`` adds a descriptor read's
+       entries to the page offset only, and a read that ends at its page's
+       end raises the walk's page number a cycle later. The client top's
+       earlier miss of 215 ps (the read engine's ID register into the write
+       address of its reorder buffer) and the enterprise top's of 601 ps
+       (``tnv_cmd``'s decode register into the tag table) are gone.
    * - RAM macros
      - the platform's Verilog views of ``fakeram7_256x256`` and
        ``fakeram7_256x32`` OR the write data into the stored word, and its
