@@ -246,4 +246,6 @@ sort -o "$out/builds.txt" "$out/builds.txt"
 sort -o "$out/results.txt" "$out/results.txt"
 python3 dv/coverage/report.py --exclusions dv/coverage/exclusions.txt \
   --builds "$out/builds.txt" --results "$out/results.txt" \
-  --known dv/tests/known_failures.txt dv/coverage/known_failures.txt --report "$out/report.txt" "$out"/dat/*.dat
+  --known dv/tests/known_failures.txt dv/coverage/known_failures.txt --report "$out/report.txt" \
+  --runs "$out/runs.txt" --build-list client rtl/tnv_client.f --build-list enterprise rtl/tnv_enterprise.f \
+  "$out"/dat/*.dat
