@@ -663,7 +663,7 @@ class tb_tests;
   task t_multi_queue();
     start();
     io_queues(8, 32, 64);
-    traffic(400, 8, 32768);
+    traffic(knobs.scaled(400), 8, 32768);
     finish_checks();
   endtask
 
@@ -727,7 +727,7 @@ class tb_tests;
     knobs.host_rvalid_pct = 70;
     start();
     io_queues(6, 32, 32);
-    traffic(300, 6, 131072);
+    traffic(knobs.scaled(300), 6, 131072);
     finish_checks();
   endtask
 
@@ -1292,7 +1292,7 @@ class tb_tests;
     knobs.host_jitter = 300;
     start();
     io_queues(8, 32, 32, 2);
-    for (int i = 0; i < 600; i++) begin
+    for (int i = 0; i < knobs.scaled(600); i++) begin
       int q = $urandom_range(1, 8);
       int k;
       tb_cmd c;

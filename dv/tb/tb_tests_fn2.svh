@@ -377,10 +377,10 @@
                      fn_vec_base[f] + fn_vec_count[f] - 1, fn_quota[f], fn_qids[f]));
 
     // Every function at once, then the probes, then every function again
-    fn_traffic_on(fns, 24);
+    fn_traffic_on(fns, knobs.scaled(24));
     probes = '{3, 12, 23, 31};
     foreach (probes[i]) fn_probe_outside(probes[i]);
-    fn_traffic_on(fns, 24);
+    fn_traffic_on(fns, knobs.scaled(24));
     foreach (fns[i]) begin
       tb_host h = fn_host[fns[i]];
       foreach (h.cqs[q]) if (q != 0)
@@ -1037,13 +1037,13 @@
       fork
         begin
           tb_cmd s[$];
-          fn2_traffic(g, 120, s);
+          fn2_traffic(g, knobs.scaled(120), s);
           fn_host[g].wait_idle();
           running--;
         end
       join_none
     end
-    fn2_traffic(f, 60, sent);
+    fn2_traffic(f, knobs.scaled(60), sent);
     wait_cycles(1500);
     foreach (runners[i]) flushes[runners[i]] = be.n_flush.exists(runners[i]) ? be.n_flush[runners[i]] : 0;
     if (flr) begin

@@ -620,7 +620,7 @@
     start();
     io_queues(8, 32, 32, 2);
     pi_namespaces();
-    for (int i = 0; i < 300; i++) begin
+    for (int i = 0; i < knobs.scaled(300); i++) begin
       int q = $urandom_range(1, 8);
       int k;
       tb_cmd c;

@@ -890,11 +890,11 @@
     knobs.be_latency = 2500;
     fork
       begin
-        traffic(300, 4, 32768);
+        traffic(knobs.scaled(300), 4, 32768);
         fn0_running = 0;
       end
     join_none
-    fn1_traffic(h1, 100, 4, sent1);
+    fn1_traffic(h1, knobs.scaled(100), 4, sent1);
     wait_cycles(1500);
     flush0 = be.n_flush.exists(0) ? be.n_flush[0] : 0;
     if (flr) begin

@@ -494,7 +494,7 @@
     knobs.host_jitter = 300;
     start();
     io_queues(8, 32, 32, 2);
-    for (int i = 0; i < 500; i++) begin
+    for (int i = 0; i < knobs.scaled(500); i++) begin
       int q = $urandom_range(1, 8);
       int k;
       tb_cmd c;

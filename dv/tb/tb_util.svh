@@ -68,7 +68,7 @@ class tb_knobs;
   longint unsigned max_cycles = 3_000_000;
   longint unsigned stall_cycles = 60_000;
 
-  // command counts of the corrupted random runs in percent, lowered only for coverage runs
+  // command counts of the corrupted and long random runs in percent, lowered only for coverage runs
   int unsigned command_pct = 100;
 
   function int unsigned scaled(int unsigned commands);
