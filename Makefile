@@ -15,9 +15,8 @@ all: ci
 
 # lint and elab first, then the long checks side by side, so that no core
 # waits for the tail of one of them. Each check's output is printed whole when
-# it ends. The runs are limited in CPU seconds, not wall seconds. Coverage is
-# not among them yet, because no whole run of it has passed (known issues).
-CI_CHECKS = test formal mutants
+# it ends. The runs are limited in CPU seconds, not wall seconds.
+CI_CHECKS = test formal mutants coverage
 
 ci: lint elab
 	@start=$$(date +%s); rc=0; \
