@@ -69,33 +69,21 @@ Targets and checks not yet met or run
        (Formal proofs, Results). The longest single run, ``cpl_cover``
        (346 CPU seconds), was not made shorter.
    * - coverage
-     - ``make coverage`` is not in CI yet, and no whole run of the present
-       tree has finished, so whether it passes and its line and branch
-       figures are not known. Its last whole run, before the cover points,
-       gave 98.8 % of lines and 97.8 % of branches. A whole run was started
-       on a machine shared at a load of 35 to 50 on 8 cores and was stopped
-       unfinished after 127 of its 261 runs (all 105 client runs, 16 unit
-       runs and 6 enterprise runs). These reach 95.9 % of lines, 92.8 % of
-       branches and 79 of the 118 cover bins, and every bin not hit belongs
-       to enterprise runs that did not run. In that run two runs failed
-       under Verilator only. In sgl_mover_park (client, seed 1) 16 of the 24
-       chasing SGL writes got no completion for 60,000 cycles. The cause
-       was in ``tnv_dptr``, whose chase token pick passed over the same
-       waiting walks at every release (units document, ``tnv_dptr``). It is
-       fixed, sgl_chase_order shows it in the simulator, and sgl_mover_park
-       now passes under Verilator on seeds 1 and 2, with a stall budget of
-       120,000 cycles (verification plan, SGL model and data-path
-       measurements). In unit_be (seed 1) one CFS pulse was missing at the
-       end (62 for 63 faults). The testbench injected a fault one cycle
-       before it compared the counts, so its pulse had not come yet. The
-       testbench now stops its responses before that compare, and unit_be
-       passes under Verilator on seeds 1 and 2 and in the simulator.
-       unit_be_enterprise was not run under Verilator. unit_cmd also failed
-       under Verilator, from a testbench fault that is fixed (Coverage, Runs
-       that differ under Verilator, in the verification document), and now
-       passes under Verilator and in the simulator. The one cover bin not
-       hit in earlier runs, a Compare failing its reference tag check, has
-       the test pi_compare_ref, which has not yet run under Verilator.
+     - ``make coverage`` is part of ``make ci``. Its last whole run
+       (verification plan, Coverage, Results) passed, with all 271 runs
+       passing. It reached 99.0 % of lines and 97.3 % of branches on the
+       client build, 99.1 % and 97.4 % on the enterprise build, and hit all
+       118 cover bins. It took 147 CPU-minutes (25.7 of builds and 121.6 of
+       runs) with JOBS=3 on a shared machine, far more than the hour it is
+       aimed at. The long random runs take a quarter of their commands under
+       coverage, but most of the time now goes to directed enterprise tests
+       whose length is part of what they check, such as pi_formats (469 CPU
+       seconds) and pi_tag_misses (410), and to the ``dma`` unit runs at
+       ``-O0`` (about 330 CPU seconds each). arb_fn32_rr, arb_fn32_wrr, the
+       slot tests and admin_beside_io_list keep their full length under
+       coverage. The runs that failed under Verilator only in earlier runs
+       (sgl_mover_park, unit_be, unit_cmd) passed in it, and so did
+       pi_compare_ref.
    * - CI time
      - ``make ci`` without coverage took 35 minutes on 8 cores and 269 minutes
        of CPU time (verification plan, CI run time), so it misses its aim of
@@ -103,12 +91,10 @@ Targets and checks not yet met or run
        135 minutes of its CPU time alone, more than the 120 minutes of CI. No
        run on 2 cores was made. ``make test`` is most of it. Assertions take about a third of
        an enterprise top-level run, which makes cheaper forms of the
-       per-entry assertions the next lever, not yet tried. ``make coverage``
-       is not in ``make ci`` (row above), and by its estimate it would add
-       about 110 CPU-minutes. ``make coverage`` now builds at ``-O1`` and
-       ``-O0`` instead of ``-Os``, compiles Verilator's runtime once, and
-       starts runs as their bench is built. Shorter random runs under
-       coverage are its next lever, not yet tried.
+       per-entry assertions the next lever, not yet tried. Coverage, now in
+       ``make ci``, adds 147 CPU-minutes (``make coverage``, row above), so
+       ``make ci`` needs about 416 CPU-minutes, at least 52 minutes on
+       8 cores and 208 on 2. No run of ``make ci`` with coverage was made.
    * - layout
      - ``make pnr`` was run unit by unit through ``pnr-<unit>``, on three
        cores of a shared machine with two units at a time, and has not been

@@ -785,8 +785,11 @@ Coverage
 ``make coverage`` builds every unit testbench and both top-level testbenches
 under Verilator with line coverage, the top-level ones also with user
 coverage, runs every test of ``make test`` on the same seeds, merges the
-counts, and reports the RTL's figures by file, every line and branch that no
-run reached, and the hits of every cover point. A line counts as covered when
+counts, and reports the RTL's figures by file for each build, every line and
+branch that no run reached, and the hits of every cover point. A build's
+figures take the RTL files of its file list and the runs of its top-level
+bench and unit benches. A unit testbench that has no enterprise
+configuration counts for both builds. A line counts as covered when
 any instance of its module executes it in any run, and a branch is each arm
 of an ``if``, ``else``, ``case`` item or conditional operator inside
 procedural code. Continuous assignments carry no count of their own in
@@ -795,24 +798,32 @@ differently from the simulator of ``make test``, so the same seed gives other
 stimulus, and a test that fails there fails ``make coverage`` unless it is a
 known failure.
 
-The target is 90 % of lines and of branches, and every bin of every cover
-point hit at least once over all runs. Exclusions go in
+The target is 90 % of lines and of branches in each build, and every bin
+of every cover point hit at least once over all runs. Exclusions go in
 dv/coverage/exclusions.txt, each with its reason, and an exclusion that
 matches nothing fails the run. There are none at present.
 
-The corrupted random runs (``corrupt_20k_ci``, ``corrupt_20k``,
-``corrupt_sgl_ci`` and ``corrupt_pi_ci``) take most of the time of a coverage
-run, so ``make coverage`` runs a quarter of their commands
-(``+command_pct=25``, set by ``COVERAGE_COMMAND_PCT``). ``make test`` runs them
-in full.
+The long random runs take most of the time of a coverage run, so ``make
+coverage`` runs a quarter of their commands (``+command_pct=25``, set by
+``COVERAGE_COMMAND_PCT``). These are the corrupted runs (corrupt_20k_ci,
+corrupt_20k, corrupt_sgl_ci and corrupt_pi_ci), random_mix, random_mix_sgl,
+random_mix_pi, read_reorder and multi_queue, the traffic of every function in
+fn32_equal and fn32_unequal, and the traffic beside the reset in fn_reset,
+fn_flr, fn32_reset and fn32_flr. A shortened run makes the same checks as the
+full one, on fewer commands. ``make test`` gives no ``+command_pct`` and runs
+them in full. The arbitration tests arb_fn32_rr and arb_fn32_wrr, the slot
+tests and admin_beside_io_list keep their length under coverage too, because
+their shares and latency bounds are judged over a window that a shorter run
+would not fill.
 
 Builds and runs share one pool of ``JOBS`` jobs. Every build is started
 first, the enterprise top-level bench before the client one and the unit
 benches after them, and a bench's runs may start as soon as it is built, so
 the runs fill the time the enterprise bench takes to compile. Runs start
-longest first, by their CPU time in the last run in the same build folder.
-Without one, the random and corrupted runs go first and then the other runs
-of the enterprise build. Each run and each step of a build is limited in CPU
+longest first, by their CPU time in the last run in the same build folder,
+or else in dv/coverage/run_cpu.txt, which holds the times of the last whole
+run and is written by the same script. A run found in neither goes first, the
+random and corrupted ones before those of the enterprise build. Each run and each step of a build is limited in CPU
 seconds (1,800 for a run and for one compiler process), so that a loaded
 machine cannot make it time out, and a wall-clock limit eight times as long
 stops a job that hangs. Either stop fails the run or build, with a line in
@@ -907,59 +918,29 @@ make only at random.
 Results
 ~~~~~~~
 
-The last whole run of ``make coverage``, before the cover points were
-added, gave 98.8 % of lines (2,932 of 2,968) and 97.8 % of branches (2,139
-of 2,186) over the 229 runs of ``make test``, with no exclusion. It failed,
-because 15 runs failed under Verilator only. Each of them has since passed
-under Verilator on its own, with the changes described below.
+The last whole run of ``make coverage`` ran every bench and all 271 runs of
+the present tree (110 client, 129 enterprise and 32 unit runs) with
+three jobs (``JOBS=3``), on a machine of 8 cores shared with other work at a
+load of 9 to 25. It took 76 minutes (4,572 s) of wall time, 25.7
+CPU-minutes of builds and 121.6 CPU-minutes of runs, 147 CPU-minutes in all.
+It passed. Every run passed, and both builds and every cover bin met their
+targets.
 
-No whole run of the present tree has finished since. A run of ``make
-coverage`` was started with three jobs on the shared machine described under
-Run time. It was moved to the present script while its last benches were
-still compiling, and kept the benches built by then at ``-Os``. The
-enterprise top-level bench finished its ``-Os`` build beside it, and some
-unit benches were built at ``-O0`` in separate build folders of the same
-script, whose coverage files were merged by dv/coverage/report.py with
-those of the main run. At this load the run could not finish within the time it was given.
-When it was stopped, 127 of its 261 runs had finished: all 105 client runs,
-16 of the 32 unit runs, and 6 enterprise runs. Every
-one passed except sgl_mover_park (client, seed 1) and unit_be (seed 1),
-which failed under Verilator only. Those two pass in the simulator on the
-same seed and under Verilator on seed 2, and fail the same way with initial
-values of zero, so they depend on Verilator's stimulus and not on
-uninitialized state. The cause of the first was since found in the RTL
-and that of the second in the testbench (Runs that differ under Verilator,
-below). Merged,
-the 127 runs reach 95.9 % of lines (3,121 of 3,256) and 92.8 % of branches
-(2,223 of 2,396), and hit 79 of the 118 cover bins. These are not figures
-of ``make coverage``. Most enterprise runs are missing, and every bin not
-hit belongs to them (PI, PI fault blocks and SGL Metadata Length Invalid).
-Among the runs that passed are the ones that failed under Verilator only in
-the last whole run and were run here: unit_fn, fetch_bad_sq on the client
-build, and fn_reset, fn_flr, fn_isolation,
-fn32_equal, fn32_unequal and fn32_reset on the enterprise build.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
 
-Before that, the cover points were read from runs of the top-level benches,
-each of which passed:
+   * - build
+     - lines
+     - branches
+   * - client
+     - 3,021 of 3,053 (99.0 %)
+     - 2,084 of 2,142 (97.3 %)
+   * - enterprise
+     - 3,403 of 3,435 (99.1 %)
+     - 2,406 of 2,470 (97.4 %)
 
-* 20 client runs on a bench of the present testbench: reset_aer_discard,
-  flr_first_access, flr_traffic, reset_traffic, shutdown_traffic,
-  shutdown_reset, reset_inflight, axil_first_access, first_access_after,
-  reset_fused_split, abort_stages, reset_stale_writes, abort_busy_targets,
-  abort_in_transfer, abort_before_be, abort_at_be, abort_delete_race,
-  abort_local, abort_shared_cq and delete_sq_abort
-* 23 client runs and 2 enterprise runs on benches built before
-  ``cg_reset`` and ``cg_abort`` took their present bins, and before
-  err_buffer_resp added its DECERR on a host data write. Their other
-  covergroups are the present ones, and only those were read from them.
-  The client runs were bad_doorbells, err_buffer_resp, abort_stages,
-  abort_busy_targets, abort_in_transfer, abort_before_be, abort_at_be,
-  abort_shared_cq, first_access_after, flr_first_access, axil_first_access,
-  shutdown_traffic, flr_traffic, reset_traffic, reset_inflight, coal_basic,
-  sgl_invalid, sgl_limits, err_payload, cq_stall, aer_admin_cq2,
-  err_cqe_write and shutdown_reset, and the enterprise runs were
-  corrupt_pi_ci (at a quarter of its commands, as in ``make coverage``)
-  and sgl_meta.
+All 118 cover bins were hit. There are no exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -988,7 +969,7 @@ each of which passed:
      - 6
    * - ``cg_pi``
      - 35
-     - 34
+     - 35
    * - ``cg_pi_fault_block``
      - 3
      - 3
@@ -1006,12 +987,12 @@ each of which passed:
      - 7
    * - all
      - 118
-     - 117
+     - 118
 
-The one bin not hit is a Compare failing its reference tag check
-(``cg_pi``, ``x_opcode_check``), which no directed test made and the
-quarter-length ``corrupt_pi_ci`` did not reach. pi_compare_ref was added for
-it. It passes in the simulator and has not yet run under Verilator.
+Before this run no whole run of the tree with the cover points had finished.
+A partial run of ``make coverage`` (127 of 261 runs, most enterprise runs
+missing) found the two runs that failed under Verilator only, described
+under Runs that differ under Verilator.
 
 Run time
 ~~~~~~~~
@@ -1114,18 +1095,61 @@ s), random_mix and random_mix_sgl (32 to 34 s on each seed) and
 perf_write_128k (33 s). Enterprise runs take longer: fn32_equal and
 fn32_unequal took 216 s each, fn_reset and fn_flr 60 s, fn32_reset 48 s and
 fn_isolation 35 s, while the enterprise smoke run took 3.3 s at ``-O1``.
-From these, a whole run with the present settings comes to about 32
-CPU-minutes of builds (measured for both top-level benches and 8 of the 19
-unit benches, five more scaled from their time at ``-Os`` and six guessed)
-and about 80 of runs (the client runs as measured, the 124 enterprise runs
-taken as 35 s each at ``-Os``, and ``-O1`` as 0.8 times ``-Os``), so about
-110 CPU-minutes. That is an estimate, not a measurement, and it is well
-above the hour that coverage is meant to take in ``make ci``. The
-next lever is the length of the long runs under coverage alone. The
-testbench scales the corrupted runs by ``+command_pct``, and the same knob
-could scale random_mix, random_mix_sgl and random_mix_pi, whose command
-counts are fixed. Its effect on the figures and cover points has not been
-measured.
+From these, a whole run was estimated at about 110 CPU-minutes, well above
+the hour that coverage is meant to take in ``make ci``, and the long random
+runs were then shortened under coverage alone (Coverage, above). Their cost at
+full length was measured by ``make coverage`` on the tree before that change,
+in a run with three jobs on the shared machine that was stopped after its
+first runs. Beside it are their figures in the whole run of Results, above:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - run
+     - full length, CPU s
+     - quarter length, CPU s
+   * - random_mix, client, seed 1
+     - 23.9
+     - 6.8
+   * - random_mix, client, seed 2
+     - 22.1
+     - 6.9
+   * - random_mix, client, seed 3
+     - 20.4
+     - 5.9
+   * - random_mix, enterprise
+     - 73.6
+     - 24.6
+   * - random_mix_sgl, enterprise
+     - 103.5
+     - 25.0
+   * - random_mix_pi, enterprise
+     - 73.8
+     - 20.3
+   * - fn32_equal, enterprise
+     - 145.3
+     - 80.0
+   * - read_reorder, enterprise
+     - over 157, stopped
+     - 56.0
+
+The enterprise ``arb`` unit bench is now built at ``-O1``
+(``COVERAGE_LONG_UNITS``), where its build took 117 s of CPU and its run
+26 s.
+
+In the whole run the builds took 25.7 CPU-minutes and the runs 121.6, so
+``make coverage`` took more than the estimate of 110 CPU-minutes and misses
+the hour it is aimed at by far. The estimate had taken the enterprise runs
+as 35 s each, and they averaged 42 s at ``-O1`` even with the random
+runs shortened. Most of the runs' time now goes to directed enterprise tests
+whose length is part of what they check, for example pi_formats (469 s),
+pi_tag_misses (410 s), rewind_partner_race (191 s) and sgl_admin_beside
+(175 s). The ``dma`` unit runs, unlike the other unit runs, took 335 s and
+332 s of CPU on seeds 1 and 2 at ``-O0``, so the ``dma`` benches are the
+next ones for ``COVERAGE_LONG_UNITS``. That has not been tried. Beyond it, the lever is the
+cost of a cycle of the enterprise bench under coverage, not the length of its
+tests.
 
 Runs that differ under Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1184,9 +1208,9 @@ top-level testbenches.
 CI run time
 -----------
 
-``make ci`` runs ``lint`` and ``elab`` first, and then ``test``, ``formal``
-and ``mutants`` side by side, each with as many jobs as the machine has
-cores, so that no core waits for the tail of one of them. Every simulation,
+``make ci`` runs ``lint`` and ``elab`` first, and then ``test``, ``formal``,
+``mutants`` and ``coverage`` side by side, each with as many jobs as the
+machine has cores, so that no core waits for the tail of one of them. Every simulation,
 proof and coverage run is limited in CPU seconds (``ulimit -t``) with a much
 longer wall-clock limit behind it, because wall time stretches with the load
 of the checks beside it. ``make test`` starts its runs longest first. Each
@@ -1198,7 +1222,8 @@ the threads of a run wait on each other while the machine is full.
 
 The figures below come from one run of ``.ci/run`` on a clean clone with an
 empty HOME, on 8 cores with nothing else running beside it, measured by
-``/usr/bin/time`` around the whole run.
+``/usr/bin/time`` around the whole run, before coverage was part of ``make
+ci``.
 
 .. list-table::
    :header-rows: 1
@@ -1228,8 +1253,10 @@ which is more than the 120 minutes of CI. No run on 2 cores was made.
 Most of the CPU time is ``make test`` (217 of the 269 CPU-minutes), and a third of an
 enterprise top-level run goes to the assertions (``cq_stall`` on the
 enterprise build took 26.1 s of CPU with assertions and 17.3 s without).
-Coverage, when it joins ``make ci``, adds about 110 CPU-minutes by the
-estimate of Coverage, Run time.
+Coverage adds its own CPU time to that, 147 CPU-minutes in the whole run
+of ``make coverage`` (Coverage, Results), so ``make ci`` now needs about
+416 CPU-minutes: at least 52 minutes on 8 cores and 208 on 2. No run
+of ``make ci`` with coverage was made.
 
 Mutants and proofs
 ------------------
