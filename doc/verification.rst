@@ -1146,9 +1146,11 @@ as 35 s each, and they averaged 42 s at ``-O1`` even with the random
 runs shortened. Most of the runs' time now goes to directed enterprise tests
 whose length is part of what they check, for example pi_formats (469 s),
 pi_tag_misses (410 s), rewind_partner_race (191 s) and sgl_admin_beside
-(175 s). The ``dma`` unit runs, unlike the other unit runs, took 335 s and
-332 s of CPU on seeds 1 and 2 at ``-O0``, so the ``dma`` benches are the
-next ones for ``COVERAGE_LONG_UNITS``. That has not been tried. Beyond it, the lever is the
+(175 s). The client ``dma`` unit runs, unlike the other unit runs, took 335 s and
+332 s of CPU on seeds 1 and 2 at ``-O0``, so that bench is now built at
+``-O1`` too. Run alone by ``dv/coverage/run.sh`` on the same machine, its
+build then took 291 s of CPU against 140 s, and its runs 43 s and 46 s, a
+saving of about 7 CPU-minutes. Beyond it, the lever is the
 cost of a cycle of the enterprise bench under coverage, not the length of its
 tests.
 

@@ -15,7 +15,7 @@ opt_top=${COVERAGE_OPT_TOP:--O1}
 opt_unit=${COVERAGE_OPT_UNIT:--O0}
 opt_runtime=${COVERAGE_OPT_RUNTIME:--O1}
 # Unit benches whose runs take long enough at -O0 to pay for an optimized build
-long_units=${COVERAGE_LONG_UNITS:-unit_arb_enterprise}
+long_units=${COVERAGE_LONG_UNITS:-unit_arb_enterprise unit_dma}
 # C++ files of a top-level bench, compiled in parallel
 top_groups=${COVERAGE_TOP_GROUPS:-4}
 # Limits in CPU seconds per process, for runs and for each step of a build, so that a loaded
