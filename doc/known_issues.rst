@@ -177,17 +177,25 @@ Targets and checks not yet met or run
        Inside the tops the slack of one path differs from that of the same
        path in its unit alone by 200 to 650 ps, and their worst path has
        been in a different unit in nearly every run. On the RTL before the
-       two changes below, the client top missed by 196.0 ps (inside
+       changes below, the client top missed by 196.0 ps (inside
        ``tnv_arb``, from ``sq_valid`` into level one's ``l1_fn``, 49 cells
        deep) and the enterprise top by 219.3 ps (inside ``tnv_rst``, from a
        function's state ``st`` into the done report register ``done_q``,
        45 cells deep), a path that ``tnv_rst`` alone met with 362.2 ps.
-       Level one of the ``tnv_arb`` pick now finds each group winner in two
-       register stages, a quarter of the group and then the group, and picks
-       are three cycles apart. After that change alone the tops missed by
-       200.0 ps (client, inside ``tnv_cmd``) and 285.9 ps (enterprise, on the
-       same ``tnv_rst`` path), with no ``tnv_arb`` path among their 200
-       worst endpoints. ``tnv_rst`` now selects the kind of its done report
+       A third attempt at the ``tnv_arb`` path found each group winner of
+       level one in two register stages, a quarter of the group and then the
+       group, with picks three cycles apart. ``make synth-tnv_arb`` then met
+       with 204.9 ps and no path into level one among its 200 worst
+       endpoints, and the tops missed by 200.0 ps (client, inside
+       ``tnv_cmd``) and 285.9 ps (enterprise, on the ``tnv_rst`` path above)
+       with no ``tnv_arb`` path among their 200 worst. It was taken back,
+       because under Verilator (``make coverage``) ``unit_arb_enterprise``
+       then saw the three functions of its turn test fetch 31, 31 and 28
+       times, where its check allows a spread of 2, and
+       ``slot_sgl_chase_enterprise`` reached 20,460 cycles against its bound
+       of 20,000 (19,493 before the change). The level-one path of
+       ``tnv_arb`` therefore stays as it was, after three attempts.
+       ``tnv_rst`` now selects the kind of its done report
        and its FLR check by the one-hot grant of the report arbiter instead
        of by the grant's encoded number, and none of its paths is among the
        enterprise top's 200 worst endpoints. An experiment that synthesized
@@ -551,15 +559,14 @@ Weaknesses
   see a returned credit two cycles after ``tag_return``, and its admin reserve
   is held back for that time, so quotas and the pool can leave a few tags
   unused for two cycles. When a function reaches its quota, its SQs can still
-  win level one of their group of 32 for up to four cycles, and the other SQs
+  win level one of their group of 32 for up to three cycles, and the other SQs
   of that group are not picked meanwhile.
-- Level one of the ``tnv_arb`` pick sees the SQ state two cycles late and the
-  tag flags, the shared pool's included, three cycles late, which keeps the
-  state and the flags' fan-out off the tree. When the pool runs short, a group
-  whose winner no longer has its tags is passed over for up to three cycles,
-  even where another of its SQs could take the tags left. When tags come back,
-  an SQ that waited for them is picked three cycles later at the earliest.
-  A Fetch result that arrives in the cycle in which the read
+- Level one of the ``tnv_arb`` pick sees the tag flags, the shared pool's
+  included, a cycle late, which keeps their fan-out off the tree. When the
+  pool runs short, a group whose winner no longer has its tags is passed over
+  for one more cycle, even where another of its SQs could take the tags left.
+  When tags come back, an SQ that waited for them is picked a cycle later
+  than before. A Fetch result that arrives in the cycle in which the read
   before it leaves for ``tnv_dma`` goes out a cycle later, through the queue
   of results, since only an empty output register takes a result directly.
 - ``tnv_cmd`` returns a freed tag's credit one cycle later than before, since

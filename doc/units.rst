@@ -371,28 +371,6 @@ since an entry can outlive its reads by the time its CONSUME waits in the
 context pipeline. Every result that gives CQ credit back (CQ doorbell, REWIND,
 UNRESERVE) wakes the parked SQs of that CQ whose need it covers.
 
-The pick takes three cycles over the arbiter's bitmaps. Each SQ has a ready
-bit (valid, with work, not parked, busy or held, its function allowed and its
-tags available) and a key made of the function round bit, the rank and the
-class round bit, in that order. The lowest key wins, and of equal keys the
-lowest SQ number. Level one takes the first two cycles. It registers the best
-SQ of each quarter of a group of 32, and then the best of the four quarter
-winners of each group, with the winner's function and class as the SQ state
-gives them in that cycle. In the third cycle level two checks each group
-winner against the present state and takes the best of them. For example, with
-SQs 3 and 40 both ready and keyed alike, SQ 3 wins its quarter and group, SQ
-40 wins the second group, and level two takes SQ 3.
-
-Level one thus sees each SQ as it was two cycles before. A winner that has
-become busy, parked, held or short of tags since then, or whose pair bit
-changed, is passed over at level two, and its group offers no SQ in that
-cycle. Picks are at least three cycles apart, so the changes that a pick makes
-to the ready bits and keys (busy, the round bits and a refill) have reached
-level one before the next pick, and the order is the one that a pick over the
-present state would give. Keys that a result changes, such as a class spent by
-a Fetch result, reach level one two cycles after the result. An idle arbiter
-sends the FETCH four cycles after the SqDoorbell result that gave its SQ work.
-
 While ``fn_quiesce`` of a function is set, ``tnv_arb`` picks none of its SQs
 from that cycle on. A FETCH picked before it rose still goes to the context
 pipeline and its reads to ``tnv_dma``, and the SQs keep their state, so

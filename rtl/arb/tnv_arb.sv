@@ -1,10 +1,9 @@
 // SQ arbiter. Flop bitmaps over every SQ follow the queue context results, and a
-// three-cycle tree (quarters of each group of 32, the groups, then the group
-// winners) picks one SQ at most every third cycle: functions round robin, then
-// admin, urgent and the WRR classes, then round robin inside the class. The pick
-// becomes a FETCH on tnv_qctx, and each Fetch result becomes one or two SQE reads
-// to tnv_dma. Tag and read credits are kept here, with each function's tags
-// counted against its quota.
+// two-cycle tree (groups of 32, then the group winners) picks one SQ at most every
+// other cycle: functions round robin, then admin, urgent and the WRR classes, then
+// round robin inside the class. The pick becomes a FETCH on tnv_qctx, and each
+// Fetch result becomes one or two SQE reads to tnv_dma. Tag and read credits are
+// kept here, with each function's tags counted against its quota.
 module tnv_arb
   import tnv_pkg::*;
   import tnv_arb_pkg::*;
@@ -345,7 +344,7 @@ module tnv_arb
   // Fetch sizing and issue
   // ---------------------------------------------------------------------------
 
-  logic [1:0] pick_recent;
+  logic pick_last;
   logic pick_go;
   logic pick_en;
   logic [QidW-1:0] pick_sq;
@@ -406,7 +405,7 @@ module tnv_arb
   logic notice_pick;
 
   assign notice_pick = notice_wait_q && pick_watched;
-  assign pick_go = top_found && !(|pick_recent) && qop_free && pick_data.allowed && !fn_changed &&
+  assign pick_go = top_found && !pick_last && qop_free && pick_data.allowed && !fn_changed &&
       reads_ok && entries_ok && fifo_ok && !notice_pick;
 
   // A spent class that must wait passes its function over for this round
@@ -414,11 +413,11 @@ module tnv_arb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_recent <= '0;
+      pick_last <= 1'b0;
       qop_valid <= 1'b0;
       qop <= '0;
     end else begin
-      pick_recent <= {pick_recent[0], pick_go};
+      pick_last <= pick_go;
       if (pick_en) begin
         qop_valid <= 1'b1;
         qop <= '0;
@@ -939,8 +938,6 @@ module tnv_arb
       qop_valid && !qop_ready |=> qop_valid && $stable(
       qop
   ));
-  a_pick_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_go |=> !pick_go ##1 !pick_go);
   a_no_pick_after_refill :
   assert property (@(posedge clk) disable iff (!rst_n) refill_q |-> !pick_en);
   a_limit_range :

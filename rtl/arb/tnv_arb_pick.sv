@@ -1,9 +1,8 @@
-// Pick tree of the SQ arbiter. Level one finds the best eligible SQ of each group
-// of 32 by its key (function round robin, rank, round robin in the class) in two
-// register stages, a quarter of the group and then the group. Level two checks
-// that each group winner is still eligible and takes the best of them, carrying
-// what the issue needs of the winner's function so that little logic follows the
-// tree.
+// Pick tree of the SQ arbiter. Level one registers the best eligible SQ of each
+// group of 32 by its key (function round robin, rank, round robin in the class).
+// Level two checks that each group winner is still eligible and takes the best of
+// them, carrying what the issue needs of the winner's function so that little
+// logic follows the tree.
 module tnv_arb_pick
   import tnv_pkg::*;
   import tnv_arb_pkg::*;
@@ -129,21 +128,12 @@ module tnv_arb_pick
     end
   end
 
-  // Level one: best SQ of each group of 32, by quarters and then by group
-  //
-  // Level one sees the SQs two cycles late. A stale winner is only passed over,
-  // as level two checks it again, and picks are three cycles apart so that the
-  // changes a pick makes to the keys are in before the next one.
-  localparam int unsigned Quarters = 4;
-  localparam int unsigned QuarterSize = GroupSize / Quarters;
-  localparam int unsigned QuarterW = $clog2(Quarters);
-  localparam int unsigned SlotW = LocalW - QuarterW;
-
+  // Level one: best SQ of each group of 32
   logic [NumGroups-1:0] l1_found;
   logic [KeyW-1:0] l1_key[NumGroups];
   logic [LocalW-1:0] l1_local[NumGroups];
-  logic [Quarters-1:0] l1_upper[NumGroups];
-  logic [QuarterSize-1:0] l1_lower[NumGroups];
+  logic [3:0] l1_upper[NumGroups];
+  logic [7:0] l1_lower[NumGroups];
   logic [FnW-1:0] l1_fn[NumGroups];
   logic [3:0] l1_fn_upper[NumGroups];
   logic [7:0] l1_fn_lower[NumGroups];
@@ -155,23 +145,23 @@ module tnv_arb_pick
   localparam int unsigned GroupDataW = LeafW + 4 + 8;
 
   for (genvar g = 0; g < NumGroups; g++) begin : g_group
+    logic [GroupSize-1:0] group_valid;
+    logic [GroupSize-1:0][KeyW-1:0] group_key;
     logic [GroupSize-1:0][GroupDataW-1:0] group_data;
-    logic [Quarters-1:0] quarter_found;
-    logic [Quarters-1:0][KeyW-1:0] quarter_key;
-    logic [Quarters-1:0][QuarterSize-1:0] quarter_winner;
     logic found;
     logic [KeyW-1:0] min_key;
-    logic [Quarters-1:0] min_quarter;
-    logic [QuarterSize-1:0] min_slot;
-    logic [QuarterW-1:0] min_quarter_index;
-    logic [SlotW-1:0] min_slot_index;
     logic [GroupSize-1:0] min_winner;
     logic [GroupDataW-1:0] min_data;
+    logic [LocalW-1:0] min_index;
     logic [LeafW-1:0] min_leaf;
     logic [3:0] min_fn_upper;
     logic [7:0] min_fn_lower;
+    logic [3:0] winner_upper;
+    logic [7:0] winner_lower;
 
     for (genvar k = 0; k < GroupSize; k++) begin : g_leaf
+      assign group_valid[k] = ready[g*GroupSize+k] && sq_tags_ok[g*GroupSize+k];
+      assign group_key[k] = sq_key[g*GroupSize+k];
       assign group_data[k] = {
         sq_fn[g*GroupSize+k],
         sq_marked[g*GroupSize+k],
@@ -181,90 +171,31 @@ module tnv_arb_pick
       };
     end
 
-    // Stage one: best SQ of each quarter
-    for (genvar q = 0; q < Quarters; q++) begin : g_quarter
-      localparam int unsigned Base = g * GroupSize + q * QuarterSize;
-
-      logic [QuarterSize-1:0] leaf_valid;
-      logic [QuarterSize-1:0][KeyW-1:0] leaf_key;
-      logic leaf_found;
-      logic [KeyW-1:0] leaf_min_key;
-      logic [QuarterSize-1:0] leaf_winner;
-
-      for (genvar k = 0; k < QuarterSize; k++) begin : g_slot
-        assign leaf_valid[k] = ready[Base+k] && sq_tags_ok[Base+k];
-        assign leaf_key[k]   = sq_key[Base+k];
-      end
-
-      /* verilator lint_off PINCONNECTEMPTY */  // the winner leaves as a one-hot
-      tnv_arb_min #(
-          .N(QuarterSize),
-          .KeyW(KeyW),
-          .DataW(1)
-      ) u_min (
-          .valid(leaf_valid),
-          .key(leaf_key),
-          .data('0),
-          .found(leaf_found),
-          .min_key(leaf_min_key),
-          .winner(leaf_winner),
-          .min_data(),
-          .min_index()
-      );
-      /* verilator lint_on PINCONNECTEMPTY */
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          quarter_found[q] <= 1'b0;
-          quarter_key[q] <= '0;
-          quarter_winner[q] <= '0;
-        end else begin
-          quarter_found[q] <= leaf_found;
-          quarter_key[q] <= leaf_min_key;
-          quarter_winner[q] <= leaf_winner;
-        end
-      end
-    end
-
-    // Stage two: best of the quarter winners
     tnv_arb_min #(
-        .N(Quarters),
+        .N(GroupSize),
         .KeyW(KeyW),
-        .DataW(QuarterSize),
-        .Matrix(1'b1)
+        .DataW(GroupDataW)
     ) u_min (
-        .valid(quarter_found),
-        .key(quarter_key),
-        .data(quarter_winner),
+        .valid(group_valid),
+        .key(group_key),
+        .data(group_data),
         .found(found),
         .min_key(min_key),
-        .winner(min_quarter),
-        .min_data(min_slot),
-        .min_index(min_quarter_index)
+        .winner(min_winner),
+        .min_data(min_data),
+        .min_index(min_index)
     );
 
-    // Function and class of the winner, from the SQ state as it is now
+    assign {min_leaf, min_fn_upper, min_fn_lower} = min_data;
+
+    // Winner index in two decoded parts
     always_comb begin
-      for (int unsigned k = 0; k < GroupSize; k++) begin
-        min_winner[k] = min_quarter[k/QuarterSize] && min_slot[k%QuarterSize];
-      end
-      for (int unsigned b = 0; b < GroupDataW; b++) begin
-        logic [GroupSize-1:0] column;
-        for (int unsigned k = 0; k < GroupSize; k++) column[k] = group_data[k][b];
-        min_data[b] = |(min_winner & column);
-      end
-      for (int unsigned b = 0; b < SlotW; b++) begin
-        logic [QuarterSize-1:0] column;
-        for (int unsigned k = 0; k < QuarterSize; k++) begin
-          logic [SlotW-1:0] slot;
-          slot = SlotW'(k);
-          column[k] = slot[b];
-        end
-        min_slot_index[b] = |(min_slot & column);
+      for (int unsigned j = 0; j < 4; j++) winner_upper[j] = |min_winner[j*8+:8];
+      for (int unsigned m = 0; m < 8; m++) begin
+        winner_lower[m] = 1'b0;
+        for (int unsigned j = 0; j < 4; j++) winner_lower[m] |= min_winner[j*8+m];
       end
     end
-
-    assign {min_leaf, min_fn_upper, min_fn_lower} = min_data;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -281,9 +212,9 @@ module tnv_arb_pick
       end else begin
         l1_found[g] <= found;
         l1_key[g] <= min_key;
-        l1_local[g] <= {min_quarter_index, min_slot_index};
-        l1_upper[g] <= min_quarter;
-        l1_lower[g] <= min_slot;
+        l1_local[g] <= min_index;
+        l1_upper[g] <= winner_upper;
+        l1_lower[g] <= winner_lower;
         {l1_fn[g], l1_marked[g], l1_class[g]} <= min_leaf;
         l1_fn_upper[g] <= min_fn_upper;
         l1_fn_lower[g] <= min_fn_lower;
@@ -317,7 +248,7 @@ module tnv_arb_pick
     logic [GroupSize-1:0] winner;
 
     for (genvar k = 0; k < GroupSize; k++) begin : g_winner
-      assign winner[k] = l1_upper[g][k/QuarterSize] && l1_lower[g][k%QuarterSize];
+      assign winner[k] = l1_upper[g][k/8] && l1_lower[g][k%8];
     end
 
     // The function's flags and caps are looked up by its number decoded in two
@@ -411,21 +342,9 @@ module tnv_arb_pick
         l1_found[g] |-> g_top[g].winner == (GroupSize'(1) << l1_local[g]));
   end
   for (genvar g = 0; g < NumGroups; g++) begin : g_level_one_check
-    for (genvar q = 0; q < Quarters; q++) begin : g_quarter_check
-      a_quarter_winner :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          $onehot0(g_group[g].g_quarter[q].leaf_winner) &&
-          (|g_group[g].g_quarter[q].leaf_winner == g_group[g].g_quarter[q].leaf_found) &&
-          (g_group[g].g_quarter[q].leaf_winner & ~g_group[g].g_quarter[q].leaf_valid) == '0);
-      a_quarter_register :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          $onehot0(g_group[g].quarter_winner[q]) &&
-          (|g_group[g].quarter_winner[q] == g_group[g].quarter_found[q]));
-    end
     a_level_one_winner :
     assert property (@(posedge clk) disable iff (!rst_n)
-        $onehot0(g_group[g].min_winner) && (|g_group[g].min_winner == g_group[g].found) &&
-        (g_group[g].min_quarter & ~g_group[g].quarter_found) == '0);
+        $onehot0(g_group[g].min_winner) && (|g_group[g].min_winner == g_group[g].found));
   end
   a_top_winner :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -751,7 +751,7 @@ module tb_arb;
     read_at = cycle;
     $display("tb_arb: SqDoorbell result to FETCH request: %0d cycles", fetch_at - doorbell_at);
     $display("tb_arb: Fetch result to fetch_valid: %0d cycles", read_at - result_at);
-    if (fetch_at - doorbell_at > 4) fail("pick took more than 4 cycles");
+    if (fetch_at - doorbell_at > 3) fail("pick took more than 3 cycles");
     if (read_at - result_at > 1) fail("read took more than 1 cycle after the Fetch result");
     wait_idle();
     drain_all(2000);
