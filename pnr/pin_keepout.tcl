@@ -1,9 +1,4 @@
-# M6 kept free of supply stripes across each macro's pin edge, over the
-# halo and 1.5 um of the macro. A pin in the row of one of the macro's M4
-# straps can only be reached by a via on the M5 track of the pin edge. Under
-# an M6 stripe its net then has to run along that track, past the pins
-# beside it, before it can turn up to M6. The obstructions only steer the
-# grid and are removed once it is built (pnr/pin_keepout_clear.tcl).
+# M6 keep-out over the macro pin edges while the grid is built
 
 set pin_keepout_inside 1.5
 
@@ -15,6 +10,12 @@ set halo [expr {round([lindex $::env(MACRO_PLACE_HALO) 0] * $units)}]
 set inside [expr {round($pin_keepout_inside * $units)}]
 set ::pin_keepouts {}
 
+# A pin in the row of one of the macro's M4 straps is reached only by a via
+# from the M5 track on the pin edge. Under an M6 stripe its net has to run
+# along that track, past the pins beside it, before it can turn up, and the
+# router leaves violations there. We cover the halo and 1.5 um of the macro
+# on the pin side so that pdngen cuts its M6 stripes there, and
+# pnr/pin_keepout_clear.tcl takes the obstructions away again.
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] getType] ne "BLOCK"} {
     continue
