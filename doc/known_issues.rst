@@ -110,13 +110,14 @@ Targets and checks not yet met or run
        starts runs as their bench is built. Shorter random runs under
        coverage are its next lever, not yet tried.
    * - layout
-     - ``make pnr`` was run unit by unit through ``pnr-<unit>``, on three
-       cores of a shared machine with two units at a time, and has not been
-       run as a whole (README, Layout). ``tnv_pi``, ``tnv_regs``, ``tnv_fn``
-       and ``tnv_arb`` pass: every net routed, no router violation, setup
-       and hold met at WC and BC, and the routed netlist proved equal to
-       its RTL (``tnv_arb`` on its RTL before the present timing changes). Every unit with macros ends with router violations beside
-       the macro pins (next row), so it has no timing figures. ``tnv_cmd``,
+     - ``make pnr`` was run unit by unit through ``pnr-<unit>``, on one to
+       three cores of a shared machine with up to three layouts at a time,
+       and has not been run as a whole (README, Layout). ``tnv_pi``,
+       ``tnv_regs``, ``tnv_fn``, ``tnv_arb``, ``tnv_qctx``, ``tnv_rst``,
+       ``tnv_cpl`` and ``tnv_dptr`` pass: every net routed, no router
+       violation, setup and hold met at WC and BC, and the routed netlist
+       proved equal to its RTL (``tnv_arb`` on its RTL before the present
+       timing changes). ``tnv_be`` does not pass (next row). ``tnv_cmd``,
        ``tnv_dma`` and the client top were not laid out, for lack of machine
        time. By the rate measured on ``tnv_arb`` (189,653 cells in 35
        minutes of flow on three shared cores, 3.4 GB at most) all three are
@@ -127,30 +128,47 @@ Targets and checks not yet met or run
        ``make pnr-gate`` has been run end to end and passes (README,
        Gate-level run).
    * - layout at macro pins
-     - the units with macros end with router violations on M5 and its vias
-       beside the macros' pin edges, where the router reports more nets than
-       tracks. About a quarter of every macro's M4 signal pins lie in the
-       rows of its own wide M4 supply straps, 0.024 um from the strap end.
+     - the units with macros ended with router violations on M5 and its
+       vias beside the macros' pin edges. About a quarter of every macro's
+       M4 signal pins lie in the rows of its own wide M4 supply straps,
+       0.024 um from the strap end, and can only be reached by a via from
+       the M5 track on the pin edge. Where one of the grid's M6 stripe
+       pairs crosses the pin edge, such a net must run along that track
+       past its neighbours before it can turn up to M6 (README, Layout).
        ``tnv_qctx`` (30 macros), first attempt: 3,966 violations with the
        stock flow, 3,815 when the same placement was routed again with wires
        allowed off the track grid, and 3,877 after a mending pass. Second
        attempt: each macro moved so that its pin edge lies on an M5 track
-       (pnr/macro_snap.tcl, kept in the flow), 163 violations, on the RTL
-       before the present reset and timing changes (best figure). A run on
-       the present RTL was stopped in its third pass, before the router's
-       closing step, so it gives no figure. ``tnv_cpl`` (27 macros), first
-       attempt with the snap: 27 violations on the earlier RTL (best
-       figure). Second attempt, on the present RTL, with a placement
-       density of 0.40 in place of 0.55 and five route passes: 50
-       violations and some nets left unrouted. On its RTL before the
-       present timing changes, ``tnv_dptr`` (15 macros) ends with 84
-       violations, and its routed netlist is proved equal to that RTL. ``tnv_rst`` (8 macros) ends with
-       18, and its routed netlist is also proved equal to its RTL.
-       ``tnv_be`` (76 macros) ends with 2,584 and some nets unrouted, most
-       of them on M5 and V4 at the macro pin edges. Violations stop the
-       flow at extraction, so these units have no timing or size figures. Each pass of the router takes minutes on these units, so
-       they stop after five passes (pnr/config.mk), and more passes have
-       not been tried on the present RTL.
+       (pnr/macro_snap.tcl, kept in the flow), 163 violations on the RTL
+       before the present reset and timing changes. ``tnv_cpl`` (27
+       macros) had 27 with the snap on the earlier RTL, and 50 with some
+       nets unrouted at a placement density of 0.40 in place of 0.55 (kept
+       for ``tnv_cpl`` in pnr/config.mk) and five route passes. With five
+       passes ``tnv_dptr`` (15 macros) had 84 on its RTL before the present
+       timing changes, ``tnv_rst`` (8 macros) 18 and ``tnv_be`` (76 macros)
+       2,584. Latest attempt, on the present RTL: with the flow's 64 passes
+       (kept) ``make pnr-tnv_rst`` passes, and ``tnv_dptr`` ends with 17
+       and ``tnv_cpl`` with 26, all within 0.2 um of an M6 stripe pair at a
+       pin edge. Three settings were tried and dropped, each in a run of
+       the flow's own steps outside ``make pnr``. An M5 keep-out at the pin
+       edges, built like the M6 one, left ``tnv_dptr`` at 17. Half the
+       global route capacity on M4 and M5 at the pin edges left ``tnv_cpl``
+       at 28, and a second router call on its routed design at 26. An M6
+       keep-out at the pin edges (pnr/pin_keepout.tcl, kept) clears them:
+       ``make pnr-tnv_qctx``, ``pnr-tnv_rst``, ``pnr-tnv_cpl`` and
+       ``pnr-tnv_dptr`` pass with no violation. ``tnv_be`` (76 macros) does not
+       converge with both settings. Its passes stay between 6,000 and
+       10,000 violations, nearly all M4 spacing to the macros at their pin
+       edges, of the kind that the router's closing step cleared on the
+       other units. ``make pnr-tnv_be`` was stopped after
+       11 of its 64 passes, at 6,648, and once more after 13 passes, at
+       6,727, with a utilization of 30 % in place of 40 % (global route
+       overflow on 66 gcell edges in place of 419, not kept), for lack of
+       machine time. Its best figure remains 2,584 violations with some
+       nets unrouted, from five passes before the keep-out. The
+       keep-out takes M6 stripe pieces off every macro pin edge. Only
+       connectivity was checked (check_power_grid on the routed
+       ``tnv_dptr``), and no IR drop analysis has been run on any layout.
    * - timing
      - see the Synthesis section of the README, whose figures were all
        measured by ``make synth`` on the RTL as it stands. Every unit and top
