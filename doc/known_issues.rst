@@ -164,9 +164,14 @@ Targets and checks not yet met or run
        11 of its 64 passes, at 6,648, and once more after 13 passes, at
        6,727, with a utilization of 30 % in place of 40 % (global route
        overflow on 66 gcell edges in place of 419, not kept), for lack of
-       machine time. Its best figure remains 2,584 violations with some
-       nets unrouted, from five passes before the keep-out. The
-       keep-out takes M6 stripe pieces off every macro pin edge. Only
+       machine time. The placement of the second run was then routed
+       again with the flow's detailed route step alone, outside ``make
+       pnr``, stopping after 20 passes so that the closing step would run
+       in time. It left 5 violations on M4 and one net unrouted (best
+       figure). The closing step thus clears nearly all of them here too,
+       once it runs. A full ``make pnr-tnv_be`` with 64 passes and the
+       lower utilization, which is not in pnr/config.mk, is the next step.
+       The keep-out takes M6 stripe pieces off every macro pin edge. Only
        connectivity was checked (check_power_grid on the routed
        ``tnv_dptr``), and no IR drop analysis has been run on any layout.
    * - timing
