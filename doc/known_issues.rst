@@ -156,8 +156,8 @@ Targets and checks not yet met or run
        at 28, and a second router call on its routed design at 26. An M6
        keep-out at the pin edges (pnr/pin_keepout.tcl, kept) clears them:
        ``make pnr-tnv_qctx``, ``pnr-tnv_rst``, ``pnr-tnv_cpl`` and
-       ``pnr-tnv_dptr`` pass with no violation. ``tnv_be`` (76 macros) does not
-       converge with both settings. Its passes stay between 6,000 and
+       ``pnr-tnv_dptr`` pass with no violation. ``tnv_be`` (76 macros) has not
+       passed with both settings. Its passes stay between 6,000 and
        10,000 violations, nearly all M4 spacing to the macros at their pin
        edges, of the kind that the router's closing step cleared on the
        other units. ``make pnr-tnv_be`` was stopped after
