@@ -187,15 +187,19 @@ Targets and checks not yet met or run
        so ``make synth`` fails: ``tnv_cmd`` by 39.9 ps (from the read pointer
        of the fetch table's entry order FIFO ``u_fetch.u_order.rd_ptr`` into
        the entries' ``ent_need`` bits, 41 cells deep), the client top by
-       138.7 ps (inside ``tnv_cmd``, from the decode register ``u_decode.c``
-       into the event unit's ``cpl_req``, 41 cells deep, with all of its 200
-       worst endpoints inside ``tnv_cmd``) and the enterprise top by 177.5 ps
-       (inside ``tnv_qctx``, from the CQ context RAM's read register
-       ``u_cq_ram.g_macro.read_q`` into stage three's ``s3_cq``, 52 cells
-       deep, a path that ``tnv_qctx`` alone meets with 44.5 ps). The
-       ``tnv_cmd`` miss stays after eight synthesis runs (below), with
-       29.3 ps as its best figure. The path of the enterprise top has had no
-       attempt of its own.
+       60.8 ps (inside ``tnv_cmd``, from ``u_fetch.ent_consumed`` into
+       ``u_out.u_front.item_wait_q``, 49 cells deep, the path it missed by
+       40.5 ps before) and the enterprise top by 101.0 ps (inside
+       ``tnv_qctx``, from the CQ context RAM's read register
+       ``u_cq_ram.g_macro.read_q`` into stage three's ``s3_cq``, 51 cells
+       deep, a path that ``tnv_qctx`` alone meets with 44.5 ps). Inside the
+       enterprise top level one of the ``tnv_arb`` pick misses too, by
+       41.9 ps (from ``sq_parked`` into ``l1_marked``). The ``tnv_cmd`` miss
+       stays after eight synthesis runs (below), with 29.3 ps as its best
+       figure, and the ``tnv_arb`` miss after three attempts, with 31.0 ps
+       inside the enterprise top as its best figure before this run. The
+       ``tnv_qctx`` path inside the enterprise top has had no attempt of its
+       own.
 
        Inside the tops the slack of one path differs from that of the same
        path in its unit alone by 200 to 650 ps, and their worst path has
@@ -221,7 +225,7 @@ Targets and checks not yet met or run
        ``tnv_rst`` now selects the kind of its done report
        and its FLR check by the one-hot grant of the report arbiter instead
        of by the grant's encoded number, and none of its paths is among the
-       enterprise top's 200 worst endpoints. An experiment that synthesized
+       enterprise top's 200 worst endpoints since. An experiment that synthesized
        the enterprise top with its units kept as separate modules (not part
        of ``make synth``) moved its worst paths into ``tnv_arb``,
        ``tnv_dptr`` and ``tnv_dma`` (172.5 ps short), so the flat synthesis
