@@ -196,8 +196,8 @@ Targets and checks not yet met or run
        enterprise top level one of the ``tnv_arb`` pick misses too, by
        41.9 ps (from ``sq_parked`` into ``l1_marked``). The ``tnv_cmd`` miss
        stays after eight synthesis runs (below), with 29.3 ps as its best
-       figure, and the ``tnv_arb`` miss after three attempts, with 31.0 ps
-       inside the enterprise top as its best figure before this run. The
+       figure, and the ``tnv_arb`` miss after three attempts, with these
+       41.9 ps as its best figure inside the enterprise top. The
        ``tnv_qctx`` path inside the enterprise top has had no attempt of its
        own.
 
