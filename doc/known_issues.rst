@@ -100,21 +100,23 @@ Targets and checks not yet met or run
        (sgl_mover_park, unit_be, unit_cmd) passed in it, and so did
        pi_compare_ref.
    * - CI time
-     - ``make ci`` without coverage took 35 minutes on 8 cores and 269 minutes
-       of CPU time (verification plan, CI run time), so it misses its aim of
-       half an hour on 8 cores, and on 2 cores it would need at least
-       135 minutes of its CPU time alone, more than the 120 minutes of CI. No
-       run on 2 cores was made. ``make test`` is most of it. Folding the
+     - ``make ci`` with coverage took 36 minutes 49 seconds on 8 cores and
+       286 minutes of CPU time, in a run of ``.ci/run`` on a tree that
+       differed from the present one only by a ``tnv_arb`` change taken back
+       since (verification plan, CI run time). It misses its aim of half an
+       hour on 8 cores, and on 2 cores it would need at least 143 minutes of
+       its CPU time alone, more than the 120 minutes of CI. No run on 2 cores
+       was made. Its CPU time is ``coverage`` 137 minutes, ``test`` 113,
+       ``formal`` 32, and ``mutants``, ``lint`` and ``elab`` the rest. Folding the
        per-entry assertions into one assertion per rule cut the instructions
        of ``cq_stall`` on the enterprise build from 80.8 to 65.3 billion
        (58.2 billion without assertions), but side-by-side runs of enterprise
-       top-level tests showed no change of CPU time beyond their noise, while
-       ``fn32_equal`` still took 89 s with assertions against 52 s without
-       (verification plan, CI run time). The cost left has not been found,
-       and no whole ``make test`` has been timed since. Coverage, now in
-       ``make ci``, adds 147 CPU-minutes (``make coverage``, row above), so
-       ``make ci`` needs about 416 CPU-minutes by these figures, at least
-       52 minutes on 8 cores and 208 on 2.
+       top-level tests under load showed no change of CPU time beyond their
+       noise, while ``fn32_equal`` still took 89 s with assertions against
+       52 s without. That cost has not been found. Coverage now runs the long
+       random tests at a quarter of their commands and builds the long unit
+       benches at ``-O1``. Most of its time now goes to directed enterprise
+       tests whose length is part of what they check.
    * - layout
      - ``make pnr`` was run unit by unit through ``pnr-<unit>``, on one to
        three cores of a shared machine with up to three layouts at a time,

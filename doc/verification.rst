@@ -1224,9 +1224,13 @@ build 315 s against 112 s, ``rw_prp_sizes`` 251 s against 177 s), because
 the threads of a run wait on each other while the machine is full.
 
 The figures below come from one run of ``.ci/run`` on a clean clone with an
-empty HOME, on 8 cores with nothing else running beside it, measured by
-``/usr/bin/time`` around the whole run, before coverage was part of ``make
-ci``.
+empty HOME, on 8 cores with nothing else running beside it but three layout
+runs stopped with SIGSTOP, measured by ``/usr/bin/time`` around the whole
+run. That tree still had the two-stage level one of the ``tnv_arb`` pick
+that was later taken back (known issues, timing), and its ``make coverage``
+failed on two runs that this change had broken under Verilator. Every other
+step passed. The tree as it stands was run again by ``.ci/run`` on a machine
+shared with synthesis and layout runs, so its times are not given here.
 
 .. list-table::
    :header-rows: 1
@@ -1238,28 +1242,29 @@ ci``.
    * - ``lint`` and ``elab``
      - about 1 min
      - under 1 min
-   * - ``test`` (271 runs)
-     - 34 min (2,062 s)
-     - 217 min (13,007 s)
-   * - ``formal`` (42 runs, 4 at a time)
-     - 27 min (1,611 s)
-     - 45 min (2,716 s)
+   * - ``test`` (273 runs)
+     - 27 min (1,648 s)
+     - 113 min (6,800 s)
+   * - ``formal`` (47 runs, 4 at a time)
+     - 26 min (1,585 s)
+     - 32 min (1,911 s)
    * - ``mutants``
-     - 3 min (178 s)
-     - about 6 min (the rest of the total)
+     - 2 min (105 s)
+     - about 3 min (the rest of the total)
+   * - ``coverage`` (273 runs, 22 benches)
+     - 36 min (2,160 s)
+     - 137 min (1,876 s of builds, 6,373 s of runs)
    * - ``make ci``
-     - 35 min 20 s
-     - 269 min (16,142 s)
+     - 36 min 49 s
+     - 286 min (17,169 s)
 
-On 2 cores the same work needs at least its CPU time over two, 135 minutes,
-which is more than the 120 minutes of CI. No run on 2 cores was made.
-Most of the CPU time is ``make test`` (217 of the 269 CPU-minutes), and a third of an
-enterprise top-level run goes to the assertions (``cq_stall`` on the
-enterprise build took 26.1 s of CPU with assertions and 17.3 s without).
-Coverage adds its own CPU time to that, 147 CPU-minutes in the whole run
-of ``make coverage`` (Coverage, Results), so ``make ci`` now needs about
-416 CPU-minutes: at least 52 minutes on 8 cores and 208 on 2. No run
-of ``make ci`` with coverage was made.
+``make ci`` therefore misses its aim of half an hour on 8 cores by about
+7 minutes, with ``coverage`` as its longest step. On 2 cores the same work
+needs at least its CPU time over two, 143 minutes, which is more than the
+120 minutes of CI. No run on 2 cores was made. ``make test`` took 6,800 s of
+CPU here against 13,007 s in the run before coverage joined, for 273 runs
+against 271. Between the two runs the per-entry assertions were folded
+(below). How much of the difference that change gave was not measured.
 
 Rules over a table were first written as one assertion per entry, and the
 simulator evaluates every one of them every cycle: 544 each for the vector
