@@ -314,6 +314,12 @@ Targets and checks not yet met or run
 Weaknesses
 ----------
 
+- The coalescing state RAM of ``tnv_cpl_coal`` is not cleared after reset.
+  Started from unknown values in four-state simulation, msix_change_pending
+  and coal_basic fail ``a_one_writer`` and ``a_raise_reads_state``, and from
+  a random start state, as ``make test`` runs them, they pass. Whether the
+  state of a vector that was never written can start a scan write or an
+  interrupt before its first write has not been checked.
 - A deliberate fault in the decrement of ``tnv_cmd_fn_count`` (applied to
   a copy of the RTL) is caught by ``unit_cmd`` but not by
   ``unit_cmd_enterprise``, so the enterprise variant of that bench does not
