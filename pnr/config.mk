@@ -41,13 +41,10 @@ export CORE_MARGIN = 2
 PNR_PLACE_DENSITY_tnv_cpl = 0.40
 export PLACE_DENSITY = $(or $(PNR_PLACE_DENSITY_$(PNR_TOP)),0.55)
 
-# Route passes. On a unit with macros each pass takes minutes and leaves
-# thousands of violations at the macro pins, which the router's closing
-# step after the last pass clears to a few dozen. Such a unit stops after
-# five passes to keep its run near half an hour on this machine, and the
-# others keep the flow's 64.
-PNR_MACRO_UNITS = tnv_qctx tnv_rst tnv_cpl tnv_dptr tnv_be tnv_cmd tnv_dma tnv_client_top
-export DETAILED_ROUTE_END_ITERATION = $(if $(filter $(PNR_TOP),$(PNR_MACRO_UNITS)),5,64)
+# Route passes. Units with macros keep the flow's 64 as well: after five
+# passes the router still leaves violations at the macro pin edges, which
+# later passes clear.
+export DETAILED_ROUTE_END_ITERATION = 64
 
 # Recovery and removal are timed only once the reset tree is buffered
 export PRE_FLOORPLAN_TCL = $(PNR_HOME)/unplaced.tcl
