@@ -21,6 +21,10 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export MACRO_PLACE_HALO = 2 2
 export POST_MACRO_PLACE_TCL = $(PNR_HOME)/macro_snap.tcl
+# No M6 supply stripe over a macro's pin edge, where the nets of the pins
+# turn up to M6
+export PRE_PDN_TCL = $(PNR_HOME)/pin_keepout.tcl
+export POST_PDN_TCL = $(PNR_HOME)/pin_keepout_clear.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan. Pins go on M4 and M6 at the sides and on M5 and M7 at the top
