@@ -116,14 +116,14 @@ Targets and checks not yet met or run
        and ``tnv_arb`` pass: every net routed, no router violation, setup
        and hold met at WC and BC, and the routed netlist proved equal to
        its RTL (``tnv_arb`` on its RTL before the present timing changes). Every unit with macros ends with router violations beside
-       the macro pins (next row), so it has no timing figures. ``tnv_cmd``,
-       ``tnv_dma`` and the client top were not laid out, for lack of machine
-       time. By the rate measured on ``tnv_arb`` (189,653 cells in 35
-       minutes of flow on three shared cores, 3.4 GB at most) all three are
-       expected to finish within an hour on eight cores and in far less
-       than 24 GiB, so each is meant at its full size (the enterprise
-       configuration for the units, the client top whole), and no unit was
-       laid out at a reduced size. The enterprise top is not laid out whole.
+       the macro pins (next row), so it has no timing figures.
+       ``make pnr-tnv_cmd`` and ``make pnr-tnv_dma`` were run at full size,
+       side by side on two cores each, and both end that way. The larger,
+       ``tnv_dma`` (261,497 cells, 145 macros), needed 5.3 GB at most, and
+       its first run took 40 minutes of flow. The client top was not laid
+       out, for lack of machine time. By these runs it fits in far less
+       than 24 GiB, so it is meant whole, and no unit was laid out at a
+       reduced size. The enterprise top is not laid out whole.
        ``make pnr-gate`` has been run end to end and passes (README,
        Gate-level run).
    * - layout at macro pins
@@ -148,9 +148,34 @@ Targets and checks not yet met or run
        18, and its routed netlist is also proved equal to its RTL.
        ``tnv_be`` (76 macros) ends with 2,584 and some nets unrouted, most
        of them on M5 and V4 at the macro pin edges. Violations stop the
-       flow at extraction, so these units have no timing or size figures. Each pass of the router takes minutes on these units, so
-       they stop after five passes (pnr/config.mk), and more passes have
-       not been tried on the present RTL.
+       flow at extraction, so these units have no timing or size figures.
+       These runs of ``tnv_rst``, ``tnv_cpl``, ``tnv_dptr`` and ``tnv_be``
+       stopped after five router passes.
+
+       ``tnv_cmd`` (64 macros, ``make pnr-tnv_cmd``), first attempt with
+       five passes: 1,306 violations and some nets unrouted. Of the
+       violations, 87 % lie within 3 um of a macro pin edge, most of them
+       on M5 and V4. Second attempt with the flow's 64 passes: the router
+       ended by itself after seven rounds with 31 violations, 29 on M5 and
+       one each on V5 and V6, all at the pin edges of the
+       ``fakeregfile_128x64`` macros, and every net routed (best figure).
+       Extraction then refuses the layout, because two nets touch the metal
+       of another, so there are no sign-off timing or size figures. The
+       routed netlist is proved equal to its RTL. After global route the
+       flow's estimate gave 64.4 ps of setup slack at WC and 23.5 ps of
+       hold slack at BC. Most of these macros are placed with their pin
+       edge 2 to 4 um from the next macro. A run with the macro halo
+       widened to 6 um across (MACRO_PLACE_HALO), which leaves at least
+       6 um at every pin edge, ended with 85 violations, all but one at the
+       pin edges, so wider channels alone do not clear them.
+
+       ``tnv_dma`` (145 macros, ``make pnr-tnv_dma``), first attempt with
+       five passes: 4,258 violations (best figure) and some nets unrouted,
+       86 % of them within 3 um of a macro pin edge, most on M5 and V4.
+       Second attempt with 64 passes: the run was stopped after 16 rounds
+       (51 minutes of routing) at 14,962 violations. The count had been
+       16,275 after the seventh round and had risen as high as 18,213 in
+       between.
    * - timing
      - see the Synthesis section of the README, whose figures were all
        measured by ``make synth`` on the RTL as it stands. Every unit and top
