@@ -112,24 +112,25 @@ Targets and checks not yet met or run
    * - layout
      - ``make pnr`` was run unit by unit through ``pnr-<unit>``, on three
        cores of a shared machine with two units at a time, and has not been
-       run as a whole (README, Layout). ``tnv_pi``, ``tnv_regs``, ``tnv_fn``
-       and ``tnv_arb`` pass: every net routed, no router violation, setup
-       and hold met at WC and BC, and the routed netlist proved equal to
-       its RTL (``tnv_arb`` on its RTL before the present timing changes). Every unit with macros ends with router violations beside
-       the macro pins (next row), so it has no timing figures.
-       ``make pnr-tnv_cmd`` and ``make pnr-tnv_dma`` were run at full size,
-       side by side on two cores each, and both end that way. The larger,
-       ``tnv_dma`` (261,497 cells, 145 macros), needed 5.3 GB at most, and
-       its first run took 40 minutes of flow. The client top was not laid
+       run as a whole (README, Layout). ``tnv_pi``, ``tnv_regs``, ``tnv_fn``,
+       ``tnv_arb`` and ``tnv_cmd`` pass: every net routed, no router
+       violation, setup and hold met at WC and BC, and the routed netlist
+       proved equal to its RTL (``tnv_arb`` on its RTL before the present
+       timing changes). The other units with macros end with router
+       violations beside the macro pins (next row), so they have no timing
+       figures. ``make pnr-tnv_cmd`` and ``make pnr-tnv_dma`` were run at
+       full size on two cores each. The larger, ``tnv_dma`` (261,497 cells,
+       145 macros), needed 5.3 GB at most, and its first run took 40
+       minutes of flow. The client top was not laid
        out, for lack of machine time. By these runs it fits in far less
        than 24 GiB, so it is meant whole, and no unit was laid out at a
        reduced size. The enterprise top is not laid out whole.
        ``make pnr-gate`` has been run end to end and passes (README,
        Gate-level run).
    * - layout at macro pins
-     - the units with macros end with router violations on M5 and its vias
-       beside the macros' pin edges, where the router reports more nets than
-       tracks. About a quarter of every macro's M4 signal pins lie in the
+     - the units with macros, but for ``tnv_cmd`` in its last run, end with
+       router violations on M5 and its vias beside the macros' pin edges,
+       where the router reports more nets than tracks. About a quarter of every macro's M4 signal pins lie in the
        rows of its own wide M4 supply straps, 0.024 um from the strap end.
        ``tnv_qctx`` (30 macros), first attempt: 3,966 violations with the
        stock flow, 3,815 when the same placement was routed again with wires
@@ -158,7 +159,7 @@ Targets and checks not yet met or run
        on M5 and V4. Second attempt with the flow's 64 passes: the router
        ended by itself after seven rounds with 31 violations, 29 on M5 and
        one each on V5 and V6, all at the pin edges of the
-       ``fakeregfile_128x64`` macros, and every net routed (best figure).
+       ``fakeregfile_128x64`` macros, and every net routed.
        Extraction then refuses the layout, because two nets touch the metal
        of another, so there are no sign-off timing or size figures. The
        routed netlist is proved equal to its RTL. After global route the
@@ -167,7 +168,11 @@ Targets and checks not yet met or run
        edge 2 to 4 um from the next macro. A run with the macro halo
        widened to 6 um across (MACRO_PLACE_HALO), which leaves at least
        6 um at every pin edge, ended with 85 violations, all but one at the
-       pin edges, so wider channels alone do not clear them.
+       pin edges, so wider channels alone do not clear them. Third attempt,
+       with the 64 passes and the M6 supply stripes kept off the macro pin
+       edges (pnr/pin_keepout.tcl): no violation and every net routed, with
+       setup and hold met at WC and BC and the routed netlist proved equal
+       to its RTL, so ``tnv_cmd`` passes (README, Layout).
 
        ``tnv_dma`` (145 macros, ``make pnr-tnv_dma``), first attempt with
        five passes: 4,258 violations (best figure) and some nets unrouted,
@@ -175,7 +180,9 @@ Targets and checks not yet met or run
        Second attempt with 64 passes: the run was stopped after 16 rounds
        (51 minutes of routing) at 14,962 violations. The count had been
        16,275 after the seventh round and had risen as high as 18,213 in
-       between.
+       between. A third attempt, with the M6 keep-out, was killed in its
+       third round of routing when the machine ran out of memory, so
+       ``tnv_dma`` has not yet been routed with the keep-out.
    * - timing
      - see the Synthesis section of the README, whose figures were all
        measured by ``make synth`` on the RTL as it stands. Every unit and top
