@@ -181,13 +181,13 @@ Targets and checks not yet met or run
        (51 minutes of routing) at 14,962 violations. The count had been
        16,275 after the seventh round and had risen as high as 18,213 in
        between. A third attempt, with the M6 keep-out, was killed in its
-       third round of routing when the machine ran out of memory. A rerun
+       fourth round of routing when the machine ran out of memory. A rerun
        of it on four cores had not finished when this was written. After 14
        rounds (about 14 minutes of routing) it stood at 15,015 violations,
-       against 16,319 after the second round. In both runs with 64 passes
+       against 16,319 after the third round. In both runs with 64 passes
        nearly all of them lie within 3 um of a macro pin edge, and most are
        M4 spacing between the pins' wires and fixed shapes (13,549 of
-       16,456 after the tenth round of the rerun).
+       16,456 after the eleventh round of the rerun).
    * - timing
      - see the Synthesis section of the README, whose figures were all
        measured by ``make synth`` on the RTL as it stands. Every unit and top
