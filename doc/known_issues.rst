@@ -122,19 +122,18 @@ Targets and checks not yet met or run
        three cores of a shared machine with up to three layouts at a time,
        and has not been run as a whole (README, Layout). ``tnv_pi``,
        ``tnv_regs``, ``tnv_fn``, ``tnv_arb``, ``tnv_qctx``, ``tnv_rst``,
-       ``tnv_cpl`` and ``tnv_dptr`` pass: every net routed, no router
-       violation, setup and hold met at WC and BC, and the routed netlist
-       proved equal to its RTL (``tnv_arb`` on its RTL before the present
-       timing changes). ``tnv_be`` does not pass (next row). ``tnv_cmd``,
-       ``tnv_dma`` and the client top were not laid out, for lack of machine
-       time. By the rate measured on ``tnv_arb`` (189,653 cells in 35
-       minutes of flow on three shared cores, 3.4 GB at most) all three are
-       expected to finish within an hour on eight cores and in far less
-       than 24 GiB, so each is meant at its full size (the enterprise
-       configuration for the units, the client top whole), and no unit was
-       laid out at a reduced size. The enterprise top is not laid out whole.
-       ``make pnr-gate`` has been run end to end and passes (README,
-       Gate-level run).
+       ``tnv_cpl``, ``tnv_dptr`` and ``tnv_cmd`` pass: every net routed, no
+       router violation, setup and hold met at WC and BC, and the routed
+       netlist proved equal to its RTL (``tnv_arb`` on its RTL before the
+       present timing changes). ``tnv_be`` and ``tnv_dma`` do not pass (next
+       row). ``make pnr-tnv_cmd`` and ``make pnr-tnv_dma`` were run at full
+       size on two cores each. The larger, ``tnv_dma`` (261,497 cells, 145
+       macros), needed 5.3 GB at most, and its first run took 40 minutes of
+       flow. The client top was not laid out, for lack of machine time. By
+       these runs it fits in far less than 24 GiB, so it is meant whole, and
+       no unit was laid out at a reduced size. The enterprise top is not
+       laid out whole. ``make pnr-gate`` has been run end to end and passes
+       (README, Gate-level run).
    * - layout at macro pins
      - the units with macros ended with router violations on M5 and its
        vias beside the macros' pin edges. About a quarter of every macro's
@@ -182,6 +181,41 @@ Targets and checks not yet met or run
        The keep-out takes M6 stripe pieces off every macro pin edge. Only
        connectivity was checked (check_power_grid on the routed
        ``tnv_dptr``), and no IR drop analysis has been run on any layout.
+
+       ``tnv_cmd`` (64 macros, ``make pnr-tnv_cmd``), first attempt with
+       five passes: 1,306 violations and some nets unrouted. Of the
+       violations, 87 % lie within 3 um of a macro pin edge, most of them
+       on M5 and V4. Second attempt with the flow's 64 passes: the router
+       ended by itself after seven rounds with 31 violations, 29 on M5 and
+       one each on V5 and V6, all at the pin edges of the
+       ``fakeregfile_128x64`` macros, and every net routed.
+       Extraction then refuses the layout, because two nets touch the metal
+       of another, so there are no sign-off timing or size figures. The
+       routed netlist is proved equal to its RTL. After global route the
+       flow's estimate gave 64.4 ps of setup slack at WC and 23.5 ps of
+       hold slack at BC. Most of these macros are placed with their pin
+       edge 2 to 4 um from the next macro. A run with the macro halo
+       widened to 6 um across (MACRO_PLACE_HALO), which leaves at least
+       6 um at every pin edge, ended with 85 violations, all but one at the
+       pin edges, so wider channels alone do not clear them. Third attempt,
+       with the 64 passes and the M6 supply stripes kept off the macro pin
+       edges (pnr/pin_keepout.tcl): no violation and every net routed, with
+       setup and hold met at WC and BC and the routed netlist proved equal
+       to its RTL, so ``tnv_cmd`` passes (README, Layout).
+
+       ``tnv_dma`` (145 macros, ``make pnr-tnv_dma``), first attempt with
+       five passes: 4,258 violations (best figure) and some nets unrouted,
+       86 % of them within 3 um of a macro pin edge, most on M5 and V4.
+       Second attempt with 64 passes: the run was stopped after 16 rounds
+       (51 minutes of routing) at 14,962 violations. The count had been
+       16,275 after the seventh round and had risen as high as 18,213 in
+       between. A third attempt, with the M6 keep-out, was killed in its
+       fourth round of routing when the machine ran out of memory. A rerun
+       of it on four cores was stopped after 16 rounds at 13,600 to 16,200
+       violations, with no sign of closing. In both runs with 64 passes
+       nearly all of them lie within 3 um of a macro pin edge, and most are
+       M4 spacing between the pins' wires and fixed shapes (13,549 of
+       16,456 after the eleventh round of the rerun).
    * - timing
      - see the Synthesis section of the README, whose figures were all
        measured by ``make synth`` on the RTL as it stands. Every unit and top
