@@ -84,17 +84,18 @@ Targets and checks not yet met or run
        take 243 (Formal proofs, Results). The longest single run,
        ``cpl_cover`` (238 CPU seconds), was not made shorter.
    * - coverage
-     - ``make coverage`` is part of ``make ci``. Its last whole run
-       (verification plan, Coverage, Results) passed, with all 271 runs
-       passing. It reached 99.0 % of lines and 97.3 % of branches on the
-       client build, 99.1 % and 97.4 % on the enterprise build, and hit all
-       118 cover bins. It took 147 CPU-minutes (25.7 of builds and 121.6 of
-       runs) with JOBS=3 on a shared machine, far more than the hour it is
-       aimed at. The long random runs take a quarter of their commands under
+     - ``make coverage`` is part of ``make ci``. Its last whole run, in
+       ``make ci`` on the present tree (verification plan, Coverage,
+       Results), passed, with all 273 runs passing. It reached 99.0 % of
+       lines and 97.3 % of branches on the client build, 99.1 % and 97.4 %
+       on the enterprise build, and hit all 118 cover bins. It took
+       133 CPU-minutes (31.3 of builds and 101.5 of runs), the longest step
+       of ``make ci``. The long random runs take a quarter of their commands under
        coverage, but most of the time now goes to directed enterprise tests
        whose length is part of what they check, such as pi_formats (469 CPU
-       seconds) and pi_tag_misses (410), and to the ``dma`` unit runs at
-       ``-O0`` (about 330 CPU seconds each). arb_fn32_rr, arb_fn32_wrr, the
+       seconds) and pi_tag_misses (410). The client ``dma`` unit bench, whose
+       runs took about 330 CPU seconds each at ``-O0``, is now built at
+       ``-O1``. arb_fn32_rr, arb_fn32_wrr, the
        slot tests and admin_beside_io_list keep their full length under
        coverage. The runs that failed under Verilator only in earlier runs
        (sgl_mover_park, unit_be, unit_cmd) passed in it, and so did

@@ -919,13 +919,16 @@ make only at random.
 Results
 ~~~~~~~
 
-The last whole run of ``make coverage`` ran every bench and all 271 runs of
-the present tree (110 client, 129 enterprise and 32 unit runs) with
-three jobs (``JOBS=3``), on a machine of 8 cores shared with other work at a
-load of 9 to 25. It took 76 minutes (4,572 s) of wall time, 25.7
-CPU-minutes of builds and 121.6 CPU-minutes of runs, 147 CPU-minutes in all.
-It passed. Every run passed, and both builds and every cover bin met their
-targets.
+The last whole run of ``make coverage`` ran inside ``make ci``, in a run of
+``.ci/run`` on a clean clone of the present tree, on 8 jobs beside the other
+checks of ``make ci`` and beside synthesis and layout runs. It ran every
+bench and all 273 runs (111 client, 130 enterprise and 32 unit runs) and
+took 51 minutes (3,032 s) of wall time, 31.3 CPU-minutes of builds and
+101.5 CPU-minutes of runs, 133 CPU-minutes in all. It passed. Every run
+passed, and both builds and every cover bin met their targets. The run
+before it, with three jobs on the tree before the long unit benches were
+built at ``-O1`` and before fused_busy_cq was added, took 25.7 CPU-minutes
+of builds and 121.6 of runs, 147 in all.
 
 .. list-table::
    :header-rows: 1
@@ -935,11 +938,11 @@ targets.
      - lines
      - branches
    * - client
-     - 3,021 of 3,053 (99.0 %)
-     - 2,084 of 2,142 (97.3 %)
+     - 3,058 of 3,090 (99.0 %)
+     - 2,083 of 2,140 (97.3 %)
    * - enterprise
-     - 3,403 of 3,435 (99.1 %)
-     - 2,406 of 2,470 (97.4 %)
+     - 3,446 of 3,478 (99.1 %)
+     - 2,404 of 2,468 (97.4 %)
 
 All 118 cover bins were hit. There are no exclusions.
 
@@ -1229,8 +1232,11 @@ runs stopped with SIGSTOP, measured by ``/usr/bin/time`` around the whole
 run. That tree still had the two-stage level one of the ``tnv_arb`` pick
 that was later taken back (known issues, timing), and its ``make coverage``
 failed on two runs that this change had broken under Verilator. Every other
-step passed. The tree as it stands was run again by ``.ci/run`` on a machine
-shared with synthesis and layout runs, so its times are not given here.
+step passed. The tree as it stands then passed ``.ci/run`` on a clean clone
+with an empty HOME, in 51 minutes 30 seconds on a machine shared with
+synthesis and layout runs, so its wall time is no measure. Its CPU time
+was 282 minutes (16,938 s): ``test`` 6,818 s, ``formal`` 1,934 s and
+``coverage`` 7,965 s.
 
 .. list-table::
    :header-rows: 1
