@@ -23,7 +23,7 @@ entry outside its assertion, and a single assertion requires the vector to be
 zero and prints it when it fails. An implication becomes the antecedent and
 the negated consequent of each bit. We write them this way because the
 simulator evaluates every assertion on every cycle, and one per entry (544 on
-the enterprise build for some tables) costs far more run time.
+the enterprise build for some tables) costs run time.
 
 Unit testbenches
 ----------------
