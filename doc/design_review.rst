@@ -4,15 +4,25 @@ Design review
 Before design work the architecture was reviewed against the requirements by
 readers who had no part in it. They worked concrete cases through it (requests
 meeting on the same state, full queues, errors and resets in mid-operation)
-and recomputed its budgets. Every fault below was shown with its failing case
-and fixed in the architecture before any RTL was written. Rows DR-13 to DR-18
-come from a second review of the fixed plan, and their rules are part of the
-interface specification. Row DR-19 was found later by a random test and
-fixed in the RTL, and row DR-20 was found later by reasoning about the reset
-path and fixed in the RTL. No requirement was eased. The review found no fault
-in the idle doorbell budget (28 of 30 cycles), the 66 host write beats of a
+and recomputed its budgets. Every fault below was shown with its failing case.
+Rows DR-1 to DR-12 were fixed in the architecture before any RTL was written.
+Rows DR-13 to DR-18 come from a second review of the fixed plan, and their
+rules are part of the interface specification. The review found no fault in
+the idle doorbell budget (28 of 30 cycles), the 66 host write beats of a
 4 KiB read against 72 cycles, the number of tags and read IDs needed, the
-reorder buffer size, or the depth of the CRC and byte rotator.
+reorder buffer size, or the depth of the CRC and byte rotator. No requirement
+was eased.
+
+Later faults were fixed in the RTL. Row DR-19 was found by a random test,
+row DR-20 by reasoning about the reset path, and rows DR-26 and DR-27 by
+reading the RTL. Rows DR-28 to DR-33 are faults of the present RTL found by a
+model, a proof attempt, a four-state run or by reasoning, each listed in the
+known issues until its fix lands. Rows DR-21 to DR-25 come from a review of
+the change that fixes them, which also banks the reorder buffer and widens
+the port budgets. That review worked the grant hold of the interrupt entry
+and the AER acknowledgement through an AER on a full admin CQ, a reset
+during the wait and an unmask message ahead of entries, and found no fault
+there.
 
 The covered-by column names the tests that show each fix on the present RTL.
 A top-level test runs on both builds unless the row names one. A unit
@@ -25,7 +35,8 @@ test fail. The Murphi models were run as ``make model`` runs them, on two
 threads, and each found no error within five minutes. The synthesis target
 named in a row was run and passed, with the figures of the Synthesis section
 of the README. A proof was not run again, and is relied on because ``make
-formal`` lists no proof as a known failure.
+formal`` lists no proof as a known failure. "Planned" means that the fix
+and the tests named in the row are not yet on the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -229,7 +240,7 @@ formal`` lists no proof as a known failure.
        already in flight in some rounds and rewound in others, every pair
        succeeding); tnv_cmd unit testbench (REWIND passed by a FETCH). That no
        SQE is taken while the rewind's result is outstanding is seen by the
-       unit testbench only (known issues, Weaknesses)
+       unit testbench only (known issues)
      - passed
    * - DR-17
      - A fused pair on a busy shared CQ. The SQ marked for the pair needs two
@@ -293,6 +304,60 @@ formal`` lists no proof as a known failure.
        testbench (flr_during_enable)
      - passed
    * - DR-21
+     - The reorder buffer in four banks. A response beat whose write still
+       waited in its bank's queue already counted as arrived, so the drain
+       could read the bank's old word (an earlier command's SQE) with no
+       error flag.
+     - high
+     - A beat and its error bit count as arrived only once they are written
+       to the bank.
+     - tnv_dma unit testbench with a bank conflict on every cycle, data and
+       error bits checked
+     - planned
+   * - DR-22
+     - The reorder buffer bank chosen by the low bits of the beat number.
+       Every one-beat piece (a single-SQE fetch, a PRP list or descriptor
+       read) lands in bank 0, which then serves one beat every two cycles
+       and can hold ``rready`` low for about 120 cycles after a backlog.
+     - medium
+     - Each piece starts at the bank that follows the beats issued before
+       it, modulo 4, so the drain visits the banks in turn.
+     - perf_read_4k_q32 and perf_write_128k still meet their targets;
+       tnv_dma unit testbench with one-beat pieces back to back
+     - planned
+   * - DR-23
+     - The completions of a deleting SQ held back until their CONSUME. Once
+       their buffer is full the consumed head waits for an SQE read again,
+       which must come through the reorder buffer drain, and ``tnv_cmd`` can
+       take nothing more from that drain. Every function's reads stop.
+     - high
+     - Nothing that waits for the CONSUME rule holds back the drain. The
+       CONSUME is counted in the SQ's in-flight count, so the entries need
+       not wait.
+     - delete_sqe_read_fail (a Delete I/O SQ while an SQE read of that SQ
+       fails and later fetches are in flight)
+     - planned
+   * - DR-24
+     - A Delete I/O SQ waiting for its SQ's in-flight count when the function
+       is reset. The entries that the reset drops never leave the count, so
+       the Delete's tag never ends and the drain never finishes.
+     - high
+     - A dropped entry leaves the count, and the reset releases a waiting
+       Delete without an entry and frees its tag.
+     - delete_ctrl_reset and delete_flr (a Delete with commands in flight
+       during a controller reset and an FLR)
+     - planned
+   * - DR-25
+     - Port budgets of 50 % each way leave nothing for the route between
+       units or the clock skew, and a path straight through a unit gets no
+       time at all.
+     - medium
+     - Input-to-register and register-to-output paths fit in 45 % of the
+       period each (port delays of 55 %), and every path through a unit is
+       registered.
+     - ``make pnr`` of every unit with those constraints
+     - planned
+   * - DR-26
      - Found by reading the RTL, after the plan reviews. The stop was
        combinational across three units. ``tnv_be`` took the
        reset of a function from a level that ``tnv_rst`` formed from
@@ -310,7 +375,7 @@ formal`` lists no proof as a known failure.
        and TRANSFER_DONE checks in every reset test; tnv_rst proof "no host
        request after enable falls"
      - passed, proof relied on
-   * - DR-22
+   * - DR-27
      - Found by reading the RTL, after the plan reviews. A CC write behind
        another function's enable started its stop late.
        A CC write that cleared EN or set SHN waited while the shared enable
@@ -325,3 +390,65 @@ formal`` lists no proof as a known failure.
        which reset_other_enable fails when a CC write waits behind another
        function's enable (deliberate test bug P5)
      - passed
+   * - DR-28
+     - Found by the ``queue_delete`` model. A command run by a mover
+       completes without waiting for the CONSUME over its slot. When it is
+       the SQ's last command, the Delete I/O SQ can complete while that
+       CONSUME is still in ``tnv_cmd``, which then reaches a deleted or newly
+       created SQ. The RTL relied on the CONSUME being a few cycles faster
+       than any back-end completion.
+     - high
+     - The CONSUME is counted in the SQ's in-flight count, so the Delete
+       completes only after it.
+     - delete_consume_busy (the model's counterexample at the ports)
+     - planned
+   * - DR-29
+     - Found by reasoning. Up to 4 fused commands could wait for a partner
+       that is read again, and a fifth completed with Missing Fused Command
+       although its pair was valid.
+     - medium
+     - 32 places for fused commands that wait, and a fused command that finds
+       no place waits for one.
+     - fused_many_sqs
+     - planned
+   * - DR-30
+     - Found by reading the RTL. A completion entry with interrupts on had no
+       bound. While the MSI-X request queue is full its slot does not ask for
+       the entry grant, and the entry arbiter can pass it over each time.
+     - medium
+     - A slot keeps its claim on the entry grant once it has asked (the grant
+       hold), so every entry is written within a bound.
+     - irq_many_vectors; ``cpl_lane`` and ``cpl_live`` proofs with
+       interrupts on
+     - planned
+   * - DR-31
+     - Found by four-state simulation. The coalescing state RAM of
+       ``tnv_cpl_coal`` was not cleared after reset, and from unknown values
+       msix_change_pending and coal_basic fail ``a_one_writer`` and
+       ``a_raise_reads_state``.
+     - medium
+     - A reset sweep clears the coalescing state before it is used.
+     - interrupt coalescing unit testbench (``unit_coal``) started from
+       unknown values
+     - planned
+   * - DR-32
+     - Found by reasoning. ``tnv_cmd`` sends a tag's entry through a
+       register, so a completion request of that tag can reach ``tnv_cpl``
+       in the cycle in which the entry is written, which the ``tnv_cpl``
+       proof assumed never happens.
+     - medium
+     - The entry is read in the tag table write cycle from the write, and
+       the case is no longer assumed away.
+     - tnv_cpl unit testbench (``unit_cpl``) with a request in the write
+       cycle
+     - planned
+   * - DR-33
+     - Found by aer_full_fns. The EVENT_ACK of an AER completion went out
+       while the completion still waited for room in a full admin CQ. A
+       controller reset could then discard the entry after firmware had its
+       EVENT_ACK.
+     - medium
+     - EVENT_ACK is sent when the AER entry is written.
+     - aer_full_fns (one EVENT_ACK for each written entry, none for the
+       discarded one)
+     - planned

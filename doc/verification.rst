@@ -828,14 +828,6 @@ machine cannot make it time out, and a wall-clock limit eight times as long
 stops a job that hangs. Either stop fails the run or build, with a line in
 its log that names the limit.
 
-Builds and runs are kept short in two ways. The top-level benches are
-compiled at ``-O1`` in four C++ files each (``COVERAGE_OPT_TOP``,
-``COVERAGE_TOP_GROUPS``), the unit benches at ``-O0`` in one file
-(``COVERAGE_OPT_UNIT``) except the long-running enterprise ``arb`` and client
-``dma`` benches, which are built at ``-O1`` (``COVERAGE_LONG_UNITS``).
-Verilator's runtime library is compiled once and copied into each bench's
-folder. At ``-O1`` the coverage files of a run are the same as at ``-Os``.
-
 Cover points
 ~~~~~~~~~~~~
 
@@ -995,6 +987,23 @@ All 118 cover bins were hit. There are no exclusions.
      - 118
      - 118
 
+Run time
+~~~~~~~~
+
+Most of a build goes to compiling the C++ that Verilator writes for the
+top-level benches, which is large because every instance is written out with
+its coverage counters (20 MB for the client bench and 54 MB for the
+enterprise bench). The top-level benches are therefore compiled at ``-O1`` in
+four C++ files each (``COVERAGE_OPT_TOP``, ``COVERAGE_TOP_GROUPS``), which
+builds faster than ``-Os`` and runs about a fifth faster, with the same
+coverage files. The unit benches are compiled at ``-O0`` in one file
+(``COVERAGE_OPT_UNIT``), except the long-running enterprise ``arb`` and client
+``dma`` benches, which are built at ``-O1`` (``COVERAGE_LONG_UNITS``).
+Verilator's runtime library is compiled once and copied into each bench's
+folder. ``make coverage`` keeps the CPU time of each build and run in
+``build_times.txt`` and ``times.txt`` of its build folder and prints their
+sums at the end.
+
 Verilator pitfalls
 ~~~~~~~~~~~~~~~~~~
 
@@ -1098,7 +1107,7 @@ interrupts free, and that a ``reserve`` request enters a slot within 132
 cycles of entering its lane when every entry has interrupts off. Both assume
 a live function and a host and queue contexts that take everything, and both
 close by k-induction at depth 2. An entry with interrupts on has no proved
-bound (Known issues, formal proofs).
+bound (known issues).
 
 Queue protocol models
 ---------------------
