@@ -1267,3 +1267,33 @@ again after it became a candidate is skipped. In ``unit_rst`` (``make
 test``) an Abort of a local command in the first group of 32 tags is answered
 4 cycles after its request is taken, against about 1,100 cycles when every
 unknown tag was tried 64 times. A later group adds a cycle each.
+
+Physical design notes
+---------------------
+
+Each unit is laid out alone, so its ports stand for the registers of the
+neighbouring units in ``tnv_top``. Every input and output has a maximum delay
+of 40 % of the period from the ideal clock edge. The minimum delays are timed
+from the clock pin of one of the unit's own flops (the first by name),
+because the neighbour's register is clocked through a tree about as deep as
+the unit's own and that pin follows the tree at each corner. An input then
+changes no earlier than 30 ps after that pin (the clock-to-Q of the fastest
+flop at BC is 31 ps), and an output must hold for 20 ps after it (the hold
+time of the slowest flop at WC is 19 ps). Note that a minimum delay from the
+ideal edge would make hold repair pad every input by the whole clock tree,
+and a fixed clock latency cannot follow both corners. The asynchronous reset
+pins hang on one unbuffered net until placement buffers it, so recovery and
+removal are not timed before then (pnr/unplaced.tcl). There is no other
+timing exception.
+
+The signal pins of the RAM macros are small M4 squares on one edge, and about
+a quarter of them lie in the rows of the macro's own M4 supply straps, where
+only a via from the M5 track on the pin edge reaches them. pnr/macro_snap.tcl
+moves each placed macro by less than a track pitch so that its pin edge lies
+on an M5 track. Where one of the grid's M6 stripe pairs crosses a pin edge,
+such a net must run along that track past its neighbours before it can turn
+up, and the router leaves violations there. pnr/pin_keepout.tcl therefore
+places a temporary M6 obstruction along each pin edge (the 2 um halo and
+1.5 um of the macro) before the grid is built, so that the M6 stripes are cut
+there, and pnr/pin_keepout_clear.tcl removes it afterwards. Units with macros
+use the flow's 64 router passes.
