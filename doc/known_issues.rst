@@ -4,10 +4,10 @@ Known issues
 Every test of ``make test`` passes, every feature of the specification is
 built, and every performance target is met on both builds (README, Measured
 results). dv/tests/known_failures.txt and formal/known_failures.txt are
-empty, and ``make coverage`` meets its line, branch and cover point
-targets (verification plan, Coverage). The table below lists the targets and checks that are missed, unmet
-or skipped, and the weaknesses found by tests, models, proofs and reasoning.
-A figure names the make target that measured it.
+empty, and ``make coverage`` meets its line, branch and cover point targets
+(verification plan, Coverage). The table below lists the targets and checks
+that are missed, unmet or skipped, and the weaknesses found by tests, models,
+proofs and reasoning. A figure names the make target that measured it.
 
 .. list-table::
    :header-rows: 1
@@ -30,7 +30,8 @@ A figure names the make target that measured it.
    * - weakness
      - Assertions cost more simulation time than their count explains.
      - Folding the per-entry assertions cut ``cq_stall`` (enterprise) from
-       80.8 to 65.3 billion instructions (58.2 without assertions), but
+       80.8 to 65.3 billion instructions (58.2 without assertions, counted by
+       cachegrind on its ``make test`` run), but
        ``fn32_equal`` still took 89 s with assertions against 52 s without.
        The cost has not been found.
      - 89 s against 52 s (``make test`` script)
@@ -38,8 +39,8 @@ A figure names the make target that measured it.
      - ``make synth`` fails on ``tnv_cmd`` by ideal-clock slack, on the path
        from ``u_fetch.u_order.rd_ptr`` into the entries' ``ent_need`` bits
        (41 cells).
-     - Eight synthesis runs each mended the paths an earlier run showed
-       short. The paths left pass through nets of high fan-out whose buffers
+     - The miss stays after eight synthesis runs, each mending paths that
+       an earlier run showed short. The paths left pass through nets of high fan-out whose buffers
        synthesis leaves to layout. ``tnv_cmd`` passes ``make pnr``.
      - -39.9 ps now, -29.3 ps in an earlier run (``make synth``), 3.6 ps by
        the layout estimate
