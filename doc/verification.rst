@@ -1095,7 +1095,7 @@ and expects the top-level test named in its row to fail by its own checks or
 its cycle watchdog. It is not in CI, since every row runs a whole top-level
 test. ``make model`` runs the
 Murphi models (below), and ``make formal`` the SymbiYosys proofs with their
-concurrent-assertion twins in the simulator (formal/README.rst). CI runs the
+concurrent-assertion twins in the simulator (Formal proofs). CI runs the
 mutants and the proofs. A proof that does not close stays in
 formal/known_failures.txt, is reported by every run, and is in the known
 issues.
