@@ -416,8 +416,10 @@ and the tests named in the row are not yet on the RTL.
        bound. While the MSI-X request queue is full its slot does not ask for
        the entry grant, and the entry arbiter can pass it over each time.
      - medium
-     - A slot keeps its claim on the entry grant once it has asked (the grant
-       hold), so every entry is written within a bound.
+     - The entry grant holds on the slot of an entry that raises an
+       interrupt instead of passing it over, so the entry waits for the
+       MSI-X path a bounded time. The hold starts only once the entry has its
+       CQ room, and a dropped entry releases it.
      - irq_many_vectors; ``cpl_lane`` and ``cpl_live`` proofs with
        interrupts on
      - planned
