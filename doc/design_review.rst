@@ -320,8 +320,8 @@ and the tests named in the row are not yet on the RTL.
        read) lands in bank 0, which then serves one beat every two cycles
        and can hold ``rready`` low for about 120 cycles after a backlog.
      - medium
-     - Each piece starts at the bank that follows the beats issued before
-       it, modulo 4, so the drain visits the banks in turn.
+     - Each piece starts at the bank given by the number of beats issued
+       before it, modulo 4, so the drain visits the banks in turn.
      - perf_read_4k_q32 and perf_write_128k still meet their targets;
        tnv_dma unit testbench with one-beat pieces back to back
      - planned
