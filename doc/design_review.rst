@@ -18,13 +18,14 @@ row DR-20 by reasoning about the reset path, and rows DR-26 and DR-27 by
 reading the RTL. Rows DR-28 to DR-33 are faults of the present RTL found by a
 model, a proof attempt, a four-state run or by reasoning, each listed in the
 known issues until its fix lands. Rows DR-21 to DR-25 come from a review of
-the change that fixes them, which also banks the reorder buffer and widens
+the change that fixes them, which also banks the reorder buffer and changes
 the port budgets. That review worked the grant hold of the interrupt entry
 and the AER acknowledgement through an AER on a full admin CQ, a reset
 during the wait and an unmask message ahead of entries, and found no fault
 there.
 
-The covered-by column names the tests that show each fix on the present RTL.
+The covered-by column names the tests that show each fix on the present RTL,
+or for a planned row the tests that are to show it.
 A top-level test runs on both builds unless the row names one. A unit
 testbench runs on seeds 1 and 2, and its enterprise variant, where it has
 one, on seed 1, as ``make test`` runs them. The last column says how the row
@@ -36,7 +37,7 @@ threads, and each found no error within five minutes. The synthesis target
 named in a row was run and passed, with the figures of the Synthesis section
 of the README. A proof was not run again, and is relied on because ``make
 formal`` lists no proof as a known failure. "Planned" means that the fix
-and the tests named in the row are not yet on the RTL.
+is not yet on the RTL, so the row has not been confirmed.
 
 .. list-table::
    :header-rows: 1
