@@ -203,10 +203,13 @@ proofs and reasoning. A figure names the make target that measured it.
        front buffers hold one completion each against 8 and 2 in the RTL.
      -
    * - skipped check
-     - The reset sequencer cases of Abort, deletion and shutdown with a split
-       fused pair, and a shutdown or FLR of one function during another's
-       reset, are not written in the ``tnv_rst`` testbench.
-     - They are planned in the verification plan (Planned cases).
+     - The planned reset sequencer cases (Abort, deletion and shutdown while
+       a fused pair is split, and a shutdown or FLR of one function while
+       another is reset) are not written.
+     - They are listed in the verification plan (Planned cases). The split
+       pair under a reset, a shutdown and a deletion is driven at the top
+       level by reset_fused_split, shutdown_fused_split and
+       delete_fused_split.
      -
    * - weakness
      - A command run by a mover completes without waiting for the CONSUME
