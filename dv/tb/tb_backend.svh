@@ -86,6 +86,8 @@ class tb_backend;
   bit [15:0] last_command_cid;
 
   bit [31:0] event_acks[$];
+  // cycle each EVENT_ACK was first presented on be_req
+  longint unsigned event_ack_t[$];
 
   // faults to inject
   int repeat_done;
@@ -304,6 +306,7 @@ class tb_backend;
       tnv_pkg::BeEventAck: begin
         n_other++;
         event_acks.push_back(m.xfer_len);
+        event_ack_t.push_back(req_since);
       end
       tnv_pkg::BeFlush: begin
         n_flush[m.fn]++;

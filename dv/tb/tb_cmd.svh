@@ -114,8 +114,9 @@ class tb_cmd;
   longint unsigned t_submit;
   longint unsigned t_doorbell;
   longint unsigned t_done;
-  // cycle the completion entry's data reached host memory
+  // cycle the completion entry's data reached host memory, and its address
   longint unsigned t_cqe;
+  longint unsigned cqe_addr;
   // SQHD of the entry, and whether the consumed head had moved past the command's slot by then
   int unsigned cqe_sqhd;
   bit cqe_slot_consumed;

@@ -458,7 +458,10 @@ class tb_host;
       if (r.kind == RegionCq && i % 16 == 0 && cqs.exists(r.owner)) begin
         tnv_pkg::tnv_cqe_t e = data[8*i+:128];
         bit [31:0] key = {e.sqid, e.cid};
-        if (outstanding.exists(key)) outstanding[key].t_cqe = now();
+        if (outstanding.exists(key)) begin
+          outstanding[key].t_cqe = now();
+          outstanding[key].cqe_addr = line_addr + i;
+        end
         // every host transaction of the command has its response before the entry
         if (outstanding.exists(key) && open_xfers.exists(outstanding[key].serial))
           check(open_xfers[outstanding[key].serial] == 0,

@@ -484,6 +484,26 @@
     return 8'(8 * f + k);
   endfunction
 
+  // The EVENT_ACKs with the DW0 of one AER completion: exactly one, first presented on be_req no
+  // earlier than the AW of the completion's entry
+  function void aer_ack_check(int f, int k, tb_cmd a, ref int unsigned ack_count[bit [31:0]]);
+    longint unsigned t_aw = 0;
+    check(ack_count.exists(a.exp_dw0) && ack_count[a.exp_dw0] == 1,
+          $sformatf("function %0d AER %0d: %0d EVENT_ACKs with DW0 %08h", f, k,
+                    ack_count.exists(a.exp_dw0) ? ack_count[a.exp_dw0] : 0, a.exp_dw0));
+    for (int i = host_req_seen.size() - 1; i >= 0; i--)
+      if (host_req_seen[i].write && host_req_seen[i].addr == a.cqe_addr && host_req_seen[i].t <= a.t_cqe) begin
+        t_aw = host_req_seen[i].t;
+        break;
+      end
+    check(t_aw != 0, $sformatf("function %0d AER %0d: no AW seen for its entry at %h", f, k, a.cqe_addr));
+    foreach (be.event_acks[i])
+      if (be.event_acks[i] == a.exp_dw0)
+        check(be.event_ack_t[i] >= t_aw,
+              $sformatf("function %0d AER %0d: EVENT_ACK presented at %0d, its entry's AW at %0d and its data at %0d", f, k,
+                        be.event_ack_t[i], t_aw, a.t_cqe));
+  endfunction
+
   task t_aer_full_fns();
     int parked[$] = '{1, 4, 9, 14, 22, 27, 31};
     int reset_fn = 14;
@@ -493,8 +513,10 @@
     tb_cmd aers[int][$];
     tb_cmd side[$];
     tb_cmd written_before_reset[$];
+    tb_cmd discarded[$];
     int unsigned acq[int];
     int unsigned acks_held;
+    int unsigned written_held = 0;
     int unsigned ack_count[bit [31:0]];
     knobs.stall_cycles = 100000;
     fn_layout_equal(64);
@@ -561,7 +583,11 @@
                         aers[f][k].t_cqe != 0 ? "written" : "not written", acq[f]));
     end
     acks_held = be.event_acks.size();
-    note($sformatf("%0d EVENT_ACKs while the admin CQs are held", acks_held));
+    foreach (parked[i]) written_held += acq[parked[i]] - 1;
+    note($sformatf("%0d EVENT_ACKs while the admin CQs are held with %0d AER completions written", acks_held,
+                   written_held));
+    check(acks_held == written_held, $sformatf("%0d EVENT_ACKs while the held admin CQs show %0d AER completions",
+                                               acks_held, written_held));
     host.wait_idle(FnStallBound);
     fn_latency_report("function 0 beside full admin CQs of seven functions", side, FnStallBound,
                       "aer_full_fns_other_worst_cycles");
@@ -598,6 +624,7 @@
       be.outq.push_back(r);
       h.wait_cmd(a, 20000);
       for (int k = 0; k < acq[reset_fn] - 1; k++) written_before_reset.push_back(aers[reset_fn][k]);
+      for (int k = acq[reset_fn] - 1; k < aers[reset_fn].size(); k++) discarded.push_back(aers[reset_fn][k]);
       aers[reset_fn].delete();
       aers[reset_fn].push_back(a);
       check(fn_host[parked[0]].cqs[0].held == acq[parked[0]] - 1,
@@ -614,20 +641,18 @@
       if (ack_count.exists(be.event_acks[i])) ack_count[be.event_acks[i]]++;
       else ack_count[be.event_acks[i]] = 1;
     end
-    // the discarded completion may have had its EVENT_ACK (see the known issues), so it is not counted
+    // one EVENT_ACK for every completion written, none before its entry and none for the discarded one
     foreach (parked[i]) begin
       int f = parked[i];
-      for (int k = 0; k < aers[f].size(); k++)
-        check(ack_count.exists(aers[f][k].exp_dw0) && ack_count[aers[f][k].exp_dw0] == 1,
-              $sformatf("function %0d AER %0d: %0d EVENT_ACKs with DW0 %08h", f, k,
-                        ack_count.exists(aers[f][k].exp_dw0) ? ack_count[aers[f][k].exp_dw0] : 0,
-                        aers[f][k].exp_dw0));
+      for (int k = 0; k < aers[f].size(); k++) aer_ack_check(f, k, aers[f][k], ack_count);
     end
-    foreach (written_before_reset[k])
-      check(ack_count.exists(written_before_reset[k].exp_dw0) && ack_count[written_before_reset[k].exp_dw0] == 1,
-            $sformatf("function %0d AER %0d written before its reset: EVENT_ACK count wrong", reset_fn, k));
-    check(be.event_acks.size() >= 4 * parked.size() && be.event_acks.size() <= 4 * parked.size() + 1,
-          $sformatf("%0d EVENT_ACKs for %0d AER completions written and one discarded", be.event_acks.size(),
-                    4 * parked.size()));
+    foreach (written_before_reset[k]) aer_ack_check(reset_fn, k, written_before_reset[k], ack_count);
+    foreach (discarded[k])
+      check(!ack_count.exists(discarded[k].exp_dw0),
+            $sformatf("function %0d: %0d EVENT_ACKs with DW0 %08h of the AER completion its reset discarded", reset_fn,
+                      ack_count.exists(discarded[k].exp_dw0) ? ack_count[discarded[k].exp_dw0] : 0,
+                      discarded[k].exp_dw0));
+    check(be.event_acks.size() == 4 * parked.size(),
+          $sformatf("%0d EVENT_ACKs for %0d AER completions written", be.event_acks.size(), 4 * parked.size()));
     fn_finish(users);
   endtask
