@@ -173,6 +173,7 @@ class tb_tests;
         if (!found) run_reset_race(name, found);
         if (!found) run_corner(name, found);
         if (!found) run_pair(name, found);
+        if (!found) run_order(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase
@@ -1412,4 +1413,5 @@ class tb_tests;
   `include "tb_tests_reset_race.svh"
   `include "tb_tests_corner.svh"
   `include "tb_tests_pair.svh"
+  `include "tb_tests_order.svh"
 endclass

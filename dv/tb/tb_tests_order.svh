@@ -1,0 +1,749 @@
+  // Deletion against CONSUME, failed SQE reads and resets, fused pairs across fetches, interrupt latency
+
+  task run_order(string name, output bit found);
+    found = 1;
+    case (name)
+      "delete_consume_busy": t_delete_consume_busy();
+      "delete_sqe_read_fail": t_delete_sqe_read_fail();
+      "delete_ctrl_reset": t_delete_reset(0);
+      "delete_flr": t_delete_reset(1);
+      "fused_many_sqs": t_fused_many_sqs();
+      "irq_many_vectors": begin
+        if (TbEnterprise) t_irq_many_vectors();
+        else fail("irq_many_vectors needs the functions of the enterprise build");
+      end
+      default: found = 0;
+    endcase
+  endtask
+
+  // Setup
+
+  // Function 0 with vectors 0 to 16 on either build. On the enterprise build every function gets
+  // 16 queues and 17 vectors, and functions 1 to others are brought up beside it.
+  task order_start(int others = 0);
+    if (!TbEnterprise) begin
+      start();
+      return;
+    end
+    fn_layout_equal(64);
+    fn_configure_all();
+    fn_bring_up(0);
+    host.setup_msix(17);
+    for (int f = 1; f <= others; f++) begin
+      fn_bring_up(f);
+      fn_make_pair(f, 1, 64, 1);
+      fn_make_pair(f, 2, 16, 2);
+    end
+  endtask
+
+  task order_default_knobs();
+    knobs.host_latency = 400;
+    knobs.host_jitter = 64;
+    knobs.host_ready_pct = 90;
+    knobs.host_w_ready_pct = -1;
+    knobs.be_latency = 200;
+    knobs.be_jitter = 100;
+    knobs.be_ready_pct = 90;
+    knobs.axil_gap_max = 2;
+  endtask
+
+  // Background traffic
+
+  bit order_flood;
+  int order_flood_busy;
+  tb_cmd order_flood_cmds[$];
+
+  // Single-block Reads on an SQ of h until order_flood clears, at most 32 open at once
+  task order_flood_reads(tb_host h, int sqid, int nsid, longint unsigned lba);
+    int unsigned n = 0;
+    order_flood_busy++;
+    fork
+      begin
+        while (order_flood) begin
+          tb_cmd r = tb_build::read(nsid, lba + n % 256, 1);
+          foreach (r.region_ids[k]) regions.by_id[r.region_ids[k]].fn = h.fn;
+          order_flood_cmds.push_back(r);
+          h.submit(r, sqid);
+          n++;
+          if (h.outstanding.size() > 32) h.wait_cmd(r, 20000);
+        end
+        order_flood_busy--;
+      end
+    join_none
+  endtask
+
+  // Doorbells that change nothing (an SQ tail and a CQ head written with the values they hold) on
+  // an idle queue pair of h, back to back until order_flood clears
+  task order_flood_doorbells(tb_host h, int qid);
+    order_flood_busy++;
+    fork
+      begin
+        while (order_flood) begin
+          h.wr(tb_host::sq_doorbell(qid), h.sqs[qid].tail);
+          h.wr(tb_host::cq_doorbell(qid), h.cqs[qid].head);
+        end
+        order_flood_busy--;
+      end
+    join_none
+  endtask
+
+  task order_flood_stop();
+    order_flood = 0;
+    wait (order_flood_busy == 0);
+    foreach (order_flood_cmds[i]) begin
+      tb_cmd c = order_flood_cmds[i];
+      fn_wait_any(c);
+      check(c.done, $sformatf("background %s never completed", c.describe()));
+    end
+    order_flood_cmds.delete();
+  endtask
+
+  // Waits for a command of any function, leaving the verdict to the caller
+  task fn_wait_any(tb_cmd c, longint unsigned limit = 60000);
+    longint unsigned t0 = now();
+    while (!c.done && now() - t0 < limit) @(posedge vif.clk);
+  endtask
+
+  // An AER kept outstanding on h, so that any event of the function shows as its completion
+  task order_watch_events(tb_host h, output tb_cmd aer);
+    aer = tb_build::aer();
+    h.model.predict_admin(aer);
+    h.submit(aer, 0);
+    wait_cycles(2000);
+    check(!aer.done, $sformatf("function %0d: event raised before the test began (AER DW0 %08h)", h.fn, aer.dw0));
+  endtask
+
+  // The watching AER must still be outstanding; it is then taken off the host's list
+  function void order_unwatch(tb_host h, tb_cmd aer, string what);
+    check(!aer.done, $sformatf("function %0d: %s raised an event (AER DW0 %08h)", h.fn, what, aer.dw0));
+    h.outstanding.delete({16'h0, aer.sqe.cid});
+  endfunction
+
+  // CONSUME against a Delete I/O SQ with the queue contexts busy
+
+  // SQ 1 holds three Flushes that the back end ends one cycle after their COMMAND, and a Delete
+  // I/O SQ of SQ 1 is rung from 0 to 23 cycles after SQ 1's doorbell, one cycle more each round.
+  // Meanwhile Reads on SQs 2 and 3 and doorbells on the idle pair 4 keep the queue contexts
+  // busy, so the CONSUMEs of SQ 1 wait their turn. On the enterprise build functions 1 and 2 add
+  // their own Reads and doorbells. Every Flush whose SQE was read must complete ahead of the
+  // Delete, with the model's status and an SQHD past its slot. SQ 1, created again at once, must
+  // give its first entries SQHDs of its own slots and take every doorbell, which a late CONSUME
+  // of the old SQ would break. An AER kept outstanding shows any doorbell refused.
+  task t_delete_consume_busy();
+    tb_cmd c, del, aer;
+    tb_cmd flushes[$];
+    tb_cmd fresh[$];
+    int unsigned fetched = 0;
+    int unsigned rounds = 24;
+    bit [31:0] csts;
+    order_start(TbEnterprise ? 2 : 0);
+    create_cq(1, 32, 1, 1, c);
+    create_sq(1, 16, 1, c);
+    create_cq(2, 64, 2, 1, c);
+    create_sq(2, 64, 2, c);
+    create_sq(3, 64, 2, c);
+    create_cq(4, 16, 4, 1, c);
+    create_sq(4, 16, 4, c);
+    order_watch_events(host, aer);
+    knobs.host_latency = 4;
+    knobs.host_jitter = 0;
+    knobs.host_ready_pct = 100;
+    knobs.be_latency = 1;
+    knobs.be_jitter = 0;
+    knobs.be_ready_pct = 100;
+    knobs.axil_gap_max = 0;
+    order_flood = 1;
+    order_flood_reads(host, 2, 2, 20000);
+    order_flood_reads(host, 3, 2, 20400);
+    order_flood_doorbells(host, 4);
+    if (TbEnterprise)
+      for (int f = 1; f <= 2; f++) begin
+        order_flood_reads(fn_host[f], 1, 2, longint'(FnLbaSpan) * f);
+        order_flood_doorbells(fn_host[f], 2);
+      end
+    for (int round = 0; round < rounds; round++) begin
+      int offset = round;
+      longint unsigned t;
+      tb_sq_state s = host.sqs[1];
+      flushes.delete();
+      for (int i = 0; i < 3; i++) begin
+        c = tb_build::flush(1);
+        c.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortSqDeleted);
+        flushes.push_back(c);
+        host.place(c, 1);
+      end
+      del = tb_build::delete_q(1, 1);
+      host.place(del, 0);
+      host.ring(1, t);
+      wait_cycles(offset);
+      host.ring(0, t);
+      host.wait_cmd(del, 20000);
+      check(del.done && del.status_ok(), $sformatf("round %0d: Delete I/O SQ ended %0h/%02h, model %0h/%02h", round,
+                                                   del.status.sct, del.status.sc, del.exp_sct, del.exp_sc));
+      // the host polls slowly behind the doorbells, so it is given time to take the entries written
+      foreach (flushes[i]) if (s.returned[flushes[i].slot]) host.wait_cmd(flushes[i], 5000);
+      wait_cycles(30);
+      foreach (flushes[i]) begin
+        tb_cmd f = flushes[i];
+        if (s.returned[f.slot]) begin
+          fetched++;
+          check(f.done && f.t_cqe < del.t_cqe && f.cqe_slot_consumed,
+                $sformatf("round %0d: %s read back: done %0d status %0h/%02h, entry at %0d with SQHD %0d, Delete's at %0d",
+                          round, f.describe(), f.done, f.status.sct, f.status.sc, f.t_cqe, f.cqe_sqhd, del.t_cqe));
+        end else begin
+          check(!f.done, $sformatf("round %0d: %s completed without its SQE read", round, f.describe()));
+          host.outstanding.delete({16'h1, f.sqe.cid});
+        end
+      end
+      if (round % 6 == 0)
+        note($sformatf("round %0d: Delete rung %0d cycles after SQ 1, %0d Flushes read so far", round, offset, fetched));
+      host.drop_sq(1);
+      create_sq(1, 16, 1, c);
+      fresh.delete();
+      for (int i = 0; i < 3; i++) begin
+        c = tb_build::read(1, 13000 + 4 * round + i, 1);
+        fresh.push_back(c);
+        host.submit(c, 1, i == 2);
+      end
+      foreach (fresh[i]) host.wait_cmd(fresh[i], 20000);
+      foreach (fresh[i])
+        check(fresh[i].succeeded() && fresh[i].cqe_slot_consumed && fresh[i].cqe_sqhd <= 3,
+              $sformatf("round %0d: %s on the new SQ 1 ended %0h/%02h with SQHD %0d", round, fresh[i].describe(),
+                        fresh[i].status.sct, fresh[i].status.sc, fresh[i].cqe_sqhd));
+      host.rd(RegCsts, csts);
+      check(csts == 32'h1, $sformatf("round %0d: CSTS %08h after the Delete and the new SQ", round, csts));
+    end
+    order_flood_stop();
+    note($sformatf("%0d of %0d Flushes were read before their Delete took the SQ", fetched, 3 * rounds));
+    check(fetched >= 12, $sformatf("only %0d Flushes read before their Delete", fetched));
+    order_unwatch(host, aer, "a doorbell during the Deletes");
+    order_default_knobs();
+    if (TbEnterprise) begin
+      int fns[$] = '{0, 1, 2};
+      fn_finish(fns);
+    end else finish_checks();
+  endtask
+
+  // Delete I/O SQ while an SQE read of the SQ fails
+
+  // Cycle each slot of an SQ first returned its SQE, while order_slot_watch is set
+  longint unsigned order_ret_t[int];
+  bit order_slot_watch;
+
+  task order_watch_slots(tb_sq_state s);
+    order_ret_t.delete();
+    order_slot_watch = 1;
+    fork
+      while (order_slot_watch) begin
+        @(posedge vif.clk);
+        for (int i = 0; i < int'(s.size); i++)
+          if (s.returned[i] && !order_ret_t.exists(i)) order_ret_t[i] = now();
+      end
+    join_none
+  endtask
+
+  // Commands whose SQEs return this many cycles after the Delete's are decoded after it
+  localparam longint unsigned DeleteDecodeMargin = 64;
+
+  // SQ 1 gets 8 Reads in one fetch read that returns after 300 cycles with the beat of slot 3
+  // failed, and 16 more Reads in two fetch reads that take 3,000 cycles. Once the failure is back
+  // (and in rounds 2 and 3 once the read again of slot 3 is out, also slow), a Delete I/O SQ of
+  // SQ 1 is rung and its SQE returns at once. Slot 3 fails once (rounds 0 and 2), so its read
+  // again succeeds, or three times (rounds 1 and 3), so it completes with Data Transfer Error
+  // and CID FFFFh. Every SQE was fetched, so every command of SQ 1 must complete ahead of the
+  // Delete, which then succeeds. A command whose SQE returns well after the Delete's is decoded
+  // after it, so it never reaches the back end and completes with Command Aborted due to SQ
+  // Deletion (or, for slot 3 after its third failure, Data Transfer Error). The commands that the
+  // block completes itself carry an SQHD past their slots. Reads on SQ 2, and on the enterprise
+  // build those of function 1, run throughout and must all complete.
+  task t_delete_sqe_read_fail();
+    tb_cmd c, del;
+    tb_cmd sq1[$];
+    int unsigned own = 0;
+    order_start(TbEnterprise ? 1 : 0);
+    create_cq(1, 64, 1, 1, c);
+    create_cq(2, 64, 2, 1, c);
+    create_sq(2, 64, 2, c);
+    host.record_fetches = 1;
+    knobs.host_jitter = 0;
+    knobs.host_ready_pct = 100;
+    order_flood = 1;
+    order_flood_reads(host, 2, 2, 30000);
+    if (TbEnterprise) order_flood_reads(fn_host[1], 1, 2, longint'(FnLbaSpan) + 500);
+    for (int round = 0; round < 4; round++) begin
+      tb_sq_state s;
+      longint unsigned t, t0, t_del_ret;
+      int unsigned after = 0;
+      int fails = round % 2 == 0 ? 1 : 3;
+      bit slow_again = round >= 2;
+      int unsigned reads_before;
+      knobs.host_latency = 300;
+      create_sq(1, 32, 1, c);
+      s = host.sqs[1];
+      host.fetches.delete();
+      sq1.delete();
+      add_beat_error(s.base + 64 * 3, s.base + 64 * 4, fails, tnv_pkg::AxiRespSlverr);
+      order_watch_slots(s);
+      for (int i = 0; i < 24; i++) begin
+        c = tb_build::read(1, 14000 + 64 * round + 2 * i, 2);
+        c.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortSqDeleted);
+        // CIDs of their own, so the back end's record of each is this command's
+        c.fixed_cid = 1;
+        c.sqe.cid = 16'h8000 + 16'(64 * round + i);
+        if (i == 3 && fails == 3) begin
+          c.exp_cid_ffff = 1;
+          c.check_data = 0;
+          c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScDataXferError);
+          c.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortSqDeleted);
+        end
+        sq1.push_back(c);
+        host.place(c, 1);
+        if (i == 7) begin
+          host.ring(1, t);
+          latency_after_fetch(1, 0, 3000);
+        end
+      end
+      host.ring(1, t);
+      t0 = now();
+      while (fetches_of(1) < 3 && now() - t0 < 5000) @(posedge vif.clk);
+      check(fetches_of(1) >= 3, $sformatf("round %0d: SQ 1 fetched in %0d reads, expected 3", round, fetches_of(1)));
+      if (!slow_again) knobs.host_latency = 40;
+      reads_before = fetches_of(1);
+      while (s.error_returns[3] == 0 && now() - t0 < 5000) @(posedge vif.clk);
+      check(s.error_returns[3] != 0, $sformatf("round %0d: the read of slot 3 did not fail", round));
+      if (slow_again) while (fetches_of(1) == reads_before && now() - t0 < 8000) @(posedge vif.clk);
+      del = tb_build::delete_q(1, 1);
+      host.place(del, 0);
+      knobs.host_latency = 40;
+      host.ring(0, t);
+      del.t_doorbell = t;
+      while (!host.sqs[0].returned[del.slot] && now() - t < 5000) @(posedge vif.clk);
+      t_del_ret = now();
+      host.wait_cmd(del, 60000);
+      order_slot_watch = 0;
+      check(del.done && del.status_ok(), $sformatf("round %0d: Delete I/O SQ ended %0h/%02h", round, del.status.sct,
+                                                   del.status.sc));
+      wait_cycles(30);
+      foreach (sq1[i]) begin
+        tb_cmd x = sq1[i];
+        check(x.done && x.t_cqe < del.t_cqe, $sformatf("round %0d: %s: done %0d, entry at %0d, the Delete's at %0d", round,
+                                                      x.describe(), x.done, x.t_cqe, del.t_cqe));
+        if (x.done && x.status.sct == tnv_pkg::SctGeneric && x.status.sc == tnv_pkg::ScAbortSqDeleted &&
+            !(be.hist.exists(x.sqe.cid) && be.hist[x.sqe.cid].t_command > x.t_submit)) begin
+          own++;
+          check(x.cqe_slot_consumed, $sformatf("round %0d: %s completed by the block with SQHD %0d, short of its slot",
+                                               round, x.describe(), x.cqe_sqhd));
+        end
+        // decoded after the Delete: completed by the block, never sent to the back end
+        if (order_ret_t.exists(x.slot) && order_ret_t[x.slot] > t_del_ret + DeleteDecodeMargin) begin
+          bit at_be = be.hist.exists(x.sqe.cid) && be.hist[x.sqe.cid].t_command > x.t_submit;
+          bit aborted = x.status.sct == tnv_pkg::SctGeneric && x.status.sc == tnv_pkg::ScAbortSqDeleted;
+          after++;
+          check(!at_be && (aborted || (x.exp_cid_ffff && x.status_ok())),
+                $sformatf("round %0d: %s, SQE back %0d cycles after the Delete's: %s with %0h/%02h", round, x.describe(),
+                          order_ret_t[x.slot] - t_del_ret, at_be ? "sent to the back end" : "kept in the block",
+                          x.status.sct, x.status.sc));
+        end
+        if (!x.done) host.outstanding.delete({16'h1, x.sqe.cid});
+      end
+      begin
+        string seen = "";
+        foreach (sq1[i]) begin
+          tb_cmd x = sq1[i];
+          bit at_be = be.hist.exists(x.sqe.cid) && be.hist[x.sqe.cid].t_command > x.t_submit;
+          seen = {seen, $sformatf(" %0d:%0h/%02h%s@%0d", x.slot, x.status.sct, x.status.sc, at_be ? "b" : "",
+                                  order_ret_t.exists(x.slot) ? longint'(order_ret_t[x.slot]) - longint'(t_del_ret) : 0)};
+        end
+        note($sformatf("round %0d: slot 3 failed %0d of %0d reads, %0d fetch reads of SQ 1, %0d SQEs back after the Delete's, Delete done %0d cycles after its SQE, entries (slot:status, b at the back end, @ SQE back from the Delete's):%s",
+                       round, s.error_returns[3], fails, fetches_of(1), after, del.t_cqe - t_del_ret, seen));
+      end
+      host.drop_sq(1);
+      err_rules.delete();
+    end
+    order_flood_stop();
+    note($sformatf("%0d entries of SQ 1 completed by the block as aborted", own));
+    host.record_fetches = 0;
+    order_default_knobs();
+    create_sq(1, 32, 1, c);
+    for (int i = 0; i < 10; i++) host.submit(tb_build::read(1, 14900 + i, 1), 1);
+    if (TbEnterprise) begin
+      int fns[$] = '{0, 1};
+      fn_finish(fns);
+    end else finish_checks();
+  endtask
+
+  // Delete I/O SQ parked across a controller reset or FLR
+
+  // Function 0 on the client build, function 1 on the enterprise build with function 0 running
+  // Reads beside it. SQ 1 holds Reads waiting at the back end (4,000 cycles), SQ 2 Reads moving
+  // their data to a slow host (W ready one cycle in five), and SQ 3 Reads whose SQEs are still
+  // being fetched (1,500 cycles). A Delete I/O SQ of each is rung and its SQE read, then the
+  // function is reset. No completion of the Deletes or their commands may follow, the reset must
+  // end with CSTS.RDY 0 after FLUSH_DONE (or FLR_DONE with every register at its reset value),
+  // and after a new enable the same queue numbers are created again, take traffic, and a Delete
+  // with commands in flight succeeds after their entries. The old Deletes' CIDs are kept out of
+  // the new admin SQ, so a stale completion shows as an entry that matches no command.
+  task t_delete_reset(bit flr);
+    int f = TbEnterprise ? 1 : 0;
+    tb_host h;
+    tb_cmd c, aer;
+    tb_cmd dels[$];
+    tb_cmd cmds[$];
+    bit [31:0] v;
+    bit [15:0] old_cid;
+    knobs.stall_cycles = 100000;
+    order_start(f);
+    h = TbEnterprise ? fn_host[f] : host;
+    if (TbEnterprise) begin
+      fn_make_pair(0, 1, 64, 1);
+      order_flood = 1;
+      order_flood_reads(host, 1, 2, 40000);
+    end
+    for (int round = 0; round < 2; round++) begin
+      tb_sq_state s;
+      longint unsigned t0;
+      dels.delete();
+      cmds.delete();
+      for (int q = 1; q <= 3; q++) order_pair(h, 10 + q, 16);
+      knobs.be_latency = 4000;
+      knobs.be_jitter = 0;
+      for (int i = 0; i < 6; i++) begin
+        order_fn_read(h, 1, 15000 + 64 * round + 2 * i, 2, c);
+        cmds.push_back(c);
+      end
+      wait_cycles(600);
+      knobs.be_latency = 100;
+      knobs.host_w_ready_pct = 20;
+      for (int i = 0; i < 3; i++) begin
+        order_fn_read(h, 2, 15200 + 64 * round + 16 * i, 16, c);
+        cmds.push_back(c);
+      end
+      t0 = now();
+      while (!reads_writing(cmds) && now() - t0 < 20000) @(posedge vif.clk);
+      check(reads_writing(cmds), $sformatf("round %0d: no Read of SQ 12 moving its data", round));
+      knobs.host_latency = 1500;
+      knobs.host_jitter = 0;
+      for (int i = 0; i < 4; i++) begin
+        order_fn_read(h, 3, 15400 + 64 * round + i, 1, c);
+        cmds.push_back(c);
+      end
+      wait_cycles(100);
+      knobs.host_latency = 40;
+      for (int q = 1; q <= 3; q++) begin
+        c = tb_build::delete_q(1, 10 + q);
+        h.model.predict_admin(c);
+        dels.push_back(c);
+        h.submit(c, 0);
+      end
+      s = h.sqs[0];
+      t0 = now();
+      while (!(s.returned[dels[0].slot] && s.returned[dels[1].slot] && s.returned[dels[2].slot]) && now() - t0 < 5000)
+        @(posedge vif.clk);
+      wait_cycles(100);
+      foreach (dels[i]) check(!dels[i].done, $sformatf("round %0d: %s done with its SQ's commands in flight", round,
+                                                       dels[i].describe()));
+      old_cid = s.next_cid;
+      if (flr) flr_wait(h);
+      else begin
+        longint unsigned t_cc;
+        clear_enable(h, t_cc);
+        wait_rdy_low(h, t_cc, v);
+        check(v == 32'h0, $sformatf("round %0d: function %0d CSTS %08h after its controller reset", round, f, v));
+      end
+      foreach (dels[i]) check(!dels[i].done, $sformatf("round %0d: %s completed across the %s", round, dels[i].describe(),
+                                                       seq_name(flr)));
+      foreach (cmds[i]) check(!cmds[i].done, $sformatf("round %0d: %s completed across the %s", round, cmds[i].describe(),
+                                                        seq_name(flr)));
+      if (flr) begin
+        fn_rd_expect(h, RegCsts, 32'h0, $sformatf("round %0d: CSTS after the FLR", round));
+        fn_rd_expect(h, RegCc, 32'h0, $sformatf("round %0d: CC after the FLR", round));
+      end
+      disarm_reset(f);
+      settle_writes(cmds);
+      h.forget_all();
+      h.msix_masked.delete();
+      order_default_knobs();
+
+      // enabled again, with the old CIDs out of the way
+      if (flr) msix_control_fn(f, 1, 0);
+      h.msix_data.delete();
+      h.msix_addr.delete();
+      h.enable(32, 32);
+      h.sqs[0].next_cid = old_cid + 16'h4000;
+      fn_msix_entry(h, 0);
+      fn_rd_expect(h, RegCsts, 32'h1, $sformatf("round %0d: CSTS after the new enable", round));
+      order_watch_events(h, aer);
+      cmds.delete();
+      for (int q = 1; q <= 3; q++) order_pair(h, 10 + q, 16);
+      for (int i = 0; i < 12; i++) begin
+        order_fn_read(h, 1 + i % 3, 15600 + 64 * round + i, 1, c);
+        cmds.push_back(c);
+      end
+      foreach (cmds[i]) fn_wait_any(cmds[i]);
+      foreach (cmds[i]) check(cmds[i].done, $sformatf("round %0d: %s after the %s not completed", round,
+                                                      cmds[i].describe(), seq_name(flr)));
+      cmds.delete();
+      knobs.be_latency = 2000;
+      knobs.be_jitter = 0;
+      for (int i = 0; i < 4; i++) begin
+        order_fn_read(h, 1, 15700 + 64 * round + i, 1, c, 1);
+        cmds.push_back(c);
+      end
+      wait_cycles(500);
+      c = tb_build::delete_q(1, 11);
+      h.model.predict_admin(c);
+      h.submit(c, 0);
+      fn_wait_any(c, 20000);
+      check(c.done && c.succeeded(), $sformatf("round %0d: Delete I/O SQ after the %s ended %0h/%02h", round, seq_name(flr),
+                                               c.status.sct, c.status.sc));
+      foreach (cmds[i]) check(cmds[i].done && cmds[i].t_cqe < c.t_cqe,
+                              $sformatf("round %0d: %s: no entry before its Delete's", round, cmds[i].describe()));
+      h.drop_sq(11);
+      order_default_knobs();
+      // a stale entry of an old Delete would land here
+      wait_cycles(3000);
+      order_unwatch(h, aer, $sformatf("round %0d", round));
+      for (int q = 12; q <= 13; q++) begin
+        c = tb_build::delete_q(1, q);
+        h.model.predict_admin(c);
+        h.submit(c, 0);
+        fn_wait_any(c, 20000);
+        check(c.done && c.succeeded(), $sformatf("round %0d: Delete I/O SQ %0d ended %0h/%02h", round, q, c.status.sct,
+                                                 c.status.sc));
+        h.drop_sq(q);
+      end
+      for (int q = 11; q <= 13; q++) begin
+        c = tb_build::delete_q(0, q);
+        h.model.predict_admin(c);
+        h.submit(c, 0);
+        fn_wait_any(c, 20000);
+        check(c.done && c.succeeded(), $sformatf("round %0d: Delete I/O CQ %0d ended %0h/%02h", round, q, c.status.sct,
+                                                 c.status.sc));
+        h.drop_cq(q);
+      end
+    end
+    if (TbEnterprise) begin
+      int fns[$] = '{0, 1};
+      order_flood_stop();
+      fn_finish(fns);
+    end else finish_checks();
+  endtask
+
+  // Queue pair q of h (SQ q on CQ q, vector 0) and a Read on it
+  task order_pair(tb_host h, int q, int unsigned entries);
+    tb_cmd c;
+    c = tb_build::create_cq(q, entries, 0, 1);
+    h.model.predict_admin(c);
+    void'(h.add_cq(q, c.sqe.dptr1, entries, 0, 1));
+    fn_admin(h, c);
+    check(c.succeeded(), $sformatf("function %0d: Create I/O CQ %0d ended %0h/%02h", h.fn, q, c.status.sct, c.status.sc));
+    c = tb_build::create_sq(q, entries, q);
+    h.model.predict_admin(c);
+    void'(h.add_sq(q, c.sqe.dptr1, entries, q));
+    fn_admin(h, c);
+    check(c.succeeded(), $sformatf("function %0d: Create I/O SQ %0d ended %0h/%02h", h.fn, q, c.status.sct, c.status.sc));
+  endtask
+
+  // A Read of nlb blocks on SQ 10 + n of h, on LBAs of h's own
+  task order_fn_read(tb_host h, int n, longint unsigned lba, int unsigned nlb, output tb_cmd c,
+                     input bit may_abort = 0);
+    c = tb_build::read(2, longint'(FnLbaSpan) * h.fn + lba, nlb);
+    if (may_abort) c.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortSqDeleted);
+    foreach (c.region_ids[k]) regions.by_id[c.region_ids[k]].fn = h.fn;
+    h.submit(c, 10 + n);
+  endtask
+
+  // Fused pairs across fetch reads on many SQs
+
+  // 32 SQs of 32 entries, each on its own CQ. In each of two rounds every SQ gets 7 Flushes and a
+  // fused Compare, rung so that the Compare ends a fetch read, and at once its Write and 7 more
+  // Flushes, rung as the next block. Host reads take 1,500 to 3,000 cycles, so the 32 fetch reads
+  // in flight are taken by the first blocks and a second block is fetched as a first one returns.
+  // A Compare then either finds its SQ's later fetch in flight and waits for it, or is rewound and
+  // read again with its Write. Every pair must complete with success and every Write's data must
+  // reach the media exactly. A monitor counts the Compares whose SQE returned while the read of
+  // their Write was in flight.
+  localparam int unsigned FusedSqs = 32;
+
+  int unsigned fused_waited;
+  bit fused_watch;
+
+  task fused_watch_compares(int unsigned cslot);
+    bit seen[int];
+    fused_waited = 0;
+    fused_watch = 1;
+    fork
+      while (fused_watch) begin
+        @(posedge vif.clk);
+        for (int q = 1; q <= FusedSqs; q++) begin
+          tb_sq_state s = host.sqs[q];
+          if (seen.exists(q) || !s.returned[cslot]) continue;
+          seen[q] = 1;
+          if (s.returned[cslot + 1]) continue;
+          foreach (host.fetches[i])
+            if (host.fetches[i].sqid == q && host.fetches[i].slot <= cslot + 1 &&
+                cslot + 1 < host.fetches[i].slot + host.fetches[i].count) begin
+              fused_waited++;
+              break;
+            end
+        end
+      end
+    join_none
+  endtask
+
+  task t_fused_many_sqs();
+    tb_cmd c, cmp, wr;
+    tb_cmd pairs[$];
+    tb_cmd check_reads[$];
+    start();
+    knobs.host_latency = 40;
+    knobs.host_jitter = 0;
+    for (int q = 1; q <= FusedSqs; q++) create_cq(q, 32, -1, 1, c);
+    for (int q = 1; q <= FusedSqs; q++) create_sq(q, 32, q, c);
+    knobs.host_latency = 1500;
+    knobs.host_jitter = 1500;
+    host.record_fetches = 1;
+    for (int round = 0; round < 2; round++) begin
+      int unsigned cslot = 16 * round + 7;
+      int unsigned rewound = 0;
+      longint unsigned t;
+      pairs.delete();
+      host.fetches.delete();
+      fused_watch_compares(cslot);
+      for (int q = 1; q <= FusedSqs; q++) begin
+        for (int i = 0; i < 7; i++) host.place(tb_build::flush(2), q);
+        fused_pair(2, 40000 + 64 * q + round, 1, 1, cmp, wr);
+        pairs.push_back(cmp);
+        pairs.push_back(wr);
+        host.place(cmp, q);
+        host.ring(q, t);
+        host.place(wr, q);
+        for (int i = 0; i < 7; i++) host.place(tb_build::flush(2), q);
+        host.ring(q, t);
+      end
+      host.wait_idle();
+      fused_watch = 0;
+      foreach (pairs[i])
+        check(pairs[i].done && pairs[i].succeeded(), $sformatf("round %0d: %s ended %0h/%02h", round, pairs[i].describe(),
+                                                               pairs[i].status.sct, pairs[i].status.sc));
+      for (int q = 1; q <= FusedSqs; q++) begin
+        int unsigned reads = 0;
+        foreach (host.fetches[i])
+          if (host.fetches[i].sqid == q && host.fetches[i].slot <= cslot && cslot < host.fetches[i].slot + host.fetches[i].count)
+            reads++;
+        if (reads > 1) rewound++;
+      end
+      note($sformatf("round %0d: %0d Compares returned with their Write's read in flight, %0d read again", round,
+                     fused_waited, rewound));
+      check(fused_waited >= 4, $sformatf("round %0d: only %0d Compares met a later fetch in flight", round, fused_waited));
+    end
+    host.record_fetches = 0;
+    order_default_knobs();
+    // the media against the model through the host
+    for (int q = 1; q <= FusedSqs; q++)
+      for (int round = 0; round < 2; round++) begin
+        c = tb_build::read(2, 40000 + 64 * q + round, 1);
+        check_reads.push_back(c);
+        host.submit(c, q, round == 1);
+      end
+    finish_checks();
+  endtask
+
+  // Interrupt latency with many vectors (enterprise build)
+
+  // No bound for an entry with interrupts on is given in the specification yet, so this one is
+  // generous: an entry must be written within it of its command's DONE.
+  localparam longint unsigned IrqEntryBound = 4000;
+
+  // Functions 0 to 7 each have eight queue pairs, every CQ on a vector of its own (64 vectors).
+  // The host takes a write beat one cycle in five, so the entries and MSI-X messages of all 64
+  // vectors queue for the host write channel, which sets the pace. Each SQ rings two Flushes at a
+  // time, which the back end ends after 50 cycles, and rings the next two once both are done, six
+  // times over, so at most 128 entries wait at once, about 1,300 cycles of the channel. Each entry
+  // must be written within IrqEntryBound cycles of its command's DONE, and every entry gets its
+  // message.
+  localparam int unsigned IrqWaves = 6;
+
+  int unsigned irq_next_cid;
+  tb_cmd irq_cmds[$];
+
+  task irq_sq_waves(tb_host h, int q);
+    for (int wave = 0; wave < IrqWaves; wave++) begin
+      tb_cmd pair[2];
+      longint unsigned t;
+      for (int k = 0; k < 2; k++) begin
+        pair[k] = tb_build::flush(2);
+        pair[k].fixed_cid = 1;
+        pair[k].sqe.cid = 16'(irq_next_cid++);
+        irq_cmds.push_back(pair[k]);
+        h.place(pair[k], q);
+      end
+      h.ring(q, t);
+      for (int k = 0; k < 2; k++) fn_wait_any(pair[k], 20000);
+    end
+  endtask
+
+  task t_irq_many_vectors();
+    int fns[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
+    tb_cmd cmds[$];
+    int busy;
+    longint unsigned worst = 0;
+    tb_cmd worst_cmd;
+    int unsigned late = 0;
+    knobs.stall_cycles = 100000;
+    fn_layout_equal(64);
+    fn_configure_all();
+    busy = fns.size();
+    foreach (fns[i]) begin
+      automatic int f = fns[i];
+      fork
+        begin
+          fn_bring_up(f);
+          for (int q = 1; q <= 8; q++) fn_make_pair(f, q, 16, q);
+          busy--;
+        end
+      join_none
+    end
+    wait (busy == 0);
+    knobs.be_latency = 50;
+    knobs.be_jitter = 0;
+    knobs.be_ready_pct = 100;
+    knobs.host_w_ready_pct = 20;
+    // CIDs of their own, so the back end's record of each is this command's
+    irq_next_cid = 16'h9000;
+    busy = 8 * fns.size();
+    foreach (fns[i])
+      for (int q = 1; q <= 8; q++) begin
+        automatic tb_host h = fn_host[fns[i]];
+        automatic int sq = q;
+        fork
+          begin
+            irq_sq_waves(h, sq);
+            busy--;
+          end
+        join_none
+      end
+    wait (busy == 0);
+    foreach (fns[i]) fn_host[fns[i]].wait_idle();
+    cmds = irq_cmds;
+    foreach (cmds[i]) begin
+      tb_cmd c = cmds[i];
+      longint unsigned wait_time;
+      if (!c.done || !(be.hist.exists(c.sqe.cid) && be.hist[c.sqe.cid].t_done != 0)) begin
+        fail($sformatf("%s: done %0d, no DONE seen at the back end", c.describe(), c.done));
+        continue;
+      end
+      wait_time = c.t_cqe - be.hist[c.sqe.cid].t_done;
+      if (wait_time > worst) begin
+        worst = wait_time;
+        worst_cmd = c;
+      end
+      if (wait_time > IrqEntryBound) late++;
+    end
+    note($sformatf("%0d entries on 64 vectors, worst wait from DONE to entry %0d cycles", cmds.size(), worst));
+    $display("MEASURE irq_many_vectors_entry_worst_cycles%s %0d %0d", build_suffix, worst, IrqEntryBound);
+    check(late == 0, $sformatf("%0d entries written more than %0d cycles after their DONE, worst %0d (%s)", late,
+                               IrqEntryBound, worst, worst_cmd == null ? "none" : worst_cmd.describe()));
+    order_default_knobs();
+    fn_finish(fns);
+  endtask
