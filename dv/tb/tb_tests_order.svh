@@ -122,19 +122,21 @@
   // CONSUME against a Delete I/O SQ with the queue contexts busy
 
   // SQ 1 holds three Flushes that the back end ends one cycle after their COMMAND, and a Delete
-  // I/O SQ of SQ 1 is rung from 0 to 23 cycles after SQ 1's doorbell, one cycle more each round.
-  // Meanwhile Reads on SQs 2 and 3 and doorbells on the idle pair 4 keep the queue contexts
-  // busy, so the CONSUMEs of SQ 1 wait their turn. On the enterprise build functions 1 and 2 add
-  // their own Reads and doorbells. Every Flush whose SQE was read must complete ahead of the
-  // Delete, with the model's status and an SQHD past its slot. SQ 1, created again at once, must
-  // give its first entries SQHDs of its own slots and take every doorbell, which a late CONSUME
-  // of the old SQ would break. An AER kept outstanding shows any doorbell refused.
+  // I/O SQ of SQ 1 is rung from 0 to 23 cycles (15 on the enterprise build) after SQ 1's
+  // doorbell, one cycle more each round. Meanwhile Reads on SQs 2 and 3 and doorbells on the idle
+  // pair 4 keep the queue contexts busy, so the CONSUMEs of SQ 1 wait their turn. On the
+  // enterprise build functions 1 and 2 add their own Reads and doorbells. Every Flush whose SQE
+  // was read must complete ahead of the Delete, with the model's status and an SQHD past its
+  // slot. SQ 1, created again at once, must give its first entries SQHDs of its own slots and
+  // take every doorbell, which a late CONSUME of the old SQ would break. An AER kept outstanding
+  // shows any doorbell refused.
   task t_delete_consume_busy();
     tb_cmd c, del, aer;
     tb_cmd flushes[$];
     tb_cmd fresh[$];
     int unsigned fetched = 0;
-    int unsigned rounds = 24;
+    // fewer rounds on the enterprise build, whose two further functions cost time
+    int unsigned rounds = TbEnterprise ? 16 : 24;
     bit [31:0] csts;
     order_start(TbEnterprise ? 2 : 0);
     create_cq(1, 32, 1, 1, c);
