@@ -122,8 +122,10 @@
   // CONSUME against a Delete I/O SQ with the queue contexts busy
 
   // SQ 1 holds three Flushes that the back end ends one cycle after their COMMAND, and a Delete
-  // I/O SQ of SQ 1 is rung from 0 to 23 cycles (15 on the enterprise build) after SQ 1's
-  // doorbell, one cycle more each round. Meanwhile Reads on SQs 2 and 3 and doorbells on the idle
+  // I/O SQ of SQ 1 is rung from 0 to 11 cycles (7 on the enterprise build) after SQ 1's
+  // doorbell, one cycle more every second round. In the other rounds SQ 1's fetch read takes 400
+  // cycles and the Delete's 4, so the Flushes are decoded after the Delete, and the block must
+  // complete them itself with Command Aborted due to SQ Deletion. Meanwhile Reads on SQs 2 and 3 and doorbells on the idle
   // pair 4 keep the queue contexts busy, so the CONSUMEs of SQ 1 wait their turn. On the
   // enterprise build functions 1 and 2 add their own Reads and doorbells. Every Flush whose SQE
   // was read must complete ahead of the Delete, with the model's status and an SQHD past its
@@ -135,6 +137,7 @@
     tb_cmd flushes[$];
     tb_cmd fresh[$];
     int unsigned fetched = 0;
+    int unsigned after = 0;
     // fewer rounds on the enterprise build, whose two further functions cost time
     int unsigned rounds = TbEnterprise ? 16 : 24;
     bit [31:0] csts;
@@ -147,6 +150,7 @@
     create_cq(4, 16, 4, 1, c);
     create_sq(4, 16, 4, c);
     order_watch_events(host, aer);
+    host.record_fetches = 1;
     knobs.host_latency = 4;
     knobs.host_jitter = 0;
     knobs.host_ready_pct = 100;
@@ -164,34 +168,58 @@
         order_flood_doorbells(fn_host[f], 2);
       end
     for (int round = 0; round < rounds; round++) begin
-      int offset = round;
-      longint unsigned t;
+      int offset = round / 2;
+      bit slow_read = round % 2 == 1;
+      longint unsigned t, t_del_ret;
       tb_sq_state s = host.sqs[1];
       flushes.delete();
       for (int i = 0; i < 3; i++) begin
         c = tb_build::flush(1);
         c.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortSqDeleted);
+        // CIDs of their own, so the back end's record of each is this command's
+        c.fixed_cid = 1;
+        c.sqe.cid = 16'hA000 + 16'(3 * round + i);
         flushes.push_back(c);
         host.place(c, 1);
       end
       del = tb_build::delete_q(1, 1);
       host.place(del, 0);
-      host.ring(1, t);
-      wait_cycles(offset);
+      order_watch_slots(s);
+      if (slow_read) begin
+        int unsigned reads_before = fetches_of(1);
+        knobs.host_latency = 400;
+        host.ring(1, t);
+        latency_after_fetch(1, reads_before, 4);
+      end else begin
+        host.ring(1, t);
+        wait_cycles(offset);
+      end
       host.ring(0, t);
+      while (!host.sqs[0].returned[del.slot] && now() - t < 5000) @(posedge vif.clk);
+      t_del_ret = now();
       host.wait_cmd(del, 20000);
       check(del.done && del.status_ok(), $sformatf("round %0d: Delete I/O SQ ended %0h/%02h, model %0h/%02h", round,
                                                    del.status.sct, del.status.sc, del.exp_sct, del.exp_sc));
       // the host polls slowly behind the doorbells, so it is given time to take the entries written
       foreach (flushes[i]) if (s.returned[flushes[i].slot]) host.wait_cmd(flushes[i], 5000);
       wait_cycles(30);
+      order_slot_watch = 0;
       foreach (flushes[i]) begin
         tb_cmd f = flushes[i];
         if (s.returned[f.slot]) begin
+          bit at_be = be.hist.exists(f.sqe.cid) && be.hist[f.sqe.cid].t_command > f.t_submit;
           fetched++;
           check(f.done && f.t_cqe < del.t_cqe && f.cqe_slot_consumed,
                 $sformatf("round %0d: %s read back: done %0d status %0h/%02h, entry at %0d with SQHD %0d, Delete's at %0d",
                           round, f.describe(), f.done, f.status.sct, f.status.sc, f.t_cqe, f.cqe_sqhd, del.t_cqe));
+          // decoded after the Delete: completed by the block, never sent to the back end
+          if (order_ret_t.exists(f.slot) && order_ret_t[f.slot] > t_del_ret + DeleteDecodeMargin) begin
+            after++;
+            check(!at_be && f.status.sct == tnv_pkg::SctGeneric && f.status.sc == tnv_pkg::ScAbortSqDeleted,
+                  $sformatf("round %0d: %s, SQE back %0d cycles after the Delete's: %s with %0h/%02h", round,
+                            f.describe(), order_ret_t[f.slot] - t_del_ret, at_be ? "sent to the back end" : "kept in the block",
+                            f.status.sct, f.status.sc));
+          end
         end else begin
           check(!f.done, $sformatf("round %0d: %s completed without its SQE read", round, f.describe()));
           host.outstanding.delete({16'h1, f.sqe.cid});
@@ -216,7 +244,10 @@
       check(csts == 32'h1, $sformatf("round %0d: CSTS %08h after the Delete and the new SQ", round, csts));
     end
     order_flood_stop();
-    note($sformatf("%0d of %0d Flushes were read before their Delete took the SQ", fetched, 3 * rounds));
+    host.record_fetches = 0;
+    note($sformatf("%0d of %0d Flushes were read before their Delete took the SQ, %0d of them decoded after it",
+                   fetched, 3 * rounds, after));
+    check(after >= 6, $sformatf("only %0d Flushes decoded after their Delete", after));
     check(fetched >= 12, $sformatf("only %0d Flushes read before their Delete", fetched));
     order_unwatch(host, aer, "a doorbell during the Deletes");
     order_default_knobs();
@@ -231,13 +262,16 @@
   // Cycle each slot of an SQ first returned its SQE, while order_slot_watch is set
   longint unsigned order_ret_t[int];
   bit order_slot_watch;
+  int unsigned order_slot_generation;
 
   task order_watch_slots(tb_sq_state s);
+    int unsigned generation = ++order_slot_generation;
     order_ret_t.delete();
     order_slot_watch = 1;
     fork
-      while (order_slot_watch) begin
+      while (order_slot_watch && generation == order_slot_generation) begin
         @(posedge vif.clk);
+        if (generation != order_slot_generation) break;
         for (int i = 0; i < int'(s.size); i++)
           if (s.returned[i] && !order_ret_t.exists(i)) order_ret_t[i] = now();
       end
@@ -377,8 +411,8 @@
   // Delete I/O SQ parked across a controller reset or FLR
 
   // Function 0 on the client build, function 1 on the enterprise build with function 0 running
-  // Reads beside it. SQ 1 holds Reads waiting at the back end (4,000 cycles), SQ 2 Reads moving
-  // their data to a slow host (W ready one cycle in five), and SQ 3 Reads whose SQEs are still
+  // Reads beside it. SQ 11 holds Reads waiting at the back end (4,000 cycles), SQ 12 Reads moving
+  // their data to a slow host (W ready one cycle in five), and SQ 13 Reads whose SQEs are still
   // being fetched (1,500 cycles). A Delete I/O SQ of each is rung and its SQE read, then the
   // function is reset. No completion of the Deletes or their commands may follow, the reset must
   // end with CSTS.RDY 0 after FLUSH_DONE (or FLR_DONE with every register at its reset value),
@@ -562,33 +596,89 @@
   // Flushes, rung as the next block. Host reads take 1,500 to 3,000 cycles, so the 32 fetch reads
   // in flight are taken by the first blocks and a second block is fetched as a first one returns.
   // A Compare then either finds its SQ's later fetch in flight and waits for it, or is rewound and
-  // read again with its Write. Every pair must complete with success and every Write's data must
+  // read again with its Write. In a third round reads take exactly 1,500 cycles and the second
+  // block of SQ q is rung 4q cycles before its first block's read can return, so the doorbell
+  // meets the Compare's return and its rewind. A pair whose doorbell was taken less than
+  // FusedRingMargin cycles before the Compare came back may fail whole with Missing Fused
+  // Command. Every other pair must succeed, and a Compare and its Write must end alike. Every pair must complete with success and every Write's data must
   // reach the media exactly. A monitor counts the Compares whose SQE returned while the read of
-  // their Write was in flight.
+  // their Write was in flight, in all and at most at once.
   localparam int unsigned FusedSqs = 32;
 
   int unsigned fused_waited;
+  int unsigned fused_peak;
   bit fused_watch;
+  int unsigned fused_generation;
+  // cycle each SQ's Compare came back, and the cycle its Write's doorbell was taken in the third round
+  longint unsigned fused_cmp_back[int];
+  longint unsigned fused_ring_t[int];
 
+  // The read of slot w of SQ q has been issued
+  function bit fused_read_out(int q, int unsigned w);
+    foreach (host.fetches[i])
+      if (host.fetches[i].sqid == q && host.fetches[i].slot <= w && w < host.fetches[i].slot + host.fetches[i].count)
+        return 1;
+    return 0;
+  endfunction
+
+  // Compares that returned while the read of their Write was out, in all and at once
   task fused_watch_compares(int unsigned cslot);
     bit seen[int];
+    int unsigned generation = ++fused_generation;
     fused_waited = 0;
+    fused_peak = 0;
     fused_watch = 1;
+    fused_cmp_back.delete();
+    // the slots' flags of an earlier round, long consumed
+    for (int q = 1; q <= FusedSqs; q++) begin
+      host.sqs[q].returned[cslot] = 0;
+      host.sqs[q].returned[cslot + 1] = 0;
+    end
     fork
-      while (fused_watch) begin
+      while (fused_watch && generation == fused_generation) begin
+        int unsigned now_waiting = 0;
         @(posedge vif.clk);
+        if (generation != fused_generation) break;
         for (int q = 1; q <= FusedSqs; q++) begin
           tb_sq_state s = host.sqs[q];
-          if (seen.exists(q) || !s.returned[cslot]) continue;
-          seen[q] = 1;
-          if (s.returned[cslot + 1]) continue;
-          foreach (host.fetches[i])
-            if (host.fetches[i].sqid == q && host.fetches[i].slot <= cslot + 1 &&
-                cslot + 1 < host.fetches[i].slot + host.fetches[i].count) begin
-              fused_waited++;
-              break;
-            end
+          if (s.returned[cslot] && !fused_cmp_back.exists(q)) fused_cmp_back[q] = now();
+          if (!s.returned[cslot] || s.returned[cslot + 1] || !fused_read_out(q, cslot + 1)) continue;
+          now_waiting++;
+          if (!seen.exists(q)) begin
+            seen[q] = 1;
+            fused_waited++;
+          end
         end
+        if (now_waiting > fused_peak) fused_peak = now_waiting;
+      end
+    join_none
+  endtask
+
+  // The Write and 7 Flushes of SQ q, rung lead cycles before the Compare's read can return
+  // (FusedLateLatency after its AR), so that the doorbell meets the return and the rewind
+  localparam int unsigned FusedLateLatency = 1500;
+  // A doorbell this many cycles ahead of the Compare's return is applied before the Compare is
+  // decoded; nearer ones may go either way
+  localparam longint unsigned FusedRingMargin = 16;
+
+  task fused_ring_late(int q, int unsigned cslot, tb_cmd wr, int unsigned lead);
+    fork
+      begin
+        longint unsigned t;
+        longint unsigned t_ar = 0;
+        longint unsigned t0 = now();
+        while (t_ar == 0 && now() - t0 < 20000) begin
+          foreach (host.fetches[i])
+            if (host.fetches[i].sqid == q && host.fetches[i].slot <= cslot &&
+                cslot < host.fetches[i].slot + host.fetches[i].count)
+              t_ar = host.fetches[i].t;
+          @(posedge vif.clk);
+        end
+        while (now() + lead < t_ar + FusedLateLatency) @(posedge vif.clk);
+        host.place(wr, q);
+        for (int i = 0; i < 7; i++) host.place(tb_build::flush(2), q);
+        host.ring(q, t);
+        fused_ring_t[q] = t;
       end
     join_none
   endtask
@@ -605,9 +695,15 @@
     knobs.host_latency = 1500;
     knobs.host_jitter = 1500;
     host.record_fetches = 1;
-    for (int round = 0; round < 2; round++) begin
-      int unsigned cslot = 16 * round + 7;
+    for (int round = 0; round < 3; round++) begin
+      int unsigned cslot = (16 * round + 7) % 32;
+      if (round == 2) begin
+        knobs.host_latency = FusedLateLatency;
+        knobs.host_jitter = 0;
+      end
       int unsigned rewound = 0;
+      int unsigned whole = 0;
+      int unsigned rung_early = 0;
       longint unsigned t;
       pairs.delete();
       host.fetches.delete();
@@ -619,15 +715,34 @@
         pairs.push_back(wr);
         host.place(cmp, q);
         host.ring(q, t);
-        host.place(wr, q);
-        for (int i = 0; i < 7; i++) host.place(tb_build::flush(2), q);
-        host.ring(q, t);
+        if (round == 2) begin
+          // the doorbell may come too late for the pair, which then fails whole
+          cmp.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortMissingFused);
+          wr.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortMissingFused);
+          fused_ring_late(q, cslot, wr, 4 * q);
+        end
+        else begin
+          host.place(wr, q);
+          for (int i = 0; i < 7; i++) host.place(tb_build::flush(2), q);
+          host.ring(q, t);
+        end
       end
       host.wait_idle();
       fused_watch = 0;
-      foreach (pairs[i])
-        check(pairs[i].done && pairs[i].succeeded(), $sformatf("round %0d: %s ended %0h/%02h", round, pairs[i].describe(),
-                                                               pairs[i].status.sct, pairs[i].status.sc));
+      for (int i = 0; i < pairs.size(); i += 2) begin
+        int q = pairs[i].sqid;
+        // a doorbell taken well before the Compare came back leaves the Compare short of the tail
+        bit early = round < 2 || (fused_ring_t.exists(q) && fused_cmp_back.exists(q) &&
+                                  fused_ring_t[q] + FusedRingMargin < fused_cmp_back[q]);
+        check(pairs[i].done && pairs[i+1].done && (!early || pairs[i].succeeded()) &&
+              pairs[i].status == pairs[i+1].status,
+              $sformatf("round %0d: %s ended %0h/%02h and its Write %0h/%02h%s", round, pairs[i].describe(),
+                        pairs[i].status.sct, pairs[i].status.sc, pairs[i+1].status.sct, pairs[i+1].status.sc,
+                        round < 2 ? "" : $sformatf(", the Write's doorbell taken %0d cycles before the Compare came back",
+                                                   longint'(fused_cmp_back[q]) - longint'(fused_ring_t[q]))));
+        if (pairs[i].succeeded()) whole++;
+        if (round == 2 && early) rung_early++;
+      end
       for (int q = 1; q <= FusedSqs; q++) begin
         int unsigned reads = 0;
         foreach (host.fetches[i])
@@ -635,18 +750,25 @@
             reads++;
         if (reads > 1) rewound++;
       end
-      note($sformatf("round %0d: %0d Compares returned with their Write's read in flight, %0d read again", round,
-                     fused_waited, rewound));
-      check(fused_waited >= 4, $sformatf("round %0d: only %0d Compares met a later fetch in flight", round, fused_waited));
+      note($sformatf("round %0d: %0d Compares returned with their Write's read in flight, at most %0d at once, %0d read again, %0d pairs succeeded",
+                     round, fused_waited, fused_peak, rewound, whole));
+      if (round < 2)
+        check(fused_waited >= 4, $sformatf("round %0d: only %0d Compares met a later fetch in flight", round, fused_waited));
+      else begin
+        note($sformatf("round %0d: %0d Write doorbells taken more than %0d cycles before their Compare came back",
+                       round, rung_early, FusedRingMargin));
+        check(rung_early >= 8, $sformatf("round %0d: only %0d Write doorbells well ahead of their Compare", round,
+                                         rung_early));
+      end
     end
     host.record_fetches = 0;
     order_default_knobs();
     // the media against the model through the host
     for (int q = 1; q <= FusedSqs; q++)
-      for (int round = 0; round < 2; round++) begin
+      for (int round = 0; round < 3; round++) begin
         c = tb_build::read(2, 40000 + 64 * q + round, 1);
         check_reads.push_back(c);
-        host.submit(c, q, round == 1);
+        host.submit(c, q, round == 2);
       end
     finish_checks();
   endtask
