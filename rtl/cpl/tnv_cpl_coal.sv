@@ -5,6 +5,8 @@
 // Every other request goes straight on in the same cycle. Each vector keeps
 // its owner's coalescing enable in a flop, which a fill rewrites over the
 // function's vector range when the function's setting changes or it goes live.
+// After reset a sweep zeroes the state RAM, and requests and the scan wait
+// for it.
 module tnv_cpl_coal
   import tnv_pkg::*;
   import tnv_fn_pkg::*;
@@ -145,6 +147,10 @@ module tnv_cpl_coal
   logic s1_done;
   logic wrap;
 
+  // Reset sweep
+  logic init_active;
+  logic [VecIdxW-1:0] init_idx;
+
   // State write, kept one cycle for the reads that passed it
   logic wr_en;
   logic [VecIdxW-1:0] wr_vec;
@@ -166,8 +172,7 @@ module tnv_cpl_coal
     assign fn_coal[f] = (fn_set[f].thr != '0) && (fn_set[f].time_ticks != '0);
   end
 
-  // A state word not yet written may name a function past num_fn, which is
-  // always swept
+  // Padding functions past num_fn count as swept
   assign clean_pad = FnPad'(clean);
   assign sweep_pad = FnPad'(sweep) | ~FnPad'({NumFn{1'b1}});
   assign fn_coal_pad = FnPad'(fn_coal_q);
@@ -287,7 +292,7 @@ module tnv_cpl_coal
   assign in_coal = coal_on_pad[in_vec] && clean_pad[in_fn_idx] && fn_coal_pad[in_fn_idx]
                    && !hold_pass;
   assign show_fire = fire_valid && !hold_pass;
-  assign take_ok = !scan_prio && (fire_count <= FireCntW'(FireDepth - 2));
+  assign take_ok = !init_active && !scan_prio && (fire_count <= FireCntW'(FireDepth - 2));
   assign take = in_valid && in_coal && take_ok && !in_hold;
   assign in_ready = !in_hold && (in_coal ? take_ok : (!show_fire && out_ready));
   assign out_valid = show_fire || (in_valid && !in_coal && !in_hold);
@@ -347,6 +352,17 @@ module tnv_cpl_coal
       .wdata(wr_data)
   );
 
+  // The state RAM is zeroed after reset, one vector a cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_active <= 1'b1;
+      init_idx <= '0;
+    end else if (init_active) begin
+      init_idx <= init_idx + 1'b1;
+      if (init_idx == VecIdxW'(NumVec - 1)) init_active <= 1'b0;
+    end
+  end
+
   // Stage registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -368,7 +384,9 @@ module tnv_cpl_coal
       // A visit that could not write is read again, and the one behind it
       // is dropped
       scan_prio <= s1_fail;
-      if (s1_fail) begin
+      if (init_active) begin
+        s1_valid <= 1'b0;
+      end else if (s1_fail) begin
         s1_valid <= 1'b0;
         scan_idx <= s1_vec;
       end else begin
@@ -415,10 +433,10 @@ module tnv_cpl_coal
   assign s1_done = s1_valid && !s1_fail;
   assign wrap = s1_done && (s1_vec == VecIdxW'(NumVec - 1));
 
-  // One write a cycle, the request stage first
+  // One write a cycle: the reset sweep, then the request stage
   always_comb begin
-    wr_en = r1_valid || (s1_write && !s1_fail);
-    wr_vec = r1_valid ? r1_vec : s1_vec;
+    wr_en = init_active || r1_valid || (s1_write && !s1_fail);
+    wr_vec = init_active ? init_idx : r1_valid ? r1_vec : s1_vec;
     wr_data = r1_valid ? r1_next : '0;
     fire_push = (r1_valid && r1_fire) || (s1_due && s1_write && !s1_fail);
     fire_in = r1_valid ? '{fn: r1_fn, vec: r1_vec} : '{fn: s1_fn, vec: s1_vec};
@@ -437,8 +455,8 @@ module tnv_cpl_coal
   end
 
   // A function is clean once a whole scan pass has zeroed its vectors with
-  // the function down or not yet clean. The RAM is not reset, so every
-  // function starts with a sweep.
+  // the function down or not yet clean. Every function starts with a sweep,
+  // which the first pass after the reset sweep completes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clean <= '0;
@@ -486,6 +504,12 @@ module tnv_cpl_coal
   assert property (@(posedge clk) disable iff (!rst_n) !(r1_valid && s1_write && !s1_fail));
   a_retry_wins :
   assert property (@(posedge clk) disable iff (!rst_n) s1_fail |=> ##1 !r1_valid);
+  a_init_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_active |-> !take && !r1_valid && !s1_valid && !fire_push);
+  a_init_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_active && init_idx == VecIdxW'(NumVec - 1) |=> !init_active);
   a_sweep_not_clean :
   assert property (@(posedge clk) disable iff (!rst_n) (sweep & clean) == '0);
   a_fill_one_fn :

@@ -433,6 +433,21 @@ module tb_coal;
     expect_count(5, sent0, 6, "defaults");
     finish_test("coal_defaults", fails_at_start);
 
+    // A vector never raised before starts with no entries counted
+    fails_at_start = checks_failed;
+    set_coalesce(2, 3, 200);
+    sent0 = m_sent[2 * VecPerFn + 5];
+    send(2 * VecPerFn + 5, 1);
+    drain();
+    expect_count(2 * VecPerFn + 5, sent0, 0, "first entry of a vector never written");
+    send(2 * VecPerFn + 5, 2);
+    drain();
+    expect_count(2 * VecPerFn + 5, sent0, 0, "three entries of a vector never written");
+    set_coalesce(2, 0, 0);
+    drain();
+    expect_count(2 * VecPerFn + 5, sent0, 1, "gathered entries after coalescing is off");
+    finish_test("coal_unwritten", fails_at_start);
+
     // Threshold of 4 entries, time far off
     fails_at_start = checks_failed;
     set_coalesce(0, 3, 200);
