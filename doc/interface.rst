@@ -1089,8 +1089,8 @@ Requests
    * - FLUSH (5)
      - ``fn``
    * - EVENT_ACK (6)
-     - ``fn``, ``xfer_len`` = DW0 of the AER completion just written, sent
-       once for every AER completion that reports an event
+     - ``fn``, ``xfer_len`` = DW0 of an AER completion whose entry was
+       written (see `Asynchronous events`_)
 
 Responses
 ~~~~~~~~~
@@ -1635,7 +1635,11 @@ Revision 2.0, section Asynchronous Event Request command describes.
 * While the function has an outstanding AER and a pending event, the oldest
   AER completes with the pending event of the lowest type number. DW0 holds
   the type in bits 2:0, the information in bits 15:8 and the log page in bits
-  23:16. The type becomes masked and EVENT_ACK is sent with that DW0.
+  23:16. The type becomes masked.
+* EVENT_ACK with that DW0 is sent once the completion's entry has been
+  issued on the host write port, and never for a completion that a
+  controller reset or FLR discards before that. The next AER completion of
+  the function waits until this EVENT_ACK has been sent.
 * EVENT_UNMASK clears the mask of its type. Firmware sends it when the host
   reads the log page with Retain Asynchronous Event cleared.
 * An AER holds no CQ entry while it waits. Its completion reserves one just

@@ -1031,6 +1031,11 @@ the 32 functions of the enterprise build.
      - the lane of function f is empty again, its entry written or dropped.
        ``tnv_cmd`` sends the next ``reserve`` request of f only after this
        pulse for the one before, so a lane never refuses a request.
+   * - ``lane_written[f]``
+     - pulse
+     - with ``lane_done[f]``, when the lane's entry went to the host write
+       port. ``tnv_cmd`` sends EVENT_ACK on this pulse only, and holds the
+       function's next event completion until the EVENT_ACK has left.
 
 ``tnv_cmd`` drives the Interrupt Coalescing
 value of every function (``coalesce``, CDW11 bits 15:0 as set) and the CD bit

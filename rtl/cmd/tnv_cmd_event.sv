@@ -6,7 +6,8 @@
 // controller reset or FLR drops the function's AERs, events and masks, and
 // every event raised until its sequence ends. A function
 // has one event completion at a time in flight, since tnv_cpl keeps one lane
-// for each function.
+// for each function. EVENT_ACK goes out only once tnv_cpl reports the entry
+// written, so a completion that a reset discards is never acknowledged.
 module tnv_cmd_event
   import tnv_pkg::*;
 #(
@@ -42,6 +43,7 @@ module tnv_cmd_event
     input logic cpl_ready,
     output tnv_cpl_req_t cpl_req,
     input logic [Cfg.num_fn-1:0] cpl_lane_done,
+    input logic [Cfg.num_fn-1:0] cpl_lane_written,
     output logic unreserve_valid,
     input logic unreserve_ready,
     output tnv_qop_t unreserve_qop,
@@ -64,6 +66,7 @@ module tnv_cmd_event
   logic [7:0] info[Cfg.num_fn][NumTypes];
   logic [7:0] log_page[Cfg.num_fn][NumTypes];
   logic [Cfg.num_fn-1:0] in_flight;
+  logic [Cfg.num_fn-1:0] ack_due;
 
   assign reg_event_ready = 1'b1;
   assign fw_event_ready  = 1'b1;
@@ -78,17 +81,17 @@ module tnv_cmd_event
 
   always_comb begin
     for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
-      fn_ready[f] = aer_count[f] != '0 && (pending[f] & ~masked[f]) != '0 && !in_flight[f];
+      fn_ready[f] = aer_count[f] != '0 && (pending[f] & ~masked[f]) != '0 && !in_flight[f]
+          && !ack_due[f];
       aer_full[f] = aer_count[f] == 3'(AerMax);
     end
   end
 
   // A function reset in this cycle holds the pick back rather than leaving
   // the arbiter, which keeps the reset input off the arbitration path
-  logic ack_room;
   logic pick_reset;
 
-  assign load = (!cpl_valid || cpl_ready) && pick_valid && ack_room && !pick_reset;
+  assign load = (!cpl_valid || cpl_ready) && pick_valid && !pick_reset;
 
   if (Cfg.num_fn > 1) begin : g_pick
     tnv_rr_arb #(
@@ -247,20 +250,80 @@ module tnv_cmd_event
 
   // Completion of each function in flight, until its lane in tnv_cpl is
   // freed. A reset of the function leaves it set, because the completion
-  // still comes to tnv_cpl and frees the lane there.
+  // still comes to tnv_cpl and frees the lane there. The lane reports with
+  // its release whether the entry was written, and only then is the event
+  // acknowledged. The function's next completion waits for that.
+  logic [Cfg.num_fn-1:0] ack_take;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_flight <= '0;
+      ack_due <= '0;
     end else begin
       for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
         if (take[f]) in_flight[f] <= 1'b1;
         else if (cpl_lane_done[f]) in_flight[f] <= 1'b0;
+        if (cpl_lane_done[f] && cpl_lane_written[f]) ack_due[f] <= 1'b1;
+        else if (ack_take[f]) ack_due[f] <= 1'b0;
       end
     end
   end
 
-  // Event acknowledgements
+  // DW0 of each function's completion in flight, kept for its EVENT_ACK
+  typedef struct packed {
+    logic [7:0] log_page;
+    logic [7:0] info;
+    logic [2:0] event_type;
+  } ack_word_t;
+
+  ack_word_t ack_word[Cfg.num_fn];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < Cfg.num_fn; f++) ack_word[f] <= '0;
+    end else begin
+      for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+        if (take[f]) ack_word[f] <= '{log_page: pick_log, info: pick_info, event_type: pick_type};
+      end
+    end
+  end
+
+  // Event acknowledgements, one function at a time into the output queue
+  logic ack_room;
+  logic ack_load;
+  logic ack_any;
+  logic [FnIdxW-1:0] ack_pick;
+  logic [Cfg.num_fn-1:0] ack_grant;
+  ack_word_t ack_sel;
   logic [1:0] ack_count_unused;
+
+  if (Cfg.num_fn > 1) begin : g_ack_pick
+    tnv_rr_arb #(
+        .N(Cfg.num_fn)
+    ) u_ack_arb (
+        .clk(clk),
+        .rst_n(rst_n),
+        .req(ack_due),
+        .advance(ack_load),
+        .grant(ack_grant),
+        .grant_idx(ack_pick),
+        .grant_valid(ack_any)
+    );
+  end else begin : g_ack_single
+    assign ack_grant = ack_due;
+    assign ack_pick = '0;
+    assign ack_any = ack_due[0];
+  end
+
+  assign ack_load = ack_any && ack_room;
+  assign ack_take = ack_load ? ack_grant : '0;
+
+  always_comb begin
+    ack_sel = '0;
+    for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+      ack_sel = ack_sel | (ack_word[f] & {$bits(ack_word_t){ack_grant[f]}});
+    end
+  end
 
   tnv_fifo #(
       .data_t(logic [FnW+31:0]),
@@ -269,9 +332,9 @@ module tnv_cmd_event
       .clk(clk),
       .rst_n(rst_n),
       .clear(1'b0),
-      .in_valid(load),
+      .in_valid(ack_load),
       .in_ready(ack_room),
-      .in_data({FnW'(pick_fn), pick_dw0}),
+      .in_data({FnW'(ack_pick), 8'h00, ack_sel.log_page, ack_sel.info, 5'h00, ack_sel.event_type}),
       .out_valid(ack_valid),
       .out_ready(ack_ready),
       .out_data({ack_fn, ack_dw0}),
@@ -355,6 +418,15 @@ module tnv_cmd_event
   assert property (@(posedge clk) disable iff (!rst_n) (take & in_flight) == '0);
   a_done_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) (cpl_lane_done & ~in_flight) == '0);
+  a_ack_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) (ack_take & ~ack_due) == '0);
+  a_ack_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ack_take));
+  a_written_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cpl_lane_written & ~(cpl_lane_done & in_flight)) == '0);
+  a_ack_before_next :
+  assert property (@(posedge clk) disable iff (!rst_n) (take & ack_due) == '0);
   a_reset_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctrl_reset != '0 |=> (event_left & $past(ctrl_reset)) == '0);

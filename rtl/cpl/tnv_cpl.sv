@@ -22,6 +22,7 @@ module tnv_cpl
     input tnv_seq_t seq_done,
     output logic [Cfg.num_fn-1:0] cpl_fn_busy,
     output logic [Cfg.num_fn-1:0] lane_done,
+    output logic [Cfg.num_fn-1:0] lane_written,
     input tnv_be_fn_t fn_map[Cfg.num_fn],
     input tnv_vec_owner_t vec_owner[Cfg.num_vec],
     input logic cmd_cpl_valid,
@@ -149,6 +150,8 @@ module tnv_cpl
   logic [FnIdxW-1:0] cmd_lane;
   logic [FnIdxW-1:0] be_lane;
   logic [FnIdxW-1:0] in_lane;
+  logic [NumSlots-1:0] sent_q;
+  logic [NumFn-1:0] lane_wrote;
   logic [NumSlots-1:0] to_park;
   logic [NumSlots-1:0] held_q;
   logic [NumSlots-1:0] freed;
@@ -450,11 +453,13 @@ module tnv_cpl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
+      sent_q <= '0;
       parked_q <= '0;
       parked_cq_q <= '0;
       live_q <= '0;
     end else begin
       for (int unsigned s = 0; s < NumSlots; s++) held_q[s] <= !slot_free[s] && reserve[s];
+      sent_q <= ent_grant;
       parked_q <= to_park;
       parked_cq_q <= qres.cq;
       live_q <= fn_live;
@@ -763,10 +768,26 @@ module tnv_cpl
     end
   end
 
-  // Lanes freed, for tnv_cmd to send the function's next request
+  // Lanes freed, for tnv_cmd to send the function's next request. A lane
+  // freed by its entry's grant is reported as written in the same cycle,
+  // and one dropped by a reset is not.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) lane_done <= '0;
-    else lane_done <= lane_release[NumFn-1:0];
+    if (!rst_n) begin
+      lane_done <= '0;
+      lane_written <= '0;
+    end else begin
+      lane_done <= lane_release[NumFn-1:0];
+      lane_written <= lane_wrote;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      lane_wrote[f] = 1'b0;
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (fn[s] == FnW'(f) && freed[s] && sent_q[s]) lane_wrote[f] = 1'b1;
+      end
+    end
   end
 
 `ifndef SYNTHESIS
@@ -824,6 +845,11 @@ module tnv_cpl
   assert property (@(posedge clk) disable iff (!rst_n)
       admit && in_req.has_tag |-> !tag_held[TagIdxW'(in_req.tag)]
       || (tag_free_valid && tag_free == in_req.tag));
+  a_written_done :
+  assert property (@(posedge clk) disable iff (!rst_n) (lane_written & ~lane_done) == '0);
+  a_written_freed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ent_any && reserve[ent_slot] |=> freed[$past(ent_slot)]);
   a_lane_empty_at_admit :
   assert property (@(posedge clk) disable iff (!rst_n) lane_admit |-> !lane_valid[in_lane]);
   a_lane_slot_reserves :

@@ -84,6 +84,7 @@ module tnv_top
   logic [Cfg.num_fn-1:0] be_fn_tags;
   logic [Cfg.num_fn-1:0] cpl_fn_busy;
   logic [Cfg.num_fn-1:0] cpl_lane_done;
+  logic [Cfg.num_fn-1:0] cpl_lane_written;
   logic [Cfg.num_fn-1:0] dma_fn_busy;
   logic [Cfg.num_fn-1:0] arb_fn_busy;
   logic [Cfg.num_fn-1:0] regs_fn_busy;
@@ -419,6 +420,7 @@ module tnv_top
       .event_ack_fn(event_ack_fn),
       .event_ack_dw0(event_ack_dw0),
       .cpl_lane_done(cpl_lane_done),
+      .cpl_lane_written(cpl_lane_written),
       .kill_req_valid(kill_req_valid),
       .kill_req_ready(kill_req_ready),
       .kill_req(kill_req),
@@ -570,6 +572,7 @@ module tnv_top
       .seq_done(seq_done),
       .cpl_fn_busy(cpl_fn_busy),
       .lane_done(cpl_lane_done),
+      .lane_written(cpl_lane_written),
       .fn_map(fn_map),
       .vec_owner(vec_owner),
       .cmd_cpl_valid(cmd_cpl_valid),

@@ -64,15 +64,23 @@ module tb_cmd;
   tnv_be_ns_t ns_wr;
 
   // Stand-in for the lanes of tnv_cpl: an event completion frees its
-  // function's lane in the cycle after it is taken
+  // function's lane in the cycle after it is taken, written unless lane_drop
+  // is set
   logic [Cfg.num_fn-1:0] cpl_lane_done;
+  logic [Cfg.num_fn-1:0] cpl_lane_written;
+  bit lane_drop = 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpl_lane_done <= '0;
+      cpl_lane_written <= '0;
     end else begin
       cpl_lane_done <= '0;
-      if (cpl_valid && cpl_ready && cpl_req.reserve) cpl_lane_done[cpl_req.fn] <= 1'b1;
+      cpl_lane_written <= '0;
+      if (cpl_valid && cpl_ready && cpl_req.reserve) begin
+        cpl_lane_done[cpl_req.fn] <= 1'b1;
+        cpl_lane_written[cpl_req.fn] <= !lane_drop;
+      end
     end
   end
 
@@ -129,6 +137,7 @@ module tb_cmd;
       .event_ack_fn(),
       .event_ack_dw0(event_ack_dw0),
       .cpl_lane_done(cpl_lane_done),
+      .cpl_lane_written(cpl_lane_written),
       .kill_req_valid(kill_req_valid),
       .kill_req_ready(kill_req_ready),
       .kill_req(kill_req),
@@ -1269,6 +1278,7 @@ module tb_cmd;
         cpl_seen.size() == 1 && !cpl_seen[0].has_tag && cpl_seen[0].reserve
           && cpl_seen[0].cid == 16'h70 && cpl_seen[0].sq == '0 && cpl_seen[0].dw0 == 32'h0001_0100,
         "event: completes the oldest AER");
+    idle(4);
     check(ack_seen.size() == 1 && ack_seen[0] == 32'h0001_0100, "event: acknowledged to firmware");
     ack_seen.delete();
     cpl_seen.delete();
@@ -1279,6 +1289,7 @@ module tb_cmd;
     idle(6);
     check(cpl_seen.size() == 0, "event: masked type dropped");
     @(negedge clk);
+    lane_drop = 1'b1;
     fw_event_valid = 1'b1;
     fw_event = '{fn: '0, event_type: AerTypeNotice, event_info: 8'h02, log_page: 8'h04, unmask: 1'b0};
     @(negedge clk);
@@ -1286,6 +1297,9 @@ module tb_cmd;
     idle(6);
     check(cpl_seen.size() == 1 && cpl_seen[0].cid == 16'h71 && cpl_seen[0].dw0 == 32'h0004_0202,
           "event: firmware notice");
+    idle(10);
+    check(ack_seen.size() == 0, "event: acknowledged although its entry was never written");
+    lane_drop = 1'b0;
     cpl_seen.delete();
     @(negedge clk);
     ctrl_reset = 1'b1;

@@ -21,6 +21,7 @@ module tb_cpl;
   logic [Cfg.num_fn-1:0] fn_stop;
   logic [Cfg.num_fn-1:0] cpl_fn_busy;
   logic [Cfg.num_fn-1:0] lane_done;
+  logic [Cfg.num_fn-1:0] lane_written;
   tnv_be_fn_t fn_map[Cfg.num_fn];
   tnv_fn_pkg::tnv_vec_owner_t vec_owner[Cfg.num_vec];
   logic cmd_cpl_valid;
@@ -88,6 +89,7 @@ module tb_cpl;
       .seq_done('0),
       .cpl_fn_busy(cpl_fn_busy),
       .lane_done(lane_done),
+      .lane_written(lane_written),
       .fn_map(fn_map),
       .vec_owner(vec_owner),
       .cmd_cpl_valid(cmd_cpl_valid),
