@@ -1060,6 +1060,11 @@ build (544 vectors and one cycle for each of 32 functions, plus one). A
 function that is not yet clean after going live does not coalesce and never
 waits.
 
+After reset a sweep writes zero to every word of the coalescing state RAM,
+one vector a cycle (65 cycles in the client build, 544 in the enterprise
+build). Coalesced requests and the timer scan wait for it, while requests
+that are not coalesced go straight on.
+
 With the table, ``make synth-tnv_cpl`` gives 43,802 cells and 14,669 um2
 for the unit, against 71,141 cells and 17,581 um2 when each vector selected
 its owner's enable out of 32 functions.

@@ -104,7 +104,10 @@ module tb_coal;
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
     else cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) $fatal(1, "tb_coal: watchdog expired at cycle %0d", cycle);
+    if (cycle > WatchdogCycles) begin
+      $display("tb_coal: %0d passed, %0d failed", tests_passed, tests_failed + 1);
+      $fatal(1, "tb_coal: watchdog expired at cycle %0d", cycle);
+    end
   end
 
   function automatic int tick_of(input longint c);
