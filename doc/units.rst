@@ -330,9 +330,12 @@ fused command whose partner slot is being read again waits for that refetch
 with its tag held, and the two are paired when it comes back. This holds in
 either order and across two fetches, for example a Write decoded before the
 refetched Compare of the slot ahead of it. The pair still goes to ``tnv_be``
-Compare first. Up to four such commands can wait at once, and a fifth
-completes with Command Aborted due to Missing Fused Command as its partner
-will too.
+Compare first. The waits are kept in one place per fetch table slot (256),
+found by the partner's slot, so a wait never runs out of room and needs no
+search. The one exception is a slot with a waiting Compare before it and a
+waiting Write after it, since only one of the two can be its partner. The
+later of the two then completes with Command Aborted due to Missing Fused
+Command at once.
 
 A completion that ``tnv_cmd`` writes itself for a deleting SQ waits in the
 late buffer (8 places) until the CONSUME over its slot has left. When that

@@ -83,7 +83,8 @@ module tnv_cmd_last
     input logic front_in_ready
 );
 
-  localparam int unsigned WaitDepth = 4;
+  localparam int unsigned WaitKeyW = EntW + SlotOffW;
+  localparam int unsigned WaitPlaces = 1 << WaitKeyW;
   localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
   localparam int unsigned QIdxW = $clog2(Cfg.num_q);
   localparam int unsigned OutDepth = 4;
@@ -133,42 +134,31 @@ module tnv_cmd_last
   logic partner_done;
   logic [TagW-1:0] p_tag;
   logic p_write;
-  logic [WaitDepth-1:0] p_wait;
+  logic p_wait;
+  logic [WaitKeyW-1:0] p_wait_key;
   logic [TagW-1:0] x_tag;
   logic fin_be;
   tnv_status_t fin_status;
 
-  // Fused commands waiting for a partner that is being read again, by the
-  // fetch table slot of that partner
-  logic [WaitDepth-1:0] wait_valid;
-  logic [EntW-1:0] wait_entry[WaitDepth];
-  logic [SlotOffW-1:0] wait_off[WaitDepth];
-  logic [TagW-1:0] wait_tag[WaitDepth];
-  logic [WaitDepth-1:0] wait_second;
+  // Fused commands waiting for a partner that is being read again. There is
+  // one place for every slot of the fetch table, found by the partner's
+  // slot, so a wait never runs out of room. A place is taken twice only when
+  // a Compare and a Write on both sides of one failed slot wait for it, and
+  // one of those two is no pair then.
+  logic [WaitPlaces-1:0] wait_valid;
+  logic [TagW-1:0] wait_tag[WaitPlaces];
+  logic [WaitPlaces-1:0] wait_second;
 
-  logic [WaitDepth-1:0] wait_hit_vec;
+  logic [WaitKeyW-1:0] wait_key;
   logic wait_hit;
   logic [TagW-1:0] wait_hit_tag;
   logic wait_hit_second;
-  logic [WaitDepth-1:0] wait_free_vec;
   logic wait_free;
 
-  always_comb begin
-    wait_hit_tag = '0;
-    wait_hit_second = 1'b0;
-    for (int unsigned w = 0; w < WaitDepth; w++) begin
-      wait_hit_vec[w] = wait_valid[w] && !c.normal && wait_entry[w] == c.entry
-          && wait_off[w] == c.off;
-      if (wait_hit_vec[w]) begin
-        wait_hit_tag |= wait_tag[w];
-        wait_hit_second |= wait_second[w];
-      end
-    end
-  end
-
-  assign wait_hit = wait_hit_vec != '0;
-  assign wait_free_vec = ~wait_valid & (wait_valid + 1'b1);
-  assign wait_free = wait_valid != '1;
+  assign wait_key = {c.entry, c.off};
+  assign wait_hit = wait_valid[wait_key] && !c.normal;
+  assign wait_hit_tag = wait_tag[wait_key];
+  assign wait_hit_second = wait_second[wait_key];
 
   logic c_good;
   logic c_second;
@@ -198,7 +188,7 @@ module tnv_cmd_last
   // A failed read of the held Compare's partner turns the hold into a wait
   // for the refetch, and a refetch that fails again keeps it
   assign wait_convert = c.kind == KindRetry && (partner_h || partner_l) && !partner_done
-      && wait_free;
+      && !wait_valid[wait_key];
   assign wait_keep = c.kind == KindRetry && partner_w;
   assign partner = (partner_h || partner_l || partner_w) && !partner_done && !wait_convert
       && !wait_keep;
@@ -332,7 +322,8 @@ module tnv_cmd_last
       partner_done <= 1'b0;
       p_tag <= '0;
       p_write <= 1'b0;
-      p_wait <= '0;
+      p_wait <= 1'b0;
+      p_wait_key <= '0;
       x_tag <= '0;
       fin_be <= 1'b0;
       fin_status <= '0;
@@ -342,7 +333,8 @@ module tnv_cmd_last
           if (main_read) begin
             p_tag <= partner_tag;
             p_write <= partner_write;
-            p_wait <= partner_w ? wait_hit_vec : '0;
+            p_wait <= partner_w;
+            p_wait_key <= wait_key;
             cstate <= CsPairRead;
           end
           if (main_pair) x_tag <= alloc_tag;
@@ -384,43 +376,38 @@ module tnv_cmd_last
   // Waits open for a fused command whose partner slot is being read again,
   // and close when that partner has been read back
   logic wait_open;
-  logic [EntW-1:0] wait_open_entry;
-  logic [SlotOffW-1:0] wait_open_off;
+  logic [WaitKeyW-1:0] wait_open_key;
   logic [TagW-1:0] wait_open_tag;
+  logic wait_close;
 
   assign wait_open = main_done && (act == ActWait || wait_convert);
+  assign wait_close = (missing_step || decide_step) && p_wait;
   always_comb begin
     if (wait_convert) begin
-      wait_open_entry = c.entry;
-      wait_open_off = c.off;
+      wait_open_key = wait_key;
       wait_open_tag = partner_tag;
     end else if (c_first) begin
-      wait_open_entry = query_next_entry;
-      wait_open_off = query_next_off;
+      wait_open_key = {query_next_entry, query_next_off};
       wait_open_tag = alloc_tag;
     end else begin
-      wait_open_entry = query_prev_entry;
-      wait_open_off = query_prev_off;
+      wait_open_key = {query_prev_entry, query_prev_off};
       wait_open_tag = alloc_tag;
     end
   end
+
+  assign wait_free = !wait_valid[c_first ? {query_next_entry, query_next_off} :
+      {query_prev_entry, query_prev_off}];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_valid <= '0;
       wait_second <= '0;
-      for (int unsigned w = 0; w < WaitDepth; w++) begin
-        wait_entry[w] <= '0;
-        wait_off[w] <= '0;
-        wait_tag[w] <= '0;
-      end
+      for (int unsigned w = 0; w < WaitPlaces; w++) wait_tag[w] <= '0;
     end else begin
-      if (missing_step || decide_step) wait_valid <= wait_valid & ~p_wait;
-      for (int unsigned w = 0; w < WaitDepth; w++) begin
-        if (wait_open && wait_free_vec[w]) begin
+      for (int unsigned w = 0; w < WaitPlaces; w++) begin
+        if (wait_close && p_wait_key == WaitKeyW'(w)) wait_valid[w] <= 1'b0;
+        if (wait_open && wait_open_key == WaitKeyW'(w)) begin
           wait_valid[w] <= 1'b1;
-          wait_entry[w] <= wait_open_entry;
-          wait_off[w] <= wait_open_off;
           wait_tag[w] <= wait_open_tag;
           wait_second[w] <= !wait_convert && c_second;
         end
@@ -586,10 +573,13 @@ module tnv_cmd_last
   a_bounce_deleting :
   assert property (@(posedge clk) disable iff (!rst_n)
       bounce |-> c_deleting && cstate == CsMain && c.kind != KindRetry && !alloc && !c_cpl);
-  a_wait_single :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wait_hit_vec));
   a_wait_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_open |-> wait_free);
+  assert property (@(posedge clk) disable iff (!rst_n) wait_open |-> !wait_valid[wait_open_key]);
+  a_wait_no_clash :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_open && wait_close |-> wait_open_key != p_wait_key);
+  a_wait_closes_own :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_close |-> wait_valid[p_wait_key]);
   a_port_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(c_port && g1_go));
   a_pair_adjacent :

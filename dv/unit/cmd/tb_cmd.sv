@@ -898,6 +898,30 @@ module tb_cmd;
     qop_seen.delete();
     refetch_seen.delete();
 
+    // Six Compares wait at once for their refetched Writes, more than the fetch
+    // table's old four wait places
+    for (int k = 0; k < 6; k++) begin
+      sqe.cid = 16'hD0 + 16'(2 * k);
+      second.cid = 16'hD1 + 16'(2 * k);
+      fetch_result(1, slot + 2 * k, 2, 3);
+      send_sqe(1, slot + 2 * k, sqe);
+      send_beat(1, slot + 2 * k + 1, second, 1'b1);
+    end
+    idle(8);
+    check(refetch_seen.size() == 6, $sformatf("six waits: %0d refetch requests", refetch_seen.size()));
+    check(be_seen.size() == 0 && cpl_seen.size() == 0, "six waits: a Compare did not wait");
+    for (int k = 0; k < 6; k++) begin
+      second.cid = 16'hD1 + 16'(2 * k);
+      send_sqe(1, slot + 2 * k + 1, second);
+      idle(12);
+      expect_pair($sformatf("six waits, pair %0d", k), 16'hD0 + 16'(2 * k), 16'hD1 + 16'(2 * k));
+    end
+    check(consumed_of(1) == 12, $sformatf("six waits: %0d slots consumed of 12", consumed_of(1)));
+    slot += 12;
+    qop_seen.delete();
+    refetch_seen.delete();
+    free_all_tags();
+
     // Across two fetches: the Write of the later one fails, then the Compare of the earlier
     sqe.cid = 16'hA7;
     second.cid = 16'hA8;
