@@ -330,12 +330,15 @@ fused command whose partner slot is being read again waits for that refetch
 with its tag held, and the two are paired when it comes back. This holds in
 either order and across two fetches, for example a Write decoded before the
 refetched Compare of the slot ahead of it. The pair still goes to ``tnv_be``
-Compare first. The waits are kept in one place per fetch table slot (256),
-found by the partner's slot, so a wait never runs out of room and needs no
-search. The one exception is a slot with a waiting Compare before it and a
-waiting Write after it, since only one of the two can be its partner. The
-later of the two then completes with Command Aborted due to Missing Fused
-Command at once.
+Compare first. A waiting command is kept at its partner's fetch table slot,
+which has one place for the Compare before it and one for the Write after
+it (512 places for the 32 reads of 8 SQEs). Each place can only be taken by
+the one SQE beside the slot, so a wait never runs out of room and the
+refetched SQE finds its partner without a search. When a Compare and a Write
+both wait for one slot, the refetched SQE can pair with one of them at most.
+The other is read back first and completes with Command Aborted due to
+Missing Fused Command, for example the Write after a failed slot that turns
+out to hold the Compare's Write.
 
 A completion that ``tnv_cmd`` writes itself for a deleting SQ waits in the
 late buffer (8 places) until the CONSUME over its slot has left. When that

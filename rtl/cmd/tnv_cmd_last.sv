@@ -135,30 +135,30 @@ module tnv_cmd_last
   logic [TagW-1:0] p_tag;
   logic p_write;
   logic p_wait;
+  logic p_wait_write;
+  logic p_wait_both;
   logic [WaitKeyW-1:0] p_wait_key;
   logic [TagW-1:0] x_tag;
   logic fin_be;
   tnv_status_t fin_status;
 
-  // Fused commands waiting for a partner that is being read again. There is
-  // one place for every slot of the fetch table, found by the partner's
-  // slot, so a wait never runs out of room. A place is taken twice only when
-  // a Compare and a Write on both sides of one failed slot wait for it, and
-  // one of those two is no pair then.
-  logic [WaitPlaces-1:0] wait_valid;
-  logic [TagW-1:0] wait_tag[WaitPlaces];
-  logic [WaitPlaces-1:0] wait_second;
+  // Fused commands waiting for a partner that is being read again, kept at
+  // the partner's fetch table slot. Each slot has a place for the Compare
+  // before it and one for the Write after it, and each of those is a single
+  // SQE, so a wait always finds its place free. When both wait for one slot,
+  // the one that cannot pair with it is completed first.
+  logic [WaitPlaces-1:0] cmp_valid;
+  logic [TagW-1:0] cmp_tag[WaitPlaces];
+  logic [WaitPlaces-1:0] wr_valid;
+  logic [TagW-1:0] wr_tag[WaitPlaces];
 
   logic [WaitKeyW-1:0] wait_key;
+  logic cmp_hit;
+  logic wr_hit;
   logic wait_hit;
+  logic wait_both;
   logic [TagW-1:0] wait_hit_tag;
   logic wait_hit_second;
-  logic wait_free;
-
-  assign wait_key = {c.entry, c.off};
-  assign wait_hit = wait_valid[wait_key] && !c.normal;
-  assign wait_hit_tag = wait_tag[wait_key];
-  assign wait_hit_second = wait_second[wait_key];
 
   logic c_good;
   logic c_second;
@@ -179,6 +179,16 @@ module tnv_cmd_last
   assign c_second = c.kind == KindIo && c.fuse_second;
   assign c_first = c.kind == KindIo && c.fuse_first;
   assign c_stop = (fn_stop & c_fn_hot) != '0;
+
+  // Waits on the slot of this SQE
+  assign wait_key = {c.entry, c.off};
+  assign cmp_hit = cmp_valid[wait_key] && !c.normal;
+  assign wr_hit = wr_valid[wait_key] && !c.normal;
+  assign wait_hit = cmp_hit || wr_hit;
+  assign wait_both = cmp_hit && wr_hit;
+  assign wait_hit_second = wr_hit && (!cmp_hit || c_second);
+  assign wait_hit_tag = wait_hit_second ? wr_tag[wait_key] : cmp_tag[wait_key];
+
   assign partner_h = h_valid && c.normal;
   assign partner_l = c.normal && c.first && query_link_valid;
   assign partner_w = wait_hit;
@@ -187,8 +197,7 @@ module tnv_cmd_last
 
   // A failed read of the held Compare's partner turns the hold into a wait
   // for the refetch, and a refetch that fails again keeps it
-  assign wait_convert = c.kind == KindRetry && (partner_h || partner_l) && !partner_done
-      && !wait_valid[wait_key];
+  assign wait_convert = c.kind == KindRetry && (partner_h || partner_l) && !partner_done;
   assign wait_keep = c.kind == KindRetry && partner_w;
   assign partner = (partner_h || partner_l || partner_w) && !partner_done && !wait_convert
       && !wait_keep;
@@ -253,12 +262,12 @@ module tnv_cmd_last
       act_status = c.early_fail ? c.status : status_of(SctGeneric, ScAbortMissingFused);
       if (c.normal && !c.last) act = ActHold;
       else if (c.small_cq) act = ActCpl;
-      else if (!c.normal && query_next_bad) act = wait_free ? ActWait : ActCpl;
+      else if (!c.normal && query_next_bad) act = ActWait;
       else if (!c.normal && query_next_done) act = ActCpl;
       else if (query_later) act = ActLink;
       else if (!c.at_tail) act = ActRewind;
     end else if (c_second) begin
-      act = (query_prev_bad && wait_free) ? ActWait : ActCpl;
+      act = query_prev_bad ? ActWait : ActCpl;
       act_status = c.early_fail ? c.status : status_of(SctGeneric, ScAbortMissingFused);
     end else if (c.fail) begin
       act = ActCpl;
@@ -323,6 +332,8 @@ module tnv_cmd_last
       p_tag <= '0;
       p_write <= 1'b0;
       p_wait <= 1'b0;
+      p_wait_write <= 1'b0;
+      p_wait_both <= 1'b0;
       p_wait_key <= '0;
       x_tag <= '0;
       fin_be <= 1'b0;
@@ -334,6 +345,8 @@ module tnv_cmd_last
             p_tag <= partner_tag;
             p_write <= partner_write;
             p_wait <= partner_w;
+            p_wait_write <= wait_hit_second;
+            p_wait_both <= partner_w && wait_both;
             p_wait_key <= wait_key;
             cstate <= CsPairRead;
           end
@@ -353,7 +366,7 @@ module tnv_cmd_last
         CsPairDecide: begin
           if (missing_step) begin
             if (partner_h) h_valid <= 1'b0;
-            partner_done <= 1'b1;
+            partner_done <= !p_wait_both;
             cstate <= CsMain;
           end
           if (decide_step) begin
@@ -376,11 +389,13 @@ module tnv_cmd_last
   // Waits open for a fused command whose partner slot is being read again,
   // and close when that partner has been read back
   logic wait_open;
+  logic wait_open_write;
   logic [WaitKeyW-1:0] wait_open_key;
   logic [TagW-1:0] wait_open_tag;
   logic wait_close;
 
   assign wait_open = main_done && (act == ActWait || wait_convert);
+  assign wait_open_write = !wait_convert && c_second;
   assign wait_close = (missing_step || decide_step) && p_wait;
   always_comb begin
     if (wait_convert) begin
@@ -395,21 +410,28 @@ module tnv_cmd_last
     end
   end
 
-  assign wait_free = !wait_valid[c_first ? {query_next_entry, query_next_off} :
-      {query_prev_entry, query_prev_off}];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wait_valid <= '0;
-      wait_second <= '0;
-      for (int unsigned w = 0; w < WaitPlaces; w++) wait_tag[w] <= '0;
+      cmp_valid <= '0;
+      wr_valid <= '0;
+      for (int unsigned w = 0; w < WaitPlaces; w++) begin
+        cmp_tag[w] <= '0;
+        wr_tag[w]  <= '0;
+      end
     end else begin
       for (int unsigned w = 0; w < WaitPlaces; w++) begin
-        if (wait_close && p_wait_key == WaitKeyW'(w)) wait_valid[w] <= 1'b0;
+        if (wait_close && p_wait_key == WaitKeyW'(w)) begin
+          if (p_wait_write) wr_valid[w] <= 1'b0;
+          else cmp_valid[w] <= 1'b0;
+        end
         if (wait_open && wait_open_key == WaitKeyW'(w)) begin
-          wait_valid[w] <= 1'b1;
-          wait_tag[w] <= wait_open_tag;
-          wait_second[w] <= !wait_convert && c_second;
+          if (wait_open_write) begin
+            wr_valid[w] <= 1'b1;
+            wr_tag[w] <= wait_open_tag;
+          end else begin
+            cmp_valid[w] <= 1'b1;
+            cmp_tag[w] <= wait_open_tag;
+          end
         end
       end
     end
@@ -574,12 +596,17 @@ module tnv_cmd_last
   assert property (@(posedge clk) disable iff (!rst_n)
       bounce |-> c_deleting && cstate == CsMain && c.kind != KindRetry && !alloc && !c_cpl);
   a_wait_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_open |-> !wait_valid[wait_open_key]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_open |-> !(wait_open_write ? wr_valid[wait_open_key] : cmp_valid[wait_open_key]));
   a_wait_no_clash :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wait_open && wait_close |-> wait_open_key != p_wait_key);
+      wait_open && wait_close |-> wait_open_key != p_wait_key || wait_open_write != p_wait_write);
   a_wait_closes_own :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_close |-> wait_valid[p_wait_key]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_close |-> (p_wait_write ? wr_valid[p_wait_key] : cmp_valid[p_wait_key]));
+  a_wait_both_missing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cstate == CsPairDecide && p_wait_both |-> !pairing);
   a_port_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(c_port && g1_go));
   a_pair_adjacent :

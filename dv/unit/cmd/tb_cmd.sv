@@ -922,6 +922,48 @@ module tb_cmd;
     refetch_seen.delete();
     free_all_tags();
 
+    // A Compare and a Write both wait for the failed slot between them. The
+    // refetched SQE pairs with one of them and the other completes alone.
+    for (int variant = 0; variant < 2; variant++) begin
+      tnv_sqe_t middle;
+      sqe.cid = 16'hE0 + 16'(4 * variant);
+      second.cid = 16'hE2 + 16'(4 * variant);
+      middle = variant == 0 ? second : sqe;
+      middle.cid = 16'hE1 + 16'(4 * variant);
+      fetch_result(1, slot, 3, 3);
+      send_sqe(1, slot, sqe);
+      send_beat(1, slot + 1, middle, 1'b1);
+      send_sqe(1, slot + 2, second);
+      idle(8);
+      check(be_seen.size() == 0 && cpl_seen.size() == 0,
+            $sformatf("two waits %0d: sent before the refetch", variant));
+      send_sqe(1, slot + 1, middle);
+      idle(16);
+      check(be_seen.size() == 2 && cpl_seen.size() == 1,
+            $sformatf("two waits %0d: %0d commands and %0d completions", variant, be_seen.size(),
+                      cpl_seen.size()));
+      if (be_seen.size() == 2 && cpl_seen.size() == 1) begin
+        check(
+            be_seen[0].sqe.opc == OpcCompare && be_seen[1].sqe.opc == OpcWrite
+              && be_seen[0].sqe.cid == (variant == 0 ? sqe.cid : middle.cid)
+              && be_seen[1].sqe.cid == (variant == 0 ? middle.cid : second.cid)
+              && be_seen[0].link_tag == be_seen[1].tag && be_seen[1].link_tag == be_seen[0].tag,
+            $sformatf("two waits %0d: pair", variant));
+        check(
+            cpl_seen[0].status.sc == ScAbortMissingFused && route_of.exists(int'(cpl_seen[0].tag))
+              && cpl_seen[0].tag != be_seen[0].tag && cpl_seen[0].tag != be_seen[1].tag,
+            $sformatf("two waits %0d: the other completes with Missing Fused", variant));
+      end
+      check(consumed_of(1) == 3, $sformatf("two waits %0d: %0d slots consumed of 3", variant,
+                                           consumed_of(1)));
+      be_seen.delete();
+      cpl_seen.delete();
+      slot += 3;
+      qop_seen.delete();
+      refetch_seen.delete();
+    end
+    free_all_tags();
+
     // Across two fetches: the Write of the later one fails, then the Compare of the earlier
     sqe.cid = 16'hA7;
     second.cid = 16'hA8;
