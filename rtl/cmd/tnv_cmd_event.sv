@@ -81,8 +81,7 @@ module tnv_cmd_event
 
   always_comb begin
     for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
-      fn_ready[f] = aer_count[f] != '0 && (pending[f] & ~masked[f]) != '0 && !in_flight[f]
-          && !ack_due[f];
+      fn_ready[f] = aer_count[f] != '0 && (pending[f] & ~masked[f]) != '0 && !in_flight[f];
       aer_full[f] = aer_count[f] == 3'(AerMax);
     end
   end
@@ -252,7 +251,8 @@ module tnv_cmd_event
   // freed. A reset of the function leaves it set, because the completion
   // still comes to tnv_cpl and frees the lane there. The lane reports with
   // its release whether the entry was written, and only then is the event
-  // acknowledged. The function's next completion waits for that.
+  // acknowledged. A written completion stays in flight until its
+  // acknowledgement has left, which keeps its DW0 until then.
   logic [Cfg.num_fn-1:0] ack_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -262,14 +262,16 @@ module tnv_cmd_event
     end else begin
       for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
         if (take[f]) in_flight[f] <= 1'b1;
-        else if (cpl_lane_done[f]) in_flight[f] <= 1'b0;
+        else if ((cpl_lane_done[f] && !cpl_lane_written[f]) || ack_take[f]) in_flight[f] <= 1'b0;
         if (cpl_lane_done[f] && cpl_lane_written[f]) ack_due[f] <= 1'b1;
         else if (ack_take[f]) ack_due[f] <= 1'b0;
       end
     end
   end
 
-  // DW0 of each function's completion in flight, kept for its EVENT_ACK
+  // DW0 of each function's completion in flight, kept for its EVENT_ACK. It
+  // is taken from the completion register as tnv_cpl accepts it, which keeps
+  // the pick's fan-out small.
   typedef struct packed {
     logic [7:0] log_page;
     logic [7:0] info;
@@ -283,7 +285,13 @@ module tnv_cmd_event
       for (int unsigned f = 0; f < Cfg.num_fn; f++) ack_word[f] <= '0;
     end else begin
       for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
-        if (take[f]) ack_word[f] <= '{log_page: pick_log, info: pick_info, event_type: pick_type};
+        if (cpl_valid && cpl_ready && cpl_req.fn == FnW'(f)) begin
+          ack_word[f] <= '{
+              log_page: cpl_req.dw0[23:16],
+              info: cpl_req.dw0[15:8],
+              event_type: cpl_req.dw0[2:0]
+          };
+        end
       end
     end
   end
@@ -425,6 +433,8 @@ module tnv_cmd_event
   a_written_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
       (cpl_lane_written & ~(cpl_lane_done & in_flight)) == '0);
+  a_ack_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) (ack_due & ~in_flight) == '0);
   a_ack_before_next :
   assert property (@(posedge clk) disable iff (!rst_n) (take & ack_due) == '0);
   a_reset_clears :
