@@ -330,9 +330,15 @@ fused command whose partner slot is being read again waits for that refetch
 with its tag held, and the two are paired when it comes back. This holds in
 either order and across two fetches, for example a Write decoded before the
 refetched Compare of the slot ahead of it. The pair still goes to ``tnv_be``
-Compare first. Up to four such commands can wait at once, and a fifth
-completes with Command Aborted due to Missing Fused Command as its partner
-will too.
+Compare first. A waiting command is kept at its partner's fetch table slot,
+which has one place for the Compare before it and one for the Write after
+it (512 places for the 32 reads of 8 SQEs). Each place can only be taken by
+the one SQE beside the slot, so a wait never runs out of room and the
+refetched SQE finds its partner without a search. When a Compare and a Write
+both wait for one slot, the refetched SQE can pair with one of them at most.
+The other is read back first and completes with Command Aborted due to
+Missing Fused Command, for example the Write after a failed slot that turns
+out to hold the Compare's Write.
 
 A completion that ``tnv_cmd`` writes itself for a deleting SQ waits in the
 late buffer (8 places) until the CONSUME over its slot has left. When that
@@ -1031,6 +1037,11 @@ the 32 functions of the enterprise build.
      - the lane of function f is empty again, its entry written or dropped.
        ``tnv_cmd`` sends the next ``reserve`` request of f only after this
        pulse for the one before, so a lane never refuses a request.
+   * - ``lane_written[f]``
+     - pulse
+     - with ``lane_done[f]``, when the lane's entry went to the host write
+       port. ``tnv_cmd`` sends EVENT_ACK on this pulse only, and holds the
+       function's next event completion until the EVENT_ACK has left.
 
 ``tnv_cmd`` drives the Interrupt Coalescing
 value of every function (``coalesce``, CDW11 bits 15:0 as set) and the CD bit
@@ -1054,6 +1065,11 @@ cycles when no other fill is queued, and 577 cycles at most in the enterprise
 build (544 vectors and one cycle for each of 32 functions, plus one). A
 function that is not yet clean after going live does not coalesce and never
 waits.
+
+After reset a sweep writes zero to every word of the coalescing state RAM,
+one vector a cycle (65 cycles in the client build, 544 in the enterprise
+build). Coalesced requests and the timer scan wait for it, while requests
+that are not coalesced go straight on.
 
 With the table, ``make synth-tnv_cpl`` gives 43,802 cells and 14,669 um2
 for the unit, against 71,141 cells and 17,581 um2 when each vector selected

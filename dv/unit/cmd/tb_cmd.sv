@@ -64,15 +64,23 @@ module tb_cmd;
   tnv_be_ns_t ns_wr;
 
   // Stand-in for the lanes of tnv_cpl: an event completion frees its
-  // function's lane in the cycle after it is taken
+  // function's lane in the cycle after it is taken, written unless lane_drop
+  // is set
   logic [Cfg.num_fn-1:0] cpl_lane_done;
+  logic [Cfg.num_fn-1:0] cpl_lane_written;
+  bit lane_drop = 1'b0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpl_lane_done <= '0;
+      cpl_lane_written <= '0;
     end else begin
       cpl_lane_done <= '0;
-      if (cpl_valid && cpl_ready && cpl_req.reserve) cpl_lane_done[cpl_req.fn] <= 1'b1;
+      cpl_lane_written <= '0;
+      if (cpl_valid && cpl_ready && cpl_req.reserve) begin
+        cpl_lane_done[cpl_req.fn] <= 1'b1;
+        cpl_lane_written[cpl_req.fn] <= !lane_drop;
+      end
     end
   end
 
@@ -129,6 +137,7 @@ module tb_cmd;
       .event_ack_fn(),
       .event_ack_dw0(event_ack_dw0),
       .cpl_lane_done(cpl_lane_done),
+      .cpl_lane_written(cpl_lane_written),
       .kill_req_valid(kill_req_valid),
       .kill_req_ready(kill_req_ready),
       .kill_req(kill_req),
@@ -889,6 +898,72 @@ module tb_cmd;
     qop_seen.delete();
     refetch_seen.delete();
 
+    // Six Compares wait at once for their refetched Writes, more than the fetch
+    // table's old four wait places
+    for (int k = 0; k < 6; k++) begin
+      sqe.cid = 16'hD0 + 16'(2 * k);
+      second.cid = 16'hD1 + 16'(2 * k);
+      fetch_result(1, slot + 2 * k, 2, 3);
+      send_sqe(1, slot + 2 * k, sqe);
+      send_beat(1, slot + 2 * k + 1, second, 1'b1);
+    end
+    idle(8);
+    check(refetch_seen.size() == 6, $sformatf("six waits: %0d refetch requests", refetch_seen.size()));
+    check(be_seen.size() == 0 && cpl_seen.size() == 0, "six waits: a Compare did not wait");
+    for (int k = 0; k < 6; k++) begin
+      second.cid = 16'hD1 + 16'(2 * k);
+      send_sqe(1, slot + 2 * k + 1, second);
+      idle(12);
+      expect_pair($sformatf("six waits, pair %0d", k), 16'hD0 + 16'(2 * k), 16'hD1 + 16'(2 * k));
+    end
+    check(consumed_of(1) == 12, $sformatf("six waits: %0d slots consumed of 12", consumed_of(1)));
+    slot += 12;
+    qop_seen.delete();
+    refetch_seen.delete();
+    free_all_tags();
+
+    // A Compare and a Write both wait for the failed slot between them. The
+    // refetched SQE pairs with one of them and the other completes alone.
+    for (int variant = 0; variant < 2; variant++) begin
+      tnv_sqe_t middle;
+      sqe.cid = 16'hE0 + 16'(4 * variant);
+      second.cid = 16'hE2 + 16'(4 * variant);
+      middle = variant == 0 ? second : sqe;
+      middle.cid = 16'hE1 + 16'(4 * variant);
+      fetch_result(1, slot, 3, 3);
+      send_sqe(1, slot, sqe);
+      send_beat(1, slot + 1, middle, 1'b1);
+      send_sqe(1, slot + 2, second);
+      idle(8);
+      check(be_seen.size() == 0 && cpl_seen.size() == 0,
+            $sformatf("two waits %0d: sent before the refetch", variant));
+      send_sqe(1, slot + 1, middle);
+      idle(16);
+      check(be_seen.size() == 2 && cpl_seen.size() == 1,
+            $sformatf("two waits %0d: %0d commands and %0d completions", variant, be_seen.size(),
+                      cpl_seen.size()));
+      if (be_seen.size() == 2 && cpl_seen.size() == 1) begin
+        check(
+            be_seen[0].sqe.opc == OpcCompare && be_seen[1].sqe.opc == OpcWrite
+              && be_seen[0].sqe.cid == (variant == 0 ? sqe.cid : middle.cid)
+              && be_seen[1].sqe.cid == (variant == 0 ? middle.cid : second.cid)
+              && be_seen[0].link_tag == be_seen[1].tag && be_seen[1].link_tag == be_seen[0].tag,
+            $sformatf("two waits %0d: pair", variant));
+        check(
+            cpl_seen[0].status.sc == ScAbortMissingFused && route_of.exists(int'(cpl_seen[0].tag))
+              && cpl_seen[0].tag != be_seen[0].tag && cpl_seen[0].tag != be_seen[1].tag,
+            $sformatf("two waits %0d: the other completes with Missing Fused", variant));
+      end
+      check(consumed_of(1) == 3, $sformatf("two waits %0d: %0d slots consumed of 3", variant,
+                                           consumed_of(1)));
+      be_seen.delete();
+      cpl_seen.delete();
+      slot += 3;
+      qop_seen.delete();
+      refetch_seen.delete();
+    end
+    free_all_tags();
+
     // Across two fetches: the Write of the later one fails, then the Compare of the earlier
     sqe.cid = 16'hA7;
     second.cid = 16'hA8;
@@ -1269,6 +1344,7 @@ module tb_cmd;
         cpl_seen.size() == 1 && !cpl_seen[0].has_tag && cpl_seen[0].reserve
           && cpl_seen[0].cid == 16'h70 && cpl_seen[0].sq == '0 && cpl_seen[0].dw0 == 32'h0001_0100,
         "event: completes the oldest AER");
+    idle(4);
     check(ack_seen.size() == 1 && ack_seen[0] == 32'h0001_0100, "event: acknowledged to firmware");
     ack_seen.delete();
     cpl_seen.delete();
@@ -1279,6 +1355,7 @@ module tb_cmd;
     idle(6);
     check(cpl_seen.size() == 0, "event: masked type dropped");
     @(negedge clk);
+    lane_drop = 1'b1;
     fw_event_valid = 1'b1;
     fw_event = '{fn: '0, event_type: AerTypeNotice, event_info: 8'h02, log_page: 8'h04, unmask: 1'b0};
     @(negedge clk);
@@ -1286,6 +1363,9 @@ module tb_cmd;
     idle(6);
     check(cpl_seen.size() == 1 && cpl_seen[0].cid == 16'h71 && cpl_seen[0].dw0 == 32'h0004_0202,
           "event: firmware notice");
+    idle(10);
+    check(ack_seen.size() == 0, "event: acknowledged although its entry was never written");
+    lane_drop = 1'b0;
     cpl_seen.delete();
     @(negedge clk);
     ctrl_reset = 1'b1;

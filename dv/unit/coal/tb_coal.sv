@@ -104,7 +104,10 @@ module tb_coal;
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
     else cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) $fatal(1, "tb_coal: watchdog expired at cycle %0d", cycle);
+    if (cycle > WatchdogCycles) begin
+      $display("tb_coal: %0d passed, %0d failed", tests_passed, tests_failed + 1);
+      $fatal(1, "tb_coal: watchdog expired at cycle %0d", cycle);
+    end
   end
 
   function automatic int tick_of(input longint c);
@@ -432,6 +435,21 @@ module tb_coal;
     drain();
     expect_count(5, sent0, 6, "defaults");
     finish_test("coal_defaults", fails_at_start);
+
+    // A vector never raised before starts with no entries counted
+    fails_at_start = checks_failed;
+    set_coalesce(2, 3, 200);
+    sent0 = m_sent[2 * VecPerFn + 5];
+    send(2 * VecPerFn + 5, 1);
+    drain();
+    expect_count(2 * VecPerFn + 5, sent0, 0, "first entry of a vector never written");
+    send(2 * VecPerFn + 5, 2);
+    drain();
+    expect_count(2 * VecPerFn + 5, sent0, 0, "three entries of a vector never written");
+    set_coalesce(2, 0, 0);
+    drain();
+    expect_count(2 * VecPerFn + 5, sent0, 1, "gathered entries after coalescing is off");
+    finish_test("coal_unwritten", fails_at_start);
 
     // Threshold of 4 entries, time far off
     fails_at_start = checks_failed;
