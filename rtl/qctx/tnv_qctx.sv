@@ -486,9 +486,20 @@ module tnv_qctx
       s3_sq.avail == ring_diff(
       s3_sq.tail, s3_sq.fetch_head, s3_sq.size_m1
   ));
+  // The count in flight is the slots fetched and not consumed plus the
+  // commands whose entries are not yet written
+  a_inflight_covers_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_valid && s3_sq_write && s3_sq.valid |->
+      32'(s3_sq.inflight) >= 32'(ring_diff(
+      s3_sq.fetch_head, s3_sq.cons_head, s3_sq.size_m1
+  )));
   a_inflight_within_tags :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s3_valid && s3_sq_write && s3_sq.valid |-> 32'(s3_sq.inflight) <= Cfg.num_tags);
+      s3_valid && s3_sq_write && s3_sq.valid |->
+      32'(s3_sq.inflight) - 32'(ring_diff(
+      s3_sq.fetch_head, s3_sq.cons_head, s3_sq.size_m1
+  )) <= Cfg.num_tags);
   a_fetched_within_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
       s3_valid && s3_sq_write && s3_sq.valid |->
@@ -511,6 +522,28 @@ module tnv_qctx
       32'(s2_cq_fwd.credit) + 32'(ring_diff(
       s2_cq_fwd.tail, s2_cq_fwd.head, s2_cq_fwd.size_m1
   )) < 32'(s2_cq_fwd.size_m1));
+  a_inflight_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_op.op == QopFetch && s2_res.err == QerrNone |->
+      32'(s2_sq_fwd.inflight) + 2 * 32'(s2_res.count) < 2 ** FlightW);
+  a_inflight_consume_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_op.op == QopConsume && s2_sq_fwd.valid |->
+      32'(s2_op.value) <= 32'(s2_sq_fwd.inflight));
+  a_inflight_rewind_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_op.op == QopRewind && s2_res.err == QerrNone |->
+      32'(s2_sq_fwd.inflight) >= 2);
+  a_post_before_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_op.op == QopPost && s2_sq_fwd.valid && s2_cq_fwd.valid |->
+      32'(s2_sq_fwd.inflight) > 32'(ring_diff(
+      s2_sq_fwd.fetch_head, s2_sq_fwd.cons_head, s2_sq_fwd.size_m1
+  )));
+  a_delete_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_valid && s2_op.op == QopDeleteSq && s2_res.err == QerrNone |->
+      s2_sq_fwd.inflight == '0);
   a_consume_fetched :
   assert property (@(posedge clk) disable iff (!rst_n)
       s2_valid && s2_op.op == QopConsume && s2_sq_fwd.valid |->

@@ -176,7 +176,7 @@ module tnv_qctx_exec
           wrap_split = fetch_split;
           sq_next.fetch_head = ring_add_small(sq.fetch_head, fetch_count, sq.size_m1);
           sq_next.avail = sub_small(sq.avail, fetch_count);
-          sq_next.inflight = FlightW'(add_small(QptrW'(sq.inflight), fetch_count));
+          sq_next.inflight = flight_add(sq.inflight, fetch_count);
           cq_next.credit = sub_small(cq.credit, fetch_count);
           sq_write = 1'b1;
           cq_write = 1'b1;
@@ -188,6 +188,7 @@ module tnv_qctx_exec
           err = QerrNoQueue;
         end else begin
           sq_next.cons_head = ring_add(sq.cons_head, op.value, sq.size_m1);
+          sq_next.inflight = sq.inflight - FlightW'(op.value);
           sqhd = sq_next.cons_head;
           sq_write = 1'b1;
         end
@@ -201,7 +202,7 @@ module tnv_qctx_exec
         end else begin
           sq_next.fetch_head = op.value;
           sq_next.avail = sq.avail + 1'b1;
-          sq_next.inflight = sq.inflight - 1'b1;
+          sq_next.inflight = sq.inflight - FlightW'(2);
           cq_next.credit = cq.credit + 1'b1;
           sq_write = 1'b1;
           cq_write = 1'b1;
@@ -217,7 +218,6 @@ module tnv_qctx_exec
           sqhd = sq.cons_head;
           post_fields = 1'b1;
           sq_next.inflight = sq.inflight - 1'b1;
-          count = QcntW'(sq_next.inflight);
           cq_next.tail = ring_add_small(cq.tail, FetchW'(1), cq.size_m1);
           if (cq.tail == cq.size_m1) cq_next.phase = !cq.phase;
           sq_write = 1'b1;
@@ -316,6 +316,12 @@ module tnv_qctx_exec
         err = QerrNoEffect;
       end
     endcase
+
+    // Results that lower the in-flight count report it. The write enable
+    // marks success here, and is far earlier than the error code.
+    if (op.op inside {QopConsume, QopRewind, QopPost} && sq_write) begin
+      count = QcntW'(sq_next.inflight);
+    end
   end
 
   // State fields of the result, shown only for contexts the requester may see

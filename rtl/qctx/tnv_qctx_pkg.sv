@@ -5,7 +5,9 @@ package tnv_qctx_pkg;
   // Queues are page aligned, so we keep only the page number of the base
   localparam int unsigned PageW = 12;
   localparam int unsigned QbaseW = HaddrW - PageW;
-  localparam int unsigned FlightW = TagW + 1;
+  // Each fetched SQE counts twice in flight, once until its entry is written and
+  // once until its CONSUME is taken, so a Delete passes neither
+  localparam int unsigned FlightW = TagW + 2;
   localparam int unsigned AttachW = QidW + 1;
   localparam int unsigned FetchW = 4;
   localparam int unsigned BlockW = 3;
@@ -126,6 +128,15 @@ package tnv_qctx_pkg;
     low = {1'b0, x[FetchW-1:0]} + {1'b0, n};
     high = x[QptrW-1:FetchW] + 1'b1;
     return low[FetchW] ? {high, low[FetchW-1:0]} : {x[QptrW-1:FetchW], low[FetchW-1:0]};
+  endfunction
+
+  // An in-flight count raised by twice a fetch count: the fetch count is
+  // added one bit up, in the same way
+  function automatic logic [FlightW-1:0] flight_add(input logic [FlightW-1:0] x,
+                                                    input logic [FetchW-1:0] n);
+    logic [FlightW-2:0] half;
+    half = (FlightW - 1)'(add_small(QptrW'(x[FlightW-1:1]), n));
+    return {half, x[0]};
   endfunction
 
   function automatic logic [QptrW-1:0] sub_small(input logic [QptrW-1:0] x,

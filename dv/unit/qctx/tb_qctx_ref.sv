@@ -74,6 +74,12 @@ package tb_qctx_ref_pkg;
       return fwd(sqs[q].cons_head, sqs[q].fetch_head, sqs[q].size);
     endfunction
 
+    // The count in flight: commands whose entries are not yet written plus
+    // slots fetched and not yet consumed
+    function int flight(int q);
+      return sqs[q].inflight + unconsumed(q);
+    endfunction
+
     function bit sq_addressed(tnv_qop_e op);
       return !(op inside {QopCqDoorbell, QopCreateCq, QopDeleteCq});
     endfunction
@@ -164,6 +170,7 @@ package tb_qctx_ref_pkg;
           else begin
             sqs[q].cons_head = (sqs[q].cons_head + int'(op.value)) % sqs[q].size;
             res.sqhd = QptrW'(sqs[q].cons_head);
+            res.count = QcntW'(flight(q));
           end
         end
 
@@ -176,6 +183,7 @@ package tb_qctx_ref_pkg;
             sqs[q].fetch_head = int'(op.value);
             sqs[q].inflight -= 1;
             cqs[c].credit += 1;
+            res.count = QcntW'(flight(q));
           end
         end
 
@@ -190,7 +198,7 @@ package tb_qctx_ref_pkg;
             res.ien = cqs[c].ien;
             res.fn = FnW'(sqs[q].fn);
             sqs[q].inflight -= 1;
-            res.count = QcntW'(sqs[q].inflight);
+            res.count = QcntW'(flight(q));
             cqs[c].tail += 1;
             if (cqs[c].tail == cqs[c].size) begin
               cqs[c].tail  = 0;
@@ -252,9 +260,9 @@ package tb_qctx_ref_pkg;
 
         QopDeleteSq: begin
           if (!sqs[q].valid) res.err = QerrNoQueue;
-          else if (sqs[q].inflight != 0) begin
+          else if (flight(q) != 0) begin
             res.err = QerrInUse;
-            res.count = QcntW'(sqs[q].inflight);
+            res.count = QcntW'(flight(q));
             sqs[q].deleting = 1;
           end else begin
             sqs[q].valid = 0;
