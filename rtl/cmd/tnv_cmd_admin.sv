@@ -2,8 +2,8 @@
 // at a time: Create and Delete I/O SQ and CQ through queue context operations,
 // Get and Set Features for the features kept here, and Abort, whose target is
 // searched for by tnv_rst. A Delete I/O SQ marks the SQ deleting, has its live
-// commands killed, and is parked in its SQ's own place until the SQ's last POST
-// if commands remain, so a long drain never blocks the admin commands behind it.
+// commands killed, and is parked in its SQ's own place until the SQ's count in
+// flight reaches zero, so a long drain never blocks the admin commands behind it.
 module tnv_cmd_admin
   import tnv_pkg::*;
   import tnv_cmd_pkg::*;
@@ -113,7 +113,7 @@ module tnv_cmd_admin
   logic [Cfg.num_fn-1:0] park_fn_busy;
   logic park_enter;
   logic park_leave;
-  logic park_post_seen;
+  logic park_zero_seen;
   logic mark;
   logic unmark;
 
@@ -515,19 +515,20 @@ module tnv_cmd_admin
     end
   end
 
-  // The SQ's last POST can come while its kill search runs, before the
+  // The SQ's count can reach zero while its kill search runs, before the
   // Delete is parked
-  logic last_post;
+  logic flight_zero;
 
-  assign last_post = qres_valid && qres.op == QopPost && qres.sq == qop.sq && qres.count == '0;
+  assign flight_zero = qres_valid && qres.op inside {QopPost, QopConsume, QopRewind}
+      && qres.err == QerrNone && qres.sq == qop.sq && qres.count == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      park_post_seen <= 1'b0;
+      park_zero_seen <= 1'b0;
     end else if (state == StWait) begin
-      park_post_seen <= 1'b0;
-    end else if ((state == StKill || state == StKillWait) && last_post) begin
-      park_post_seen <= 1'b1;
+      park_zero_seen <= 1'b0;
+    end else if ((state == StKill || state == StKillWait) && flight_zero) begin
+      park_zero_seen <= 1'b1;
     end
   end
 
@@ -572,7 +573,7 @@ module tnv_cmd_admin
       .enter_tag(cur.tag),
       .enter_fn(cur.fn),
       .enter_qid(QidW'(cur.cdw10[15:0])),
-      .enter_ready(park_post_seen || last_post),
+      .enter_ready(park_zero_seen || flight_zero),
       .enter_reset(cur_fn_resetting),
       .any_ready(park_any_ready),
       .take(state == StIdle && park_any_ready),
@@ -733,6 +734,24 @@ module tnv_cmd_admin
       kill_req_valid && !kill_req_ready |=> kill_req_valid && $stable(
       kill_req
   ));
+
+  // A Delete I/O SQ succeeds only after a DELETE SQ without error, which the
+  // queue context gives only at an in-flight count of zero
+  logic delete_done_ref;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delete_done_ref <= 1'b0;
+    end else if (state == StIdle) begin
+      delete_done_ref <= 1'b0;
+    end else if (result && qop.op == QopDeleteSq && qres.err == QerrNone) begin
+      delete_done_ref <= 1'b1;
+    end
+  end
+
+  a_delete_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && cur.opc == OpcDeleteIoSq && cpl_req.status == '0 |-> delete_done_ref);
 `endif
 
 endmodule

@@ -1,8 +1,9 @@
 // Parked Delete I/O SQ commands of the admin executor, one place per I/O SQ,
 // so a Delete never waits for room and a function's parked Deletes hold back
-// no other function. A parked Delete becomes ready at its SQ's last POST, or
-// when its function is reset. A reset sweeps the function's own range of SQs
-// one per cycle, which keeps the reset pulse off a compare per SQ.
+// no other function. A parked Delete becomes ready when a POST, CONSUME or
+// REWIND result brings its SQ's count in flight to zero, or when its function
+// is reset. A reset sweeps the function's own range of SQs one per cycle,
+// which keeps the reset pulse off a compare per SQ.
 module tnv_cmd_admin_park
   import tnv_pkg::*;
 #(
@@ -17,7 +18,7 @@ module tnv_cmd_admin_park
     input tnv_be_fn_t fn_map[Cfg.num_fn],
     /* verilator lint_on UNUSEDSIGNAL */
     input logic qres_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // only POST results are watched
+    /* verilator lint_off UNUSEDSIGNAL */  // only the results that lower a count are watched
     input tnv_qres_t qres,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -61,14 +62,15 @@ module tnv_cmd_admin_park
 
   // I/O SQ index of the global queue numbers
   logic [IoIdxW-1:0] enter_idx;
-  logic [IoIdxW-1:0] post_idx;
-  logic post_io;
-  logic last_post;
+  logic [IoIdxW-1:0] flight_idx;
+  logic flight_io;
+  logic flight_zero;
 
   assign enter_idx = IoIdxW'(enter_sq - QidW'(Cfg.num_fn));
-  assign post_idx  = IoIdxW'(qres.sq - QidW'(Cfg.num_fn));
-  assign post_io   = (32'(qres.sq) >= Cfg.num_fn) && (32'(qres.sq) < Cfg.num_q);
-  assign last_post = qres_valid && qres.op == QopPost && qres.count == '0 && post_io;
+  assign flight_idx = IoIdxW'(qres.sq - QidW'(Cfg.num_fn));
+  assign flight_io = (32'(qres.sq) >= Cfg.num_fn) && (32'(qres.sq) < Cfg.num_q);
+  assign flight_zero = qres_valid && qres.op inside {QopPost, QopConsume, QopRewind}
+      && qres.err == QerrNone && qres.count == '0 && flight_io;
 
   // Commands of the parked Deletes
   park_word_t enter_word;
@@ -149,7 +151,7 @@ module tnv_cmd_admin_park
       park_ready <= '0;
       park_reset <= '0;
     end else begin
-      if (last_post && park_valid[post_idx]) park_ready[post_idx] <= 1'b1;
+      if (flight_zero && park_valid[flight_idx]) park_ready[flight_idx] <= 1'b1;
       if (sweep_busy && 32'(sweep_idx) < NumIo && park_valid[sweep_idx]) begin
         park_ready[sweep_idx] <= 1'b1;
         park_reset[sweep_idx] <= 1'b1;

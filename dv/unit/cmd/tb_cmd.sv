@@ -1182,6 +1182,94 @@ module tb_cmd;
     qop_seen.delete();
     free_all_tags();
 
+    // A Delete waits for the CONSUME of a command that the back end ran. Two
+    // CONSUMEs of SQ 5 fill the operation queue, so the Delete's DELETE SQ
+    // passes the Flush's CONSUME, which tnv_qctx then holds back.
+    run_admin(admin_sqe(OpcCreateIoSq, 16'h5F, {16'd15, 16'd1}, {16'd1, 13'h0, 2'b10, 1'b1}), 13);
+    if (ctl_seen.size() == 1) qres_pulse(QopCreateSq, QerrNone, 1, ctl_seen[0].tag);
+    idle(6);
+    cpl_seen.delete();
+    ctl_seen.delete();
+    kill_seen.delete();
+    be_seen.delete();
+    @(negedge clk);
+    qop_ready = 1'b0;
+    qop_seen.delete();
+    fetch_result(5, 0, 1, 1);
+    send_sqe(5, 0, io_sqe(OpcFlush, 16'hE1, 32'd1, 64'd0, 16'd0));
+    fetch_result(5, 1, 1, 0);
+    send_sqe(5, 1, io_sqe(OpcFlush, 16'hE2, 32'd1, 64'd0, 16'd0));
+    fetch_result(1, 0, 1, 0);
+    send_sqe(1, 0, io_sqe(OpcFlush, 16'hE3, 32'd1, 64'd0, 16'd0));
+    idle(10);
+    check(be_seen.size() == 3, "held CONSUME: Flushes sent to the back end");
+    run_admin(admin_sqe(OpcDeleteIoSq, 16'h60, {16'd0, 16'd1}, 32'h0), 14);
+    for (int i = 0; i < 3; i++) begin
+      @(negedge clk);
+      qop_ready = 1'b1;
+      @(negedge clk);
+      qop_ready = 1'b0;
+      idle(2);
+    end
+    check(ctl_seen.size() == 1 && ctl_seen[0].op == QopDeleteSq && consumed_of(1) == 0,
+          "held CONSUME: DELETE SQ ahead of the Flush's CONSUME");
+    // Fetched and neither consumed nor written: two in the count
+    if (ctl_seen.size() == 1) begin
+      @(negedge clk);
+      qres_valid = 1'b1;
+      qres = '0;
+      qres.src = QsrcCmd;
+      qres.op = QopDeleteSq;
+      qres.err = QerrInUse;
+      qres.sq = QidW'(1);
+      qres.count = QcntW'(2);
+      qres.tag = ctl_seen[0].tag;
+      @(negedge clk);
+      qres_valid = 1'b0;
+    end
+    ctl_seen.delete();
+    idle(12);
+    check(kill_seen.size() == 1 && kill_seen[0].kind == KillSqDelete, "held CONSUME: search asked");
+    // The Flush's entry is written while its CONSUME still waits
+    @(negedge clk);
+    qres_valid = 1'b1;
+    qres = '0;
+    qres.src = QsrcCpl;
+    qres.op = QopPost;
+    qres.sq = QidW'(1);
+    qres.count = QcntW'(1);
+    @(negedge clk);
+    qres_valid = 1'b0;
+    idle(20);
+    check(ctl_seen.size() == 0 && cpl_seen.size() == 0 && consumed_of(1) == 0,
+          "held CONSUME: Delete went on before the CONSUME was taken");
+    @(negedge clk);
+    qop_ready = 1'b1;
+    idle(6);
+    check(consumed_of(1) == 1, "held CONSUME: CONSUME taken");
+    check(ctl_seen.size() == 0 && cpl_seen.size() == 0,
+          "held CONSUME: Delete went on before the CONSUME's result");
+    @(negedge clk);
+    qres_valid = 1'b1;
+    qres = '0;
+    qres.src = QsrcCmd;
+    qres.op = QopConsume;
+    qres.sq = QidW'(1);
+    qres.count = '0;
+    @(negedge clk);
+    qres_valid = 1'b0;
+    idle(12);
+    check(ctl_seen.size() == 1 && ctl_seen[0].op == QopDeleteSq, "held CONSUME: DELETE SQ again");
+    if (ctl_seen.size() == 1) qres_pulse(QopDeleteSq, QerrNone, 1, ctl_seen[0].tag);
+    idle(6);
+    check(cpl_seen.size() == 1 && cpl_seen[0].status == '0, "held CONSUME: Delete completes");
+    cpl_seen.delete();
+    ctl_seen.delete();
+    kill_seen.delete();
+    qop_seen.delete();
+    be_seen.delete();
+    free_all_tags();
+
     // Admin: features
     run_admin(admin_sqe(OpcGetFeatures, 16'h61, {21'h0, 3'd0, FidNumQueues}, 32'h0), 8);
     check(cpl_seen.size() == 1 && cpl_seen[0].status == '0 && cpl_seen[0].dw0 == 32'h003F_003F,
