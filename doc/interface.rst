@@ -1556,9 +1556,15 @@ Delete I/O Submission Queue (00h)
    doorbells to it raise Invalid Doorbell Register. Each of its commands in
    flight that has not started its transfer completes with Command Aborted
    due to SQ Deletion, and the others run to their own CQE.
-   The Delete completes with success after the SQ's last CQE. Deletes that
+   The Delete completes with success only once every command fetched from
+   the SQ has both its CQE written and its CONSUME taken by the queue
+   context, so the SQ's consumed head has moved past every slot fetched. No
+   CQE of the SQ and no move of its head comes after the Delete. Deletes that
    wait for their SQs hold up no other admin command, of their own function
-   or another, however many wait.
+   or another, however many wait. A Delete still waiting when its function
+   is reset completes with Command Abort Requested without waiting further.
+   Its CQE is dropped like every other CQE of the function (see `Controller
+   reset`_), its tag is freed, and the SQ goes with the function's queues.
 
 Delete I/O Completion Queue (04h)
    Invalid Queue Identifier for QID 0, QID above ``io_q_count`` or a CQ that
@@ -2042,8 +2048,7 @@ Completions of a deleting SQ
    A command of an SQ being deleted that the block completes itself (every
    command decoded after the Delete, an SQE whose reads failed, and a Compare
    whose partner never came) has its CQE written only after the consumed
-   head has moved past its slot. The Delete, which completes after the SQ's
-   last CQE, then never leaves a consumed head update behind it.
+   head has moved past its slot.
 
 Per-CQ stall
    A completion that finds its CQ without room waits in a stall of that CQ

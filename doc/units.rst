@@ -164,7 +164,8 @@ SQ and CQ.
      - ``sq``, ``limit`` = the arbiter's cap (burst left, tags, quota, at
        least 1), ``pair`` = take at least two entries or none
      - ``count`` SQEs from ``slot`` at host address ``addr``, with ``count``
-       CQ entries reserved and the SQ's in-flight count raised by ``count``.
+       CQ entries reserved and the SQ's in-flight count raised by twice
+       ``count``.
        ``count`` is at most 8, never crosses the wrap and never crosses an
        8-entry block, except a pair, which may cross the block. A pair at the
        wrap returns ``count`` = 2 with ``wrap_split`` set: the first SQE is at
@@ -174,19 +175,21 @@ SQ and CQ.
        ``sq_avail``, ``cq_credit``.
    * - ``QopConsume``
      - ``sq``, ``value`` = number of SQEs accepted
-     - consumed head (the SQHD) advanced; ``sqhd`` after.
+     - consumed head (the SQHD) advanced and the in-flight count lowered by
+       ``value``. ``sqhd`` and ``count`` after.
    * - ``QopRewind``
      - ``sq``, ``value`` = slot of the dropped fused first
      - when the fetch head is ``value + 1`` (mod size) the fetch head moves
-       back to ``value``, one CQ reservation and one in-flight count are
-       returned and ``err`` = ``QerrNone``. Otherwise nothing changes and
-       ``err`` = ``QerrNoEffect``.
+       back to ``value``, one CQ reservation and two in-flight counts are
+       returned, ``count`` gives the in-flight count after and ``err`` =
+       ``QerrNone``. Otherwise nothing changes and ``err`` =
+       ``QerrNoEffect``.
    * - ``QopPost``
      - ``sq``, ``tag``
      - one reservation used, CQ tail advanced, SQ in-flight count lowered.
        ``cq``, ``addr`` of the entry, ``slot`` = entry index, ``phase`` to
        write, ``sqhd`` = consumed head, ``vec``, ``ien``, ``fn``, ``count`` =
-       the SQ's commands still in flight.
+       the in-flight count after.
    * - ``QopReserve``
      - ``sq``
      - one CQ entry of the SQ's CQ reserved, or ``QerrCqFull`` with nothing
@@ -202,12 +205,12 @@ SQ and CQ.
        phase 1 and credit ``qsize_m1``.
    * - ``QopDeleteSq``
      - ``sq``
-     - ``QerrNoQueue`` if the SQ is not valid. With commands in flight the SQ
-       is marked deleting (fetches return nothing and doorbells to it are
-       invalid) and the result is ``QerrInUse`` with ``count`` = commands in
-       flight. With none it is made invalid and detached from its CQ.
-       ``tnv_cmd`` repeats the operation after the SQ's last POST, whose
-       ``count`` reports zero commands in flight.
+     - ``QerrNoQueue`` if the SQ is not valid. With a non-zero in-flight
+       count the SQ is marked deleting (fetches return nothing and doorbells
+       to it are invalid) and the result is ``QerrInUse`` with that
+       ``count``. At zero it is made invalid and detached from its CQ.
+       ``tnv_cmd`` repeats the operation after the POST, CONSUME or REWIND
+       whose ``count`` reports zero.
    * - ``QopDeleteCq``
      - ``cq``
      - ``QerrInUse`` when SQs are attached, else invalid.
@@ -219,6 +222,18 @@ SQ and CQ.
 
 CQ credit is the number of entries a CQ can still take: size minus one, minus
 posted entries not yet released by a CQ head doorbell, minus reservations.
+
+An SQ's in-flight count holds each fetched SQE twice, once until its entry is
+POSTed and once until a CONSUME has moved the consumed head past its slot. It
+is therefore the commands whose entries are not yet written plus the slots
+between the consumed head and the fetch head. For example, a Flush that the
+back end ends at once may be POSTed while its CONSUME still waits in
+``tnv_cmd``, and its SQ then still counts 1. A Delete I/O SQ completes only at
+zero, so no CONSUME of a deleted SQ is ever left on its way. SQEs that
+``tnv_cmd`` drops for a stopped function are never POSTed, so their counts
+stay until the function's CLEAR removes the SQ. A Delete that waits for such
+an SQ is released by the reset instead (see `Commands, grants and
+transfers`_).
 
 ``QopUnreserve`` (request ``sq``) gives one reservation of the SQ's CQ back
 without a completion. ``tnv_cmd`` issues it when it decodes an AER, whose
@@ -515,12 +530,13 @@ into its global queue number and the CID) and completes the Abort with DW0
 bit 0 clear when ``kill_rsp`` reports a hit. SQID 0 is the function's admin
 SQ, whose global number is the function's own. An SQID above the function's
 I/O queue count is not searched for. A Delete I/O SQ marks the SQ deleting
-once its checks pass. When its DELETE SQ operation finds commands in flight,
-it sends ``KillSqDelete`` and is parked after the answer, and a last POST that
-came during the search counts. From the mark on, every command of the SQ
-that ``tnv_cmd`` decodes completes with Command Aborted due to SQ Deletion and
-never reaches the back end, and the mark is removed when the Delete
-completes.
+once its checks pass. When its DELETE SQ operation finds a non-zero in-flight
+count, it sends ``KillSqDelete`` and is parked after the answer. The Delete
+runs DELETE SQ again once a POST, CONSUME or REWIND result of its SQ reports
+a count of zero, and such a result that came during the search counts. From
+the mark on, every command of the SQ that ``tnv_cmd`` decodes completes with
+Command Aborted due to SQ Deletion and never reaches the back end, and the
+mark is removed when the Delete completes.
 
 The executor checks queue ids and vectors against its own copies of the
 function ranges (``tnv_cmd_admin_range``), not against ``fn_map`` itself.
@@ -539,7 +555,7 @@ Every I/O SQ has its own place for a parked Delete (``tnv_cmd_admin_park``),
 so any number of Deletes can wait at once and none waits for room. The
 place holds the Delete's tag, function and QID in a RAM of one word per I/O
 SQ (512 words of 25 bits in the enterprise build) and a valid, ready and
-reset bit in flops. A parked Delete whose SQ has seen its last POST runs
+reset bit in flops. A parked Delete whose SQ's count has reached zero runs
 DELETE SQ again ahead of new admin commands, the lowest SQ first. A
 ``ctrl_reset`` of a function sweeps the function's own I/O queue range, one
 SQ a cycle, and every parked Delete found there completes with Command Abort
