@@ -16,7 +16,11 @@
 --   a Compare left alone by its REWIND on a deleting SQ takes the late buffer
 --   only, and when that is full the oldest completion there leaves without
 --   waiting for its CONSUME;
---   commands run by the movers complete without waiting for any CONSUME;
+--   commands run by the movers complete without waiting for any CONSUME, and
+--   may do so as soon as they are taken;
+--   the queue context counts each fetched SQE twice in flight, once until its
+--   entry is written and once until its CONSUME is applied, and the Delete
+--   completes only once that count is zero;
 --   a failed SQE read is read again, the consumed head waits at its slot, and
 --   CONSUME moves over the slots taken so far, in slot order.
 --
@@ -28,8 +32,11 @@
 --   completion with CID FFFFh are not reached;
 --   a second SQ, asynchronous events and controller reset, which the queue
 --   protocol model has;
---   timing: the queue context applies a CONSUME in the step that decides it,
+--   timing: a CONSUME reaches the queue context in the step that forms it,
+--   any number of steps after the take, which stands for its wait in tnv_cmd,
 --   and tnv_cmd's check of a REWIND a cycle late only delays the SQ;
+--   the Delete's kill search and its parked place: it may complete in any
+--   step once the count is zero;
 --   fetches of more than one SQE other than a pair fetch, and the doorbell and
 --   MSI-X simplifications of the queue protocol model.
 
@@ -41,15 +48,13 @@ const
   WRITE_DEPTH: 2;
   LATE_DEPTH: 1;
   FRONT_DEPTH: 1;
-  -- The movers take longer than a CONSUME, which the RTL relies on
-  MOVER_AFTER_CONSUME: true;
 
 type
   slot_t: 0 .. SQ_SIZE - 1;
   cq_slot_t: 0 .. CQ_SIZE - 1;
   cid_t: 0 .. NUM_CID - 1;
   credit_t: 0 .. CQ_SIZE - 1;
-  flight_t: 0 .. NUM_CID + SQ_SIZE;
+  flight_t: 0 .. 2 * (NUM_CID + SQ_SIZE);
   tally_t: 0 .. 16;
   read_index_t: 0 .. MAX_READS - 1;
   read_count_t: 0 .. MAX_READS;
@@ -172,7 +177,6 @@ var
 
   -- tnv_cmd
   cmd: array [cid_t] of cmd_t;
-  cmd_slot: array [cid_t] of slot_t;
   held: held_t;
   rewind: rewind_t;
   orphan: boolean;
@@ -341,7 +345,6 @@ begin
   accepted[c] := true;
   taken[s] := true;
   cmd[c] := CmdExec;
-  cmd_slot[c] := s;
 end;
 
 -- tnv_cmd completes a deleting SQ's command itself: late buffer first, then the
@@ -388,7 +391,6 @@ begin
   endif;
   sq_ctx.inflight := sq_ctx.inflight - 1;
   cmd[c] := CmdIdle;
-  undefine cmd_slot[c];
 end;
 
 procedure pop_late();
@@ -444,7 +446,6 @@ begin
     accepted[c] := false;
     data_seen[c] := false;
     cmd[c] := CmdIdle;
-    undefine cmd_slot[c];
   endfor;
   cq_ctx.tail := 0;
   cq_ctx.head := 0;
@@ -591,7 +592,7 @@ begin
     endif;
     push_read(sq_ctx.fetch_head, count, false);
     sq_ctx.fetch_head := slot_plus(sq_ctx.fetch_head, count);
-    sq_ctx.inflight := sq_ctx.inflight + count;
+    sq_ctx.inflight := sq_ctx.inflight + 2 * count;
     cq_ctx.credit := cq_ctx.credit - count;
     marked := false;
   endif;
@@ -760,6 +761,7 @@ begin
     unread_slot[h] := false;
     undefine sq_mem[h];
     h := next_slot(h);
+    sq_ctx.inflight := sq_ctx.inflight - 1;
   endwhile;
   sq_ctx.cons_head := h;
 end;
@@ -773,7 +775,7 @@ begin
   if sq_ctx.fetch_head = next_slot(rewind.slot) then
     assert held.valid & held.slot = rewind.slot "REWIND takes back a paired fused first";
     sq_ctx.fetch_head := rewind.slot;
-    sq_ctx.inflight := sq_ctx.inflight - 1;
+    sq_ctx.inflight := sq_ctx.inflight - 2;
     cq_ctx.credit := cq_ctx.credit + 1;
     clear_held();
     marked := !sq_ctx.deleting;
@@ -825,8 +827,7 @@ ruleset c: cid_t do
   end;
 
   rule "tnv_cpl posts a moved command"
-    cmd[c] = CmdMoved & write_count < WRITE_DEPTH &
-    (!MOVER_AFTER_CONSUME | consumed(cmd_slot[c]))
+    cmd[c] = CmdMoved & write_count < WRITE_DEPTH
   ==>
   begin
     post(c, true);
@@ -871,7 +872,8 @@ begin
   pop_write();
 end;
 
--- The Delete completes after the SQ's last POST
+-- The Delete completes once every command of the SQ has its entry written and
+-- every slot fetched is consumed
 rule "Delete I/O SQ completes"
   sq_ctx.valid & sq_ctx.deleting & sq_ctx.inflight = 0
 ==>
@@ -935,7 +937,8 @@ invariant "CQ credit accounting"
   cq_ctx.credit + cq_posted() + fetched() = CQ_SIZE - 1;
 
 invariant "SQ in-flight count"
-  !sq_ctx.valid | sq_ctx.inflight = fetched();
+  !sq_ctx.valid |
+  sq_ctx.inflight = fetched() + sq_distance(sq_ctx.cons_head, sq_ctx.fetch_head);
 
 invariant "late completions wait for their CONSUME"
   forall i: late_index_t do i < late_count -> cmd[late[i].cid] = CmdLate endforall;
