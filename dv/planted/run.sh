@@ -37,6 +37,9 @@ run_row() {
     echo "TIMEOUT $id"
   elif [ $rc -ne 0 ] && grep -qE "$SIM_BUILD_ERROR" "$dir/run.log"; then
     echo "NOBUILD $id"
+  elif grep -qF "no test named $name" "$dir/run.log"; then
+    # The testbench fails a name it does not know, which is no catch
+    echo "NOTEST $id"
   elif grep -qE "$verdict" "$dir/run.log"; then
     echo "KILLED $id"
   elif [ $rc -ne 0 ]; then
