@@ -432,7 +432,7 @@ module tnv_qctx_formal
           s_sq_cons : assert (ram_sq[q].cons_head == u_ref.sq_state[q].cons_head);
           s_sq_cq : assert (ram_sq[q].cq == u_ref.sq_state[q].cq);
           s_sq_prio : assert (ram_sq[q].prio == u_ref.sq_state[q].prio);
-          s_sq_inflight : assert (ram_sq[q].inflight == u_ref.sq_state[q].inflight);
+          s_sq_inflight : assert (QcntW'(ram_sq[q].inflight) == flight(u_ref.sq_state[q]));
           s_sq_model_size : assert (u_ref.sq_state[q].size_m1 >= SizeM1Min &&
                                     u_ref.sq_state[q].size_m1 <= SizeM1Max);
           s_sq_model_cq : assert (32'(u_ref.sq_state[q].cq) < NumQ);
@@ -546,7 +546,7 @@ module tnv_qctx_formal
     return w.deleting == m.deleting && w.fn == m.fn && w.base == m.base[HaddrW-1:PageW] &&
         w.size_m1 == m.size_m1 && w.tail == m.tail && w.fetch_head == m.fetch_head &&
         w.cons_head == m.cons_head && w.cq == m.cq && w.prio == m.prio &&
-        w.inflight == m.inflight && QcntW'(w.avail) == used(m.tail, m.fetch_head, m.size_m1);
+        QcntW'(w.inflight) == flight(m) && QcntW'(w.avail) == used(m.tail, m.fetch_head, m.size_m1);
   endfunction
 
   function automatic logic cq_matches(input tnv_cq_ctx_t w, input tnv_ref_cq_t m);

@@ -43,6 +43,12 @@ package tnv_qctx_ref_pkg;
     return QcntW'(to) + size - QcntW'(from);
   endfunction
 
+  // The block's count in flight: commands whose entries are not yet written,
+  // which the model keeps, plus slots fetched and not yet consumed
+  function automatic logic [QcntW-1:0] flight(input tnv_ref_sq_t q);
+    return QcntW'(q.inflight) + used(q.fetch_head, q.cons_head, q.size_m1);
+  endfunction
+
   function automatic logic [QptrW-1:0] advance(input logic [QptrW-1:0] ptr, input logic [QcntW-1:0] n,
                                                input logic [QptrW-1:0] size_m1);
     logic [QcntW:0] sum;

@@ -176,6 +176,7 @@ module tnv_qctx_ref_step
           expect_ok = (seen_err != QerrNone);
         end else begin
           sq_new.cons_head = advance(sq_now.cons_head, QcntW'(op.value), sq_now.size_m1);
+          expect_count = flight(sq_new);
           check_sqhd = 1'b1;
           expect_sqhd = sq_new.cons_head;
           sq_shown = 1'b1;
@@ -194,6 +195,7 @@ module tnv_qctx_ref_step
         end else begin
           sq_new.fetch_head = op.value;
           sq_new.inflight = sq_now.inflight - 1'b1;
+          expect_count = flight(sq_new);
           cq_new.reserved = cq_now.reserved - 1'b1;
         end
         sq_shown = sq_now.valid;
@@ -216,7 +218,7 @@ module tnv_qctx_ref_step
           check_sqhd = 1'b1;
           expect_sqhd = sq_now.cons_head;
           sq_new.inflight = sq_now.inflight - 1'b1;
-          expect_count = QcntW'(sq_new.inflight);
+          expect_count = flight(sq_new);
           cq_new.tail = advance(cq_now.tail, QcntW'(1), cq_now.size_m1);
           cq_new.reserved = cq_now.reserved - 1'b1;
           if (cq_now.tail == cq_now.size_m1) cq_new.phase = !cq_now.phase;
@@ -289,9 +291,9 @@ module tnv_qctx_ref_step
       QopDeleteSq: begin
         if (!sq_now.valid) begin
           expect_err = QerrNoQueue;
-        end else if (sq_now.inflight != '0) begin
+        end else if (flight(sq_now) != '0) begin
           expect_err = QerrInUse;
-          expect_count = QcntW'(sq_now.inflight);
+          expect_count = flight(sq_now);
           sq_new.deleting = 1'b1;
           sq_shown = 1'b1;
           cq_shown = cq_now.valid;
