@@ -1674,6 +1674,19 @@ wraps. A status the block makes has More 0, CRD 00b and DNR as listed in
 commands may come in any order, within one SQ and across SQs, and no entry is
 ever written into a full CQ.
 
+Every CQE is written in bounded time. Counted from the cycle in which the
+completion engine takes a completion into one of its eight slots, the host
+write channel takes its CQE at most 48 cycles later, or 61 cycles for an AER
+completion, which runs a RESERVE before its POST. The bound holds while the
+function stays enabled and ready, the queue contexts and the host write
+channel take every operation and write in the cycle they are offered, and
+the completion's RESERVE and POST succeed. It leaves out the cycles in which
+the entry port is held for a CQE with interrupts enabled because the MSI-X
+request queue (four requests) is full. Entries of every CQ wait in those
+cycles. How long the queue stays full depends on coalescing fills, MSI-X
+table accesses and FLR clears, and no bound is given for it. The ``cpl_live``
+proof of ``make formal`` shows the bound with interrupts enabled on any CQ.
+
 Interrupts
 ----------
 

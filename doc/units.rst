@@ -1019,6 +1019,16 @@ requests at once, which leaves four for tagged completions. A lane costs 86
 flops (the request's 73 bits, a CQ number and three state bits), 2,752 for
 the 32 functions of the enterprise build.
 
+Entries go to the host write channel in round-robin order over the slots,
+after any MSI-X message. An entry with interrupts enabled also hands its
+vector to the interrupt request register in the same cycle. When its turn
+comes while that register is still full, the grant stays on its slot, and
+no other entry is written, until the register frees or the entry is dropped.
+The arbiter therefore never passes such an entry over, which gives the bound
+in the interface specification. The cost is that entries without interrupts
+wait too while the MSI-X request queue is full, for instance during a
+coalescing fill of up to 577 cycles in the enterprise build.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 14 64

@@ -192,6 +192,9 @@ module tnv_cpl
   logic [NumSlots-1:0] ent_grant;
   logic [SlotW-1:0] ent_slot;
   logic ent_any;
+  logic ent_write;
+  logic irq_hold_q;
+  logic [SlotW-1:0] irq_hold_slot_q;
   logic hwr_free;
   logic hwr_valid_q;
   tnv_hwr_req_t hwr_q;
@@ -522,10 +525,15 @@ module tnv_cpl
   assign msg_ready = hwr_free;
   assign raise_free = !raise_valid_q || raise_ready;
 
+  // An entry that raises an interrupt takes its turn whether or not the
+  // interrupt request register is free. If it is not, the grant holds on that
+  // slot, and no other entry is granted, until the register frees or the
+  // entry is dropped. Without the hold the arbiter could pass such an entry
+  // over for as long as the MSI-X request queue stays full.
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
       ent_cand[s] = (st[s] == SlotEntry) && !dead[s] && hwr_free && !msg_valid
-                    && (!ien[s] || raise_free);
+                    && (!irq_hold_q || irq_hold_slot_q == SlotW'(s));
     end
   end
 
@@ -535,11 +543,25 @@ module tnv_cpl
       .clk(clk),
       .rst_n(rst_n),
       .req(ent_cand),
-      .advance(1'b1),
+      .advance(ent_write),
       .grant(ent_grant),
       .grant_idx(ent_slot),
       .grant_valid(ent_any)
   );
+
+  assign ent_write = ent_any && (!ien[ent_slot] || raise_free);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_hold_q <= 1'b0;
+      irq_hold_slot_q <= '0;
+    end else if (irq_hold_q) begin
+      if (ent_write || dead[irq_hold_slot_q]) irq_hold_q <= 1'b0;
+    end else begin
+      irq_hold_q <= ent_any && !ent_write;
+      irq_hold_slot_q <= ent_slot;
+    end
+  end
 
   // Queue id of the result's slot as its function numbers it, kept with the
   // POST result so that the entry path does not subtract
@@ -563,7 +585,7 @@ module tnv_cpl
       raise_vec_q <= '0;
       raise_fn_q <= '0;
     end else if (raise_free) begin
-      raise_valid_q <= ent_any && ien[ent_slot];
+      raise_valid_q <= ent_write && ien[ent_slot];
       raise_vec_q <= vec[ent_slot];
       raise_fn_q <= fn[ent_slot];
     end
@@ -574,7 +596,7 @@ module tnv_cpl
       hwr_valid_q <= 1'b0;
       hwr_q <= '0;
     end else if (hwr_free) begin
-      hwr_valid_q <= msg_valid || ent_any;
+      hwr_valid_q <= msg_valid || ent_write;
       if (msg_valid) begin
         hwr_q <= msg;
       end else begin
@@ -674,7 +696,7 @@ module tnv_cpl
           end
           SlotEntry: begin
             if (dead[s]) st[s] <= SlotFree;
-            else if (ent_grant[s]) st[s] <= SlotFree;
+            else if (ent_grant[s] && ent_write) st[s] <= SlotFree;
           end
           default: st[s] <= SlotFree;
         endcase
@@ -801,6 +823,14 @@ module tnv_cpl
   assert property (@(posedge clk) disable iff (!rst_n)
       raise_valid_q && !raise_ready |=> raise_valid_q && $stable(
       {raise_vec_q, raise_fn_q}
+  ));
+  a_irq_hold_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_hold_q |-> st[irq_hold_slot_q] == SlotEntry && ien[irq_hold_slot_q]);
+  a_irq_hold_until_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_hold_q && !dead[irq_hold_slot_q] && !raise_free |=> irq_hold_q && $stable(
+      irq_hold_slot_q
   ));
   a_result_expected :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_res |-> order_valid);
