@@ -4,6 +4,7 @@ module tb_cpl;
 
   localparam tnv_cfg_t Cfg = TNV_CLIENT;
   localparam int NumCq = 4;
+  localparam int NumVecUsed = 16;
   localparam int CqSize = 16;
   localparam int ResultLatency = 5;
   localparam int WatchdogCycles = 200000;
@@ -63,8 +64,13 @@ module tb_cpl;
   logic [15:0] coalesce[Cfg.num_fn];
   logic [Cfg.num_vec-1:0] vec_cd;
 
-  assign coalesce = '{default: '0};
-  assign vec_cd   = '0;
+  logic [15:0] coal_setting;
+  logic cd_all;
+
+  for (genvar f = 0; f < Cfg.num_fn; f++) begin : g_coal
+    assign coalesce[f] = coal_setting;
+  end
+  assign vec_cd = {Cfg.num_vec{cd_all}};
 
   tnv_cpl #(
       .Cfg(Cfg)
@@ -172,6 +178,7 @@ module tb_cpl;
     logic [15:0] sqhd;
     logic phase;
     logic [TagW-1:0] tag;
+    int vec;
   } posted_t;
 
   result_t results[$];
@@ -185,6 +192,7 @@ module tb_cpl;
   int qop_ready_pct;
   int posts_seen;
   int reserves_seen;
+  bit spread_vec;
 
   function automatic int cq_credit(input int c);
     return CqSize - 1 - cq_used[c] - cq_reserved[c];
@@ -193,6 +201,7 @@ module tb_cpl;
   function automatic tnv_qres_t apply_op(input tnv_qop_t op);
     tnv_qres_t r;
     int c;
+    int v;
     r = '0;
     r.src = QsrcCpl;
     r.op = op.op;
@@ -226,10 +235,12 @@ module tb_cpl;
       r.slot = QptrW'(cq_tail[c]);
       r.phase = cq_phase[c];
       r.sqhd = sq_head[c];
-      r.vec = VecW'(c);
+      v = spread_vec ? posts_seen % NumVecUsed : c;
+      r.vec = VecW'(v);
       r.ien = cq_ien[c];
       r.fn = '0;
-      posted[r.addr] = '{cq: c, sq: op.sq, sqhd: sq_head[c], phase: cq_phase[c], tag: op.tag};
+      posted[r.addr] = '{cq: c, sq: op.sq, sqhd: sq_head[c], phase: cq_phase[c], tag: op.tag,
+                         vec: v};
       cq_used[c]++;
       cq_tail[c]++;
       if (cq_tail[c] == CqSize) begin
@@ -291,14 +302,14 @@ module tb_cpl;
   int tags_freed;
   int cqes_seen;
   int msgs_seen;
-  int msg_expect[NumCq];
-  bit pend_model[NumCq];
-  bit vec_masked[NumCq];
+  int msg_expect[NumVecUsed];
+  bit pend_model[NumVecUsed];
+  bit vec_masked[NumVecUsed];
   bit msix_on;
   bit fn_masked;
   bit auto_release;
   int hwr_ready_pct;
-  logic [31:0] msg_data[NumCq];
+  logic [31:0] msg_data[NumVecUsed];
 
   tnv_cpl_req_t cmd_q[$];
   tnv_cpl_req_t be_q[$];
@@ -372,6 +383,70 @@ module tb_cpl;
     end
   end
 
+  // Requests taken in the cycle in which their tag table entry is written
+  int same_cycle_takes;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      same_cycle_takes <= 0;
+    end else if (tagtab_valid && ((cmd_cpl_valid && cmd_cpl_ready && cmd_cpl.has_tag &&
+                                   cmd_cpl.tag == tagtab.tag) ||
+                                  (be_cpl_valid && be_cpl_ready && be_cpl.has_tag &&
+                                   be_cpl.tag == tagtab.tag))) begin
+      same_cycle_takes <= same_cycle_takes + 1;
+    end
+  end
+
+  // Entry bound of the interface specification, counted from the cycle a
+  // request enters its slot to the cycle the host takes its entry, leaving
+  // out cycles in which the entry grant waits for the interrupt request
+  // register. A request that needs a RESERVE has a longer bound.
+  localparam int EntryBound = 48;
+  localparam int ReserveEntryBound = 61;
+
+  bit bound_on;
+  bit slot_on[8];
+  bit slot_resv[8];
+  int slot_age[8];
+  int bound_entries;
+  int bound_largest;
+  int irq_wait_cycles;
+  logic irq_wait;
+
+  assign irq_wait = dut.irq_hold_q && !dut.raise_free;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < 8; s++) slot_on[s] = 1'b0;
+      bound_entries = 0;
+      bound_largest = 0;
+      irq_wait_cycles = 0;
+    end else begin
+      if (irq_wait) irq_wait_cycles++;
+      for (int s = 0; s < 8; s++) begin
+        if (slot_on[s] && !irq_wait) slot_age[s]++;
+      end
+      if (dut.ent_write && slot_on[int'(dut.ent_slot)]) begin
+        int s;
+        s = int'(dut.ent_slot);
+        // The host takes the entry in the next cycle
+        check(slot_age[s] <= (slot_resv[s] ? ReserveEntryBound : EntryBound),
+              $sformatf("entry of slot %0d taken after %0d counted cycles", s, slot_age[s]));
+        if (slot_age[s] > bound_largest) bound_largest = slot_age[s];
+        bound_entries++;
+        slot_on[s] = 1'b0;
+      end
+      for (int s = 0; s < 8; s++) begin
+        if (slot_on[s] && dut.st[s] == 0) slot_on[s] = 1'b0;
+      end
+      if (dut.admit && bound_on) begin
+        slot_on[int'(dut.free_idx)] = 1'b1;
+        slot_resv[int'(dut.free_idx)] = dut.in_req.reserve;
+        slot_age[int'(dut.free_idx)] = 0;
+      end
+    end
+  end
+
   // Host write sink and checker
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -429,8 +504,8 @@ module tb_cpl;
     check(e.status == x.req.status, "status");
     check(w.fn == '0, "entry function");
     if (cq_ien[p.cq] && msix_on) begin
-      if (fn_masked || vec_masked[p.cq]) pend_model[p.cq] = 1'b1;
-      else msg_expect[p.cq]++;
+      if (fn_masked || vec_masked[p.vec]) pend_model[p.vec] = 1'b1;
+      else msg_expect[p.vec]++;
     end
     if (auto_release) release_cq(p.cq, 1);
   endfunction
@@ -439,7 +514,7 @@ module tb_cpl;
     int v;
     msgs_seen++;
     v = int'((w.addr - MsgBase) >> 4);
-    if (v < 0 || v >= NumCq || w.addr != MsgBase + 64'(v) * 16) begin
+    if (v < 0 || v >= NumVecUsed || w.addr != MsgBase + 64'(v) * 16) begin
       checks_failed++;
       $error("tb_cpl: message to unexpected address %h", w.addr);
       return;
@@ -552,7 +627,7 @@ module tb_cpl;
   endtask
 
   function automatic bit all_messages_done();
-    for (int v = 0; v < NumCq; v++) if (msg_expect[v] != 0) return 1'b0;
+    for (int v = 0; v < NumVecUsed; v++) if (msg_expect[v] != 0) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -618,11 +693,17 @@ module tb_cpl;
       cq_phase[c] = 1'b1;
       cq_ien[c] = 1'b1;
       sq_head[c] = 16'(c * 3 + 1);
-      msg_data[c] = 32'hD000 + 32'(c);
-      msg_expect[c] = 0;
-      pend_model[c] = 1'b0;
-      vec_masked[c] = 1'b1;
     end
+    for (int v = 0; v < NumVecUsed; v++) begin
+      msg_data[v] = 32'hD000 + 32'(v);
+      msg_expect[v] = 0;
+      pend_model[v] = 1'b0;
+      vec_masked[v] = 1'b1;
+    end
+    coal_setting = '0;
+    cd_all = 1'b0;
+    spread_vec = 1'b0;
+    bound_on = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -632,7 +713,7 @@ module tb_cpl;
 
     // MSI-X table set-up; the first access waits for the reset sweep
     fails_at_start = checks_failed;
-    for (int v = 0; v < NumCq; v++) begin
+    for (int v = 0; v < NumVecUsed; v++) begin
       mmio_write(16'h4000 + 16'(v * 16), MsgBase[31:0] + 32'(v * 16));
       mmio_write(16'h4004 + 16'(v * 16), MsgBase[63:32]);
       mmio_write(16'h4008 + 16'(v * 16), msg_data[v]);
@@ -640,7 +721,7 @@ module tb_cpl;
       check(rd == 32'h1, "vector control resets masked");
       set_mask(v, 1'b0);
     end
-    for (int v = 0; v < NumCq; v++) begin
+    for (int v = 0; v < NumVecUsed; v++) begin
       mmio_read(16'h4000 + 16'(v * 16), rd);
       check(rd == MsgBase[31:0] + 32'(v * 16), "address low readback");
       mmio_read(16'h4004 + 16'(v * 16), rd);
@@ -668,10 +749,57 @@ module tb_cpl;
 
     // Tag table written in the cycle of the request
     fails_at_start = checks_failed;
-    for (int i = 0; i < 8; i++) complete_cmd(1, 1'b0, 1'b1);
+    n = same_cycle_takes;
+    for (int i = 0; i < 32; i++) complete_cmd(1 + (i % 3), i[1], 1'b1);
     wait_idle();
     check(by_tag.num() == 0, "completions missing with same-cycle tag table write");
+    $display("tb_cpl: %0d requests taken in the cycle of their tag table write",
+             same_cycle_takes - n);
+    check(same_cycle_takes > n, "no request taken in the cycle of its tag table write");
     finish_test("tagtab_bypass", fails_at_start);
+
+    // Many vectors raise interrupts while the MSI-X request queue is held by
+    // coalescing fills, which the setting starts each time it turns on. CD is
+    // set on every vector, so each entry still sends its own message. Every
+    // entry must be written within the bound of the interface specification.
+    fails_at_start = checks_failed;
+    wait_idle();
+    qop_ready_pct = 100;
+    hwr_ready_pct = 100;
+    spread_vec = 1'b1;
+    cd_all = 1'b1;
+    n = bound_entries;
+    start = longint'(irq_wait_cycles);
+    repeat (4) @(posedge clk);
+    bound_on = 1'b1;
+    fork
+      begin
+        for (int k = 0; k < 12; k++) begin
+          coal_setting = 16'h0101;
+          repeat (90) @(posedge clk);
+          coal_setting = 16'h0000;
+          repeat (12) @(posedge clk);
+        end
+      end
+      begin
+        for (int i = 0; i < 200; i++) complete_cmd(1 + (i % 3), i[0], 1'b0);
+      end
+    join
+    coal_setting = 16'h0000;
+    wait_idle();
+    while (!all_messages_done() && (cycle - start) < 100000) @(posedge clk);
+    bound_on = 1'b0;
+    $display("tb_cpl: %0d entries within %0d counted cycles (largest %0d), %0d held cycles",
+             bound_entries - n, EntryBound, bound_largest, longint'(irq_wait_cycles) - start);
+    check(by_tag.num() == 0, "completions missing with the request queue held");
+    check(all_messages_done(), "messages missing with the request queue held");
+    check(bound_entries - n >= 200, "entries not all counted against the bound");
+    check(longint'(irq_wait_cycles) > start + 100, "the request register was seldom busy");
+    spread_vec = 1'b0;
+    cd_all = 1'b0;
+    qop_ready_pct = 70;
+    hwr_ready_pct = 70;
+    finish_test("irq_many_vectors_busy", fails_at_start);
 
     // Masked vector: pending bit, then one message at unmask
     fails_at_start = checks_failed;
@@ -855,9 +983,9 @@ module tb_cpl;
     fn_stop[0] <= 1'b0;
     msix_on = 1'b0;
     fn_masked = 1'b0;
-    for (int c = 0; c < NumCq; c++) begin
-      vec_masked[c] = 1'b1;
-      pend_model[c] = 1'b0;
+    for (int v = 0; v < NumVecUsed; v++) begin
+      vec_masked[v] = 1'b1;
+      pend_model[v] = 1'b0;
     end
     check_table_reset();
     n = msgs_seen;
@@ -914,7 +1042,7 @@ module tb_cpl;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     msix_on = 1'b0;
-    for (int c = 0; c < NumCq; c++) vec_masked[c] = 1'b1;
+    for (int v = 0; v < NumVecUsed; v++) vec_masked[v] = 1'b1;
     check_table_reset();
     finish_test("msix_reset_clears_table", fails_at_start);
 
