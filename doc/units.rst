@@ -1065,7 +1065,7 @@ build (544 vectors and one cycle for each of 32 functions, plus one). A
 function that is not yet clean after going live does not coalesce and never
 waits.
 
-With the table, ``make synth-tnv_cpl`` gives 43,802 cells and 14,669 um2
+With the table, ``make synth-tnv_cpl`` gives 43,953 cells and 14,677 um2
 for the unit, against 71,141 cells and 17,581 um2 when each vector selected
 its owner's enable out of 32 functions.
 

@@ -192,6 +192,7 @@ module tnv_cpl
   logic [NumSlots-1:0] ent_grant;
   logic [SlotW-1:0] ent_slot;
   logic ent_any;
+  logic [NumSlots-1:0] ent_go;
   logic ent_write;
   logic irq_hold_q;
   logic [SlotW-1:0] irq_hold_slot_q;
@@ -549,7 +550,9 @@ module tnv_cpl
       .grant_valid(ent_any)
   );
 
-  assign ent_write = ent_any && (!ien[ent_slot] || raise_free);
+  // Taken per slot, which keeps the slot index mux off the slot state path
+  assign ent_go = ent_grant & (~ien | {NumSlots{raise_free}});
+  assign ent_write = (ent_go != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -696,7 +699,7 @@ module tnv_cpl
           end
           SlotEntry: begin
             if (dead[s]) st[s] <= SlotFree;
-            else if (ent_grant[s] && ent_write) st[s] <= SlotFree;
+            else if (ent_go[s]) st[s] <= SlotFree;
           end
           default: st[s] <= SlotFree;
         endcase
