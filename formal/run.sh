@@ -1,7 +1,10 @@
 #!/usr/bin/env bash
-# Runs every formal proof; a failed, undecided or missing proof fails the run unless it is listed as known
+# Runs every formal proof; a failed, undecided or missing proof fails the run unless it is listed as known.
+# Names after the output folder pick runs (proof names, or sim_<top>_<test> as the results print them).
 set -uo pipefail
 out=${1:-build/formal}
+shift $(($# > 0 ? 1 : 0))
+picked=" $* "
 # Each process of a run is stopped after FORMAL_TIMEOUT CPU seconds, so that
 # the limit holds whatever else shares the machine, and the whole run after
 # four times that in wall-clock seconds
@@ -136,21 +139,54 @@ run_sim() {
   fi
 }
 
+# Whether a run is picked, when names were given
+wanted() {
+  [ "$picked" = "  " ] || [[ "$picked" == *" $1 "* ]]
+}
+
+sim_name() {
+  local list=$1 top=$2 test=${4:-} name
+  name="sim_${top}${test:+_$test}"
+  [[ "$list" == *enterprise* ]] && name="${name}_enterprise"
+  echo "$name"
+}
+
+# A name that picks no run fails the run
+unknown=0
+for name in $picked; do
+  found=0
+  for entry in "${proofs[@]}"; do
+    [ "${entry%% *}" = "$name" ] && found=1
+  done
+  for entry in "${checked[@]}"; do
+    # shellcheck disable=SC2086
+    [ "$(sim_name $entry)" = "$name" ] && found=1
+  done
+  if [ "$found" -eq 0 ]; then
+    echo "formal: $name FAILED: no such run"
+    unknown=$((unknown + 1))
+  fi
+done
+
 # Up to $jobs runs at a time, results printed in list order
 rm -f "$out"/result_*
 n=0
 for entry in "${proofs[@]}"; do
+  # shellcheck disable=SC2086
+  wanted ${entry%% *} || continue
   n=$((n + 1))
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   # shellcheck disable=SC2086
   run_proof $entry > "$out/result_$(printf %02d $n)" &
 done
-if [ -z "${SIM_RUN:-}" ]; then
+if [ -z "${SIM_RUN:-}" ] && [ "$picked" = "  " ]; then
   n=$((n + 1))
   echo "formal: simulator runs of the checkers FAILED: SIM_RUN not set, run through make" \
     > "$out/result_$(printf %02d $n)"
 else
   for entry in "${checked[@]}"; do
+    # shellcheck disable=SC2086
+    wanted "$(sim_name $entry)" || continue
     n=$((n + 1))
     while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
     # shellcheck disable=SC2086
@@ -161,8 +197,8 @@ wait
 
 # A proof listed in known_failures.txt is reported but does not fail the run
 known=$here/known_failures.txt
-cat "$out"/result_*
-passed=$(cat "$out"/result_* | grep -c "^formal: .* \(passed\|held\)")
+cat "$out"/result_* 2> /dev/null
+passed=$(cat "$out"/result_* 2> /dev/null | grep -c "^formal: .* \(passed\|held\)")
 failed=0
 known_failed=0
 while read -r _ name _; do
@@ -172,9 +208,10 @@ while read -r _ name _; do
   else
     failed=$((failed + 1))
   fi
-done < <(cat "$out"/result_* | grep "^formal: .*FAILED")
-cpu_total=$(cat "$out"/result_* | grep -o "cpu [0-9]* s" | awk '{s += $2} END {print s + 0}')
+done < <(cat "$out"/result_* 2> /dev/null | grep "^formal: .*FAILED")
+cpu_total=$(cat "$out"/result_* 2> /dev/null | grep -o "cpu [0-9]* s" | awk '{s += $2} END {print s + 0}')
 echo "formal: ${cpu_total} cpu seconds in all, $jobs runs at a time"
 rm -f "$out"/result_*
+failed=$((failed + unknown))
 echo "formal: $passed passed, $failed failed, $known_failed known failures"
-[ "$failed" -eq 0 ] && [ $((passed + known_failed)) -eq "$n" ]
+[ "$failed" -eq 0 ] && [ "$n" -gt 0 ] && [ $((passed + known_failed)) -eq "$n" ]

@@ -6,7 +6,7 @@ live fair
 live_cover fair
 lane slots
 lane_cover slots
-skip
+hold_cover hold
 
 [options]
 bmc: mode bmc
@@ -23,8 +23,8 @@ lane: mode prove
 lane: depth 2
 lane_cover: mode cover
 lane_cover: depth 12
-skip: mode cover
-skip: depth 17
+hold_cover: mode cover
+hold_cover: depth 24
 
 [engines]
 bmc: abc bmc3
@@ -34,13 +34,13 @@ live: smtbmc bitwuzla
 live_cover: smtbmc bitwuzla
 lane: smtbmc bitwuzla
 lane_cover: smtbmc bitwuzla
-skip: smtbmc bitwuzla
+hold_cover: smtbmc bitwuzla
 
 [script]
 plain: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal
-fair: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal -G Live=1 -G Bound=43
-skip: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal -G Live=1 -G Bound=43 -G Skip=1
-slots: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal -G Live=1 -G Bound=43 -G Lane=1 -G LaneBound=132
+fair: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal -G Live=1 -G Bound=61
+hold: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal -G Live=1 -G Bound=61 -G HoldCover=1
+slots: read_slang tnv_pkg.sv tnv_fn_pkg.sv tnv_rr_arb.sv tnv_ram_1r1w.sv tnv_ram_1rw.sv tnv_fifo.sv tnv_cpl_coal.sv tnv_cpl_msix.sv tnv_cpl.sv tnv_cpl_formal.sv --top tnv_cpl_formal -G Live=1 -G Bound=61 -G Lane=1 -G LaneBound=186
 prep -top tnv_cpl_formal
 memory_map
 opt -fast

@@ -21,15 +21,17 @@ module tnv_cpl_checker
     input logic hwr_valid,
     input logic hwr_ready,
     input tnv_hwr_req_t hwr_req,
-    // Internal: the MSI-X request queue takes a raise, and the lane register
-    // holds a reserve request
-    input logic raise_ready,
+    // Internal: the entry grant holds on an entry whose interrupt request the
+    // request register cannot hand on, and the lane register holds a reserve
+    // request
+    input logic irq_wait,
     input logic lane_req_valid
 );
 
-  // One entry per slot of tnv_cpl, and the bound of the proof's entry step
+  // One entry per slot of tnv_cpl, and the bound of the proof's entry step:
+  // a grant and at most one held entry's write for each slot
   localparam int unsigned NumSlots = 8;
-  localparam int unsigned Bound = NumSlots + 1;
+  localparam int unsigned Bound = 2 * NumSlots + 1;
   localparam int unsigned FnIdxW = (Cfg.num_fn > 1) ? $clog2(Cfg.num_fn) : 1;
 
   // A function that stopped being live may have killed slots, which then
@@ -62,7 +64,6 @@ module tnv_cpl_checker
   logic [NumSlots-1:0] pend_valid;
   logic [HaddrW-1:0] pend_addr[NumSlots];
   logic [FnIdxW-1:0] pend_fn[NumSlots];
-  logic [NumSlots-1:0] pend_ien;
   logic [7:0] pend_wait[NumSlots];
   logic [7:0] pend_msgs[NumSlots];
   logic [NumSlots-1:0] pend_free;
@@ -92,7 +93,6 @@ module tnv_cpl_checker
       for (int unsigned s = 0; s < NumSlots; s++) begin
         pend_addr[s] <= '0;
         pend_fn[s] <= '0;
-        pend_ien[s] <= 1'b0;
         pend_wait[s] <= '0;
         pend_msgs[s] <= '0;
       end
@@ -102,7 +102,7 @@ module tnv_cpl_checker
           if ((entry_take && hwr_req.addr == pend_addr[s]) || !fn_live[pend_fn[s]]) begin
             pend_valid[s] <= 1'b0;
           end else begin
-            if (port_free && (!pend_ien[s] || raise_ready) && pend_wait[s] != '1) begin
+            if (port_free && !irq_wait && pend_wait[s] != '1) begin
               pend_wait[s] <= pend_wait[s] + 1'b1;
             end
             if (msg_take && pend_msgs[s] != '1) pend_msgs[s] <= pend_msgs[s] + 1'b1;
@@ -113,15 +113,14 @@ module tnv_cpl_checker
         pend_valid[free_idx] <= 1'b1;
         pend_addr[free_idx] <= qres.addr;
         pend_fn[free_idx] <= FnIdxW'(qres.fn);
-        pend_ien[free_idx] <= qres.ien;
         pend_wait[free_idx] <= '0;
         pend_msgs[free_idx] <= '0;
       end
     end
   end
 
-  // Cycles count while the host port is free and, for an entry that raises
-  // an interrupt, the request queue takes it. Each MSI-X message ahead of the
+  // Cycles count while the host port is free and the entry grant does not
+  // wait for the interrupt request register. Each MSI-X message ahead of the
   // entry holds back at most one such cycle.
   for (genvar s = 0; s < NumSlots; s++) begin : g_pend
     a_entry_in_time :

@@ -11,12 +11,11 @@ module tnv_cpl_formal
     // Live adds a fair environment and the bound on the entry write
     parameter bit Live = 1'b0,
     parameter int unsigned Bound = 64,
-    // Lane adds interrupts off for every entry and the bound on the lane wait
+    // Lane adds the bound on the lane wait
     parameter bit Lane = 1'b0,
     parameter int unsigned LaneBound = 256,
-    // Skip lets the watched entry raise an interrupt, drops the bound and
-    // looks for the entry arbiter passing over it
-    parameter bit Skip = 1'b0
+    // HoldCover looks for the watched entry holding the entry grant
+    parameter bit HoldCover = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -203,13 +202,18 @@ module tnv_cpl_formal
     end
   end
 
-  // SQ and CID of a request as tnv_cpl will see them
+  // SQ and CID of a request as tnv_cpl will see them, also from a tag table
+  // write in the same cycle
+  function automatic logic tt_now(input tnv_cpl_req_t r);
+    return tagtab_valid && tagtab.tag == r.tag;
+  endfunction
+
   function automatic logic [QidW-1:0] req_sq(input tnv_cpl_req_t r);
-    return r.has_tag ? tt_sq[r.tag[IdxW-1:0]] : r.sq;
+    return !r.has_tag ? r.sq : tt_now(r) ? tagtab.sq : tt_sq[r.tag[IdxW-1:0]];
   endfunction
 
   function automatic logic [CidW-1:0] req_cid(input tnv_cpl_req_t r);
-    return r.has_tag ? tt_cid[r.tag[IdxW-1:0]] : r.cid;
+    return !r.has_tag ? r.cid : tt_now(r) ? tagtab.cid : tt_cid[r.tag[IdxW-1:0]];
   endfunction
 
   // A reserve request waits for the lane_done of the one before
@@ -255,14 +259,15 @@ module tnv_cpl_formal
   assign be_watched = be_cpl_valid && req_sq(be_cpl) == watch_sq;
 
   // Requester rules of the unit interface. A tagged request names a tag
-  // whose table entry was written and that tnv_cpl does not hold, a reserve
-  // request has no tag and waits for its lane, and the tag table entry of a
-  // tag does not change while tnv_cpl holds the tag or a request names it.
-  // There is one function, and only the watched request has the watched SQ.
+  // whose table entry was written, at the latest in the same cycle, and that
+  // tnv_cpl does not hold. A reserve request has no tag and waits for its
+  // lane. The tag table entry of a tag does not change while tnv_cpl holds
+  // the tag or a request waits with it. There is one function, and only the
+  // watched request has the watched SQ.
   function automatic logic req_ok(input tnv_cpl_req_t r);
     return r.fn == '0 && (!r.has_tag || (32'(r.tag) < NumTags && !r.reserve &&
-        !tag_busy[r.tag[IdxW-1:0]] && tt_written[r.tag[IdxW-1:0]] && r.sq != watch_sq)) &&
-        (!r.reserve || !lane_busy);
+        !tag_busy[r.tag[IdxW-1:0]] && (tt_written[r.tag[IdxW-1:0]] || tt_now(r)) &&
+        r.sq != watch_sq)) && (!r.reserve || !lane_busy);
   endfunction
 
   always_comb begin
@@ -281,8 +286,8 @@ module tnv_cpl_formal
       if (tagtab_valid) begin
         assume (32'(tagtab.tag) < NumTags && tagtab.fn == '0 &&
                 !tag_busy[tagtab.tag[IdxW-1:0]]);
-        assume (!(cmd_cpl_valid && cmd_cpl.has_tag && cmd_cpl.tag == tagtab.tag));
-        assume (!(be_cpl_valid && be_cpl.has_tag && be_cpl.tag == tagtab.tag));
+        assume (!(cmd_wait && cmd_cpl.has_tag && cmd_cpl.tag == tagtab.tag));
+        assume (!(be_wait && be_cpl.has_tag && be_cpl.tag == tagtab.tag));
       end
     end
   end
@@ -806,29 +811,42 @@ module tnv_cpl_formal
       c_reserved_post : cover (w_post_take && w_req.reserve);
       c_tagged_entry : cover (entry_take && hwr_req.addr == watch_addr && w_req.has_tag);
       c_parked : cover (w_res_reserve && qres.err == QerrCqFull);
+      c_tagtab_same_cycle : cover (dut.admit && dut.in_req.has_tag && tagtab_valid &&
+                                   tagtab.tag == dut.in_req.tag);
     end
   end
 
   // Progress. With the function live, the queue contexts and the host taking
   // every operation and write, and the watched request's own RESERVE and POST
-  // answered without error and with interrupts off for its CQ, its entry is
-  // taken by the host at most Bound cycles after the request entered its
-  // slot. MSI-X, the vector owners, the register accesses and the other
-  // requests' interrupts stay free. The proof keeps an upper bound of the
-  // cycles left in each step and shows that it drops every cycle. In the two
-  // round-robin arbiters of the slots, the position after the last winner
-  // moves towards the watched slot at every grant, so the cycles left there
-  // are its distance from that position. A message holds the entry grant for
-  // its cycle, and the next cycle has none, so each grant costs at most two.
+  // answered without error, its entry is taken by the host at most Bound
+  // counted cycles after the request entered its slot, or one operation
+  // round less without reserve. A cycle is not counted while the entry grant
+  // holds on an entry whose interrupt request the request register cannot
+  // hand on (irq_wait). MSI-X, the vector owners, the register accesses and
+  // every entry's interrupts stay free. The proof keeps an upper bound of the
+  // cycles left in each step and shows that it drops every counted cycle and
+  // never rises in the others. In the two round-robin arbiters of the slots,
+  // the position after the last winner moves towards the watched slot at
+  // every grant, so the cycles left there are its distance from that
+  // position. A held grant counts as made, from the slot after the held one.
+  // Between two grants there can be a message, the held entry's write and a
+  // second message, so each grant costs at most four.
+  logic irq_wait;
+
+  assign irq_wait = dut.irq_hold_q && !dut.raise_free;
+
   if (Live) begin : g_live
     localparam int unsigned OpLeft = NumSlots + Latency + 1;
-    localparam int unsigned EntryLeft = 2 * NumSlots;
+    localparam int unsigned EntryLeft = 4 * (NumSlots - 1) + 6;
 
     logic [7:0] w_age;
     logic w_age_valid;
     int unsigned op_dist;
-    int unsigned entry_dist;
     int unsigned w_left;
+    int unsigned w_bound;
+
+    // A request without reserve runs no RESERVE round
+    assign w_bound = w_req.reserve ? Bound : Bound - OpLeft;
 
     function automatic int unsigned mask_start(input logic [NumSlots-1:0] mask);
       for (int unsigned i = 0; i < NumSlots; i++) begin
@@ -841,14 +859,32 @@ module tnv_cpl_formal
       return ((~mask) & ((~mask) + 1'b1)) == '0;
     endfunction
 
+    // Cycles left of an entry waiting in slot s. The held slot needs one
+    // cycle, or two while a message or the request register is in the way.
+    // Another slot's hold costs three, or two once neither is in the way.
+    function automatic int unsigned entry_left(input int unsigned s);
+      int unsigned start;
+      int unsigned extra;
+      logic busy;
+      busy = dut.u_msix.msg_valid_q || dut.raise_valid_q;
+      if (dut.irq_hold_q && 32'(dut.irq_hold_slot_q) == s) return busy ? 2 : 1;
+      if (dut.irq_hold_q) begin
+        start = (32'(dut.irq_hold_slot_q) + 1) % NumSlots;
+        extra = busy ? 3 : 2;
+      end else begin
+        start = mask_start(dut.u_ent_arb.mask);
+        extra = dut.u_msix.msg_valid_q ? 1 : 0;
+      end
+      return 4 * ((s + NumSlots - start) % NumSlots) + 3 + extra;
+    endfunction
+
     assign op_dist = (32'(w_slot) + NumSlots - mask_start(dut.u_op_arb.mask)) % NumSlots;
-    assign entry_dist = (32'(w_slot) + NumSlots - mask_start(dut.u_ent_arb.mask)) % NumSlots;
 
     always_comb begin
       if (rst_n) begin
         assume (fn_ctl.en && fn_ctl.rdy && !ctrl_reset && !fn_stop && !seq_done_valid);
         assume (qop_ready && hwr_ready);
-        if (res_watched) assume (cpl_res_free.err == QerrNone && (Skip || !cpl_res_free.ien));
+        if (res_watched) assume (cpl_res_free.err == QerrNone);
       end
     end
 
@@ -859,7 +895,7 @@ module tnv_cpl_formal
       end else if (w_admit) begin
         w_age <= '0;
         w_age_valid <= 1'b1;
-      end else if (w_age_valid && !w_entry_done && w_age != '1) begin
+      end else if (w_age_valid && !w_entry_done && !irq_wait && w_age != '1) begin
         w_age <= w_age + 1'b1;
       end
     end
@@ -881,7 +917,7 @@ module tnv_cpl_formal
               if (pipe_valid[d] && pipe_watched[d]) w_left += Latency - d;
             end
           end
-          3'd4: w_left = 2 * entry_dist + (dut.u_msix.msg_valid_q ? 2 : 1);
+          3'd4: w_left = entry_left(32'(w_slot));
           default: w_left = 0;
         endcase
       end
@@ -895,46 +931,39 @@ module tnv_cpl_formal
         s_live_msg_gap : assert (!(dut.u_msix.msg_valid_q && dut.u_msix.rd_valid_q));
         s_live_masks : assert (mask_form(dut.u_op_arb.mask) && mask_form(dut.u_ent_arb.mask));
         s_live_age : assert (w_age_valid == w_slot_valid);
-        if (w_slot_active && w_state == 3'd4 && !Skip) s_live_ien : assert (!dut.ien[w_slot]);
+        if (dut.irq_hold_q) begin
+          s_live_hold : assert (dut.st[dut.irq_hold_slot_q] == 3'd4 &&
+                                dut.ien[dut.irq_hold_slot_q]);
+        end
         if (w_age_valid && !w_entry_done) begin
-          if (!Skip) s_live_left : assert (32'(w_age) + w_left <= Bound);
+          s_live_left : assert (32'(w_age) + w_left <= w_bound);
           s_live_place : assert (w_slot_active || hwr_watched);
         end
       end
     end
 
-    // A message goes out while the watched entry waits for its grant
+    // A message goes out while the watched entry waits for its grant, and
+    // the watched entry, with interrupts on, holds the grant while the
+    // request register is full
     always_comb begin
-      if (rst_n && !Lane && !Skip) begin
+      if (rst_n && !Lane && !HoldCover) begin
         c_live_msg_ahead : cover (w_slot_active && w_state == 3'd4 && dut.u_msix.msg_valid_q);
       end
-    end
-
-    // The entry arbiter moves past a waiting entry with interrupts on
-    int unsigned entry_dist_q;
-    logic entry_wait_q;
-
-    always_ff @(posedge clk) begin
-      entry_dist_q <= entry_dist;
-      entry_wait_q <= rst_n && w_slot_active && w_state == 3'd4;
-    end
-
-    always_comb begin
-      if (rst_n && Skip) begin
-        c_live_skip : cover (w_slot_active && w_state == 3'd4 && dut.ien[w_slot] && entry_wait_q &&
-                             entry_dist > entry_dist_q);
+      if (rst_n && HoldCover) begin
+        c_live_hold : cover (w_slot_active && w_state == 3'd4 && dut.irq_hold_q &&
+                             dut.irq_hold_slot_q == w_slot && irq_wait);
       end
     end
 
     always_comb begin
-      if (rst_n && w_age_valid && !w_entry_done && 32'(w_age) >= Bound && !Skip) begin
+      if (rst_n && w_age_valid && !w_entry_done && 32'(w_age) >= w_bound) begin
         a_entry_in_time : assert (entry_take && hwr_req.addr == watch_addr);
       end
     end
 
-    // Lane wait. With interrupts off for every entry and no RESERVE refused
-    // but for a full CQ, no slot is killed and every busy slot frees within
-    // SlotLeft cycles, by the same count as the watched one. While the watched
+    // Lane wait. With no RESERVE refused but for a full CQ, no slot is killed
+    // and every busy slot frees within SlotLeft counted cycles, by the same
+    // count as the watched one. While the watched
     // reserve request waits in the lane register, the input arbiter passes it
     // over at most twice, and only in cycles with a free slot, since no other
     // input can be taken without one. Each of those turns costs at most one
@@ -962,7 +991,6 @@ module tnv_cpl_formal
 
       always_comb begin
         if (rst_n && res_mine) begin
-          assume (!cpl_res_free.ien);
           if (pipe_op[Latency-1] == QopReserve) begin
             assume (cpl_res_free.err == QerrNone || cpl_res_free.err == QerrCqFull);
           end
@@ -985,7 +1013,7 @@ module tnv_cpl_formal
           lane_age_valid <= 1'b1;
         end else if (w_admit) begin
           lane_age_valid <= 1'b0;
-        end else if (lane_age_valid && lane_age != '1) begin
+        end else if (lane_age_valid && !irq_wait && lane_age != '1) begin
           lane_age <= lane_age + 1'b1;
         end
       end
@@ -994,9 +1022,7 @@ module tnv_cpl_formal
       always_comb begin
         for (int unsigned s = 0; s < NumSlots; s++) begin
           int unsigned op_s;
-          int unsigned entry_s;
           op_s = (s + NumSlots - mask_start(dut.u_op_arb.mask)) % NumSlots;
-          entry_s = (s + NumSlots - mask_start(dut.u_ent_arb.mask)) % NumSlots;
           slot_left[s] = 0;
           unique case (dut.st[s])
             3'd1: slot_left[s] = 1 + (dut.resv_done[s] ? 0 : OpLeft) + OpLeft + EntryLeft;
@@ -1009,7 +1035,7 @@ module tnv_cpl_formal
                 if (pipe_valid[d] && pipe_slot[d] == 3'(s)) slot_left[s] += Latency - d;
               end
             end
-            3'd4: slot_left[s] = 2 * entry_s + (dut.u_msix.msg_valid_q ? 2 : 1);
+            3'd4: slot_left[s] = entry_left(s);
             default: slot_left[s] = 0;
           endcase
         end
@@ -1048,12 +1074,6 @@ module tnv_cpl_formal
         if (rst_n) begin
           c_lane_passed : cover (w_in_lane_req && (dut.in_grant[0] || dut.in_grant[1]));
           c_lane_busy : cover (w_in_lane_req && dut.slot_free[NumSlots-1:1] == '0);
-        end
-      end
-
-      for (genvar s = 0; s < NumSlots; s++) begin : g_lane_slot
-        always_comb begin
-          if (rst_n && dut.st[s] == 3'd4) s_lane_ien : assert (!dut.ien[s]);
         end
       end
 

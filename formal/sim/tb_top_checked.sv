@@ -73,7 +73,7 @@ module tb_top_checked;
       .hwr_valid(u_tb.u_dut.u_top.u_cpl.hwr_valid),
       .hwr_ready(u_tb.u_dut.u_top.u_cpl.hwr_ready),
       .hwr_req(u_tb.u_dut.u_top.u_cpl.hwr_req),
-      .raise_ready(u_tb.u_dut.u_top.u_cpl.raise_ready),
+      .irq_wait(u_tb.u_dut.u_top.u_cpl.irq_hold_q && !u_tb.u_dut.u_top.u_cpl.raise_free),
       .lane_req_valid(u_tb.u_dut.u_top.u_cpl.lane_req_valid)
   );
 endmodule
