@@ -1685,7 +1685,8 @@ the entry port is held for a CQE with interrupts enabled because the MSI-X
 request queue (four requests) is full. Entries of every CQ wait in those
 cycles. How long the queue stays full depends on coalescing fills, MSI-X
 table accesses and FLR clears, and no bound is given for it. The ``cpl_live``
-proof of ``make formal`` shows the bound with interrupts enabled on any CQ.
+proof of ``make formal`` shows the bound for one function, with interrupts
+enabled on any CQ.
 
 Interrupts
 ----------
