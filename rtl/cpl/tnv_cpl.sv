@@ -463,7 +463,7 @@ module tnv_cpl
       live_q <= '0;
     end else begin
       for (int unsigned s = 0; s < NumSlots; s++) held_q[s] <= !slot_free[s] && reserve[s];
-      sent_q <= ent_grant;
+      sent_q <= ent_go;
       parked_q <= to_park;
       parked_cq_q <= qres.cq;
       live_q <= fn_live;
