@@ -39,6 +39,7 @@ rtl/dptr/tnv_dptr_chan.sv
 rtl/dptr/tnv_dptr_defer.sv
 rtl/dptr/tnv_dptr.sv
 rtl/dma/tnv_dma_pkg.sv
+rtl/dma/tnv_dma_rob.sv
 rtl/dma/tnv_dma_rd.sv
 rtl/dma/tnv_dma_wr_buf.sv
 rtl/dma/tnv_dma_wr.sv

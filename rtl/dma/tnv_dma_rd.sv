@@ -1,8 +1,10 @@
 // Host read engine and reorder buffer.
 // Requests from four sources are cut at 512-byte boundaries into pieces of at
 // most eight beats. Each piece takes a free read ID together with that ID's own
-// eight-beat slot in the reorder buffer, so R is always accepted, and the slots
-// drain one beat per cycle in the order the pieces were issued.
+// eight-beat slot in the reorder buffer, and the slots drain one beat per cycle
+// in the order the pieces were issued. A piece starts in the bank after the
+// last beat issued before it, so the drain reads the four banks in turn, and R
+// is held only for a cycle or two while a bank's write queue is full.
 module tnv_dma_rd
   import tnv_pkg::*;
 #(
@@ -34,7 +36,6 @@ module tnv_dma_rd
   localparam int unsigned IdW = $clog2(NumId);
   localparam int unsigned SlotBeats = Cfg.rob_beats / Cfg.num_rid;
   localparam int unsigned BeatW = $clog2(SlotBeats);
-  localparam int unsigned RobW = $clog2(Cfg.rob_beats);
   localparam int unsigned PieceBytes = SlotBeats * 64;
   localparam int unsigned OffW = $clog2(PieceBytes);
   localparam int unsigned CountW = OffW + 1;
@@ -43,6 +44,7 @@ module tnv_dma_rd
   localparam int unsigned FetchMax = Cfg.fetch_reads;
   localparam int unsigned PayloadMax = NumId - FetchMax - DescReserve;
   localparam int unsigned NumFn = Cfg.num_fn;
+  localparam int unsigned BankW = 2;
 
   localparam logic [SrcW-1:0] SrcFetch = 2'd0;
   localparam logic [SrcW-1:0] SrcDesc = 2'd1;
@@ -60,6 +62,7 @@ module tnv_dma_rd
   // Issue order entry
   typedef struct packed {
     logic [IdW-1:0] id;
+    logic [BankW-1:0] bank;
     logic [BeatW-1:0] last_beat;
     logic [SrcW-1:0] src;
     logic [FnW-1:0] fn;
@@ -67,6 +70,10 @@ module tnv_dma_rd
   } order_t;
 
   localparam int unsigned InfoW = $bits(info_t);
+
+  if (Cfg.rob_beats != Cfg.num_rid * SlotBeats) begin : g_rob_check
+    $error("tnv_dma_rd needs rob_beats to be a whole number of slots per read ID");
+  end
 
   // Splitters, one per source
   logic [NumSrc-1:0] split_active;
@@ -255,9 +262,26 @@ module tnv_dma_rd
     grant_last  = |(piece_last & grant);
   end
 
+  // Bank of the next piece's first beat, from the beats issued before it
+  logic [BankW-1:0] issue_bank;
+  logic [BankW-1:0] start_bank [NumId];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_bank <= '0;
+    end else if (alloc) begin
+      issue_bank <= issue_bank + BankW'(grant_last_beat) + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) start_bank[free_id] <= issue_bank;
+  end
+
   // Issue order and piece records
   assign order_in = '{
           id: free_id,
+          bank: issue_bank,
           last_beat: grant_last_beat,
           src: grant_idx,
           fn: grant_fn,
@@ -339,31 +363,39 @@ module tnv_dma_rd
   logic [IdW-1:0] r_id_q;
   logic r_err_q;
   logic [DataW-1:0] r_data_q;
-  logic [BeatW:0] arrived[NumId];
+  logic [BeatW:0] received[NumId];
   logic [IdW-1:0] r_id_in;
+  logic [BeatW-1:0] r_beat_in;
   logic [BeatW-1:0] r_beat_q;
+  logic [BankW-1:0] r_bank_q;
+  logic r_take;
+  logic rob_room;
+
+  assign r_take = host_rsp.r_valid && r_ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_ready_q <= 1'b0;
       r_valid_q <= 1'b0;
     end else begin
-      r_ready_q <= 1'b1;
-      r_valid_q <= host_rsp.r_valid && r_ready_q;
+      r_ready_q <= rob_room;
+      r_valid_q <= r_take;
     end
   end
 
   // The beat's place in its slot is looked up as it is captured, counting
   // the beat of the same ID still in the capture register, so that the
   // buffer's write address comes straight from flops
-  assign r_id_in = IdW'(host_rsp.r.id);
+  assign r_id_in   = IdW'(host_rsp.r.id);
+  assign r_beat_in = received[r_id_in][BeatW-1:0] + BeatW'(r_valid_q && r_id_q == r_id_in);
 
   always_ff @(posedge clk) begin
-    if (host_rsp.r_valid && r_ready_q) begin
+    if (r_take) begin
       r_id_q   <= r_id_in;
       r_err_q  <= host_rsp.r.resp[1];
       r_data_q <= host_rsp.r.data;
-      r_beat_q <= arrived[r_id_in][BeatW-1:0] + BeatW'(r_valid_q && r_id_q == r_id_in);
+      r_beat_q <= r_beat_in;
+      r_bank_q <= start_bank[r_id_in] + BankW'(r_beat_in);
     end
   end
 
@@ -376,13 +408,18 @@ module tnv_dma_rd
 
   // Drain
   logic [BeatW-1:0] drain_beat;
+  logic [BankW-1:0] drain_bank;
+  logic head_written;
   logic head_arrived;
   logic drain_issue;
   logic spare_valid;
   logic rd_valid;
   logic out_take;
 
-  assign head_arrived = order_head.gated || (arrived[order_head.id] > (BeatW + 1)'(drain_beat));
+  // A gated piece has no beats to wait for, and a beat in a bank queue is not
+  // there yet
+  assign drain_bank = order_head.bank + BankW'(drain_beat);
+  assign head_arrived = order_head.gated || head_written;
   assign drain_issue = order_head_valid && head_arrived && !spare_valid;
   assign order_pop = drain_issue && (drain_beat == order_head.last_beat);
 
@@ -400,13 +437,13 @@ module tnv_dma_rd
       id_free <= '1;
       fetch_used <= '0;
       payload_used <= '0;
-      for (int i = 0; i < NumId; i++) arrived[i] <= '0;
+      for (int i = 0; i < NumId; i++) received[i] <= '0;
     end else begin
-      if (r_valid_q) arrived[r_id_q] <= arrived[r_id_q] + 1'b1;
+      if (r_valid_q) received[r_id_q] <= received[r_id_q] + 1'b1;
       if (alloc) id_free[free_id] <= 1'b0;
       if (order_pop) begin
-        id_free[order_head.id] <= 1'b1;
-        arrived[order_head.id] <= '0;
+        id_free[order_head.id]  <= 1'b1;
+        received[order_head.id] <= '0;
       end
       fetch_used <= fetch_used + UseW'(alloc && grant_idx == SrcFetch)
           - UseW'(order_pop && order_head.src == SrcFetch);
@@ -445,30 +482,29 @@ module tnv_dma_rd
   logic [InfoW-1:0] info_rdata;
   info_t info_q;
 
-  tnv_ram_1r1w #(
-      .Depth(Cfg.rob_beats),
-      .Width(DataW)
+  tnv_dma_rob #(
+      .NumId(NumId),
+      .SlotBeats(SlotBeats)
   ) u_rob (
       .clk(clk),
-      .re(drain_issue),
-      .raddr({order_head.id, drain_beat}),
-      .rdata(rob_rdata),
-      .we(r_valid_q),
-      .waddr(RobW'({r_id_q, r_beat_q})),
-      .wdata(r_data_q)
-  );
-
-  tnv_ram_1r1w #(
-      .Depth(Cfg.rob_beats),
-      .Width(1)
-  ) u_rob_err (
-      .clk(clk),
-      .re(drain_issue),
-      .raddr({order_head.id, drain_beat}),
-      .rdata(err_rdata),
-      .we(r_valid_q),
-      .waddr(RobW'({r_id_q, r_beat_q})),
-      .wdata(r_err_q)
+      .rst_n(rst_n),
+      .in_valid(r_valid_q),
+      .in_id(r_id_q),
+      .in_beat(r_beat_q),
+      .in_bank(r_bank_q),
+      .in_err(r_err_q),
+      .in_data(r_data_q),
+      .taken(r_take),
+      .room(rob_room),
+      .rd_id(order_head.id),
+      .rd_beat(drain_beat),
+      .rd_bank(drain_bank),
+      .rd_written(head_written),
+      .rd_en(drain_issue),
+      .rd_data(rob_rdata),
+      .rd_err(err_rdata),
+      .free(order_pop),
+      .free_id(order_head.id)
   );
 
   tnv_ram_1r1w #(
@@ -599,8 +635,26 @@ module tnv_dma_rd
     if (alloc) expected[free_id] <= (BeatW + 1)'(grant_last_beat) + 1'b1;
   end
 
-  a_rready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> host_req.r_ready);
+  // R is held for at most two cycles in a row, counted from its first rise
+  logic [1:0] r_held_q;
+  logic r_was_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_held_q <= '0;
+      r_was_ready_q <= 1'b0;
+    end else begin
+      if (host_req.r_ready) begin
+        r_held_q <= '0;
+        r_was_ready_q <= 1'b1;
+      end else if (r_was_ready_q && r_held_q != 2'd3) begin
+        r_held_q <= r_held_q + 1'b1;
+      end
+    end
+  end
+
+  a_rready_held :
+  assert property (@(posedge clk) disable iff (!rst_n) r_held_q <= 2'd2);
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> id_free[free_id]);
   a_ar_not_in_flight :
@@ -616,13 +670,13 @@ module tnv_dma_rd
       host_rsp.r_valid |-> in_flight[host_rsp.r.id[IdW-1:0]] && !id_free[host_rsp.r.id[IdW-1:0]]);
   a_r_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_valid_q |-> arrived[r_id_q] < expected[r_id_q]);
+      r_valid_q |-> received[r_id_q] < expected[r_id_q]);
   a_r_beat_place :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_valid_q |-> r_beat_q == arrived[r_id_q][BeatW-1:0]);
+      r_valid_q |-> r_beat_q == received[r_id_q][BeatW-1:0]);
   a_r_last_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      r_valid_q |-> (arrived[r_id_q] + 1'b1 == expected[r_id_q]) == $past(
+      r_valid_q |-> (received[r_id_q] + 1'b1 == expected[r_id_q]) == $past(
       host_rsp.r.last
   ));
   a_drain_reserved :
