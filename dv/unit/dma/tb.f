@@ -8,6 +8,7 @@ rtl/pi/tnv_pi_pack.sv
 rtl/pi/tnv_pi_merge.sv
 rtl/pi/tnv_pi.sv
 rtl/dma/tnv_dma_pkg.sv
+rtl/dma/tnv_dma_rob.sv
 rtl/dma/tnv_dma_rd.sv
 rtl/dma/tnv_dma_wr_buf.sv
 rtl/dma/tnv_dma_wr.sv

@@ -54,6 +54,11 @@ module tb_dma;
   int unsigned max_delay;
   logic backpressure;
   int unsigned ready_pct;
+  bit steer;
+  logic [1:0] steer_bank;
+  bit hold_r;
+  bit in_order;
+  bit steer_to_drain;
 
   tnv_dma_rd #(
       .Cfg(Cfg)
@@ -81,7 +86,11 @@ module tb_dma;
       .rsp(rd_host_rsp),
       .min_delay(min_delay),
       .max_delay(max_delay),
-      .backpressure(backpressure)
+      .backpressure(backpressure),
+      .steer(steer),
+      .steer_bank(steer_bank),
+      .hold_r(hold_r),
+      .in_order(in_order)
   );
 
   // Movers end to end
@@ -221,8 +230,8 @@ module tb_dma;
           if (e.maybe_gated) begin
             if (!beat.err) check(beat.data == e.data, $sformatf("src %0d data mismatch", beat_src));
           end else begin
-            check(beat.err == e.err, $sformatf("src %0d err %b expected %b", beat_src, beat.err,
-                                               e.err));
+            check(beat.err == e.err, $sformatf(
+                  "src %0d err %b expected %b", beat_src, beat.err, e.err));
             if (!e.err) check(beat.data == e.data, $sformatf("src %0d data mismatch", beat_src));
           end
         end
@@ -296,6 +305,31 @@ module tb_dma;
       check(f <= 32, $sformatf("%0d fetch reads in flight", f));
       check(p <= 88, $sformatf("%0d payload reads in flight", p));
       cycle <= cycle + 1;
+    end
+  end
+
+  // Bank conflicts, seen inside the read engine: a captured beat whose bank
+  // the drain reads in the same cycle. Steering toward the drain aims a beat
+  // at the bank the drain will read when the beat is captured, two reads on.
+  int unsigned conflicts;
+  int unsigned conflict_run;
+  int unsigned conflict_run_most;
+  logic conflict_now;
+
+  assign conflict_now = u_rd.r_valid_q && u_rd.drain_issue && (u_rd.r_bank_q == u_rd.drain_bank);
+
+  always_comb begin
+    if (steer_to_drain) steer_bank = u_rd.drain_bank + (u_rd.drain_issue ? 2'd2 : 2'd0);
+    else steer_bank = 2'd0;
+  end
+
+  always @(posedge clk) begin
+    if (conflict_now) begin
+      conflicts++;
+      conflict_run++;
+      if (conflict_run > conflict_run_most) conflict_run_most = conflict_run;
+    end else begin
+      conflict_run = 0;
     end
   end
 
@@ -468,8 +502,173 @@ module tb_dma;
     finish_test("gate rising and falling in traffic", e0);
   endtask
 
+  // A beat captured on every cycle for the bank the drain reads in that
+  // cycle, so every beat waits in its bank's queue. The buffer is filled
+  // first while the consumers are stopped, so that the drain then runs on
+  // every cycle beside the new responses, until a gap in the responses ends
+  // the run. Error responses are on, so the error bits are checked with the
+  // data.
+  task automatic test_conflict_every_cycle();
+    int unsigned e0;
+    e0 = errors;
+    read_errors_on = 1'b1;
+    min_delay = 4;
+    max_delay = 4;
+    backpressure = 0;
+    ready_pct = 0;
+    conflicts = 0;
+    conflict_run_most = 0;
+    steer = 1'b1;
+    steer_to_drain = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      ready_pct = 0;
+      for (int i = 0; i < 200; i++) begin
+        add_read(2, RegionH2b + 64'((i % 255) * 4096), 4096, 0, CtxW'($urandom));
+        add_read(3, RegionCmp + 64'(i * 512) + 64'($urandom % 64), 448, 0, CtxW'($urandom));
+      end
+      repeat (2000) @(posedge clk);
+      ready_pct = 100;
+      wait_done("conflict every cycle");
+    end
+    steer = 1'b0;
+    steer_to_drain = 1'b0;
+    read_errors_on = 1'b0;
+    $display("tb_dma: %0d bank conflicts, at most %0d cycles in a row", conflicts,
+             conflict_run_most);
+    check(conflict_run_most >= 150 && conflicts >= 600, $sformatf(
+          "%0d bank conflicts, at most %0d in a row", conflicts, conflict_run_most));
+    finish_test("bank conflict on every cycle", e0);
+  endtask
+
+  // Responses wait until every read ID is taken by an eight-beat piece, all
+  // of which start in bank 0. A quarter of them then return in order while
+  // the consumers are stopped. Then the rest send their first beats, all in
+  // bank 0, back to back while the drain works through the complete ones.
+  // Bank 0's queue fills, so R is held.
+  task automatic test_r_held();
+    int unsigned e0;
+    int unsigned held0;
+    e0 = errors;
+    held0 = u_rd_host.r_held;
+    read_errors_on = 1'b1;
+    min_delay = 1;
+    max_delay = 1;
+    backpressure = 0;
+    ready_pct = 100;
+    for (int round = 0; round < 4; round++) begin
+      hold_r = 1'b1;
+      for (int i = 0; i < 40; i++) begin
+        add_read(2, RegionH2b + 64'(i * 4096), 4096, 0, CtxW'($urandom));
+        add_fetch(8 * ($urandom % 512), 8, 0);
+      end
+      repeat (400) @(posedge clk);
+      in_order = 1'b1;
+      hold_r = 1'b0;
+      ready_pct = 0;
+      repeat (240) @(posedge clk);
+      in_order = 1'b0;
+      ready_pct = 100;
+      steer = 1'b1;
+      wait_done("R held");
+      steer = 1'b0;
+    end
+    read_errors_on = 1'b0;
+    $display("tb_dma: R held %0d cycles, at most %0d in a row", u_rd_host.r_held - held0,
+             u_rd_host.r_held_most);
+    check(u_rd_host.r_held - held0 >= 20, $sformatf(
+          "R held only %0d cycles", u_rd_host.r_held - held0));
+    check(u_rd_host.r_held_most <= 2, $sformatf("R held %0d cycles in a row", u_rd_host.r_held_most
+          ));
+    finish_test("R held by a full bank queue", e0);
+  endtask
+
+  // A beat that waits in its bank's queue while the drain comes to it.
+  // One-beat pieces P0 to P119 lie in bank i mod 4. All but those of bank 0
+  // return first, then P0, three later bank-0 pieces that meet the drain's
+  // read of P0 and queue up behind it, and P4, which lands in the queue just
+  // before the drain wants it, and so on down the list.
+  task automatic test_queued_beat();
+    int unsigned e0;
+    int unsigned head;
+    int unsigned tail;
+    e0 = errors;
+    read_errors_on = 1'b1;
+    min_delay = 1;
+    max_delay = 1;
+    backpressure = 0;
+    ready_pct = 100;
+    hold_r = 1'b1;
+    for (int i = 0; i < 120; i++) add_read(1, RegionDesc + 64'(i * 64), 64, 0, CtxW'($urandom));
+    repeat (300) @(posedge clk);
+    for (int i = 0; i < 120; i++) begin
+      if (i % 4 != 0) u_rd_host.script.push_back(RegionDesc + 64'(i * 64));
+    end
+    head = 0;
+    tail = 116;
+    u_rd_host.script.push_back(RegionDesc);
+    while (head + 4 <= tail) begin
+      for (int a = 0; a < 3 && tail > head + 4; a++) begin
+        u_rd_host.script.push_back(RegionDesc + 64'(tail * 64));
+        tail -= 4;
+      end
+      head += 4;
+      u_rd_host.script.push_back(RegionDesc + 64'(head * 64));
+    end
+    hold_r = 1'b0;
+    wait_done("queued beat");
+    check(u_rd_host.script.size() == 0, $sformatf(
+          "%0d lines of the script not sent", u_rd_host.script.size()));
+    read_errors_on = 1'b0;
+    finish_test("beat drained only once out of its bank queue", e0);
+  endtask
+
+  // One-beat pieces back to back from two sources drain at one beat a cycle
+  task automatic test_single_beats();
+    int unsigned e0;
+    longint unsigned first_cycle;
+    longint unsigned last_cycle;
+    int unsigned beats;
+    int unsigned total;
+    e0 = errors;
+    min_delay = 20;
+    max_delay = 20;
+    backpressure = 0;
+    ready_pct = 100;
+    total = 0;
+    for (int i = 0; i < 1000; i++) begin
+      add_fetch(i % 4096, 1, 0);
+      add_read(1, RegionDesc + 64'(i * 64), 64, 0, CtxW'($urandom));
+      total += 2;
+    end
+    beats = 0;
+    first_cycle = 0;
+    last_cycle = 0;
+    fork
+      begin
+        while (beats < total) begin
+          @(posedge clk);
+          if (beat_valid && beat_ready[beat_src]) begin
+            if (beats == 0) first_cycle = cycle;
+            last_cycle = cycle;
+            beats++;
+          end
+        end
+      end
+      wait_done("one-beat pieces");
+    join
+    $display("tb_dma: %0d one-beat pieces drained in %0d cycles", total,
+             last_cycle - first_cycle + 1);
+    check(10 * (last_cycle - first_cycle + 1) <= 11 * longint'(total), $sformatf(
+          "%0d one-beat pieces took %0d cycles", total, last_cycle - first_cycle + 1));
+    finish_test("one-beat pieces back to back", e0);
+  endtask
+
   initial begin
     errors = 0;
+    steer = 1'b0;
+    steer_to_drain = 1'b0;
+    hold_r = 1'b0;
+    in_order = 1'b0;
     gate_moving = 1'b0;
     gate_rises = 0;
     busy_checks = 0;
@@ -488,6 +687,14 @@ module tb_dma;
     test_sweep();
     test_errors();
     test_gate_moving();
+    test_conflict_every_cycle();
+    // The host counts banks from the reads it sees, so start again from
+    // reset after the gated reads, which it never sees
+    reset_dut();
+    test_r_held();
+    reset_dut();
+    test_queued_beat();
+    test_single_beats();
     check(max_in_flight >= 100, $sformatf("only %0d reads in flight at once", max_in_flight));
     begin
       int unsigned seen;

@@ -130,7 +130,11 @@ module tb_dma_e2e
       .rsp(host_rsp),
       .min_delay(min_delay),
       .max_delay(max_delay),
-      .backpressure(backpressure)
+      .backpressure(backpressure),
+      .steer(1'b0),
+      .steer_bank(2'd0),
+      .hold_r(1'b0),
+      .in_order(1'b0)
   );
 
   tb_dma_buffer u_buffer (

@@ -9,7 +9,11 @@ module tb_dma_host
     output tnv_host_rsp_t rsp,
     input int unsigned min_delay,
     input int unsigned max_delay,
-    input logic backpressure
+    input logic backpressure,
+    input bit steer,
+    input logic [1:0] steer_bank,
+    input bit hold_r,
+    input bit in_order
 );
 
   read_t reads[$];
@@ -27,6 +31,16 @@ module tb_dma_host
   int unsigned ar_count;
   int unsigned aw_count;
   int unsigned r_beats;
+  // Reorder buffer bank of the next read's first beat, counted as the read
+  // engine counts it from the beats of every read before it. Steering sends
+  // a beat of steer_bank first when one is due, else the oldest read's.
+  int unsigned issued_beats;
+  int unsigned r_held;
+  int unsigned r_held_run;
+  int unsigned r_held_most;
+  bit r_was_ready;
+  // Line addresses whose next beats go first, in this order, once due
+  logic [63:0] script[$];
   logic [1:0] write_status;
   bit id_seen[128];
 
@@ -61,6 +75,12 @@ module tb_dma_host
       ar_count <= 0;
       aw_count <= 0;
       r_beats <= 0;
+      issued_beats = 0;
+      r_held = 0;
+      r_held_run = 0;
+      r_held_most = 0;
+      r_was_ready = 0;
+      script.delete();
       write_status = AxiRespOkay;
     end else begin
       cycle <= cycle + 1;
@@ -80,6 +100,8 @@ module tb_dma_host
         r.beats = int'(req.ar.len) + 1;
         r.sent = 0;
         r.due = cycle + longint'(min_delay + ($urandom % (max_delay - min_delay + 1)));
+        r.bank = issued_beats % 4;
+        issued_beats += r.beats;
         reads.push_back(r);
         ar_count <= ar_count + 1;
       end
@@ -87,29 +109,58 @@ module tb_dma_host
 
       // R, random order across IDs
       if (!rsp.r_valid || req.r_ready) begin
-        int ready_list[$];
+        int ready_list [$];
+        int steer_list [$];
+        int script_list[$];
         rsp.r_valid <= 1'b0;
         ready_list.delete();
-        for (int i = 0; i < reads.size(); i++) if (reads[i].due <= cycle) ready_list.push_back(i);
-        if (ready_list.size() != 0 && (!backpressure || $urandom % 8 != 0)) begin
+        steer_list.delete();
+        script_list.delete();
+        for (int i = 0; i < reads.size(); i++) begin
+          if (reads[i].due <= cycle) begin
+            ready_list.push_back(i);
+            if ((reads[i].bank + reads[i].sent) % 4 == steer_bank) steer_list.push_back(i);
+            if (script.size() != 0 && reads[i].addr + 64'(64 * reads[i].sent) == script[0]) begin
+              script_list.push_back(i);
+            end
+          end
+        end
+        if (ready_list.size() != 0 && !hold_r && (!backpressure || $urandom % 8 != 0)) begin
           int k;
           logic [63:0] line;
-          k = ready_list[$urandom%ready_list.size()];
-          line = reads[k].addr + 64'(64 * reads[k].sent);
-          rsp.r_valid <= 1'b1;
-          rsp.r.id <= reads[k].id;
-          rsp.r.data <= host_line(line);
-          rsp.r.resp <= read_resp(line);
-          rsp.r.last <= (reads[k].sent + 1 == reads[k].beats);
-          reads[k].sent++;
-          r_beats <= r_beats + 1;
-          if (reads[k].sent == reads[k].beats) begin
-            busy_id[reads[k].id] = 1'b0;
-            reads.delete(k);
+          // Steered beats go oldest read first, and a script waits for its
+          // next line
+          if (script.size() != 0) k = (script_list.size() != 0) ? script_list[0] : -1;
+          else if (steer && steer_list.size() != 0) k = steer_list[0];
+          else if (steer || in_order) k = ready_list[0];
+          else k = ready_list[$urandom%ready_list.size()];
+          if (k >= 0) begin
+            if (script.size() != 0) void'(script.pop_front());
+            line = reads[k].addr + 64'(64 * reads[k].sent);
+            rsp.r_valid <= 1'b1;
+            rsp.r.id <= reads[k].id;
+            rsp.r.data <= host_line(line);
+            rsp.r.resp <= read_resp(line);
+            rsp.r.last <= (reads[k].sent + 1 == reads[k].beats);
+            reads[k].sent++;
+            r_beats <= r_beats + 1;
+            if (reads[k].sent == reads[k].beats) begin
+              busy_id[reads[k].id] = 1'b0;
+              reads.delete(k);
+            end
           end
         end
       end
-      if (rsp.r_valid && !req.r_ready) fail("host: rready low");
+      // R may be held, for at most two cycles in a row
+      if (req.r_ready) begin
+        r_was_ready = 1;
+        r_held_run  = 0;
+      end else if (r_was_ready) begin
+        r_held++;
+        r_held_run++;
+        if (r_held_run > r_held_most) r_held_most = r_held_run;
+        if (r_held_run > 2) fail($sformatf("host: rready low for %0d cycles", r_held_run));
+      end
 
       // AW and W in order on one ID
       if (req.aw_valid && rsp.aw_ready) begin

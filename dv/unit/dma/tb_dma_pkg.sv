@@ -9,6 +9,7 @@ package tb_dma_pkg;
     int unsigned beats;
     int unsigned sent;
     longint unsigned due;
+    int unsigned bank;
   } read_t;
 
   typedef struct {
