@@ -316,8 +316,9 @@ Host memory master
 ``aw_ready``, ``w_ready``, ``b_valid``, ``b`` (``id``, ``resp``),
 ``ar_ready``, ``r_valid`` and ``r`` (``id``, ``data``, ``resp``, ``last``).
 Data is in host-address lanes: byte i of a beat is the host byte at the beat's
-64-byte aligned address plus i. ``r_ready`` and ``b_ready`` are high in every
-cycle out of reset. A response ``resp`` of SLVERR or DECERR is an error, and
+64-byte aligned address plus i. ``b_ready`` is high in every cycle out of
+reset. ``r_ready`` is never low for more than two cycles in a row out of
+reset (see `Reads`_). A response ``resp`` of SLVERR or DECERR is an error, and
 OKAY or EXOKAY is success. See `Host memory`_ for the traffic.
 
 Data buffer master
@@ -994,9 +995,13 @@ into pieces that never cross a 512-byte boundary, and therefore never a
 the number of 64-byte lines the piece touches minus one (at most 7), and
 ``ar.size`` is 6 with INCR bursts. Each piece takes an ID from 0 to 127 that
 no other outstanding read holds. An ID is free again after the last beat of
-its piece. Beats of different IDs may return in any order and interleaved,
-and ``r_ready`` is always high. The host model may return them as it
-likes.
+its piece. Beats of different IDs may return in any order and interleaved.
+The host model may return them as it likes.
+
+``r_ready`` goes low only while a write queue of the read data buffer is
+full, and never for more than two cycles in a row. It does not wait for the
+units that take the read data, so every response drains. A host that always
+has a beat ready therefore delivers at least one beat in every three cycles.
 
 Every 64-byte line a read touches overlaps the bytes the command or queue
 describes: the SQ slots being fetched, the PRP list entries or SGL

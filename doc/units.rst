@@ -420,6 +420,26 @@ handshake. ``dma_fn_busy`` is high for a function from the cycle a host read
 or write of it is taken until its last R beat has drained or its B response
 has retired, gated ones included.
 
+The read engine (``tnv_dma_rd``) cuts each request into pieces that end at
+512-byte boundaries. A piece takes a free read ID, and with it that ID's slot
+of eight beats in the 64 KiB reorder buffer, and the slots drain one beat a
+cycle in the order the pieces were issued. The buffer is four one-port banks
+of 256 words of 512 bits. A piece starts in the bank after the last beat
+issued before it and goes round the banks from there, so the drain visits
+the banks in turn and reads any one bank at most once in four cycles. For
+example, after a seven-beat piece that starts in bank 0, a one-beat SQE fetch
+lands in bank 3 and the next piece starts in bank 0.
+
+A response beat whose bank is being read in the same cycle waits in a queue
+of four beats in front of that bank, and each queue writes its head in every
+cycle its bank is not read. A beat and its error bit count as arrived only
+once they are written into the bank, so the drain never reads a word whose
+beat is still queued. ``r_ready`` goes low for the next cycle when a queue
+could not take the beat being captured and one more. The four queues never
+hold more than four beats between them, because a queue grows only in a
+cycle where its bank is read and every other queue is empty. R is therefore
+held for at most two cycles in a row, whatever the consumers do.
+
 Host writes
 -----------
 
@@ -754,6 +774,54 @@ once the walk and mover have released the tag and every host and buffer
 transaction of the transfer has its response. ``status`` is success, the walk
 error, Data Transfer Error for a host error response, Internal Error for a
 buffer error response, or Compare Failure.
+
+Each RAM of ``tnv_dma`` is mapped by its depth, width and ports. The
+piece records and the burst buffer are read and written in the same cycle,
+so they take the two-port register file, whose 128 words match their depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 18 8 36
+
+   * - RAM
+     - words x bits
+     - macro
+     - count
+     - reason
+   * - reorder buffer data (``tnv_dma_rob``)
+     - 4 banks of 256 x 512
+     - ``fakeram7_256x256``
+     - 8
+     - 64 KiB in the largest macro, two side by side a bank. The drain reads
+       a bank at most once in four cycles, so one port and a write queue a
+       bank carry 64 bytes a cycle each way.
+   * - reorder buffer error bits
+     - 4 banks of 256 x 1
+     - flops
+     - 0
+     - 256 bits a bank, written and read with the bank's data
+   * - piece records (``tnv_dma_rd``)
+     - 128 x 51
+     - ``fakeregfile_128x64``
+     - 1
+     - written at issue while the drain reads another ID's record
+   * - burst buffer (``tnv_dma_wr_buf``)
+     - 128 x 576
+     - ``fakeregfile_128x64``
+     - 9
+     - filled and drained at a beat a cycle, a read and a write port
+   * - guard store (``tnv_dma_h2b_sep``, enterprise)
+     - 1,024 x 128
+     - ``fakeregfile_128x64``
+     - 16
+     - a word of guards is written a few cycles after the data beat that
+       completes it, while a metadata beat of the stream can be reading one
+   * - saved walks (``tnv_dma_h2b_pi``, enterprise)
+     - 16 x 3,483
+     - ``fakeregfile_128x64``
+     - 55
+     - a whole walk state is saved and restored in one cycle each, so the
+       word stays this wide, and only 16 of each macro's 128 words are used
 
 Synthesis of ``tnv_dma`` with both protection stages, the guard store and
 the write engine's burst buffer gives 260,755 cells, 145 macros and
