@@ -824,15 +824,16 @@ so they take the two-port register file, whose 128 words match their depth.
        word stays this wide, and only 16 of each macro's 128 words are used
 
 Synthesis of ``tnv_dma`` with both protection stages, the guard store and
-the write engine's burst buffer gives 260,755 cells, 145 macros and
-79,263 um2, with no array cut to one word. It meets the 3.0 ns clock by the
-layout estimate with 38.4 ps to spare, on the path from the ``xdone_ready``
-input to the ``hwr_rsp_valid`` output, and by ideal-clock timing with
-120.1 ps, on a path of the separate metadata stage of the host-to-buffer
-mover. The write engine chooses between an entry and a burst, and looks up
-the gate of each, before the host's AW ready input is known, which took the
-path from that input into its AW register off the worst (it missed by
-30.7 ps). The figures come from ``make synth-tnv_dma``.
+the write engine's burst buffer gives 301,252 cells, 89 macros and
+89,631 um2, with no array cut to one word. It meets the 3.0 ns clock by the
+layout estimate with 33.8 ps to spare, on the path from the host R data
+input to the ``hwr_ready`` output. By ideal-clock timing it misses by
+46.1 ps, on a path of the buffer-to-host mover from its segment register
+through the offset adder into a walk's metadata offset. The write engine
+chooses between an entry and a burst, and looks up the gate of each, before
+the host's AW ready input is known, which took the path from that input into
+its AW register off the worst (it missed by 30.7 ps). The figures come from
+``make synth-tnv_dma``.
 
 Protection information
 ----------------------
