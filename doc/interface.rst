@@ -2014,17 +2014,25 @@ AER reservation
 Fused pairs are fetched whole
    When the last SQE of a fetch read is a FUSE 01b command and no later fetch
    of the SQ is in flight, the command is dropped and the fetch head moves
-   back by one (a conditional rewind, which does nothing if the head has
-   moved since). The SQ's next fetch then takes at least two SQEs with two
-   credits, crossing an 8-entry block if needed, or as two reads at the wrap.
-   The dropped SQE is read again. If a later fetch was already in flight,
-   the rewind does nothing and the Compare waits for its partner from that
-   fetch. A pair's read that crosses an 8-entry block reaches the host port
-   as two pieces split at the 512-byte boundary (see `Reads`_), issued in
-   consecutive cycles when ``ar_ready`` stays high. A FUSE 01b command that is the last entry below the tail completes
-   with Command Aborted due to Missing Fused Command. On a CQ of two entries
-   both commands of a pair complete with Command Aborted due to Missing
-   Fused Command, since the pair can never hold two reservations.
+   back by one (a conditional rewind, which does nothing if the head has moved
+   since). The SQ's next fetch then takes at least two SQEs with two credits,
+   crossing an 8-entry block if needed, or as two reads at the wrap. The
+   dropped SQE is read again. If a later fetch was already in flight, the
+   rewind does nothing and the Compare waits for its partner from that fetch.
+   A pair's read that crosses an 8-entry block reaches the host port as two
+   pieces split at the 512-byte boundary (see `Reads`_), issued in consecutive
+   cycles when ``ar_ready`` stays high. A FUSE 01b command that is the last
+   entry below the tail completes with Command Aborted due to Missing Fused
+   Command. A Write made visible by a later doorbell than its Compare (which
+   the NVM Express Base Specification does not allow) leaves the pair running
+   as usual when the read of the Write's slot is issued before the Compare's
+   SQE returns, and both commands complete with Command Aborted due to Missing
+   Fused Command when the Write is rung only after the Compare has completed.
+   In between, either outcome may occur, the same for both commands, since the
+   fetch of the Write races the Compare's rewind (see Rewind racing a fetch).
+   On a CQ of two entries both commands of a pair complete with Command
+   Aborted due to Missing Fused Command, since the pair can never hold two
+   reservations.
 
 Pair on a busy shared CQ
    While an SQ marked for a pair waits for two credits, fetches of the other
