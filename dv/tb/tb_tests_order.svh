@@ -594,15 +594,19 @@
   // 32 SQs of 32 entries, each on its own CQ. In each of two rounds every SQ gets 7 Flushes and a
   // fused Compare, rung so that the Compare ends a fetch read, and at once its Write and 7 more
   // Flushes, rung as the next block. Host reads take 1,500 to 3,000 cycles, so the 32 fetch reads
-  // in flight are taken by the first blocks and a second block is fetched as a first one returns.
-  // A Compare then either finds its SQ's later fetch in flight and waits for it, or is rewound and
-  // read again with its Write. In a third round reads take exactly 1,500 cycles and the second
-  // block of SQ q is rung 4q cycles before its first block's read can return, so the doorbell
-  // meets the Compare's return and its rewind. A pair whose doorbell was taken less than
-  // FusedRingMargin cycles before the Compare came back may fail whole with Missing Fused
-  // Command. Every other pair must succeed, and a Compare and its Write must end alike. Every pair must complete with success and every Write's data must
-  // reach the media exactly. A monitor counts the Compares whose SQE returned while the read of
-  // their Write was in flight, in all and at most at once.
+  // in flight are taken by the first blocks and a second block is fetched as a first one returns. A
+  // Compare then either finds its SQ's later fetch in flight and waits for it, or is rewound and
+  // read again with its Write. Every pair of these rounds must succeed. In a third round reads take
+  // exactly 1,500 cycles and the second block of each SQ is rung by a doorbell of its own, on SQ q
+  // 8q cycles after its first block's read was issued for SQs 1, 5, 9 and so on, 40q cycles after
+  // it for SQs 3, 7, 11 and so on, 4q cycles before that read can return for SQs 2, 6, 10 and so
+  // on, and only once the Compare has completed for every fourth SQ. A pair whose Write's read left
+  // more than FusedRaceWindow cycles before the Compare's SQE came back must succeed, and a pair
+  // whose Write was rung after its Compare completed must fail whole with Missing Fused Command.
+  // Any other pair may go either way, since its Write's fetch races the Compare's rewind, and its
+  // two halves must end alike. The round needs FusedKindMin pairs of each of the two decided kinds.
+  // Every Write that succeeded must reach the media exactly. A monitor counts the Compares whose
+  // SQE returned while the read of their Write was out, in all and at most at once.
   localparam int unsigned FusedSqs = 32;
 
   int unsigned fused_waited;
@@ -612,6 +616,9 @@
   // cycle each SQ's Compare came back, and the cycle its Write's doorbell was taken in the third round
   longint unsigned fused_cmp_back[int];
   longint unsigned fused_ring_t[int];
+  // SQs whose Write was rung after its Compare completed, and Writes of the round not yet rung
+  bit fused_alone[int];
+  int unsigned fused_rings_left;
 
   // The read of slot w of SQ q has been issued
   function bit fused_read_out(int q, int unsigned w);
@@ -657,11 +664,30 @@
   // The Write and 7 Flushes of SQ q, rung lead cycles before the Compare's read can return
   // (FusedLateLatency after its AR), so that the doorbell meets the return and the rewind
   localparam int unsigned FusedLateLatency = 1500;
-  // A doorbell this many cycles ahead of the Compare's return is applied before the Compare is
-  // decoded; nearer ones may go either way
-  localparam longint unsigned FusedRingMargin = 16;
+  // A Write read this near the Compare's return may go either way, because the port does not
+  // show when the block counts the read as in flight
+  localparam longint unsigned FusedRaceWindow = 16;
+  // pairs of each kind the third round needs, so that it cannot pass on one kind alone
+  localparam int unsigned FusedKindMin = 4;
+  // Write doorbells after the Compare's read, in cycles per SQ number. SQs 1, 5, 9 and so on ring
+  // soon, so most of them find a fetch read free, and SQs 3, 7, 11 and so on ring later, when the
+  // 32 reads of the first blocks may hold up their fetch.
+  localparam int unsigned FusedEarlyStep = 8;
+  localparam int unsigned FusedMidStep = 40;
 
-  task fused_ring_late(int q, int unsigned cslot, tb_cmd wr, int unsigned lead);
+  // AR cycle of the first read of slot w of SQ q this round, 0 if none was issued
+  function longint unsigned fused_first_read(int q, int unsigned w);
+    longint unsigned t = 0;
+    foreach (host.fetches[i])
+      if (host.fetches[i].sqid == q && host.fetches[i].slot <= w && w < host.fetches[i].slot + host.fetches[i].count &&
+          (t == 0 || host.fetches[i].t < t))
+        t = host.fetches[i].t;
+    return t;
+  endfunction
+
+  // With after_cmp set the Write is rung only once its Compare has completed, which a Compare
+  // left as the last entry below the tail must do
+  task fused_ring_late(int q, int unsigned cslot, tb_cmd cmp, tb_cmd wr, int unsigned lead, bit after_cmp);
     fork
       begin
         longint unsigned t;
@@ -674,11 +700,18 @@
               t_ar = host.fetches[i].t;
           @(posedge vif.clk);
         end
-        while (now() + lead < t_ar + FusedLateLatency) @(posedge vif.clk);
+        if (after_cmp) begin
+          while (!cmp.done && now() - t0 < 20000) @(posedge vif.clk);
+          check(cmp.done, $sformatf("%s, alone below the tail, not completed in 20000 cycles", cmp.describe()));
+          fused_alone[q] = 1;
+        end
+        else
+          while (now() + lead < t_ar + FusedLateLatency) @(posedge vif.clk);
         host.place(wr, q);
         for (int i = 0; i < 7; i++) host.place(tb_build::flush(2), q);
         host.ring(q, t);
         fused_ring_t[q] = t;
+        fused_rings_left--;
       end
     join_none
   endtask
@@ -700,10 +733,16 @@
       if (round == 2) begin
         knobs.host_latency = FusedLateLatency;
         knobs.host_jitter = 0;
+        fused_rings_left = FusedSqs;
+        fused_alone.delete();
       end
       int unsigned rewound = 0;
       int unsigned whole = 0;
-      int unsigned rung_early = 0;
+      int unsigned ahead = 0;
+      int unsigned behind = 0;
+      int unsigned racing = 0;
+      int unsigned alone = 0;
+      int unsigned behind_missing = 0;
       longint unsigned t;
       pairs.delete();
       host.fetches.delete();
@@ -719,7 +758,8 @@
           // the doorbell may come too late for the pair, which then fails whole
           cmp.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortMissingFused);
           wr.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortMissingFused);
-          fused_ring_late(q, cslot, wr, 4 * q);
+          fused_ring_late(q, cslot, cmp, wr, q % 4 == 1 ? FusedLateLatency - FusedEarlyStep * q :
+                                             q % 4 == 3 ? FusedLateLatency - FusedMidStep * q : 4 * q, q % 4 == 0);
         end
         else begin
           host.place(wr, q);
@@ -727,21 +767,46 @@
           host.ring(q, t);
         end
       end
+      if (round == 2) begin
+        t = now();
+        while (fused_rings_left != 0 && now() - t < 40000) @(posedge vif.clk);
+        check(fused_rings_left == 0, $sformatf("round %0d: %0d Writes never rung", round, fused_rings_left));
+      end
       host.wait_idle();
       fused_watch = 0;
       for (int i = 0; i < pairs.size(); i += 2) begin
         int q = pairs[i].sqid;
-        // a doorbell taken well before the Compare came back leaves the Compare short of the tail
-        bit early = round < 2 || (fused_ring_t.exists(q) && fused_cmp_back.exists(q) &&
-                                  fused_ring_t[q] + FusedRingMargin < fused_cmp_back[q]);
-        check(pairs[i].done && pairs[i+1].done && (!early || pairs[i].succeeded()) &&
-              pairs[i].status == pairs[i+1].status,
-              $sformatf("round %0d: %s ended %0h/%02h and its Write %0h/%02h%s", round, pairs[i].describe(),
-                        pairs[i].status.sct, pairs[i].status.sc, pairs[i+1].status.sct, pairs[i+1].status.sc,
-                        round < 2 ? "" : $sformatf(", the Write's doorbell taken %0d cycles before the Compare came back",
-                                                   longint'(fused_cmp_back[q]) - longint'(fused_ring_t[q]))));
-        if (pairs[i].succeeded()) whole++;
-        if (round == 2 && early) rung_early++;
+        tb_cmd pc = pairs[i];
+        tb_cmd pw = pairs[i+1];
+        string outcome = $sformatf("round %0d: %s ended %0h/%02h and its Write %0h/%02h", round, pc.describe(),
+                                   pc.status.sct, pc.status.sc, pw.status.sct, pw.status.sc);
+        if (pc.succeeded()) whole++;
+        if (round < 2)
+          check(pc.done && pw.done && pc.succeeded() && pc.status == pw.status, outcome);
+        else begin
+          longint unsigned t_back = fused_cmp_back.exists(q) ? fused_cmp_back[q] : 0;
+          longint unsigned t_wr = fused_first_read(q, cslot + 1);
+          longint lag = longint'(t_wr) - longint'(t_back);
+          bit missing = pc.status.sct == tnv_pkg::SctGeneric && pc.status.sc == tnv_pkg::ScAbortMissingFused;
+          string timing = $sformatf(", the Write's read issued %0d cycles after the Compare came back (doorbell %0d)",
+                                    lag, fused_ring_t.exists(q) ? longint'(fused_ring_t[q]) - longint'(t_back) : 0);
+          check(pc.done && pw.done && pc.status == pw.status, {outcome, timing});
+          check(t_back != 0 && t_wr != 0, {outcome, ": no return of the Compare or no read of the Write seen"});
+          if (t_back == 0 || t_wr == 0) continue;
+          if (fused_alone.exists(q)) begin
+            alone++;
+            check(missing && pw.status == pc.status, {outcome, timing, ", rung after the Compare completed"});
+          end else if (lag < -longint'(FusedRaceWindow)) begin
+            ahead++;
+            check(pc.succeeded() && pw.succeeded(), {outcome, timing});
+          end else begin
+            // the read raced the Compare's rewind, which the port does not show
+            if (lag > longint'(FusedRaceWindow)) behind++;
+            else racing++;
+            check(pc.succeeded() || missing, {outcome, timing});
+            if (missing) behind_missing++;
+          end
+        end
       end
       for (int q = 1; q <= FusedSqs; q++) begin
         int unsigned reads = 0;
@@ -755,10 +820,12 @@
       if (round < 2)
         check(fused_waited >= 4, $sformatf("round %0d: only %0d Compares met a later fetch in flight", round, fused_waited));
       else begin
-        note($sformatf("round %0d: %0d Write doorbells taken more than %0d cycles before their Compare came back",
-                       round, rung_early, FusedRingMargin));
-        check(rung_early >= 8, $sformatf("round %0d: only %0d Write doorbells well ahead of their Compare", round,
-                                         rung_early));
+        note($sformatf({"round %0d: %0d Write reads issued before their Compare came back, %0d after and %0d within %0d ",
+                        "cycles (%0d of these %0d pairs failed whole), %0d Writes rung after their Compare completed"},
+                       round, ahead, behind, racing, FusedRaceWindow, behind_missing, behind + racing, alone));
+        check(ahead >= FusedKindMin && alone >= FusedKindMin,
+              $sformatf("round %0d: only %0d Write reads ahead of their Compare's return and %0d Writes rung after it completed",
+                        round, ahead, alone));
       end
     end
     host.record_fetches = 0;
