@@ -3,9 +3,13 @@
 set clock_period 3000
 set clock_port clk
 
-# Setup budget, from the ideal clock edge
-set input_delay_max [expr {0.4 * $clock_period}]
-set output_delay_max [expr {0.4 * $clock_period}]
+# Setup budget, from the ideal clock edge. An input-to-register or
+# register-to-output path gets 45 % of the period, so that a path from a
+# register of one unit to a register of the next leaves 10 % for the route
+# between the units and the skew. A path straight through a unit cannot fit,
+# so every such path must be registered.
+set input_delay_max [expr {0.55 * $clock_period}]
+set output_delay_max [expr {0.55 * $clock_period}]
 
 # Hold budget. In tnv_top a port faces a register of the neighbouring unit,
 # and that register is clocked through a tree about as deep as this unit's

@@ -3,10 +3,12 @@
 set clock_period 3000
 set clock_port clk
 
-# Port delays as shares of the period
-set input_delay_max [expr {0.4 * $clock_period}]
+# Port delays as shares of the period. Each unit keeps 45 % of it for an
+# input-to-register or register-to-output path, and the route between units
+# and the skew take the 10 % left over.
+set input_delay_max [expr {0.55 * $clock_period}]
 set input_delay_min 0
-set output_delay_max [expr {0.4 * $clock_period}]
+set output_delay_max [expr {0.55 * $clock_period}]
 set output_delay_min 0
 
 create_clock -name clk -period $clock_period [get_ports $clock_port]
