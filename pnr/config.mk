@@ -37,6 +37,10 @@ PNR_UTILIZATION_tnv_fn = 6
 PNR_UTILIZATION_tnv_pi = 20
 PNR_UTILIZATION_tnv_rst = 35
 PNR_UTILIZATION_tnv_cpl = 16
+# tnv_be's 76 macros leave too little room between them at 40 %, where
+# global route overflowed on 419 gcell edges. At 30 % it overflows on 66,
+# and the router's closing step brings the violations down to a handful.
+PNR_UTILIZATION_tnv_be = 30
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_TOP)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
