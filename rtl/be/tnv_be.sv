@@ -228,6 +228,34 @@ module tnv_be
       .out_data(seq_in)
   );
 
+  // Event acknowledgement input register, so that event_ack_ready comes from
+  // a flop and no input reaches it in the same cycle
+  typedef struct packed {
+    logic [FnW-1:0] fn;
+    logic [31:0] dw0;
+  } ack_msg_t;
+
+  logic ack_valid;
+  logic ack_ready;
+  ack_msg_t ack_port;
+  ack_msg_t ack_in;
+
+  assign ack_port.fn  = event_ack_fn;
+  assign ack_port.dw0 = event_ack_dw0;
+
+  tnv_skid #(
+      .data_t(ack_msg_t)
+  ) u_ack_in (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(event_ack_valid),
+      .in_ready(event_ack_ready),
+      .in_data(ack_port),
+      .out_valid(ack_valid),
+      .out_ready(ack_ready),
+      .out_data(ack_in)
+  );
+
   // Sequence messages go first, since they are rare and tnv_rst waits on
   // them. Released Writes and killed tags go ahead of the stage, all as
   // transfer ends. The command side looks only at the stage's valid, to keep
@@ -246,9 +274,9 @@ module tnv_be
   assign xd_pick = td_pick && !release_valid && !kill_td_valid;
   assign take_cmd = be_cmd_valid && be_cmd_ready;
   // Event acknowledgements take the output only when nothing else wants it
-  assign ack_pick = event_ack_valid && enable_q && out_in_ready && !pair_lock_q &&
+  assign ack_pick = ack_valid && enable_q && out_in_ready && !pair_lock_q &&
       !seq_valid && !be_cmd_valid && !td_valid;
-  assign event_ack_ready = ack_pick;
+  assign ack_ready = ack_pick;
   assign out_in_valid = seq_pick || take_cmd || td_pick || ack_pick;
 
   always_comb begin
@@ -282,8 +310,8 @@ module tnv_be
       out_in.status = xd_status;
     end else begin
       out_in.kind = BeEventAck;
-      out_in.fn = event_ack_fn;
-      out_in.xfer_len = event_ack_dw0;
+      out_in.fn = ack_in.fn;
+      out_in.xfer_len = ack_in.dw0;
     end
   end
 
@@ -354,9 +382,17 @@ module tnv_be
   assign drop = drop_valid && drop_ready;
 
   // The FLR window ends as FLR_DONE is taken on be_req, not when tnv_rst
-  // hands it over
-  assign flr_done_valid = send && (out_msg.kind == BeFlrDone);
-  assign flr_done_fn = out_fn;
+  // hands it over. The report leaves from a register in the next cycle, so
+  // that be_req_ready does not reach an output in the same cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flr_done_valid <= 1'b0;
+      flr_done_fn <= '0;
+    end else begin
+      flr_done_valid <= send && (out_msg.kind == BeFlrDone);
+      if (send) flr_done_fn <= out_fn;
+    end
+  end
 
   // A clean transfer end of a function whose reset has begun goes out with
   // Data Transfer Error, as the gated movers report, unless it was shown
