@@ -51,8 +51,12 @@ export PLACE_DENSITY = $(or $(PNR_PLACE_DENSITY_$(PNR_TOP)),0.55)
 
 # Route passes. Units with macros keep the flow's 64 as well: after five
 # passes the router still leaves violations at the macro pin edges, which
-# later passes clear.
-export DETAILED_ROUTE_END_ITERATION = 64
+# later passes clear. tnv_be is the exception. Its passes stay between 6,000
+# and 10,000 violations, nearly all M4 spacing at the macro pin edges, and
+# only the router's closing step after the last pass clears them, so it stops
+# after 20 passes to reach that step in reasonable time.
+PNR_ROUTE_PASSES_tnv_be = 20
+export DETAILED_ROUTE_END_ITERATION = $(or $(PNR_ROUTE_PASSES_$(PNR_TOP)),64)
 
 # Recovery and removal are timed only once the reset tree is buffered
 export PRE_FLOORPLAN_TCL = $(PNR_HOME)/unplaced.tcl
