@@ -13,6 +13,10 @@ PNR_TOPS ?= tnv_qctx tnv_regs tnv_fn tnv_pi tnv_rst tnv_cpl tnv_dptr tnv_be tnv_
 # Units laid out below their enterprise size, as unit=package::configuration
 PNR_REDUCED ?=
 
+# Units whose route ends with laypnr's finish_route (route_finish.tcl), which
+# mends the few markers that the router's passes leave at macro pin edges
+PNR_ROUTE_FINISH ?= tnv_be
+
 pnr_reduced_cfg = $(patsubst $(1)=%,%,$(filter $(1)=%,$(PNR_REDUCED)))
 pnr_size = $(if $(findstring client_top,$(1)),client,$(if $(call pnr_reduced_cfg,$(1)),$(lastword $(subst :, ,$(call pnr_reduced_cfg,$(1)))),enterprise))
 pnr_synth_dir = $(if $(call pnr_reduced_cfg,$(1)),$(PNR_DIR)/synth-reduced,$(SYNTH_DIR))
@@ -56,6 +60,7 @@ $(PNR_TARGETS): pnr-%:
 	  PNR_NETLIST=$(abspath $(call pnr_synth_dir,$*)/$*/$*.v) \
 	  OPENROAD_EXE=$(PNR_EXE) \
 	  NUM_CORES=$(PNR_CORES) \
+	  $(if $(filter $*,$(PNR_ROUTE_FINISH)),POST_DETAIL_ROUTE_TCL=$(abspath tools/route_finish.tcl)) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || flow=$$?; \
 	echo "pnr: $* flow ended with status $$flow after $$(( ($$(date +%s) - start) / 60 )) min"; \
 	python3 $(PNR_CHECK) $* $(call pnr_size,$*) \
