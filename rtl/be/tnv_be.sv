@@ -382,17 +382,9 @@ module tnv_be
   assign drop = drop_valid && drop_ready;
 
   // The FLR window ends as FLR_DONE is taken on be_req, not when tnv_rst
-  // hands it over. The report leaves from a register in the next cycle, so
-  // that be_req_ready does not reach an output in the same cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flr_done_valid <= 1'b0;
-      flr_done_fn <= '0;
-    end else begin
-      flr_done_valid <= send && (out_msg.kind == BeFlrDone);
-      if (send) flr_done_fn <= out_fn;
-    end
-  end
+  // hands it over
+  assign flr_done_valid = send && (out_msg.kind == BeFlrDone);
+  assign flr_done_fn = out_fn;
 
   // A clean transfer end of a function whose reset has begun goes out with
   // Data Transfer Error, as the gated movers report, unless it was shown
