@@ -119,8 +119,6 @@ module tnv_regs
   logic take_write;
   logic take_read;
   logic read_first;
-  logic write_seen_q;
-  logic read_seen_q;
   logic running;
   logic acc_valid;
   logic acc_write;
@@ -222,12 +220,9 @@ module tnv_regs
 
   // A write is taken with its address and data together. The older of a
   // waiting read and write goes first, and the write when both arrive at once.
-  // The readies come from flops alone: an access is taken no earlier than the
-  // cycle after its valid was seen, so no input reaches a ready in the same
-  // cycle. AXI holds a valid until its handshake, so a request seen and not
-  // taken is still there.
-  assign can_write = running && !acc_valid && !b_valid_q && write_seen_q;
-  assign can_read = running && !acc_valid && !r_valid_q && read_seen_q;
+  assign can_write = running && !acc_valid && !b_valid_q && s_axil_req.aw_valid
+                     && s_axil_req.w_valid;
+  assign can_read = running && !acc_valid && !r_valid_q && s_axil_req.ar_valid;
   assign take_write = can_write && !(can_read && read_first);
   assign take_read = can_read && !take_write;
 
@@ -249,8 +244,6 @@ module tnv_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_first <= 1'b0;
-      write_seen_q <= 1'b0;
-      read_seen_q <= 1'b0;
       acc_valid <= 1'b0;
       acc_write <= 1'b0;
       acc_addr <= '0;
@@ -260,8 +253,6 @@ module tnv_regs
     end else begin
       read_first <= s_axil_req.ar_valid && !take_read
                     && (read_first || !(s_axil_req.aw_valid && s_axil_req.w_valid));
-      write_seen_q <= s_axil_req.aw_valid && s_axil_req.w_valid && !take_write;
-      read_seen_q <= s_axil_req.ar_valid && !take_read;
       if (take_write) begin
         acc_valid <= 1'b1;
         acc_write <= 1'b1;
