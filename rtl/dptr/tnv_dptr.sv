@@ -151,10 +151,29 @@ module tnv_dptr
         (sgl1_type == SglSegment || sgl1_type == SglLastSegment);
   endfunction
 
+  // The transfer is looked at from a copy in flops, a cycle after it arrives,
+  // so that neither xfer_ready nor the deferred store sees the port in the
+  // same cycle. tnv_cmd holds a transfer until it is taken, so the copy of
+  // one seen and not taken is the transfer still on the port.
+  logic xfer_seen_q;
+  tnv_xfer_t in_xfer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xfer_seen_q <= 1'b0;
+    end else begin
+      xfer_seen_q <= xfer_valid && !xfer_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xfer_valid) in_xfer_q <= xfer;
+  end
+
   assign seg_room = (seg_walks_q < SegWalkW'(SegWalkCap));
   assign any_free = (free_walks != '0);
-  assign in_seg_walk = seg_walk(xfer.psdt, xfer.dptr2[63:60]);
-  assign in_fn = fn_index(xfer.fn);
+  assign in_seg_walk = seg_walk(in_xfer_q.psdt, in_xfer_q.dptr2[63:60]);
+  assign in_fn = fn_index(in_xfer_q.fn);
 
   // Per-function decisions come from flops alone, so the transfer only
   // selects among them. A segment walk passes the deferred walks of other
@@ -169,9 +188,10 @@ module tnv_dptr
 
   assign xfer_fn_room = defer_take_room;
   assign in_can_start = in_seg_walk ? fn_seg_ok[in_fn] : fn_plain_ok[in_fn];
-  assign xfer_ready = in_can_start || (enable_q && defer_room && defer_share_room[in_fn]);
-  assign in_start = xfer_valid && in_can_start;
-  assign defer_push = xfer_valid && xfer_ready && !in_can_start;
+  assign xfer_ready = xfer_seen_q &&
+      (in_can_start || (enable_q && defer_room && defer_share_room[in_fn]));
+  assign in_start = xfer_seen_q && in_can_start;
+  assign defer_push = xfer_ready && !in_can_start;
   assign start_take = in_start || defer_start;
   assign start_fn = defer_start ? defer_fn : in_fn;
   assign start_is_seg = defer_start ? defer_seg : in_seg_walk;
@@ -189,7 +209,7 @@ module tnv_dptr
       .fn_room(fn_room),
       .push(defer_push),
       .push_seg(in_seg_walk),
-      .push_xfer(xfer),
+      .push_xfer(in_xfer_q),
       .room(defer_room),
       .fn_share_room(defer_share_room),
       .fn_take_room(defer_take_room),
@@ -219,7 +239,7 @@ module tnv_dptr
   end
 
   always_ff @(posedge clk) begin
-    if (in_start) start_in_xfer_q <= xfer;
+    if (in_start) start_in_xfer_q <= in_xfer_q;
   end
 
   assign start_xfer_q = start_deferred_q ? defer_xfer : start_in_xfer_q;
@@ -988,8 +1008,15 @@ module tnv_dptr
   a_seg_walk_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
       seg_walks_q <= SegWalkW'(SegWalkCap) && 32'(seg_walks_q) == $countones(seg_walk_q));
+  logic [FnIdxW-1:0] xfer_port_fn;
+
+  assign xfer_port_fn = fn_index(xfer.fn);
+
   a_xfer_fn_room :
-  assert property (@(posedge clk) disable iff (!rst_n) xfer_valid |-> defer_share_room[in_fn]);
+  assert property (@(posedge clk) disable iff (!rst_n) xfer_valid |-> defer_share_room[xfer_port_fn]);
+  a_xfer_seen_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xfer_seen_q |-> xfer_valid && xfer == in_xfer_q);
   a_one_start :
   assert property (@(posedge clk) disable iff (!rst_n) !(in_start && defer_start));
   a_fill_slot :
