@@ -107,12 +107,23 @@ module tnv_arb
     end
   end
 
+  // The controller reset reaches the sync and the SQ state through a
+  // register, a cycle late, which keeps it off their long paths. The pick's
+  // copy of the permissions takes it at once, so the function is not picked
+  // in the cycle after the pulse either.
+  logic [NumFn-1:0] ctrl_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctrl_reset_q <= '0;
+    else ctrl_reset_q <= ctrl_reset;
+  end
+
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
       fn_allowed[f] = fn_ctl[f].en && fn_ctl[f].rdy && (fn_ctl[f].shn == 2'b00) &&
-          !fn_stopped[f] && !ctrl_reset[f] && !fn_quiesce[f];
+          !fn_stopped[f] && !ctrl_reset_q[f] && !fn_quiesce[f];
       fn_wrr[f] = (fn_ctl[f].ams == AmsWrr);
-      fn_drop_now[f] = ctrl_reset[f] || (fn_rdy_q[f] && !fn_ctl[f].rdy);
+      fn_drop_now[f] = ctrl_reset_q[f] || (fn_rdy_q[f] && !fn_ctl[f].rdy);
       fn_sync_req[f] = fn_drop_req[f] || fn_drop_now[f] ||
           (fn_allowed[f] != fn_synced_allowed[f]) || (fn_wrr[f] != fn_synced_wrr[f]);
     end
@@ -126,7 +137,7 @@ module tnv_arb
     end else begin
       for (int unsigned f = 0; f < NumFn; f++) begin
         fn_rdy_q[f] <= fn_ctl[f].rdy;
-        if (ctrl_reset[f]) fn_stopped[f] <= 1'b1;
+        if (ctrl_reset_q[f]) fn_stopped[f] <= 1'b1;
         else if (!fn_ctl[f].rdy) fn_stopped[f] <= 1'b0;
       end
     end
@@ -150,7 +161,7 @@ module tnv_arb
       fn_quiesce_q <= '0;
       for (int unsigned f = 0; f < NumFn; f++) fn_ctl_q[f] <= '0;
     end else begin
-      fn_allowed_q <= fn_allowed;
+      fn_allowed_q <= fn_allowed & ~ctrl_reset;
       fn_wrr_q <= fn_wrr;
       fn_quiesce_q <= fn_quiesce;
       fn_ctl_q <= fn_ctl;
@@ -158,7 +169,7 @@ module tnv_arb
   end
 
   always_comb begin
-    fn_changed = (|ctrl_reset) || (fn_quiesce != fn_quiesce_q) || map_changed;
+    fn_changed = (|ctrl_reset_q) || (fn_quiesce != fn_quiesce_q) || map_changed;
     for (int unsigned f = 0; f < NumFn; f++) begin
       if ((fn_ctl[f].en != fn_ctl_q[f].en) || (fn_ctl[f].rdy != fn_ctl_q[f].rdy) ||
           (fn_ctl[f].shn != fn_ctl_q[f].shn) || (fn_ctl[f].ams != fn_ctl_q[f].ams)) begin
@@ -796,7 +807,7 @@ module tnv_arb
   // Refetch input register
   logic refetch_load;
 
-  assign refetch_load = refetch_valid && !notice && !refetch_held_q;
+  assign refetch_load = refetch_valid && !notice && refetch_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -827,24 +838,30 @@ module tnv_arb
   // clears the lookup, its SQ is not picked after that (notice_pick), and only
   // a pick sets sq_busy. A notice also waits for the refetch held ahead of it,
   // so the channel keeps its order.
+  // A refetch is also taken in its second cycle at the earliest, so that
+  // refetch_ready comes from flops alone and no input of the channel reaches
+  // it in the same cycle.
   logic notice_free_q;
   logic notice_picked;
+  logic refetch_wait_q;
 
   assign notice = refetch_valid && refetch_req.count == '0;
   assign notice_take = notice && refetch_ready;
-  assign refetch_ready = notice ? notice_wait_q && notice_free_q && !refetch_held_q :
-      !refetch_held_q;
+  assign refetch_ready = notice_wait_q ? notice_free_q && !refetch_held_q :
+      refetch_wait_q && !refetch_held_q;
   assign notice_picked = pick_en && (pick_sq == refetch_req.sq);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       notice_wait_q <= 1'b0;
+      refetch_wait_q <= 1'b0;
       notice_free_q <= 1'b0;
-      notice_sq_q   <= '0;
+      notice_sq_q <= '0;
     end else begin
       notice_wait_q <= notice && !notice_take;
+      refetch_wait_q <= refetch_valid && !notice && !refetch_ready;
       notice_free_q <= |notice_hit && (notice_hit & (sq_busy | sq_hold)) == '0 && !notice_picked;
-      notice_sq_q   <= refetch_req.sq;
+      notice_sq_q <= refetch_req.sq;
     end
   end
 
