@@ -309,13 +309,15 @@ was taken. So a FETCH either reaches the queue context before the REWIND,
 which then fails, or after the REWIND's result has marked the SQ for a pair.
 A notice waits on the channel while a FETCH of its SQ is out, and refetches
 wait behind it. ``tnv_arb`` looks the SQ up from a register, so a notice is
-taken in its second cycle on the channel at the earliest. A pick of the SQ in
+taken in its second cycle on the channel at the earliest. A refetch is also
+taken in its second cycle at the earliest, so that ``refetch_ready`` comes
+from flops alone. A pick of the SQ in
 the notice's first cycle is still allowed, and the notice then waits for that
 FETCH's result.
 
 A refetch is taken into an input register in ``tnv_arb`` before it competes
 with the Fetch results for the read output, which keeps the channel and
-``fetch_ready`` off the pick. This adds one cycle from the refetch channel to
+``fetch_ready`` off the pick. This adds two cycles from the refetch channel to
 ``tnv_dma``, and the channel takes at most one refetch every other cycle,
 because ``refetch_ready`` is low while the register is full. The pick counts
 a held refetch against the read slots whether or not it leaves in that cycle.
@@ -374,7 +376,9 @@ UNRESERVE) wakes the parked SQs of that CQ whose need it covers.
 While ``fn_quiesce`` of a function is set, ``tnv_arb`` picks none of its SQs
 from that cycle on. A FETCH picked before it rose still goes to the context
 pipeline and its reads to ``tnv_dma``, and the SQs keep their state, so
-fetching resumes where it stopped once the level falls.
+fetching resumes where it stopped once the level falls. ``ctrl_reset`` of a
+function reaches its SQs through a register, so their state is dropped a
+cycle after the pulse, and the function is not picked from that cycle on.
 
 Tag credits are owned by ``tnv_arb``. It starts with ``num_tags``, takes away
 the ``count`` of every fetch result and adds ``tag_return`` (0 to 2 a cycle),
@@ -596,9 +600,11 @@ held by their cap, and a function at its walk cap never holds up another
 function's stored transfers. When there is more than one function, each
 holds at most 8 entries of the store (the only function of the client build
 may hold all 16), and ``xfer_fn_room`` of a function is high while at least
-4 of its entries are free. ``xfer_ready`` is low only in the first cycle
-after reset and for a transfer that cannot start while the store is full,
-which in the enterprise build takes the entries of two functions. A transfer offered while its
+4 of its entries are free. ``tnv_dptr`` looks at a transfer from a copy in
+flops, so ``xfer_ready`` is low in the first cycle of every transfer on the
+channel. Beyond that it is low only in the first cycle after reset and for
+a transfer that cannot start while the store is full, which in the
+enterprise build takes the entries of two functions. A transfer offered while its
 function's share of the store is taken breaks the protocol and is caught by
 an assertion. The store keeps the transfer records in a ``tnv_ram_1r1w`` of
 16 words and the order, functions, kinds and counts in flops. We keep the records out of flops
