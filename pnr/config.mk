@@ -38,8 +38,8 @@ PNR_UTILIZATION_tnv_pi = 20
 PNR_UTILIZATION_tnv_rst = 35
 PNR_UTILIZATION_tnv_cpl = 16
 # tnv_be's 76 macros leave too little room between them at 40 %, where
-# global route overflowed on 419 gcell edges. At 30 % it overflows on 66,
-# and the router's closing step brings the violations down to a handful.
+# global route overflowed on 419 gcell edges. At 30 % the overflow is a
+# half or less of that, but the route does not close yet (known issues).
 PNR_UTILIZATION_tnv_be = 30
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_TOP)),40)
 export CORE_ASPECT_RATIO = 1
@@ -51,10 +51,10 @@ export PLACE_DENSITY = $(or $(PNR_PLACE_DENSITY_$(PNR_TOP)),0.55)
 
 # Route passes. Units with macros keep the flow's 64 as well: after five
 # passes the router still leaves violations at the macro pin edges, which
-# later passes clear. tnv_be is the exception. Its passes stay between 6,000
-# and 10,000 violations, nearly all M4 spacing at the macro pin edges, and
-# only the router's closing step after the last pass clears them, so it stops
-# after 20 passes to reach that step in reasonable time.
+# later passes clear. tnv_be is the exception. Its passes stay above 5,000
+# violations, nearly all at the macro pin edges, and only the router's
+# closing step after the last pass takes most of them away, so it stops
+# after 20 passes to reach that step within the hour.
 PNR_ROUTE_PASSES_tnv_be = 20
 export DETAILED_ROUTE_END_ITERATION = $(or $(PNR_ROUTE_PASSES_$(PNR_TOP)),64)
 
