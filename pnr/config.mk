@@ -37,6 +37,10 @@ PNR_UTILIZATION_tnv_fn = 6
 PNR_UTILIZATION_tnv_pi = 20
 PNR_UTILIZATION_tnv_rst = 35
 PNR_UTILIZATION_tnv_cpl = 16
+# tnv_be's 76 macros leave too little room between them at 40 %, where
+# global route overflowed on 419 gcell edges. At 30 % the overflow is a
+# half or less of that, but the route does not close yet (known issues).
+PNR_UTILIZATION_tnv_be = 30
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_TOP)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -47,8 +51,12 @@ export PLACE_DENSITY = $(or $(PNR_PLACE_DENSITY_$(PNR_TOP)),0.55)
 
 # Route passes. Units with macros keep the flow's 64 as well: after five
 # passes the router still leaves violations at the macro pin edges, which
-# later passes clear.
-export DETAILED_ROUTE_END_ITERATION = 64
+# later passes clear. tnv_be is the exception. Its passes stay above 5,000
+# violations, nearly all at the macro pin edges, and only the router's
+# closing step after the last pass takes most of them away, so it stops
+# after 20 passes to reach that step within the hour.
+PNR_ROUTE_PASSES_tnv_be = 20
+export DETAILED_ROUTE_END_ITERATION = $(or $(PNR_ROUTE_PASSES_$(PNR_TOP)),64)
 
 # Recovery and removal are timed only once the reset tree is buffered
 export PRE_FLOORPLAN_TCL = $(PNR_HOME)/unplaced.tcl
