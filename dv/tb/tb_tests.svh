@@ -485,6 +485,8 @@ class tb_tests;
           longint unsigned lba = 1000 * (i + 1) * (4096 / block) + m * 70 * (4096 / block);
           tb_cmd w = tb_build::write(ns, lba, nlb, offset);
           tb_cmd r;
+          // a shortened run keeps offset 0 of every size and some of the others
+          if (m != 0 && !knobs.kept(i + ns + m)) continue;
           host.submit(w, 1);
           host.wait_cmd(w);
           r = tb_build::read(ns, lba, nlb, (offset + 64) % 4096);
@@ -527,6 +529,7 @@ class tb_tests;
     for (int n = 3; n <= 64; n += 7) begin
       tb_cmd w = tb_build::write(1, 9000 + 64 * n, n, 0, PrpList, n - 1);
       tb_cmd r;
+      if (!knobs.kept((n - 3) / 7)) continue;
       host.submit(w, 1);
       host.wait_cmd(w);
       r = tb_build::read(1, 9000 + 64 * n, n, 256, PrpList, n);
@@ -534,11 +537,11 @@ class tb_tests;
       host.wait_cmd(r);
     end
     // many in flight with random list placement
-    for (int i = 0; i < 24; i++) begin
+    for (int i = 0; i < knobs.scaled(24); i++) begin
       host.submit(tb_build::write(2, 40000 + 600 * i, $urandom_range(9, 512), 4 * $urandom_range(0, 1023)), 1 + i % 2);
     end
     host.wait_idle();
-    for (int i = 0; i < 24; i++) host.submit(tb_build::read(2, 40000 + 600 * i, 512, 0), 1 + i % 2);
+    for (int i = 0; i < knobs.scaled(24); i++) host.submit(tb_build::read(2, 40000 + 600 * i, 512, 0), 1 + i % 2);
     finish_checks();
   endtask
 

@@ -326,6 +326,7 @@
           longint unsigned lba = 5000 + 100 * (n * 12 + where * 4 + field);
           bit [7:0] sc = field == 1 ? tnv_pkg::ScAppTagCheck : tnv_pkg::ScGuardCheck;
           if (field == 2) continue;
+          if (!knobs.kept(n + where + field)) continue;
           // Read of damaged media
           pi_damage_media(nsid, lba + blk, field);
           c = pi_cmd(tnv_pkg::OpcRead, nsid, lba, nlb, 0, 3'b111, (where + field) % 3, 4 * $urandom_range(0, 15));
@@ -375,6 +376,8 @@
         int unsigned nlb = f[n].block == 4096 ? $urandom_range(1, 6) : $urandom_range(1, 24);
         longint unsigned lba = 20000 + 64 * (n * 12 + k);
         int unsigned offset = 4 * $urandom_range(0, 1023);
+        // a shortened run takes other cases of k on each format
+        if (!knobs.kept(n + k)) continue;
         c = pi_cmd(tnv_pkg::OpcWrite, nsid, lba, nlb, pract_w, 3'b111, psdt, offset);
         pi_run(c, 1, "write");
         c = pi_cmd(tnv_pkg::OpcRead, nsid, lba, nlb, pract_r, 3'b111, (psdt + 1) % 3, offset);
@@ -521,6 +524,7 @@
       int unsigned nlb = f[n].block == 4096 ? 2 : 8;
       longint unsigned lba = 60000 + 100 * n;
       for (int k = 0; k < 3; k++) begin
+        if (!knobs.kept(n + k)) continue;
         cmp = pi_cmd(tnv_pkg::OpcCompare, nsid, lba, nlb, k == 2, 3'b111, k % 3);
         cmp.sqe.fuse = 2'b01;
         wr = pi_cmd(tnv_pkg::OpcWrite, nsid, lba, nlb, k == 1, 3'b111, (k + 1) % 3);

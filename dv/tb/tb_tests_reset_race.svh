@@ -1195,6 +1195,7 @@
       int unsigned be_wait = load ? 2 + 2 * ((round - 48) / 11) : 20;
       longint unsigned t_first;
       string reads = "";
+      if (!knobs.kept(round)) continue;
       check(base % 16 == 0, $sformatf("round %0d: SQ 1 tail %0d not at the start of a round", round, base));
       all.delete();
       host.fetches.delete();

@@ -64,7 +64,7 @@
   task t_sgl_rw();
     start();
     io_queues(4, 64, 64);
-    for (int i = 0; i < 48; i++) begin
+    for (int i = 0; i < knobs.scaled(48); i++) begin
       int nsid = 1 + i % 2;
       int unsigned block = model.ns[nsid].block;
       int unsigned max_nlb = (i % 8 == 7 ? 262144 : 65536) / block;
@@ -670,7 +670,7 @@
         wait_cycles(500);
       end
     join_none
-    for (int i = 0; i < 1500; i++) begin
+    for (int i = 0; i < knobs.scaled(1500); i++) begin
       int q = $urandom_range(1, 8);
       int k;
       tb_cmd c;

@@ -68,12 +68,18 @@ class tb_knobs;
   longint unsigned max_cycles = 3_000_000;
   longint unsigned stall_cycles = 60_000;
 
-  // command counts of the corrupted and long random runs in percent, lowered only for coverage runs
+  // command counts of the corrupted, long random and long directed runs in percent, lowered only
+  // for coverage runs
   int unsigned command_pct = 100;
 
   function int unsigned scaled(int unsigned commands);
     longint unsigned n = longint'(commands) * command_pct / 100;
     return n == 0 ? 1 : int'(n);
+  endfunction
+
+  // Whether step index of a sweep runs; below 100 % an even spread of that share of the steps
+  function bit kept(int unsigned index);
+    return command_pct >= 100 || (longint'(index) * command_pct) % 100 < command_pct;
   endfunction
 
   function void quiet();
