@@ -17,7 +17,7 @@ opt_runtime=${COVERAGE_OPT_RUNTIME:--O1}
 # Unit benches whose runs take long enough at -O0 to pay for an optimized build
 long_units=${COVERAGE_LONG_UNITS:-unit_arb_enterprise unit_dma}
 # C++ files of a top-level bench, compiled in parallel
-top_groups=${COVERAGE_TOP_GROUPS:-4}
+top_groups=${COVERAGE_TOP_GROUPS:-$((jobs < 4 ? jobs : 4))}
 # Limits in CPU seconds per process, for runs and for each step of a build, so that a loaded
 # machine does not fail them. The wall-clock limit, eight times as long, is only a backstop.
 run_cpu=${COVERAGE_RUN_CPU:-1800}
@@ -98,6 +98,16 @@ limited() {
 # Verilator's runtime library is the same for every bench, so it is compiled once and copied into
 # each bench's folder after Verilation, newer than the makefile that would rebuild it.
 flags=(--timing --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style)
+
+# Line counters in the RTL only. The report reads none of the testbench's, and those in its loops
+# cost run time. Files with covergroups keep theirs, since the cover points are counted there.
+tb_off="$out/testbench_coverage_off.vlt"
+{
+  echo '`verilator_config'
+  find dv -name '*.sv' -o -name '*.svh' | sort | while read -r file; do
+    grep -q covergroup "$file" || echo "coverage_off -file \"*$file\""
+  done
+} > "$tb_off"
 build_runtime() {
   local dir="$out/obj/runtime"
   rm -rf "$dir"
@@ -125,7 +135,7 @@ build_one() {
     return 0
   fi
   rm -f "$dir/sim"
-  limited "$build_cpu" verilator --cc --exe --main "${flags[@]}" "${user[@]}" --top-module "$top" -f "$flist" \
+  limited "$build_cpu" verilator --cc --exe --main "${flags[@]}" "${user[@]}" "$tb_off" --top-module "$top" -f "$flist" \
     -Mdir "$dir" -o sim --output-groups "$groups" || return 1
   cp "$out"/obj/runtime/verilated*.o "$dir/" || return 1
   limited "$build_cpu" make -C "$dir" -f "V$top.mk" -j "$((groups < jobs ? groups : jobs))" OPT_FAST="$opt" OPT_SLOW=-O0 OPT_GLOBAL="$opt_runtime" sim
