@@ -33,6 +33,7 @@
       longint unsigned t_ring, t0;
       int pair_read = -1;
       int unsigned passed_by = 0;
+      if (!knobs.kept(round)) continue;
       others.delete();
       host.fetches.delete();
 
