@@ -5,9 +5,10 @@
 // decoded. A reported event type stays masked until firmware unmasks it, and a
 // controller reset or FLR drops the function's AERs, events and masks, and
 // every event raised until its sequence ends. A function
-// has one event completion at a time in flight, since tnv_cpl keeps one lane
-// for each function. EVENT_ACK goes out only once tnv_cpl reports the entry
-// written, so a completion that a reset discards is never acknowledged.
+// has one event completion at a time in flight, until tnv_cpl reports it
+// done. EVENT_ACK goes out only once tnv_cpl reports the entry's host write
+// answered without error, so a completion that a reset discards, or whose
+// write fails, is never acknowledged.
 module tnv_cmd_event
   import tnv_pkg::*;
 #(
@@ -42,8 +43,8 @@ module tnv_cmd_event
     output logic cpl_valid,
     input logic cpl_ready,
     output tnv_cpl_req_t cpl_req,
-    input logic [Cfg.num_fn-1:0] cpl_lane_done,
-    input logic [Cfg.num_fn-1:0] cpl_lane_written,
+    input logic [Cfg.num_fn-1:0] cpl_aer_done,
+    input logic [Cfg.num_fn-1:0] cpl_aer_written,
     output logic unreserve_valid,
     input logic unreserve_ready,
     output tnv_qop_t unreserve_qop,
@@ -247,11 +248,13 @@ module tnv_cmd_event
     end
   end
 
-  // Completion of each function in flight, until its lane in tnv_cpl is
-  // freed. A reset of the function leaves it set, because the completion
-  // still comes to tnv_cpl and frees the lane there. The lane reports with
-  // its release whether the entry was written, and only then is the event
-  // acknowledged. A written completion stays in flight until its
+  // Completion of each function in flight, until tnv_cpl reports it done:
+  // dropped without a write, or its entry write answered. A reset of the
+  // function leaves it set, because the completion still comes to tnv_cpl and
+  // is reported there. Only an answer without error acknowledges the event.
+  // A completion whose write failed is released without EVENT_ACK, and its
+  // event is lost here. Firmware, which never got the acknowledgement, can
+  // raise it again. A written completion stays in flight until its
   // acknowledgement has left, which keeps its DW0 until then.
   logic [Cfg.num_fn-1:0] ack_take;
 
@@ -262,8 +265,8 @@ module tnv_cmd_event
     end else begin
       for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
         if (take[f]) in_flight[f] <= 1'b1;
-        else if ((cpl_lane_done[f] && !cpl_lane_written[f]) || ack_take[f]) in_flight[f] <= 1'b0;
-        if (cpl_lane_done[f] && cpl_lane_written[f]) ack_due[f] <= 1'b1;
+        else if ((cpl_aer_done[f] && !cpl_aer_written[f]) || ack_take[f]) in_flight[f] <= 1'b0;
+        if (cpl_aer_done[f] && cpl_aer_written[f]) ack_due[f] <= 1'b1;
         else if (ack_take[f]) ack_due[f] <= 1'b0;
       end
     end
@@ -425,16 +428,18 @@ module tnv_cmd_event
   a_one_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) (take & in_flight) == '0);
   a_done_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) (cpl_lane_done & ~in_flight) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (cpl_aer_done & ~in_flight) == '0);
   a_ack_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) (ack_take & ~ack_due) == '0);
   a_ack_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ack_take));
   a_written_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (cpl_lane_written & ~(cpl_lane_done & in_flight)) == '0);
+      (cpl_aer_written & ~(cpl_aer_done & in_flight)) == '0);
   a_ack_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) (ack_due & ~in_flight) == '0);
+  a_written_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (cpl_aer_written & ack_due) == '0);
   a_ack_before_next :
   assert property (@(posedge clk) disable iff (!rst_n) (take & ack_due) == '0);
   a_reset_clears :

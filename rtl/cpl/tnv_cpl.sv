@@ -22,7 +22,8 @@ module tnv_cpl
     input tnv_seq_t seq_done,
     output logic [Cfg.num_fn-1:0] cpl_fn_busy,
     output logic [Cfg.num_fn-1:0] lane_done,
-    output logic [Cfg.num_fn-1:0] lane_written,
+    output logic [Cfg.num_fn-1:0] aer_done,
+    output logic [Cfg.num_fn-1:0] aer_written,
     input tnv_be_fn_t fn_map[Cfg.num_fn],
     input tnv_vec_owner_t vec_owner[Cfg.num_vec],
     input logic cmd_cpl_valid,
@@ -768,17 +769,10 @@ module tnv_cpl
     end
   end
 
-  // Lanes freed, for tnv_cmd to send the function's next request. A lane
-  // freed by its entry's grant is reported as written in the same cycle,
-  // and one dropped by a reset is not.
+  // Lanes freed
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_done <= '0;
-      lane_written <= '0;
-    end else begin
-      lane_done <= lane_release[NumFn-1:0];
-      lane_written <= lane_wrote;
-    end
+    if (!rst_n) lane_done <= '0;
+    else lane_done <= lane_release[NumFn-1:0];
   end
 
   always_comb begin
@@ -787,6 +781,74 @@ module tnv_cpl
       for (int unsigned s = 0; s < NumSlots; s++) begin
         if (fn[s] == FnW'(f) && freed[s] && sent_q[s]) lane_wrote[f] = 1'b1;
       end
+    end
+  end
+
+  // AER entry writes and their responses. The write engine answers every
+  // host write of ours once, in order, so we number the writes as they are
+  // issued and as they are answered, and keep for each function the number
+  // of its AER entry write. A function has at most one AER completion out,
+  // since tnv_cmd waits for aer_done before it sends the next.
+  localparam int unsigned HwrMax = 32;  // B order queue of the write engine
+  localparam int unsigned HwrNumW = $clog2(HwrMax) + 1;
+
+  logic hwr_aer_q;
+  logic hwr_issue;
+  logic [HwrNumW-1:0] hwr_issued_q;
+  logic [HwrNumW-1:0] hwr_answered_q;
+  logic [FnPad-1:0] aer_wait_q;
+  logic [HwrNumW-1:0] aer_num_q[FnPad];
+  logic [FnPad-1:0] aer_answer;
+
+  assign hwr_issue = hwr_valid_q && hwr_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hwr_aer_q <= 1'b0;
+    else if (hwr_free) hwr_aer_q <= !msg_valid && ent_any && reserve[ent_slot];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hwr_issued_q <= '0;
+      hwr_answered_q <= '0;
+    end else begin
+      if (hwr_issue) hwr_issued_q <= hwr_issued_q + 1'b1;
+      if (hwr_rsp_valid) hwr_answered_q <= hwr_answered_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < FnPad; f++) begin
+      aer_answer[f] = hwr_rsp_valid && aer_wait_q[f] && aer_num_q[f] == hwr_answered_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aer_wait_q <= '0;
+      for (int unsigned f = 0; f < FnPad; f++) aer_num_q[f] <= '0;
+    end else begin
+      for (int unsigned f = 0; f < FnPad; f++) begin
+        if (aer_answer[f]) aer_wait_q[f] <= 1'b0;
+        if (hwr_issue && hwr_aer_q && hwr_q.fn == FnW'(f)) begin
+          aer_wait_q[f] <= 1'b1;
+          aer_num_q[f]  <= hwr_issued_q;
+        end
+      end
+    end
+  end
+
+  // An AER completion is done when its lane lets go of it without a write,
+  // or when its entry write is answered. Only an answer without error counts
+  // as written, because a write gated by a reset or refused by the host
+  // never reached the CQ.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aer_done <= '0;
+      aer_written <= '0;
+    end else begin
+      aer_done <= (lane_release[NumFn-1:0] & ~lane_wrote) | aer_answer[NumFn-1:0];
+      aer_written <= aer_answer[NumFn-1:0] & {NumFn{!hwr_rsp.err}};
     end
   end
 
@@ -846,7 +908,31 @@ module tnv_cpl
       admit && in_req.has_tag |-> !tag_held[TagIdxW'(in_req.tag)]
       || (tag_free_valid && tag_free == in_req.tag));
   a_written_done :
-  assert property (@(posedge clk) disable iff (!rst_n) (lane_written & ~lane_done) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (aer_written & ~aer_done) == '0);
+  a_hwr_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      HwrNumW'(hwr_issued_q - hwr_answered_q) <= HwrNumW'(HwrMax));
+  a_hwr_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hwr_rsp_valid |-> hwr_issued_q != hwr_answered_q);
+  a_aer_answer_fn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aer_answer != '0 |-> $onehot(aer_answer) && !hwr_rsp.msi
+      && aer_answer[FnIdxW'(hwr_rsp.fn)]);
+  a_aer_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hwr_issue && hwr_aer_q |-> !aer_wait_q[FnIdxW'(hwr_q.fn)]);
+  a_aer_done_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lane_release[NumFn-1:0] & ~lane_wrote & aer_answer[NumFn-1:0]) == '0);
+  a_aer_written_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aer_written != '0 |-> $past(
+      hwr_rsp_valid && !hwr_rsp.err && !hwr_rsp.msi
+  ) && $onehot(aer_written) && aer_written[FnIdxW'($past(hwr_rsp.fn))]);
+  a_aer_entry_fn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hwr_valid && hwr_aer_q |-> !hwr_q.msi);
   a_written_freed :
   assert property (@(posedge clk) disable iff (!rst_n)
       ent_any && reserve[ent_slot] |=> freed[$past(ent_slot)]);

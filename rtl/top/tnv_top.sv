@@ -83,8 +83,8 @@ module tnv_top
   logic [Cfg.num_fn-1:0] be_fn_xfer;
   logic [Cfg.num_fn-1:0] be_fn_tags;
   logic [Cfg.num_fn-1:0] cpl_fn_busy;
-  logic [Cfg.num_fn-1:0] cpl_lane_done;
-  logic [Cfg.num_fn-1:0] cpl_lane_written;
+  logic [Cfg.num_fn-1:0] cpl_aer_done;
+  logic [Cfg.num_fn-1:0] cpl_aer_written;
   logic [Cfg.num_fn-1:0] dma_fn_busy;
   logic [Cfg.num_fn-1:0] arb_fn_busy;
   logic [Cfg.num_fn-1:0] regs_fn_busy;
@@ -419,8 +419,8 @@ module tnv_top
       .event_ack_ready(event_ack_ready),
       .event_ack_fn(event_ack_fn),
       .event_ack_dw0(event_ack_dw0),
-      .cpl_lane_done(cpl_lane_done),
-      .cpl_lane_written(cpl_lane_written),
+      .cpl_aer_done(cpl_aer_done),
+      .cpl_aer_written(cpl_aer_written),
       .kill_req_valid(kill_req_valid),
       .kill_req_ready(kill_req_ready),
       .kill_req(kill_req),
@@ -571,8 +571,11 @@ module tnv_top
       .seq_done_valid(seq_done_valid),
       .seq_done(seq_done),
       .cpl_fn_busy(cpl_fn_busy),
-      .lane_done(cpl_lane_done),
-      .lane_written(cpl_lane_written),
+      /* verilator lint_off PINCONNECTEMPTY */  // lane state is for the proofs
+      .lane_done(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .aer_done(cpl_aer_done),
+      .aer_written(cpl_aer_written),
       .fn_map(fn_map),
       .vec_owner(vec_owner),
       .cmd_cpl_valid(cmd_cpl_valid),

@@ -63,23 +63,45 @@ module tb_cmd;
   logic [31:0] ack_seen[$];
   tnv_be_ns_t ns_wr;
 
-  // Stand-in for the lanes of tnv_cpl: an event completion frees its
-  // function's lane in the cycle after it is taken, written unless lane_drop
-  // is set
-  logic [Cfg.num_fn-1:0] cpl_lane_done;
-  logic [Cfg.num_fn-1:0] cpl_lane_written;
+  // Stand-in for tnv_cpl: an event completion is reported done RspDelay
+  // cycles after it is taken, when the answer to its entry write would come
+  // back, and written unless lane_drop is set. Every EVENT_ACK must follow a
+  // written report of its own.
+  localparam int RspDelay = 12;
+  logic [Cfg.num_fn-1:0] cpl_aer_done;
+  logic [Cfg.num_fn-1:0] cpl_aer_written;
   bit lane_drop = 1'b0;
+  int answer_at[$];
+  int answer_fn[$];
+  bit answer_ok[$];
+  int answer_cycle = 0;
+  int acks_owed = 0;
+  int acks_early = 0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cpl_lane_done <= '0;
-      cpl_lane_written <= '0;
+      cpl_aer_done <= '0;
+      cpl_aer_written <= '0;
     end else begin
-      cpl_lane_done <= '0;
-      cpl_lane_written <= '0;
+      answer_cycle++;
+      cpl_aer_done <= '0;
+      cpl_aer_written <= '0;
       if (cpl_valid && cpl_ready && cpl_req.reserve) begin
-        cpl_lane_done[cpl_req.fn] <= 1'b1;
-        cpl_lane_written[cpl_req.fn] <= !lane_drop;
+        answer_at.push_back(answer_cycle + RspDelay);
+        answer_fn.push_back(int'(cpl_req.fn));
+        answer_ok.push_back(!lane_drop);
+      end
+      if (answer_at.size() > 0 && answer_at[0] <= answer_cycle) begin
+        cpl_aer_done[answer_fn[0]] <= 1'b1;
+        cpl_aer_written[answer_fn[0]] <= answer_ok[0];
+        if (answer_ok[0]) acks_owed++;
+        void'(answer_at.pop_front());
+        void'(answer_fn.pop_front());
+        void'(answer_ok.pop_front());
+      end
+      if (event_ack_valid) begin
+        if (acks_owed == 0) acks_early++;
+        else acks_owed--;
       end
     end
   end
@@ -136,8 +158,8 @@ module tb_cmd;
       .event_ack_ready(1'b1),
       .event_ack_fn(),
       .event_ack_dw0(event_ack_dw0),
-      .cpl_lane_done(cpl_lane_done),
-      .cpl_lane_written(cpl_lane_written),
+      .cpl_aer_done(cpl_aer_done),
+      .cpl_aer_written(cpl_aer_written),
       .kill_req_valid(kill_req_valid),
       .kill_req_ready(kill_req_ready),
       .kill_req(kill_req),
@@ -1432,7 +1454,8 @@ module tb_cmd;
         cpl_seen.size() == 1 && !cpl_seen[0].has_tag && cpl_seen[0].reserve
           && cpl_seen[0].cid == 16'h70 && cpl_seen[0].sq == '0 && cpl_seen[0].dw0 == 32'h0001_0100,
         "event: completes the oldest AER");
-    idle(4);
+    check(ack_seen.size() == 0, "event: acknowledged before its entry write was answered");
+    idle(RspDelay + 6);
     check(ack_seen.size() == 1 && ack_seen[0] == 32'h0001_0100, "event: acknowledged to firmware");
     ack_seen.delete();
     cpl_seen.delete();
@@ -1451,9 +1474,27 @@ module tb_cmd;
     idle(6);
     check(cpl_seen.size() == 1 && cpl_seen[0].cid == 16'h71 && cpl_seen[0].dw0 == 32'h0004_0202,
           "event: firmware notice");
-    idle(10);
+    idle(RspDelay + 6);
     check(ack_seen.size() == 0, "event: acknowledged although its entry was never written");
     lane_drop = 1'b0;
+    cpl_seen.delete();
+
+    // A failed write releases the function, and its next event completes
+    @(negedge clk);
+    fw_event_valid = 1'b1;
+    fw_event = '{fn: '0, event_type: AerTypeSmart, event_info: 8'h00, log_page: 8'h02, unmask: 1'b0};
+    @(negedge clk);
+    fw_event_valid = 1'b0;
+    idle(6);
+    check(cpl_seen.size() == 1 && cpl_seen[0].cid == 16'h72
+          && cpl_seen[0].dw0 == (32'h0002_0000 | 32'(AerTypeSmart)),
+          "event: next completion after a failed write");
+    idle(RspDelay + 6);
+    check(ack_seen.size() == 1 && ack_seen[0] == (32'h0002_0000 | 32'(AerTypeSmart)),
+          "event: acknowledged after a failed write before it");
+    check(acks_early == 0, $sformatf("event: %0d EVENT_ACKs ahead of their answers", acks_early));
+    check(acks_owed == 0, $sformatf("event: %0d written completions not acknowledged", acks_owed));
+    ack_seen.delete();
     cpl_seen.delete();
     @(negedge clk);
     ctrl_reset = 1'b1;

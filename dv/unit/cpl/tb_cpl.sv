@@ -23,7 +23,8 @@ module tb_cpl;
   tnv_seq_t seq_done;
   logic [Cfg.num_fn-1:0] cpl_fn_busy;
   logic [Cfg.num_fn-1:0] lane_done;
-  logic [Cfg.num_fn-1:0] lane_written;
+  logic [Cfg.num_fn-1:0] aer_done;
+  logic [Cfg.num_fn-1:0] aer_written;
   tnv_be_fn_t fn_map[Cfg.num_fn];
   tnv_fn_pkg::tnv_vec_owner_t vec_owner[Cfg.num_vec];
 
@@ -79,7 +80,8 @@ module tb_cpl;
       .seq_done(seq_done),
       .cpl_fn_busy(cpl_fn_busy),
       .lane_done(lane_done),
-      .lane_written(lane_written),
+      .aer_done(aer_done),
+      .aer_written(aer_written),
       .fn_map(fn_map),
       .vec_owner(vec_owner),
       .cmd_cpl_valid(cmd_cpl_valid),

@@ -21,7 +21,8 @@ module tb_cpl;
   logic [Cfg.num_fn-1:0] fn_stop;
   logic [Cfg.num_fn-1:0] cpl_fn_busy;
   logic [Cfg.num_fn-1:0] lane_done;
-  logic [Cfg.num_fn-1:0] lane_written;
+  logic [Cfg.num_fn-1:0] aer_done;
+  logic [Cfg.num_fn-1:0] aer_written;
   tnv_be_fn_t fn_map[Cfg.num_fn];
   tnv_fn_pkg::tnv_vec_owner_t vec_owner[Cfg.num_vec];
   logic cmd_cpl_valid;
@@ -42,6 +43,8 @@ module tb_cpl;
   logic hwr_valid;
   logic hwr_ready = 1'b0;
   tnv_hwr_req_t hwr_req;
+  logic hwr_rsp_valid;
+  tnv_hwr_rsp_t hwr_rsp;
   logic mmio_ready;
   logic mmio_rsp_valid;
   tnv_mmio_rsp_t mmio_rsp;
@@ -89,7 +92,8 @@ module tb_cpl;
       .seq_done('0),
       .cpl_fn_busy(cpl_fn_busy),
       .lane_done(lane_done),
-      .lane_written(lane_written),
+      .aer_done(aer_done),
+      .aer_written(aer_written),
       .fn_map(fn_map),
       .vec_owner(vec_owner),
       .cmd_cpl_valid(cmd_cpl_valid),
@@ -110,8 +114,8 @@ module tb_cpl;
       .hwr_valid(hwr_valid),
       .hwr_ready(hwr_ready),
       .hwr_req(hwr_req),
-      .hwr_rsp_valid(1'b0),
-      .hwr_rsp('0),
+      .hwr_rsp_valid(hwr_rsp_valid),
+      .hwr_rsp(hwr_rsp),
       .mmio_valid(1'b0),
       .mmio_ready(mmio_ready),
       .mmio_req('0),
@@ -243,7 +247,46 @@ module tb_cpl;
   int entries[int];
   int aer_entries[int];
   int done_pulses[int];
+  int aer_acks[int];
   int tags_freed;
+
+  // Every host write is answered without error, in order, a few cycles later
+  tnv_hwr_rsp_t rsp_q[$];
+  longint rsp_due[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hwr_rsp_valid <= 1'b0;
+      hwr_rsp <= '0;
+    end else begin
+      if (hwr_valid && hwr_ready) begin
+        rsp_q.push_back('{msi: hwr_req.msi, fn: hwr_req.fn, err: 1'b0});
+        rsp_due.push_back(cycle + 4 + $urandom_range(6));
+      end
+      if (rsp_q.size() > 0 && rsp_due[0] <= cycle) begin
+        hwr_rsp_valid <= 1'b1;
+        hwr_rsp <= rsp_q.pop_front();
+        void'(rsp_due.pop_front());
+      end else begin
+        hwr_rsp_valid <= 1'b0;
+      end
+    end
+  end
+
+  // AER completions reported written, each checked against a written entry
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int f = 0; f < Cfg.num_fn; f++) begin
+        if (aer_written[f]) begin
+          if (!aer_acks.exists(f)) aer_acks[f] = 0;
+          aer_acks[f]++;
+          check(aer_done[f], $sformatf("AER of function %0d written without done", f));
+          check(aer_acks[f] <= (aer_entries.exists(f) ? aer_entries[f] : 0), $sformatf(
+                "AER of function %0d reported written before its entry", f));
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) hwr_ready <= $urandom_range(99) < 80;
@@ -329,12 +372,12 @@ module tb_cpl;
   endtask
 
   // An AER completion of function f, sent as tnv_cmd does: at most one per
-  // function until its lane is freed
+  // function until it is done
   bit aer_out[int];
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int f = 0; f < Cfg.num_fn; f++) if (lane_done[f]) aer_out[f] = 1'b0;
+      for (int f = 0; f < Cfg.num_fn; f++) if (aer_done[f]) aer_out[f] = 1'b0;
     end
   end
 
@@ -422,6 +465,7 @@ module tb_cpl;
       check(n == 8, $sformatf("function %0d wrote %0d of its 8 entries", f, n));
       check(count_of(aer_entries, f) == 1, $sformatf("AER of function %0d written", f));
       check(count_of(done_pulses, f) == 1, $sformatf("lane of function %0d freed once", f));
+      check(count_of(aer_acks, f) == 1, $sformatf("AER of function %0d reported written", f));
     end
     for (int f = 0; f < 6; f++) begin
       check(count_of(aer_entries, f) == 0, $sformatf("AER of function %0d into a full CQ", f));
@@ -444,6 +488,7 @@ module tb_cpl;
     wait_idle();
     check(count_of(aer_entries, 2) == 2, "second AER of function 2 written");
     check(count_of(done_pulses, 2) == 2, "lane of function 2 freed again");
+    check(count_of(aer_acks, 2) == 2, "both AERs of function 2 reported written");
     for (int f = 0; f < 6; f++) begin
       if (f != 2) check(count_of(aer_entries, f) == 0, $sformatf("AER of function %0d early", f));
     end
@@ -459,6 +504,7 @@ module tb_cpl;
     release_cq(admin_cq(3), CqSize - 1);
     wait_idle();
     check(count_of(aer_entries, 3) == 0, "no AER entry of a stopped function");
+    check(count_of(aer_acks, 3) == 0, "AER of a stopped function not reported written");
     fn_ctl[3].rdy <= 1'b1;
     finish_test("lane_stop", fails_at_start);
 
@@ -472,6 +518,7 @@ module tb_cpl;
     for (int f = 0; f < 6; f++) begin
       if (f != 2 && f != 3) begin
         check(count_of(aer_entries, f) == 1, $sformatf("AER of function %0d written", f));
+        check(count_of(aer_acks, f) == 1, $sformatf("AER of function %0d reported written", f));
         check(!cpl_fn_busy[f], $sformatf("function %0d idle", f));
       end
     end
