@@ -1642,12 +1642,12 @@ Revision 2.0, section Asynchronous Event Request command describes.
   AER completes with the pending event of the lowest type number. DW0 holds
   the type in bits 2:0, the information in bits 15:8 and the log page in bits
   23:16. The type becomes masked.
-* EVENT_ACK with that DW0 is sent only after the completion's entry has
-  been handed to the host write path, which a reset no longer takes back. A
-  completion that a controller reset or FLR discards before that gets no
-  EVENT_ACK. The entry's write can still reach the host after the EVENT_ACK
-  has gone out. The next AER completion of the function waits until this
-  EVENT_ACK has been sent.
+* EVENT_ACK with that DW0 is sent after the write response (B) of the
+  completion's entry has returned without error, never before, and never for
+  a completion that is discarded or whose write fails. The event of such a
+  completion is dropped, and firmware, which gets no EVENT_ACK for it, can
+  raise it again. The next AER completion of the function waits until this
+  EVENT_ACK has been sent or the completion has been discarded or failed.
 * EVENT_UNMASK clears the mask of its type. Firmware sends it when the host
   reads the log page with Retain Asynchronous Event cleared.
 * An AER holds no CQ entry while it waits. Its completion reserves one just

@@ -1050,14 +1050,27 @@ the 32 functions of the enterprise build.
      - content
    * - ``lane_done[f]``
      - pulse
-     - the lane of function f is empty again, its entry written or dropped.
-       ``tnv_cmd`` sends the next ``reserve`` request of f only after this
-       pulse for the one before, so a lane never refuses a request.
-   * - ``lane_written[f]``
+     - the lane of function f is empty again, its entry handed to the host
+       write register or dropped. It is used by the proofs alone.
+   * - ``aer_done[f]``
      - pulse
-     - with ``lane_done[f]``, when the lane's entry went to the host write
-       port. ``tnv_cmd`` sends EVENT_ACK on this pulse only, and holds the
+     - the AER completion of function f is finished: dropped without a write,
+       or its entry write answered by ``hwr_rsp``. ``tnv_cmd`` sends the next
+       ``reserve`` request of f only after this pulse for the one before, so
+       a lane never refuses a request.
+   * - ``aer_written[f]``
+     - pulse
+     - with ``aer_done[f]``, when the answer came back without error.
+       ``tnv_cmd`` sends EVENT_ACK on this pulse only, and holds the
        function's next event completion until the EVENT_ACK has left.
+
+We match the AER entry write to its answer by count, never by timing. The
+write engine answers every host write of ``tnv_cpl`` once and in order, so
+``tnv_cpl`` numbers its writes as they are issued and as they are answered,
+and keeps for each function the number of its AER entry write. An answer
+with ``err`` set (a write gated by a reset, or SLVERR or DECERR) reports the
+completion done but not written. The numbers are 6 bits wide, enough for the
+32 writes that the write engine's B order queue holds.
 
 ``tnv_cmd`` drives the Interrupt Coalescing
 value of every function (``coalesce``, CDW11 bits 15:0 as set) and the CD bit
