@@ -829,7 +829,7 @@ module tnv_cpl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) hwr_aer_q <= 1'b0;
-    else if (hwr_free) hwr_aer_q <= !msg_valid && ent_any && reserve[ent_slot];
+    else if (hwr_free) hwr_aer_q <= !msg_valid && ent_write && reserve[ent_slot];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
