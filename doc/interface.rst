@@ -1556,6 +1556,13 @@ Delete I/O Submission Queue (00h)
    doorbells to it raise Invalid Doorbell Register. Each of its commands in
    flight that has not started its transfer completes with Command Aborted
    due to SQ Deletion, and the others run to their own CQE.
+   SQEs are decoded in the order in which their reads were issued, whatever
+   order the host returns the data in. A command whose SQE read was issued
+   before the Delete's is therefore decoded before the Delete, even when its
+   data comes back later, and it is stopped only at the check points of
+   Abort. Every command of the SQ decoded after the Delete completes with
+   Command Aborted due to SQ Deletion and never reaches the back end, also
+   while the Delete waits behind another admin command.
    The Delete completes with success only once every command fetched from
    the SQ has both its CQE written and its CONSUME taken by the queue
    context, so the SQ's consumed head has moved past every slot fetched. No

@@ -542,7 +542,12 @@ runs DELETE SQ again once a POST, CONSUME or REWIND result of its SQ reports
 a count of zero, and such a result that came during the search counts. From
 the mark on, every command of the SQ that ``tnv_cmd`` decodes completes with
 Command Aborted due to SQ Deletion and never reaches the back end, and the
-mark is removed when the Delete completes.
+mark is removed when the Delete completes. The executor counts, per
+function, the Deletes it has taken from the last stage and not yet checked,
+and the last stage holds that function's I/O commands while the count is
+not zero. The count drops in the cycle the mark is set, so no command
+decoded after the Delete passes between the two. Deletes are rare, and the
+hold lasts only until the executor reaches the Delete.
 
 The executor checks queue ids and vectors against its own copies of the
 function ranges (``tnv_cmd_admin_range``), not against ``fn_map`` itself.

@@ -137,6 +137,7 @@ module tnv_cmd
   logic consume_issue;
   logic late_in_ready;
   logic [Cfg.num_q-1:0] sq_deleting;
+  logic [Cfg.num_fn-1:0] delete_unchecked;
   logic rewind_start;
   logic link_set;
   logic link_take;
@@ -367,6 +368,7 @@ module tnv_cmd
       .arb_weights(arb_weights),
       .cq_small(cq_small),
       .sq_deleting(sq_deleting),
+      .delete_unchecked(delete_unchecked),
       .kill_req_valid(kill_req_valid),
       .kill_req_ready(kill_req_ready),
       .kill_req(kill_req),
@@ -472,6 +474,7 @@ module tnv_cmd
       .advance(advance),
       .sq_deleting(sq_deleting),
       .c_deleting(c_deleting),
+      .delete_unchecked(delete_unchecked),
       .fn_stop(fn_stop),
       .query_later(query_later),
       .query_rewind_busy(query_rewind_busy),

@@ -43,6 +43,7 @@ module tnv_cmd_admin
     output tnv_arb_weights_t arb_weights[Cfg.num_fn],
     output logic [Cfg.num_q-1:0] cq_small,
     output logic [Cfg.num_q-1:0] sq_deleting,
+    output logic [Cfg.num_fn-1:0] delete_unchecked,
 
     // Abort and deletion search
     output logic kill_req_valid,
@@ -603,6 +604,35 @@ module tnv_cmd_admin
     end
   end
 
+  // Deletes taken from the last stage and not yet checked, by function. The
+  // last stage holds that function's I/O commands meanwhile, because the SQ's
+  // mark does not exist yet and a command decoded after the Delete must not
+  // reach the back end. The count drops in the cycle the mark is set.
+  localparam int unsigned UncheckedW = $clog2(4 + 2);
+
+  logic [UncheckedW-1:0] unchecked[Cfg.num_fn];
+  logic delete_taken;
+  logic delete_checked;
+
+  assign delete_taken = cmd_valid && cmd_ready && cmd.opc == OpcDeleteIoSq;
+  assign delete_checked = check && cur.opc == OpcDeleteIoSq && !cur_retry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < Cfg.num_fn; f++) unchecked[f] <= '0;
+    end else begin
+      for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+        unchecked[f] <= unchecked[f]
+            + UncheckedW'(delete_taken && 32'(cmd.fn) == f)
+            - UncheckedW'(delete_checked && 32'(cur.fn) == f);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned f = 0; f < Cfg.num_fn; f++) delete_unchecked[f] = unchecked[f] != '0;
+  end
+
   always_comb begin
     fn_busy = park_fn_busy;
     if (state != StIdle && 32'(cur.fn) < Cfg.num_fn) fn_busy[FnIdxW'(cur.fn)] = 1'b1;
@@ -727,6 +757,22 @@ module tnv_cmd_admin
   ));
   a_cpl_tagged :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cpl_req.has_tag);
+  // Every Delete from the queue is checked once, and at most five are between
+  // the last stage and the check
+  logic [7:0] unchecked_total;
+
+  always_comb begin
+    unchecked_total = '0;
+    for (int unsigned f = 0; f < Cfg.num_fn; f++) unchecked_total += 8'(unchecked[f]);
+  end
+
+  a_unchecked_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) unchecked_total <= 8'd5);
+  a_unchecked_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delete_checked |-> 32'(cur.fn) < Cfg.num_fn && unchecked[FnIdxW'(cur.fn)] != '0);
+  a_mark_unchecked :
+  assert property (@(posedge clk) disable iff (!rst_n) mark |-> delete_checked);
   a_mark_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(mark && unmark));
   a_kill_stable :

@@ -23,6 +23,7 @@ module tnv_cmd_last
     output logic advance,
     input logic [Cfg.num_q-1:0] sq_deleting,
     output logic c_deleting,
+    input logic [Cfg.num_fn-1:0] delete_unchecked,
     input logic [Cfg.num_fn-1:0] fn_stop,
 
     // Fetch table queries and reports
@@ -205,6 +206,12 @@ module tnv_cmd_last
   // Nothing of an SQ is taken while its REWIND is out
   assign rewind_wait = query_rewind_busy;
 
+  // An I/O command waits while a Delete of its function is on its way to the
+  // executor's checks, which set the SQ's deleting mark
+  logic delete_wait;
+
+  assign delete_wait = c.kind == KindIo && !c_stop && (delete_unchecked & c_fn_hot) != '0;
+
   // A deleting SQ's completions wait in the late buffer for their CONSUME.
   // When it is full, the one whose CONSUME needs nothing more from the
   // pipeline takes the front buffer, and any other is sent back to be read
@@ -307,7 +314,7 @@ module tnv_cmd_last
   logic c_leave;
 
   assign pair_write = (cstate == CsMain) ? partner_write : p_write;
-  assign main_step = cstate == CsMain && c_valid && !rewind_wait;
+  assign main_step = cstate == CsMain && c_valid && !rewind_wait && !delete_wait;
   assign pairing = c_good && !c_stop && !c_deleting && (pair_write ? c_first : c_second);
   assign main_read = main_step && partner
       && (!pairing || (alloc_ready && be_count <= OutCountW'(OutDepth - 2)));
@@ -588,6 +595,11 @@ module tnv_cmd_last
   a_deleting_select :
   assert property (@(posedge clk) disable iff (!rst_n)
       c_valid |-> c_deleting == (32'(c.sq) < Cfg.num_q && sq_deleting[QIdxW'(c.sq)]));
+  // No command of an SQ reaches the back end once the SQ is marked deleting
+  a_deleting_no_command :
+  assert property (@(posedge clk) disable iff (!rst_n) be_push && c.kind == KindIo |-> !c_deleting);
+  a_delete_wait_held :
+  assert property (@(posedge clk) disable iff (!rst_n) delete_wait && c_valid |-> !c_leave);
   a_aer_select :
   assert property (@(posedge clk) disable iff (!rst_n)
       c_valid |-> (c_fn_hot == '0 || (aer_full & c_fn_hot) != '0)

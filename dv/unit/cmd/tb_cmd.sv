@@ -1345,6 +1345,53 @@ module tb_cmd;
     be_seen.delete();
     free_all_tags();
 
+    // A Delete that waits behind an Abort's search has not marked its SQ yet. A Flush of that SQ
+    // decoded meanwhile waits in the last stage, never reaches the back end, and completes here
+    // with Command Aborted due to SQ Deletion once the Delete is checked.
+    run_admin(admin_sqe(OpcCreateIoSq, 16'h6B, {16'd15, 16'd1}, {16'd1, 13'h0, 2'b10, 1'b1}), 15);
+    if (ctl_seen.size() == 1) qres_pulse(QopCreateSq, QerrNone, 1, ctl_seen[0].tag);
+    idle(6);
+    cpl_seen.delete();
+    ctl_seen.delete();
+    kill_seen.delete();
+    qop_seen.delete();
+    be_seen.delete();
+    kill_hit = 1'b0;
+    kill_hold = 1'b1;
+    run_admin(admin_sqe(OpcAbort, 16'h6C, {16'h4321, 16'd1}, 32'h0), 16);
+    run_admin(admin_sqe(OpcDeleteIoSq, 16'h6D, {16'd0, 16'd1}, 32'h0), 17);
+    check(ctl_seen.size() == 0, "unchecked Delete: checked behind the Abort");
+    fetch_result(1, 0, 1, 0);
+    send_sqe(1, 0, io_sqe(OpcFlush, 16'hE5, 32'd1, 64'd0, 16'd0));
+    idle(30);
+    check(be_seen.size() == 0 && cpl_seen.size() == 0,
+          $sformatf("unchecked Delete: Flush left the last stage (%0d sent, %0d completed)", be_seen.size(),
+                    cpl_seen.size()));
+    kill_hold = 1'b0;
+    idle(30);
+    check(be_seen.size() == 0, "unchecked Delete: Flush sent to the back end");
+    check(ctl_seen.size() == 1 && ctl_seen[0].op == QopDeleteSq && ctl_seen[0].sq == QidW'(1),
+          "unchecked Delete: DELETE SQ");
+    begin
+      int aborted = 0;
+      foreach (cpl_seen[i]) begin
+        if (cpl_seen[i].status.sct == SctGeneric && cpl_seen[i].status.sc == ScAbortSqDeleted
+            && cpl_seen[i].sq == QidW'(1) && cpl_seen[i].cid == 16'hE5) aborted++;
+      end
+      check(cpl_seen.size() == 2 && aborted == 1, $sformatf(
+            "unchecked Delete: %0d completions, %0d of the Flush with 0/08", cpl_seen.size(), aborted));
+    end
+    check(consumed_of(1) == 1, "unchecked Delete: Flush's slot consumed");
+    if (ctl_seen.size() == 1) qres_pulse(QopDeleteSq, QerrNone, 1, ctl_seen[0].tag);
+    idle(6);
+    check(cpl_seen.size() == 3 && cpl_seen[2].status == '0, "unchecked Delete: Delete completes");
+    cpl_seen.delete();
+    ctl_seen.delete();
+    kill_seen.delete();
+    qop_seen.delete();
+    be_seen.delete();
+    free_all_tags();
+
     // Admin: features
     run_admin(admin_sqe(OpcGetFeatures, 16'h61, {21'h0, 3'd0, FidNumQueues}, 32'h0), 8);
     check(cpl_seen.size() == 1 && cpl_seen[0].status == '0 && cpl_seen[0].dw0 == 32'h003F_003F,

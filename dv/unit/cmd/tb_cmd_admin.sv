@@ -31,6 +31,7 @@ module tb_cmd;
   tnv_arb_weights_t arb_weights[Cfg.num_fn];
   logic [Cfg.num_q-1:0] cq_small;
   logic [Cfg.num_q-1:0] sq_deleting;
+  logic [Cfg.num_fn-1:0] delete_unchecked;
   logic kill_req_valid;
   logic kill_req_ready;
   tnv_kill_req_t kill_req;
@@ -91,6 +92,7 @@ module tb_cmd;
       .arb_weights(arb_weights),
       .cq_small(cq_small),
       .sq_deleting(sq_deleting),
+      .delete_unchecked(delete_unchecked),
       .kill_req_valid(kill_req_valid),
       .kill_req_ready(kill_req_ready),
       .kill_req(kill_req),
