@@ -1422,6 +1422,9 @@
       t_del_ret = now();
       host.wait_cmd(del, 100000);
       check(del.done && del.succeeded(), $sformatf("round %0d: Delete I/O SQ did not succeed", round));
+      // the poller takes CQ 0 ahead of CQ 1, so an entry written just before the Delete's is
+      // given time to be taken before the SQ is dropped
+      wait_cycles(30);
       if (!del.done) begin
         foreach (sq1[i])
           if (!sq1[i].done)
