@@ -611,26 +611,31 @@ module tnv_cmd_admin
   localparam int unsigned UncheckedW = $clog2(4 + 2);
 
   logic [UncheckedW-1:0] unchecked[Cfg.num_fn];
+  logic [UncheckedW-1:0] unchecked_next[Cfg.num_fn];
   logic delete_taken;
   logic delete_checked;
 
   assign delete_taken = cmd_valid && cmd_ready && cmd.opc == OpcDeleteIoSq;
   assign delete_checked = check && cur.opc == OpcDeleteIoSq && !cur_retry;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned f = 0; f < Cfg.num_fn; f++) unchecked[f] <= '0;
-    end else begin
-      for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
-        unchecked[f] <= unchecked[f]
-            + UncheckedW'(delete_taken && 32'(cmd.fn) == f)
-            - UncheckedW'(delete_checked && 32'(cur.fn) == f);
-      end
+  always_comb begin
+    for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+      unchecked_next[f] = unchecked[f] + UncheckedW'(delete_taken && 32'(cmd.fn) == f)
+          - UncheckedW'(delete_checked && 32'(cur.fn) == f);
     end
   end
 
-  always_comb begin
-    for (int unsigned f = 0; f < Cfg.num_fn; f++) delete_unchecked[f] = unchecked[f] != '0;
+  // The flags leave from flops, since the last stage's step decision is long
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned f = 0; f < Cfg.num_fn; f++) unchecked[f] <= '0;
+      delete_unchecked <= '0;
+    end else begin
+      for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+        unchecked[f] <= unchecked_next[f];
+        delete_unchecked[f] <= unchecked_next[f] != '0;
+      end
+    end
   end
 
   always_comb begin
@@ -771,6 +776,14 @@ module tnv_cmd_admin
   a_unchecked_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       delete_checked |-> 32'(cur.fn) < Cfg.num_fn && unchecked[FnIdxW'(cur.fn)] != '0);
+  logic [Cfg.num_fn-1:0] unchecked_ref;
+
+  always_comb begin
+    for (int unsigned f = 0; f < Cfg.num_fn; f++) unchecked_ref[f] = unchecked[f] != '0;
+  end
+
+  a_unchecked_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) delete_unchecked == unchecked_ref);
   a_mark_unchecked :
   assert property (@(posedge clk) disable iff (!rst_n) mark |-> delete_checked);
   a_mark_single :
