@@ -628,8 +628,9 @@
     return 0;
   endfunction
 
-  // Compares that returned while the read of their Write was out, in all and at once
-  task fused_watch_compares(int unsigned cslot);
+  // Compares that returned while the read of their Write was out, in all and at once. With
+  // issued_first set, only a Write read issued before its Compare came back counts.
+  task fused_watch_compares(int unsigned cslot, bit issued_first = 0);
     bit seen[int];
     int unsigned generation = ++fused_generation;
     fused_waited = 0;
@@ -650,6 +651,7 @@
           tb_sq_state s = host.sqs[q];
           if (s.returned[cslot] && !fused_cmp_back.exists(q)) fused_cmp_back[q] = now();
           if (!s.returned[cslot] || s.returned[cslot + 1] || !fused_read_out(q, cslot + 1)) continue;
+          if (issued_first && fused_first_read(q, cslot + 1) >= fused_cmp_back[q]) continue;
           now_waiting++;
           if (!seen.exists(q)) begin
             seen[q] = 1;
@@ -714,6 +716,63 @@
         fused_rings_left--;
       end
     join_none
+  endtask
+
+  // Many Compares waiting at once. Reads take exactly FusedLateLatency cycles and come back in
+  // issue order. SQs 1 to FusedPeakSqs each get 7 Flushes, a Compare in the last slot of the block,
+  // its Write and 7 more Flushes, all placed first and then rung by one doorbell per SQ. Both reads
+  // of every SQ fit in the 32 fetch reads in flight, so each Compare comes back while the read of
+  // its Write is out and must wait for it. Every pair must succeed, and the monitor must see at
+  // least FusedPeakMin Compares at once whose Write's read left before they came back.
+  localparam int unsigned FusedPeakSqs = 16;
+  localparam int unsigned FusedPeakMin = 8;
+  localparam int unsigned FusedPeakHold = 200;
+
+  task fused_peak_round(int round);
+    int unsigned cslot = (16 * round + 7) % 32;
+    int unsigned whole = 0;
+    tb_cmd cmp, wr;
+    tb_cmd pairs[$];
+    longint unsigned t;
+    int unsigned ready_pct;
+    bit reorder;
+    knobs.host_latency = FusedLateLatency;
+    knobs.host_jitter = 0;
+    host.fetches.delete();
+    fused_watch_compares(cslot, 1);
+    for (int q = 1; q <= FusedPeakSqs; q++) begin
+      for (int i = 0; i < 7; i++) host.place(tb_build::flush(2), q);
+      fused_pair(2, 40000 + 64 * q + round, 1, 1, cmp, wr);
+      pairs.push_back(cmp);
+      pairs.push_back(wr);
+      host.place(cmp, q);
+      host.place(wr, q);
+      for (int i = 0; i < 7; i++) host.place(tb_build::flush(2), q);
+    end
+    // The host holds ar_ready low over the doorbells, so that every fetch is queued before the
+    // first read goes out and the reads of all Compares can leave ahead of those of their Writes
+    ready_pct = knobs.host_ready_pct;
+    reorder = knobs.host_reorder;
+    knobs.host_ready_pct = 0;
+    knobs.host_reorder = 0;
+    for (int q = 1; q <= FusedPeakSqs; q++) host.ring(q, t);
+    repeat (FusedPeakHold) @(posedge vif.clk);
+    knobs.host_ready_pct = ready_pct;
+    host.wait_idle();
+    fused_watch = 0;
+    knobs.host_reorder = reorder;
+    for (int i = 0; i < pairs.size(); i += 2) begin
+      tb_cmd pc = pairs[i];
+      tb_cmd pw = pairs[i+1];
+      if (pc.succeeded() && pw.succeeded()) whole++;
+      check(pc.done && pw.done && pc.succeeded() && pw.succeeded(),
+            $sformatf("round %0d: %s ended %0h/%02h and its Write %0h/%02h", round, pc.describe(),
+                      pc.status.sct, pc.status.sc, pw.status.sct, pw.status.sc));
+    end
+    note($sformatf("round %0d: %0d Compares returned with their Write's read in flight, at most %0d at once, %0d pairs succeeded",
+                   round, fused_waited, fused_peak, whole));
+    check(fused_peak >= FusedPeakMin, $sformatf("round %0d: at most %0d Compares waited at once for their Write's read",
+                                                round, fused_peak));
   endtask
 
   task t_fused_many_sqs();
@@ -828,15 +887,18 @@
                         round, ahead, alone));
       end
     end
+    fused_peak_round(3);
     host.record_fetches = 0;
     order_default_knobs();
     // the media against the model through the host
-    for (int q = 1; q <= FusedSqs; q++)
-      for (int round = 0; round < 3; round++) begin
+    for (int q = 1; q <= FusedSqs; q++) begin
+      int last = q <= FusedPeakSqs ? 3 : 2;
+      for (int round = 0; round <= last; round++) begin
         c = tb_build::read(2, 40000 + 64 * q + round, 1);
         check_reads.push_back(c);
-        host.submit(c, q, round == 2);
+        host.submit(c, q, round == last);
       end
+    end
     finish_checks();
   endtask
 
