@@ -38,6 +38,7 @@ module tb_host_mem
   logic [1:0] b_resp[$];
   int b_id[$];
   int b_owner[$];
+  longint unsigned b_addr[$];
   int b_fn[$];
   int unsigned beats_total;
 
@@ -159,6 +160,7 @@ module tb_host_mem
       b_resp.push_back(w.resp);
       b_id.push_back(w.id);
       b_owner.push_back(w.owner);
+      b_addr.push_back(w.addr);
       b_fn.push_back(w.fn);
       void'(writes.pop_front());
     end
@@ -168,6 +170,7 @@ module tb_host_mem
   longint unsigned beat_line;
   int b_taken_owner;
   int b_taken_fn;
+  longint unsigned b_taken_addr;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,6 +181,7 @@ module tb_host_mem
       w_early.delete();
       b_id.delete();
       b_owner.delete();
+      b_addr.delete();
       b_fn.delete();
       b_due.delete();
       open_xfers.delete();
@@ -240,6 +244,7 @@ module tb_host_mem
       // write responses in order on the one ID
       if (rsp.b_valid && req.b_ready) begin
         rsp.b_valid <= 1'b0;
+        note_host_response(now(), b_taken_addr, rsp.b.resp);
         if (b_taken_owner != 0) open_xfers[b_taken_owner]--;
         b_taken_owner = 0;
         host_b_open--;
@@ -251,6 +256,7 @@ module tb_host_mem
         rsp.b.resp <= b_resp[0];
         b_taken_owner = b_owner.pop_front();
         b_taken_fn = b_fn.pop_front();
+        b_taken_addr = b_addr.pop_front();
         void'(b_id.pop_front());
         void'(b_due.pop_front());
         void'(b_resp.pop_front());

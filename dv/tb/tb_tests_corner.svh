@@ -484,24 +484,26 @@
     return 8'(8 * f + k);
   endfunction
 
+  // After crossing the block, an EVENT_ACK can wait on be_req behind those of the other six
+  // functions released in the same cycle, so we allow 64 cycles from B to its first presentation
+  localparam int unsigned AerAckBound = 64;
+
   // The EVENT_ACKs with the DW0 of one AER completion: exactly one, first presented on be_req no
-  // earlier than the AW of the completion's entry
-  function void aer_ack_check(int f, int k, tb_cmd a, ref int unsigned ack_count[bit [31:0]]);
-    longint unsigned t_aw = 0;
+  // earlier than the write response of the completion's entry and within AerAckBound of it
+  function void aer_ack_check(int f, int k, tb_cmd a, ref int unsigned ack_count[bit [31:0]],
+                             ref longint unsigned worst);
+    longint unsigned t_b = host_b_after(a.cqe_addr, a.t_cqe);
     check(ack_count.exists(a.exp_dw0) && ack_count[a.exp_dw0] == 1,
           $sformatf("function %0d AER %0d: %0d EVENT_ACKs with DW0 %08h", f, k,
                     ack_count.exists(a.exp_dw0) ? ack_count[a.exp_dw0] : 0, a.exp_dw0));
-    for (int i = host_req_seen.size() - 1; i >= 0; i--)
-      if (host_req_seen[i].write && host_req_seen[i].addr == a.cqe_addr && host_req_seen[i].t <= a.t_cqe) begin
-        t_aw = host_req_seen[i].t;
-        break;
-      end
-    check(t_aw != 0, $sformatf("function %0d AER %0d: no AW seen for its entry at %h", f, k, a.cqe_addr));
+    check(t_b != 0, $sformatf("function %0d AER %0d: no write response seen for its entry at %h", f, k, a.cqe_addr));
     foreach (be.event_acks[i])
-      if (be.event_acks[i] == a.exp_dw0)
-        check(be.event_ack_t[i] >= t_aw,
-              $sformatf("function %0d AER %0d: EVENT_ACK presented at %0d, its entry's AW at %0d and its data at %0d", f, k,
-                        be.event_ack_t[i], t_aw, a.t_cqe));
+      if (be.event_acks[i] == a.exp_dw0) begin
+        if (be.event_ack_t[i] > t_b + worst) worst = be.event_ack_t[i] - t_b;
+        check(be.event_ack_t[i] >= t_b && be.event_ack_t[i] <= t_b + AerAckBound,
+              $sformatf("function %0d AER %0d: EVENT_ACK presented at %0d, its entry's data at %0d and its B at %0d",
+                        f, k, be.event_ack_t[i], a.t_cqe, t_b));
+      end
   endfunction
 
   task t_aer_full_fns();
@@ -518,6 +520,7 @@
     int unsigned acks_held;
     int unsigned written_held = 0;
     int unsigned ack_count[bit [31:0]];
+    longint unsigned ack_worst = 0;
     knobs.stall_cycles = 100000;
     fn_layout_equal(64);
     fn_configure_all();
@@ -637,16 +640,36 @@
       int f = parked[i];
       for (int k = 0; k < aers[f].size(); k++) fn_host[f].wait_cmd(aers[f][k], 20000);
     end
+
+    // every entry's write response, then the bound for its EVENT_ACK
+    begin
+      longint unsigned t0 = now();
+      longint unsigned t_last = 0;
+      bit all_b = 0;
+      while (!all_b && now() - t0 < 5000) begin
+        all_b = 1;
+        t_last = 0;
+        foreach (parked[i])
+          foreach (aers[parked[i]][k]) begin
+            longint unsigned t_b = host_b_after(aers[parked[i]][k].cqe_addr, aers[parked[i]][k].t_cqe);
+            if (t_b == 0) all_b = 0;
+            else if (t_b > t_last) t_last = t_b;
+          end
+        if (!all_b) @(posedge vif.clk);
+      end
+      check(all_b, "AER entries without a write response 5000 cycles after their data");
+      while (now() <= t_last + AerAckBound) @(posedge vif.clk);
+    end
     foreach (be.event_acks[i]) begin
       if (ack_count.exists(be.event_acks[i])) ack_count[be.event_acks[i]]++;
       else ack_count[be.event_acks[i]] = 1;
     end
-    // one EVENT_ACK for every completion written, none before its entry and none for the discarded one
+    // one EVENT_ACK for every completion written, none before its entry's B and none for the discarded one
     foreach (parked[i]) begin
       int f = parked[i];
-      for (int k = 0; k < aers[f].size(); k++) aer_ack_check(f, k, aers[f][k], ack_count);
+      for (int k = 0; k < aers[f].size(); k++) aer_ack_check(f, k, aers[f][k], ack_count, ack_worst);
     end
-    foreach (written_before_reset[k]) aer_ack_check(reset_fn, k, written_before_reset[k], ack_count);
+    foreach (written_before_reset[k]) aer_ack_check(reset_fn, k, written_before_reset[k], ack_count, ack_worst);
     foreach (discarded[k])
       check(!ack_count.exists(discarded[k].exp_dw0),
             $sformatf("function %0d: %0d EVENT_ACKs with DW0 %08h of the AER completion its reset discarded", reset_fn,
@@ -654,5 +677,7 @@
                       discarded[k].exp_dw0));
     check(be.event_acks.size() == 4 * parked.size(),
           $sformatf("%0d EVENT_ACKs for %0d AER completions written", be.event_acks.size(), 4 * parked.size()));
+    note($sformatf("EVENT_ACKs at most %0d cycles after their entry's write response, bound %0d", ack_worst,
+                   AerAckBound));
     fn_finish(users);
   endtask

@@ -228,6 +228,31 @@ function automatic void note_host_request(longint unsigned t, int fn, int kind, 
   if (host_req_seen.size() > 4096) void'(host_req_seen.pop_front());
 endfunction
 
+// Host write responses taken on m_axi_host, with the AW address of their write, the last 4,096
+typedef struct {
+  longint unsigned t;
+  longint unsigned addr;
+  logic [1:0] resp;
+} tb_host_rsp_seen_t;
+
+tb_host_rsp_seen_t host_b_seen[$];
+
+function automatic void note_host_response(longint unsigned t, longint unsigned addr, logic [1:0] resp);
+  tb_host_rsp_seen_t s;
+  s.t = t;
+  s.addr = addr;
+  s.resp = resp;
+  host_b_seen.push_back(s);
+  if (host_b_seen.size() > 4096) void'(host_b_seen.pop_front());
+endfunction
+
+// Cycle of the first write response taken for addr at or after cycle t0, 0 if none yet
+function automatic longint unsigned host_b_after(longint unsigned addr, longint unsigned t0);
+  foreach (host_b_seen[i])
+    if (host_b_seen[i].addr == addr && host_b_seen[i].t >= t0) return host_b_seen[i].t;
+  return 0;
+endfunction
+
 // Cycles in [t0, t1] in which a new AR (or AW) of fn was first presented
 function automatic int unsigned host_request_cycles(int fn, bit write, longint unsigned t0, longint unsigned t1);
   int unsigned n = 0;
