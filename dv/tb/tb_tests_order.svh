@@ -775,6 +775,95 @@
                                                 round, fused_peak));
   endtask
 
+  // Pairs whose partner is read again. Reads take exactly FusedLateLatency cycles. SQs 1 to
+  // FusedPeakSqs each get a block as in the round above, placed first and rung with ar_ready held
+  // low, and one beat of each pair fails with SLVERR once: the Write's on the first half of the
+  // SQs, so the Compare waits for the Write's second read, and the Compare's on the second half,
+  // so the Write waits for it. Every pair must succeed. The monitor counts the pairs with a failed
+  // read, which must be all of them, and the pairs whose one half had returned while the other's
+  // read had failed and not yet come back good, at most at once, which must reach FusedRereadMin.
+  localparam int unsigned FusedRereadMin = 8;
+
+  int unsigned fused_reread_failed;
+  int unsigned fused_reread_peak;
+
+  task fused_watch_rereads(int unsigned cslot);
+    bit seen[int];
+    int unsigned generation = ++fused_generation;
+    fused_reread_failed = 0;
+    fused_reread_peak = 0;
+    fused_watch = 1;
+    fork
+      while (fused_watch && generation == fused_generation) begin
+        int unsigned now_waiting = 0;
+        @(posedge vif.clk);
+        if (generation != fused_generation) break;
+        for (int q = 1; q <= FusedPeakSqs; q++) begin
+          tb_sq_state s = host.sqs[q];
+          bit cmp_failed = s.error_returns[cslot] != 0;
+          bit wr_failed = s.error_returns[cslot + 1] != 0;
+          if ((cmp_failed || wr_failed) && !seen.exists(q)) begin
+            seen[q] = 1;
+            fused_reread_failed++;
+          end
+          if ((wr_failed && s.read_ok[cslot] && !s.read_ok[cslot + 1]) ||
+              (cmp_failed && s.read_ok[cslot + 1] && !s.read_ok[cslot]))
+            now_waiting++;
+        end
+        if (now_waiting > fused_reread_peak) fused_reread_peak = now_waiting;
+      end
+    join_none
+  endtask
+
+  task fused_reread_round(int round);
+    int unsigned cslot = (16 * round + 7) % 32;
+    int unsigned whole = 0;
+    tb_cmd cmp, wr;
+    tb_cmd pairs[$];
+    longint unsigned t;
+    int unsigned ready_pct;
+    bit reorder;
+    knobs.host_latency = FusedLateLatency;
+    knobs.host_jitter = 0;
+    for (int q = 1; q <= FusedPeakSqs; q++) begin
+      int unsigned failing = q <= FusedPeakSqs / 2 ? cslot + 1 : cslot;
+      for (int i = 0; i < 7; i++) host.place(tb_build::flush(2), q);
+      fused_pair(2, 40000 + 64 * q + round, 1, 1, cmp, wr);
+      pairs.push_back(cmp);
+      pairs.push_back(wr);
+      host.place(cmp, q);
+      host.place(wr, q);
+      for (int i = 0; i < 7; i++) host.place(tb_build::flush(2), q);
+      add_beat_error(host.sqs[q].base + 64 * failing, host.sqs[q].base + 64 * failing + 64, 1,
+                     tnv_pkg::AxiRespSlverr);
+    end
+    fused_watch_rereads(cslot);
+    ready_pct = knobs.host_ready_pct;
+    reorder = knobs.host_reorder;
+    knobs.host_ready_pct = 0;
+    knobs.host_reorder = 0;
+    for (int q = 1; q <= FusedPeakSqs; q++) host.ring(q, t);
+    repeat (FusedPeakHold) @(posedge vif.clk);
+    knobs.host_ready_pct = ready_pct;
+    host.wait_idle();
+    fused_watch = 0;
+    knobs.host_reorder = reorder;
+    for (int i = 0; i < pairs.size(); i += 2) begin
+      tb_cmd pc = pairs[i];
+      tb_cmd pw = pairs[i+1];
+      if (pc.succeeded() && pw.succeeded()) whole++;
+      check(pc.done && pw.done && pc.succeeded() && pw.succeeded(),
+            $sformatf("round %0d: %s ended %0h/%02h and its Write %0h/%02h", round, pc.describe(),
+                      pc.status.sct, pc.status.sc, pw.status.sct, pw.status.sc));
+    end
+    note($sformatf("round %0d: %0d pairs had a failed SQE read, at most %0d waited at once for a partner read again, %0d pairs succeeded",
+                   round, fused_reread_failed, fused_reread_peak, whole));
+    check(fused_reread_failed == FusedPeakSqs,
+          $sformatf("round %0d: %0d of %0d pairs had a failed SQE read", round, fused_reread_failed, FusedPeakSqs));
+    check(fused_reread_peak >= FusedRereadMin,
+          $sformatf("round %0d: at most %0d pairs waited at once for a partner read again", round, fused_reread_peak));
+  endtask
+
   task t_fused_many_sqs();
     tb_cmd c, cmp, wr;
     tb_cmd pairs[$];
@@ -888,11 +977,12 @@
       end
     end
     fused_peak_round(3);
+    fused_reread_round(4);
     host.record_fetches = 0;
     order_default_knobs();
     // the media against the model through the host
     for (int q = 1; q <= FusedSqs; q++) begin
-      int last = q <= FusedPeakSqs ? 3 : 2;
+      int last = q <= FusedPeakSqs ? 4 : 2;
       for (int round = 0; round <= last; round++) begin
         c = tb_build::read(2, 40000 + 64 * q + round, 1);
         check_reads.push_back(c);
