@@ -124,20 +124,24 @@
   // SQ 1 holds three Flushes that the back end ends one cycle after their COMMAND, and a Delete
   // I/O SQ of SQ 1 is rung from 0 to 11 cycles (7 on the enterprise build) after SQ 1's
   // doorbell, one cycle more every second round. In the other rounds SQ 1's fetch read takes 400
-  // cycles and the Delete's 4, so the Flushes are decoded after the Delete, and the block must
-  // complete them itself with Command Aborted due to SQ Deletion. Meanwhile Reads on SQs 2 and 3 and doorbells on the idle
-  // pair 4 keep the queue contexts busy, so the CONSUMEs of SQ 1 wait their turn. On the
-  // enterprise build functions 1 and 2 add their own Reads and doorbells. Every Flush whose SQE
-  // was read must complete ahead of the Delete, with the model's status and an SQHD past its
-  // slot. SQ 1, created again at once, must give its first entries SQHDs of its own slots and
-  // take every doorbell, which a late CONSUME of the old SQ would break. An AER kept outstanding
-  // shows any doorbell refused.
+  // cycles. The Delete's fetch read takes 300 cycles, and once its address is out three more
+  // Flushes are rung on SQ 1, whose reads then go out behind the Delete's and return ahead of it.
+  // A Flush whose SQE read was issued after the Delete's is decoded after it, so the block must
+  // complete it itself with Command Aborted due to SQ Deletion and never send it to the back end.
+  // One read ahead of the Delete's may end either way. Meanwhile Reads on SQs 2 and 3 and
+  // doorbells on the idle pair 4 keep the queue contexts busy, so the CONSUMEs of SQ 1 wait their
+  // turn. On the enterprise build functions 1 and 2 add their own Reads and doorbells. Every
+  // Flush whose SQE was read must complete ahead of the Delete, with the model's status and an
+  // SQHD past its slot. SQ 1, created again at once, must give its first entries SQHDs of its own
+  // slots and take every doorbell, which a late CONSUME of the old SQ would break. An AER kept
+  // outstanding shows any doorbell refused.
   task t_delete_consume_busy();
     tb_cmd c, del, aer;
     tb_cmd flushes[$];
     tb_cmd fresh[$];
     int unsigned fetched = 0;
     int unsigned after = 0;
+    int unsigned ahead = 0;
     // fewer rounds on the enterprise build, whose two further functions cost time
     int unsigned rounds = TbEnterprise ? 16 : 24;
     bit [31:0] csts;
@@ -170,21 +174,24 @@
     for (int round = 0; round < rounds; round++) begin
       int offset = round / 2;
       bit slow_read = round % 2 == 1;
-      longint unsigned t, t_del_ret;
+      longint unsigned t;
+      int del_read;
+      int unsigned admin_before;
       tb_sq_state s = host.sqs[1];
       flushes.delete();
-      for (int i = 0; i < 3; i++) begin
+      host.fetches.delete();
+      for (int i = 0; i < 6; i++) begin
         c = tb_build::flush(1);
         c.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortSqDeleted);
         // CIDs of their own, so the back end's record of each is this command's
         c.fixed_cid = 1;
-        c.sqe.cid = 16'hA000 + 16'(3 * round + i);
+        c.sqe.cid = 16'hA000 + 16'(6 * round + i);
         flushes.push_back(c);
-        host.place(c, 1);
       end
+      for (int i = 0; i < 3; i++) host.place(flushes[i], 1);
       del = tb_build::delete_q(1, 1);
       host.place(del, 0);
-      order_watch_slots(s);
+      knobs.host_latency = 4;
       if (slow_read) begin
         int unsigned reads_before = fetches_of(1);
         knobs.host_latency = 400;
@@ -194,39 +201,49 @@
         host.ring(1, t);
         wait_cycles(offset);
       end
+
+      // the Delete's read is slow, and the later Flushes are read behind it
+      admin_before = fetches_of(0);
+      knobs.host_latency = 300;
       host.ring(0, t);
-      while (!host.sqs[0].returned[del.slot] && now() - t < 5000) @(posedge vif.clk);
-      t_del_ret = now();
+      latency_after_fetch(0, admin_before, 4);
+      for (int i = 3; i < 6; i++) host.place(flushes[i], 1);
+      host.ring(1, t);
+
       host.wait_cmd(del, 20000);
       check(del.done && del.status_ok(), $sformatf("round %0d: Delete I/O SQ ended %0h/%02h, model %0h/%02h", round,
                                                    del.status.sct, del.status.sc, del.exp_sct, del.exp_sc));
       // the host polls slowly behind the doorbells, so it is given time to take the entries written
       foreach (flushes[i]) if (s.returned[flushes[i].slot]) host.wait_cmd(flushes[i], 5000);
       wait_cycles(30);
-      order_slot_watch = 0;
+      del_read = order_read_of(0, del.slot, host.sqs[0].size);
+      check(del_read >= 0, $sformatf("round %0d: no fetch read of the Delete's slot %0d seen", round, del.slot));
       foreach (flushes[i]) begin
         tb_cmd f = flushes[i];
+        int f_read = order_read_of(1, f.slot, s.size);
         if (s.returned[f.slot]) begin
           bit at_be = be.hist.exists(f.sqe.cid) && be.hist[f.sqe.cid].t_command > f.t_submit;
           fetched++;
           check(f.done && f.t_cqe < del.t_cqe && f.cqe_slot_consumed,
                 $sformatf("round %0d: %s read back: done %0d status %0h/%02h, entry at %0d with SQHD %0d, Delete's at %0d",
                           round, f.describe(), f.done, f.status.sct, f.status.sc, f.t_cqe, f.cqe_sqhd, del.t_cqe));
-          // decoded after the Delete: completed by the block, never sent to the back end
-          if (order_ret_t.exists(f.slot) && order_ret_t[f.slot] > t_del_ret + DeleteDecodeMargin) begin
+          check(f_read >= 0, $sformatf("round %0d: %s returned with no fetch read seen", round, f.describe()));
+          // read after the Delete's, so decoded after it: completed by the block, never sent to the back end
+          if (f_read > del_read) begin
             after++;
             check(!at_be && f.status.sct == tnv_pkg::SctGeneric && f.status.sc == tnv_pkg::ScAbortSqDeleted,
-                  $sformatf("round %0d: %s, SQE back %0d cycles after the Delete's: %s with %0h/%02h", round,
-                            f.describe(), order_ret_t[f.slot] - t_del_ret, at_be ? "sent to the back end" : "kept in the block",
-                            f.status.sct, f.status.sc));
-          end
+                  $sformatf("round %0d: %s, SQE read issued %0d cycles after the Delete's: %s with %0h/%02h", round,
+                            f.describe(), host.fetches[f_read].t - host.fetches[del_read].t,
+                            at_be ? "sent to the back end" : "kept in the block", f.status.sct, f.status.sc));
+          end else if (f_read >= 0) ahead++;
         end else begin
           check(!f.done, $sformatf("round %0d: %s completed without its SQE read", round, f.describe()));
           host.outstanding.delete({16'h1, f.sqe.cid});
         end
       end
       if (round % 6 == 0)
-        note($sformatf("round %0d: Delete rung %0d cycles after SQ 1, %0d Flushes read so far", round, offset, fetched));
+        note($sformatf("round %0d: Delete rung %0d cycles after SQ 1, %0d Flushes read so far, %0d of them behind their Delete",
+                       round, offset, fetched, after));
       host.drop_sq(1);
       create_sq(1, 16, 1, c);
       fresh.delete();
@@ -245,10 +262,10 @@
     end
     order_flood_stop();
     host.record_fetches = 0;
-    note($sformatf("%0d of %0d Flushes were read before their Delete took the SQ, %0d of them decoded after it",
-                   fetched, 3 * rounds, after));
-    check(after >= 6, $sformatf("only %0d Flushes decoded after their Delete", after));
-    check(fetched >= 12, $sformatf("only %0d Flushes read before their Delete", fetched));
+    note($sformatf("%0d of %0d Flushes were read before their Delete took the SQ, %0d by reads ahead of the Delete's and %0d behind it",
+                   fetched, 6 * rounds, ahead, after));
+    check(after >= rounds, $sformatf("only %0d Flushes read behind their Delete's read", after));
+    check(ahead >= 12, $sformatf("only %0d Flushes read ahead of their Delete's read", ahead));
     order_unwatch(host, aer, "a doorbell during the Deletes");
     order_default_knobs();
     if (TbEnterprise) begin
@@ -259,43 +276,36 @@
 
   // Delete I/O SQ while an SQE read of the SQ fails
 
-  // Cycle each slot of an SQ first returned its SQE, while order_slot_watch is set
-  longint unsigned order_ret_t[int];
-  bit order_slot_watch;
-  int unsigned order_slot_generation;
-
-  task order_watch_slots(tb_sq_state s);
-    int unsigned generation = ++order_slot_generation;
-    order_ret_t.delete();
-    order_slot_watch = 1;
-    fork
-      while (order_slot_watch && generation == order_slot_generation) begin
-        @(posedge vif.clk);
-        if (generation != order_slot_generation) break;
-        for (int i = 0; i < int'(s.size); i++)
-          if (s.returned[i] && !order_ret_t.exists(i)) order_ret_t[i] = now();
-      end
-    join_none
-  endtask
-
-  // Commands whose SQEs return this many cycles after the Delete's are decoded after it
-  localparam longint unsigned DeleteDecodeMargin = 64;
+  // Index in host.fetches of the last fetch read of an SQ that carried a slot, or -1. The SQEs of
+  // a read are decoded in the order the reads were issued, so this orders a command against a
+  // Delete.
+  function int order_read_of(int sqid, int unsigned slot, int unsigned size);
+    int found = -1;
+    foreach (host.fetches[i]) begin
+      tb_fetch_rec f = host.fetches[i];
+      if (f.sqid == sqid && (slot + size - f.slot) % size < f.count) found = i;
+    end
+    return found;
+  endfunction
 
   // SQ 1 gets 8 Reads in one fetch read that returns after 300 cycles with the beat of slot 3
   // failed, and 16 more Reads in two fetch reads that take 3,000 cycles. Once the failure is back
   // (and in rounds 2 and 3 once the read again of slot 3 is out, also slow), a Delete I/O SQ of
-  // SQ 1 is rung and its SQE returns at once. Slot 3 fails once (rounds 0 and 2), so its read
-  // again succeeds, or three times (rounds 1 and 3), so it completes with Data Transfer Error
-  // and CID FFFFh. Every SQE was fetched, so every command of SQ 1 must complete ahead of the
-  // Delete, which then succeeds. A command whose SQE returns well after the Delete's is decoded
-  // after it, so it never reaches the back end and completes with Command Aborted due to SQ
-  // Deletion (or, for slot 3 after its third failure, Data Transfer Error). The commands that the
-  // block completes itself carry an SQHD past their slots. Reads on SQ 2, and on the enterprise
-  // build those of function 1, run throughout and must all complete.
+  // SQ 1 is rung, and its fetch read takes 300 cycles. Once its address is out, 4 more Reads are
+  // rung on SQ 1, whose reads go out behind the Delete's. Slot 3 fails once (rounds 0 and 2), so
+  // its read again succeeds, or three times (rounds 1 and 3), so it completes with Data Transfer
+  // Error and CID FFFFh. Every command whose SQE was read must complete ahead of the Delete, which
+  // then succeeds. One whose SQE came in a read issued after the Delete's is decoded after it, so
+  // it never reaches the back end and completes with Command Aborted due to SQ Deletion (or, for
+  // slot 3 after its third failure, Data Transfer Error). One whose SQE was never read must not
+  // complete. The commands that the block completes itself carry an SQHD past their slots. Reads
+  // on SQ 2, and on the enterprise build those of function 1, run throughout and must all
+  // complete.
   task t_delete_sqe_read_fail();
     tb_cmd c, del;
     tb_cmd sq1[$];
     int unsigned own = 0;
+    int unsigned after_all = 0;
     order_start(TbEnterprise ? 1 : 0);
     create_cq(1, 64, 1, 1, c);
     create_cq(2, 64, 2, 1, c);
@@ -308,19 +318,19 @@
     if (TbEnterprise) order_flood_reads(fn_host[1], 1, 2, longint'(FnLbaSpan) + 500);
     for (int round = 0; round < 4; round++) begin
       tb_sq_state s;
-      longint unsigned t, t0, t_del_ret;
+      longint unsigned t, t0;
       int unsigned after = 0;
       int fails = round % 2 == 0 ? 1 : 3;
       bit slow_again = round >= 2;
-      int unsigned reads_before;
+      int unsigned reads_before, admin_before;
+      int del_read;
       knobs.host_latency = 300;
       create_sq(1, 32, 1, c);
       s = host.sqs[1];
       host.fetches.delete();
       sq1.delete();
       add_beat_error(s.base + 64 * 3, s.base + 64 * 4, fails, tnv_pkg::AxiRespSlverr);
-      order_watch_slots(s);
-      for (int i = 0; i < 24; i++) begin
+      for (int i = 0; i < 28; i++) begin
         c = tb_build::read(1, 14000 + 64 * round + 2 * i, 2);
         c.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortSqDeleted);
         // CIDs of their own, so the back end's record of each is this command's
@@ -333,7 +343,9 @@
           c.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScAbortSqDeleted);
         end
         sq1.push_back(c);
-        host.place(c, 1);
+      end
+      for (int i = 0; i < 24; i++) begin
+        host.place(sq1[i], 1);
         if (i == 7) begin
           host.ring(1, t);
           latency_after_fetch(1, 0, 3000);
@@ -350,54 +362,71 @@
       if (slow_again) while (fetches_of(1) == reads_before && now() - t0 < 8000) @(posedge vif.clk);
       del = tb_build::delete_q(1, 1);
       host.place(del, 0);
-      knobs.host_latency = 40;
+
+      // the Delete's read is slow, and 4 more Reads are read behind it
+      admin_before = fetches_of(0);
+      knobs.host_latency = 300;
       host.ring(0, t);
       del.t_doorbell = t;
-      while (!host.sqs[0].returned[del.slot] && now() - t < 5000) @(posedge vif.clk);
-      t_del_ret = now();
+      latency_after_fetch(0, admin_before, 40);
+      for (int i = 24; i < 28; i++) host.place(sq1[i], 1);
+      host.ring(1, t);
+
       host.wait_cmd(del, 60000);
-      order_slot_watch = 0;
       check(del.done && del.status_ok(), $sformatf("round %0d: Delete I/O SQ ended %0h/%02h", round, del.status.sct,
                                                    del.status.sc));
+      foreach (sq1[i]) if (s.returned[sq1[i].slot]) host.wait_cmd(sq1[i], 5000);
       wait_cycles(30);
+      del_read = order_read_of(0, del.slot, host.sqs[0].size);
+      check(del_read >= 0, $sformatf("round %0d: no fetch read of the Delete's slot %0d seen", round, del.slot));
       foreach (sq1[i]) begin
         tb_cmd x = sq1[i];
+        int x_read = order_read_of(1, x.slot, s.size);
+        bit at_be = be.hist.exists(x.sqe.cid) && be.hist[x.sqe.cid].t_command > x.t_submit;
+        bit aborted = x.done && x.status.sct == tnv_pkg::SctGeneric && x.status.sc == tnv_pkg::ScAbortSqDeleted;
+        if (x_read < 0) begin
+          // only the Reads rung behind the Delete can go unread, and those must not complete
+          check(i >= 24 && !x.done, $sformatf("round %0d: %s with no SQE read: done %0d, status %0h/%02h", round,
+                                              x.describe(), x.done, x.status.sct, x.status.sc));
+          host.outstanding.delete({16'h1, x.sqe.cid});
+          continue;
+        end
         check(x.done && x.t_cqe < del.t_cqe, $sformatf("round %0d: %s: done %0d, entry at %0d, the Delete's at %0d", round,
                                                       x.describe(), x.done, x.t_cqe, del.t_cqe));
-        if (x.done && x.status.sct == tnv_pkg::SctGeneric && x.status.sc == tnv_pkg::ScAbortSqDeleted &&
-            !(be.hist.exists(x.sqe.cid) && be.hist[x.sqe.cid].t_command > x.t_submit)) begin
+        if (aborted && !at_be) begin
           own++;
           check(x.cqe_slot_consumed, $sformatf("round %0d: %s completed by the block with SQHD %0d, short of its slot",
                                                round, x.describe(), x.cqe_sqhd));
         end
-        // decoded after the Delete: completed by the block, never sent to the back end
-        if (order_ret_t.exists(x.slot) && order_ret_t[x.slot] > t_del_ret + DeleteDecodeMargin) begin
-          bit at_be = be.hist.exists(x.sqe.cid) && be.hist[x.sqe.cid].t_command > x.t_submit;
-          bit aborted = x.status.sct == tnv_pkg::SctGeneric && x.status.sc == tnv_pkg::ScAbortSqDeleted;
+        // read after the Delete's, so decoded after it: completed by the block, never sent to the back end
+        if (del_read >= 0 && x_read > del_read) begin
           after++;
-          check(!at_be && (aborted || (x.exp_cid_ffff && x.status_ok())),
-                $sformatf("round %0d: %s, SQE back %0d cycles after the Delete's: %s with %0h/%02h", round, x.describe(),
-                          order_ret_t[x.slot] - t_del_ret, at_be ? "sent to the back end" : "kept in the block",
-                          x.status.sct, x.status.sc));
+          check(!at_be && (aborted || (x.exp_cid_ffff && x.done && x.status_ok())),
+                $sformatf("round %0d: %s, SQE read issued %0d cycles after the Delete's: %s with %0h/%02h", round,
+                          x.describe(), host.fetches[x_read].t - host.fetches[del_read].t,
+                          at_be ? "sent to the back end" : "kept in the block", x.status.sct, x.status.sc));
         end
         if (!x.done) host.outstanding.delete({16'h1, x.sqe.cid});
       end
+      after_all += after;
       begin
         string seen = "";
         foreach (sq1[i]) begin
           tb_cmd x = sq1[i];
+          int x_read = order_read_of(1, x.slot, s.size);
           bit at_be = be.hist.exists(x.sqe.cid) && be.hist[x.sqe.cid].t_command > x.t_submit;
-          seen = {seen, $sformatf(" %0d:%0h/%02h%s@%0d", x.slot, x.status.sct, x.status.sc, at_be ? "b" : "",
-                                  order_ret_t.exists(x.slot) ? longint'(order_ret_t[x.slot]) - longint'(t_del_ret) : 0)};
+          seen = {seen, $sformatf(" %0d:%0h/%02h%s%s", x.slot, x.status.sct, x.status.sc, at_be ? "b" : "",
+                                  x_read < 0 ? "-" : x_read > del_read ? "a" : "")};
         end
-        note($sformatf("round %0d: slot 3 failed %0d of %0d reads, %0d fetch reads of SQ 1, %0d SQEs back after the Delete's, Delete done %0d cycles after its SQE, entries (slot:status, b at the back end, @ SQE back from the Delete's):%s",
-                       round, s.error_returns[3], fails, fetches_of(1), after, del.t_cqe - t_del_ret, seen));
+        note($sformatf("round %0d: slot 3 failed %0d of %0d reads, %0d fetch reads of SQ 1, %0d SQEs read behind the Delete's, Delete done %0d cycles after its doorbell, entries (slot:status, b at the back end, a read behind the Delete, - never read):%s",
+                       round, s.error_returns[3], fails, fetches_of(1), after, del.t_cqe - del.t_doorbell, seen));
       end
       host.drop_sq(1);
       err_rules.delete();
     end
     order_flood_stop();
-    note($sformatf("%0d entries of SQ 1 completed by the block as aborted", own));
+    note($sformatf("%0d entries of SQ 1 completed by the block as aborted, %0d read behind their Delete", own, after_all));
+    check(after_all >= 8, $sformatf("only %0d commands of SQ 1 read behind their Delete's read", after_all));
     host.record_fetches = 0;
     order_default_knobs();
     create_sq(1, 32, 1, c);
