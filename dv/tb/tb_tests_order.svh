@@ -123,9 +123,10 @@
 
   // SQ 1 holds three Flushes that the back end ends one cycle after their COMMAND, and a Delete
   // I/O SQ of SQ 1 is rung from 0 to 11 cycles (7 on the enterprise build) after SQ 1's
-  // doorbell, one cycle more every second round. In the other rounds SQ 1's fetch read takes 400
-  // cycles. The Delete's fetch read takes 300 cycles, and once its address is out three more
-  // Flushes are rung on SQ 1, whose reads then go out behind the Delete's and return ahead of it.
+  // doorbell, one cycle more every second round. In every second round SQ 1's fetch read takes
+  // 400 cycles and the Delete's 4, and in the others the Delete's takes 300 cycles. Once the
+  // Delete's address is out three more Flushes are rung on SQ 1, whose reads then go out behind
+  // the Delete's and return ahead of it.
   // A Flush whose SQE read was issued after the Delete's is decoded after it, so the block must
   // complete it itself with Command Aborted due to SQ Deletion and never send it to the back end.
   // One read ahead of the Delete's may end either way. Meanwhile Reads on SQs 2 and 3 and
@@ -202,9 +203,10 @@
         wait_cycles(offset);
       end
 
-      // the Delete's read is slow, and the later Flushes are read behind it
+      // the later Flushes are read behind the Delete, which waits for its own slow read or, in
+      // the rounds of a slow SQ 1 read, for that read ahead of it
       admin_before = fetches_of(0);
-      knobs.host_latency = 300;
+      knobs.host_latency = slow_read ? 4 : 300;
       host.ring(0, t);
       latency_after_fetch(0, admin_before, 4);
       for (int i = 3; i < 6; i++) host.place(flushes[i], 1);
