@@ -15,17 +15,16 @@ was eased.
 
 Later faults were fixed in the RTL. Row DR-19 was found by a random test,
 row DR-20 by reasoning about the reset path, and rows DR-26 and DR-27 by
-reading the RTL. Rows DR-28 to DR-33 are faults of the present RTL found by a
-model, a proof attempt, a four-state run or by reasoning, each listed in the
-known issues until its fix lands. Rows DR-21 to DR-25 come from a review of
+reading the RTL. Rows DR-28 to DR-33 were found in the RTL by a model, a
+proof attempt, a four-state run or by reasoning. Rows DR-21 to DR-25 come from a review of
 the change that fixes them, which also banks the reorder buffer and changes
 the port budgets. That review worked the grant hold of the interrupt entry
 and the AER acknowledgement through an AER on a full admin CQ, a reset
 during the wait and an unmask message ahead of entries, and found no fault
 there.
 
-The covered-by column names the tests that show each fix on the present RTL,
-or for a planned row the tests that are to show it.
+The covered-by column names the tests that show each fix on the present RTL.
+A pending row names a test that does not pass yet (known issues).
 A top-level test runs on both builds unless the row names one. A unit
 testbench runs on seeds 1 and 2, and its enterprise variant, where it has
 one, on seed 1, as ``make test`` runs them. The last column says how the row
@@ -313,8 +312,8 @@ is not yet on the RTL, so the row has not been confirmed.
      - A beat and its error bit count as arrived only once they are written
        to the bank.
      - tnv_dma unit testbench with a bank conflict on every cycle, data and
-       error bits checked
-     - planned
+       error bits checked; deliberate test bug P16
+     - passed
    * - DR-22
      - The reorder buffer bank chosen by the low bits of the beat number.
        Every one-beat piece (a single-SQE fetch, a PRP list or descriptor
@@ -324,8 +323,9 @@ is not yet on the RTL, so the row has not been confirmed.
      - Each piece starts at the bank given by the number of beats issued
        before it, modulo 4, so the drain visits the banks in turn.
      - perf_read_4k_q32 and perf_write_128k still meet their targets;
-       tnv_dma unit testbench with one-beat pieces back to back
-     - planned
+       tnv_dma unit testbench with one-beat pieces back to back; deliberate
+       test bug P17
+     - passed
    * - DR-23
      - The completions of a deleting SQ held back until their CONSUME. Once
        their buffer is full the consumed head waits for an SQE read again,
@@ -337,7 +337,8 @@ is not yet on the RTL, so the row has not been confirmed.
        not wait.
      - delete_sqe_read_fail (a Delete I/O SQ while an SQE read of that SQ
        fails and later fetches are in flight)
-     - planned
+     - pending, the test fails by its own judgement of decode order (known
+       issues)
    * - DR-24
      - A Delete I/O SQ waiting for its SQ's in-flight count when the function
        is reset. The entries that the reset drops never leave the count, so
@@ -347,7 +348,7 @@ is not yet on the RTL, so the row has not been confirmed.
        Delete without an entry and frees its tag.
      - delete_ctrl_reset and delete_flr (a Delete with commands in flight
        during a controller reset and an FLR)
-     - planned
+     - passed
    * - DR-25
      - Port budgets of 50 % each way leave nothing for the route between
        units or the clock skew, and a path straight through a unit gets no
@@ -357,7 +358,8 @@ is not yet on the RTL, so the row has not been confirmed.
        period each (port delays of 55 %), and every path through a unit is
        registered.
      - ``make pnr`` of every unit with those constraints
-     - planned
+     - partly run: ``tnv_fn``, ``tnv_rst`` and ``tnv_dptr`` pass, the other
+       units do not yet (known issues)
    * - DR-26
      - Found by reading the RTL, after the plan reviews. The stop was
        combinational across three units. ``tnv_be`` took the
@@ -401,17 +403,20 @@ is not yet on the RTL, so the row has not been confirmed.
      - high
      - The CONSUME is counted in the SQ's in-flight count, so the Delete
        completes only after it.
-     - delete_consume_busy (the model's counterexample at the ports)
-     - planned
+     - delete_consume_busy (the model's counterexample at the ports);
+       ``unit_cmd`` and ``unit_qctx`` with deliberate test bugs P13 and P14;
+       the ``queue_delete`` model with movers as fast as they can be
+     - unit cases and model passed; delete_consume_busy pending
    * - DR-29
      - Found by reasoning. Up to 4 fused commands could wait for a partner
        that is read again, and a fifth completed with Missing Fused Command
        although its pair was valid.
      - medium
-     - 32 places for fused commands that wait, and a fused command that finds
-       no place waits for one.
-     - fused_many_sqs
-     - planned
+     - A waiting fused command is stored at its partner's fetch table slot,
+       one Compare and one Write place per slot, so a wait always finds room.
+     - fused_many_sqs; ``unit_cmd`` with deliberate test bug P9; P8 against
+       fused_many_sqs
+     - fused_many_sqs and P9 passed; P8 pending
    * - DR-30
      - Found by reading the RTL. A completion entry with interrupts on had no
        bound. While the MSI-X request queue is full its slot does not ask for
@@ -422,8 +427,8 @@ is not yet on the RTL, so the row has not been confirmed.
        MSI-X path a bounded time. The hold starts only once the entry has its
        CQ room, and a dropped entry releases it.
      - irq_many_vectors; ``cpl_lane`` and ``cpl_live`` proofs with
-       interrupts on
-     - planned
+       interrupts on; ``unit_cpl`` with deliberate test bug P15
+     - passed
    * - DR-31
      - Found by four-state simulation. The coalescing state RAM of
        ``tnv_cpl_coal`` was not cleared after reset, and from unknown values
@@ -432,8 +437,9 @@ is not yet on the RTL, so the row has not been confirmed.
      - medium
      - A reset sweep clears the coalescing state before it is used.
      - interrupt coalescing unit testbench (``unit_coal``) started from
-       unknown values
-     - planned
+       unknown values, and coal_basic, coal_reset and msix_change_pending
+       from unknown values; deliberate test bug P11
+     - passed
    * - DR-32
      - Found by reasoning. ``tnv_cmd`` sends a tag's entry through a
        register, so a completion request of that tag can reach ``tnv_cpl``
@@ -443,15 +449,19 @@ is not yet on the RTL, so the row has not been confirmed.
      - The entry is read in the tag table write cycle from the write, and
        the case is no longer assumed away.
      - tnv_cpl unit testbench (``unit_cpl``) with a request in the write
-       cycle
-     - planned
+       cycle; ``cpl`` proof without the assumption, whose cover
+       ``c_tagtab_same_cycle`` reaches the case
+     - passed
    * - DR-33
      - Found by aer_full_fns. The EVENT_ACK of an AER completion went out
        while the completion still waited for room in a full admin CQ. A
        controller reset could then discard the entry after firmware had its
        EVENT_ACK.
      - medium
-     - EVENT_ACK is sent when the AER entry is written.
+     - EVENT_ACK is sent only after the AER entry's host write response has
+       returned without error, so a discarded completion or a failed write
+       gets none.
      - aer_full_fns (one EVENT_ACK for each written entry, none for the
-       discarded one)
-     - planned
+       discarded one); ``unit_cmd`` with deliberate test bug P10; P18
+       against aer_full_fns
+     - ``unit_cmd`` passed; aer_full_fns pending
