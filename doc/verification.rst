@@ -67,7 +67,15 @@ Unit testbenches
        parked and after it. It also drives the enterprise grant lists alone:
        functions passing one another on the transfer channel while one
        function's room is low, its own transfers in order, and at most 4
-       transfers of one function on their way
+       transfers of one function on their way. Further cases:
+
+       * many Compares waiting at once for their Writes' fetches;
+       * a Compare and a Write waiting on one failed slot, each completed;
+       * EVENT_ACK only after the AER entry's write response, none after a
+         failed write;
+       * a Delete behind an Abort's search, with the function's I/O command
+         held in the last stage;
+       * a CONSUME held back while the Delete of its SQ waits
    * - ``tnv_be``
      - 3,000 commands with injected protocol faults of every kind, tags at
        the limit, fused pairs in every order, transfer ends buffered while
@@ -94,13 +102,23 @@ Unit testbenches
        come one in 33 cycles (answered within 100 cycles, and the burst's AW
        only after its last beat), 30 entries whose B responses come while a
        transfer end ahead of them is held, and a burst taken under its gate
-       whose gate falls before its last beat
+       whose gate falls before its last beat. The banked reorder buffer:
+
+       * a bank conflict on every cycle, with data and error bits checked;
+       * R held by the engine, at most two cycles in a row;
+       * a beat still queued for its bank when the drain reaches it;
+       * one-beat pieces back to back, which must use the banks in turn
    * - ``tnv_cpl``
      - posts, reservations and the per-CQ stall, the MSI-X table and PBA,
        table reset values. The enterprise variant parks the AER completions
        of six functions on full admin CQs while 16 completions and two AERs
        of two other functions pass on the same input, then wakes, stops and
-       drains the lanes
+       drains the lanes. Further cases:
+
+       * irq_many_vectors_busy, entries with interrupts on while the MSI-X
+         request queue is full;
+       * the same-cycle count, completion requests taken in the cycle in
+         which their tag's entry is written (8 of 32 on each seed)
    * - ``tnv_fn``
      - the reset table, two functions with their own ranges, FN_CONFIGs
        whose queue or vector ranges overlap another function's, alone and
@@ -122,7 +140,9 @@ Unit testbenches
        THR, TIME, CD and admin vectors, mask and Function Mask with their
        pending bits, settings turned off with entries counted, 1,500 entries
        over 68 vectors of four functions with the message path slowed, and a
-       function going down with entries counted
+       function going down with entries counted. coal_unwritten starts the
+       state RAM from unknown values and checks that nothing reads it before
+       the reset sweep has cleared it
 
 Top-level tests
 ---------------
@@ -401,6 +421,39 @@ enterprise build only.
        and a new AER of it answers a new event. After the release every AER
        of the other functions completes with its own event, and each written
        completion has exactly one EVENT_ACK.
+   * - delete_consume_busy
+     - three Flushes of SQ 1 and a Delete I/O SQ of it rung 0 to 11 cycles
+       later, while Reads and idle doorbells on other queues keep the queue
+       contexts busy. Every Flush whose SQE was read must complete ahead of
+       the Delete, those decoded after it are completed with Command Aborted
+       due to SQ Deletion, and SQ 1 created again must give SQHDs of its own
+       slots.
+   * - delete_sqe_read_fail
+     - a Delete I/O SQ rung once an SQE read of that SQ has failed, with
+       slower fetch reads of the SQ still out. Fetched commands complete
+       ahead of the Delete, later ones never reach the back end, and Reads of
+       other SQs and functions all complete.
+   * - delete_ctrl_reset
+     - Deletes of SQs with commands at the back end, moving data to a slow
+       host and still being fetched, then a controller reset. No completion
+       may follow, the reset must end, and after a new enable a Delete with
+       commands in flight succeeds.
+   * - delete_flr (enterprise build)
+     - the same with an FLR of the function, which must end with every
+       register at its reset value.
+   * - fused_many_sqs
+     - fused pairs on 32 SQs, each Compare ending a fetch read and its Write
+       starting the next, with slow host reads, so that many Compares wait
+       at once for their Writes' fetches. Every pair of the first rounds must
+       succeed. The race round judges by read issue time with a 16-cycle
+       window, because the specification gives no figure for a Write's fetch
+       racing a Compare's rewind.
+   * - irq_many_vectors (enterprise build)
+     - eight functions with 64 vectors, Flushes on every queue and a host
+       that takes one write beat in five. Each entry must be written within
+       the test's own bound of 4,000 cycles of its command's DONE, and every
+       entry gets its message (889 cycles at worst, MEASURE line of
+       ``make test``).
    * - perf_idle_latency, perf_read_4k
      - the latency and throughput figures of the README
    * - sgl_rw, sgl_compare, sgl_fused
@@ -916,13 +969,10 @@ miss in ``cg_pi``, which the corrupted runs make only at random.
 Results
 ~~~~~~~
 
-The last whole run of ``make coverage`` ran inside ``make ci``, in a run of
-``.ci/run`` on a clean clone of the present tree, on 8 jobs beside the other
-checks of ``make ci`` and beside synthesis and layout runs. It ran every
-bench and all 273 runs (111 client, 130 enterprise and 32 unit runs) and
-took 51 minutes (3,032 s) of wall time, 31.3 CPU-minutes of builds and
-101.5 CPU-minutes of runs, 133 CPU-minutes in all. It passed. Every run
-passed, and both builds and every cover bin met their targets.
+The last whole run of ``make coverage`` ran on 6 cores, with the shortened
+forms of eight long directed tests (CI run time). It took 28 CPU-minutes of
+builds and 96 CPU-minutes of runs, and it passed: every run passed, and both
+builds and every cover bin met their targets.
 
 .. list-table::
    :header-rows: 1
@@ -932,11 +982,11 @@ passed, and both builds and every cover bin met their targets.
      - lines
      - branches
    * - client
-     - 3,058 of 3,090 (99.0 %)
-     - 2,083 of 2,140 (97.3 %)
+     - 99.0 %
+     - 97.3 %
    * - enterprise
-     - 3,446 of 3,478 (99.1 %)
-     - 2,404 of 2,468 (97.4 %)
+     - 99.1 %
+     - 97.4 %
 
 All 118 cover bins were hit. There are no exclusions.
 
@@ -1042,45 +1092,42 @@ time of the same runs on one thread (``corrupt_sgl_ci`` on the enterprise
 build 315 s against 112 s, ``rw_prp_sizes`` 251 s against 177 s), because
 the threads of a run wait on each other while the machine is full.
 
-The figures below come from one run of ``.ci/run`` on a clean clone with an
-empty HOME, on 8 cores with nothing else running, measured by
-``/usr/bin/time`` around the whole run. That tree differed from the present
-one by a ``tnv_arb`` change that broke two runs under Verilator, so its
-``coverage`` failed there, and every other step passed. The present tree
-passed ``.ci/run`` on a clean clone with an empty HOME in 282 CPU-minutes
-(``test`` 6,818 s, ``formal`` 1,934 s, ``coverage`` 7,965 s), on a machine
-shared with synthesis and layout runs, so its wall time of 51 minutes 30
-seconds is no measure.
+The 2-core figures come from one run of ``.ci/run`` on a clean clone of
+the tree, started as
+``HOME=$(mktemp -d) taskset -c 0,1 /usr/bin/time -v .ci/run``, so the
+Makefile took its job count from the two cores it saw. The run had not ended
+when these figures were taken, at 78 minutes, and the whole is expected near
+160 minutes, against the limit of 100 minutes on 2 cores (known issues). Two
+cores inflate the CPU time of a run by 20 to 45 % against the same run on
+more cores.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 40 60
 
    * - step
-     - wall time on 8 cores
-     - CPU time
-   * - ``lint`` and ``elab``
-     - about 1 min
-     - under 1 min
+     - state at 78 minutes on 2 cores
+   * - ``lint``, ``elab`` and ``mutants``
+     - ended, ``mutants`` 30 passed in 428 s
+   * - ``formal`` (47 runs)
+     - ended, 47 passed, 2,177 CPU s, 4,273 s wall
    * - ``test`` (273 runs)
-     - 27 min (1,648 s)
-     - 113 min (6,800 s)
-   * - ``formal`` (47 runs, 4 at a time)
-     - 26 min (1,585 s)
-     - 32 min (1,911 s)
-   * - ``mutants``
-     - 2 min (105 s)
-     - about 3 min (the rest of the total)
-   * - ``coverage`` (273 runs, 22 benches)
-     - 36 min (2,160 s)
-     - 137 min (1,876 s of builds, 6,373 s of runs)
+     - 101 runs done, 4,101 CPU s
+   * - ``coverage``
+     - builds done (1,959 CPU s) and 3 runs
    * - ``make ci``
-     - 36 min 49 s
-     - 286 min (17,169 s)
+     - not ended, about 160 minutes expected
 
-``make ci`` misses its aim of half an hour on 8 cores, with ``coverage`` as
-its longest step, and on 2 cores it would need at least 143 minutes, more
-than the 120 minutes of CI (known issues). No run on 2 cores was made.
+The coverage run takes shortened forms of eight long directed tests
+(``+command_pct``), whose full forms still run in ``make test``. Among them
+pi_formats fell from 469 to 151 CPU s, pi_tag_misses from 410 to 106,
+rewind_partner_race from 191 to 54 and sgl_admin_beside from 175 to 74.
+The shortened forms check fewer cases under Verilator. ``make coverage``
+passed with them (Coverage, Results).
+
+The 8-core figure of 36 minutes 49 seconds (286 CPU-minutes) was measured
+before the coverage forms were shortened and misses the aim of half an hour.
+It has not been measured again.
 
 Mutants and proofs
 ------------------
@@ -1090,24 +1137,59 @@ test bugs, to copies of the tree and runs each against its test. Every row of
 the units in dv/mutants/active_units.txt is caught, except M19, which is
 accepted as an equivalent fault (see the known issues). ``make planted``
 applies the deliberate test bugs of dv/planted/table.tsv in the same way, each
-a rule of the reset sequences or of ``tnv_cmd``'s queue protocol taken out,
-and expects the top-level test named in its row to fail by its own checks or
-its cycle watchdog. It is not in CI, since every row runs a whole top-level
-test. ``make model`` runs the
-Murphi models (below), and ``make formal`` the SymbiYosys proofs with their
-concurrent-assertion twins in the simulator (Formal proofs). CI runs the
-mutants and the proofs. A proof that does not close stays in
-formal/known_failures.txt, is reported by every run, and is in the known
-issues.
+a rule of the design taken out, and expects the test named in its row to fail
+by its own checks or its cycle watchdog. It is not in CI, since most rows run a whole top-level
+test. ``make model`` runs the Murphi models (below), and ``make formal``
+the SymbiYosys proofs with their concurrent-assertion twins in the simulator
+(Formal proofs). CI runs the mutants and the proofs. A proof that does not
+close stays in formal/known_failures.txt, is reported by every run, and is in
+the known issues.
 
-The completion engine's progress proofs show that an entry whose POST result
-has interrupts off is taken by the host within 43 cycles of its request
-entering a slot, with MSI-X, its register accesses and the other entries'
-interrupts free, and that a ``reserve`` request enters a slot within 132
-cycles of entering its lane when every entry has interrupts off. Both assume
-a live function and a host and queue contexts that take everything, and both
-close by k-induction at depth 2. An entry with interrupts on has no proved
-bound (known issues).
+The planted rows of the latest fixes are below. P8 and P12 are not
+yet caught by their top-level tests (known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - rows
+     - tests
+     - fault
+   * - P8, P9
+     - fused_many_sqs, ``unit_cmd``
+     - the fused wait places cut to four, shared by the partner slots
+   * - P10, P18
+     - ``unit_cmd``, aer_full_fns_enterprise
+     - EVENT_ACK for an AER entry never written, or counted as written at
+       the hand-off instead of its write response
+   * - P11
+     - ``unit_coal``
+     - coalescing state RAM not cleared after reset
+   * - P12, P14
+     - delete_consume_busy, ``unit_qctx``
+     - the in-flight count without CONSUMEs
+   * - P13
+     - ``unit_cmd``
+     - a parked Delete woken only by a POST
+   * - P15
+     - ``unit_cpl``
+     - an interrupt entry asking for its grant only while the interrupt
+       request register is free
+   * - P16, P17
+     - ``unit_dma``
+     - a beat counted as arrived while queued for its bank, and every piece
+       starting in bank 0
+
+The completion engine's progress proofs ``cpl_live`` and ``cpl_lane`` run
+with interrupts on, for one function with two vectors and four tags. The
+host takes an entry at most 48 cycles after its request enters a slot (61
+for an AER), and the lane wait of an AER is at most 186 cycles. Both counts
+leave out the cycles in which the entry grant is held because the MSI-X
+request queue (four requests) is full, and how long that lasts is not
+bounded (known issues). Both assume a live function and a host and queue
+contexts that take everything. The ``cpl`` proof no longer assumes away a
+completion request in the cycle in which its tag's entry is written, and its
+cover ``c_tagtab_same_cycle`` reaches that cycle.
 
 Queue protocol models
 ---------------------
@@ -1134,7 +1216,11 @@ no completion of a deleting SQ's command goes out before its CONSUME.
   out the oldest completion there when it is full;
 * a failed SQE read is read again while the consumed head waits at its slot,
   and CONSUME moves over the slots taken so far;
-* commands run by the movers complete without waiting for a CONSUME.
+* commands run by the movers complete without waiting for a CONSUME, as
+  soon as they are taken;
+* the queue context counts each fetched SQE twice in flight, until its entry
+  is written and until its CONSUME is applied, and the Delete completes only
+  once that count is zero.
 
 The model is cut down to run within five minutes. Its sizes against the RTL
 are below, and the model file lists what it leaves out (a second SQ,
@@ -1167,30 +1253,18 @@ Data Transfer Error completion).
      - 2
      - 32
 
-As built, the rules leave one race open. A command run by a mover completes
-without waiting for the CONSUME over its slot, so when it is the SQ's last
-command its POST can bring the in-flight count to zero while that CONSUME is
-still in ``tnv_cmd``. The Delete I/O SQ then completes, and the CONSUME
-reaches the queue context afterwards, on a deleted or newly created SQ.
-With ``MOVER_AFTER_CONSUME`` set false the model finds this in eight steps:
-the host writes one command, it is fetched and taken, the host deletes the
-SQ, the mover writes the data, ``tnv_cpl`` posts the entry, and the Delete
-completes with the CONSUME still due. In the RTL the CONSUME leaves
-``tnv_cmd`` a few cycles after the take, well before any back-end
-completion, but nothing enforces that order. The committed model keeps
-``MOVER_AFTER_CONSUME`` true, which stands for that latency, and then finds
-no error. Its covers show that a deleting SQ's SQE is sent back to be read
-again, that the front buffer is used and that a partner is read back on a
-deleting SQ. A Compare is never left alone by its REWIND in the model,
-because a REWIND that finds the fetch head moved always has the later fetch
-that moved it, so the late buffer never pushes a completion out.
+With the doubled count the model finds no error while the movers run as
+fast as they can. Before it, a mover's command could bring the count to zero
+with its POST while its CONSUME was still in ``tnv_cmd``, and the model
+found the Delete completing with that CONSUME due in eight steps (DR-28).
+Its covers show that a deleting SQ's SQE is sent back to be read again, that
+the front buffer is used and that a partner is read back on a deleting SQ. A
+Compare is never left alone by its REWIND in the model, because a REWIND
+that finds the fetch head moved always has the later fetch that moved it.
 
-The first row was measured by ``make model`` on a machine shared with other
-jobs (load average above 70 on 8 cores), the second by the same model
-compiled with ``MOVER_AFTER_CONSUME`` false and run on one thread, which gives
-the shortest trace. In that ``make model`` run, ``qctx_pipe`` and
-``queue_proto`` did not finish within their five minutes (see the known
-issues).
+The figure was measured by ``make model`` at a load near 25 on 8 cores.
+``qctx_pipe`` and ``queue_proto`` still count POSTs only and were not run
+again (known issues).
 
 .. list-table::
    :header-rows: 1
@@ -1201,10 +1275,6 @@ issues).
      - result
      - states, time
    * - ``queue_delete``
-     - as built, ``MOVER_AFTER_CONSUME`` true
-     - no error, every cover reached
-     - 1,408,632 states, 128 s
-   * - ``queue_delete``
-     - as built, ``MOVER_AFTER_CONSUME`` false
-     - Delete I/O SQ completes with a CONSUME due
-     - 8 steps
+     - as built, movers as fast as they can be
+     - no error
+     - 1,892,648 states, 79 s
