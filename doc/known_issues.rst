@@ -56,6 +56,11 @@ figure names the make target that measured it.
    path's slack differs from its unit's alone by 200 to 650 ps, and the tops
    have no figure under the 55 % budgets.", "-60.8 ps client, -101.0 ps
    enterprise, earlier RTL (``make synth``)"
+   "missed target", "Inside the enterprise top the ``tnv_arb`` pick misses
+   from ``sq_parked`` into ``l1_marked``.", "A two-stage level one met alone
+   but broke the turn test of ``unit_arb_enterprise`` and the bound of
+   slot_sgl_chase_enterprise under Verilator.", "-41.9 ps, earlier RTL
+   (``make synth``)"
    "weakness", "Paths straight from an input to an output remain in six
    units.", "Found by pnr/port_paths.tcl in ``tnv_regs``, ``tnv_qctx``,
    ``tnv_pi``, ``tnv_be``, ``tnv_cpl`` and ``tnv_dma``. Fixes tried for regs
@@ -142,8 +147,8 @@ figure names the make target that measured it.
    count.", "The function's CLEAR wipes the count and the reset sweep releases
    a waiting Delete.", ""
    "weakness", "Parked Deletes are released after a reset one SQ a
-   cycle.", "The reset waits up to ``io_q_count`` cycles more.", "64 cycles by
-   default"
+   cycle.", "The reset waits up to ``io_q_count`` cycles more (64 by
+   default).", ""
    "weakness", "A fused wait place stays set when its function is stopped
    mid-wait.", "Places are cleared only when the partner comes back. Found by
    reasoning, no test.", ""
@@ -179,12 +184,14 @@ figure names the make target that measured it.
    posted, and blocks other admin commands meanwhile.", "The specification does
    not order a held ``be_req`` message against the target, so the tests accept
    both.", ""
+   "weakness", "A Delete that meets a command queued for ``be_req`` uses the
+   same kept kill.", "Only ``unit_rst`` and ``unit_be`` reach it.", ""
    "weakness", "In ``tnv_be`` a Compare with DONE and no GRANT fails its fused
    Write even on success.", "A fused half in the output register answers a kill
    with ``KillUnknown``.", ""
    "weakness", "The tag walk after FLUSH_DONE takes ``num_tags`` cycles.", "It
    visits every tag, and two FLUSH_DONEs restart it.", "CSTS.RDY 0 after 414
-   cycles client, 1,180 enterprise (flr_reset_end)"
+   cycles client, 1,180 enterprise (flr_reset_end, ``make test``)"
    "weakness", "``tnv_arb`` picks nothing in a cycle in which a function's
    enable, ready, shutdown, quiesce or reset state changes.", "A design choice
    of the pick. The lost cycles are not measured.", ""
@@ -209,8 +216,8 @@ figure names the make target that measured it.
    of the enables.", "The fill is not measured.", "up to 577 cycles in the
    enterprise build, by reasoning"
    "weakness", "Coalescing and MSI-X accesses wait out the clearing sweeps
-   after reset.", "Each sweep clears one vector a cycle.", "65 cycles client,
-   544 enterprise"
+   after reset.", "Each sweep clears one vector a cycle, which takes 65 cycles
+   on the client build and 544 on the enterprise build.", ""
    "weakness", "AERL 3 allows at most four waiting AER completions per
    function.", "slot_aer_park needs two functions to fill the slots.", ""
    "weakness", "An FN_CONFIG taken during an enable leaves the admin CQ with
@@ -227,7 +234,7 @@ figure names the make target that measured it.
    specification's caps promise no more.", ""
    "weakness", "Chasing walks with the same work end together.", "Chase tokens
    go round the walks in turn.", "about 80,000 cycles for 12 walks against
-   26,000 alone (sgl_mover_park)"
+   26,000 alone (sgl_mover_park, ``make test``)"
    "weakness", "Two functions chasing with 2 tokens each hold up a
    third.", "The wait ends when one of those chases ends.", ""
    "weakness", "A beat shared by two segments is moved twice, and walks park
