@@ -75,8 +75,9 @@ figure names the make target that measured it.
    "unmet check", "``tnv_regs`` passes layout only with an RTL change that is
    not in the tree.", "That change is not merged.", ""
    "unmet check", "``tnv_cmd``, ``tnv_cpl``, ``tnv_dma``, ``tnv_qctx``,
-   ``tnv_pi`` and the client top are not laid out on the present RTL.", "Lack
-   of machine time. Their earlier results were under 40 % budgets.", ""
+   ``tnv_pi`` and the client top are not laid out on the present RTL.", "Their
+   runs were not made, and earlier results under 40 % budgets are
+   superseded.", ""
    "unmet check", "The enterprise top is not laid out whole.", "Its 967,000
    cells are beyond one run of this machine, so its reset synchronizer and
    ``cfs_set_all`` gate are in no layout.", ""
