@@ -24,7 +24,6 @@ during the wait and an unmask message ahead of entries, and found no fault
 there.
 
 The covered-by column names the tests that show each fix on the present RTL.
-A pending row names a test that does not pass yet (known issues).
 A top-level test runs on both builds unless the row names one. A unit
 testbench runs on seeds 1 and 2, and its enterprise variant, where it has
 one, on seed 1, as ``make test`` runs them. The last column says how the row
@@ -337,8 +336,7 @@ is not yet on the RTL, so the row has not been confirmed.
        not wait.
      - delete_sqe_read_fail (a Delete I/O SQ while an SQE read of that SQ
        fails and later fetches are in flight)
-     - pending, the test fails by its own judgement of decode order (known
-       issues)
+     - passed
    * - DR-24
      - A Delete I/O SQ waiting for its SQ's in-flight count when the function
        is reset. The entries that the reset drops never leave the count, so
@@ -406,7 +404,7 @@ is not yet on the RTL, so the row has not been confirmed.
      - delete_consume_busy (the model's counterexample at the ports);
        ``unit_cmd`` and ``unit_qctx`` with deliberate test bugs P13 and P14;
        the ``queue_delete`` model with movers as fast as they can be
-     - unit cases and model passed; delete_consume_busy pending
+     - passed; P12 is not caught by delete_consume_busy (known issues)
    * - DR-29
      - Found by reasoning. Up to 4 fused commands could wait for a partner
        that is read again, and a fifth completed with Missing Fused Command
@@ -416,7 +414,7 @@ is not yet on the RTL, so the row has not been confirmed.
        one Compare and one Write place per slot, so a wait always finds room.
      - fused_many_sqs; ``unit_cmd`` with deliberate test bug P9; P8 against
        fused_many_sqs
-     - fused_many_sqs and P9 passed; P8 pending
+     - passed, P8 and P9 caught
    * - DR-30
      - Found by reading the RTL. A completion entry with interrupts on had no
        bound. While the MSI-X request queue is full its slot does not ask for
@@ -464,4 +462,4 @@ is not yet on the RTL, so the row has not been confirmed.
      - aer_full_fns (one EVENT_ACK for each written entry, none for the
        discarded one); ``unit_cmd`` with deliberate test bug P10; P18
        against aer_full_fns
-     - ``unit_cmd`` passed; aer_full_fns pending
+     - passed, P10 and P18 caught

@@ -2,9 +2,9 @@ Known issues
 ============
 
 Every feature of the specification is built, and every performance target
-of ``make test`` is met on both builds (README, Measured results). Five runs
-of ``make test`` fail and are listed in dv/tests/known_failures.txt, and
-formal/known_failures.txt is empty. The table lists failing tests, missed
+of ``make test`` is met on both builds (README, Measured results). Every
+run of ``make test`` passes, and dv/tests/known_failures.txt and
+formal/known_failures.txt are empty. The table lists failing tests, missed
 targets, unmet or skipped checks and weaknesses, each with its reason. A
 figure names the make target that measured it.
 
@@ -12,17 +12,10 @@ figure names the make target that measured it.
    :header: "kind", "item", "reason", "best figure"
    :widths: 10 36 38 16
 
-   "failing test", "aer_full_fns_enterprise fails.", "It counts EVENT_ACKs
-   before the write responses of the last AER entries can return.", ""
-   "failing test", "delete_sqe_read_fail fails on both builds.", "It judges an
-   SQE decoded after the Delete by host return time, while SQEs are decoded in
-   read issue order.", ""
-   "failing test", "delete_consume_busy fails on both builds.", "It judges the
-   Flushes decoded after the Delete by host return time, not by read issue
-   order.", ""
-   "unmet check", "Planted P8 and P12 are not caught by their top-level tests
-   (fused_many_sqs, delete_consume_busy).", "fused_many_sqs passes with the
-   four shared places of P8, and delete_consume_busy fails as it stands.", ""
+   "unmet check", "Planted P12 (the in-flight count without its CONSUMEs) is
+   not caught by delete_consume_busy.", "The test does not reach a Delete that
+   could finish with a CONSUME still pending. P13 and P14 catch the rule in ``unit_cmd`` and
+   ``unit_qctx``.", "identical logs with and without P12 (``make planted``)"
    "missed target", "``make ci`` on 2 cores misses its 100 minutes.", "At 78
    minutes ``test`` had done 101 of 273 runs, and two cores inflate CPU time by
    20 to 45 % against the same runs on more cores.", "about 160 min expected,

@@ -1408,7 +1408,11 @@ Physical design notes
 
 Each unit is laid out alone, so its ports stand for the registers of the
 neighbouring units in ``tnv_top``. Every input and output has a maximum delay
-of 40 % of the period from the ideal clock edge. The minimum delays are timed
+of 55 % of the period from the ideal clock edge, so a path from a register
+of one unit into a register of the next gets 45 % of the period on each side
+and 10 % is left for the route between them and the clock skew. A path
+straight from an input to an output of a unit has no budget, so it is
+registered (known issues list the units that still have one). The minimum delays are timed
 from the clock pin of one of the unit's own flops (the first by name),
 because the neighbour's register is clocked through a tree about as deep as
 the unit's own and that pin follows the tree at each corner. An input then

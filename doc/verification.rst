@@ -420,19 +420,22 @@ enterprise build only.
        controller reset of function 14 then discards its waiting completion,
        and a new AER of it answers a new event. After the release every AER
        of the other functions completes with its own event, and each written
-       completion has exactly one EVENT_ACK.
+       completion has exactly one EVENT_ACK, no earlier than its entry's
+       write response and within 64 cycles of it.
    * - delete_consume_busy
-     - three Flushes of SQ 1 and a Delete I/O SQ of it rung 0 to 11 cycles
-       later, while Reads and idle doorbells on other queues keep the queue
-       contexts busy. Every Flush whose SQE was read must complete ahead of
-       the Delete, those decoded after it are completed with Command Aborted
-       due to SQ Deletion, and SQ 1 created again must give SQHDs of its own
-       slots.
+     - Flushes of SQ 1 and a Delete I/O SQ of it, with three more Flushes
+       rung once the Delete's read is out, while Reads and idle doorbells on
+       other queues keep the queue contexts busy and the back end ends each
+       Flush one cycle after its COMMAND. A Flush whose SQE read was issued
+       after the Delete's completes with Command Aborted due to SQ Deletion
+       and never reaches the back end, every other one completes ahead of the
+       Delete, and SQ 1 created again must give SQHDs of its own slots.
    * - delete_sqe_read_fail
      - a Delete I/O SQ rung once an SQE read of that SQ has failed, with
-       slower fetch reads of the SQ still out. Fetched commands complete
-       ahead of the Delete, later ones never reach the back end, and Reads of
-       other SQs and functions all complete.
+       slower fetch reads of the SQ still out and four more Reads rung once
+       the Delete's read is out. Commands read before the Delete's SQE
+       complete ahead of the Delete, those read after it never reach the back
+       end, and Reads of other SQs and functions all complete.
    * - delete_ctrl_reset
      - Deletes of SQs with commands at the back end, moving data to a slow
        host and still being fetched, then a controller reset. No completion
@@ -447,7 +450,11 @@ enterprise build only.
        at once for their Writes' fetches. Every pair of the first rounds must
        succeed. The race round judges by read issue time with a 16-cycle
        window, because the specification gives no figure for a Write's fetch
-       racing a Compare's rewind.
+       racing a Compare's rewind. A fourth round holds ``ar_ready`` low so
+       that at least 8 Compares wait at once for a later fetch, and a fifth
+       fails one SQE read of each pair on 16 SQs (Write on eight, Compare on
+       eight), so that at least 8 pairs wait at once for a partner read
+       again. Every pair of those rounds succeeds with its data exact.
    * - irq_many_vectors (enterprise build)
      - eight functions with 64 vectors, Flushes on every queue and a host
        that takes one write beat in five. Each entry must be written within
@@ -1145,8 +1152,9 @@ the SymbiYosys proofs with their concurrent-assertion twins in the simulator
 close stays in formal/known_failures.txt, is reported by every run, and is in
 the known issues.
 
-The planted rows of the latest fixes are below. P8 and P12 are not
-yet caught by their top-level tests (known issues).
+The planted rows of the latest fixes are below. Each was run on its own
+through the script of ``make planted`` and caught, except P12, which
+delete_consume_busy does not catch (known issues).
 
 .. list-table::
    :header-rows: 1
