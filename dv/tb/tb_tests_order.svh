@@ -909,12 +909,6 @@
     host.record_fetches = 1;
     for (int round = 0; round < 3; round++) begin
       int unsigned cslot = (16 * round + 7) % 32;
-      if (round == 2) begin
-        knobs.host_latency = FusedLateLatency;
-        knobs.host_jitter = 0;
-        fused_rings_left = FusedSqs;
-        fused_alone.delete();
-      end
       int unsigned rewound = 0;
       int unsigned whole = 0;
       int unsigned ahead = 0;
@@ -923,6 +917,12 @@
       int unsigned alone = 0;
       int unsigned behind_missing = 0;
       longint unsigned t;
+      if (round == 2) begin
+        knobs.host_latency = FusedLateLatency;
+        knobs.host_jitter = 0;
+        fused_rings_left = FusedSqs;
+        fused_alone.delete();
+      end
       pairs.delete();
       host.fetches.delete();
       fused_watch_compares(cslot);
