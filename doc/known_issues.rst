@@ -16,10 +16,10 @@ figure names the make target that measured it.
    not caught by delete_consume_busy.", "The test does not reach a Delete that
    could finish with a CONSUME still pending. P13 and P14 catch the rule in ``unit_cmd`` and
    ``unit_qctx``.", "identical logs with and without P12 (``make planted``)"
-   "missed target", "``make ci`` on 2 cores misses its 100 minutes.", "At 78
-   minutes ``test`` had done 101 of 273 runs, and two cores inflate CPU time by
-   20 to 45 % against the same runs on more cores.", "about 160 min expected,
-   measurement not ended (``make ci``)"
+   "missed target", "``make ci`` on 2 cores misses its 100 minutes.", "``test``
+   and ``formal`` alone take about 150 CPU-minutes there, and two cores inflate
+   CPU time by 20 to 45 % against more cores.", "``test`` step alone 116 min
+   on 2 cores, run stopped at 140 min (``make ci``)"
    "missed target", "``make ci`` on 8 cores misses its aim of 30
    minutes.", "Not measured since the coverage runs were shortened.", "36 min
    49 s on an earlier tree (``make ci``)"

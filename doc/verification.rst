@@ -1100,30 +1100,30 @@ build 315 s against 112 s, ``rw_prp_sizes`` 251 s against 177 s), because
 the threads of a run wait on each other while the machine is full.
 
 The 2-core figures come from one run of ``.ci/run`` on a clean clone of
-the tree, started as
+the tree before the last tests joined, started as
 ``HOME=$(mktemp -d) taskset -c 0,1 /usr/bin/time -v .ci/run``, so the
-Makefile took its job count from the two cores it saw. The run had not ended
-when these figures were taken, at 78 minutes, and the whole is expected near
-160 minutes, against the limit of 100 minutes on 2 cores (known issues). Two
-cores inflate the CPU time of a run by 20 to 45 % against the same run on
-more cores.
+Makefile took its job count from the two cores it saw. Its ``test`` step
+alone ended after 116 minutes, against the limit of 100 minutes on 2 cores
+(known issues), and the run was stopped at 140 minutes with ``coverage`` at
+105 of its 273 runs. Two cores inflate the CPU time of a run by 20 to 45 %
+against the same run on more cores.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
    * - step
-     - state at 78 minutes on 2 cores
-   * - ``lint``, ``elab`` and ``mutants``
-     - ended, ``mutants`` 30 passed in 428 s
+     - on 2 cores
+   * - ``mutants``
+     - 30 passed, 428 s wall
    * - ``formal`` (47 runs)
-     - ended, 47 passed, 2,177 CPU s, 4,273 s wall
+     - 47 passed, 2,177 CPU s, 4,273 s wall
    * - ``test`` (273 runs)
-     - 101 runs done, 4,101 CPU s
+     - 273 passed, 7,146 CPU s, 6,958 s wall
    * - ``coverage``
-     - builds done (1,959 CPU s) and 3 runs
+     - builds 1,959 CPU s, 105 of 273 runs (4,659 CPU s) when stopped
    * - ``make ci``
-     - not ended, about 160 minutes expected
+     - stopped at 140 minutes
 
 The coverage run takes shortened forms of eight long directed tests
 (``+command_pct``), whose full forms still run in ``make test``. Among them
