@@ -661,9 +661,14 @@
 
   // Compares that returned while the read of their Write was out, in all and at once. With
   // issued_first set, only a Write read issued before its Compare came back counts.
+  // SQs a watcher has counted. Members, not locals of the watch tasks, because Verilator
+  // cannot build a fork that writes an associative array local to its parent task.
+  bit fused_cmp_seen[int];
+  bit fused_reread_seen[int];
+
   task fused_watch_compares(int unsigned cslot, bit issued_first = 0);
-    bit seen[int];
     int unsigned generation = ++fused_generation;
+    fused_cmp_seen.delete();
     fused_waited = 0;
     fused_peak = 0;
     fused_watch = 1;
@@ -684,8 +689,8 @@
           if (!s.returned[cslot] || s.returned[cslot + 1] || !fused_read_out(q, cslot + 1)) continue;
           if (issued_first && fused_first_read(q, cslot + 1) >= fused_cmp_back[q]) continue;
           now_waiting++;
-          if (!seen.exists(q)) begin
-            seen[q] = 1;
+          if (!fused_cmp_seen.exists(q)) begin
+            fused_cmp_seen[q] = 1;
             fused_waited++;
           end
         end
@@ -819,8 +824,8 @@
   int unsigned fused_reread_peak;
 
   task fused_watch_rereads(int unsigned cslot);
-    bit seen[int];
     int unsigned generation = ++fused_generation;
+    fused_reread_seen.delete();
     fused_reread_failed = 0;
     fused_reread_peak = 0;
     fused_watch = 1;
@@ -833,8 +838,8 @@
           tb_sq_state s = host.sqs[q];
           bit cmp_failed = s.error_returns[cslot] != 0;
           bit wr_failed = s.error_returns[cslot + 1] != 0;
-          if ((cmp_failed || wr_failed) && !seen.exists(q)) begin
-            seen[q] = 1;
+          if ((cmp_failed || wr_failed) && !fused_reread_seen.exists(q)) begin
+            fused_reread_seen[q] = 1;
             fused_reread_failed++;
           end
           if ((wr_failed && s.read_ok[cslot] && !s.read_ok[cslot + 1]) ||
