@@ -1152,9 +1152,12 @@ the SymbiYosys proofs with their concurrent-assertion twins in the simulator
 close stays in formal/known_failures.txt, is reported by every run, and is in
 the known issues.
 
-The planted rows of the latest fixes are below. Each was run on its own
-through the script of ``make planted`` and caught, except P12, which
-delete_consume_busy does not catch (known issues).
+The planted rows of the latest fixes are below. Each was caught when it was
+written, except P12, which delete_consume_busy does not catch (known issues).
+A later run of rows P8 to P18 together through the script of ``make planted``,
+on a machine loaded by a ``make ci`` run, caught all but P12 and P16, whose
+``unit_dma`` run reached the script's wall-clock limit, which counts as no
+catch.
 
 .. list-table::
    :header-rows: 1
