@@ -319,8 +319,12 @@ module tnv_dma_h2b_pi
   assign pi_md_ready = md_room;
   assign md_push = pi_md_valid && md_room;
   assign md_beat_index = cur_data_beats_q + md_count_q[cur_walk_q];
-  assign md_in = '{addr: cur_buf_addr_q + BaddrW'({md_beat_index, 6'b0}), data: pi_md.data,
-          strb: pi_md.strb};
+  assign md_in = '{
+          walk: cur_walk_q,
+          addr: cur_buf_addr_q + BaddrW'({md_beat_index, 6'b0}),
+          data: pi_md.data,
+          strb: pi_md.strb
+      };
 
   tnv_fifo #(
       .data_t(dma_mdbeat_t),

@@ -85,8 +85,10 @@ package tnv_dma_pkg;
     logic err;
   } dma_obeat_t;
 
-  // Metadata beat written on its own, one beat at its buffer address
+  // Metadata beat written on its own, one beat at its buffer address, with
+  // the walk whose transfer its write response belongs to
   typedef struct packed {
+    logic [WalkW-1:0] walk;
     logic [BaddrW-1:0] addr;
     logic [DataW-1:0] data;
     logic [StrbW-1:0] strb;
