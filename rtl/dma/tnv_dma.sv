@@ -128,6 +128,9 @@ module tnv_dma
   logic h2b_bdone_valid;
   logic h2b_bdone_ready;
   logic h2b_bdone_err;
+  logic h2b_bmd_valid;
+  logic [WalkW-1:0] h2b_bmd_walk;
+  logic h2b_bmd_err;
   logic h2b_done_valid;
   logic h2b_done_ready;
   tnv_xdone_t h2b_done;
@@ -164,6 +167,9 @@ module tnv_dma
       .bdone_valid(h2b_bdone_valid),
       .bdone_ready(h2b_bdone_ready),
       .bdone_err(h2b_bdone_err),
+      .bmd_valid(h2b_bmd_valid),
+      .bmd_walk(h2b_bmd_walk),
+      .bmd_err(h2b_bmd_err),
       .done_valid(h2b_done_valid),
       .done_ready(h2b_done_ready),
       .done(h2b_done),
@@ -290,6 +296,9 @@ module tnv_dma
       .wr_done_valid(h2b_bdone_valid),
       .wr_done_ready(h2b_bdone_ready),
       .wr_done_err(h2b_bdone_err),
+      .md_done_valid(h2b_bmd_valid),
+      .md_done_walk(h2b_bmd_walk),
+      .md_done_err(h2b_bmd_err),
       .idle(buf_idle)
   );
 

@@ -5,7 +5,8 @@
 // with empty strobes. A token after each transfer's last burst reports the
 // transfer once all of its write responses are back. With metadata writes
 // (enterprise build) a metadata beat goes out as a burst of one between write
-// bursts.
+// bursts. Its response goes back on its own with the beat's walk, since a
+// parked stay's metadata can be written after that stay's region has ended.
 module tnv_dma_buf
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -36,6 +37,9 @@ module tnv_dma_buf
     output logic wr_done_valid,
     input logic wr_done_ready,
     output logic wr_done_err,
+    output logic md_done_valid,
+    output logic [WalkW-1:0] md_done_walk,
+    output logic md_done_err,
     output logic idle
 );
 
@@ -181,6 +185,7 @@ module tnv_dma_buf
   logic md_send;
   logic [DataW-1:0] md_data_q;
   logic [StrbW-1:0] md_strb_q;
+  logic [WalkW-1:0] md_walk_q;
 
   // Metadata beats take the channels only between bursts, ahead of a new one
   assign md_open = HasMeta && md_valid && !burst_open && !md_pending &&
@@ -265,6 +270,7 @@ module tnv_dma_buf
       aw_q.burst <= AxiBurstIncr;
       md_data_q <= md.data;
       md_strb_q <= md.strb;
+      md_walk_q <= md.walk;
     end
     if (send_beat) begin
       w_q.data <= padding ? '0 : wr_beat.data;
@@ -277,10 +283,14 @@ module tnv_dma_buf
     end
   end
 
-  // Write responses in order, a transfer ends at its token
+  // Write responses in order, a transfer ends at its token. Data bursts
+  // count towards the region that follows them, metadata bursts towards the
+  // walk they carry.
   typedef struct packed {
     logic bus;
     logic ends;
+    logic meta;
+    logic [WalkW-1:0] walk;
   } border_t;
 
   border_t border_in;
@@ -291,7 +301,7 @@ module tnv_dma_buf
   logic ends_now;
 
   assign ends_now  = !md_send && (end_empty || ending || (!padding && wr_beat.last));
-  assign border_in = '{bus: border_bus, ends: ends_now};
+  assign border_in = '{bus: border_bus, ends: ends_now, meta: md_send, walk: md_walk_q};
 
   tnv_fifo #(
       .data_t(border_t),
@@ -345,10 +355,15 @@ module tnv_dma_buf
   assign wr_done_valid = border_valid && border_head.ends && (!border_head.bus || bq_valid);
   assign wr_done_err = xfer_err || (border_head.bus && bq_err);
 
+  // Metadata responses are always taken
+  assign md_done_valid = border_valid && border_head.meta && bq_valid;
+  assign md_done_walk = border_head.walk;
+  assign md_done_err = bq_err;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xfer_err <= 1'b0;
-    end else if (retire) begin
+    end else if (retire && !border_head.meta) begin
       xfer_err <= border_head.ends ? 1'b0 : (xfer_err || bq_err);
     end
   end
@@ -414,6 +429,11 @@ module tnv_dma_buf
       wr_done_valid && !wr_done_ready |=> wr_done_valid && $stable(
       wr_done_err
   ));
+  a_md_burst_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      border_valid && border_head.meta |-> border_head.bus && !border_head.ends);
+  a_md_done_retires :
+  assert property (@(posedge clk) disable iff (!rst_n) md_done_valid |-> retire && !wr_done_valid);
 `endif
 
 endmodule

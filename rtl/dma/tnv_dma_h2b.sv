@@ -6,7 +6,8 @@
 // from the reorder buffer, or with a bare region end for a walk error. A
 // transfer is reported once the buffer port has every write response of it.
 // In the enterprise build the protection stage behind the aligner writes the
-// buffer instead, one region for each stay of a walk.
+// buffer instead, one region for each stay of a walk, and its metadata writes
+// come back one by one with their walk.
 module tnv_dma_h2b
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -43,6 +44,9 @@ module tnv_dma_h2b
     input logic bdone_valid,
     output logic bdone_ready,
     input logic bdone_err,
+    input logic bmd_valid,
+    input logic [WalkW-1:0] bmd_walk,
+    input logic bmd_err,
     output logic done_valid,
     input logic done_ready,
     output tnv_xdone_t done,
@@ -391,7 +395,9 @@ module tnv_dma_h2b
   end
 
   // Transfer status kept per walk over its segments: the first error in
-  // stream order, then any buffer write error
+  // stream order, then any buffer write error. A walk's buffer error is
+  // cleared at its transfer's end, not its start, because a metadata write
+  // can answer before the first region of its transfer ends.
   tnv_status_t walk_status_q[NumWalks];
   logic [NumWalks-1:0] walk_buf_err_q;
   tnv_status_t acc_base;
@@ -400,17 +406,26 @@ module tnv_dma_h2b
 
   assign acc_base = pend_head.first ? '0 : walk_status_q[pend_head.walk];
   assign acc_now = status_ok(acc_base) ? pend_head.status : acc_base;
-  assign buf_err_now = (!pend_head.first && walk_buf_err_q[pend_head.walk]) || bdone_err;
+  assign buf_err_now = walk_buf_err_q[pend_head.walk] || bdone_err;
   assign pend_pop = bdone_valid && pend_valid && (!pend_head.last || done_ready);
   assign bdone_ready = pend_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_buf_err_q <= '0;
       for (int unsigned w = 0; w < NumWalks; w++) walk_status_q[w] <= '0;
     end else if (pend_pop) begin
-      walk_status_q[pend_head.walk]  <= acc_now;
-      walk_buf_err_q[pend_head.walk] <= buf_err_now;
+      walk_status_q[pend_head.walk] <= acc_now;
+    end
+  end
+
+  // Region ends and metadata responses leave the buffer port in turn
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_buf_err_q <= '0;
+    end else if (pend_pop) begin
+      walk_buf_err_q[pend_head.walk] <= buf_err_now && !pend_head.last;
+    end else if (bmd_valid && bmd_err) begin
+      walk_buf_err_q[bmd_walk] <= 1'b1;
     end
   end
 
@@ -444,6 +459,31 @@ module tnv_dma_h2b
   a_rob_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       rob_valid && rob_ready |-> order_valid && order_head.source == FromHost);
+  a_bmd_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bmd_valid && bdone_valid));
+
+  // Metadata writes of each walk between their hand-off and their response
+  localparam int unsigned MetaCountW = 6;
+  logic [MetaCountW-1:0] md_open_count[NumWalks];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned w = 0; w < NumWalks; w++) md_open_count[w] <= '0;
+    end else begin
+      for (int unsigned w = 0; w < NumWalks; w++) begin
+        md_open_count[w] <= md_open_count[w] +
+            MetaCountW'(md_valid && md_ready && md.walk == WalkW'(w)) -
+            MetaCountW'(bmd_valid && bmd_walk == WalkW'(w));
+      end
+    end
+  end
+
+  a_done_after_metadata :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> md_open_count[pend_head.walk] == '0);
+  a_bmd_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bmd_valid |-> md_open_count[bmd_walk] != '0);
 `endif
 
 endmodule
