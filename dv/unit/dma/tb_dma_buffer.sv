@@ -122,7 +122,7 @@ module tb_dma_buffer
             end
           end
           if (req.w.strb != 0 && buffer_write_resp(line) != AxiRespOkay)
-            burst_status = AxiRespDecerr;
+            burst_status = buffer_write_resp(line);
           writes[0].sent++;
           if (req.w.last != (writes[0].sent == writes[0].beats)) fail("buffer: WLAST mismatch");
           if (writes[0].sent == writes[0].beats) begin

@@ -1982,6 +1982,7 @@ module tb_dma_e2e
 
 `include "tb_dma_pi_sep.svh"
 `include "tb_dma_pi_cut.svh"
+`include "tb_dma_buf_err.svh"
 
   initial begin
     finished = 1'b0;
@@ -2013,6 +2014,7 @@ module tb_dma_e2e
       test_pi_write_sep("protection information of separate metadata on Writes", 40, 1'b0);
       test_pi_write_sep("protection information of separate metadata on parked Writes", 40, 1'b1);
       test_pi_write_cut("protected Writes whose walk ends part way", 40);
+      run_meta_buf_errors();
       test_pi_read("protection information on Reads", 60, 1'b0, 1'b0);
       test_pi_read("protection information errors on Reads", 60, 1'b1, 1'b0);
       test_pi_read("protection information on parked Reads", 60, 1'b1, 1'b1);
@@ -2053,6 +2055,7 @@ module tb_dma_e2e
     test_pi_write_sep("protection information of separate metadata on Writes", 40, 1'b0);
     test_pi_write_sep("protection information of separate metadata on parked Writes", 40, 1'b1);
     test_pi_write_cut("protected Writes whose walk ends part way", 40);
+    run_meta_buf_errors();
     test_pi_read("protection information on Reads", 60, 1'b0, 1'b0);
     test_pi_read("protection information errors on Reads", 60, 1'b1, 1'b0);
     test_pi_read("protection information on parked Reads", 60, 1'b1, 1'b1);

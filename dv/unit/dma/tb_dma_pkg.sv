@@ -92,8 +92,12 @@ package tb_dma_pkg;
     return AxiRespSlverr;
   endfunction
 
+  // Lines a test marked to answer SLVERR, whatever buffer_write_errors_on says
+  bit buffer_write_bad[logic [39:0]];
+
   function automatic logic [1:0] buffer_write_resp(input logic [39:0] line_addr);
     logic [31:0] h;
+    if (buffer_write_bad.exists(line_addr)) return AxiRespSlverr;
     h = mix({24'h0, line_addr[39:6], 6'h0c});
     if (!buffer_write_errors_on || (h[9:0] > 10'd6)) return AxiRespOkay;
     return AxiRespDecerr;
