@@ -1059,9 +1059,10 @@ one host segment and the start of the next (a PRP page or SGL data block
 boundary that is not 64-byte aligned) may be read twice, or written twice
 with disjoint strobes, once for each segment. The block touches only the
 regions of granted transfers, and none after the transfer's TRANSFER_DONE.
-A buffer response of SLVERR or DECERR fails the command with Internal Error.
-A Write's data is all in the buffer, with OKAY responses, when its successful
-TRANSFER_DONE is sent.
+A buffer response of SLVERR or DECERR fails the command whose data or
+metadata the burst writes with Internal Error, and no other command. A
+Write's data and metadata are all in the buffer, with OKAY responses, when
+its successful TRANSFER_DONE is sent.
 
 Back-end messages
 -----------------
