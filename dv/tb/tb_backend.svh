@@ -25,6 +25,9 @@ class tb_be_tag;
   bit grant_taken;
   bit orphan;
   bit flushed;
+  // buffer write bursts of the region answered with an error
+  int unsigned buf_errors;
+  int unsigned buf_meta_errors;
 endclass
 
 // What happened to the command of one CID at the back end, for the Abort tests
@@ -286,6 +289,17 @@ class tb_backend;
               $sformatf("back end: TRANSFER_DONE of tag %0d with %0d buffer transactions of its region unanswered", m.tag,
                         buf_open.exists(m.tag) ? buf_open[m.tag] : 0));
         t.xfer_ok = m.status.sct == 0 && m.status.sc == 0;
+        // with random buffer write errors, each Write's own errors decide its Internal Error
+        if (knobs.buf_write_err_pct != 0 && !t.admin && t.msg.sqe.opc == tnv_pkg::OpcWrite) begin
+          bit internal = m.status.sct == tnv_pkg::SctGeneric && m.status.sc == tnv_pkg::ScInternalError;
+          if (t.buf_errors != 0)
+            check(internal, $sformatf("back end: TRANSFER_DONE of tag %0d cid %04h fn %0d with status %0h/%02h after %0d buffer write errors in its region (%0d on metadata), expected Internal Error",
+                                      m.tag, t.msg.sqe.cid, t.msg.fn, m.status.sct, m.status.sc, t.buf_errors,
+                                      t.buf_meta_errors));
+          else
+            check(!internal, $sformatf("back end: TRANSFER_DONE of tag %0d cid %04h fn %0d with Internal Error, and every buffer write of its region had OKAY",
+                                       m.tag, t.msg.sqe.cid, t.msg.fn));
+        end
         if (hist.exists(t.msg.sqe.cid) && hist[t.msg.sqe.cid].tag == m.tag) begin
           hist[t.msg.sqe.cid].t_xfer_done = now();
           hist[t.msg.sqe.cid].xfer_status = m.status;

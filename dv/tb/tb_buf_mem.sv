@@ -43,7 +43,26 @@ module tb_buf_mem
     check(be.granted(ax.addr, 64 * b.beats),
           $sformatf("buffer %s addr %h len %0d outside every granted transfer", write ? "AW" : "AR", ax.addr, ax.len));
     b.resp = take_error(write, 1, ax.addr, ax.addr + 64 * b.beats);
+    if (write && b.resp == AxiRespOkay && knobs.buf_write_err_pct != 0) random_write_error(b);
     return b;
+  endfunction
+
+  // A share of the Write bursts answered SLVERR, each charged to the command whose region it hits
+  function automatic void random_write_error(buf_burst b);
+    int tag = tag_of(b.addr);
+    tb_be_tag t;
+    bit in_meta;
+    if (!be.tags.exists(tag)) return;
+    t = be.tags[tag];
+    if (t.admin || t.msg.sqe.opc != OpcWrite) return;
+    if (knobs.buf_write_err_fn >= 0 && int'(t.msg.fn) != knobs.buf_write_err_fn) return;
+    if ($urandom_range(0, 99) >= knobs.buf_write_err_pct) return;
+    b.resp = AxiRespSlverr;
+    in_meta = t.meta_len != 0 && b.addr >= tb_backend::meta_base(t);
+    if (trace) note($sformatf("buffer AW addr %h len %0d of tag %0d %s answered SLVERR", b.addr, b.beats - 1, tag,
+                              in_meta ? "metadata" : "data"));
+    check(note_buffer_write_error(tag, in_meta),
+          $sformatf("buffer AW addr %h of tag %0d: no outstanding command holds the tag's SQE", b.addr, tag));
   endfunction
 
   function automatic void take_w(tnv_axi_w_t wb);

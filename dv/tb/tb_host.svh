@@ -588,6 +588,13 @@ class tb_host;
         c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScDataXferError);
       end else c.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScDataXferError);
     end
+    // a buffer write error fails the Write with Internal Error, beside a PI status the order is open
+    if (buf_write_error_hit.exists(c.serial) && !host_read_error_hit.exists(c.serial) && !c.any_status) begin
+      if (c.exp_sct == 0 && c.exp_sc == 0) begin
+        c.alt_status.delete();
+        c.expect_status(tnv_pkg::SctGeneric, tnv_pkg::ScInternalError);
+      end else c.allow_status(tnv_pkg::SctGeneric, tnv_pkg::ScInternalError);
+    end
     if (c.corrupt) begin
       corrupt_total++;
       if (!c.status_ok()) begin
@@ -769,4 +776,27 @@ endfunction
 function automatic tb_host host_for_line(longint unsigned line, bit [63:0] strb);
   for (int i = 0; i < 64; i++) if (strb[i]) return host_for(line + i, 1);
   return host;
+endfunction
+
+// A buffer write burst into the region of tag drew an error: the tag and the host command that owns it
+// are marked, and false comes back when no outstanding command of the tag's function holds its SQE
+function automatic bit note_buffer_write_error(int tag, bit in_meta);
+  tb_host h;
+  tb_be_tag t;
+  if (!be.tags.exists(tag)) return 0;
+  t = be.tags[tag];
+  t.buf_errors++;
+  if (in_meta) begin
+    t.buf_meta_errors++;
+    buf_err_meta_bursts++;
+  end else buf_err_data_bursts++;
+  h = t.msg.fn == 0 ? host : (fn_hosts.exists(t.msg.fn) ? fn_hosts[t.msg.fn] : null);
+  if (h == null) return 0;
+  foreach (h.outstanding[k]) begin
+    if (h.outstanding[k].sqe == t.msg.sqe) begin
+      buf_write_error_hit[h.outstanding[k].serial] = 1;
+      return 1;
+    end
+  end
+  return 0;
 endfunction

@@ -28,6 +28,8 @@ module tb_host_mem
     int unsigned taken;
     logic [1:0] resp;
     int fn;
+    int unsigned empty;
+    bit empty_last;
   endclass
 
   read_burst reads[int][$];
@@ -139,6 +141,17 @@ module tb_host_mem
     check(regions.write_ok(line, strb),
           $sformatf("host write outside every described buffer: line %h strobes %h", line, strb));
     if (trace) note($sformatf("host W line %h strb %h last %0d", line, strb, wb.last));
+    if (knobs.host_write_exact) begin
+      if (w.taken == 0)
+        check(strb[w.addr[5:0]], $sformatf("host W first beat of the burst at %h writes no byte at aw.addr (strobes %h)",
+                                           w.addr, strb));
+      if (strb == 0) w.empty++;
+      if (w.taken + 1 == w.beats) begin
+        w.empty_last = strb == 0;
+        check(w.empty == 0, $sformatf("host write burst at %h len %0d: %0d of its %0d beats have no strobe%s", w.addr,
+                                      w.beats - 1, w.empty, w.beats, w.empty_last ? ", the last among them" : ""));
+      end
+    end
     // data with an error response may still land, as posted writes would
     host_write_seq++;
     if (w.owner != 0) host_w_by_cmd[w.owner]++;

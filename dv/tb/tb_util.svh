@@ -43,6 +43,8 @@ class tb_knobs;
   int unsigned host_ready_pct = 90;
   // w_ready alone, when set; host_ready_pct otherwise
   int host_w_ready_pct = -1;
+  // every host write burst starts at its first written byte and has a byte in every beat
+  bit host_write_exact = 0;
   int unsigned host_rvalid_pct = 100;
   int unsigned host_bvalid_delay = 4;
   int unsigned host_err_per_100k_beats = 0;
@@ -52,6 +54,10 @@ class tb_knobs;
   // data buffer
   int unsigned buf_latency = 40;
   int unsigned buf_ready_pct = 90;
+  // share in percent of the buffer write bursts of Writes answered SLVERR, limited to one
+  // function's transfers when buf_write_err_fn is not negative
+  int unsigned buf_write_err_pct = 0;
+  int buf_write_err_fn = -1;
 
   // back end
   int unsigned be_latency = 200;
@@ -266,6 +272,12 @@ function automatic int unsigned host_request_cycles(int fn, bit write, longint u
   end
   return n;
 endfunction
+
+// Commands (by serial) whose buffer writes drew a random error, and the error bursts given on
+// data and on metadata regions
+bit buf_write_error_hit[int];
+int unsigned buf_err_data_bursts;
+int unsigned buf_err_meta_bursts;
 
 // Commands (by serial) that met a random host read or write error, and the order of host write beats
 bit host_read_error_hit[int];
