@@ -3,8 +3,9 @@ Known issues
 
 Every feature of the specification is built, and every performance target
 of ``make test`` is met on both builds (README, Measured results). Every
-run of ``make test`` passes, and dv/tests/known_failures.txt and
-formal/known_failures.txt are empty. The table lists failing tests, missed
+run of ``make test`` passes but the failing tests of the table, which
+dv/tests/known_failures.txt names, and formal/known_failures.txt is
+empty. The table lists failing tests, missed
 targets, unmet or skipped checks and weaknesses, each with its reason. A
 figure names the make target that measured it.
 
@@ -12,6 +13,25 @@ figure names the make target that measured it.
    :header: "kind", "item", "reason", "best figure"
    :widths: 10 36 38 16
 
+   "failing test", "pi_buf_write_errors_enterprise and
+   pi_buf_write_errors_fn_enterprise: a buffer write error on a Write's
+   metadata is charged to another Write.", "The metadata bursts are not tied
+   to their own transfer, so a Write whose metadata write got SLVERR can end
+   with success, and the next transfer to end takes its Internal Error. Only
+   seed 1 of seeds 1 to 4 of the two-function test hits it.", "``make test``"
+   "failing test", "pi_pract_mdts_enterprise: a PRACT Read or Write of
+   exactly MDTS on 4096 + 8 or 512 + 8 extended blocks fails with Invalid
+   Field in Command.", "The decode counts the metadata that the host does not
+   move under PRACT with MS 8 against MDTS.", "``make test``"
+   "failing test", "pi_read_fail_strobes_enterprise: a protected Read that
+   stops at a failing block sends host write beats with no strobe.", "The
+   bursts are cut ahead of the data, and the beats after the failing block
+   are sent with empty strobes.", "``make test``"
+   "weakness", "The check that every host write burst starts at its first
+   written byte and writes a byte in every beat runs in
+   pi_read_fail_strobes only, or with ``+host_write_exact``.", "The parked
+   Write stay listed below pads a burst with empty strobes, and the whole
+   suite was not run with the check on.", ""
    "unmet check", "Planted P12 (the in-flight count without its CONSUMEs) is
    not caught by delete_consume_busy.", "The test does not reach a Delete that
    could finish with a CONSUME still pending. P13 and P14 catch the rule in ``unit_cmd`` and

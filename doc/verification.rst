@@ -529,6 +529,26 @@ enterprise build only.
        protected formats, and a plain Write after them. PRP1 starts 2,048
        bytes into its page, and every command but the last must end with
        Data Transfer Error.
+   * - pi_buf_write_errors, pi_buf_write_errors_fn (enterprise build)
+     - 70 Writes of 1 to 16 blocks with valid PI on each of the 512 + 8 and
+       512 + 16 extended and the 512 + 16 separate formats, on PRPs and SGLs
+       over two SQs, with host read latency of 50 to 300 cycles and 8 % of
+       the Writes' buffer write bursts answered SLVERR. The buffer model
+       charges each error to the command whose region it hits. Every Write
+       with an error must end with Internal Error (its TRANSFER_DONE too),
+       every other one with success and exact media. The second test has
+       functions 0 and 1 write one namespace at once, with 20 % of function
+       1's bursts failing and none of function 0's.
+   * - pi_pract_mdts (enterprise build)
+     - PRACT Reads and Writes of 64 blocks of 4096 + 8 and 512 blocks of
+       512 + 8, which move exactly MDTS (262,144 bytes) of host data, must
+       succeed with exact data and PI, while the same 64 blocks without
+       PRACT, or with MS 16, fail MDTS
+   * - pi_read_fail_strobes (enterprise build)
+     - Reads of 16 blocks of 512 + 8 whose media fails the guard in block 1,
+       3 or 6, on PRP1 at page offset 45Ch and on SGLs. Every host write
+       burst must start at its first written byte and write a byte in every
+       beat, so ``aw.len`` covers exactly the lines written.
    * - sgl_mover_park, sgl_chase_order, perf_write_128k
      - PRP writes beside SGL writes that chain 64 one-block segments, the
        order in which such writes end, and the payload share of host read
