@@ -13,12 +13,6 @@ figure names the make target that measured it.
    :header: "kind", "item", "reason", "best figure"
    :widths: 10 36 38 16
 
-   "failing test", "pi_buf_write_errors_enterprise and
-   pi_buf_write_errors_fn_enterprise: a buffer write error on a Write's
-   metadata is charged to another Write.", "The metadata bursts are not tied
-   to their own transfer, so a Write whose metadata write got SLVERR can end
-   with success, and the next transfer to end takes its Internal Error. Only
-   seed 1 of seeds 1 to 4 of the two-function test hits it.", "``make test``"
    "failing test", "pi_pract_mdts_enterprise: a PRACT Read or Write of
    exactly MDTS on 4096 + 8 or 512 + 8 extended blocks fails with Invalid
    Field in Command.", "The decode counts the metadata that the host does not
