@@ -97,7 +97,12 @@ Unit testbenches
        application tag and reference tag misses on the first, a middle and
        the last block, in turn, parked and with bit buckets, and protected
        Writes of 512-byte extended blocks whose walk ends with an error
-       segment part way.
+       segment part way. Protected Writes of extended blocks (in turn and
+       parked) and of separate metadata (parked) where one line of a third
+       of the Writes' metadata regions, and of a sixth of their data
+       regions, answers SLVERR, once with errors only on function 1's
+       Writes. Each Write must end with Internal Error exactly when a line
+       of its own failed.
        The host write engine alone: an entry sent beside a burst whose beats
        come one in 33 cycles (answered within 100 cycles, and the burst's AW
        only after its last beat), 30 entries whose B responses come while a
