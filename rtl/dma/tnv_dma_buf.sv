@@ -1,9 +1,9 @@
 // Data buffer port.
 // Reads for the buffer-to-host mover are cut at 4 KiB into bursts on ID 0 and
-// return in order. Writes from the host-to-buffer mover open a burst when its
-// first beat is ready, so a transfer that ends early only pads the open burst
-// with empty strobes. A token after each transfer's last burst reports the
-// transfer once all of its write responses are back. With metadata writes
+// return in order. Writes from the host-to-buffer mover are collected in a RAM
+// of two whole bursts, and a burst's AW goes out only once its last beat is in,
+// so a stay that is closed early sends a burst cut to the beats it wrote. The
+// end of each transfer reports it once all of its write responses are back. With metadata writes
 // (enterprise build) a metadata beat goes out as a burst of one between write
 // bursts. Its response goes back on its own with the beat's walk, since a
 // parked stay's metadata can be written after that stay's region has ended.
@@ -158,16 +158,162 @@ module tnv_dma_buf
       .out_data(rd_beat)
   );
 
-  // Write transfers
+  // Write transfers are collected a burst at a time
+  localparam int unsigned BufBeats = 2 * PageBeats;
+  localparam int unsigned BufAddrW = $clog2(BufBeats);
+  localparam int unsigned BufPtrW = BufAddrW + 1;
+  localparam int unsigned BurstDepth = 4;
+  localparam int unsigned PrefetchDepth = 4;
+  localparam int unsigned PrefetchCountW = $clog2(PrefetchDepth + 1);
+
+  typedef struct packed {
+    logic [DataW-1:0] data;
+    logic [StrbW-1:0] strb;
+  } wr_word_t;
+
+  typedef struct packed {
+    logic [BaddrW-1:0] addr;
+    logic [6:0] beats;
+    logic ends;
+  } wr_burst_t;
+
   logic wr_active;
   logic [BaddrW-1:0] wr_addr;
   logic [BeatsW-1:0] wr_rem;
-  logic [6:0] wr_room;
-  logic [6:0] wr_burst;
+  logic [BaddrW-1:0] fill_addr;
+  logic [6:0] fill_beats;
+  logic [BufPtrW-1:0] wr_ptr;
+  logic [BufPtrW-1:0] rd_ptr;
+  logic [BufPtrW-1:0] used;
+  logic fill_take;
+  logic fill_beat;
+  logic fill_close;
+  logic burst_room;
+  wr_burst_t burst_in;
+
+  assign wq_ready = !wr_active;
+  assign used = wr_ptr - rd_ptr;
+  assign wr_beat_ready = wr_active && (used != BufPtrW'(BufBeats)) && burst_room;
+  assign fill_take = wr_beat_valid && wr_beat_ready;
+  assign fill_beat = fill_take && wr_beat.beat;
+
+  // A burst is complete at the transfer's last item, at the end of the
+  // region or at a 4 KiB boundary. A park closes a stay with an item that
+  // carries no beat, so the burst is cut to the beats already in.
+  assign fill_close = fill_take &&
+      (wr_beat.last || (wr_beat.beat && (wr_rem == BeatsW'(1) || wr_addr[11:6] == 6'd63)));
+  assign burst_in = '{
+          addr: (fill_beats == '0) ? wr_addr : fill_addr,
+          beats: fill_beats + 7'(wr_beat.beat),
+          ends: wr_beat.last
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_active <= 1'b0;
+      fill_beats <= '0;
+      wr_ptr <= '0;
+    end else begin
+      if (wq_valid && wq_ready) wr_active <= 1'b1;
+      else if (fill_take && wr_beat.last) wr_active <= 1'b0;
+
+      if (fill_close) fill_beats <= '0;
+      else if (fill_beat) fill_beats <= fill_beats + 1'b1;
+
+      if (fill_beat) wr_ptr <= wr_ptr + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wq_valid && wq_ready) begin
+      wr_addr <= wq.addr + BaddrW'({wq.skip, 6'b0});
+      wr_rem  <= wq.beats;
+    end else if (fill_beat) begin
+      wr_addr <= wr_addr + BaddrW'(64);
+      wr_rem  <= wr_rem - 1'b1;
+    end
+    if (fill_beat && fill_beats == '0) fill_addr <= wr_addr;
+  end
+
+  // Complete bursts, one with no beat only ends its transfer
+  logic burst_valid;
+  logic burst_pop;
+  wr_burst_t burst_head;
+  logic [$clog2(BurstDepth+1)-1:0] burst_count;
+
+  tnv_fifo #(
+      .data_t(wr_burst_t),
+      .Depth (BurstDepth)
+  ) u_burst (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(fill_close),
+      .in_ready(burst_room),
+      .in_data(burst_in),
+      .out_valid(burst_valid),
+      .out_ready(burst_pop),
+      .out_data(burst_head),
+      .count(burst_count)
+  );
+
+  // Beats through registered reads
+  logic ram_read;
+  logic read_q;
+  wr_word_t ram_wdata;
+  wr_word_t ram_rdata;
+  logic prefetch_ready;
+  logic prefetch_valid;
+  logic prefetch_pop;
+  wr_word_t prefetch_head;
+  logic [PrefetchCountW-1:0] prefetch_count;
+
+  assign ram_read  = (used != '0) && (32'(prefetch_count) + 32'(read_q) < PrefetchDepth);
+  assign ram_wdata = '{data: wr_beat.data, strb: wr_beat.strb};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_ptr <= '0;
+      read_q <= 1'b0;
+    end else begin
+      if (ram_read) rd_ptr <= rd_ptr + 1'b1;
+      read_q <= ram_read;
+    end
+  end
+
+  tnv_ram_1r1w #(
+      .Depth(BufBeats),
+      .Width($bits(wr_word_t))
+  ) u_wr_ram (
+      .clk(clk),
+      .re(ram_read),
+      .raddr(rd_ptr[BufAddrW-1:0]),
+      .rdata(ram_rdata),
+      .we(fill_beat),
+      .waddr(wr_ptr[BufAddrW-1:0]),
+      .wdata(ram_wdata)
+  );
+
+  tnv_fifo #(
+      .data_t(wr_word_t),
+      .Depth (PrefetchDepth)
+  ) u_prefetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(read_q),
+      .in_ready(prefetch_ready),
+      .in_data(ram_rdata),
+      .out_valid(prefetch_valid),
+      .out_ready(prefetch_pop),
+      .out_data(prefetch_head),
+      .count(prefetch_count)
+  );
+
+  // Write bursts
   logic burst_open;
   logic [6:0] burst_left;
-  logic padding;
-  logic ending;
+  logic burst_ends;
   logic aw_valid_q;
   tnv_buf_ax_t aw_q;
   logic w_valid_q;
@@ -193,28 +339,23 @@ module tnv_dma_buf
   assign md_send = md_pending && !aw_valid_q && w_slot_free;
   assign md_ready = md_open;
 
-  assign wq_ready = !wr_active;
-  assign wr_room = 7'(PageBeats) - 7'(wr_addr[11:6]);
-  assign wr_burst = (wr_rem < BeatsW'(wr_room)) ? 7'(wr_rem) : wr_room;
   assign w_slot_free = !w_valid_q || buf_rsp.w_ready;
-
-  assign open_burst = wr_active && !burst_open && wr_beat_valid && wr_beat.beat &&
+  assign open_burst = !burst_open && burst_valid && (burst_head.beats != '0) &&
       (!aw_valid_q || buf_rsp.aw_ready) && border_ready && !md_open && !md_pending;
-  assign end_empty = wr_active && !burst_open && wr_beat_valid && !wr_beat.beat && border_ready &&
+  assign end_empty = !burst_open && burst_valid && (burst_head.beats == '0) && border_ready &&
       !md_pending;
-  assign send_beat = burst_open && !aw_valid_q && w_slot_free && (padding || wr_beat_valid);
+  assign burst_pop = open_burst || end_empty;
+  assign send_beat = burst_open && !aw_valid_q && w_slot_free && prefetch_valid;
+  assign prefetch_pop = send_beat;
   assign burst_close = send_beat && (burst_left == 7'd1);
-  assign wr_beat_ready = end_empty || (send_beat && !padding);
   assign border_push = burst_close || end_empty || md_send;
   assign border_bus = burst_close || md_send;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_active <= 1'b0;
       burst_open <= 1'b0;
       burst_left <= '0;
-      padding <= 1'b0;
-      ending <= 1'b0;
+      burst_ends <= 1'b0;
       aw_valid_q <= 1'b0;
       w_valid_q <= 1'b0;
       md_pending <= 1'b0;
@@ -222,25 +363,13 @@ module tnv_dma_buf
       if (md_open) md_pending <= 1'b1;
       else if (md_send) md_pending <= 1'b0;
 
-      if (wq_valid && wq_ready) wr_active <= 1'b1;
-      else if (end_empty || (burst_close && (ending || (!padding && wr_beat.last)))) begin
-        wr_active <= 1'b0;
-      end
-
       if (open_burst) begin
         burst_open <= 1'b1;
-        burst_left <= wr_burst;
+        burst_left <= burst_head.beats;
+        burst_ends <= burst_head.ends;
       end else if (send_beat) begin
         burst_open <= !burst_close;
         burst_left <= burst_left - 1'b1;
-      end
-
-      if (send_beat && !padding && wr_beat.last) begin
-        padding <= !burst_close;
-        ending  <= !burst_close;
-      end else if (burst_close) begin
-        padding <= 1'b0;
-        ending  <= 1'b0;
       end
 
       if (!aw_valid_q || buf_rsp.aw_ready) aw_valid_q <= open_burst || md_open;
@@ -249,17 +378,10 @@ module tnv_dma_buf
   end
 
   always_ff @(posedge clk) begin
-    if (wq_valid && wq_ready) begin
-      wr_addr <= wq.addr + BaddrW'({wq.skip, 6'b0});
-      wr_rem  <= wq.beats;
-    end else if (send_beat) begin
-      wr_addr <= wr_addr + BaddrW'(64);
-      wr_rem  <= wr_rem - 1'b1;
-    end
     if (open_burst) begin
       aw_q.id <= '0;
-      aw_q.addr <= wr_addr;
-      aw_q.len <= 8'(wr_burst - 1'b1);
+      aw_q.addr <= burst_head.addr;
+      aw_q.len <= 8'(burst_head.beats - 1'b1);
       aw_q.size <= 3'd6;
       aw_q.burst <= AxiBurstIncr;
     end else if (md_open) begin
@@ -273,8 +395,8 @@ module tnv_dma_buf
       md_walk_q <= md.walk;
     end
     if (send_beat) begin
-      w_q.data <= padding ? '0 : wr_beat.data;
-      w_q.strb <= padding ? '0 : wr_beat.strb;
+      w_q.data <= prefetch_head.data;
+      w_q.strb <= prefetch_head.strb;
       w_q.last <= burst_close;
     end else if (md_send) begin
       w_q.data <= md_data_q;
@@ -300,7 +422,7 @@ module tnv_dma_buf
   logic [$clog2(OrderDepth+1)-1:0] border_count;
   logic ends_now;
 
-  assign ends_now  = !md_send && (end_empty || ending || (!padding && wr_beat.last));
+  assign ends_now  = !md_send && (end_empty || burst_ends);
   assign border_in = '{bus: border_bus, ends: ends_now, meta: md_send, walk: md_walk_q};
 
   tnv_fifo #(
@@ -369,7 +491,8 @@ module tnv_dma_buf
   end
 
   assign idle = (rq_count == '0) && (wq_count == '0) && (border_count == '0) && (bq_count == '0) &&
-      !rd_active && !ar_valid_q && !wr_active && !aw_valid_q && !w_valid_q && !md_pending;
+      !rd_active && !ar_valid_q && !wr_active && (burst_count == '0) && (used == '0) && !read_q &&
+      !prefetch_valid && !burst_open && !aw_valid_q && !w_valid_q && !md_pending;
 
   always_comb begin
     buf_req = '0;
@@ -414,7 +537,17 @@ module tnv_dma_buf
       (buf_req.ar_valid |-> 32'(buf_req.ar.addr[11:6]) + 32'(buf_req.ar.len) < 64) and
       (buf_req.aw_valid |-> 32'(buf_req.aw.addr[11:6]) + 32'(buf_req.aw.len) < 64));
   a_beats_in_region :
-  assert property (@(posedge clk) disable iff (!rst_n) send_beat |-> wr_rem != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) fill_beat |-> wr_rem != '0);
+  a_beat_has_byte :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      buf_req.w_valid |-> buf_req.w.strb != '0);
+  a_prefetch_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_q |-> prefetch_ready);
+  a_used_range :
+  assert property (@(posedge clk) disable iff (!rst_n) used <= BufPtrW'(BufBeats));
+  a_burst_in_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_close |-> 32'(burst_in.addr[11:6]) + 32'(burst_in.beats) <= 64);
   a_md_between_bursts :
   assert property (@(posedge clk) disable iff (!rst_n) md_send |-> !burst_open && !send_beat);
   a_md_stable :
