@@ -27,6 +27,8 @@ module tb_dma_buffer
   endfunction
   int unsigned stray_writes;
   logic [1:0] burst_status;
+  // Line after each write burst, for tests that look for cut bursts
+  logic [39:0] write_ends[$];
 
   function automatic logic [7:0] peek(input logic [39:0] addr);
     return bmem.exists(addr) ? bmem[addr] : buffer_byte(addr);
@@ -121,6 +123,7 @@ module tb_dma_buffer
               bmem[line+40'(i)] = req.w.data[8*i+:8];
             end
           end
+          if (req.w.strb == 0) fail($sformatf("buffer: write beat at %h without a strobe", line));
           if (req.w.strb != 0 && buffer_write_resp(line) != AxiRespOkay)
             burst_status = buffer_write_resp(line);
           writes[0].sent++;
@@ -129,6 +132,7 @@ module tb_dma_buffer
             bdue.push_back(cycle + 4 + $urandom % 10);
             bresp.push_back(burst_status);
             baddr.push_back(writes[0].addr);
+            write_ends.push_back(line + 40'(64));
             burst_status = AxiRespOkay;
             void'(writes.pop_front());
           end

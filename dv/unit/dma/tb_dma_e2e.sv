@@ -741,6 +741,7 @@ module tb_dma_e2e
     expect_host.delete();
     u_host.clear_written();
     u_buffer.stray_writes = 0;
+    u_buffer.write_ends.delete();
     entry_q.delete();
     entry_err_q.delete();
     h2b_done_walks.delete();
@@ -1586,6 +1587,71 @@ module tb_dma_e2e
     finish_test(name, e0);
   endtask
 
+  // Parked protected Writes of many lines. A stay parked mid-burst must send
+  // its burst cut to the lines it wrote, so some bursts end inside a data
+  // region away from a 4 KiB boundary, and no beat goes without a strobe
+  // (the buffer model fails any that does).
+  task automatic test_pi_write_park(input string name, input int unsigned count);
+    int unsigned e0;
+    int unsigned bad;
+    int unsigned cut;
+    Walk walks[$];
+    logic [7:0] want_data[$][$];
+    logic [7:0] want_md[$][$];
+    e0 = errors;
+    reset_env();
+    read_errors_on = 1'b0;
+    write_errors_on = 1'b0;
+    buffer_read_errors_on = 1'b0;
+    buffer_write_errors_on = 1'b0;
+    interleave = 1'b1;
+    min_delay = 1;
+    max_delay = 80;
+    buffer_latency = 5;
+    backpressure = 1;
+    send_entries = 0;
+    for (int k = 0; k < count; k++) begin
+      logic [7:0] d[$];
+      logic [7:0] m[$];
+      pi_case_t c;
+      Walk w;
+      c = random_pi_case(1'b0);
+      c.big = 1'b0;
+      c.blocks = 8 + $urandom % 17;
+      w = pi_write_walk(c, 1'b1, d, m);
+      w.gap = 20 + $urandom % 60;
+      walks.push_back(w);
+      want_data.push_back(d);
+      want_md.push_back(m);
+      h2b_walks.push_back(w);
+    end
+    wait_quiet(name);
+    bad = 0;
+    foreach (walks[k]) begin
+      logic [39:0] md_base;
+      md_base = walks[k].xfer.buf_addr + 40'(want_data[k].size());
+      check(status_ok_tb(walks[k].expect_status), $sformatf("%s: Write %0d fails", name, k));
+      foreach (want_data[k][b]) if (u_buffer.peek(walks[k].xfer.buf_addr + 40'(b)) != want_data[k][b]) bad++;
+      foreach (want_md[k][b]) if (u_buffer.peek(md_base + 40'(b)) != want_md[k][b]) bad++;
+      u_buffer.close_bytes(walks[k].xfer.buf_addr, want_data[k].size() + want_md[k].size());
+    end
+    cut = 0;
+    foreach (u_buffer.write_ends[i]) begin
+      foreach (walks[k]) begin
+        if (u_buffer.write_ends[i] > walks[k].xfer.buf_addr &&
+            u_buffer.write_ends[i] < walks[k].xfer.buf_addr + 40'(want_data[k].size()) &&
+            u_buffer.write_ends[i][11:0] != '0)
+          cut++;
+      end
+    end
+    host_placed.delete();
+    interleave = 1'b0;
+    $display("tb_dma: %s, %0d Writes, %0d bursts cut inside a data region", name, walks.size(), cut);
+    check(bad == 0, $sformatf("%s: %0d buffer bytes wrong", name, bad));
+    check(cut >= count / 4, $sformatf("%s: only %0d bursts cut by a park", name, cut));
+    finish_test(name, e0);
+  endtask
+
   // A protected Read: the buffer's data and metadata regions hold blocks
   // with PI, and the host stream is what the rules give for the format
   typedef struct {
@@ -2011,6 +2077,7 @@ module tb_dma_e2e
       test_pi_write("protection information on Writes", 60, 1'b0, 1'b0);
       test_pi_write("protection information errors on Writes", 60, 1'b1, 1'b0);
       test_pi_write("protection information on parked Writes", 60, 1'b1, 1'b1);
+      test_pi_write_park("parked Writes cut mid-burst", 40);
       test_pi_write_sep("protection information of separate metadata on Writes", 40, 1'b0);
       test_pi_write_sep("protection information of separate metadata on parked Writes", 40, 1'b1);
       test_pi_write_cut("protected Writes whose walk ends part way", 40);
@@ -2052,6 +2119,7 @@ module tb_dma_e2e
     test_pi_write("protection information on Writes", 60, 1'b0, 1'b0);
     test_pi_write("protection information errors on Writes", 60, 1'b1, 1'b0);
     test_pi_write("protection information on parked Writes", 60, 1'b1, 1'b1);
+    test_pi_write_park("parked Writes cut mid-burst", 40);
     test_pi_write_sep("protection information of separate metadata on Writes", 40, 1'b0);
     test_pi_write_sep("protection information of separate metadata on parked Writes", 40, 1'b1);
     test_pi_write_cut("protected Writes whose walk ends part way", 40);
