@@ -1053,7 +1053,11 @@ Buffer reads (Read, Compare, admin data to the host) and buffer writes
 (Write, Dataset Management, admin data from the host) use ID 0, ``size`` 6,
 INCR bursts of 1 to 64 beats on 64-byte aligned addresses, never crossing a
 4 KiB boundary. Reads return in order. Writes have ``w.strb`` set for exactly
-the transfer's bytes. A region's last beat can be partial, and the gap
+the transfer's bytes, and every write burst starts at the first line it
+writes, with ``len`` the number of lines it writes minus one, so every beat
+has a strobe. A protected Write whose data moves in several stays (walks
+interleaved at segments) ends a burst at the last line a stay writes. A
+region's last beat can be partial, and the gap
 before the metadata region is never written. A beat that holds the end of
 one host segment and the start of the next (a PRP page or SGL data block
 boundary that is not 64-byte aligned) may be read twice, or written twice

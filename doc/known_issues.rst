@@ -261,8 +261,6 @@ figure names the make target that measured it.
    twice.", "Found by reasoning, no rate test.", ""
    "weakness", "A slow host write burst holds every later burst.", "The burst
    buffer keeps the mover's order.", ""
-   "weakness", "A Write stay parked mid-burst pads the rest with empty
-   strobes.", "No rate test interleaves PI walks.", ""
    "weakness", "A protected Write whose walk fails early adds its metadata
    writes to its end.", "Only failing Writes take this path.", ""
    "weakness", "The guard store holds 512 guards per walk.", "A longer transfer

@@ -718,15 +718,24 @@ comes from a flop. The aligner's beats, the segment record in use and the
 joined beat each pass a register on the way,
 to keep the ready paths short. Each stay writes one buffer region, from the
 beats its walk has written so far, and closes it with an item without a
-beat, so a stay that parks in the middle of a burst pads that burst. Metadata beats go to the
+beat. Metadata beats go to the
 data buffer port on their own, as bursts of one beat between write bursts.
+
+The data buffer port collects write beats in a RAM of two whole 4 KiB bursts
+(``tnv_ram_1r1w``, 128 words of data and strobes) and sends a burst's AW only
+once the burst is complete. A burst is complete at the transfer's last item,
+at the end of its region or at a 4 KiB boundary, so a stay that parks in the
+middle of a burst sends that burst cut to the lines it wrote. For example, a
+stay that writes 5 lines of a region of 16 and parks sends a burst of 5
+beats, and the walk's next stay starts a new burst at the sixth line. The
+RAM costs a burst's worth of latency on buffer writes, and it keeps the
+rate, since one burst fills while the one before it drains.
 A transfer's status is the first segment error, then the unit's result.
 
 The last stay of a transfer normally waits for its queued metadata beats
 before it closes its region, so that the transfer's end token follows every
 metadata write. A walk that ends with an error segment can leave its region
-short, with a burst open that only the region's end pads, and the metadata
-beats would wait behind that burst. When the stream has ended with the
+short, and the transfer's end must still follow its metadata writes. When the stream has ended with the
 stay's region not full and metadata beats still queued, the stay closes its
 region as a parked stay does, waits until the metadata queue is empty, then
 asks for an empty region and ends it with an item without a beat. That item

@@ -102,7 +102,10 @@ Unit testbenches
        of the Writes' metadata regions, and of a sixth of their data
        regions, answers SLVERR, once with errors only on function 1's
        Writes. Each Write must end with Internal Error exactly when a line
-       of its own failed.
+       of its own failed. Parked protected Writes of 8 to 24 blocks of 512
+       bytes, where at least a quarter as many bursts as Writes must end
+       inside a data region away from a 4 KiB boundary. The buffer model
+       fails every write beat without a strobe in every case.
        The host write engine alone: an entry sent beside a burst whose beats
        come one in 33 cycles (answered within 100 cycles, and the burst's AW
        only after its last beat), 30 entries whose B responses come while a
