@@ -2,11 +2,12 @@
 // Reads for the buffer-to-host mover are cut at 4 KiB into bursts on ID 0 and
 // return in order. Writes from the host-to-buffer mover are collected in a RAM
 // of two whole bursts, and a burst's AW goes out only once its last beat is in,
-// so a stay that is closed early sends a burst cut to the beats it wrote. The
-// end of each transfer reports it once all of its write responses are back. With metadata writes
-// (enterprise build) a metadata beat goes out as a burst of one between write
-// bursts. Its response goes back on its own with the beat's walk, since a
-// parked stay's metadata can be written after that stay's region has ended.
+// so a stay that is closed early sends a burst cut to the beats it wrote.
+// With metadata writes (enterprise build) a metadata beat enters the same RAM
+// as a burst of one between data bursts, and its response goes back on its own
+// with the beat's walk, since a parked stay's metadata can be written after
+// that stay's region has ended. The end of each transfer reports it once all
+// of its write responses are back.
 module tnv_dma_buf
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -162,9 +163,10 @@ module tnv_dma_buf
   localparam int unsigned BufBeats = 2 * PageBeats;
   localparam int unsigned BufAddrW = $clog2(BufBeats);
   localparam int unsigned BufPtrW = BufAddrW + 1;
-  localparam int unsigned BurstDepth = 4;
+  localparam int unsigned BurstDepth = 8;
   localparam int unsigned PrefetchDepth = 4;
   localparam int unsigned PrefetchCountW = $clog2(PrefetchDepth + 1);
+  localparam int unsigned EndCountW = $clog2(BurstDepth + OrderDepth + 2);
 
   typedef struct packed {
     logic [DataW-1:0] data;
@@ -175,6 +177,8 @@ module tnv_dma_buf
     logic [BaddrW-1:0] addr;
     logic [6:0] beats;
     logic ends;
+    logic meta;
+    logic [WalkW-1:0] walk;
   } wr_burst_t;
 
   logic wr_active;
@@ -185,28 +189,55 @@ module tnv_dma_buf
   logic [BufPtrW-1:0] wr_ptr;
   logic [BufPtrW-1:0] rd_ptr;
   logic [BufPtrW-1:0] used;
+  logic fill_room;
   logic fill_take;
   logic fill_beat;
   logic fill_close;
+  logic md_take;
   logic burst_room;
+  logic burst_push;
   wr_burst_t burst_in;
+  wr_burst_t data_burst;
+  wr_burst_t md_burst;
+  logic ram_we;
+  wr_word_t ram_wdata;
 
   assign wq_ready = !wr_active;
   assign used = wr_ptr - rd_ptr;
-  assign wr_beat_ready = wr_active && (used != BufPtrW'(BufBeats)) && burst_room;
+  assign fill_room = (used != BufPtrW'(BufBeats)) && burst_room;
+
+  // A metadata beat goes in as a burst of one between data bursts, and it
+  // comes first there, since a parked stay can leave metadata beats queued
+  // that must not wait behind another walk's burst. It also waits until every
+  // transfer end taken before it has been reported, because the mover counts
+  // a walk's metadata writes from hand-off and a walk can start its next
+  // transfer while the end of the one before is still held here.
+  logic [EndCountW-1:0] ends_held;
+
+  assign md_take = HasMeta && md_valid && (fill_beats == '0) && fill_room && (ends_held == '0);
+  assign md_ready = md_take;
+  assign wr_beat_ready = wr_active && fill_room && !(HasMeta && md_valid && (fill_beats == '0));
   assign fill_take = wr_beat_valid && wr_beat_ready;
   assign fill_beat = fill_take && wr_beat.beat;
 
-  // A burst is complete at the transfer's last item, at the end of the
+  // A data burst is complete at the transfer's last item, at the end of the
   // region or at a 4 KiB boundary. A park closes a stay with an item that
   // carries no beat, so the burst is cut to the beats already in.
   assign fill_close = fill_take &&
       (wr_beat.last || (wr_beat.beat && (wr_rem == BeatsW'(1) || wr_addr[11:6] == 6'd63)));
-  assign burst_in = '{
+  assign data_burst = '{
           addr: (fill_beats == '0) ? wr_addr : fill_addr,
           beats: fill_beats + 7'(wr_beat.beat),
-          ends: wr_beat.last
+          ends: wr_beat.last,
+          meta: 1'b0,
+          walk: '0
       };
+  assign md_burst = '{addr: md.addr, beats: 7'd1, ends: 1'b0, meta: 1'b1, walk: md.walk};
+  assign burst_push = fill_close || md_take;
+  assign burst_in = md_take ? md_burst : data_burst;
+  assign ram_we = fill_beat || md_take;
+  assign ram_wdata = md_take ? '{data: md.data, strb: md.strb} :
+      '{data: wr_beat.data, strb: wr_beat.strb};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,7 +251,7 @@ module tnv_dma_buf
       if (fill_close) fill_beats <= '0;
       else if (fill_beat) fill_beats <= fill_beats + 1'b1;
 
-      if (fill_beat) wr_ptr <= wr_ptr + 1'b1;
+      if (ram_we) wr_ptr <= wr_ptr + 1'b1;
     end
   end
 
@@ -235,7 +266,8 @@ module tnv_dma_buf
     if (fill_beat && fill_beats == '0) fill_addr <= wr_addr;
   end
 
-  // Complete bursts, one with no beat only ends its transfer
+  // Complete bursts in mover order. A data burst with no beat only ends its
+  // transfer.
   logic burst_valid;
   logic burst_pop;
   wr_burst_t burst_head;
@@ -248,7 +280,7 @@ module tnv_dma_buf
       .clk(clk),
       .rst_n(rst_n),
       .clear(1'b0),
-      .in_valid(fill_close),
+      .in_valid(burst_push),
       .in_ready(burst_room),
       .in_data(burst_in),
       .out_valid(burst_valid),
@@ -260,7 +292,6 @@ module tnv_dma_buf
   // Beats through registered reads
   logic ram_read;
   logic read_q;
-  wr_word_t ram_wdata;
   wr_word_t ram_rdata;
   logic prefetch_ready;
   logic prefetch_valid;
@@ -268,8 +299,7 @@ module tnv_dma_buf
   wr_word_t prefetch_head;
   logic [PrefetchCountW-1:0] prefetch_count;
 
-  assign ram_read  = (used != '0) && (32'(prefetch_count) + 32'(read_q) < PrefetchDepth);
-  assign ram_wdata = '{data: wr_beat.data, strb: wr_beat.strb};
+  assign ram_read = (used != '0) && (32'(prefetch_count) + 32'(read_q) < PrefetchDepth);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,7 +319,7 @@ module tnv_dma_buf
       .re(ram_read),
       .raddr(rd_ptr[BufAddrW-1:0]),
       .rdata(ram_rdata),
-      .we(fill_beat),
+      .we(ram_we),
       .waddr(wr_ptr[BufAddrW-1:0]),
       .wdata(ram_wdata)
   );
@@ -314,6 +344,8 @@ module tnv_dma_buf
   logic burst_open;
   logic [6:0] burst_left;
   logic burst_ends;
+  logic burst_meta;
+  logic [WalkW-1:0] burst_walk;
   logic aw_valid_q;
   tnv_buf_ax_t aw_q;
   logic w_valid_q;
@@ -325,55 +357,38 @@ module tnv_dma_buf
   logic burst_close;
   logic border_ready;
   logic border_push;
-  logic border_bus;
-  logic md_open;
-  logic md_pending;
-  logic md_send;
-  logic [DataW-1:0] md_data_q;
-  logic [StrbW-1:0] md_strb_q;
-  logic [WalkW-1:0] md_walk_q;
-
-  // Metadata beats take the channels only between bursts, ahead of a new one
-  assign md_open = HasMeta && md_valid && !burst_open && !md_pending &&
-      (!aw_valid_q || buf_rsp.aw_ready) && border_ready;
-  assign md_send = md_pending && !aw_valid_q && w_slot_free;
-  assign md_ready = md_open;
 
   assign w_slot_free = !w_valid_q || buf_rsp.w_ready;
   assign open_burst = !burst_open && burst_valid && (burst_head.beats != '0) &&
-      (!aw_valid_q || buf_rsp.aw_ready) && border_ready && !md_open && !md_pending;
-  assign end_empty = !burst_open && burst_valid && (burst_head.beats == '0) && border_ready &&
-      !md_pending;
+      (!aw_valid_q || buf_rsp.aw_ready) && border_ready;
+  assign end_empty = !burst_open && burst_valid && (burst_head.beats == '0) && border_ready;
   assign burst_pop = open_burst || end_empty;
   assign send_beat = burst_open && !aw_valid_q && w_slot_free && prefetch_valid;
   assign prefetch_pop = send_beat;
   assign burst_close = send_beat && (burst_left == 7'd1);
-  assign border_push = burst_close || end_empty || md_send;
-  assign border_bus = burst_close || md_send;
+  assign border_push = burst_close || end_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       burst_open <= 1'b0;
       burst_left <= '0;
       burst_ends <= 1'b0;
+      burst_meta <= 1'b0;
       aw_valid_q <= 1'b0;
       w_valid_q <= 1'b0;
-      md_pending <= 1'b0;
     end else begin
-      if (md_open) md_pending <= 1'b1;
-      else if (md_send) md_pending <= 1'b0;
-
       if (open_burst) begin
         burst_open <= 1'b1;
         burst_left <= burst_head.beats;
         burst_ends <= burst_head.ends;
+        burst_meta <= burst_head.meta;
       end else if (send_beat) begin
         burst_open <= !burst_close;
         burst_left <= burst_left - 1'b1;
       end
 
-      if (!aw_valid_q || buf_rsp.aw_ready) aw_valid_q <= open_burst || md_open;
-      if (w_slot_free) w_valid_q <= send_beat || md_send;
+      if (!aw_valid_q || buf_rsp.aw_ready) aw_valid_q <= open_burst;
+      if (w_slot_free) w_valid_q <= send_beat;
     end
   end
 
@@ -384,24 +399,12 @@ module tnv_dma_buf
       aw_q.len <= 8'(burst_head.beats - 1'b1);
       aw_q.size <= 3'd6;
       aw_q.burst <= AxiBurstIncr;
-    end else if (md_open) begin
-      aw_q.id <= '0;
-      aw_q.addr <= md.addr;
-      aw_q.len <= '0;
-      aw_q.size <= 3'd6;
-      aw_q.burst <= AxiBurstIncr;
-      md_data_q <= md.data;
-      md_strb_q <= md.strb;
-      md_walk_q <= md.walk;
+      burst_walk <= burst_head.walk;
     end
     if (send_beat) begin
       w_q.data <= prefetch_head.data;
       w_q.strb <= prefetch_head.strb;
       w_q.last <= burst_close;
-    end else if (md_send) begin
-      w_q.data <= md_data_q;
-      w_q.strb <= md_strb_q;
-      w_q.last <= 1'b1;
     end
   end
 
@@ -422,8 +425,9 @@ module tnv_dma_buf
   logic [$clog2(OrderDepth+1)-1:0] border_count;
   logic ends_now;
 
-  assign ends_now  = !md_send && (end_empty || burst_ends);
-  assign border_in = '{bus: border_bus, ends: ends_now, meta: md_send, walk: md_walk_q};
+  assign ends_now  = end_empty || (burst_ends && !burst_meta);
+  assign border_in = '{bus: burst_close, ends: ends_now, meta: burst_meta && burst_close,
+                       walk: burst_walk};
 
   tnv_fifo #(
       .data_t(border_t),
@@ -482,6 +486,16 @@ module tnv_dma_buf
   assign md_done_walk = border_head.walk;
   assign md_done_err = bq_err;
 
+  // Transfer ends between the fill and their report
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ends_held <= '0;
+    end else begin
+      ends_held <= ends_held + EndCountW'(fill_take && wr_beat.last) -
+          EndCountW'(retire && border_head.ends);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xfer_err <= 1'b0;
@@ -492,7 +506,7 @@ module tnv_dma_buf
 
   assign idle = (rq_count == '0) && (wq_count == '0) && (border_count == '0) && (bq_count == '0) &&
       !rd_active && !ar_valid_q && !wr_active && (burst_count == '0) && (used == '0) && !read_q &&
-      !prefetch_valid && !burst_open && !aw_valid_q && !w_valid_q && !md_pending;
+      !prefetch_valid && !burst_open && !aw_valid_q && !w_valid_q;
 
   always_comb begin
     buf_req = '0;
@@ -549,7 +563,14 @@ module tnv_dma_buf
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_close |-> 32'(burst_in.addr[11:6]) + 32'(burst_in.beats) <= 64);
   a_md_between_bursts :
-  assert property (@(posedge clk) disable iff (!rst_n) md_send |-> !burst_open && !send_beat);
+  assert property (@(posedge clk) disable iff (!rst_n) md_take |-> fill_beats == '0 && !fill_take);
+  a_ends_held_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (retire && border_head.ends |-> ends_held != '0) and
+      (32'(ends_held) <= BurstDepth + OrderDepth + 1));
+  a_md_burst_of_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_burst && burst_head.meta |-> burst_head.beats == 7'd1 && !burst_head.ends);
   a_md_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       md_valid && !md_ready |=> md_valid && $stable(
