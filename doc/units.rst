@@ -729,7 +729,11 @@ middle of a burst sends that burst cut to the lines it wrote. For example, a
 stay that writes 5 lines of a region of 16 and parks sends a burst of 5
 beats, and the walk's next stay starts a new burst at the sixth line. The
 RAM costs a burst's worth of latency on buffer writes, and it keeps the
-rate, since one burst fills while the one before it drains.
+rate, since one burst fills while the one before it drains. A metadata beat
+enters the same RAM as a burst of one, in the mover's order between data
+bursts. It waits until every transfer end that the port holds has been
+reported, because the mover checks that a transfer ends after its walk's
+metadata writes and the walk's next transfer can already be under way.
 A transfer's status is the first segment error, then the unit's result.
 
 The last stay of a transfer normally waits for its queued metadata beats
