@@ -450,9 +450,10 @@ PCI Express Base Specification placed in the same BAR.
      - pending bits of vectors 64i to 64i + 63
 
 Every other offset is unmapped. Doorbells occupy 1000h to 3FFFh, the MSI-X
-table 4000h to 5FFFh and the PBA 6000h to 6FFFh. Within them, only the
-entries of queues and vectors that the function owns are mapped (see
-`Doorbells`_ and `MSI-X table and PBA`_).
+table 4000h to 5FFFh and the PBA 6000h to 6FFFh. Within the MSI-X table and
+the PBA, only the entries of vectors that the function owns are mapped (see
+`MSI-X table and PBA`_). A doorbell to a queue that the function does not
+own raises an event (see `Doorbells`_).
 
 Access rules
 ~~~~~~~~~~~~
@@ -669,7 +670,8 @@ Doorbell Register and Invalid Doorbell Write Value).
    * - any doorbell while the function's CSTS.RDY is 0, or while its
        controller reset drains (CC.EN 0, CSTS.RDY 1)
      - ignored, no event
-   * - SQ or CQ y that the function has not created (or an SQ being deleted)
+   * - any offset in 1000h to 3FFFh naming an SQ or CQ y that the function
+       does not own or has not created (or an SQ being deleted)
      - ignored, Error event with info 00h (Invalid Doorbell Register)
    * - SQ tail value not below the SQ size, or not between the old tail and
        the slot before the consumed head
@@ -860,9 +862,10 @@ watches is low, but not before it has run four cycles, so that the levels
 it ends on describe the units after the stop has reached them. No idle
 window is needed on top of that. For example, a reset of a function with
 nothing in flight sends FLUSH 7 cycles after ``tnv_rst`` takes the request,
-and CSTS.RDY clears about 17 cycles after FLUSH_DONE plus two cycles per
-queue of the function (one clear a cycle, in two rounds). The ``unit_rst``
-run of ``make test`` prints both figures.
+and CSTS.RDY clears about 17 + ``num_tags`` cycles after FLUSH_DONE (the
+tag walk of `Function resets`_) plus two cycles per queue of the function
+(one clear a cycle, in two rounds). The ``unit_rst`` run of ``make test``
+prints both figures.
 
 Shutdown
 ~~~~~~~~
@@ -902,8 +905,9 @@ Function level reset
 
 Firmware forwards an FLR of a function as FLR_REQUEST. From the cycle after
 FLR_REQUEST is taken until FLR_DONE is taken on ``be_req``, the function is
-in FLR and every BAR0 access to it gets SLVERR with no effect. The steps are
-those of a controller reset (whatever CC.EN was), then every BAR0 register of
+in FLR and every BAR0 access to it gets SLVERR with no effect. An access
+taken in the cycle in which FLR_DONE is taken is served normally (OKAY),
+against the reset values. The steps are those of a controller reset (whatever CC.EN was), then every BAR0 register of
 the function returns to its reset value, including CC, AQA, ASQ, ACQ, the
 MSI-X table and the PBA, and MSI-X Enable and Function Mask of the function
 clear. Last, the block sends FLR_DONE. An FLR_REQUEST for a function already
@@ -1143,8 +1147,8 @@ After ``rst_n`` no namespace is valid, and the testbench sends NS_CONFIG
 before its first I/O command. MSI-X Enable and Function Mask are 0,
 so it sends MSIX_CONTROL with ``msix_enable`` 1 before it expects messages.
 The client build has one function with 64 I/O queue pairs, 65 vectors and
-all 256 tags, and ignores FN_CONFIG. The enterprise build starts with
-function 0 valid with ``io_q_base`` 0, ``io_q_count`` 64, ``vec_base`` 0,
+all 256 tags. It ignores FN_CONFIG, except that one sent while CSTS.RDY is
+1 is a protocol fault. The enterprise build starts with function 0 valid with ``io_q_base`` 0, ``io_q_count`` 64, ``vec_base`` 0,
 ``vec_count`` 65 and ``tag_quota`` 1024, and every other function not valid.
 Firmware sends FN_CONFIG for a function only while its CSTS.RDY is 0 and it
 is not in FLR, and keeps the queue and vector ranges of valid functions
@@ -1277,7 +1281,7 @@ CDW10 and CDW11, and NLB (zero based) in CDW12 bits 15:0.
      - at the back end
    * - Flush
      - 00h
-     - 1, 2, 3 (NSID FFFFFFFFh allowed)
+     - 1, 2, 3 (NSID FFFFFFFFh allowed), and the PSDT rule of 4
      - COMMAND, no GRANT
    * - Write
      - 01h
@@ -1293,7 +1297,7 @@ CDW10 and CDW11, and NLB (zero based) in CDW12 bits 15:0.
      - COMMAND, GRANT, host and buffer compared
    * - Write Zeroes
      - 08h
-     - 1, 2, 3, 6
+     - 1, 2, 3, the PSDT rule of 4, 6
      - COMMAND, no GRANT
    * - Dataset Management
      - 09h
@@ -1313,8 +1317,9 @@ without any back-end message.
 3. Invalid Namespace or Format: NSID 0, NSID above ``num_ns``, a namespace
    that is not valid or not attached to the function, or FFFFFFFFh for any
    opcode but Flush.
-4. Invalid Field in Command: PSDT 11b, or a data length above MDTS (262,144
-   bytes, counting interleaved metadata). Write Zeroes has no MDTS limit.
+4. Invalid Field in Command: PSDT 11b on any opcode, or a data length
+   above MDTS (262,144 bytes, counting interleaved metadata). Flush and Write
+   Zeroes move no data, so only the PSDT rule applies to them.
 5. PRP Offset Invalid: PRP1 bits 1:0 not zero. When the transfer spans
    exactly two memory pages, PRP2 bits 11:0 not zero. When it spans more,
    PRP2 (a list pointer) bits 2:0 not zero.
@@ -1344,7 +1349,9 @@ A fused Compare and Write follow the NVM Express Base Specification, Revision
 2.0, section Fused Operations, with the pair fetched whole (see `Queue
 protocol decisions`_). A Compare whose data differs completes with Compare
 Failure, and its Write with Command Aborted due to Failed Fused Command. The
-order of the two CQEs is free.
+order of the two CQEs is free. A Compare whose data differs and that also
+gets a host or buffer error response may complete with either Compare
+Failure or the error's status.
 
 SGL data pointers
 ~~~~~~~~~~~~~~~~~
@@ -1407,8 +1414,9 @@ descriptor moves nothing.
    length or address breaks the rule above. Also a data block or bit bucket
    that is the last descriptor of a segment named by a Segment descriptor.
 5. Invalid Number of SGL Descriptors (0Eh): a Segment or Last Segment
-   descriptor that would fetch the command's 65th segment. A segment that
-   points to itself ends this way.
+   descriptor that would fetch the command's 65th segment. SGL1 is not
+   counted here, so 64 segments are read and the 65th is refused. A segment
+   that points to itself ends this way.
 6. SGL Data Block Granularity Invalid (1Eh): a data block whose address or
    length is not a multiple of 4.
 7. Data SGL Length Invalid (0Fh): a data block or bit bucket that goes past
@@ -1416,8 +1424,10 @@ descriptor moves nothing.
    final descriptor that leaves the data short.
 
 A host error response on a descriptor read ends the transfer with Data
-Transfer Error. A walk reads only descriptors inside the segment being
-walked and stops reading once it has ended. A walk that has found its error
+Transfer Error. That TRANSFER_DONE may be sent before the command's other
+host reads have returned, and the CQE still waits for them. A walk reads
+only descriptors inside the segment being walked and stops reading once it
+has ended. A walk that has found its error
 sends nothing more for the command, and Compare and fused pairs walk their
 SGLs like any other command.
 
@@ -1429,7 +1439,9 @@ Last Segment, and the metadata SGL is walked by the rules above with these
 changes: its descriptors count towards the same limits, its length error is
 Metadata SGL Length Invalid (10h), and a bad MPTR alignment gives Invalid
 Field in Command for PSDT 00b and 01b and Invalid SGL Segment Descriptor for
-PSDT 10b. The metadata bytes go to the buffer's metadata region (see `Data
+PSDT 10b. A bad MPTR alignment is found by the metadata walk, after the
+GRANT and after the data has moved, and the TRANSFER_DONE carries its
+status. The metadata bytes go to the buffer's metadata region (see `Data
 buffer`_).
 
 A function holds at most ``fn_walks`` of the ``num_walks`` walks (16 in the
@@ -1560,7 +1572,9 @@ Delete I/O Submission Queue (00h)
    fetch from the SQ stops, entries not yet fetched are dropped, and
    doorbells to it raise Invalid Doorbell Register. Each of its commands in
    flight that has not started its transfer completes with Command Aborted
-   due to SQ Deletion, and the others run to their own CQE.
+   due to SQ Deletion, and the others run to their own CQE. A command
+   waiting for its GRANT while the Delete runs may go either way (`Where
+   requests meet`_).
    SQEs are decoded in the order in which their reads were issued, whatever
    order the host returns the data in. A command whose SQE read was issued
    before the Delete's is therefore decoded before the Delete, even when its
@@ -1687,8 +1701,8 @@ Completion Queue Entry.
    * - 1
      - 0
    * - 2
-     - SQHD (15:0) = the SQ's consumed head when the entry is written, SQID
-       (31:16)
+     - SQHD (15:0) = the SQ's consumed head when the entry takes its CQ
+       slot, SQID (31:16)
    * - 3
      - CID (15:0), phase (16), status (31:17): SC, SCT, CRD, More, DNR
 
@@ -1696,7 +1710,9 @@ The phase starts at 1 when the CQ is created and inverts each time the tail
 wraps. A status the block makes has More 0, CRD 00b and DNR as listed in
 `Status codes`_. A DONE status is copied whole. Completions of different
 commands may come in any order, within one SQ and across SQs, and no entry is
-ever written into a full CQ.
+ever written into a full CQ. Entries of one CQ can reach the host out of slot
+order, since an entry is written after it takes its slot. Taken in slot
+order, the SQHD values of one SQ never fall.
 
 Every CQE is written in bounded time. Counted from the cycle in which the
 completion engine takes a completion into one of its eight slots, the host
@@ -1958,7 +1974,10 @@ Where requests meet
        CC.AMS: round robin, or urgent, then high, medium and low weighted by
        HPW, MPW and LPW with bursts of 2^AB. Every SQ with work and CQ credit
        is fetched in bounded time. One tag per function is kept for admin
-       commands, and an I/O flood never stops an admin queue.
+       commands, so an I/O flood never takes every tag. While ``be_req`` is
+       held low, admin commands, those the block executes itself included,
+       can wait behind I/O commands of their function already queued for
+       ``be_req``, and they go on once it flows.
    * - several SQs on one CQ
      - the order of their CQEs is free. Fetch never takes more SQEs for a CQ
        than its free entries less its reservations, so no entry is written
@@ -1997,7 +2016,9 @@ Where requests meet
        once both halves are sent. An Abort names a command by SQID and CID.
    * - Delete I/O SQ and its commands in flight
      - the same two check points as Abort, with Command Aborted due to SQ
-       Deletion. The Delete's CQE follows the last CQE of the SQ. A command
+       Deletion. No bound is given for when the Delete reaches a command
+       waiting for its GRANT: until the Delete completes, such a command may
+       be stopped at its GRANT or run to its own CQE. The Delete's CQE follows the last CQE of the SQ. A command
        that an Abort and a deletion both reach completes once, with the
        status of the one that marked it first, and the Abort returns DW0 bit
        0 clear only when that status is Command Abort Requested.
