@@ -865,7 +865,8 @@ nothing in flight sends FLUSH 7 cycles after ``tnv_rst`` takes the request,
 and CSTS.RDY clears about 17 + ``num_tags`` cycles after FLUSH_DONE (the
 tag walk of `Function resets`_) plus two cycles per queue of the function
 (one clear a cycle, in two rounds). The ``unit_rst`` run of ``make test``
-prints both figures.
+prints the FLUSH figure and the share without the tag walk, and
+flr_reset_end prints the time from FLUSH to CSTS.RDY read 0 at the ports.
 
 Shutdown
 ~~~~~~~~
