@@ -446,14 +446,15 @@ module tnv_regs
   assign qop_free = !qop_valid_q || qop_ready;
   assign regs_res = qres_valid && (qres.src == QsrcRegs);
 
-  // The function rides in the tag so that the result can name it
+  // The function rides in the tag so that the result can name it. The value
+  // is the raw write data, because a doorbell ignores the strobes.
   always_comb begin
     db_qop = '0;
     db_qop.op = db_is_cq ? QopCqDoorbell : QopSqDoorbell;
     db_qop.sq = fn_global_q(NumFn, cur_map, acc_fn, 16'(db_idx));
     db_qop.cq = fn_global_q(NumFn, cur_map, acc_fn, 16'(db_idx));
     db_qop.fn = acc_fn;
-    db_qop.value = wval[QptrW-1:0];
+    db_qop.value = acc_data[QptrW-1:0];
     db_qop.tag = TagW'(acc_fn);
   end
 
@@ -765,6 +766,9 @@ module tnv_regs
       db_res |-> fn_db_inflight[FnIdxW'(qres.tag[FnW-1:0])] != '0);
   a_single_issue :
   assert property (@(posedge clk) disable iff (!rst_n) !(db_load && seq_load));
+  a_db_value_unmasked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      db_load |=> qop.value == $past(acc_data[QptrW-1:0]));
 `endif
 
 endmodule

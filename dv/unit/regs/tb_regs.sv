@@ -511,6 +511,24 @@ module tb_regs;
     check(events.size() == 0, "no event for good doorbells");
     finish_test("doorbell", failed_at_start);
 
+    // Doorbell values ignore the strobes
+    failed_at_start = checks_failed;
+    n = ops.size();
+    axil_write('0, 16'h1000, 32'h0000_0004, 4'b1100, resp);
+    check(resp == AxiRespOkay, $sformatf("SQ doorbell with strobes 1100b answered %b", resp));
+    axil_write('0, 16'h1004, 32'hFFFF_0005, 4'b0000, resp);
+    check(resp == AxiRespOkay, $sformatf("CQ doorbell with no strobes answered %b", resp));
+    settle();
+    check(ops.size() == n + 2, $sformatf("%0d of 2 doorbell operations", ops.size() - n));
+    if (ops.size() == n + 2) begin
+      check(ops[n].op == QopSqDoorbell && ops[n].value == 16'd4,
+            $sformatf("SQ 0 tail %0d with strobes 1100b, expected 4", ops[n].value));
+      check(ops[n+1].op == QopCqDoorbell && ops[n+1].value == 16'd5,
+            $sformatf("CQ 0 head %0d with no strobes, expected 5", ops[n+1].value));
+    end
+    check(events.size() == 0, "no event for doorbells with partial strobes");
+    finish_test("doorbell_strobes", failed_at_start);
+
     // Bad doorbells raise the Error event and leave no operation behind
     failed_at_start = checks_failed;
     qop_ready_pct = 80;
