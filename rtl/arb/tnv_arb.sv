@@ -118,10 +118,12 @@ module tnv_arb
     else ctrl_reset_q <= ctrl_reset;
   end
 
+  // A shutdown stops fetch through fn_quiesce alone. CC.SHN can stay nonzero
+  // across a reset and the next enable, which must fetch again.
   always_comb begin
     for (int unsigned f = 0; f < NumFn; f++) begin
-      fn_allowed[f] = fn_ctl[f].en && fn_ctl[f].rdy && (fn_ctl[f].shn == 2'b00) &&
-          !fn_stopped[f] && !ctrl_reset_q[f] && !fn_quiesce[f];
+      fn_allowed[f] = fn_ctl[f].en && fn_ctl[f].rdy && !fn_stopped[f] && !ctrl_reset_q[f] &&
+          !fn_quiesce[f];
       fn_wrr[f] = (fn_ctl[f].ams == AmsWrr);
       fn_drop_now[f] = ctrl_reset_q[f] || (fn_rdy_q[f] && !fn_ctl[f].rdy);
       fn_sync_req[f] = fn_drop_req[f] || fn_drop_now[f] ||
@@ -172,7 +174,7 @@ module tnv_arb
     fn_changed = (|ctrl_reset_q) || (fn_quiesce != fn_quiesce_q) || map_changed;
     for (int unsigned f = 0; f < NumFn; f++) begin
       if ((fn_ctl[f].en != fn_ctl_q[f].en) || (fn_ctl[f].rdy != fn_ctl_q[f].rdy) ||
-          (fn_ctl[f].shn != fn_ctl_q[f].shn) || (fn_ctl[f].ams != fn_ctl_q[f].ams)) begin
+          (fn_ctl[f].ams != fn_ctl_q[f].ams)) begin
         fn_changed = 1'b1;
       end
     end

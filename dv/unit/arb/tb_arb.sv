@@ -1083,6 +1083,15 @@ module tb_arb;
     wait_cycles(60);
     if (avail(sq_num(1)) != 0) fail("SQ not fetched after the quiesce fell");
     drain_all(4000);
+    // CC.SHN left nonzero by an enable does not stop fetch
+    @(negedge clk);
+    fn_ctl[0].shn = 2'b01;
+    ring_sq(sq_num(1), 3);
+    wait_cycles(60);
+    if (avail(sq_num(1)) != 0) fail("SQ not fetched with CC.SHN 01b and no quiesce");
+    drain_all(4000);
+    @(negedge clk);
+    fn_ctl[0].shn = 2'b00;
     finish_test("quiesce", errors_at_start);
   endtask
 
