@@ -461,8 +461,13 @@ enterprise build only.
        the test's own bound of 4,000 cycles of its command's DONE, and every
        entry gets its message (889 cycles at worst, MEASURE line of
        ``make test``).
-   * - perf_idle_latency, perf_read_4k
-     - the latency and throughput figures of the README
+   * - perf_idle_latency
+     - eight doorbells on idle SQs, with the worst of them printed. The test
+       fails when a doorbell sees no COMMAND within 5,000 cycles, or when the
+       worst misses either idle-doorbell target of the README (the COMMAND
+       beyond the host latency, or the AR of its SQE read).
+   * - perf_read_4k
+     - the throughput figures of the README
    * - sgl_rw, sgl_compare, sgl_fused
      - Reads, Writes and Compares of random lengths over random SGLs
        (dword-aligned data blocks, bit buckets on Reads, zero-length blocks,

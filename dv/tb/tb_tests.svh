@@ -1329,10 +1329,17 @@ class tb_tests;
 
   // Measurements
 
+  // Eight doorbells on idle SQs. Every one must reach the back end as a COMMAND within the
+  // target beyond the host latency, with its SQE read presented within the front end's share.
+  localparam int unsigned IdleLatencyTarget = 30;
+  localparam int unsigned IdleFetchArTarget = 17;
+  localparam int unsigned IdleCommandBound = 5000;
+
   task t_perf_idle_latency();
-    longint unsigned best = 0;
+    longint unsigned worst = 0;
     longint unsigned sum = 0;
     int unsigned n = 0;
+    longint unsigned ar_worst = 0;
     longint unsigned ar_sum = 0;
     int unsigned ar_n = 0;
     knobs.quiet();
@@ -1342,27 +1349,48 @@ class tb_tests;
     for (int i = 0; i < 8; i++) begin
       tb_cmd c = tb_build::read(1, 60 + i, 1);
       int unsigned seen = be.n_command;
+      bit arrived;
+      bit fetched;
       host.fetches.delete();
       host.submit(c, 1 + i % 2);
-      while (be.n_command == seen && now() - c.t_doorbell < 5000) @(posedge vif.clk);
-      // Doorbell to the AR of its SQE read, the front end's share of the budget
-      if (host.fetches.size() != 0 && host.fetches[0].t >= c.t_doorbell) begin
-        ar_sum += host.fetches[0].t - c.t_doorbell;
+      while (be.n_command == seen && now() - c.t_doorbell < IdleCommandBound) @(posedge vif.clk);
+      arrived = be.n_command != seen && be.last_command_cid == c.sqe.cid;
+      fetched = host.fetches.size() != 0 && host.fetches[0].t >= c.t_doorbell;
+      check(arrived, $sformatf("idle doorbell %0d (SQ %0d): no COMMAND of cid %04h within %0d cycles", i, 1 + i % 2,
+                               c.sqe.cid, IdleCommandBound));
+      check(fetched, $sformatf("idle doorbell %0d (SQ %0d): no SQE read presented before the COMMAND bound", i,
+                               1 + i % 2));
+
+      // doorbell to the AR of its SQE read, the front end's share
+      if (fetched) begin
+        longint unsigned share = host.fetches[0].t - c.t_doorbell;
+        ar_sum += share;
         ar_n++;
+        if (share > ar_worst) ar_worst = share;
+        check(share <= IdleFetchArTarget, $sformatf("idle doorbell %0d: SQE read presented %0d cycles after it, target %0d",
+                                                    i, share, IdleFetchArTarget));
       end
-      if (be.n_command != seen) begin
+
+      // doorbell to COMMAND beyond the host latency
+      if (arrived) begin
         longint unsigned lat = be.t_last_command - c.t_doorbell - knobs.host_latency;
         sum += lat;
         n++;
-        if (best == 0 || lat < best) best = lat;
+        if (lat > worst) worst = lat;
+        check(lat <= IdleLatencyTarget, $sformatf("idle doorbell %0d: COMMAND %0d cycles beyond the host latency, target %0d",
+                                                  i, lat, IdleLatencyTarget));
+        note($sformatf("idle doorbell %0d: SQE read after %0d cycles, COMMAND %0d cycles beyond the host latency", i,
+                       fetched ? host.fetches[0].t - c.t_doorbell : 0, lat));
       end
       host.wait_cmd(c);
       wait_cycles(500);
     end
-    if (ar_n != 0) $display("MEASURE idle_doorbell_to_fetch_ar_cycles%s %0d 17", build_suffix, ar_sum / ar_n);
-    else $display("MEASURE idle_doorbell_to_fetch_ar_cycles%s none 17", build_suffix);
-    if (n != 0) $display("MEASURE idle_doorbell_latency_cycles%s %0d 30", build_suffix, sum / n);
-    else $display("MEASURE idle_doorbell_latency_cycles%s none 30", build_suffix);
+    if (ar_n != 0) note($sformatf("idle doorbells: SQE read after %0d cycles on average", ar_sum / ar_n));
+    if (n != 0) note($sformatf("idle doorbells: COMMAND %0d cycles beyond the host latency on average", sum / n));
+    if (ar_n == 8) $display("MEASURE idle_doorbell_to_fetch_ar_cycles%s %0d %0d", build_suffix, ar_worst, IdleFetchArTarget);
+    else $display("MEASURE idle_doorbell_to_fetch_ar_cycles%s none %0d", build_suffix, IdleFetchArTarget);
+    if (n == 8) $display("MEASURE idle_doorbell_latency_cycles%s %0d %0d", build_suffix, worst, IdleLatencyTarget);
+    else $display("MEASURE idle_doorbell_latency_cycles%s none %0d", build_suffix, IdleLatencyTarget);
     finish_checks();
   endtask
 
