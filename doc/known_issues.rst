@@ -3,15 +3,33 @@ Known issues
 
 Every feature of the specification is built, and every performance target
 of ``make test`` is met on both builds (README, Measured results). Every
-run of ``make test`` passes, and dv/tests/known_failures.txt and
-formal/known_failures.txt are empty. The table lists failing tests, missed
-targets, unmet or skipped checks and weaknesses, each with its reason. A
-figure names the make target that measured it.
+run of ``make test`` passes except the failing tests of the table, which
+dv/tests/known_failures.txt lists, and formal/known_failures.txt is empty.
+The table lists failing tests, missed targets, unmet or skipped checks and
+weaknesses, each with its reason. A figure names the make target that
+measured it.
 
 .. csv-table::
    :header: "kind", "item", "reason", "best figure"
    :widths: 10 36 38 16
 
+   "failing test", "doorbell_strobes fails on both builds. A tail doorbell
+   written with some byte strobes low is applied with those bytes read as
+   zero.", "The specification says doorbells ignore the strobes. The SQ is
+   fetched from the new slot to its end, and stale SQEs complete.", "5 reads
+   of 31 slots for one new SQE (doorbell_strobes, seed 1)"
+   "failing test", "shn_kept_reenable and shn_kept_in_shutdown fail on both
+   builds. An enable with CC.SHN left at 01b sets CSTS.RDY and never fetches,
+   after a controller reset that ended a shutdown and during a shutdown
+   alike.", "CSTS reads RDY 1 and SHST 00b, so the host sees a ready
+   controller that never answers.", "no SQE read within 3,000 cycles of the
+   doorbell"
+   "failing test", "fn_config_in_enable fails on the enterprise build. An
+   FN_CONFIG taken during an enable leaves the admin CQ signalling through the
+   entry of the vector it had before.", "The messages go to pool vector 100,
+   which the function no longer owns and firmware can give to another
+   function.", "3 of 3 messages at the old entry
+   (fn_config_in_enable_enterprise, seed 1)"
    "unmet check", "Planted P12 (the in-flight count without its CONSUMEs) is
    not caught by delete_consume_busy.", "The test does not reach a Delete that
    could finish with a CONSUME still pending. P13 and P14 catch the rule in ``unit_cmd`` and
@@ -214,8 +232,6 @@ figure names the make target that measured it.
    on the client build and 544 on the enterprise build.", ""
    "weakness", "AERL 3 allows at most four waiting AER completions per
    function.", "slot_aer_park needs two functions to fill the slots.", ""
-   "weakness", "An FN_CONFIG taken during an enable leaves the admin CQ with
-   the old vector.", "No test sends one at that moment.", ""
    "weakness", "No top-level test sends overlapping FN_CONFIG ranges.", "Only
    the ``tnv_fn`` testbench shows the fault.", ""
    "weakness", "In fn32_unequal function 23 has no bad-vector Create I/O CQ

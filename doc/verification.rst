@@ -386,6 +386,21 @@ enterprise build only.
        after the SQ's doorbell, with SQE reads of 4 cycles and another SQ
        busy beside it. The SQ is created again at once, and the first
        entries of the new SQ must carry SQHDs of its own slots.
+   * - doorbell_strobes
+     - tail doorbells of the admin SQ written with six patterns of byte
+       strobes other than 1111b, and with bits 31:16 set. Each must be read as
+       one new SQE, with a single SQE read of that slot.
+   * - shn_kept_reenable, shn_kept_in_shutdown
+     - an enabling write that leaves CC.SHN at 01b, first after a shutdown
+       ended by a controller reset, then during a shutdown started with
+       CSTS.RDY 0 whose SHUTDOWN_DONE is held. CSTS must read RDY 1 and SHST
+       00b, an admin command must complete within 3,000 cycles, and the late
+       SHUTDOWN_DONE must leave SHST at 00b with fetch still running.
+   * - fn_config_in_enable (enterprise build)
+     - an FN_CONFIG that moves function 1 from vectors 100 to 103 to 200 to
+       203, taken right after its enabling write. Three admin commands must
+       send their messages to the address written into vector 0 after
+       CSTS.RDY, and none to the old entry.
    * - shutdown_idle_bound
      - a shutdown with nothing in flight: after traffic with two AERs
        outstanding, with four entries written but held by the host, right
