@@ -13,17 +13,6 @@ measured it.
    :header: "kind", "item", "reason", "best figure"
    :widths: 10 36 38 16
 
-   "failing test", "doorbell_strobes fails on both builds. A tail doorbell
-   written with some byte strobes low is applied with those bytes read as
-   zero.", "The specification says doorbells ignore the strobes. The SQ is
-   fetched from the new slot to its end, and stale SQEs complete.", "5 reads
-   of 31 slots for one new SQE (doorbell_strobes, seed 1)"
-   "failing test", "shn_kept_reenable and shn_kept_in_shutdown fail on both
-   builds. An enable with CC.SHN left at 01b sets CSTS.RDY and never fetches,
-   after a controller reset that ended a shutdown and during a shutdown
-   alike.", "CSTS reads RDY 1 and SHST 00b, so the host sees a ready
-   controller that never answers.", "no SQE read within 3,000 cycles of the
-   doorbell"
    "failing test", "fn_config_in_enable fails on the enterprise build. An
    FN_CONFIG taken during an enable leaves the admin CQ signalling through the
    entry of the vector it had before.", "The messages go to pool vector 100,
