@@ -1158,7 +1158,9 @@ has more than ``tag_quota`` commands between the fetch of their SQEs and the
 release of their tags, and one tag of its quota is kept for its admin SQ
 while that SQ holds none. A function that is not valid, or whose quota is 0,
 fetches nothing. An FN_CONFIG applies to every BAR0 access, doorbell and
-command taken three cycles or more after the message is taken. FN_CONFIG with
+command taken three cycles or more after the message is taken. One taken
+while an enable of the function runs also moves its admin CQ to the new
+vector 0. FN_CONFIG with
 ``valid`` 0 makes the function absent: its BAR0 answers SLVERR and it owns no
 queue or vector. A vector that moves to another function keeps its MSI-X
 table entry, mask and pending bit, so firmware resets the old owner (FLR)

@@ -3,22 +3,15 @@ Known issues
 
 Every feature of the specification is built, and every performance target
 of ``make test`` is met on both builds (README, Measured results). Every
-run of ``make test`` passes except the failing tests of the table, which
-dv/tests/known_failures.txt lists, and formal/known_failures.txt is empty.
-The table lists failing tests, missed targets, unmet or skipped checks and
-weaknesses, each with its reason. A figure names the make target that
-measured it.
+run of ``make test`` passes, and dv/tests/known_failures.txt and
+formal/known_failures.txt are empty. The table lists failing tests, missed
+targets, unmet or skipped checks and weaknesses, each with its reason. A
+figure names the make target that measured it.
 
 .. csv-table::
    :header: "kind", "item", "reason", "best figure"
    :widths: 10 36 38 16
 
-   "failing test", "fn_config_in_enable fails on the enterprise build. An
-   FN_CONFIG taken during an enable leaves the admin CQ signalling through the
-   entry of the vector it had before.", "The messages go to pool vector 100,
-   which the function no longer owns and firmware can give to another
-   function.", "3 of 3 messages at the old entry
-   (fn_config_in_enable_enterprise, seed 1)"
    "unmet check", "Planted P12 (the in-flight count without its CONSUMEs) is
    not caught by delete_consume_busy.", "The test does not reach a Delete that
    could finish with a CONSUME still pending. P13 and P14 catch the rule in ``unit_cmd`` and

@@ -113,7 +113,9 @@ The units use the map as follows.
      - an access to a function whose entry is not valid gets SLVERR. A
        doorbell to queue id y with ``fn_io_q_owned`` false is an absent queue
        (Invalid Doorbell Register). The enable sequence creates the admin CQ on
-       ``vec_base``, and a disable clears queue ids 0 to ``io_q_count``.
+       ``vec_base`` and checks it again once the map can no longer move (see
+       `Resets, Abort and deletion`_), and a disable clears queue ids 0 to
+       ``io_q_count``.
    * - ``tnv_cmd``
      - Create and Delete I/O queue check the queue ids against
        ``io_q_count``, the interrupt vector of Create I/O CQ and Interrupt
@@ -395,7 +397,8 @@ context pipeline. Every result that gives CQ credit back (CQ doorbell, REWIND,
 UNRESERVE) wakes the parked SQs of that CQ whose need it covers.
 
 While ``fn_quiesce`` of a function is set, ``tnv_arb`` picks none of its SQs
-from that cycle on. A FETCH picked before it rose still goes to the context
+from that cycle on. This level alone stops fetch for a shutdown, since
+CC.SHN can stay nonzero across a reset and the next enable. A FETCH picked before it rose still goes to the context
 pipeline and its reads to ``tnv_dma``, and the SQs keep their state, so
 fetching resumes where it stopped once the level falls. ``ctrl_reset`` of a
 function reaches its SQs through a register, so their state is dropped a
@@ -1213,12 +1216,24 @@ Resets, Abort and deletion
 the Abort and SQ deletion search. ``tnv_regs`` asks for a reset or shutdown on
 ``seq_req`` (``tnv_seq_t``) from a register loaded when the CC write is
 decoded, and a later CC write waits until the request is taken. Only a CC
-write that starts an enable, or one to the function whose enable runs, waits
-for the enable sequence, so the request of any other CC write leaves in the
-cycle after the write is decoded. Firmware's FLR_REQUEST comes from
+write that starts an enable, or one to the function whose enable runs and
+has not yet set CSTS.RDY, waits for the enable sequence, so the request of
+any other CC write leaves in the cycle after the write is decoded. Firmware's FLR_REQUEST comes from
 ``tnv_be`` on ``seq_evt``. Every function has its own state machine, so the
 sequences of different functions overlap, and one function runs one sequence
 at a time.
+
+The enable sequence of ``tnv_regs`` creates the admin CQ on vector 0 of the
+live map, then the admin SQ, and sets CSTS.RDY. An FN_CONFIG that ``tnv_be``
+takes in the last cycle with CSTS.RDY at 0 reaches ``fn_map`` three cycles
+later, so the sequence waits four cycles and compares vector 0 with the
+admin CQ's. If it
+moved, the sequence clears the admin pair with CLEAR and creates it again,
+without setting CSTS.RDY a second time. Meanwhile a doorbell of the function
+waits in the access register, while CC writes go ahead. For example, an
+FN_CONFIG moving function 1 from vectors 100 to 200 in the cycle its
+CSTS.RDY is set costs three queue operations, and the host's first doorbell
+waits for them.
 
 .. list-table::
    :header-rows: 1
@@ -1291,8 +1306,8 @@ checks that no such item appears after the drain of a reset has ended.
    * - ``regs_fn_busy``
      - ``tnv_regs``
      - a doorbell operation from the output register to its result, and the
-       admin queue creation from its start to the admin SQ's result, also
-       while the queue contexts hold it off
+       enable sequence from its start to its vector check, also while the
+       queue contexts hold it off
    * - ``arb_fn_busy``
      - ``tnv_arb``
      - a FETCH from the pick to its result. A FIFO of function numbers names

@@ -194,7 +194,11 @@ module tnv_regs
 
   // Enable sequence, and the sequences of tnv_rst
   logic [FnW-1:0] seq_fn;
+  logic [FnIdxW-1:0] seq_fidx;
+  tnv_be_fn_t seq_map;
   logic seq_busy;
+  logic seq_ready_done;
+  logic seq_holds_db;
   logic seq_wants_qop;
   logic cc_go_ok;
   logic cc_needs_seq;
@@ -333,11 +337,16 @@ module tnv_regs
   end
 
   // When the access can finish. Only a CC write that starts an enable, or one
-  // to the function whose enable runs, waits for the enable sequence. Every
-  // other CC write goes at once, so a stop never waits behind another
-  // function's enable. One that starts a sequence waits for tnv_rst to take
-  // the last request.
-  assign cc_needs_seq = (seq_fn == acc_fn) || (!cur_cc.en && cc_new.en && !cur_rdy);
+  // to the function whose enable runs and has not yet set CSTS.RDY, waits for
+  // the enable sequence. Every other CC write goes at once, so a stop never
+  // waits behind another function's enable. One that starts a sequence waits
+  // for tnv_rst to take the last request.
+  assign cc_needs_seq = (seq_fn == acc_fn && !seq_ready_done)
+                        || (!cur_cc.en && cc_new.en && !cur_rdy);
+
+  // A doorbell of a function that is ready waits while its sequence still
+  // checks the admin CQ vector, since the pair may be created again
+  assign seq_holds_db = seq_busy && (seq_fn == acc_fn);
   assign cc_go_ok = !seq_busy || !cc_needs_seq;
   always_comb begin
     go_write = 1'b0;
@@ -352,6 +361,8 @@ module tnv_regs
       end else if (acc_db) begin
         if (!db_live) begin
           go_write = 1'b1;
+        end else if (seq_holds_db) begin
+          go_write = 1'b0;
         end else if (db_absent) begin
           go_write = event_credit && !direct_ev_valid;
           direct_load = go_write;
@@ -602,7 +613,10 @@ module tnv_regs
     end
   end
 
-  // Enable and disable sequence
+  // Enable sequence, with the live map entry of its function
+  assign seq_fidx = (32'(seq_fn) >= NumFn) ? '0 : FnIdxW'(seq_fn);
+  assign seq_map  = fn_map[seq_fidx];
+
   tnv_regs_seq #(
       .Cfg(Cfg)
   ) u_seq (
@@ -615,7 +629,9 @@ module tnv_regs
       .start_asqs(cur_aqa.asqs),
       .start_acqs(cur_aqa.acqs),
       .start_map(cur_map),
+      .map(seq_map),
       .busy(seq_busy),
+      .ready_done(seq_ready_done),
       .qop_want(seq_wants_qop),
       .qop_take(seq_load),
       .qop(seq_qop),
@@ -766,6 +782,18 @@ module tnv_regs
       db_res |-> fn_db_inflight[FnIdxW'(qres.tag[FnW-1:0])] != '0);
   a_single_issue :
   assert property (@(posedge clk) disable iff (!rst_n) !(db_load && seq_load));
+
+  // The enable sequence compares the admin CQ vector once the map can no
+  // longer move, so the vectors of a ready function stay put after it
+  for (genvar f = 0; f < NumFn; f++) begin : g_ready_vec
+    logic settled;
+    logic [VecW-1:0] vec_base;
+    assign settled  = rdy_q[f] && !(seq_busy && seq_fn == FnW'(f));
+    assign vec_base = fn_map[f].vec_base;
+    a_ready_vec_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settled && $past(settled) |-> $stable(vec_base));
+  end
   a_db_value_unmasked :
   assert property (@(posedge clk) disable iff (!rst_n)
       db_load |=> qop.value == $past(acc_data[QptrW-1:0]));

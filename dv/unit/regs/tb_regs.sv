@@ -7,6 +7,7 @@ module tb_regs;
   localparam int WatchdogCycles = 100000;
   localparam int DoorbellBudget = 2;
   localparam int NumQueues = 65;
+  localparam int SeqSettleCycles = 4;
 
   logic clk;
   logic rst_n;
@@ -37,7 +38,9 @@ module tb_regs;
   logic [Cfg.num_fn-1:0] fn_stop;
   tnv_be_fn_t fn_map[Cfg.num_fn];
 
-  assign fn_map[0] = tnv_fn_pkg::fn_reset_entry(Cfg, 0);
+  tnv_be_fn_t map_entry;
+
+  assign fn_map[0] = map_entry;
   logic cfs_set_all;
   logic cfs_set_valid;
   logic [FnW-1:0] cfs_set_fn;
@@ -404,6 +407,7 @@ module tb_regs;
 
     cycle = 0;
     rst_n = 1'b0;
+    map_entry = tnv_fn_pkg::fn_reset_entry(Cfg, 0);
     s_axil_req = '0;
     cfs_set_all = 1'b0;
     cfs_set_valid = 1'b0;
@@ -900,7 +904,7 @@ module tb_regs;
     n = ops.size();
     qop_ready_pct = 100;
     while (creating) @(posedge clk);
-    repeat (3) @(posedge clk);
+    repeat (SeqSettleCycles + 3) @(posedge clk);
     check(ops.size() == n + 2, $sformatf("%0d of 2 creations issued", ops.size() - n));
     check(!regs_fn_busy[0], "busy level falls after the admin SQ result");
     send_done(SeqFlr);
@@ -910,6 +914,67 @@ module tb_regs;
     rd_expect(16'h0014, 32'h0);
     rd_expect(16'h001C, 32'h0);
     finish_test("flr_during_enable", failed_at_start);
+
+    // A vector move during the creation clears the pair and creates it again
+    // on the new vector 0, once
+    failed_at_start = checks_failed;
+    qop_ready_pct = 100;
+    n = ops.size();
+    fork
+      enable(12'd7, 12'd7);
+      begin
+        while (!(qop_valid && qop.op == QopCreateCq)) @(posedge clk);
+        map_entry.vec_base <= 10'd9;
+      end
+    join
+    wait_ready(1'b1);
+    settle();
+    check(ops.size() == n + 5, $sformatf("%0d of 5 operations for a move during the creation",
+                                         ops.size() - n));
+    if (ops.size() == n + 5) begin
+      check(ops[n].op == QopCreateCq && ops[n].vec == 10'd0, "first admin CQ on vector 0");
+      check(ops[n+1].op == QopCreateSq, "first admin SQ");
+      check(ops[n+2].op == QopClear && ops[n+2].sq == '0, "admin pair cleared");
+      check(ops[n+3].op == QopCreateCq && ops[n+3].vec == 10'd9 && ops[n+3].ien,
+            $sformatf("admin CQ created again on vector %0d, expected 9", ops[n+3].vec));
+      check(ops[n+4].op == QopCreateSq && ops[n+4].sq == '0, "admin SQ created again");
+    end
+    rd_expect(16'h001C, 32'h1);
+    wr(16'h0014, 32'h0046_0800);
+    send_done(SeqDisable);
+    wait_ready(1'b0);
+    finish_test("vector_move_in_enable", failed_at_start);
+
+    // A move taken as CSTS.RDY is set reaches the map three cycles later. A
+    // doorbell rung at once waits for the pair created again.
+    failed_at_start = checks_failed;
+    n = ops.size();
+    fork
+      enable(12'd7, 12'd7);
+      begin
+        while (!fn_ctl[0].rdy) @(posedge clk);
+        @(posedge clk);
+        map_entry.vec_base <= 10'd3;
+      end
+      begin
+        while (!fn_ctl[0].rdy) @(posedge clk);
+        axil_write('0, 16'h1000, 32'h0000_0002, 4'hF, resp);
+      end
+    join
+    settle();
+    check(ops.size() == n + 6, $sformatf("%0d of 6 operations for a move at RDY", ops.size() - n));
+    if (ops.size() == n + 6) begin
+      check(ops[n].op == QopCreateCq && ops[n].vec == 10'd9, "first admin CQ on vector 9");
+      check(ops[n+2].op == QopClear, "admin pair cleared after RDY");
+      check(ops[n+3].op == QopCreateCq && ops[n+3].vec == 10'd3,
+            $sformatf("admin CQ created again on vector %0d, expected 3", ops[n+3].vec));
+      check(ops[n+4].op == QopCreateSq, "admin SQ created again");
+      check(ops[n+5].op == QopSqDoorbell && ops[n+5].value == 16'd2,
+            "doorbell applied after the pair is created again");
+    end
+    check(events.size() == 0, "no event for the doorbell that waited");
+    rd_expect(16'h001C, 32'h1);
+    finish_test("vector_move_at_ready", failed_at_start);
 
     $display("tb_regs: %0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0 || checks_failed != 0) $fatal(1, "tb_regs: failures");
