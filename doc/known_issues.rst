@@ -187,7 +187,7 @@ figure names the make target that measured it.
    visits every tag, and two FLUSH_DONEs restart it.", "CSTS.RDY 0 after 414
    cycles client, 1,180 enterprise (flr_reset_end, ``make test``)"
    "weakness", "``tnv_arb`` picks nothing in a cycle in which a function's
-   enable, ready, shutdown, quiesce or reset state changes.", "A design choice
+   enable, ready, arbitration, quiesce or reset state changes.", "A design choice
    of the pick. The lost cycles are not measured.", ""
    "weakness", "The ``tnv_arb`` pick sees tag credits and flags a cycle
    late.", "This keeps their fan-out off the pick tree, and an SQ at its quota

@@ -397,10 +397,11 @@ context pipeline. Every result that gives CQ credit back (CQ doorbell, REWIND,
 UNRESERVE) wakes the parked SQs of that CQ whose need it covers.
 
 While ``fn_quiesce`` of a function is set, ``tnv_arb`` picks none of its SQs
-from that cycle on. This level alone stops fetch for a shutdown, since
-CC.SHN can stay nonzero across a reset and the next enable. A FETCH picked before it rose still goes to the context
+from that cycle on. A FETCH picked before it rose still goes to the context
 pipeline and its reads to ``tnv_dma``, and the SQs keep their state, so
-fetching resumes where it stopped once the level falls. ``ctrl_reset`` of a
+fetching resumes where it stopped once the level falls. This level alone
+stops fetch for a shutdown, and CC.SHN is not looked at, since the field can
+stay nonzero across a reset and the next enable. ``ctrl_reset`` of a
 function reaches its SQs through a register, so their state is dropped a
 cycle after the pulse, and the function is not picked from that cycle on.
 
