@@ -884,7 +884,7 @@ module tb_regs;
     finish_test("stopped_doorbells", failed_at_start);
 
     // FLR while the admin queue creation is held off by the queue contexts:
-    // the busy level stays up until the creation's last result is back
+    // the busy level stays up until the creation's last result and the vector check
     failed_at_start = checks_failed;
     wr(16'h0014, 32'h0046_0800);
     send_done(SeqDisable);
@@ -906,7 +906,7 @@ module tb_regs;
     while (creating) @(posedge clk);
     repeat (SeqSettleCycles + 3) @(posedge clk);
     check(ops.size() == n + 2, $sformatf("%0d of 2 creations issued", ops.size() - n));
-    check(!regs_fn_busy[0], "busy level falls after the admin SQ result");
+    check(!regs_fn_busy[0], "busy level falls after the vector check");
     send_done(SeqFlr);
     @(posedge clk);
     fn_flr[0] <= 1'b0;
