@@ -35,8 +35,10 @@ Unit testbenches
    * - unit
      - what its testbench drives
    * - ``tnv_regs``
-     - BAR0 reset values and access rules, the enable sequence, doorbell
-       decode and timing, bad doorbells with slow results and held events
+     - BAR0 reset values and access rules, the enable sequence, a vector move
+       during the enable and three cycles after CSTS.RDY, doorbell decode and
+       timing, doorbells with partial strobes, bad doorbells with slow
+       results and held events
    * - ``tnv_qctx``
      - every pair of operations on one queue at distances 1 to 4, every wrap,
        rings of 2, 5 and 65,536 entries, bad doorbells, UNRESERVE, the reset
@@ -46,7 +48,8 @@ Unit testbenches
    * - ``tnv_arb``
      - latency, parking and wake-up, the pair hold, admin first, WRR shares,
        the admin tag reserve, refetch priority, controller reset, the
-       function quiesce and a function at its tag quota. The enterprise
+       function quiesce (also with CC.SHN left at 01b) and a function at its
+       tag quota. The enterprise
        variant adds function round robin, one reserved tag per admin SQ with
        every I/O tag taken, and the shares of 32 functions in RR and WRR with
        bursts of 1 to 128, an urgent SQ and different weights, each within
@@ -1210,6 +1213,9 @@ catch.
      - ``unit_dma``
      - a beat counted as arrived while queued for its bank, and every piece
        starting in bank 0
+   * - P19
+     - perf_idle_latency
+     - the tail doorbell of an idle I/O SQ setting no work in ``tnv_arb``
 
 The completion engine's progress proofs ``cpl_live`` and ``cpl_lane`` run
 with interrupts on, for one function with two vectors and four tags. The
