@@ -187,7 +187,7 @@ figure names the make target that measured it.
    visits every tag, and two FLUSH_DONEs restart it.", "CSTS.RDY 0 after 414
    cycles client, 1,180 enterprise (flr_reset_end, ``make test``)"
    "weakness", "``tnv_arb`` picks nothing in a cycle in which a function's
-   enable, ready, shutdown, quiesce or reset state changes.", "A design choice
+   enable, ready, arbitration, quiesce or reset state changes.", "A design choice
    of the pick. The lost cycles are not measured.", ""
    "weakness", "The ``tnv_arb`` pick sees tag credits and flags a cycle
    late.", "This keeps their fan-out off the pick tree, and an SQ at its quota
@@ -214,10 +214,13 @@ figure names the make target that measured it.
    on the client build and 544 on the enterprise build.", ""
    "weakness", "AERL 3 allows at most four waiting AER completions per
    function.", "slot_aer_park needs two functions to fill the slots.", ""
-   "weakness", "An FN_CONFIG taken during an enable leaves the admin CQ with
-   the old vector.", "No test sends one at that moment.", ""
    "weakness", "No top-level test sends overlapping FN_CONFIG ranges.", "Only
    the ``tnv_fn`` testbench shows the fault.", ""
+   "weakness", "``a_ready_map_stable`` of ``tnv_fn`` fails for an FN_CONFIG
+   taken in either of the last two cycles before CSTS.RDY rises.", "The map
+   changes three cycles after the message, when CSTS.RDY already reads 1, and
+   ``tnv_regs`` moves the admin CQ then. Found by reasoning, no test sends one
+   at that moment.", ""
    "weakness", "In fn32_unequal function 23 has no bad-vector Create I/O CQ
    probe.", "Its single queue is in use.", ""
    "weakness", "Two functions filling their walks and deferred entries of

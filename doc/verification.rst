@@ -35,8 +35,10 @@ Unit testbenches
    * - unit
      - what its testbench drives
    * - ``tnv_regs``
-     - BAR0 reset values and access rules, the enable sequence, doorbell
-       decode and timing, bad doorbells with slow results and held events
+     - BAR0 reset values and access rules, the enable sequence, a vector move
+       during the enable and three cycles after CSTS.RDY, doorbell decode and
+       timing, doorbells with partial strobes, bad doorbells with slow
+       results and held events
    * - ``tnv_qctx``
      - every pair of operations on one queue at distances 1 to 4, every wrap,
        rings of 2, 5 and 65,536 entries, bad doorbells, UNRESERVE, the reset
@@ -46,7 +48,8 @@ Unit testbenches
    * - ``tnv_arb``
      - latency, parking and wake-up, the pair hold, admin first, WRR shares,
        the admin tag reserve, refetch priority, controller reset, the
-       function quiesce and a function at its tag quota. The enterprise
+       function quiesce (also with CC.SHN left at 01b) and a function at its
+       tag quota. The enterprise
        variant adds function round robin, one reserved tag per admin SQ with
        every I/O tag taken, and the shares of 32 functions in RR and WRR with
        bursts of 1 to 128, an urgent SQ and different weights, each within
@@ -386,6 +389,21 @@ enterprise build only.
        after the SQ's doorbell, with SQE reads of 4 cycles and another SQ
        busy beside it. The SQ is created again at once, and the first
        entries of the new SQ must carry SQHDs of its own slots.
+   * - doorbell_strobes
+     - tail doorbells of the admin SQ written with six patterns of byte
+       strobes other than 1111b, and with bits 31:16 set. Each must be read as
+       one new SQE, with a single SQE read of that slot.
+   * - shn_kept_reenable, shn_kept_in_shutdown
+     - an enabling write that leaves CC.SHN at 01b, first after a shutdown
+       ended by a controller reset, then during a shutdown started with
+       CSTS.RDY 0 whose SHUTDOWN_DONE is held. CSTS must read RDY 1 and SHST
+       00b, an admin command must complete within 3,000 cycles, and the late
+       SHUTDOWN_DONE must leave SHST at 00b with fetch still running.
+   * - fn_config_in_enable (enterprise build)
+     - an FN_CONFIG that moves function 1 from vectors 100 to 103 to 200 to
+       203, taken right after its enabling write. Three admin commands must
+       send their messages to the address written into vector 0 after
+       CSTS.RDY, and none to the old entry.
    * - shutdown_idle_bound
      - a shutdown with nothing in flight: after traffic with two AERs
        outstanding, with four entries written but held by the host, right
@@ -461,8 +479,13 @@ enterprise build only.
        the test's own bound of 4,000 cycles of its command's DONE, and every
        entry gets its message (889 cycles at worst, MEASURE line of
        ``make test``).
-   * - perf_idle_latency, perf_read_4k
-     - the latency and throughput figures of the README
+   * - perf_idle_latency
+     - eight doorbells on idle SQs, with the worst of them printed. The test
+       fails when a doorbell sees no COMMAND within 5,000 cycles, or when the
+       worst misses either idle-doorbell target of the README (the COMMAND
+       beyond the host latency, or the AR of its SQE read).
+   * - perf_read_4k
+     - the throughput figures of the README
    * - sgl_rw, sgl_compare, sgl_fused
      - Reads, Writes and Compares of random lengths over random SGLs
        (dword-aligned data blocks, bit buckets on Reads, zero-length blocks,
@@ -1190,6 +1213,9 @@ catch.
      - ``unit_dma``
      - a beat counted as arrived while queued for its bank, and every piece
        starting in bank 0
+   * - P19
+     - perf_idle_latency
+     - the tail doorbell of an idle I/O SQ setting no work in ``tnv_arb``
 
 The completion engine's progress proofs ``cpl_live`` and ``cpl_lane`` run
 with interrupts on, for one function with two vectors and four tags. The
