@@ -1313,11 +1313,14 @@ without any back-end message.
 3. Invalid Namespace or Format: NSID 0, NSID above ``num_ns``, a namespace
    that is not valid or not attached to the function, or FFFFFFFFh for any
    opcode but Flush.
-4. Invalid Field in Command: PSDT 11b, or a data length above MDTS (262,144
-   bytes, counting interleaved metadata). Write Zeroes has no MDTS limit.
-5. PRP Offset Invalid: PRP1 bits 1:0 not zero. When the transfer spans
-   exactly two memory pages, PRP2 bits 11:0 not zero. When it spans more,
-   PRP2 (a list pointer) bits 2:0 not zero.
+4. Invalid Field in Command: PSDT 11b, or a host length above MDTS (262,144
+   bytes). The host length is the data length plus the interleaved metadata
+   that the host moves, which is none with PRACT set and MS 8 on a namespace
+   with PI (see `End-to-end data protection`_). Write Zeroes has no MDTS
+   limit.
+5. PRP Offset Invalid: PRP1 bits 1:0 not zero. When the host length from
+   PRP1 spans exactly two memory pages, PRP2 bits 11:0 not zero. When it
+   spans more, PRP2 (a list pointer) bits 2:0 not zero.
 6. LBA Out of Range: SLBA + NLB + 1 > NSZE, computed without overflow.
 
 An adjacent FUSE 01b and FUSE 10b pair is one pair even when one of them

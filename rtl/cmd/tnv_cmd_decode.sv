@@ -96,12 +96,13 @@ module tnv_cmd_decode
   logic ns_all;
   logic ns_bad;
   logic [63:0] ns_size;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the data size matters for the checks
+  /* verilator lint_off UNUSEDSIGNAL */  // PI placement plays no part in the checks
   tnv_lbaf_t lbaf;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [16:0] blocks;
   logic [LenW-1:0] io_len;
   logic [LenW-1:0] meta_len;
+  logic meta_hidden;
   logic has_data;
   logic psdt_bad;
   logic range_used;
@@ -143,7 +144,10 @@ module tnv_cmd_decode
     if (opc_write || opc_read || opc_compare) io_len = LenW'(blocks) << lbaf.lbads;
     else if (opc_dsm) io_len = LenW'({sqe.cdw10[7:0], 4'h0}) + LenW'(16);
   end
-  assign meta_len = (lbaf.extended && (opc_write || opc_read || opc_compare))
+  // Interleaved metadata counts only where the host moves it, which it does
+  // not with PRACT and MS 8 on a format with PI
+  assign meta_hidden = pract_hides_pi(lbaf, sqe.cdw12[29]);
+  assign meta_len = (lbaf.extended && !meta_hidden && (opc_write || opc_read || opc_compare))
       ? LenW'(blocks) * LenW'(lbaf.ms) : '0;
   assign psdt_bad = sqe.psdt == 2'b11;
 
@@ -261,7 +265,8 @@ module tnv_cmd_decode
   logic b_fail;
   tnv_status_t b_status;
 
-  // The metadata product leaves stage A alone, and the sum is made here
+  // The metadata product leaves stage A alone, and the host length is summed
+  // here for both the MDTS and the PRP span checks
   assign b_host_len = b_io_len + b_meta_len;
   assign b_mdts_bad = b_host_len > LenW'(Cfg.mdts_bytes);
   assign b_prp_end = (LenW + 1)'(b.sqe.dptr1[11:0]) + (LenW + 1)'(b_host_len);
@@ -348,6 +353,9 @@ module tnv_cmd_decode
   assert property (@(posedge clk) disable iff (!rst_n) c_valid && !c.fail |-> c.status == '0);
   a_early_is_fail :
   assert property (@(posedge clk) disable iff (!rst_n) c_valid && c.early_fail |-> c.fail);
+  a_hidden_meta_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a_valid && lbaf.pi_type != '0 && lbaf.ms == 5'd8 && sqe.cdw12[29] |-> meta_len == '0);
   a_lba_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       b_valid |-> b_lba_end == {1'b0, b.sqe.cdw11, b.sqe.cdw10} + 65'({1'b0, b.sqe.cdw12[15:0]} + 17'd1));

@@ -657,6 +657,53 @@ module tb_cmd;
     qop_seen.delete();
     free_all_tags();
 
+    // Namespace 3: 4096 + 8 extended blocks with PI type 1. With PRACT the host
+    // moves no metadata, so 64 blocks are MDTS exactly, and without it the
+    // same command is 512 bytes over.
+    @(negedge clk);
+    ns_wr_valid = 1'b1;
+    ns_wr = '0;
+    ns_wr.ns_index = NsW'(2);
+    ns_wr.valid = 1'b1;
+    ns_wr.nsze = 64'd4096;
+    ns_wr.lbaf.lbads = 4'd12;
+    ns_wr.lbaf.ms = 5'd8;
+    ns_wr.lbaf.extended = 1'b1;
+    ns_wr.lbaf.pi_type = 3'd1;
+    ns_wr.attach = 32'h1;
+    @(negedge clk);
+    ns_wr_valid = 1'b0;
+    sqe = io_sqe(OpcRead, 16'h31, 32'd3, 64'd0, 16'd63);
+    sqe.cdw12[29:26] = 4'b1111;
+    run_one(sqe, slot++);
+    check(be_seen.size() == 1 && cpl_seen.size() == 0, "pract mdts: Read failed at decode");
+    if (be_seen.size() == 1) check(be_seen[0].xfer_len == 32'd262144, "pract mdts: Read length");
+    be_seen.delete();
+    sqe = io_sqe(OpcWrite, 16'h32, 32'd3, 64'd64, 16'd63);
+    sqe.cdw12[29] = 1'b1;
+    run_one(sqe, slot++);
+    check(be_seen.size() == 1 && cpl_seen.size() == 0, "pract mdts: Write failed at decode");
+    be_seen.delete();
+    run_one(io_sqe(OpcRead, 16'h33, 32'd3, 64'd0, 16'd63), slot++);
+    expect_cpl("interleaved metadata over mdts", SctGeneric, ScInvalidField);
+
+    // The PRP span follows the host length too. 4096 bytes from offset FFCh
+    // span two pages, so PRP2 must be page aligned, where the 4104 bytes of
+    // the same Read without PRACT would make PRP2 a list pointer.
+    sqe = io_sqe(OpcRead, 16'h34, 32'd3, 64'd0, 16'd0);
+    sqe.cdw12[29] = 1'b1;
+    sqe.dptr1 = 64'h2000_0FFC;
+    sqe.dptr2 = 64'h5000_0008;
+    run_one(sqe, slot++);
+    expect_cpl("pract prp span", SctGeneric, ScInvalidPrpOffset);
+    sqe.cid = 16'h35;
+    sqe.cdw12[29] = 1'b0;
+    run_one(sqe, slot++);
+    check(be_seen.size() == 1 && cpl_seen.size() == 0, "prp span with interleaved metadata");
+    be_seen.delete();
+    qop_seen.delete();
+    free_all_tags();
+
     // A grant that waited for transfer room holds off later commands only while it waits. We fill
     // the transfer queue so that the fifth grant waits, drain it, then send one more Read with no
     // grant left to come.
