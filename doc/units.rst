@@ -1021,6 +1021,11 @@ reflect every handshake up to the previous clock edge.
      - out
      - pulse in the cycle FLR_DONE is taken on ``be_req``, combinational from
        ``be_req_ready``
+   * - ``event_ack_sent_valid``, ``event_ack_sent_fn``
+     - out
+     - pulse from a register in the cycle after an EVENT_ACK is taken on
+       ``be_req``. ``tnv_cmd`` holds the function's next event completion
+       until it.
    * - ``be_fn_xfer``
      - out
      - the function has a tag whose GRANT was taken and whose TRANSFER_DONE

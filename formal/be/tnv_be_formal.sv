@@ -126,6 +126,8 @@ module tnv_be_formal
       .event_ack_ready(event_ack_ready),
       .event_ack_fn(event_ack_fn),
       .event_ack_dw0(event_ack_dw0),
+      .event_ack_sent_valid(),
+      .event_ack_sent_fn(),
       .cfs_set_all(cfs_set_all),
       .fn_ctl(fn_ctl),
       .fn_stop('0),

@@ -49,6 +49,8 @@ module tnv_be
     output logic event_ack_ready,
     input logic [FnW-1:0] event_ack_fn,
     input logic [31:0] event_ack_dw0,
+    output logic event_ack_sent_valid,
+    output logic [FnW-1:0] event_ack_sent_fn,
     output logic cfs_set_all,
     input tnv_fn_ctl_t fn_ctl[Cfg.num_fn],
     input logic [Cfg.num_fn-1:0] fn_stop,
@@ -385,6 +387,18 @@ module tnv_be
   // hands it over
   assign flr_done_valid = send && (out_msg.kind == BeFlrDone);
   assign flr_done_fn = out_fn;
+
+  // EVENT_ACK taken on be_req, registered for tnv_cmd, whose next AER
+  // completion of the function waits for it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_ack_sent_valid <= 1'b0;
+      event_ack_sent_fn <= '0;
+    end else begin
+      event_ack_sent_valid <= send && (out_msg.kind == BeEventAck);
+      event_ack_sent_fn <= out_fn;
+    end
+  end
 
   // A clean transfer end of a function whose reset has begun goes out with
   // Data Transfer Error, as the gated movers report, unless it was shown

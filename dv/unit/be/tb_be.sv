@@ -145,6 +145,8 @@ module tb_be;
       .event_ack_ready(),
       .event_ack_fn('0),
       .event_ack_dw0('0),
+      .event_ack_sent_valid(),
+      .event_ack_sent_fn(),
       .cfs_set_all(cfs_set_all),
       .fn_ctl(fn_ctl),
       .fn_stop(fn_stop),
