@@ -1660,8 +1660,8 @@ Revision 2.0, section Asynchronous Event Request command describes.
 * EVENT_ACK with that DW0 is sent after the write response (B) of the
   completion's entry has returned without error, never before, and never for
   a completion that is discarded or whose write fails. The event of such a
-  completion is dropped, and firmware, which gets no EVENT_ACK for it, can
-  raise it again. The next AER completion of the function waits until this
+  completion is dropped and its type unmasked, and firmware, which gets no
+  EVENT_ACK for it, can raise it again. The next AER completion of the function waits until this
   EVENT_ACK has been sent or the completion has been discarded or failed.
 * EVENT_UNMASK clears the mask of its type. Firmware sends it when the host
   reads the log page with Retain Asynchronous Event cleared.

@@ -156,11 +156,6 @@ figure names the make target that measured it.
    tests.", ""
    "weakness", "An FLR_REQUEST meeting a reset's done report is caught only
    inside ``tnv_rst``.", "P6 changes nothing at the ports.", ""
-   "weakness", "A function's next AER completion waits for the previous one's
-   write response.", "EVENT_ACK follows the write response.", ""
-   "weakness", "An event whose AER entry write fails stays masked until a
-   controller reset and gets no EVENT_ACK.", "No acknowledgement goes out for a
-   failed write.", ""
    "weakness", "The limit of 32 outstanding host writes in ``tnv_cpl`` is
    guarded by a simulation assertion only.", "It copies the order depth of
    ``tnv_dma_wr``.", ""

@@ -1157,7 +1157,9 @@ coalescing fill of up to 577 cycles in the enterprise build.
      - pulse
      - with ``aer_done[f]``, when the answer came back without error.
        ``tnv_cmd`` sends EVENT_ACK on this pulse only, and holds the
-       function's next event completion until the EVENT_ACK has left.
+       function's next event completion until ``tnv_be`` reports the
+       EVENT_ACK taken on ``be_req``. An ``aer_done[f]`` without this
+       pulse releases the mask of the event's type in ``tnv_cmd``.
 
 We match the AER entry write to its answer by count, never by timing. The
 write engine answers every host write of ``tnv_cpl`` once and in order, so

@@ -73,6 +73,9 @@ Unit testbenches
        * a Compare and a Write waiting on one failed slot, each completed;
        * EVENT_ACK only after the AER entry's write response, none after a
          failed write;
+       * the next event completion held while the back end holds the
+         EVENT_ACK before it, and an event raised again after its entry
+         write failed;
        * MDTS and the PRP span of a PRACT command on a format with MS 8 and
          PI, counted without the metadata the host does not move;
        * a Delete behind an Abort's search, with the function's I/O command

@@ -62,6 +62,8 @@ module tnv_cmd
     input logic event_ack_ready,
     output logic [FnW-1:0] event_ack_fn,
     output logic [31:0] event_ack_dw0,
+    input logic event_ack_sent_valid,
+    input logic [FnW-1:0] event_ack_sent_fn,
     input logic [Cfg.num_fn-1:0] cpl_aer_done,
     input logic [Cfg.num_fn-1:0] cpl_aer_written,
     output logic kill_req_valid,
@@ -422,7 +424,9 @@ module tnv_cmd
       .ack_valid(event_ack_valid),
       .ack_ready(event_ack_ready),
       .ack_fn(event_ack_fn),
-      .ack_dw0(event_ack_dw0)
+      .ack_dw0(event_ack_dw0),
+      .ack_sent_valid(event_ack_sent_valid),
+      .ack_sent_fn(event_ack_sent_fn)
   );
 
   // Grant reader

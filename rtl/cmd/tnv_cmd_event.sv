@@ -2,13 +2,13 @@
 // AER commands and one pending event of each type; an event meets an AER in
 // the same function and completes it through tnv_cpl, which takes a CQ entry
 // with RESERVE first because the AER gave its reservation back when it was
-// decoded. A reported event type stays masked until firmware unmasks it, and a
-// controller reset or FLR drops the function's AERs, events and masks, and
-// every event raised until its sequence ends. A function
-// has one event completion at a time in flight, until tnv_cpl reports it
-// done. EVENT_ACK goes out only once tnv_cpl reports the entry's host write
-// answered without error, so a completion that a reset discards, or whose
-// write fails, is never acknowledged.
+// decoded. A reported event type stays masked until firmware unmasks it or its
+// completion fails, and a controller reset or FLR drops the function's AERs,
+// events and masks, and every event raised until its sequence ends. EVENT_ACK
+// goes out only once tnv_cpl reports the entry's host write answered without
+// error, so a completion that a reset discards, or whose write fails, is never
+// acknowledged. A function has one event completion at a time in flight, until
+// tnv_be reports its EVENT_ACK taken on be_req or tnv_cpl reports it dropped.
 module tnv_cmd_event
   import tnv_pkg::*;
 #(
@@ -53,7 +53,9 @@ module tnv_cmd_event
     output logic ack_valid,
     input logic ack_ready,
     output logic [FnW-1:0] ack_fn,
-    output logic [31:0] ack_dw0
+    output logic [31:0] ack_dw0,
+    input logic ack_sent_valid,
+    input logic [FnW-1:0] ack_sent_fn
 );
 
   localparam int unsigned AerMax = 4;
@@ -68,6 +70,10 @@ module tnv_cmd_event
   logic [7:0] log_page[Cfg.num_fn][NumTypes];
   logic [Cfg.num_fn-1:0] in_flight;
   logic [Cfg.num_fn-1:0] ack_due;
+  logic [Cfg.num_fn-1:0] ack_out;
+  logic [Cfg.num_fn-1:0] ack_sent;
+  logic [Cfg.num_fn-1:0] cpl_failed;
+  logic [NumTypes-1:0] failed_type[Cfg.num_fn];
 
   assign reg_event_ready = 1'b1;
   assign fw_event_ready  = 1'b1;
@@ -228,6 +234,7 @@ module tnv_cmd_event
             pending[f][t] <= 1'b0;
             masked[f][t]  <= 1'b1;
           end
+          if (cpl_failed[f] && failed_type[f][t]) masked[f][t] <= 1'b0;
           if (unmask_valid && unmask_fn == FnW'(f) && unmask_type == 3'(t)) begin
             masked[f][t] <= 1'b0;
           end
@@ -248,26 +255,37 @@ module tnv_cmd_event
     end
   end
 
-  // Completion of each function in flight, until tnv_cpl reports it done:
-  // dropped without a write, or its entry write answered. A reset of the
+  // Completion of each function in flight. tnv_cpl reports it done, either
+  // dropped without a write or with its entry write answered. A reset of the
   // function leaves it set, because the completion still comes to tnv_cpl and
-  // is reported there. Only an answer without error acknowledges the event.
-  // A completion whose write failed is released without EVENT_ACK, and its
-  // event is lost here. Firmware, which never got the acknowledgement, can
-  // raise it again. A written completion stays in flight until its
-  // acknowledgement has left, which keeps its DW0 until then.
+  // is reported there. A completion whose write failed or that was dropped is
+  // released without EVENT_ACK and unmasks its type, so firmware, which never
+  // got the acknowledgement, can raise the event again. A written completion
+  // stays in flight until tnv_be reports its EVENT_ACK taken on be_req. Once
+  // in the output queue the acknowledgement always goes out, because tnv_be
+  // drops no EVENT_ACK of a stopped function.
   logic [Cfg.num_fn-1:0] ack_take;
+
+  always_comb begin
+    for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+      cpl_failed[f] = cpl_aer_done[f] && !cpl_aer_written[f];
+      ack_sent[f] = ack_sent_valid && ack_sent_fn == FnW'(f);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_flight <= '0;
       ack_due <= '0;
+      ack_out <= '0;
     end else begin
       for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
         if (take[f]) in_flight[f] <= 1'b1;
-        else if ((cpl_aer_done[f] && !cpl_aer_written[f]) || ack_take[f]) in_flight[f] <= 1'b0;
+        else if (cpl_failed[f] || ack_sent[f]) in_flight[f] <= 1'b0;
         if (cpl_aer_done[f] && cpl_aer_written[f]) ack_due[f] <= 1'b1;
         else if (ack_take[f]) ack_due[f] <= 1'b0;
+        if (ack_take[f]) ack_out[f] <= 1'b1;
+        else if (ack_sent[f]) ack_out[f] <= 1'b0;
       end
     end
   end
@@ -296,6 +314,14 @@ module tnv_cmd_event
           };
         end
       end
+    end
+  end
+
+  // Type of a failed or discarded completion, whose mask it releases
+  always_comb begin
+    for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+      failed_type[f] = '0;
+      failed_type[f][ack_word[f].event_type] = 1'b1;
     end
   end
 
@@ -414,9 +440,11 @@ module tnv_cmd_event
   logic [Cfg.num_fn-1:0] aer_over;
   logic [Cfg.num_fn-1:0] event_left;
   logic [Cfg.num_fn-1:0] stop_raise;
+  logic [Cfg.num_fn-1:0] failed_masked;
 
   always_comb begin
     for (int unsigned f = 0; f < Cfg.num_fn; f++) begin
+      failed_masked[f] = (masked[f] & failed_type[f]) != '0;
       aer_over[f]   = aer_count[f] > 3'(AerMax);
       event_left[f] = aer_count[f] != '0 || pending[f] != '0;
       stop_raise[f] = fn_stop[f] && (raise_reg[f] | raise_fw[f]) != '0;
@@ -442,6 +470,15 @@ module tnv_cmd_event
   assert property (@(posedge clk) disable iff (!rst_n) (cpl_aer_written & ack_due) == '0);
   a_ack_before_next :
   assert property (@(posedge clk) disable iff (!rst_n) (take & ack_due) == '0);
+  a_sent_before_next :
+  assert property (@(posedge clk) disable iff (!rst_n) (take & ack_out) == '0);
+  a_sent_was_out :
+  assert property (@(posedge clk) disable iff (!rst_n) (ack_sent & ~ack_out) == '0);
+  a_out_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) (ack_out & ~in_flight) == '0);
+  a_failed_unmasks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_failed != '0 |=> ($past(cpl_failed) & failed_masked) == '0);
   a_reset_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctrl_reset != '0 |=> (event_left & $past(ctrl_reset)) == '0);

@@ -137,6 +137,8 @@ module tnv_top
   logic event_ack_ready;
   logic [FnW-1:0] event_ack_fn;
   logic [31:0] event_ack_dw0;
+  logic event_ack_sent_valid;
+  logic [FnW-1:0] event_ack_sent_fn;
   logic msix_ctl_valid;
   logic [FnW-1:0] msix_ctl_fn;
   tnv_be_msix_t msix_ctl;
@@ -419,6 +421,8 @@ module tnv_top
       .event_ack_ready(event_ack_ready),
       .event_ack_fn(event_ack_fn),
       .event_ack_dw0(event_ack_dw0),
+      .event_ack_sent_valid(event_ack_sent_valid),
+      .event_ack_sent_fn(event_ack_sent_fn),
       .cpl_aer_done(cpl_aer_done),
       .cpl_aer_written(cpl_aer_written),
       .kill_req_valid(kill_req_valid),
@@ -468,6 +472,8 @@ module tnv_top
       .event_ack_ready(event_ack_ready),
       .event_ack_fn(event_ack_fn),
       .event_ack_dw0(event_ack_dw0),
+      .event_ack_sent_valid(event_ack_sent_valid),
+      .event_ack_sent_fn(event_ack_sent_fn),
       .cfs_set_all(be_cfs_set_all),
       .fn_ctl(fn_ctl),
       .fn_stop(fn_stop),

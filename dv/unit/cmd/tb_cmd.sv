@@ -59,7 +59,11 @@ module tb_cmd;
   tnv_event_t fw_event;
   logic ns_wr_valid;
   logic event_ack_valid;
+  logic event_ack_ready;
+  logic [FnW-1:0] event_ack_fn;
   logic [31:0] event_ack_dw0;
+  logic event_ack_sent_valid;
+  logic [FnW-1:0] event_ack_sent_fn;
   logic [31:0] ack_seen[$];
   tnv_be_ns_t ns_wr;
 
@@ -99,9 +103,50 @@ module tb_cmd;
         void'(answer_fn.pop_front());
         void'(answer_ok.pop_front());
       end
-      if (event_ack_valid) begin
+      if (event_ack_valid && event_ack_ready) begin
         if (acks_owed == 0) acks_early++;
         else acks_owed--;
+      end
+    end
+  end
+
+  // Stand-in for the be_req side of tnv_be: a taken EVENT_ACK leaves on
+  // be_req AckDelay cycles later, or once ack_hold is released, and is
+  // reported back as sent. An event completion is open from the cycle tnv_cpl
+  // takes it until its EVENT_ACK is sent or tnv_cpl reports it not written,
+  // and the next one of the function must not be taken while one is open.
+  localparam int AckDelay = 3;
+  bit ack_hold = 1'b0;
+  int ack_due_at[$];
+  int ack_due_fn[$];
+  int acks_sent = 0;
+  int aer_open = 0;
+  int aer_ahead = 0;
+
+  assign event_ack_ready = 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_ack_sent_valid <= 1'b0;
+      event_ack_sent_fn <= '0;
+    end else begin
+      event_ack_sent_valid <= 1'b0;
+      if (event_ack_valid && event_ack_ready) begin
+        ack_due_at.push_back(answer_cycle + AckDelay);
+        ack_due_fn.push_back(int'(event_ack_fn));
+      end
+      if (ack_due_at.size() > 0 && ack_due_at[0] <= answer_cycle && !ack_hold) begin
+        event_ack_sent_valid <= 1'b1;
+        event_ack_sent_fn <= FnW'(ack_due_fn[0]);
+        acks_sent++;
+        aer_open--;
+        void'(ack_due_at.pop_front());
+        void'(ack_due_fn.pop_front());
+      end
+      if (cpl_aer_done != '0 && cpl_aer_written == '0) aer_open--;
+      if (cpl_valid && cpl_ready && cpl_req.reserve) begin
+        if (aer_open > 0) aer_ahead++;
+        aer_open++;
       end
     end
   end
@@ -155,9 +200,11 @@ module tb_cmd;
       .ns_wr(ns_wr),
       .fn_map(fn_map),
       .event_ack_valid(event_ack_valid),
-      .event_ack_ready(1'b1),
-      .event_ack_fn(),
+      .event_ack_ready(event_ack_ready),
+      .event_ack_fn(event_ack_fn),
       .event_ack_dw0(event_ack_dw0),
+      .event_ack_sent_valid(event_ack_sent_valid),
+      .event_ack_sent_fn(event_ack_sent_fn),
       .cpl_aer_done(cpl_aer_done),
       .cpl_aer_written(cpl_aer_written),
       .kill_req_valid(kill_req_valid),
@@ -329,7 +376,7 @@ module tb_cmd;
         consumes_at_cpl.push_back(consumes_seen);
       end
       if (qop_valid && qop_ready && qop.op == QopConsume) consumes_seen++;
-      if (event_ack_valid) ack_seen.push_back(event_ack_dw0);
+      if (event_ack_valid && event_ack_ready) ack_seen.push_back(event_ack_dw0);
       if (qop_valid && qop_ready) qop_seen.push_back(qop);
       if (qop_valid && qop_ready && !(qop.op inside {QopConsume, QopRewind}))
         ctl_seen.push_back(qop);
@@ -1590,6 +1637,68 @@ module tb_cmd;
     check(acks_owed == 0, $sformatf("event: %0d written completions not acknowledged", acks_owed));
     ack_seen.delete();
     cpl_seen.delete();
+
+    // The next event completion waits for the EVENT_ACK of the one before to
+    // leave on be_req, however long the back end holds it
+    for (int k = 0; k < 3; k++) begin
+      run_admin(admin_sqe(OpcAsyncEventReq, 16'h75 + 16'(k), 32'h0, 32'h0), 21 + k);
+    end
+    ctl_seen.delete();
+    acks_sent = 0;
+    @(negedge clk);
+    ack_hold = 1'b1;
+    fw_event_valid = 1'b1;
+    fw_event = '{fn: '0, event_type: AerTypeIoCmdSet, event_info: 8'h05, log_page: 8'h81, unmask: 1'b0};
+    @(negedge clk);
+    fw_event = '{fn: '0, event_type: AerTypeVendor, event_info: 8'h06, log_page: 8'hC0, unmask: 1'b0};
+    @(negedge clk);
+    fw_event_valid = 1'b0;
+    idle(RspDelay + 60);
+    check(cpl_seen.size() == 1 && cpl_seen[0].cid == 16'h73 && cpl_seen[0].dw0 == 32'h0081_0506,
+          "ack order: first completion");
+    check(ack_seen.size() == 1 && acks_sent == 0, $sformatf(
+          "ack order: %0d EVENT_ACKs taken and %0d sent while be_req is held", ack_seen.size(),
+          acks_sent));
+    @(negedge clk);
+    ack_hold = 1'b0;
+    idle(RspDelay + 20);
+    check(cpl_seen.size() == 2 && cpl_seen[1].cid == 16'h75 && cpl_seen[1].dw0 == 32'h00C0_0607,
+          "ack order: second completion after the first EVENT_ACK left");
+    check(ack_seen.size() == 2 && ack_seen[1] == 32'h00C0_0607 && acks_sent == 2, $sformatf(
+          "ack order: %0d EVENT_ACKs taken and %0d sent", ack_seen.size(), acks_sent));
+    check(aer_ahead == 0, $sformatf(
+          "ack order: %0d event completions ahead of the EVENT_ACK before", aer_ahead));
+    ack_seen.delete();
+    cpl_seen.delete();
+
+    // A failed entry write releases the mask of its type, so the event raised
+    // again completes the next AER
+    @(negedge clk);
+    lane_drop = 1'b1;
+    fw_event_valid = 1'b1;
+    fw_event = '{fn: '0, event_type: 3'd5, event_info: 8'h07, log_page: 8'hC1, unmask: 1'b0};
+    @(negedge clk);
+    fw_event_valid = 1'b0;
+    idle(6);
+    check(cpl_seen.size() == 1 && cpl_seen[0].cid == 16'h76 && cpl_seen[0].dw0 == 32'h00C1_0705,
+          "failed mask: first completion");
+    idle(RspDelay + 6);
+    @(negedge clk);
+    lane_drop = 1'b0;
+    fw_event_valid = 1'b1;
+    @(negedge clk);
+    fw_event_valid = 1'b0;
+    idle(RspDelay + 20);
+    check(cpl_seen.size() == 2 && cpl_seen[1].cid == 16'h77 && cpl_seen[1].dw0 == 32'h00C1_0705,
+          "failed mask: event raised again after a failed write is dropped");
+    check(ack_seen.size() == 1 && ack_seen[0] == 32'h00C1_0705,
+          "failed mask: EVENT_ACK of the written completion only");
+    check(acks_early == 0 && acks_owed == 0 && aer_ahead == 0, $sformatf(
+          "failed mask: %0d early, %0d owed EVENT_ACKs, %0d completions ahead", acks_early,
+          acks_owed, aer_ahead));
+    ack_seen.delete();
+    cpl_seen.delete();
+
     @(negedge clk);
     ctrl_reset = 1'b1;
     @(negedge clk);
