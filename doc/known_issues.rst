@@ -19,10 +19,6 @@ figure names the make target that measured it.
    to their own transfer, so a Write whose metadata write got SLVERR can end
    with success, and the next transfer to end takes its Internal Error. Only
    seed 1 of seeds 1 to 4 of the two-function test hits it.", "``make test``"
-   "failing test", "pi_pract_mdts_enterprise: a PRACT Read or Write of
-   exactly MDTS on 4096 + 8 or 512 + 8 extended blocks fails with Invalid
-   Field in Command.", "The decode counts the metadata that the host does not
-   move under PRACT with MS 8 against MDTS.", "``make test``"
    "failing test", "pi_read_fail_strobes_enterprise: a protected Read that
    stops at a failing block sends host write beats with no strobe.", "The
    bursts are cut ahead of the data, and the beats after the failing block
