@@ -51,6 +51,14 @@ class tb_be_job;
   int fn;
 endclass
 
+// One be_req message taken, for tests that look at a tag's messages over a window
+typedef struct {
+  longint unsigned t;
+  int kind;
+  int tag;
+  int fn;
+} tb_be_req_seen_t;
+
 class tb_be_lock;
   int owner;
   int partner;
@@ -86,8 +94,20 @@ class tb_backend;
   bit [15:0] last_command_cid;
 
   bit [31:0] event_acks[$];
-  // cycle each EVENT_ACK was first presented on be_req
+  // cycle each EVENT_ACK was first presented on be_req, and the cycle it was taken
   longint unsigned event_ack_t[$];
+  longint unsigned event_ack_taken[$];
+
+  // The next GRANT is kept back and presented by the port in the cycle that be_req_ready rises
+  // under a FLUSH of its function, so that both are taken at the same edge
+  bit hold_next_grant;
+  bit grant_held;
+  tnv_pkg::tnv_be_rsp_t held_grant;
+  int held_grant_fn;
+
+  // be_req messages taken while log_req is set
+  bit log_req;
+  tb_be_req_seen_t req_log[$];
 
   // faults to inject
   int repeat_done;
@@ -233,6 +253,7 @@ class tb_backend;
   // One message from the block
   function void on_req(tnv_pkg::tnv_be_req_t m);
     tb_be_tag t;
+    if (log_req) req_log.push_back('{now(), int'(m.kind), int'(m.tag), int'(m.fn)});
     if (pending_link >= 0 && !(m.kind == tnv_pkg::BeCommand && m.linked)) begin
       fail($sformatf("back end: fused COMMAND of tag %0d not followed by its partner (got kind %0d tag %0d)",
                      pending_link, m.kind, m.tag));
@@ -307,6 +328,7 @@ class tb_backend;
         n_other++;
         event_acks.push_back(m.xfer_len);
         event_ack_t.push_back(req_since);
+        event_ack_taken.push_back(now());
       end
       tnv_pkg::BeFlush: begin
         n_flush[m.fn]++;
@@ -459,6 +481,14 @@ class tb_backend;
     r.tag = t.tag;
     r.payload.grant.buf_addr = t.buf_addr;
     r.payload.grant.xfer_len = t.len;
+    if (hold_next_grant) begin
+      hold_next_grant = 0;
+      grant_held = 1;
+      held_grant = r;
+      held_grant_fn = t.msg.fn;
+      t.state = TagGranted;
+      return;
+    end
     if (early_done > 0) begin
       tnv_pkg::tnv_be_rsp_t d = '0;
       early_done--;

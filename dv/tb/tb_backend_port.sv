@@ -51,7 +51,18 @@ module tb_backend_port
         rsp_valid <= 1'b0;
         be.presenting = 0;
       end
-      if (!(rsp_valid && !rsp_ready) && be.outq.size() != 0 && $urandom_range(0, 99) < knobs.be_ready_pct) begin
+      // the kept GRANT goes out as be_req_ready rises under its function's FLUSH
+      if (be.grant_held && req_valid && !req_ready && req.kind == BeFlush && req.fn == be.held_grant_fn &&
+          !(rsp_valid && !rsp_ready)) begin
+        be.grant_held = 0;
+        be.outq.push_front(be.held_grant);
+        rsp_valid <= 1'b1;
+        rsp <= be.held_grant;
+        be.presenting = 1;
+        req_ready <= 1'b1;
+        be_req_hold = 0;
+      end else if (!(rsp_valid && !rsp_ready) && be.outq.size() != 0 &&
+                   $urandom_range(0, 99) < knobs.be_ready_pct) begin
         rsp_valid <= 1'b1;
         rsp <= be.outq[0];
         be.presenting = 1;

@@ -74,6 +74,7 @@ module tb_buf_mem
         if (trace) note($sformatf("buffer AR addr %h len %0d", req.ar.addr, req.ar.len));
         reads.push_back(burst(req.ar, 0));
         buf_open[tag_of(req.ar.addr)]++;
+        buf_ax_last[tag_of(req.ar.addr)] = now();
       end
       rsp.ar_ready <= $urandom_range(0, 99) < knobs.buf_ready_pct;
 
@@ -99,6 +100,7 @@ module tb_buf_mem
         if (trace) note($sformatf("buffer AW addr %h len %0d", req.aw.addr, req.aw.len));
         writes.push_back(burst(req.aw, 1));
         buf_open[tag_of(req.aw.addr)]++;
+        buf_ax_last[tag_of(req.aw.addr)] = now();
       end
       if (req.w_valid && rsp.w_ready) w_early.push_back(req.w);
       while (w_early.size() != 0 && writes.size() != 0) take_w(w_early.pop_front());

@@ -172,6 +172,8 @@ bit be_req_hold;
 
 // Buffer transactions of each tag's region still waiting for their responses
 int unsigned buf_open[int];
+// Last cycle an AR or AW into each tag's region was taken
+longint unsigned buf_ax_last[int];
 
 // First cycle each function's FLR_DONE was presented on be_req, before it was taken
 longint unsigned flr_done_offered[int];
