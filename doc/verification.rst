@@ -461,6 +461,23 @@ enterprise build only.
        the test's own bound of 4,000 cycles of its command's DONE, and every
        entry gets its message (889 cycles at worst, MEASURE line of
        ``make test``).
+   * - flush_grant_same_edge
+     - the GRANT of a Read of 8 blocks kept back until CC.EN is cleared, then
+       taken at the same edge as the FLUSH that waited on ``be_req``, with
+       FLUSH_DONE in the next cycle. CSTS.RDY must read 0 within
+       ``num_tags`` + 17 + 2 x (queues of the function) + 32 cycles of
+       FLUSH_DONE (435 client, 1,203 enterprise), and the tag must see no
+       buffer access and no ``be_req`` message after FLUSH_DONE. The
+       function then runs Reads again.
+   * - aer_ack_before_next
+     - two AERs outstanding and ``be_req`` held for 2,000 cycles while events
+       of types 1 and 2 are raised. Only the first entry may be written
+       meanwhile, and the second entry's AW must come after the first
+       EVENT_ACK is taken.
+   * - aer_failed_entry_rearm
+     - the first AER entry's write answered SLVERR (CSTS.CFS set, no
+       EVENT_ACK), then the same event type raised again, which must
+       complete the second AER within 3,000 cycles and get its EVENT_ACK
    * - perf_idle_latency, perf_read_4k
      - the latency and throughput figures of the README
    * - sgl_rw, sgl_compare, sgl_fused

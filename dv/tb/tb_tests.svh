@@ -174,6 +174,7 @@ class tb_tests;
         if (!found) run_corner(name, found);
         if (!found) run_pair(name, found);
         if (!found) run_order(name, found);
+        if (!found) run_port_evt(name, found);
         if (!found) fail($sformatf("no test named %s", name));
       end
     endcase
@@ -1417,4 +1418,5 @@ class tb_tests;
   `include "tb_tests_corner.svh"
   `include "tb_tests_pair.svh"
   `include "tb_tests_order.svh"
+  `include "tb_tests_port_evt.svh"
 endclass
