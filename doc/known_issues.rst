@@ -34,15 +34,6 @@ figure names the make target that measured it.
    18 cycles (client) or 21 cycles (enterprise) after FLUSH_DONE, its
    TRANSFER_DONE follows, and CSTS.RDY stays set.", "RDY still 1 at 2,998
    cycles after FLUSH_DONE, bound 435 and 1,203 (flush_grant_same_edge)"
-   "failing test", "aer_ack_before_next fails on both builds. An AER
-   completion is written before the EVENT_ACK of the one before is taken on
-   ``be_req``.", "Both entries are written while ``be_req`` is held, about
-   1,950 cycles before the first EVENT_ACK is taken.", "second AW 1,947
-   cycles before the EVENT_ACK (aer_ack_before_next)"
-   "failing test", "aer_failed_entry_rearm fails on both builds. An event
-   type whose AER entry write failed cannot be reported again.", "The
-   second raise of the type is dropped, so the second AER does not complete
-   within 3,000 cycles.", "no completion (aer_failed_entry_rearm)"
    "unmet check", "Planted P12 (the in-flight count without its CONSUMEs) is
    not caught by delete_consume_busy.", "The test does not reach a Delete that
    could finish with a CONSUME still pending. P13 and P14 catch the rule in ``unit_cmd`` and
