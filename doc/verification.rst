@@ -86,8 +86,9 @@ Unit testbenches
        the limit, fused pairs in every order, transfer ends buffered while
        ``be_req`` is held, kills in every tag state, a stopped function with
        FLUSH, the tag walk, SHUTDOWN and FLR messages, FN_CONFIG while ready
-       (dropped before it reaches ``tnv_fn``), reset in traffic, and in the
-       enterprise variant a second function running while the first is
+       (dropped before it reaches ``tnv_fn``), EVENT_ACKs among the traffic
+       in order, each reported sent in the cycle after it leaves ``be_req``,
+       reset in traffic, and in the enterprise variant a second function running while the first is
        stopped
    * - ``tnv_dptr``
      - PRP1 at every dword offset, lists of 2 to 1,030 entries, chaining on a

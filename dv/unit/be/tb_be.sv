@@ -106,6 +106,12 @@ module tb_be;
   tnv_kill_tag_t kill_tag;
   logic kill_tag_rsp_valid;
   tnv_kill_tag_rsp_t kill_tag_rsp;
+  logic ev_ack_valid;
+  logic ev_ack_ready;
+  logic [FnW-1:0] ev_ack_fn;
+  logic [31:0] ev_ack_dw0;
+  logic ev_ack_sent_valid;
+  logic [FnW-1:0] ev_ack_sent_fn;
 
   tnv_be #(
       .Cfg(Cfg)
@@ -141,12 +147,12 @@ module tb_be;
       .fn_cfg_valid(fn_cfg_valid),
       .fn_cfg_fn(),
       .fn_cfg(),
-      .event_ack_valid(1'b0),
-      .event_ack_ready(),
-      .event_ack_fn('0),
-      .event_ack_dw0('0),
-      .event_ack_sent_valid(),
-      .event_ack_sent_fn(),
+      .event_ack_valid(ev_ack_valid),
+      .event_ack_ready(ev_ack_ready),
+      .event_ack_fn(ev_ack_fn),
+      .event_ack_dw0(ev_ack_dw0),
+      .event_ack_sent_valid(ev_ack_sent_valid),
+      .event_ack_sent_fn(ev_ack_sent_fn),
       .cfs_set_all(cfs_set_all),
       .fn_ctl(fn_ctl),
       .fn_stop(fn_stop),
@@ -236,6 +242,14 @@ module tb_be;
   int events_seen;
   int events_sent;
   bit traffic_on;
+
+  // EVENT_ACKs given during the random traffic, expected on be_req in order,
+  // each reported sent in the cycle after it leaves
+  logic [FnW+31:0] ack_expect[$];
+  int acks_given;
+  int acks_left;
+  bit ack_left_prev;
+  logic [FnW-1:0] ack_left_prev_fn;
   bit expect_partner;
   int partner_tag;
   int cmd_plan[$];
@@ -446,6 +460,26 @@ module tb_be;
 
   rsp_item_t rsp_now;
 
+  // EVENT_ACK source, one at a time during the random traffic
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_ack_valid <= 1'b0;
+      ev_ack_fn <= '0;
+      ev_ack_dw0 <= '0;
+      ack_expect.delete();
+    end else begin
+      if (ev_ack_valid && ev_ack_ready) begin
+        ack_expect.push_back({ev_ack_fn, ev_ack_dw0});
+        acks_given++;
+      end
+      if (!ev_ack_valid || ev_ack_ready) begin
+        ev_ack_valid <= traffic_on && !hold_rsp && $urandom_range(0, 15) == 0;
+        ev_ack_fn <= FnW'($urandom_range(0, Cfg.num_fn - 1));
+        ev_ack_dw0 <= $urandom;
+      end
+    end
+  end
+
   // Whether the function of the message on be_req was stopped when it was
   // first shown, which turns a clean TRANSFER_DONE into Data Transfer Error
   bit req_shown;
@@ -467,12 +501,18 @@ module tb_be;
       expect_partner = 1'b0;
       req_shown = 1'b0;
       req_stopped = 1'b0;
+      ack_left_prev = 1'b0;
     end else begin
       stop_at_show = req_shown ? req_stopped : fn_stop_seen[be_req.fn];
       req_shown = be_req_valid && !be_req_ready;
       req_stopped = stop_at_show;
       check(flr_done_valid == (be_req_valid && be_req_ready && be_req.kind == BeFlrDone) &&
             (!flr_done_valid || flr_done_fn == be_req.fn), "FLR_DONE reported as it leaves");
+      check(ev_ack_sent_valid == ack_left_prev &&
+            (!ack_left_prev || ev_ack_sent_fn == ack_left_prev_fn),
+            "EVENT_ACK reported in the cycle after it left");
+      ack_left_prev = be_req_valid && be_req_ready && be_req.kind == BeEventAck;
+      ack_left_prev_fn = be_req.fn;
       // Messages from the unit
       if (be_req_valid && be_req_ready) begin
         int tag;
@@ -541,6 +581,11 @@ module tb_be;
               end
             end
           end
+        end else if (be_req.kind == BeEventAck) begin
+          check(ack_expect.size() > 0 && ack_expect[0] == {be_req.fn, be_req.xfer_len},
+                "EVENT_ACK out of order or not given");
+          if (ack_expect.size() > 0) void'(ack_expect.pop_front());
+          acks_left++;
         end else begin
           check(1'b0, "unexpected message kind");
         end
@@ -1305,6 +1350,8 @@ module tb_be;
     check(ns_seen == ns_sent, "NS_CONFIG pulses");
     check(msix_seen == msix_sent, "MSIX_CONTROL pulses");
     check(events_seen == events_sent, "events passed on");
+    check(acks_left > 10 && ack_expect.size() == 0, $sformatf(
+          "%0d EVENT_ACKs left of %0d given, %0d waiting", acks_left, acks_given, ack_expect.size()));
     check(completed + aborted == issued, "every command completed once");
     $display("tb_be: %0d commands, %0d faults, %0d cycles", completed, faults_sent, cycle);
     $display("tb_be: %0d passed, %0d failed", passed, failed);
