@@ -1320,12 +1320,15 @@ without any back-end message.
 3. Invalid Namespace or Format: NSID 0, NSID above ``num_ns``, a namespace
    that is not valid or not attached to the function, or FFFFFFFFh for any
    opcode but Flush.
-4. Invalid Field in Command: PSDT 11b on any opcode, or a data length
-   above MDTS (262,144 bytes, counting interleaved metadata). Flush and Write
-   Zeroes move no data, so only the PSDT rule applies to them.
-5. PRP Offset Invalid: PRP1 bits 1:0 not zero. When the transfer spans
-   exactly two memory pages, PRP2 bits 11:0 not zero. When it spans more,
-   PRP2 (a list pointer) bits 2:0 not zero.
+4. Invalid Field in Command: PSDT 11b on any opcode, or a host length
+   above MDTS (262,144 bytes). The host length is the data length plus the
+   interleaved metadata that the host moves, which is none with PRACT set
+   and MS 8 on a namespace with PI (see `End-to-end data protection`_).
+   Flush and Write Zeroes move no data, so only the PSDT rule applies to
+   them.
+5. PRP Offset Invalid: PRP1 bits 1:0 not zero. When the host length from
+   PRP1 spans exactly two memory pages, PRP2 bits 11:0 not zero. When it
+   spans more, PRP2 (a list pointer) bits 2:0 not zero.
 6. LBA Out of Range: SLBA + NLB + 1 > NSZE, computed without overflow.
 
 An adjacent FUSE 01b and FUSE 10b pair is one pair even when one of them
@@ -1674,8 +1677,8 @@ Revision 2.0, section Asynchronous Event Request command describes.
 * EVENT_ACK with that DW0 is sent after the write response (B) of the
   completion's entry has returned without error, never before, and never for
   a completion that is discarded or whose write fails. The event of such a
-  completion is dropped, and firmware, which gets no EVENT_ACK for it, can
-  raise it again. The next AER completion of the function waits until this
+  completion is dropped and its type unmasked, and firmware, which gets no
+  EVENT_ACK for it, can raise it again. The next AER completion of the function waits until this
   EVENT_ACK has been sent or the completion has been discarded or failed.
 * EVENT_UNMASK clears the mask of its type. Firmware sends it when the host
   reads the log page with Retain Asynchronous Event cleared.

@@ -1025,6 +1025,11 @@ reflect every handshake up to the previous clock edge.
      - out
      - pulse in the cycle FLR_DONE is taken on ``be_req``, combinational from
        ``be_req_ready``
+   * - ``event_ack_sent_valid``, ``event_ack_sent_fn``
+     - out
+     - pulse from a register in the cycle after an EVENT_ACK is taken on
+       ``be_req``. ``tnv_cmd`` holds the function's next event completion
+       until it.
    * - ``be_fn_xfer``
      - out
      - the function has a tag whose GRANT was taken and whose TRANSFER_DONE
@@ -1156,7 +1161,9 @@ coalescing fill of up to 577 cycles in the enterprise build.
      - pulse
      - with ``aer_done[f]``, when the answer came back without error.
        ``tnv_cmd`` sends EVENT_ACK on this pulse only, and holds the
-       function's next event completion until the EVENT_ACK has left.
+       function's next event completion until ``tnv_be`` reports the
+       EVENT_ACK taken on ``be_req``. An ``aer_done[f]`` without this
+       pulse releases the mask of the event's type in ``tnv_cmd``.
 
 We match the AER entry write to its answer by count, never by timing. The
 write engine answers every host write of ``tnv_cpl`` once and in order, so

@@ -76,6 +76,11 @@ Unit testbenches
        * a Compare and a Write waiting on one failed slot, each completed;
        * EVENT_ACK only after the AER entry's write response, none after a
          failed write;
+       * the next event completion held while the back end holds the
+         EVENT_ACK before it, and an event raised again after its entry
+         write failed;
+       * MDTS and the PRP span of a PRACT command on a format with MS 8 and
+         PI, counted without the metadata the host does not move;
        * a Delete behind an Abort's search, with the function's I/O command
          held in the last stage;
        * a CONSUME held back while the Delete of its SQ waits
@@ -84,8 +89,9 @@ Unit testbenches
        the limit, fused pairs in every order, transfer ends buffered while
        ``be_req`` is held, kills in every tag state, a stopped function with
        FLUSH, the tag walk, SHUTDOWN and FLR messages, FN_CONFIG while ready
-       (dropped before it reaches ``tnv_fn``), reset in traffic, and in the
-       enterprise variant a second function running while the first is
+       (dropped before it reaches ``tnv_fn``), EVENT_ACKs among the traffic
+       in order, each reported sent in the cycle after it leaves ``be_req``,
+       reset in traffic, and in the enterprise variant a second function running while the first is
        stopped
    * - ``tnv_dptr``
      - PRP1 at every dword offset, lists of 2 to 1,030 entries, chaining on a
@@ -479,6 +485,23 @@ enterprise build only.
        the test's own bound of 4,000 cycles of its command's DONE, and every
        entry gets its message (889 cycles at worst, MEASURE line of
        ``make test``).
+   * - flush_grant_same_edge
+     - the GRANT of a Read of 8 blocks kept back until CC.EN is cleared, then
+       taken at the same edge as the FLUSH that waited on ``be_req``, with
+       FLUSH_DONE in the next cycle. CSTS.RDY must read 0 within
+       ``num_tags`` + 17 + 2 x (queues of the function) + 32 cycles of
+       FLUSH_DONE (435 client, 1,203 enterprise), and the tag must see no
+       buffer access and no ``be_req`` message after FLUSH_DONE. The
+       function then runs Reads again.
+   * - aer_ack_before_next
+     - two AERs outstanding and ``be_req`` held for 2,000 cycles while events
+       of types 1 and 2 are raised. Only the first entry may be written
+       meanwhile, and the second entry's AW must come after the first
+       EVENT_ACK is taken.
+   * - aer_failed_entry_rearm
+     - the first AER entry's write answered SLVERR (CSTS.CFS set, no
+       EVENT_ACK), then the same event type raised again, which must
+       complete the second AER within 3,000 cycles and get its EVENT_ACK
    * - perf_idle_latency
      - eight doorbells on idle SQs, with the worst of them printed. The test
        fails when a doorbell sees no COMMAND within 5,000 cycles, or when the
@@ -552,6 +575,26 @@ enterprise build only.
        protected formats, and a plain Write after them. PRP1 starts 2,048
        bytes into its page, and every command but the last must end with
        Data Transfer Error.
+   * - pi_buf_write_errors, pi_buf_write_errors_fn (enterprise build)
+     - 70 Writes of 1 to 16 blocks with valid PI on each of the 512 + 8 and
+       512 + 16 extended and the 512 + 16 separate formats, on PRPs and SGLs
+       over two SQs, with host read latency of 50 to 300 cycles and 8 % of
+       the Writes' buffer write bursts answered SLVERR. The buffer model
+       charges each error to the command whose region it hits. Every Write
+       with an error must end with Internal Error (its TRANSFER_DONE too),
+       every other one with success and exact media. The second test has
+       functions 0 and 1 write one namespace at once, with 20 % of function
+       1's bursts failing and none of function 0's.
+   * - pi_pract_mdts (enterprise build)
+     - PRACT Reads and Writes of 64 blocks of 4096 + 8 and 512 blocks of
+       512 + 8, which move exactly MDTS (262,144 bytes) of host data, must
+       succeed with exact data and PI, while the same 64 blocks without
+       PRACT, or with MS 16, fail MDTS
+   * - pi_read_fail_strobes (enterprise build)
+     - Reads of 16 blocks of 512 + 8 whose media fails the guard in block 1,
+       3 or 6, on PRP1 at page offset 45Ch and on SGLs. Every host write
+       burst must start at its first written byte and write a byte in every
+       beat, so ``aw.len`` covers exactly the lines written.
    * - sgl_mover_park, sgl_chase_order, perf_write_128k
      - PRP writes beside SGL writes that chain 64 one-block segments, the
        order in which such writes end, and the payload share of host read

@@ -25,6 +25,9 @@ class tb_be_tag;
   bit grant_taken;
   bit orphan;
   bit flushed;
+  // buffer write bursts of the region answered with an error
+  int unsigned buf_errors;
+  int unsigned buf_meta_errors;
 endclass
 
 // What happened to the command of one CID at the back end, for the Abort tests
@@ -50,6 +53,14 @@ class tb_be_job;
   int tag;
   int fn;
 endclass
+
+// One be_req message taken, for tests that look at a tag's messages over a window
+typedef struct {
+  longint unsigned t;
+  int kind;
+  int tag;
+  int fn;
+} tb_be_req_seen_t;
 
 class tb_be_lock;
   int owner;
@@ -86,8 +97,20 @@ class tb_backend;
   bit [15:0] last_command_cid;
 
   bit [31:0] event_acks[$];
-  // cycle each EVENT_ACK was first presented on be_req
+  // cycle each EVENT_ACK was first presented on be_req, and the cycle it was taken
   longint unsigned event_ack_t[$];
+  longint unsigned event_ack_taken[$];
+
+  // The next GRANT is kept back and presented by the port in the cycle that be_req_ready rises
+  // under a FLUSH of its function, so that both are taken at the same edge
+  bit hold_next_grant;
+  bit grant_held;
+  tnv_pkg::tnv_be_rsp_t held_grant;
+  int held_grant_fn;
+
+  // be_req messages taken while log_req is set
+  bit log_req;
+  tb_be_req_seen_t req_log[$];
 
   // faults to inject
   int repeat_done;
@@ -233,6 +256,7 @@ class tb_backend;
   // One message from the block
   function void on_req(tnv_pkg::tnv_be_req_t m);
     tb_be_tag t;
+    if (log_req) req_log.push_back('{now(), int'(m.kind), int'(m.tag), int'(m.fn)});
     if (pending_link >= 0 && !(m.kind == tnv_pkg::BeCommand && m.linked)) begin
       fail($sformatf("back end: fused COMMAND of tag %0d not followed by its partner (got kind %0d tag %0d)",
                      pending_link, m.kind, m.tag));
@@ -286,6 +310,17 @@ class tb_backend;
               $sformatf("back end: TRANSFER_DONE of tag %0d with %0d buffer transactions of its region unanswered", m.tag,
                         buf_open.exists(m.tag) ? buf_open[m.tag] : 0));
         t.xfer_ok = m.status.sct == 0 && m.status.sc == 0;
+        // with random buffer write errors, each Write's own errors decide its Internal Error
+        if (knobs.buf_write_err_pct != 0 && !t.admin && t.msg.sqe.opc == tnv_pkg::OpcWrite) begin
+          bit internal = m.status.sct == tnv_pkg::SctGeneric && m.status.sc == tnv_pkg::ScInternalError;
+          if (t.buf_errors != 0)
+            check(internal, $sformatf("back end: TRANSFER_DONE of tag %0d cid %04h fn %0d with status %0h/%02h after %0d buffer write errors in its region (%0d on metadata), expected Internal Error",
+                                      m.tag, t.msg.sqe.cid, t.msg.fn, m.status.sct, m.status.sc, t.buf_errors,
+                                      t.buf_meta_errors));
+          else
+            check(!internal, $sformatf("back end: TRANSFER_DONE of tag %0d cid %04h fn %0d with Internal Error, and every buffer write of its region had OKAY",
+                                       m.tag, t.msg.sqe.cid, t.msg.fn));
+        end
         if (hist.exists(t.msg.sqe.cid) && hist[t.msg.sqe.cid].tag == m.tag) begin
           hist[t.msg.sqe.cid].t_xfer_done = now();
           hist[t.msg.sqe.cid].xfer_status = m.status;
@@ -307,6 +342,7 @@ class tb_backend;
         n_other++;
         event_acks.push_back(m.xfer_len);
         event_ack_t.push_back(req_since);
+        event_ack_taken.push_back(now());
       end
       tnv_pkg::BeFlush: begin
         n_flush[m.fn]++;
@@ -459,6 +495,14 @@ class tb_backend;
     r.tag = t.tag;
     r.payload.grant.buf_addr = t.buf_addr;
     r.payload.grant.xfer_len = t.len;
+    if (hold_next_grant) begin
+      hold_next_grant = 0;
+      grant_held = 1;
+      held_grant = r;
+      held_grant_fn = t.msg.fn;
+      t.state = TagGranted;
+      return;
+    end
     if (early_done > 0) begin
       tnv_pkg::tnv_be_rsp_t d = '0;
       early_done--;
