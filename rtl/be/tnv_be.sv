@@ -6,7 +6,9 @@
 // tnv_cmd or tnv_cpl. A response that the tag's state does not expect is
 // dropped and sets CFS in every function. A fused Write's transfer end is held
 // in tnv_be_fused until its Compare's result, and a killed tag's GRANT is
-// answered here with its TRANSFER_DONE instead of starting a walk.
+// answered here with its TRANSFER_DONE instead of starting a walk. FLUSH waits
+// for the TRANSFER_DONE of every granted tag of its function, and a GRANT that
+// meets it on the way out is dropped.
 module tnv_be
   import tnv_pkg::*;
 #(
@@ -209,6 +211,10 @@ module tnv_be
   logic td_pick;
   logic release_pick;
   logic kill_td_pick;
+  logic seq_flush;
+  logic seq_wait;
+  logic seq_open_q;
+  logic out_busy;
 
   // Sequence message input register, so that the output pick sees a flop
   logic seq_valid;
@@ -263,12 +269,16 @@ module tnv_be
   assign xd_send = xd_valid_q && !xd_hold && !xd_wait;
   assign td_waiting = release_valid || kill_td_valid || xd_valid_q;
   assign td_valid = release_valid || kill_td_valid || xd_send;
-  assign seq_pick = seq_valid && enable_q && out_in_ready && !pair_lock_q;
+  assign seq_flush = seq_valid && (seq_in.kind == BeFlush);
+  assign seq_wait = seq_flush && !seq_open_q;
+  assign seq_pick = seq_valid && !seq_wait && !(seq_flush && out_busy) && enable_q &&
+      out_in_ready && !pair_lock_q;
   assign seq_ready = seq_pick;
   assign be_cmd_ready = enable_q && out_in_ready &&
       (pair_lock_q || (!seq_valid && (!td_waiting || !prefer_xdone_q)));
-  assign td_pick = td_valid && out_in_ready && !pair_lock_q && !seq_valid &&
-      (!be_cmd_valid || prefer_xdone_q);
+  assign td_pick = td_valid && out_in_ready && !pair_lock_q && (!seq_valid || seq_wait) &&
+      (!be_cmd_valid || prefer_xdone_q || seq_wait);
+
   assign release_pick = td_pick && release_valid;
   assign kill_td_pick = td_pick && !release_valid && kill_td_valid;
   assign xd_pick = td_pick && !release_valid && !kill_td_valid;
@@ -363,6 +373,7 @@ module tnv_be
       .out_tag(out_tag),
       .out_fn(out_fn),
       .out_stopped(out_stopped),
+      .out_busy(out_busy),
       .fn_stop(fn_stop_q),
       .drop_valid(drop_valid),
       .drop_ready(drop_ready),
@@ -569,6 +580,7 @@ module tnv_be
   logic [TagIdxW-1:0] tag_s1;
   logic [FnW-1:0] fn_s1;
   logic [NumFn-1:0] flushing;
+  logic [NumFn-1:0] closing;
   logic [FnW-1:0] cpl_fn;
 
   // Tag walk after FLUSH_DONE
@@ -609,7 +621,7 @@ module tnv_be
         if (grant_hit[i]) tag_state_q[i] <= TagGranted;
         if (done_hit[i]) tag_state_q[i] <= TagFree;
       end
-      if (grant_fault) tag_state_q[tag_s1] <= TagWaitGrant;
+      if (grant_s1 && !grant_taken) tag_state_q[tag_s1] <= TagWaitGrant;
       if (scan_free) tag_state_q[scan_tag] <= TagFree;
 
       // A tag leaves tnv_be by its COMMAND or ADMIN or by a drop, and its
@@ -725,6 +737,7 @@ module tnv_be
       .rsp_killed(kill_q[rsp_tag] || kill_hit_rsp),
       .rsp_kill_deletion(kill_hit_rsp ? kill_deletion : kill_del_q[rsp_tag]),
       .flushing(flushing),
+      .closing(closing),
       .grant_s1(grant_s1),
       .tag_s1(tag_s1),
       .fn_s1(fn_s1),
@@ -760,6 +773,26 @@ module tnv_be
     end else begin
       fault_q <= rsp_fault;
       cfs_set_all <= fault_q || grant_fault;
+    end
+  end
+
+  // A FLUSH is picked only when its function owes no TRANSFER_DONE, counting
+  // every GRANT taken up to the cycle before, and only into an empty output
+  // register, so that it shows in the next cycle. A GRANT of the function
+  // taken in the pick cycle or later is dropped (tnv_be_flush closing), so
+  // none can slip in behind FLUSH. A GRANT of any function in the last two
+  // cycles holds the pick, because its function is read only a cycle after
+  // it is taken. Commands wait meanwhile and transfer ends go on.
+  logic [31:0] xfer_busy_all;
+
+  assign xfer_busy_all = 32'(be_fn_xfer);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_open_q <= 1'b0;
+    end else begin
+      seq_open_q <= seq_flush && !seq_ready && !xfer_busy_all[seq_in.fn] && !grant_s1 &&
+          !(rsp_take && rsp_is_grant);
     end
   end
 
@@ -809,6 +842,8 @@ module tnv_be
       .xfer_now_fn(fn_s1),
       .xfer_out_valid(send && out_msg.kind == BeTransferDone),
       .xfer_out_fn(out_fn),
+      .flush_pick(seq_pick && seq_in.kind == BeFlush),
+      .pick_fn(seq_in.fn),
       .flush_sent(send && out_msg.kind == BeFlush),
       .shutdown_sent(send && out_msg.kind == BeShutdown),
       .sent_fn(out_fn),
@@ -818,6 +853,7 @@ module tnv_be
       .flush_out(flush_out),
       .shutdown_out(shutdown_out),
       .flushing(flushing),
+      .closing(closing),
       .be_fn_tags(be_fn_tags),
       .be_fn_xfer(be_fn_xfer),
       .scan_tag(scan_tag),
@@ -983,6 +1019,13 @@ module tnv_be
   a_one_state_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       send_tagged && (grant_ok || done_ok) |-> send_tag != rsp_tag);
+  logic [31:0] flushing_all;
+
+  assign flushing_all = 32'(flushing);
+
+  a_no_transfer_done_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send && out_msg.kind == BeTransferDone |-> !flushing_all[out_fn]);
   a_walk_frees_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_free |-> !(send_tagged && send_tag == scan_tag) && !(grant_fault &&

@@ -2,7 +2,9 @@
 // tags each function holds and its granted tags still owing TRANSFER_DONE,
 // keep one outstanding bit per function for FLUSH and SHUTDOWN, and after
 // FLUSH_DONE walk every tag once, one a cycle, freeing those of the flushed
-// functions that still wait at the back end.
+// functions that still wait at the back end. A function is closing from the
+// cycle its FLUSH is picked for the output until FLUSH is taken, and a GRANT
+// of it taken meanwhile is dropped.
 module tnv_be_flush
   import tnv_pkg::*;
 #(
@@ -23,6 +25,8 @@ module tnv_be_flush
     input logic [FnW-1:0] xfer_now_fn,
     input logic xfer_out_valid,
     input logic [FnW-1:0] xfer_out_fn,
+    input logic flush_pick,
+    input logic [FnW-1:0] pick_fn,
     input logic flush_sent,
     input logic shutdown_sent,
     input logic [FnW-1:0] sent_fn,
@@ -32,6 +36,7 @@ module tnv_be_flush
     output logic [NumFn-1:0] flush_out,
     output logic [NumFn-1:0] shutdown_out,
     output logic [NumFn-1:0] flushing,
+    output logic [NumFn-1:0] closing,
     output logic [NumFn-1:0] be_fn_tags,
     output logic [NumFn-1:0] be_fn_xfer,
     output logic [TagIdxW-1:0] scan_tag,
@@ -49,6 +54,8 @@ module tnv_be_flush
   logic [CountW-1:0] xfer_q[NumFn];
   logic [NumFn-1:0] flush_q;
   logic [NumFn-1:0] shutdown_q;
+  logic [NumFn-1:0] closing_q;
+  logic [NumFn-1:0] pick_mask;
   logic [NumFn-1:0] scan_mask_q;
 
   // Held and granted tags per function
@@ -98,13 +105,22 @@ module tnv_be_flush
     end
   end
 
-  // Outstanding FLUSH and SHUTDOWN
+  // Closing, outstanding FLUSH and SHUTDOWN
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      pick_mask[f] = flush_pick && 32'(pick_fn) == f;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      closing_q <= '0;
       flush_q <= '0;
       shutdown_q <= '0;
     end else begin
       for (int unsigned f = 0; f < NumFn; f++) begin
+        if (pick_mask[f]) closing_q[f] <= 1'b1;
+        else if (flush_sent && 32'(sent_fn) == f) closing_q[f] <= 1'b0;
         if (flush_sent && 32'(sent_fn) == f) flush_q[f] <= 1'b1;
         else if (flush_done && 32'(done_fn) == f) flush_q[f] <= 1'b0;
         if (shutdown_sent && 32'(sent_fn) == f) shutdown_q[f] <= 1'b1;
@@ -116,6 +132,7 @@ module tnv_be_flush
   assign flush_out = flush_q;
   assign shutdown_out = shutdown_q;
   assign flushing = flush_q | scan_mask_q;
+  assign closing = closing_q | pick_mask;
 
   // Tag walk. A FLUSH_DONE during a walk restarts the count, so every tag is
   // seen once more with the new function in the mask.
@@ -217,6 +234,31 @@ module tnv_be_flush
       (flush_done |-> flush_all[done_fn]) and (shutdown_done |-> shutdown_all[done_fn]));
   a_free_in_walk :
   assert property (@(posedge clk) disable iff (!rst_n) scan_free |-> scan_mask_q != '0);
+
+  // FLUSH leaves only once every granted transfer of its function has sent
+  // TRANSFER_DONE, and is picked only from an empty closing state
+  logic [NumFn-1:0] xfer_owed;
+  logic [31:0] xfer_owed_all;
+  logic [31:0] closing_all;
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      xfer_owed[f] = (xfer_q[f] != '0) || (xfer_in_valid && 32'(xfer_in_fn) == f) ||
+          (xfer_now_valid && 32'(xfer_now_fn) == f);
+    end
+  end
+
+  assign xfer_owed_all = 32'(xfer_owed);
+  assign closing_all = 32'(closing_q);
+
+  a_flush_after_transfers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (flush_pick || flush_sent) |-> !xfer_owed_all[flush_pick ? pick_fn : sent_fn]);
+  a_flush_sent_closing :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_sent |-> closing_all[sent_fn]);
+  a_pick_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_pick |-> !closing_all[pick_fn] && 32'(pick_fn) < NumFn);
 `endif
 
 endmodule

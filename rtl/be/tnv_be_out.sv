@@ -26,6 +26,7 @@ module tnv_be_out
     output logic [TagW-1:0] out_tag,
     output logic [FnW-1:0] out_fn,
     output logic out_stopped,
+    output logic out_busy,
     input logic [Cfg.num_fn-1:0] fn_stop,
     output logic drop_valid,
     input logic drop_ready,
@@ -88,6 +89,7 @@ module tnv_be_out
   assign out_tag = main_meta.tag;
   assign out_fn = main_meta.fn;
   assign out_stopped = shown_q ? stopped_q : main_stopped;
+  assign out_busy = main_full;
 
   // Kill probe. An entry on show this cycle may be taken now, so it counts
   // as sent. Halves of a fused pair are never dropped here.

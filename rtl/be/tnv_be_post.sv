@@ -26,6 +26,7 @@ module tnv_be_post
     input logic rsp_killed,
     input logic rsp_kill_deletion,
     input logic [NumFn-1:0] flushing,
+    input logic [NumFn-1:0] closing,
     output logic grant_s1,
     output logic [TagIdxW-1:0] tag_s1,
     output logic [FnW-1:0] fn_s1,
@@ -96,17 +97,21 @@ module tnv_be_post
   logic [TagW-1:0] tag_s1_q;
   tnv_be_payload_t payload_s1_q;
   logic [NumFn-1:0] flushing_q;
+  logic [NumFn-1:0] shut_q;
   logic [31:0] flushing_all;
+  logic [31:0] shut_all;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_s1_q <= 1'b0;
       done_s1_q  <= 1'b0;
       flushing_q <= '0;
+      shut_q <= '0;
     end else begin
       grant_s1_q <= rsp_grant;
       done_s1_q  <= rsp_done;
       flushing_q <= flushing;
+      shut_q <= flushing | closing;
     end
   end
 
@@ -183,11 +188,14 @@ module tnv_be_post
   );
 
   // A GRANT for a function whose FLUSH is outstanding, or whose tags are being
-  // walked, is a fault. flushing_q is the state in the cycle the GRANT was
-  // taken, so a GRANT that crossed FLUSH on the wires is still taken.
+  // walked, is a fault. One taken while the function's FLUSH is on its way
+  // out, up to the cycle FLUSH is taken, is dropped without a fault and its
+  // tag waits on. Both masks are the state in the cycle the GRANT was taken,
+  // and the dropped ones never reach the transfer count.
   assign flushing_all = 32'(flushing_q);
+  assign shut_all = 32'(shut_q);
   assign grant_fault = grant_s1_q && flushing_all[fn_s1];
-  assign grant_taken = grant_s1_q && !grant_fault;
+  assign grant_taken = grant_s1_q && !shut_all[fn_s1];
   assign grant_s1 = grant_s1_q;
   assign done_s1 = done_s1_q;
   assign tag_s1 = tag_s1_q[TagIdxW-1:0];

@@ -219,6 +219,12 @@ module tb_be;
   int seq_evt_seen[tnv_be_rsp_kind_e];
   tnv_seq_evt_t last_evt;
   bit flush_drops;
+  // The next response shows together with be_req_ready, for a GRANT that
+  // meets a held FLUSH at the same edge
+  bit rsp_sync;
+  int flush_cycle;
+  int grant_cycle[NumTags];
+  int grants_passed;
   int issue_fn;
   int issue_tag;
   bit hold_cpl;
@@ -530,6 +536,7 @@ module tb_be;
         end else if (be_req.kind == BeFlush || be_req.kind == BeShutdown ||
                      be_req.kind == BeFlrDone) begin
           seq_sent[be_req.kind]++;
+          if (be_req.kind == BeFlush) flush_cycle = cycle;
           // After FLUSH the back end drops what it still owed the function
           if (be_req.kind == BeFlush && flush_drops) begin
             for (int i = rsp_list.size() - 1; i >= 0; i--) begin
@@ -550,6 +557,7 @@ module tb_be;
         if (rsp_now.fault) begin
           faults_sent++;
         end else if (rsp_now.kind == BeGrant) begin
+          grant_cycle[rsp_now.tag] = cycle;
           check(life[rsp_now.tag] == AtBackEnd, "GRANT model order");
           life[rsp_now.tag] = Granted;
           granted[rsp_now.tag] = rsp_now.payload.grant;
@@ -575,7 +583,7 @@ module tb_be;
         end
         be_rsp_valid <= 1'b0;
       end
-      if (!(be_rsp_valid && !be_rsp_ready) && !hold_rsp && $urandom_range(0, 1) != 0) begin
+      if (!(be_rsp_valid && !be_rsp_ready) && !hold_rsp && (rsp_sync || $urandom_range(0, 1) != 0)) begin
         int idx;
         idx = -1;
         for (int i = 0; i < rsp_list.size(); i++) begin
@@ -592,7 +600,7 @@ module tb_be;
                 rsp_now
             )) begin
           be_rsp_valid <= 1'b1;
-        end else if ($urandom_range(0, 200) == 0) begin
+        end else if (!rsp_sync && $urandom_range(0, 200) == 0) begin
           rsp_now.fault = 1'b0;
           rsp_now.tag = 0;
           rsp_now.payload = '0;
@@ -610,6 +618,7 @@ module tb_be;
           rsp_now = rsp_list[idx];
           rsp_list.delete(idx);
           be_rsp_valid <= 1'b1;
+          if (rsp_sync) be_req_ready <= 1'b1;
         end
       end
       be_rsp.kind <= rsp_now.kind;
@@ -629,6 +638,7 @@ module tb_be;
         int tag;
         xdone_item_t item;
         tag = int'(grant.tag);
+        grants_passed++;
         check(life[tag] == Granted, "grant for a tag not granted");
         check(grant.buf_addr == granted[tag].buf_addr && grant.xfer_len == granted[tag].xfer_len,
               "grant payload");
@@ -1126,6 +1136,86 @@ module tb_be;
     flush_drops = 1'b0;
   endtask
 
+  // GRANTs that meet FLUSH of their function: one while FLUSH is held on
+  // be_req and one at the edge FLUSH is taken. Both are dropped without a
+  // fault, move no data and their tags are freed by the walk.
+  task automatic flush_grant_case();
+    int a;
+    int b;
+    int c;
+    int start;
+    int cfs_before;
+    int passed_before;
+    int sent_before;
+    tnv_status_t stop_status;
+    stop_status = '0;
+    stop_status.dnr = 1'b1;
+    stop_status.sc = ScInternalError;
+    flush_drops = 1'b1;
+    issue_cmd(1'b1, 2000, 1'b0, a);
+    issue_cmd(1'b1, 2000, 1'b0, b);
+    issue_cmd(1'b1, 2000, 1'b0, c);
+    wait_life(a, AtBackEnd, "flush grant: first command sent");
+    wait_life(b, AtBackEnd, "flush grant: second command sent");
+    wait_life(c, AtBackEnd, "flush grant: third command sent");
+    for (int i = rsp_list.size() - 1; i >= 0; i--) begin
+      if (rsp_list[i].tag == a || rsp_list[i].tag == b || rsp_list[i].tag == c) rsp_list.delete(i);
+    end
+    @(negedge clk);
+    fn_stop[0] = 1'b1;
+    repeat (8) @(posedge clk);
+    cfs_before = cfs_seen;
+    passed_before = grants_passed;
+    sent_before = seq_sent[BeFlush];
+
+    // FLUSH held on be_req, then a GRANT while it waits
+    hold_req = 1'b1;
+    repeat (2) @(posedge clk);
+    send_seq(BeFlush, 0);
+    start = cycle;
+    while (!(be_req_valid && be_req.kind == BeFlush) && cycle - start < 50) @(posedge clk);
+    check(be_req_valid && be_req.kind == BeFlush, "flush grant: FLUSH shown");
+    send_rsp(BeGrant, 0, b, 1'b0);
+    check(seq_sent[BeFlush] == sent_before, "flush grant: FLUSH still held");
+    life[b] = AtBackEnd;
+
+    // A GRANT taken at the edge that takes FLUSH
+    @(negedge clk);
+    rsp_sync = 1'b1;
+    send_rsp(BeGrant, 0, a, 1'b0);
+    rsp_sync = 1'b0;
+    hold_req = 1'b0;
+    life[a] = AtBackEnd;
+    check(seq_sent[BeFlush] == sent_before + 1, "flush grant: FLUSH sent");
+    check(flush_cycle == grant_cycle[a], $sformatf("flush grant: FLUSH taken at %0d, GRANT at %0d",
+                                                   flush_cycle, grant_cycle[a]));
+    repeat (6) @(posedge clk);
+    check(cfs_seen == cfs_before, "flush grant: dropped GRANTs are no faults");
+    check(grants_passed == passed_before, "flush grant: dropped GRANTs not passed on");
+    check(!be_fn_xfer[0], "flush grant: dropped GRANTs owe no TRANSFER_DONE");
+
+    // The walk frees all three, and no TRANSFER_DONE follows
+    expect_free[a] = 1'b1;
+    expect_free[b] = 1'b1;
+    expect_free[c] = 1'b1;
+    free_status[a] = stop_status;
+    free_status[b] = stop_status;
+    free_status[c] = stop_status;
+    send_rsp(BeFlushDone, 0, 0, 1'b0);
+    wait_pool(a, "flush grant: walk frees the tag granted with FLUSH");
+    wait_pool(b, "flush grant: walk frees the tag granted while FLUSH waited");
+    wait_pool(c, "flush grant: walk frees the tag waiting for GRANT");
+    start = cycle;
+    while (be_fn_tags[0] && cycle - start < NumTags + 20) @(posedge clk);
+    check(!be_fn_tags[0], "flush grant: no tag held after the walk");
+    repeat (40) @(posedge clk);
+    check(td_cycle[a] < 0 && td_cycle[b] < 0, "flush grant: no TRANSFER_DONE for dropped GRANTs");
+    check(grants_passed == passed_before && cfs_seen == cfs_before, "flush grant: quiet after the walk");
+    @(negedge clk);
+    fn_stop[0]  = 1'b0;
+    flush_drops = 1'b0;
+  endtask
+
   // Response stream must stay open
   always @(posedge clk) begin
     if (rst_n && dut.enable_q && !be_rsp_ready && dut.event_count != 4) begin
@@ -1247,6 +1337,8 @@ module tb_be;
       kill_case();
       $display("tb_be: reset sequence messages at cycle %0d", cycle);
       reset_case();
+      $display("tb_be: GRANTs against FLUSH at cycle %0d", cycle);
+      flush_grant_case();
 
       directed = 1'b0;
     end
