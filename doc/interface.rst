@@ -1176,7 +1176,8 @@ sequence:
 2. at most one GRANT, only for a command that moves data (Read, Write,
    Compare, Dataset Management, or an ADMIN whose opcode bits 1:0 are 01b or
    10b),
-3. one TRANSFER_DONE if there was a GRANT,
+3. one TRANSFER_DONE if there was a GRANT, unless the GRANT met the
+   function's FLUSH and was dropped (`Function resets`_),
 4. exactly one DONE.
 
 The back end may send DONE without a GRANT, for example for a media error,
@@ -1208,7 +1209,7 @@ These back-end responses are protocol faults:
 * a FLUSH_DONE or SHUTDOWN_DONE for a function with none outstanding
 * a GRANT for a tag of a function after FLUSH was sent for it and until its
   tags are freed after FLUSH_DONE (a GRANT taken in the cycle FLUSH is taken
-  is still accepted)
+  is still accepted, and is dropped as `Function resets`_ describes)
 * a message naming a function of ``num_fn`` or more, an FN_CONFIG for a
   function whose CSTS.RDY is 1 or that is in FLR, an FN_CONFIG with
   ``valid`` 1 whose queue
@@ -1249,6 +1250,16 @@ function. Between FLUSH and FLUSH_DONE the back end may still send DONE for
 the function's tags, which frees them as usual. At FLUSH_DONE the block frees
 every tag of the function that is still waiting for a GRANT or a DONE, one tag
 a cycle, so this takes up to ``num_tags`` cycles. No CQE is written for them.
+
+A GRANT of the function that is taken from the cycle before FLUSH is first
+presented on ``be_req`` up to and including the cycle in which FLUSH is taken
+is accepted without a fault and dropped, so the tag does not become granted.
+It moves no data and gets no TRANSFER_DONE, and the tag keeps waiting for its
+GRANT until its DONE or FLUSH_DONE frees it. For example, when the back end
+holds ``be_req_ready`` low under a FLUSH and then takes FLUSH at the same edge
+as the GRANT of a Read, the Read's buffer region is never read and the walk
+after FLUSH_DONE frees its tag. A GRANT taken two cycles or more before FLUSH
+is first presented is granted as usual, and FLUSH waits for its TRANSFER_DONE.
 
 Back-end obligations
 ~~~~~~~~~~~~~~~~~~~~
