@@ -1216,6 +1216,64 @@ module tb_be;
     flush_drops = 1'b0;
   endtask
 
+  // A GRANT taken just before FLUSH reaches tnv_be is granted as usual, and
+  // FLUSH goes out only after its TRANSFER_DONE
+  task automatic flush_wait_case();
+    int d;
+    int start;
+    int sent_before;
+    int passed_before;
+    rsp_item_t item;
+    tnv_status_t stop_status;
+    stop_status = '0;
+    stop_status.dnr = 1'b1;
+    stop_status.sc = ScInternalError;
+    flush_drops = 1'b1;
+    issue_cmd(1'b1, 2000, 1'b0, d);
+    wait_life(d, AtBackEnd, "flush wait: command sent");
+    for (int i = rsp_list.size() - 1; i >= 0; i--) begin
+      if (rsp_list[i].tag == d) rsp_list.delete(i);
+    end
+    force_xd_delay[d] = 40;
+    @(negedge clk);
+    fn_stop[0] = 1'b1;
+    repeat (4) @(posedge clk);
+    sent_before = seq_sent[BeFlush];
+    passed_before = grants_passed;
+
+    item.due = cycle;
+    item.kind = BeGrant;
+    item.tag = d;
+    item.fn = '0;
+    item.payload = '0;
+    item.payload.grant.xfer_len = 32'(4096);
+    item.fault = 1'b0;
+    rsp_list.push_front(item);
+    wait_life(d, Granted, "flush wait: GRANT taken");
+    send_seq(BeFlush, 0);
+    start = cycle;
+    while (seq_sent[BeFlush] == sent_before && cycle - start < 500) @(posedge clk);
+    check(seq_sent[BeFlush] == sent_before + 1, "flush wait: FLUSH sent");
+    check(grants_passed == passed_before + 1, "flush wait: GRANT passed on");
+    check(td_cycle[d] >= 0 && td_cycle[d] < flush_cycle,
+          $sformatf("flush wait: TRANSFER_DONE at %0d, FLUSH at %0d", td_cycle[d], flush_cycle));
+
+    // A DONE already on be_rsp still frees the tag, else the walk does
+    repeat (4) @(posedge clk);
+    if (life[d] == WaitDone) begin
+      expect_free[d] = 1'b1;
+      free_status[d] = stop_status;
+    end
+    send_rsp(BeFlushDone, 0, 0, 1'b0);
+    wait_pool(d, "flush wait: tag freed");
+    start = cycle;
+    while (be_fn_tags[0] && cycle - start < NumTags + 20) @(posedge clk);
+    check(!be_fn_tags[0], "flush wait: no tag held after the walk");
+    @(negedge clk);
+    fn_stop[0]  = 1'b0;
+    flush_drops = 1'b0;
+  endtask
+
   // Response stream must stay open
   always @(posedge clk) begin
     if (rst_n && dut.enable_q && !be_rsp_ready && dut.event_count != 4) begin
@@ -1339,6 +1397,7 @@ module tb_be;
       reset_case();
       $display("tb_be: GRANTs against FLUSH at cycle %0d", cycle);
       flush_grant_case();
+      flush_wait_case();
 
       directed = 1'b0;
     end
