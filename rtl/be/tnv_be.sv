@@ -278,7 +278,6 @@ module tnv_be
       (pair_lock_q || (!seq_valid && (!td_waiting || !prefer_xdone_q)));
   assign td_pick = td_valid && out_in_ready && !pair_lock_q && (!seq_valid || seq_wait) &&
       (!be_cmd_valid || prefer_xdone_q || seq_wait);
-
   assign release_pick = td_pick && release_valid;
   assign kill_td_pick = td_pick && !release_valid && kill_td_valid;
   assign xd_pick = td_pick && !release_valid && !kill_td_valid;

@@ -249,7 +249,7 @@ module tnv_be_flush
   end
 
   assign xfer_owed_all = 32'(xfer_owed);
-  assign closing_all = 32'(closing_q);
+  assign closing_all   = 32'(closing_q);
 
   a_flush_after_transfers :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -104,12 +104,12 @@ module tnv_be_post
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grant_s1_q <= 1'b0;
-      done_s1_q  <= 1'b0;
+      done_s1_q <= 1'b0;
       flushing_q <= '0;
       shut_q <= '0;
     end else begin
       grant_s1_q <= rsp_grant;
-      done_s1_q  <= rsp_done;
+      done_s1_q <= rsp_done;
       flushing_q <= flushing;
       shut_q <= flushing | closing;
     end

@@ -583,7 +583,8 @@ module tb_be;
         end
         be_rsp_valid <= 1'b0;
       end
-      if (!(be_rsp_valid && !be_rsp_ready) && !hold_rsp && (rsp_sync || $urandom_range(0, 1) != 0)) begin
+      if (!(be_rsp_valid && !be_rsp_ready) && !hold_rsp &&
+          (rsp_sync || $urandom_range(0, 1) != 0)) begin
         int idx;
         idx = -1;
         for (int i = 0; i < rsp_list.size(); i++) begin
@@ -1210,7 +1211,8 @@ module tb_be;
     check(!be_fn_tags[0], "flush grant: no tag held after the walk");
     repeat (40) @(posedge clk);
     check(td_cycle[a] < 0 && td_cycle[b] < 0, "flush grant: no TRANSFER_DONE for dropped GRANTs");
-    check(grants_passed == passed_before && cfs_seen == cfs_before, "flush grant: quiet after the walk");
+    check(grants_passed == passed_before && cfs_seen == cfs_before,
+          "flush grant: quiet after the walk");
     @(negedge clk);
     fn_stop[0]  = 1'b0;
     flush_drops = 1'b0;
