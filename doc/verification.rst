@@ -80,8 +80,11 @@ Unit testbenches
      - 3,000 commands with injected protocol faults of every kind, tags at
        the limit, fused pairs in every order, transfer ends buffered while
        ``be_req`` is held, kills in every tag state, a stopped function with
-       FLUSH, the tag walk, SHUTDOWN and FLR messages, FN_CONFIG while ready
-       (dropped before it reaches ``tnv_fn``), reset in traffic, and in the
+       FLUSH, GRANTs taken while FLUSH is held and at the edge that takes it
+       (dropped), a GRANT just before FLUSH (FLUSH waits for its
+       TRANSFER_DONE), the tag walk, SHUTDOWN and FLR messages, FN_CONFIG
+       while ready (dropped before it reaches ``tnv_fn``), reset in traffic,
+       and in the
        enterprise variant a second function running while the first is
        stopped
    * - ``tnv_dptr``
