@@ -28,12 +28,6 @@ figure names the make target that measured it.
    pi_read_fail_strobes only, or with ``+host_write_exact``.", "The parked
    Write stay listed below pads a burst with empty strobes, and the whole
    suite was not run with the check on.", ""
-   "failing test", "flush_grant_same_edge fails on both builds. A GRANT taken
-   at the edge that takes FLUSH hangs the controller reset.", "The GRANT is
-   accepted and its tag is not freed at FLUSH_DONE. The tag's buffer is read
-   18 cycles (client) or 21 cycles (enterprise) after FLUSH_DONE, its
-   TRANSFER_DONE follows, and CSTS.RDY stays set.", "RDY still 1 at 2,998
-   cycles after FLUSH_DONE, bound 435 and 1,203 (flush_grant_same_edge)"
    "unmet check", "Planted P12 (the in-flight count without its CONSUMEs) is
    not caught by delete_consume_busy.", "The test does not reach a Delete that
    could finish with a CONSUME still pending. P13 and P14 catch the rule in ``unit_cmd`` and
