@@ -504,6 +504,8 @@ module tnv_dma_b2h
 
   assign al_ready = beat_take;
   assign w_valid = al_valid && to_host && !finish_wait;
+  // Beats of a walk that failed a block go on without strobes. The burst
+  // buffer of the write engine counts them and cuts them from their bursts.
   assign w = '{data: al_beat.data, strb: walk_masked[al_beat.walk] ? '0 : al_beat.strb};
   assign rob_ready = beat_take && to_compare;
 

@@ -100,6 +100,7 @@ module tnv_dma_wr
   logic mv_head_ready;
   dma_hwr_burst_t mv_head;
   logic mv_head_drop;
+  logic mv_head_discard;
   logic mv_beat_valid;
   logic mv_beat_ready;
   dma_wbeat_t mv_beat;
@@ -122,6 +123,7 @@ module tnv_dma_wr
       .out_aw_ready(mv_head_ready),
       .out_aw(mv_head),
       .out_drop(mv_head_drop),
+      .out_discard(mv_head_discard),
       .out_w_valid(mv_beat_valid),
       .out_w_ready(mv_beat_ready),
       .out_w(mv_beat),
@@ -419,7 +421,8 @@ module tnv_dma_wr
     end
   end
 
-  // Writes of each function from their intake until their response retires
+  // Writes of each function from their intake until their response retires,
+  // or until the burst buffer discards a burst that kept no beat
   logic [CountW-1:0] fn_writes_q[NumFn];
 
   /* verilator lint_off UNUSEDSIGNAL */  // the client build has one function and ignores fn
@@ -435,7 +438,8 @@ module tnv_dma_wr
       for (int unsigned f = 0; f < NumFn; f++) begin
         fn_writes_q[f] <= fn_writes_q[f] + CountW'(pick_entry && fn_match(hwr_req.fn, f)) +
             CountW'(mv_take && fn_match(mv_aw.fn, f)) -
-            CountW'(retire && border_head.kind != KindToken && fn_match(border_head.fn, f));
+            CountW'(retire && border_head.kind != KindToken && fn_match(border_head.fn, f)) -
+            CountW'(mv_head_discard && fn_match(mv_head.fn, f));
       end
     end
   end
@@ -551,6 +555,8 @@ module tnv_dma_wr
   a_entry_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
       hwr_valid |-> (hwr_req.msi ? hwr_req.addr[1:0] == '0 : hwr_req.addr[3:0] == '0));
+  a_w_has_byte :
+  assert property (@(posedge clk) disable iff (!rst_n) host_req.w_valid |-> host_req.w.strb != '0);
   a_mover_burst_4k :
   assert property (@(posedge clk) disable iff (!rst_n)
       mv_aw_valid && !mv_aw.token |-> 32'(mv_aw.addr[11:6]) + 32'(mv_aw.last_beat) < 64);

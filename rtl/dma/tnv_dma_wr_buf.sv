@@ -3,7 +3,9 @@
 // W beats are collected in a RAM of two whole bursts. A burst is offered to the
 // engine only once its last beat is in, so its AW never goes out ahead of data
 // that may be slow to come, and a token is offered as soon as it is at the head.
-// The beats leave in the same order through a short queue of registered reads.
+// A mover beat without a strobe is counted but not kept, and the burst goes out
+// cut to its kept beats, or not at all when it kept none. The beats leave in the
+// same order through a short queue of registered reads.
 module tnv_dma_wr_buf
   import tnv_pkg::*;
   import tnv_dma_pkg::*;
@@ -21,6 +23,7 @@ module tnv_dma_wr_buf
     input logic out_aw_ready,
     output dma_hwr_burst_t out_aw,
     output logic out_drop,
+    output logic out_discard,
     output logic out_w_valid,
     input logic out_w_ready,
     output dma_wbeat_t out_w,
@@ -100,39 +103,68 @@ module tnv_dma_wr_buf
   logic [PtrW-1:0] used;
   logic [BurstLenW-1:0] fill_beat;
   logic fill_take;
+  logic fill_keep;
   logic fill_last;
+  logic [BurstLenW:0] kept_q;
+  logic [BurstLenW:0] kept_total;
   logic [ItemCountW-1:0] full_bursts;
   logic burst_out;
 
   assign used = wr_ptr - rd_ptr;
   assign in_w_ready = len_valid && (used != PtrW'(BufBeats));
   assign fill_take = in_w_valid && in_w_ready;
+  assign fill_keep = fill_take && (in_w.strb != '0);
   assign fill_last = (fill_beat == len_head);
   assign len_pop = fill_take && fill_last;
+  assign kept_total = kept_q + (BurstLenW + 1)'(fill_keep);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr <= '0;
       fill_beat <= '0;
+      kept_q <= '0;
     end else if (fill_take) begin
-      wr_ptr <= wr_ptr + 1'b1;
+      if (fill_keep) wr_ptr <= wr_ptr + 1'b1;
       fill_beat <= fill_last ? '0 : fill_beat + 1'b1;
+      kept_q <= fill_last ? '0 : kept_total;
     end
   end
 
-  // Offer
-  assign out_aw_valid = item_valid && (item_head.aw.token || (full_bursts != '0));
-  assign out_aw = item_head.aw;
+  // Kept beats of each full burst
+  logic [BurstLenW:0] kept_head;
+  logic kept_room;
+  logic kept_valid;
+  logic kept_none;
+  logic discard;
+
+  tnv_fifo #(
+      .data_t(logic [BurstLenW:0]),
+      .Depth (ItemDepth)
+  ) u_kept (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(1'b0),
+      .in_valid(len_pop),
+      .in_ready(kept_room),
+      .in_data(kept_total),
+      .out_valid(kept_valid),
+      .out_ready(burst_out),
+      .out_data(kept_head),
+      .count(full_bursts)
+  );
+
+  // Offer. A burst that kept no beat leaves without an AW.
+  assign kept_none = (kept_head == '0);
+  assign discard = item_valid && !item_head.aw.token && kept_valid && kept_none;
+  assign out_aw_valid = item_valid && (item_head.aw.token || (kept_valid && !kept_none));
   assign out_drop = item_head.drop;
-  assign item_pop = out_aw_valid && out_aw_ready;
+  assign out_discard = discard;
+  assign item_pop = (out_aw_valid && out_aw_ready) || discard;
   assign burst_out = item_pop && !item_head.aw.token;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      full_bursts <= '0;
-    end else begin
-      full_bursts <= full_bursts + ItemCountW'(len_pop) - ItemCountW'(burst_out);
-    end
+  always_comb begin
+    out_aw = item_head.aw;
+    if (!item_head.aw.token) out_aw.last_beat = BurstLenW'(kept_head - 1'b1);
   end
 
   // Drain through registered reads
@@ -163,7 +195,7 @@ module tnv_dma_wr_buf
       .re(ram_read),
       .raddr(rd_ptr[AddrW-1:0]),
       .rdata(ram_rdata),
-      .we(fill_take),
+      .we(fill_keep),
       .waddr(wr_ptr[AddrW-1:0]),
       .wdata(in_w)
   );
@@ -199,6 +231,15 @@ module tnv_dma_wr_buf
       out_aw_valid && !out_aw_ready |=> out_aw_valid && $stable(
       out_aw
   ));
+  a_kept_room :
+  assert property (@(posedge clk) disable iff (!rst_n) len_pop |-> kept_room);
+  // Strobes are only ever cleared from some beat of a transfer on, so the
+  // kept beats are the burst's first ones
+  a_kept_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_keep |-> kept_q == (BurstLenW + 1)'(fill_beat));
+  a_out_beat_has_byte :
+  assert property (@(posedge clk) disable iff (!rst_n) out_w_valid |-> out_w.strb != '0);
   a_in_aw_burst_4k :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_aw_valid && !in_aw.token |-> 32'(in_aw.addr[11:6]) + 32'(in_aw.last_beat) < 64);
