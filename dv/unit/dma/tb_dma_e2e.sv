@@ -499,7 +499,8 @@ module tb_dma_e2e
   // Build a walk and its expected outcome
   function automatic Walk make_walk(input tnv_dir_e dir, input bit prp, input int unsigned len,
                                     input bit walk_error, input bit mismatch,
-                                    input logic [FnW-1:0] fn, input bit page_aligned = 1'b0);
+                                    input logic [FnW-1:0] fn, input bit page_aligned = 1'b0,
+                                    input int first_offset = -1);
     Walk w;
     logic [63:0] cursor;
     int unsigned left;
@@ -527,7 +528,9 @@ module tb_dma_e2e
       s.bucket = 1'b0;
       s.meta = 1'b0;
       if (prp) begin
-        s.addr = (w.segs.size() == 0 && !page_aligned) ? cursor + 64'(4 * ($urandom % 1024)) : cursor;
+        if (w.segs.size() != 0 || page_aligned) s.addr = cursor;
+        else if (first_offset >= 0) s.addr = cursor + 64'(first_offset);
+        else s.addr = cursor + 64'(4 * ($urandom % 1024));
         s.len = 4096 - int'(s.addr[11:0]);
         cursor = {s.addr[63:12] + 52'(1 + $urandom % 3), 12'b0};
       end else begin
@@ -1594,8 +1597,10 @@ module tb_dma_e2e
     int fail_block;
   } pi_read_t;
 
+  // A first_offset places PRP1 at that offset in its page and leaves no
+  // block unchecked
   function automatic Walk pi_read_walk(input pi_case_t c, input bit prp, output pi_read_t r,
-                                       input tnv_dir_e dir = DirB2H);
+                                       input tnv_dir_e dir = DirB2H, input int first_offset = -1);
     Walk w;
     int unsigned bs;
     bit hidden;
@@ -1616,7 +1621,7 @@ module tb_dma_e2e
     ilbrt = $urandom;
     lbat = $urandom;
     lbatm = ($urandom % 2) ? 16'hFFFF : 16'($urandom);
-    w = make_walk(dir, prp, host_len, 1'b0, 1'b0, 0);
+    w = make_walk(dir, prp, host_len, 1'b0, 1'b0, 0, 1'b0, first_offset);
     w.xfer.meta_len = hidden ? '0 : LenW'(c.blocks * c.ms);
     w.xfer.pi.lbaf.lbads = c.big ? 4'd12 : 4'd9;
     w.xfer.pi.lbaf.ms = 5'(c.ms);
@@ -1654,7 +1659,7 @@ module tb_dma_e2e
       app = (16'($urandom) & ~lbatm) | (lbat & lbatm);
       if (app == 16'hFFFF) app = 16'hFFFE;
       ref_tag = (c.pi_type == 3) ? 32'($urandom) : want_ref;
-      escaped = ($urandom % 8 == 0);
+      escaped = (first_offset < 0) && ($urandom % 8 == 0);
       if (escaped) begin
         app = 16'hFFFF;
         if (c.pi_type == 3) ref_tag = 32'hFFFF_FFFF;
@@ -1982,6 +1987,7 @@ module tb_dma_e2e
 
 `include "tb_dma_pi_sep.svh"
 `include "tb_dma_pi_cut.svh"
+`include "tb_dma_pi_stop.svh"
 
   initial begin
     finished = 1'b0;
@@ -2016,6 +2022,7 @@ module tb_dma_e2e
       test_pi_read("protection information on Reads", 60, 1'b0, 1'b0);
       test_pi_read("protection information errors on Reads", 60, 1'b1, 1'b0);
       test_pi_read("protection information on parked Reads", 60, 1'b1, 1'b1);
+      test_pi_read_stop("protected Reads that fail a block mid-burst");
       test_pi_compare("protection information on Compares", 60);
       test_pi_plain_read("protected and plain Reads in turn", 60, 1'b0);
       test_pi_plain_read("protected and plain Reads at segments", 60, 1'b1);
@@ -2056,6 +2063,7 @@ module tb_dma_e2e
     test_pi_read("protection information on Reads", 60, 1'b0, 1'b0);
     test_pi_read("protection information errors on Reads", 60, 1'b1, 1'b0);
     test_pi_read("protection information on parked Reads", 60, 1'b1, 1'b1);
+    test_pi_read_stop("protected Reads that fail a block mid-burst");
     test_pi_compare("protection information on Compares", 60);
     test_pi_plain_read("protected and plain Reads in turn", 60, 1'b0);
     test_pi_plain_read("protected and plain Reads at segments", 60, 1'b1);

@@ -30,6 +30,7 @@ module tb_dma_host
   endfunction
   int unsigned ar_count;
   int unsigned aw_count;
+  int unsigned empty_beats;
   int unsigned r_beats;
   // Reorder buffer bank of the next read's first beat, counted as the read
   // engine counts it from the beats of every read before it. Steering sends
@@ -74,6 +75,7 @@ module tb_dma_host
       cycle <= 0;
       ar_count <= 0;
       aw_count <= 0;
+      empty_beats = 0;
       r_beats <= 0;
       issued_beats = 0;
       r_held = 0;
@@ -169,6 +171,7 @@ module tb_dma_host
         if (req.aw.size != 3'd6 || req.aw.burst != AxiBurstIncr) fail("host: bad AW size or burst");
         if (int'(req.aw.addr[11:6]) + int'(req.aw.len) > 63) fail("host: AW crosses 4 KiB");
         w.addr  = {req.aw.addr[63:6], 6'b0};
+        w.lane  = req.aw.addr[5:0];
         w.beats = int'(req.aw.len) + 1;
         w.taken = 0;
         writes.push_back(w);
@@ -182,6 +185,22 @@ module tb_dma_host
         end else begin
           logic [63:0] line;
           line = writes[0].addr + 64'(64 * writes[0].taken);
+          // Every beat writes a byte, and the first byte is the AW's address
+          if (req.w.strb == '0) begin
+            empty_beats++;
+            fail($sformatf(
+                 "host: beat %0d of the burst at %h has no strobe",
+                 writes[0].taken,
+                 writes[0].addr + 64'(writes[0].lane)
+                 ));
+          end
+          if (writes[0].taken == 0 && (!req.w.strb[writes[0].lane] ||
+                                       (req.w.strb & ((64'd1 << writes[0].lane) - 1)) != '0)) begin
+            fail($sformatf(
+                 "host: first byte of the burst at %h is not its AW address",
+                 writes[0].addr + 64'(writes[0].lane)
+                 ));
+          end
           for (int i = 0; i < 64; i++) if (req.w.strb[i]) wmem[line+64'(i)] = req.w.data[8*i+:8];
           if (req.w.strb != 0 && write_resp(line) != AxiRespOkay) write_status = write_resp(line);
           writes[0].taken++;

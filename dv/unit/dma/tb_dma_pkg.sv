@@ -14,6 +14,7 @@ package tb_dma_pkg;
 
   typedef struct {
     logic [63:0] addr;
+    logic [5:0] lane;
     int unsigned beats;
     int unsigned taken;
   } write_t;

@@ -123,6 +123,7 @@ module tb_dma_wr
             if (host_req.w.strb[i]) mem[line+64'(i)] = host_req.w.data[8*i+:8];
           end
           check(host_req.w.last == (w_beat + 1 == aws[0].beats), "W last out of place");
+          check(host_req.w.strb != '0, "W beat without a strobe");
           if (w_beat + 1 == aws[0].beats) begin
             void'(aws.pop_front());
             b_due.push_back(cycle + longint'(b_delay));
@@ -160,10 +161,11 @@ module tb_dma_wr
   end
 
   // Mover burst of beats from addr, gap idle cycles between its beats. The
-  // AW goes first, as the mover sends it.
+  // AW goes first, as the mover sends it. Beats from keep on carry no strobe,
+  // as those of a walk that failed a block.
 
   task automatic send_burst(input logic [63:0] addr, input int unsigned beats,
-                            input int unsigned gap);
+                            input int unsigned gap, input int unsigned keep = 64);
     @(posedge clk);
     #1;
     mv_aw = '0;
@@ -177,8 +179,11 @@ module tb_dma_wr
     for (int unsigned b = 0; b < beats; b++) begin
       repeat (gap) @(posedge clk);
       #1;
-      for (int i = 0; i < StrbW; i++) mv_w.data[8*i+:8] = burst_byte(addr + 64'(64 * b + i));
-      mv_w.strb  = '1;
+      for (int i = 0; i < StrbW; i++) begin
+        mv_w.data[8*i+:8] = burst_byte({addr[63:6], 6'd0} + 64'(64 * b + i));
+      end
+      mv_w.strb = (b == 0) ? ({StrbW{1'b1}} << addr[5:0]) : '1;
+      if (b >= keep) mv_w.strb = '0;
       mv_w_valid = 1'b1;
       do @(posedge clk); while (!mv_w_ready);
       beats_given++;
@@ -368,6 +373,47 @@ module tb_dma_wr
     finish_test("burst taken under its gate", e0);
   endtask
 
+  // Bursts whose last beats carry no strobe. The first goes out cut to its
+  // four kept beats, the second kept none and never reaches the bus, and
+  // the third is whole. The transfer end and the function count must not
+  // wait on the burst that was left out.
+  task automatic test_burst_cut();
+    int unsigned e0;
+    int unsigned bad;
+    int unsigned stray;
+    logic [63:0] first;
+    logic [63:0] third;
+    e0 = errors;
+    reset_env();
+    first = BurstBase + 64'h20;
+    third = BurstBase + 64'h2000;
+    send_burst(first, 10, 2, 4);
+    send_burst(BurstBase + 64'h1000, 6, 0, 0);
+    send_burst(third, 3, 1);
+    send_token(TagW'(5));
+    wait_idle("cut bursts");
+    check(bus_aws == 2, $sformatf("%0d AWs on the bus, 2 expected", bus_aws));
+    check(bus_aws == 2 && aw_addr_seen[0] == first && aw_addr_seen[1] == third,
+          "AW addresses are not the first bytes of the kept bursts");
+    bad   = 0;
+    stray = 0;
+    foreach (mem[a]) begin
+      if (a >= first && a < BurstBase + 64'(64 * 4)) begin
+        if (mem[a] != burst_byte(a)) bad++;
+      end else if (a >= third && a < third + 64'(64 * 3)) begin
+        if (mem[a] != burst_byte(a)) bad++;
+      end else begin
+        stray++;
+      end
+    end
+    check(bad == 0 && mem.size() == 64 * 4 - 32 + 64 * 3, $sformatf(
+          "%0d host bytes written, %0d wrong", mem.size(), bad));
+    check(stray == 0, $sformatf("%0d host bytes written outside the kept beats", stray));
+    check(dones.size() == 1 && dones[0].tag == TagW'(5) && status_ok(dones[0].status),
+          "transfer end missing or failed");
+    finish_test("bursts cut to their kept beats", e0);
+  endtask
+
   initial begin
     finished = 1'b0;
     passed = 0;
@@ -387,6 +433,7 @@ module tb_dma_wr
     test_entry_passes_slow_burst();
     test_b_behind_held_token();
     test_gate_at_intake();
+    test_burst_cut();
     finished = 1'b1;
   end
 
