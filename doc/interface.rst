@@ -1020,8 +1020,10 @@ Writes
 
 Every host write uses ID 0, ``aw.size`` 6 and INCR bursts, with ``aw.addr``
 the address of the first byte written, ``aw.len`` the number of 64-byte lines
-touched minus one, and ``w.strb`` set for exactly the bytes written. Payload
-writes are split so that no burst crosses a 4 KiB boundary (at most 64
+touched minus one, and ``w.strb`` set for exactly the bytes written, so
+every beat writes at least one byte. A Read that stops writing part way, as
+one that fails a PI check does, ends its last burst at the last line it
+writes and raises no burst after it. Payload writes are split so that no burst crosses a 4 KiB boundary (at most 64
 beats). A CQE is one beat of 16 bytes at a 16-byte aligned address. An MSI-X
 message is one beat of 4 bytes (the message data) at the entry's message
 address. The W beats of each burst follow the AWs in order, and the block may

@@ -482,6 +482,18 @@ burst. An entry sent meanwhile is answered 14 cycles later in ``unit_dma``, and
 abort_busy_targets measures 73 cycles (51 on the enterprise build) from an
 Abort's SQE to its CQE beside such a Read (``make test``).
 
+The mover cuts its bursts from the segment ahead of the data, so it cannot
+shorten a burst that it has already announced. A beat without a strobe, as
+the mover sends for a walk that has failed a PI check, is therefore counted
+by the burst buffer towards its burst's end but not written to the RAM. The
+burst then goes out with ``aw.len`` cut to the beats it kept, which are
+always its first ones, and a burst that kept no beat is dropped with no AW
+and leaves ``dma_fn_busy`` at once. For example, a Read of 16 extended
+blocks of 512 + 8 bytes with PRP1 at offset 45Ch whose block 1 fails sends a
+first burst of 47 beats from the mover. The host sees only the first beats
+of that burst, those sent before the failure stopped the walk's writes, and
+no later burst of that Read.
+
 Bursts and tokens leave the burst buffer in the order the mover sent them, and
 a token is offered as soon as every burst before it has gone. The engine
 takes turns between the mover's next item and the next entry when both wait.
@@ -794,7 +806,8 @@ are dropped. The buffer beats of a plain segment that follows a protected
 one wait at the stage until the unit has passed the protected segment's last
 host beat, which holds up the buffer's read data for the unit's latency at
 every such change. A failing block stops the walk's host writes (their
-strobes are cleared) from one cycle after ``fail``, and the transfer end
+strobes are cleared, and the burst buffer leaves those beats out) from one
+cycle after ``fail``, and the transfer end
 waits for the result of the walk's last block. The metadata segments of a
 separate format come after every data segment of the walk, so once a block
 has failed their writes are cleared as well, those of the blocks before it

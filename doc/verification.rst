@@ -97,12 +97,17 @@ Unit testbenches
        application tag and reference tag misses on the first, a middle and
        the last block, in turn, parked and with bit buckets, and protected
        Writes of 512-byte extended blocks whose walk ends with an error
-       segment part way.
+       segment part way. Protected Reads of 16 extended 512 + 8 blocks with
+       PRP1 at 45Ch whose blocks 0, 1, 3, 6 or 15 fail, where the host model
+       fails any beat without a strobe and any burst whose first byte is not
+       its AW address (this host check is on in every case).
        The host write engine alone: an entry sent beside a burst whose beats
        come one in 33 cycles (answered within 100 cycles, and the burst's AW
        only after its last beat), 30 entries whose B responses come while a
-       transfer end ahead of them is held, and a burst taken under its gate
-       whose gate falls before its last beat. The banked reorder buffer:
+       transfer end ahead of them is held, a burst taken under its gate
+       whose gate falls before its last beat, and bursts whose last beats or
+       all beats carry no strobe, which must reach the bus cut to their kept
+       beats or not at all. The banked reorder buffer:
 
        * a bank conflict on every cycle, with data and error bits checked;
        * R held by the engine, at most two cycles in a row;
