@@ -238,6 +238,9 @@ module tnv_dma_wr_buf
   a_kept_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_keep |-> kept_q == (BurstLenW + 1)'(fill_beat));
+  a_out_burst_cut :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_aw_valid && !out_aw.token |-> 32'(kept_head) <= 32'(item_head.aw.last_beat) + 1);
   a_out_beat_has_byte :
   assert property (@(posedge clk) disable iff (!rst_n) out_w_valid |-> out_w.strb != '0);
   a_in_aw_burst_4k :
