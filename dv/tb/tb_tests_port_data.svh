@@ -28,8 +28,12 @@
     knobs.buf_write_err_fn = err_fn;
   endfunction
 
+  // Writes sent by function 0 and by function 1, members because forked tasks fill them
+  tb_cmd data_sent0[$];
+  tb_cmd data_sent1[$];
+
   // Writes of 1 to 16 blocks with valid PI on LBAs of their own, taking turns on SQs 1 and 2 of h
-  task buf_error_writes(tb_host h, int nsid, longint unsigned base_lba, int count, ref tb_cmd sent[$]);
+  task buf_error_writes(tb_host h, int nsid, longint unsigned base_lba, int count);
     for (int i = 0; i < count; i++) begin
       int unsigned nlb = $urandom_range(1, 16);
       tb_cmd c = pi_cmd(tnv_pkg::OpcWrite, nsid, base_lba + 16 * i, nlb, 0, 3'b111, $urandom_range(0, 2),
@@ -37,7 +41,8 @@
       c.name = $sformatf("pi_write/fn%0d/ns%0d", h.fn, nsid);
       foreach (c.region_ids[k]) regions.by_id[c.region_ids[k]].fn = h.fn;
       void'(expect_sc(c, tnv_pkg::SctGeneric, tnv_pkg::ScSuccess, "write with valid PI"));
-      sent.push_back(c);
+      if (h.fn == 0) data_sent0.push_back(c);
+      else data_sent1.push_back(c);
       h.submit(c, 1 + i % 2);
     end
   endtask
@@ -71,17 +76,16 @@
   // blocks and 512 + 16 separate metadata, with PRPs and SGLs on two SQs
   task t_pi_buf_write_errors();
     int nsids[3] = '{19, 15, 13};
-    tb_cmd sent[$];
     tb_pi::cross_every = 32;
     buf_error_knobs(-1, 8);
     start();
     io_queues(2, 32, 32);
     pi_namespaces();
     foreach (nsids[n]) begin
-      sent.delete();
-      buf_error_writes(host, nsids[n], 70000 + 2000 * n, 70, sent);
+      data_sent0.delete();
+      buf_error_writes(host, nsids[n], 70000 + 2000 * n, 70);
       host.wait_idle();
-      buf_error_tally($sformatf("namespace %0d", nsids[n]), sent, 1);
+      buf_error_tally($sformatf("namespace %0d", nsids[n]), data_sent0, 1);
     end
     note($sformatf("buffer write bursts answered SLVERR: %0d on data, %0d on metadata", buf_err_data_bursts,
                    buf_err_meta_bursts));
@@ -95,7 +99,6 @@
   task t_pi_buf_write_errors_fn();
     int nsids[2] = '{15, 19};
     tb_host h1;
-    tb_cmd sent0[$], sent1[$];
     tb_pi::cross_every = 32;
     buf_error_knobs(1, 20);
     start();
@@ -105,20 +108,20 @@
     fn_pair(h1, 1, 32, 1);
     fn_pair(h1, 2, 32, 2);
     foreach (nsids[n]) begin
-      sent0.delete();
-      sent1.delete();
+      data_sent0.delete();
+      data_sent1.delete();
       fork
-        buf_error_writes(host, nsids[n], 90000 + 4000 * n, 60, sent0);
-        buf_error_writes(h1, nsids[n], 92000 + 4000 * n, 60, sent1);
+        buf_error_writes(host, nsids[n], 90000 + 4000 * n, 60);
+        buf_error_writes(h1, nsids[n], 92000 + 4000 * n, 60);
       join
       host.wait_idle();
       h1.wait_idle();
-      buf_error_tally($sformatf("namespace %0d function 0", nsids[n]), sent0, 0);
-      buf_error_tally($sformatf("namespace %0d function 1", nsids[n]), sent1, 1);
+      buf_error_tally($sformatf("namespace %0d function 0", nsids[n]), data_sent0, 0);
+      buf_error_tally($sformatf("namespace %0d function 1", nsids[n]), data_sent1, 1);
+      foreach (data_sent0[i])
+        check(!buf_write_error_hit.exists(data_sent0[i].serial),
+              $sformatf("%s: drew a buffer write error meant for function 1 alone", data_sent0[i].describe()));
     end
-    foreach (sent0[i])
-      check(!buf_write_error_hit.exists(sent0[i].serial),
-            $sformatf("%s: drew a buffer write error meant for function 1 alone", sent0[i].describe()));
     finish_checks();
   endtask
 
