@@ -30,10 +30,10 @@ figure names the make target that measured it.
    "weakness", "The check that every host write burst starts at its first
    written byte and writes a byte in every beat runs in
    pi_read_fail_strobes only, or with ``+host_write_exact``.", "With it on,
-   pi_formats_enterprise fails 61 of these checks, and the parked Write stay
-   listed below pads a burst with empty strobes too. The whole suite was not
-   run with the check on.", "rw_prp_sizes, random_mix, sgl_mover_park,
-   random_mix_pi and pi_full_beats pass with it (``make test`` runs)"
+   pi_formats_enterprise fails 61 of these checks on protected Reads, and the
+   whole suite was not run with the check on.", "rw_prp_sizes, random_mix,
+   sgl_mover_park, random_mix_pi and pi_full_beats pass with it (``make test``
+   runs)"
    "unmet check", "Planted P12 (the in-flight count without its CONSUMEs) is
    not caught by delete_consume_busy.", "The test does not reach a Delete that
    could finish with a CONSUME still pending. P13 and P14 catch the rule in ``unit_cmd`` and
