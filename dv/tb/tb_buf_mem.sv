@@ -16,6 +16,7 @@ module tb_buf_mem
     int unsigned done;
     longint unsigned at;
     logic [1:0] resp;
+    int unsigned empty;
   endclass
 
   buf_burst reads[$];
@@ -72,7 +73,12 @@ module tb_buf_mem
     check(wb.last == (b.done + 1 == b.beats), $sformatf("buffer W last %0d on beat %0d of %0d", wb.last,
                                                         b.done, b.beats));
     if (b.resp == AxiRespOkay) buf_mem.write_line(line, wb.data, wb.strb);
+    if (knobs.buf_write_exact && wb.strb == 0) b.empty++;
     b.done++;
+    if (knobs.buf_write_exact && b.done == b.beats)
+      check(b.empty == 0, $sformatf("buffer write burst at %h len %0d (tag %0d): %0d of its %0d beats have no strobe%s",
+                                    b.addr, b.beats - 1, tag_of(b.addr), b.empty, b.beats,
+                                    wb.strb == 0 ? ", the last among them" : ""));
     if (b.done == b.beats) begin
       b.at = now() + 2;
       b_queue.push_back(b);

@@ -58,6 +58,8 @@ class tb_knobs;
   // function's transfers when buf_write_err_fn is not negative
   int unsigned buf_write_err_pct = 0;
   int buf_write_err_fn = -1;
+  // every buffer write burst has a byte in every beat
+  bit buf_write_exact = 0;
 
   // back end
   int unsigned be_latency = 200;
