@@ -3,7 +3,8 @@
   task run_port_data(string name, output bit found);
     found = 1;
     case (name)
-      "pi_buf_write_errors", "pi_buf_write_errors_fn", "pi_pract_mdts", "pi_read_fail_strobes": begin
+      "pi_buf_write_errors", "pi_buf_write_errors_fn", "pi_pract_mdts", "pi_read_fail_strobes",
+      "pi_write_park_strobes": begin
         if (!TbEnterprise) begin
           fail($sformatf("%s needs protection information, which only the enterprise build has", name));
           return;
@@ -12,6 +13,7 @@
           "pi_buf_write_errors": t_pi_buf_write_errors();
           "pi_buf_write_errors_fn": t_pi_buf_write_errors_fn();
           "pi_pract_mdts": t_pi_pract_mdts();
+          "pi_write_park_strobes": t_pi_write_park_strobes();
           default: t_pi_read_fail_strobes();
         endcase
       end
@@ -199,5 +201,74 @@
       end
     end
     note($sformatf("host write beats checked for their strobes: %0d", host_w_beats));
+    finish_checks();
+  endtask
+
+  // Buffer write bursts of protected Writes whose walks park
+
+  // A Write with valid PI whose host stream is cut into SGL data blocks of seg_len bytes, one per
+  // segment, so the walk waits for a descriptor read between blocks
+  function tb_cmd pi_chained_write(int nsid, longint unsigned lba, int unsigned nlb, longint unsigned seg_len);
+    tb_cmd c = new("pi_write_chained");
+    byte unsigned hs[], hm[];
+    tb_sgl_desc_t items[$];
+    int unsigned per_seg[$];
+    longint unsigned left;
+    c.sqe.opc = tnv_pkg::OpcWrite;
+    c.sqe.nsid = nsid;
+    c.sqe.cdw10 = lba[31:0];
+    c.sqe.cdw11 = lba[63:32];
+    c.sqe.cdw12 = nlb - 1;
+    tb_pi::good_fields(c, 0, 3'b111);
+    c.pi = tb_pi::info(c);
+    tb_pi::make_write_stream(c, hs, hm);
+    left = c.pi.host_len();
+    while (left != 0) begin
+      longint unsigned len = left < seg_len ? left : seg_len;
+      items.push_back(tb_sgl::data_block(len));
+      per_seg.push_back(1);
+      left -= len;
+    end
+    tb_sgl::attach(c, tb_sgl::lay_out(items, per_seg), 0);
+    c.wdata = hs;
+    if (c.pi.sep_meta_len() != 0) begin
+      tb_sgl::attach_meta(c, tb_sgl::meta_buffer(c.pi.sep_meta_len()));
+      c.meta_wdata = hm;
+    end
+    pi_write_host(c);
+    tb_pi::predict(c);
+    return c;
+  endfunction
+
+  // Protected Writes on SGLs of one 132-byte data block per segment beside Writes on PRPs, on 512 + 8
+  // and 512 + 16 extended and 512 + 16 separate blocks, with a slow host, so that walks park between
+  // segments. Every buffer write burst must write a byte in every beat.
+  task t_pi_write_park_strobes();
+    int nsids[3] = '{19, 15, 13};
+    tb_cmd sent[$];
+    int unsigned done_ok = 0;
+    tb_pi::cross_every = 32;
+    knobs.buf_write_exact = 1;
+    knobs.host_latency = 250;
+    knobs.host_jitter = 100;
+    start();
+    io_queues(4, 32, 32);
+    pi_namespaces();
+    foreach (nsids[n]) begin
+      for (int i = 0; i < 8; i++) begin
+        longint unsigned lba = 150000 + 2000 * n + 16 * i;
+        tb_cmd c;
+        if (i % 4 == 3) c = pi_cmd(tnv_pkg::OpcWrite, nsids[n], lba, $urandom_range(4, 16), 0, 3'b111, 0,
+                                   4 * $urandom_range(0, 1023));
+        else c = pi_chained_write(nsids[n], lba, $urandom_range(4, 8), 132);
+        void'(expect_sc(c, tnv_pkg::SctGeneric, tnv_pkg::ScSuccess, "write with valid PI"));
+        sent.push_back(c);
+        host.submit(c, 1 + i % 4);
+      end
+    end
+    host.wait_idle();
+    foreach (sent[i]) if (sent[i].done && sent[i].succeeded()) done_ok++;
+    note($sformatf("%0d of %0d protected Writes succeeded, %0d buffer write beats checked for their strobes", done_ok,
+                   sent.size(), buf_w_beats));
     finish_checks();
   endtask
