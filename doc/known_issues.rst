@@ -267,8 +267,11 @@ figure names the make target that measured it.
    twice.", "Found by reasoning, no rate test.", ""
    "weakness", "A slow host write burst holds every later burst.", "The burst
    buffer keeps the mover's order.", ""
-   "weakness", "A Write stay parked mid-burst pads the rest with empty
-   strobes.", "No rate test interleaves PI walks.", ""
+   "failing test", "pi_write_park_strobes_enterprise: a Write stay parked
+   mid-burst pads the rest with empty strobes.", "A protected Write whose
+   walk parks between SGL segments leaves its open buffer write burst to be
+   filled with beats of no strobe. The check of every buffer write burst
+   runs in this test only, or with ``+buf_write_exact``.", "``make test``"
    "weakness", "A protected Write whose walk fails early adds its metadata
    writes to its end.", "Only failing Writes take this path.", ""
    "weakness", "The guard store holds 512 guards per walk.", "A longer transfer

@@ -549,6 +549,13 @@ enterprise build only.
        3 or 6, on PRP1 at page offset 45Ch and on SGLs. Every host write
        burst must start at its first written byte and write a byte in every
        beat, so ``aw.len`` covers exactly the lines written.
+   * - pi_write_park_strobes (enterprise build)
+     - protected Writes of 4 to 8 blocks on SGLs of one 132-byte data block
+       per segment, beside protected Writes on PRPs, on the 512 + 8 and
+       512 + 16 extended and 512 + 16 separate formats with a 250-cycle
+       host, so that walks park between segments. Every buffer write burst
+       must write a byte in every beat, and every Write must succeed with
+       exact media.
    * - sgl_mover_park, sgl_chase_order, perf_write_128k
      - PRP writes beside SGL writes that chain 64 one-block segments, the
        order in which such writes end, and the payload share of host read
