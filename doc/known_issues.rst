@@ -271,7 +271,8 @@ figure names the make target that measured it.
    mid-burst pads the rest with empty strobes.", "A protected Write whose
    walk parks between SGL segments leaves its open buffer write burst to be
    filled with beats of no strobe. The check of every buffer write burst
-   runs in this test only, or with ``+buf_write_exact``.", "``make test``"
+   runs in this test only, or with ``+buf_write_exact``, with which
+   random_mix_pi_enterprise fails too (117 checks).", "``make test``"
    "weakness", "A protected Write whose walk fails early adds its metadata
    writes to its end.", "Only failing Writes take this path.", ""
    "weakness", "The guard store holds 512 guards per walk.", "A longer transfer
