@@ -3,7 +3,8 @@
   task run_port_data(string name, output bit found);
     found = 1;
     case (name)
-      "pi_buf_write_errors", "pi_buf_write_errors_fn", "pi_pract_mdts", "pi_read_fail_strobes": begin
+      "pi_buf_write_errors", "pi_buf_write_errors_fn", "pi_pract_mdts", "pi_read_fail_strobes",
+      "pi_write_park_strobes": begin
         if (!TbEnterprise) begin
           fail($sformatf("%s needs protection information, which only the enterprise build has", name));
           return;
@@ -12,6 +13,7 @@
           "pi_buf_write_errors": t_pi_buf_write_errors();
           "pi_buf_write_errors_fn": t_pi_buf_write_errors_fn();
           "pi_pract_mdts": t_pi_pract_mdts();
+          "pi_write_park_strobes": t_pi_write_park_strobes();
           default: t_pi_read_fail_strobes();
         endcase
       end
@@ -28,8 +30,12 @@
     knobs.buf_write_err_fn = err_fn;
   endfunction
 
+  // Writes sent by function 0 and by function 1, members because forked tasks fill them
+  tb_cmd data_sent0[$];
+  tb_cmd data_sent1[$];
+
   // Writes of 1 to 16 blocks with valid PI on LBAs of their own, taking turns on SQs 1 and 2 of h
-  task buf_error_writes(tb_host h, int nsid, longint unsigned base_lba, int count, ref tb_cmd sent[$]);
+  task buf_error_writes(tb_host h, int nsid, longint unsigned base_lba, int count);
     for (int i = 0; i < count; i++) begin
       int unsigned nlb = $urandom_range(1, 16);
       tb_cmd c = pi_cmd(tnv_pkg::OpcWrite, nsid, base_lba + 16 * i, nlb, 0, 3'b111, $urandom_range(0, 2),
@@ -37,7 +43,8 @@
       c.name = $sformatf("pi_write/fn%0d/ns%0d", h.fn, nsid);
       foreach (c.region_ids[k]) regions.by_id[c.region_ids[k]].fn = h.fn;
       void'(expect_sc(c, tnv_pkg::SctGeneric, tnv_pkg::ScSuccess, "write with valid PI"));
-      sent.push_back(c);
+      if (h.fn == 0) data_sent0.push_back(c);
+      else data_sent1.push_back(c);
       h.submit(c, 1 + i % 2);
     end
   endtask
@@ -71,17 +78,16 @@
   // blocks and 512 + 16 separate metadata, with PRPs and SGLs on two SQs
   task t_pi_buf_write_errors();
     int nsids[3] = '{19, 15, 13};
-    tb_cmd sent[$];
     tb_pi::cross_every = 32;
     buf_error_knobs(-1, 8);
     start();
     io_queues(2, 32, 32);
     pi_namespaces();
     foreach (nsids[n]) begin
-      sent.delete();
-      buf_error_writes(host, nsids[n], 70000 + 2000 * n, 70, sent);
+      data_sent0.delete();
+      buf_error_writes(host, nsids[n], 70000 + 2000 * n, 70);
       host.wait_idle();
-      buf_error_tally($sformatf("namespace %0d", nsids[n]), sent, 1);
+      buf_error_tally($sformatf("namespace %0d", nsids[n]), data_sent0, 1);
     end
     note($sformatf("buffer write bursts answered SLVERR: %0d on data, %0d on metadata", buf_err_data_bursts,
                    buf_err_meta_bursts));
@@ -95,7 +101,6 @@
   task t_pi_buf_write_errors_fn();
     int nsids[2] = '{15, 19};
     tb_host h1;
-    tb_cmd sent0[$], sent1[$];
     tb_pi::cross_every = 32;
     buf_error_knobs(1, 20);
     start();
@@ -105,20 +110,20 @@
     fn_pair(h1, 1, 32, 1);
     fn_pair(h1, 2, 32, 2);
     foreach (nsids[n]) begin
-      sent0.delete();
-      sent1.delete();
+      data_sent0.delete();
+      data_sent1.delete();
       fork
-        buf_error_writes(host, nsids[n], 90000 + 4000 * n, 60, sent0);
-        buf_error_writes(h1, nsids[n], 92000 + 4000 * n, 60, sent1);
+        buf_error_writes(host, nsids[n], 90000 + 4000 * n, 60);
+        buf_error_writes(h1, nsids[n], 92000 + 4000 * n, 60);
       join
       host.wait_idle();
       h1.wait_idle();
-      buf_error_tally($sformatf("namespace %0d function 0", nsids[n]), sent0, 0);
-      buf_error_tally($sformatf("namespace %0d function 1", nsids[n]), sent1, 1);
+      buf_error_tally($sformatf("namespace %0d function 0", nsids[n]), data_sent0, 0);
+      buf_error_tally($sformatf("namespace %0d function 1", nsids[n]), data_sent1, 1);
+      foreach (data_sent0[i])
+        check(!buf_write_error_hit.exists(data_sent0[i].serial),
+              $sformatf("%s: drew a buffer write error meant for function 1 alone", data_sent0[i].describe()));
     end
-    foreach (sent0[i])
-      check(!buf_write_error_hit.exists(sent0[i].serial),
-            $sformatf("%s: drew a buffer write error meant for function 1 alone", sent0[i].describe()));
     finish_checks();
   endtask
 
@@ -196,5 +201,74 @@
       end
     end
     note($sformatf("host write beats checked for their strobes: %0d", host_w_beats));
+    finish_checks();
+  endtask
+
+  // Buffer write bursts of protected Writes whose walks park
+
+  // A Write with valid PI whose host stream is cut into SGL data blocks of seg_len bytes, one per
+  // segment, so the walk waits for a descriptor read between blocks
+  function tb_cmd pi_chained_write(int nsid, longint unsigned lba, int unsigned nlb, longint unsigned seg_len);
+    tb_cmd c = new("pi_write_chained");
+    byte unsigned hs[], hm[];
+    tb_sgl_desc_t items[$];
+    int unsigned per_seg[$];
+    longint unsigned left;
+    c.sqe.opc = tnv_pkg::OpcWrite;
+    c.sqe.nsid = nsid;
+    c.sqe.cdw10 = lba[31:0];
+    c.sqe.cdw11 = lba[63:32];
+    c.sqe.cdw12 = nlb - 1;
+    tb_pi::good_fields(c, 0, 3'b111);
+    c.pi = tb_pi::info(c);
+    tb_pi::make_write_stream(c, hs, hm);
+    left = c.pi.host_len();
+    while (left != 0) begin
+      longint unsigned len = left < seg_len ? left : seg_len;
+      items.push_back(tb_sgl::data_block(len));
+      per_seg.push_back(1);
+      left -= len;
+    end
+    tb_sgl::attach(c, tb_sgl::lay_out(items, per_seg), 0);
+    c.wdata = hs;
+    if (c.pi.sep_meta_len() != 0) begin
+      tb_sgl::attach_meta(c, tb_sgl::meta_buffer(c.pi.sep_meta_len()));
+      c.meta_wdata = hm;
+    end
+    pi_write_host(c);
+    tb_pi::predict(c);
+    return c;
+  endfunction
+
+  // Protected Writes on SGLs of one 132-byte data block per segment beside Writes on PRPs, on 512 + 8
+  // and 512 + 16 extended and 512 + 16 separate blocks, with a slow host, so that walks park between
+  // segments. Every buffer write burst must write a byte in every beat.
+  task t_pi_write_park_strobes();
+    int nsids[3] = '{19, 15, 13};
+    tb_cmd sent[$];
+    int unsigned done_ok = 0;
+    tb_pi::cross_every = 32;
+    knobs.buf_write_exact = 1;
+    knobs.host_latency = 250;
+    knobs.host_jitter = 100;
+    start();
+    io_queues(4, 32, 32);
+    pi_namespaces();
+    foreach (nsids[n]) begin
+      for (int i = 0; i < 8; i++) begin
+        longint unsigned lba = 150000 + 2000 * n + 16 * i;
+        tb_cmd c;
+        if (i % 4 == 3) c = pi_cmd(tnv_pkg::OpcWrite, nsids[n], lba, $urandom_range(4, 16), 0, 3'b111, 0,
+                                   4 * $urandom_range(0, 1023));
+        else c = pi_chained_write(nsids[n], lba, $urandom_range(4, 8), 132);
+        void'(expect_sc(c, tnv_pkg::SctGeneric, tnv_pkg::ScSuccess, "write with valid PI"));
+        sent.push_back(c);
+        host.submit(c, 1 + i % 4);
+      end
+    end
+    host.wait_idle();
+    foreach (sent[i]) if (sent[i].done && sent[i].succeeded()) done_ok++;
+    note($sformatf("%0d of %0d protected Writes succeeded, %0d buffer write beats checked for their strobes", done_ok,
+                   sent.size(), buf_w_beats));
     finish_checks();
   endtask
