@@ -13,17 +13,12 @@ figure names the make target that measured it.
    :header: "kind", "item", "reason", "best figure"
    :widths: 10 36 38 16
 
-   "failing test", "pi_read_fail_strobes_enterprise: a protected Read that
-   stops at a failing block sends host write beats with no strobe.", "The
-   bursts are cut ahead of the data, and the beats after the failing block
-   are sent with empty strobes.", "``make test``"
    "weakness", "The check that every host write burst starts at its first
    written byte and writes a byte in every beat runs in
-   pi_read_fail_strobes only, or with ``+host_write_exact``.", "With it on,
-   pi_formats_enterprise fails 61 of these checks, and the parked Write stay
-   listed below pads a burst with empty strobes too. The whole suite was not
-   run with the check on.", "rw_prp_sizes, random_mix, sgl_mover_park,
-   random_mix_pi and pi_full_beats pass with it (``make test`` runs)"
+   pi_read_fail_strobes only, or with ``+host_write_exact``.", "The whole
+   suite was not run with the check on.", "rw_prp_sizes, random_mix,
+   sgl_mover_park, random_mix_pi, pi_full_beats and pi_formats pass with it
+   (``make test`` runs)"
    "unmet check", "Planted P12 (the in-flight count without its CONSUMEs) is
    not caught by delete_consume_busy.", "The test does not reach a Delete that
    could finish with a CONSUME still pending. P13 and P14 catch the rule in ``unit_cmd`` and
@@ -255,8 +250,12 @@ figure names the make target that measured it.
    twice.", "Found by reasoning, no rate test.", ""
    "weakness", "A slow host write burst holds every later burst.", "The burst
    buffer keeps the mover's order.", ""
-   "weakness", "A Write stay parked mid-burst pads the rest with empty
-   strobes.", "No rate test interleaves PI walks.", ""
+   "failing test", "pi_write_park_strobes_enterprise: a Write stay parked
+   mid-burst pads the rest with empty strobes.", "A protected Write whose
+   walk parks between SGL segments leaves its open buffer write burst to be
+   filled with beats of no strobe. The check of every buffer write burst
+   runs in this test only, or with ``+buf_write_exact``, with which
+   random_mix_pi_enterprise fails too (117 checks).", "``make test``"
    "weakness", "A protected Write whose walk fails early adds its metadata
    writes to its end.", "Only failing Writes take this path.", ""
    "weakness", "The guard store holds 512 guards per walk.", "A longer transfer

@@ -114,12 +114,17 @@ Unit testbenches
        of the Writes' metadata regions, and of a sixth of their data
        regions, answers SLVERR, once with errors only on function 1's
        Writes. Each Write must end with Internal Error exactly when a line
-       of its own failed.
+       of its own failed. Protected Reads of 16 extended 512 + 8 blocks
+       with PRP1 at 45Ch whose blocks 0, 1, 3, 6 or 15 fail, where the host
+       model fails any beat without a strobe and any burst whose first byte
+       is not its AW address (this host check is on in every case).
        The host write engine alone: an entry sent beside a burst whose beats
        come one in 33 cycles (answered within 100 cycles, and the burst's AW
        only after its last beat), 30 entries whose B responses come while a
-       transfer end ahead of them is held, and a burst taken under its gate
-       whose gate falls before its last beat. The banked reorder buffer:
+       transfer end ahead of them is held, a burst taken under its gate
+       whose gate falls before its last beat, and bursts whose last beats or
+       all beats carry no strobe, which must reach the bus cut to their kept
+       beats or not at all. The banked reorder buffer:
 
        * a bank conflict on every cycle, with data and error bits checked;
        * R held by the engine, at most two cycles in a row;
@@ -603,6 +608,13 @@ enterprise build only.
        3 or 6, on PRP1 at page offset 45Ch and on SGLs. Every host write
        burst must start at its first written byte and write a byte in every
        beat, so ``aw.len`` covers exactly the lines written.
+   * - pi_write_park_strobes (enterprise build)
+     - protected Writes of 4 to 8 blocks on SGLs of one 132-byte data block
+       per segment, beside protected Writes on PRPs, on the 512 + 8 and
+       512 + 16 extended and 512 + 16 separate formats with a 250-cycle
+       host, so that walks park between segments. Every buffer write burst
+       must write a byte in every beat, and every Write must succeed with
+       exact media.
    * - sgl_mover_park, sgl_chase_order, perf_write_128k
      - PRP writes beside SGL writes that chain 64 one-block segments, the
        order in which such writes end, and the payload share of host read
