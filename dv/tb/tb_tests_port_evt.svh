@@ -21,8 +21,9 @@
 
   // The GRANT of a Read is kept back while the host clears CC.EN. be_req_ready stays low under
   // the FLUSH, then rises in the cycle the GRANT is presented, so both are taken at one edge,
-  // and FLUSH_DONE follows at once. The reset must end with CSTS.RDY clear, and the tag must see
-  // no buffer access and no be_req message after the FLUSH_DONE that frees it.
+  // and FLUSH_DONE follows at once. The GRANT is dropped, so the tag sees no buffer access and
+  // no TRANSFER_DONE, nothing after the FLUSH_DONE that frees it, and the reset ends with
+  // CSTS.RDY clear.
   task t_flush_grant_same_edge();
     tb_cmd r, c;
     tb_axil_op op;
@@ -31,6 +32,7 @@
     int tag;
     int unsigned bound;
     int unsigned late_msgs = 0;
+    int unsigned xfer_dones = 0;
     longint unsigned sequence_delay = be.sequence_delay;
     knobs.quiet();
     start();
@@ -92,20 +94,22 @@
     check(csts[0] || t_rdy - t_flush_done <= bound, $sformatf(
           "CSTS.RDY cleared %0d cycles after FLUSH_DONE, bound %0d", t_rdy - t_flush_done, bound));
 
-    // nothing more for the tag after FLUSH_DONE
+    // the GRANT taken with FLUSH is dropped: no data and no TRANSFER_DONE, and nothing after FLUSH_DONE
     wait_cycles(200);
-    check(!buf_ax_last.exists(tag) || buf_ax_last[tag] <= t_flush_done, $sformatf(
-          "buffer access to the region of tag %0d at %0d, after the FLUSH_DONE at %0d that frees it", tag,
-          buf_ax_last.exists(tag) ? buf_ax_last[tag] : 0, t_flush_done));
+    check(!buf_ax_last.exists(tag) || buf_ax_last[tag] < t_grant, $sformatf(
+          "buffer access to the region of tag %0d at %0d, after its GRANT taken with FLUSH at %0d (FLUSH_DONE at %0d)",
+          tag, buf_ax_last.exists(tag) ? buf_ax_last[tag] : 0, t_grant, t_flush_done));
     foreach (be.req_log[i]) begin
       tb_be_req_seen_t m = be.req_log[i];
-      if (m.t <= t_flush_done || m.tag != tag) continue;
-      if (!(m.kind inside {tnv_pkg::BeCommand, tnv_pkg::BeAdmin, tnv_pkg::BeTransferDone})) continue;
-      late_msgs++;
+      if (m.tag != tag || !(m.kind inside {tnv_pkg::BeCommand, tnv_pkg::BeAdmin, tnv_pkg::BeTransferDone})) continue;
+      if (m.kind == tnv_pkg::BeTransferDone) xfer_dones++;
+      if (m.t > t_flush_done) late_msgs++;
       note($sformatf("be_req %s for tag %0d taken at %0d",
                      m.kind == tnv_pkg::BeTransferDone ? "TRANSFER_DONE" : (m.kind == tnv_pkg::BeAdmin ? "ADMIN" : "COMMAND"),
                      tag, m.t));
     end
+    check(xfer_dones == 0, $sformatf("%0d TRANSFER_DONEs for tag %0d, whose GRANT was taken with FLUSH", xfer_dones,
+                                     tag));
     check(late_msgs == 0, $sformatf("%0d be_req messages for tag %0d after the FLUSH_DONE at %0d that frees it",
                                     late_msgs, tag, t_flush_done));
     be.log_req = 0;
