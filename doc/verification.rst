@@ -466,8 +466,9 @@ enterprise build only.
        taken at the same edge as the FLUSH that waited on ``be_req``, with
        FLUSH_DONE in the next cycle. CSTS.RDY must read 0 within
        ``num_tags`` + 17 + 2 x (queues of the function) + 32 cycles of
-       FLUSH_DONE (435 client, 1,203 enterprise), and the tag must see no
-       buffer access and no ``be_req`` message after FLUSH_DONE. The
+       FLUSH_DONE (435 client, 1,203 enterprise). The GRANT is dropped, so
+       the tag must see no buffer access from the GRANT's edge, no
+       TRANSFER_DONE, and no ``be_req`` message after FLUSH_DONE. The
        function then runs Reads again.
    * - aer_ack_before_next
      - two AERs outstanding and ``be_req`` held for 2,000 cycles while events
