@@ -104,6 +104,11 @@ class tb_backend;
   bit grant_held;
   tnv_pkg::tnv_be_rsp_t held_grant;
   int held_grant_fn;
+  // when not 0, the kept GRANT is instead presented so that it can be taken grant_lag cycles
+  // after its function's reset began
+  int unsigned grant_lag;
+  // cycle each function's last FLUSH was first presented
+  longint unsigned t_flush_seen[int];
 
   // be_req messages taken while log_req is set
   bit log_req;
@@ -587,6 +592,7 @@ class tb_backend;
 
   // A FLUSH first presented while a host transaction of its function waits for its response
   function void flush_presented(int fn);
+    t_flush_seen[fn] = now();
     if (!check_host_at_flush) return;
     check(!host_open_fn.exists(fn) || host_open_fn[fn] == 0,
           $sformatf("back end: FLUSH of function %0d presented with %0d of its host transactions unanswered", fn,

@@ -52,8 +52,8 @@ module tb_backend_port
         be.presenting = 0;
       end
       // the kept GRANT goes out as be_req_ready rises under its function's FLUSH
-      if (be.grant_held && req_valid && !req_ready && req.kind == BeFlush && req.fn == be.held_grant_fn &&
-          !(rsp_valid && !rsp_ready)) begin
+      if (be.grant_held && be.grant_lag == 0 && req_valid && !req_ready && req.kind == BeFlush &&
+          req.fn == be.held_grant_fn && !(rsp_valid && !rsp_ready)) begin
         be.grant_held = 0;
         be.outq.push_front(be.held_grant);
         rsp_valid <= 1'b1;
@@ -61,6 +61,13 @@ module tb_backend_port
         be.presenting = 1;
         req_ready <= 1'b1;
         be_req_hold = 0;
+      end else if (be.grant_held && be.grant_lag != 0 && be.seq_start.exists(be.held_grant_fn) &&
+                   now() + 1 == be.seq_start[be.held_grant_fn] + be.grant_lag && !(rsp_valid && !rsp_ready)) begin
+        be.grant_held = 0;
+        be.outq.push_front(be.held_grant);
+        rsp_valid <= 1'b1;
+        rsp <= be.held_grant;
+        be.presenting = 1;
       end else if (!(rsp_valid && !rsp_ready) && be.outq.size() != 0 &&
                    $urandom_range(0, 99) < knobs.be_ready_pct) begin
         rsp_valid <= 1'b1;

@@ -4,6 +4,7 @@
     found = 1;
     case (name)
       "flush_grant_same_edge": t_flush_grant_same_edge();
+      "flush_grant_window": t_flush_grant_window();
       "aer_ack_before_next": t_aer_ack_before_next();
       "aer_failed_entry_rearm": t_aer_failed_entry_rearm();
       default: found = 0;
@@ -129,6 +130,146 @@
       c = tb_build::read(1, 500 + i, 8);
       host.submit(c, 1);
     end
+    finish_checks();
+  endtask
+
+  // The kept GRANT of a Read is taken 3, 2 or 1 cycles before the edge that first shows FLUSH,
+  // after a first round that takes it with FLUSH and measures when FLUSH comes. be_req is held
+  // until 8 cycles after the GRANT. A GRANT taken in the cycle before FLUSH is first presented, or
+  // later up to FLUSH's own handshake, is dropped: no buffer access and no TRANSFER_DONE. One taken
+  // earlier is granted as usual, so its TRANSFER_DONE comes ahead of FLUSH. Every round ends with
+  // CSTS.RDY clear within the bound and nothing for the tag after FLUSH_DONE.
+  task t_flush_grant_window();
+    tb_cmd r;
+    tb_axil_op op;
+    int unsigned lead_in = 0;
+    int unsigned dropped = 0;
+    int unsigned granted = 0;
+    int unsigned edge_before = 0;
+    int unsigned two_before = 0;
+    int unsigned bound;
+    longint unsigned sequence_delay = be.sequence_delay;
+    knobs.quiet();
+    start();
+    io_queues(1, 16, 16);
+    bound = evt_rdy_bound();
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned t_cc, t0, t_start, t_grant, t_seen, t_flush, t_flush_done, t_rdy, t_xfer_done = 0;
+      bit [31:0] csts;
+      int tag;
+      int unsigned xfer_dones = 0;
+      int unsigned late_msgs = 0;
+      bit in_window;
+
+      // a Read whose GRANT is kept
+      be.hold_next_grant = 1;
+      r = tb_build::read(1, 600 + 8 * round, 8);
+      host.submit(r, 1);
+      t0 = now();
+      while (!be.grant_held && now() - t0 < 5000) @(posedge vif.clk);
+      check(be.grant_held, $sformatf("round %0d: the Read's GRANT was not made within 5000 cycles", round));
+      if (!be.grant_held) begin
+        stop_now = 1;
+        wait (0);
+      end
+      tag = be.held_grant.tag;
+
+      // the reset, with the GRANT placed against FLUSH
+      be.grant_lag = round == 0 ? 0 : lead_in + round - 4;
+      be.req_log.delete();
+      be.log_req = 1;
+      be.sequence_delay = 0;
+      be_req_hold = 1;
+      wait_cycles(4);
+      clear_enable(host, t_cc);
+      t_start = be.seq_start[0];
+      t0 = now();
+      while (!(be.hist.exists(r.sqe.cid) && be.hist[r.sqe.cid].t_grant > t_start) && now() - t0 < 2000)
+        @(posedge vif.clk);
+      wait_cycles(8);
+      be_req_hold = 0;
+      t0 = now();
+      while (!(be.t_flush_done.exists(0) && be.t_flush_done[0] > t_start) && now() - t0 < 5000) @(posedge vif.clk);
+      be.sequence_delay = sequence_delay;
+      check(be.t_flush_done.exists(0) && be.t_flush_done[0] > t_start,
+            $sformatf("round %0d: no FLUSH_DONE within 5000 cycles", round));
+      if (!(be.t_flush_done.exists(0) && be.t_flush_done[0] > t_start)) begin
+        stop_now = 1;
+        wait (0);
+      end
+      t_grant = be.hist[r.sqe.cid].t_grant;
+      t_seen = be.t_flush_seen[0];
+      t_flush = be.t_flush[0];
+      t_flush_done = be.t_flush_done[0];
+      if (round == 0) lead_in = t_seen - t_start;
+      in_window = t_grant + 1 >= t_seen && t_grant <= t_flush;
+      note($sformatf("round %0d: reset at %0d, GRANT of tag %0d taken at %0d, FLUSH first seen at %0d and taken at %0d, FLUSH_DONE at %0d (%s)",
+                     round, t_start, tag, t_grant, t_seen, t_flush, t_flush_done, in_window ? "dropped" : "granted"));
+      check(t_grant > t_start && t_grant <= t_flush, $sformatf(
+            "round %0d: stimulus: GRANT taken at %0d, FLUSH at %0d", round, t_grant, t_flush));
+      if (t_grant + 1 == t_seen) edge_before++;
+      if (t_grant + 2 == t_seen) two_before++;
+
+      // CSTS read back to back until RDY clears
+      do begin
+        access(0, 0, RegCsts, 0, op);
+        csts = op.data;
+      end while (csts[0] && now() - t_flush_done < EvtRdyLimit);
+      t_rdy = op.t_a;
+      check(!csts[0] && t_rdy - t_flush_done <= bound, $sformatf(
+            "round %0d: CSTS %08h read %0d cycles after FLUSH_DONE, RDY must clear within %0d", round, csts,
+            t_rdy - t_flush_done, bound));
+
+      // the tag's messages and buffer accesses
+      wait_cycles(200);
+      foreach (be.req_log[i]) begin
+        tb_be_req_seen_t m = be.req_log[i];
+        if (m.tag != tag || !(m.kind inside {tnv_pkg::BeCommand, tnv_pkg::BeAdmin, tnv_pkg::BeTransferDone})) continue;
+        if (m.kind == tnv_pkg::BeTransferDone) begin
+          xfer_dones++;
+          t_xfer_done = m.t;
+        end
+        if (m.t > t_flush_done) late_msgs++;
+      end
+      be.log_req = 0;
+      if (in_window) begin
+        dropped++;
+        check(xfer_dones == 0, $sformatf("round %0d: %0d TRANSFER_DONEs for tag %0d, whose GRANT met FLUSH", round,
+                                         xfer_dones, tag));
+        check(!buf_ax_last.exists(tag) || buf_ax_last[tag] < t_grant, $sformatf(
+              "round %0d: buffer access to the region of tag %0d at %0d, after its GRANT at %0d met FLUSH", round, tag,
+              buf_ax_last.exists(tag) ? buf_ax_last[tag] : 0, t_grant));
+      end else begin
+        granted++;
+        check(xfer_dones == 1 && t_xfer_done < t_flush, $sformatf(
+              "round %0d: %0d TRANSFER_DONEs for granted tag %0d, the last at %0d, FLUSH at %0d", round, xfer_dones,
+              tag, t_xfer_done, t_flush));
+      end
+      check(late_msgs == 0, $sformatf("round %0d: %0d be_req messages for tag %0d after FLUSH_DONE", round, late_msgs,
+                                      tag));
+      check(!buf_ax_last.exists(tag) || buf_ax_last[tag] <= t_flush_done, $sformatf(
+            "round %0d: buffer access to the region of tag %0d at %0d, after FLUSH_DONE at %0d", round, tag,
+            buf_ax_last.exists(tag) ? buf_ax_last[tag] : 0, t_flush_done));
+      if (csts[0]) begin
+        stop_now = 1;
+        wait (0);
+      end
+
+      // enabled again for the next round
+      disarm_reset(0);
+      host.forget_all();
+      host.msix_masked.delete();
+      host.enable(32, 32);
+      host.setup_msix(17);
+      io_queues(1, 16, 16);
+    end
+    be.grant_lag = 0;
+    note($sformatf("%0d GRANTs dropped and %0d granted; taken one cycle before FLUSH in %0d rounds, two cycles before in %0d",
+                   dropped, granted, edge_before, two_before));
+    check(edge_before != 0 && two_before != 0, $sformatf(
+          "stimulus: no round took the GRANT %s before the edge that first showed FLUSH",
+          edge_before == 0 ? "one cycle" : "two cycles"));
+    for (int i = 0; i < 16; i++) host.submit(tb_build::read(1, 700 + i, 8), 1);
     finish_checks();
   endtask
 
