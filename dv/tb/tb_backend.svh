@@ -25,6 +25,7 @@ class tb_be_tag;
   bit grant_taken;
   bit orphan;
   bit flushed;
+  longint unsigned t_grant;
 endclass
 
 // What happened to the command of one CID at the back end, for the Abort tests
@@ -211,7 +212,10 @@ class tb_backend;
   function void on_rsp_taken(tnv_pkg::tnv_be_rsp_t r);
     case (r.kind)
       tnv_pkg::BeGrant: begin
-        if (tags.exists(r.tag)) tags[r.tag].grant_taken = 1;
+        if (tags.exists(r.tag)) begin
+          tags[r.tag].grant_taken = 1;
+          tags[r.tag].t_grant = now();
+        end
         if (tag_cid.exists(r.tag) && hist.exists(tag_cid[r.tag]) && hist[tag_cid[r.tag]].tag == r.tag)
           hist[tag_cid[r.tag]].t_grant = now();
       end
@@ -341,7 +345,8 @@ class tb_backend;
         if (trace) note($sformatf("back end: FLUSH of function %0d", m.fn));
         foreach (tags[i]) begin
           if (tags[i].msg.fn != m.fn) continue;
-          if (tags[i].grant_taken && tags[i].state == TagGranted)
+          // a GRANT taken from the cycle before FLUSH was first presented is dropped by the block
+          if (tags[i].grant_taken && tags[i].state == TagGranted && tags[i].t_grant + 1 < req_since)
             fail($sformatf("back end: FLUSH of function %0d while tag %0d has its GRANT and no TRANSFER_DONE",
                            m.fn, tags[i].tag));
           tags[i].flushed = 1;

@@ -133,11 +133,11 @@
     finish_checks();
   endtask
 
-  // The kept GRANT of a Read is taken 3, 2 or 1 cycles before the edge that first shows FLUSH,
-  // after a first round that takes it with FLUSH and measures when FLUSH comes. be_req is held
-  // until 8 cycles after the GRANT. A GRANT taken in the cycle before FLUSH is first presented, or
-  // later up to FLUSH's own handshake, is dropped: no buffer access and no TRANSFER_DONE. One taken
-  // earlier is granted as usual, so its TRANSFER_DONE comes ahead of FLUSH. Every round ends with
+  // A first round takes the kept GRANT of a Read with FLUSH and measures when FLUSH comes. The
+  // next rounds take the GRANT 3, 2 and 1 cycles before that edge, with be_req held until 8
+  // cycles after the GRANT. A GRANT taken in the cycle before FLUSH is first presented, or later up
+  // to FLUSH's own handshake, is dropped: no buffer access and no TRANSFER_DONE. One taken earlier
+  // is granted as usual, so FLUSH comes later, after its TRANSFER_DONE. Every round ends with
   // CSTS.RDY clear within the bound and nothing for the tag after FLUSH_DONE.
   task t_flush_grant_window();
     tb_cmd r;
@@ -146,7 +146,6 @@
     int unsigned dropped = 0;
     int unsigned granted = 0;
     int unsigned edge_before = 0;
-    int unsigned two_before = 0;
     int unsigned bound;
     longint unsigned sequence_delay = be.sequence_delay;
     knobs.quiet();
@@ -208,7 +207,6 @@
       check(t_grant > t_start && t_grant <= t_flush, $sformatf(
             "round %0d: stimulus: GRANT taken at %0d, FLUSH at %0d", round, t_grant, t_flush));
       if (t_grant + 1 == t_seen) edge_before++;
-      if (t_grant + 2 == t_seen) two_before++;
 
       // CSTS read back to back until RDY clears
       do begin
@@ -264,11 +262,11 @@
       io_queues(1, 16, 16);
     end
     be.grant_lag = 0;
-    note($sformatf("%0d GRANTs dropped and %0d granted; taken one cycle before FLUSH in %0d rounds, two cycles before in %0d",
-                   dropped, granted, edge_before, two_before));
-    check(edge_before != 0 && two_before != 0, $sformatf(
-          "stimulus: no round took the GRANT %s before the edge that first showed FLUSH",
-          edge_before == 0 ? "one cycle" : "two cycles"));
+    note($sformatf("%0d GRANTs dropped and %0d granted, %0d of them taken in the cycle before FLUSH was first presented",
+                   dropped, granted, edge_before));
+    check(edge_before != 0 && granted != 0, $sformatf(
+          "stimulus: %0d GRANTs granted and %0d taken in the cycle before FLUSH was first presented", granted,
+          edge_before));
     for (int i = 0; i < 16; i++) host.submit(tb_build::read(1, 700 + i, 8), 1);
     finish_checks();
   endtask
