@@ -13,8 +13,9 @@ figure names the make target that measured it.
    :header: "kind", "item", "reason", "best figure"
    :widths: 10 36 38 16
 
-   "failing test", "flush_grant_same_edge fails on both builds. A GRANT taken
-   at the edge that takes FLUSH hangs the controller reset.", "The GRANT is
+   "failing test", "flush_grant_same_edge and flush_grant_window fail on both
+   builds. A GRANT taken at the edge that takes FLUSH hangs the controller
+   reset.", "The GRANT is
    accepted and its tag is not freed at FLUSH_DONE. The tag's buffer is read
    18 cycles (client) or 21 cycles (enterprise) after FLUSH_DONE, its
    TRANSFER_DONE follows, and CSTS.RDY stays set.", "RDY still 1 at 2,998

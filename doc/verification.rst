@@ -470,6 +470,13 @@ enterprise build only.
        the tag must see no buffer access from the GRANT's edge, no
        TRANSFER_DONE, and no ``be_req`` message after FLUSH_DONE. The
        function then runs Reads again.
+   * - flush_grant_window
+     - a first round as in flush_grant_same_edge measures when FLUSH is first
+       presented, and three more take the GRANT three, two and one cycles
+       before that edge. A GRANT taken in the cycle before FLUSH is first
+       presented must be dropped as above. One taken earlier is granted, so
+       FLUSH comes only after its TRANSFER_DONE. Each round ends with the
+       same bound on CSTS.RDY.
    * - aer_ack_before_next
      - two AERs outstanding and ``be_req`` held for 2,000 cycles while events
        of types 1 and 2 are raised. Only the first entry may be written
