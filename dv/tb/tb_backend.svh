@@ -21,11 +21,11 @@ class tb_be_tag;
   longint unsigned meta_len;
   tnv_pkg::tnv_status_t done_status;
   longint unsigned t_command;
+  longint unsigned t_grant;
   // GRANT taken by the block, DONE already sent ahead of TRANSFER_DONE, held by a FLUSH
   bit grant_taken;
   bit orphan;
   bit flushed;
-  longint unsigned t_grant;
 endclass
 
 // What happened to the command of one CID at the back end, for the Abort tests
