@@ -1,4 +1,4 @@
-  // A GRANT that meets FLUSH at one edge, and AER completions against their EVENT_ACKs
+  // GRANTs that meet FLUSH, and AER completions against their EVENT_ACKs
 
   task run_port_evt(string name, output bit found);
     found = 1;
