@@ -21,6 +21,7 @@ class tb_be_tag;
   longint unsigned meta_len;
   tnv_pkg::tnv_status_t done_status;
   longint unsigned t_command;
+  longint unsigned t_grant;
   // GRANT taken by the block, DONE already sent ahead of TRANSFER_DONE, held by a FLUSH
   bit grant_taken;
   bit orphan;
@@ -107,6 +108,11 @@ class tb_backend;
   bit grant_held;
   tnv_pkg::tnv_be_rsp_t held_grant;
   int held_grant_fn;
+  // when not 0, the kept GRANT is instead presented so that it can be taken grant_lag cycles
+  // after its function's reset began
+  int unsigned grant_lag;
+  // cycle each function's last FLUSH was first presented
+  longint unsigned t_flush_seen[int];
 
   // be_req messages taken while log_req is set
   bit log_req;
@@ -209,7 +215,10 @@ class tb_backend;
   function void on_rsp_taken(tnv_pkg::tnv_be_rsp_t r);
     case (r.kind)
       tnv_pkg::BeGrant: begin
-        if (tags.exists(r.tag)) tags[r.tag].grant_taken = 1;
+        if (tags.exists(r.tag)) begin
+          tags[r.tag].grant_taken = 1;
+          tags[r.tag].t_grant = now();
+        end
         if (tag_cid.exists(r.tag) && hist.exists(tag_cid[r.tag]) && hist[tag_cid[r.tag]].tag == r.tag)
           hist[tag_cid[r.tag]].t_grant = now();
       end
@@ -350,7 +359,8 @@ class tb_backend;
         if (trace) note($sformatf("back end: FLUSH of function %0d", m.fn));
         foreach (tags[i]) begin
           if (tags[i].msg.fn != m.fn) continue;
-          if (tags[i].grant_taken && tags[i].state == TagGranted)
+          // a GRANT taken from the cycle before FLUSH was first presented is dropped by the block
+          if (tags[i].grant_taken && tags[i].state == TagGranted && tags[i].t_grant + 1 < req_since)
             fail($sformatf("back end: FLUSH of function %0d while tag %0d has its GRANT and no TRANSFER_DONE",
                            m.fn, tags[i].tag));
           tags[i].flushed = 1;
@@ -601,6 +611,7 @@ class tb_backend;
 
   // A FLUSH first presented while a host transaction of its function waits for its response
   function void flush_presented(int fn);
+    t_flush_seen[fn] = now();
     if (!check_host_at_flush) return;
     check(!host_open_fn.exists(fn) || host_open_fn[fn] == 0,
           $sformatf("back end: FLUSH of function %0d presented with %0d of its host transactions unanswered", fn,
