@@ -3,9 +3,9 @@ Known issues
 
 Every feature of the specification is built, and every performance target
 of ``make test`` is met on both builds (README, Measured results). Every
-run of ``make test`` passes but the failing tests of the table, which
-dv/tests/known_failures.txt names, and formal/known_failures.txt is
-empty. The table lists failing tests, missed
+run of ``make test`` passes. The failing tests of the table are listed in
+dv/tests/known_failures.txt, so they are reported without failing the run,
+and formal/known_failures.txt is empty. The table lists failing tests, missed
 targets, unmet or skipped checks and weaknesses, each with its reason. A
 figure names the make target that measured it.
 
@@ -13,21 +13,12 @@ figure names the make target that measured it.
    :header: "kind", "item", "reason", "best figure"
    :widths: 10 36 38 16
 
-   "failing test", "pi_pract_mdts_enterprise: a PRACT Read or Write of
-   exactly MDTS on 4096 + 8 or 512 + 8 extended blocks fails with Invalid
-   Field in Command.", "The decode counts the metadata that the host does not
-   move under PRACT with MS 8 against MDTS.", "``make test``"
-   "failing test", "pi_read_fail_strobes_enterprise: a protected Read that
-   stops at a failing block sends host write beats with no strobe.", "The
-   bursts are cut ahead of the data, and the beats after the failing block
-   are sent with empty strobes.", "``make test``"
    "weakness", "The check that every host write burst starts at its first
    written byte and writes a byte in every beat runs in
-   pi_read_fail_strobes only, or with ``+host_write_exact``.", "With it on,
-   pi_formats_enterprise fails 61 of these checks, and the parked Write stay
-   listed below pads a burst with empty strobes too. The whole suite was not
-   run with the check on.", "rw_prp_sizes, random_mix, sgl_mover_park,
-   random_mix_pi and pi_full_beats pass with it (``make test`` runs)"
+   pi_read_fail_strobes only, or with ``+host_write_exact``.", "The whole
+   suite was not run with the check on.", "rw_prp_sizes, random_mix,
+   sgl_mover_park, random_mix_pi, pi_full_beats and pi_formats pass with it
+   (``make test`` runs)"
    "unmet check", "Planted P12 (the in-flight count without its CONSUMEs) is
    not caught by delete_consume_busy.", "The test does not reach a Delete that
    could finish with a CONSUME still pending. P13 and P14 catch the rule in ``unit_cmd`` and
@@ -172,11 +163,6 @@ figure names the make target that measured it.
    tests.", ""
    "weakness", "An FLR_REQUEST meeting a reset's done report is caught only
    inside ``tnv_rst``.", "P6 changes nothing at the ports.", ""
-   "weakness", "A function's next AER completion waits for the previous one's
-   write response.", "EVENT_ACK follows the write response.", ""
-   "weakness", "An event whose AER entry write fails stays masked until a
-   controller reset and gets no EVENT_ACK.", "No acknowledgement goes out for a
-   failed write.", ""
    "weakness", "The limit of 32 outstanding host writes in ``tnv_cpl`` is
    guarded by a simulation assertion only.", "It copies the order depth of
    ``tnv_dma_wr``.", ""
@@ -203,7 +189,7 @@ figure names the make target that measured it.
    visits every tag, and two FLUSH_DONEs restart it.", "CSTS.RDY 0 after 414
    cycles client, 1,180 enterprise (flr_reset_end, ``make test``)"
    "weakness", "``tnv_arb`` picks nothing in a cycle in which a function's
-   enable, ready, shutdown, quiesce or reset state changes.", "A design choice
+   enable, ready, arbitration, quiesce or reset state changes.", "A design choice
    of the pick. The lost cycles are not measured.", ""
    "weakness", "The ``tnv_arb`` pick sees tag credits and flags a cycle
    late.", "This keeps their fan-out off the pick tree, and an SQ at its quota
@@ -230,10 +216,13 @@ figure names the make target that measured it.
    on the client build and 544 on the enterprise build.", ""
    "weakness", "AERL 3 allows at most four waiting AER completions per
    function.", "slot_aer_park needs two functions to fill the slots.", ""
-   "weakness", "An FN_CONFIG taken during an enable leaves the admin CQ with
-   the old vector.", "No test sends one at that moment.", ""
    "weakness", "No top-level test sends overlapping FN_CONFIG ranges.", "Only
    the ``tnv_fn`` testbench shows the fault.", ""
+   "weakness", "``a_ready_map_stable`` of ``tnv_fn`` fails for an FN_CONFIG
+   taken in either of the last two cycles before CSTS.RDY rises.", "The map
+   changes three cycles after the message, when CSTS.RDY already reads 1, and
+   ``tnv_regs`` moves the admin CQ then. Found by reasoning, no test sends one
+   at that moment.", ""
    "weakness", "In fn32_unequal function 23 has no bad-vector Create I/O CQ
    probe.", "Its single queue is in use.", ""
    "weakness", "Two functions filling their walks and deferred entries of

@@ -113,7 +113,9 @@ The units use the map as follows.
      - an access to a function whose entry is not valid gets SLVERR. A
        doorbell to queue id y with ``fn_io_q_owned`` false is an absent queue
        (Invalid Doorbell Register). The enable sequence creates the admin CQ on
-       ``vec_base``, and a disable clears queue ids 0 to ``io_q_count``.
+       ``vec_base`` and checks it again once the map can no longer move (see
+       `Resets, Abort and deletion`_), and a disable clears queue ids 0 to
+       ``io_q_count``.
    * - ``tnv_cmd``
      - Create and Delete I/O queue check the queue ids against
        ``io_q_count``, the interrupt vector of Create I/O CQ and Interrupt
@@ -397,7 +399,9 @@ UNRESERVE) wakes the parked SQs of that CQ whose need it covers.
 While ``fn_quiesce`` of a function is set, ``tnv_arb`` picks none of its SQs
 from that cycle on. A FETCH picked before it rose still goes to the context
 pipeline and its reads to ``tnv_dma``, and the SQs keep their state, so
-fetching resumes where it stopped once the level falls. ``ctrl_reset`` of a
+fetching resumes where it stopped once the level falls. This level alone
+stops fetch for a shutdown, and CC.SHN is not looked at, since the field can
+stay nonzero across a reset and the next enable. ``ctrl_reset`` of a
 function reaches its SQs through a register, so their state is dropped a
 cycle after the pulse, and the function is not picked from that cycle on.
 
@@ -481,6 +485,18 @@ whose buffer gives a beat in 3 % of cycles takes about 2,000 cycles to fill one
 burst. An entry sent meanwhile is answered 14 cycles later in ``unit_dma``, and
 abort_busy_targets measures 73 cycles (51 on the enterprise build) from an
 Abort's SQE to its CQE beside such a Read (``make test``).
+
+The mover cuts its bursts from the segment ahead of the data, so it cannot
+shorten a burst that it has already announced. A beat without a strobe, as
+the mover sends for a walk that has failed a PI check, is therefore counted
+by the burst buffer towards its burst's end but not written to the RAM. The
+burst then goes out with ``aw.len`` cut to the beats it kept, which are
+always its first ones, and a burst that kept no beat is dropped with no AW
+and leaves ``dma_fn_busy`` at once. For example, a Read of 16 extended
+blocks of 512 + 8 bytes with PRP1 at offset 45Ch whose block 1 fails sends a
+first burst of 47 beats from the mover. The host sees only the first beats
+of that burst, those sent before the failure stopped the walk's writes, and
+no later burst of that Read.
 
 Bursts and tokens leave the burst buffer in the order the mover sent them, and
 a token is offered as soon as every burst before it has gone. The engine
@@ -807,7 +823,8 @@ are dropped. The buffer beats of a plain segment that follows a protected
 one wait at the stage until the unit has passed the protected segment's last
 host beat, which holds up the buffer's read data for the unit's latency at
 every such change. A failing block stops the walk's host writes (their
-strobes are cleared) from one cycle after ``fail``, and the transfer end
+strobes are cleared, and the burst buffer leaves those beats out) from one
+cycle after ``fail``, and the transfer end
 waits for the result of the walk's last block. The metadata segments of a
 separate format come after every data segment of the walk, so once a block
 has failed their writes are cleared as well, those of the blocks before it
@@ -1034,6 +1051,11 @@ reflect every handshake up to the previous clock edge.
      - out
      - pulse in the cycle FLR_DONE is taken on ``be_req``, combinational from
        ``be_req_ready``
+   * - ``event_ack_sent_valid``, ``event_ack_sent_fn``
+     - out
+     - pulse from a register in the cycle after an EVENT_ACK is taken on
+       ``be_req``. ``tnv_cmd`` holds the function's next event completion
+       until it.
    * - ``be_fn_xfer``
      - out
      - the function has a tag whose GRANT was taken and whose TRANSFER_DONE
@@ -1165,7 +1187,9 @@ coalescing fill of up to 577 cycles in the enterprise build.
      - pulse
      - with ``aer_done[f]``, when the answer came back without error.
        ``tnv_cmd`` sends EVENT_ACK on this pulse only, and holds the
-       function's next event completion until the EVENT_ACK has left.
+       function's next event completion until ``tnv_be`` reports the
+       EVENT_ACK taken on ``be_req``. An ``aer_done[f]`` without this
+       pulse releases the mask of the event's type in ``tnv_cmd``.
 
 We match the AER entry write to its answer by count, never by timing. The
 write engine answers every host write of ``tnv_cpl`` once and in order, so
@@ -1226,12 +1250,24 @@ Resets, Abort and deletion
 the Abort and SQ deletion search. ``tnv_regs`` asks for a reset or shutdown on
 ``seq_req`` (``tnv_seq_t``) from a register loaded when the CC write is
 decoded, and a later CC write waits until the request is taken. Only a CC
-write that starts an enable, or one to the function whose enable runs, waits
-for the enable sequence, so the request of any other CC write leaves in the
-cycle after the write is decoded. Firmware's FLR_REQUEST comes from
+write that starts an enable, or one to the function whose enable runs and
+has not yet set CSTS.RDY, waits for the enable sequence, so the request of
+any other CC write leaves in the cycle after the write is decoded. Firmware's FLR_REQUEST comes from
 ``tnv_be`` on ``seq_evt``. Every function has its own state machine, so the
 sequences of different functions overlap, and one function runs one sequence
 at a time.
+
+The enable sequence of ``tnv_regs`` creates the admin CQ on vector 0 of the
+live map, then the admin SQ, and sets CSTS.RDY. An FN_CONFIG that ``tnv_be``
+takes in the last cycle with CSTS.RDY at 0 reaches ``fn_map`` three cycles
+later, so the sequence waits four cycles and compares vector 0 with the
+admin CQ's. If it
+moved, the sequence clears the admin pair with CLEAR and creates it again,
+without setting CSTS.RDY a second time. Meanwhile a doorbell of the function
+waits in the access register, while CC writes go ahead. For example, an
+FN_CONFIG moving function 1 from vectors 100 to 200 in the cycle its
+CSTS.RDY is set costs three queue operations, and the host's first doorbell
+waits for them.
 
 .. list-table::
    :header-rows: 1
@@ -1304,8 +1340,8 @@ checks that no such item appears after the drain of a reset has ended.
    * - ``regs_fn_busy``
      - ``tnv_regs``
      - a doorbell operation from the output register to its result, and the
-       admin queue creation from its start to the admin SQ's result, also
-       while the queue contexts hold it off
+       enable sequence from its start to its vector check, also while the
+       queue contexts hold it off
    * - ``arb_fn_busy``
      - ``tnv_arb``
      - a FETCH from the pick to its result. A FIFO of function numbers names

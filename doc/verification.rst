@@ -35,8 +35,10 @@ Unit testbenches
    * - unit
      - what its testbench drives
    * - ``tnv_regs``
-     - BAR0 reset values and access rules, the enable sequence, doorbell
-       decode and timing, bad doorbells with slow results and held events
+     - BAR0 reset values and access rules, the enable sequence, a vector move
+       during the enable and three cycles after CSTS.RDY, doorbell decode and
+       timing, doorbells with partial strobes, bad doorbells with slow
+       results and held events
    * - ``tnv_qctx``
      - every pair of operations on one queue at distances 1 to 4, every wrap,
        rings of 2, 5 and 65,536 entries, bad doorbells, UNRESERVE, the reset
@@ -46,7 +48,8 @@ Unit testbenches
    * - ``tnv_arb``
      - latency, parking and wake-up, the pair hold, admin first, WRR shares,
        the admin tag reserve, refetch priority, controller reset, the
-       function quiesce and a function at its tag quota. The enterprise
+       function quiesce (also with CC.SHN left at 01b) and a function at its
+       tag quota. The enterprise
        variant adds function round robin, one reserved tag per admin SQ with
        every I/O tag taken, and the shares of 32 functions in RR and WRR with
        bursts of 1 to 128, an urgent SQ and different weights, each within
@@ -73,6 +76,11 @@ Unit testbenches
        * a Compare and a Write waiting on one failed slot, each completed;
        * EVENT_ACK only after the AER entry's write response, none after a
          failed write;
+       * the next event completion held while the back end holds the
+         EVENT_ACK before it, and an event raised again after its entry
+         write failed;
+       * MDTS and the PRP span of a PRACT command on a format with MS 8 and
+         PI, counted without the metadata the host does not move;
        * a Delete behind an Abort's search, with the function's I/O command
          held in the last stage;
        * a CONSUME held back while the Delete of its SQ waits
@@ -80,9 +88,13 @@ Unit testbenches
      - 3,000 commands with injected protocol faults of every kind, tags at
        the limit, fused pairs in every order, transfer ends buffered while
        ``be_req`` is held, kills in every tag state, a stopped function with
-       FLUSH, the tag walk, SHUTDOWN and FLR messages, FN_CONFIG while ready
-       (dropped before it reaches ``tnv_fn``), reset in traffic, and in the
-       enterprise variant a second function running while the first is
+       FLUSH, GRANTs taken while FLUSH is held and at the edge that takes it
+       (dropped), a GRANT just before FLUSH (FLUSH waits for its
+       TRANSFER_DONE), the tag walk, SHUTDOWN and FLR messages, FN_CONFIG
+       while ready (dropped before it reaches ``tnv_fn``), EVENT_ACKs among
+       the traffic in order, each reported sent in the cycle after it leaves
+       ``be_req``, reset in traffic, and in the enterprise variant a second
+       function running while the first is
        stopped
    * - ``tnv_dptr``
      - PRP1 at every dword offset, lists of 2 to 1,030 entries, chaining on a
@@ -102,15 +114,21 @@ Unit testbenches
        of the Writes' metadata regions, and of a sixth of their data
        regions, answers SLVERR, once with errors only on function 1's
        Writes. Each Write must end with Internal Error exactly when a line
-       of its own failed. Parked protected Writes of 8 to 24 blocks of 512
-       bytes, where at least a quarter as many bursts as Writes must end
-       inside a data region away from a 4 KiB boundary. The buffer model
-       fails every write beat without a strobe in every case.
+       of its own failed. Protected Reads of 16 extended 512 + 8 blocks
+       with PRP1 at 45Ch whose blocks 0, 1, 3, 6 or 15 fail, where the host
+       model fails any beat without a strobe and any burst whose first byte
+       is not its AW address (this host check is on in every case).
+       Parked protected Writes of 8 to 24 blocks of 512 bytes, where at
+       least a quarter as many bursts as Writes must end inside a data
+       region away from a 4 KiB boundary. The buffer model fails every
+       write beat without a strobe in every case.
        The host write engine alone: an entry sent beside a burst whose beats
        come one in 33 cycles (answered within 100 cycles, and the burst's AW
        only after its last beat), 30 entries whose B responses come while a
-       transfer end ahead of them is held, and a burst taken under its gate
-       whose gate falls before its last beat. The banked reorder buffer:
+       transfer end ahead of them is held, a burst taken under its gate
+       whose gate falls before its last beat, and bursts whose last beats or
+       all beats carry no strobe, which must reach the bus cut to their kept
+       beats or not at all. The banked reorder buffer:
 
        * a bank conflict on every cycle, with data and error bits checked;
        * R held by the engine, at most two cycles in a row;
@@ -394,6 +412,21 @@ enterprise build only.
        after the SQ's doorbell, with SQE reads of 4 cycles and another SQ
        busy beside it. The SQ is created again at once, and the first
        entries of the new SQ must carry SQHDs of its own slots.
+   * - doorbell_strobes
+     - tail doorbells of the admin SQ written with six patterns of byte
+       strobes other than 1111b, and with bits 31:16 set. Each must be read as
+       one new SQE, with a single SQE read of that slot.
+   * - shn_kept_reenable, shn_kept_in_shutdown
+     - an enabling write that leaves CC.SHN at 01b, first after a shutdown
+       ended by a controller reset, then during a shutdown started with
+       CSTS.RDY 0 whose SHUTDOWN_DONE is held. CSTS must read RDY 1 and SHST
+       00b, an admin command must complete within 3,000 cycles, and the late
+       SHUTDOWN_DONE must leave SHST at 00b with fetch still running.
+   * - fn_config_in_enable (enterprise build)
+     - an FN_CONFIG that moves function 1 from vectors 100 to 103 to 200 to
+       203, taken right after its enabling write. Three admin commands must
+       send their messages to the address written into vector 0 after
+       CSTS.RDY, and none to the old entry.
    * - shutdown_idle_bound
      - a shutdown with nothing in flight: after traffic with two AERs
        outstanding, with four entries written but held by the host, right
@@ -469,8 +502,38 @@ enterprise build only.
        the test's own bound of 4,000 cycles of its command's DONE, and every
        entry gets its message (889 cycles at worst, MEASURE line of
        ``make test``).
-   * - perf_idle_latency, perf_read_4k
-     - the latency and throughput figures of the README
+   * - flush_grant_same_edge
+     - the GRANT of a Read of 8 blocks kept back until CC.EN is cleared, then
+       taken at the same edge as the FLUSH that waited on ``be_req``, with
+       FLUSH_DONE in the next cycle. CSTS.RDY must read 0 within
+       ``num_tags`` + 17 + 2 x (queues of the function) + 32 cycles of
+       FLUSH_DONE (435 client, 1,203 enterprise). The GRANT is dropped, so
+       the tag must see no buffer access from the GRANT's edge, no
+       TRANSFER_DONE, and no ``be_req`` message after FLUSH_DONE. The
+       function then runs Reads again.
+   * - flush_grant_window
+     - a first round as in flush_grant_same_edge measures when FLUSH is first
+       presented, and three more take the GRANT three, two and one cycles
+       before that edge. A GRANT taken in the cycle before FLUSH is first
+       presented must be dropped as above. One taken earlier is granted, so
+       FLUSH comes only after its TRANSFER_DONE. Each round ends with the
+       same bound on CSTS.RDY.
+   * - aer_ack_before_next
+     - two AERs outstanding and ``be_req`` held for 2,000 cycles while events
+       of types 1 and 2 are raised. Only the first entry may be written
+       meanwhile, and the second entry's AW must come after the first
+       EVENT_ACK is taken.
+   * - aer_failed_entry_rearm
+     - the first AER entry's write answered SLVERR (CSTS.CFS set, no
+       EVENT_ACK), then the same event type raised again, which must
+       complete the second AER within 3,000 cycles and get its EVENT_ACK
+   * - perf_idle_latency
+     - eight doorbells on idle SQs, with the worst of them printed. The test
+       fails when a doorbell sees no COMMAND within 5,000 cycles, or when the
+       worst misses either idle-doorbell target of the README (the COMMAND
+       beyond the host latency, or the AR of its SQE read).
+   * - perf_read_4k
+     - the throughput figures of the README
    * - sgl_rw, sgl_compare, sgl_fused
      - Reads, Writes and Compares of random lengths over random SGLs
        (dword-aligned data blocks, bit buckets on Reads, zero-length blocks,
@@ -557,6 +620,13 @@ enterprise build only.
        3 or 6, on PRP1 at page offset 45Ch and on SGLs. Every host write
        burst must start at its first written byte and write a byte in every
        beat, so ``aw.len`` covers exactly the lines written.
+   * - pi_write_park_strobes (enterprise build)
+     - protected Writes of 4 to 8 blocks on SGLs of one 132-byte data block
+       per segment, beside protected Writes on PRPs, on the 512 + 8 and
+       512 + 16 extended and 512 + 16 separate formats with a 250-cycle
+       host, so that walks park between segments. Every buffer write burst
+       must write a byte in every beat, and every Write must succeed with
+       exact media.
    * - sgl_mover_park, sgl_chase_order, perf_write_128k
      - PRP writes beside SGL writes that chain 64 one-block segments, the
        order in which such writes end, and the payload share of host read
@@ -1218,6 +1288,9 @@ catch.
      - ``unit_dma``
      - a beat counted as arrived while queued for its bank, and every piece
        starting in bank 0
+   * - P19
+     - perf_idle_latency
+     - the tail doorbell of an idle I/O SQ setting no work in ``tnv_arb``
 
 The completion engine's progress proofs ``cpl_live`` and ``cpl_lane`` run
 with interrupts on, for one function with two vectors and four tags. The

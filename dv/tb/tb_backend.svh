@@ -21,6 +21,7 @@ class tb_be_tag;
   longint unsigned meta_len;
   tnv_pkg::tnv_status_t done_status;
   longint unsigned t_command;
+  longint unsigned t_grant;
   // GRANT taken by the block, DONE already sent ahead of TRANSFER_DONE, held by a FLUSH
   bit grant_taken;
   bit orphan;
@@ -53,6 +54,14 @@ class tb_be_job;
   int tag;
   int fn;
 endclass
+
+// One be_req message taken, for tests that look at a tag's messages over a window
+typedef struct {
+  longint unsigned t;
+  int kind;
+  int tag;
+  int fn;
+} tb_be_req_seen_t;
 
 class tb_be_lock;
   int owner;
@@ -89,8 +98,25 @@ class tb_backend;
   bit [15:0] last_command_cid;
 
   bit [31:0] event_acks[$];
-  // cycle each EVENT_ACK was first presented on be_req
+  // cycle each EVENT_ACK was first presented on be_req, and the cycle it was taken
   longint unsigned event_ack_t[$];
+  longint unsigned event_ack_taken[$];
+
+  // The next GRANT is kept back and presented by the port in the cycle that be_req_ready rises
+  // under a FLUSH of its function, so that both are taken at the same edge
+  bit hold_next_grant;
+  bit grant_held;
+  tnv_pkg::tnv_be_rsp_t held_grant;
+  int held_grant_fn;
+  // when not 0, the kept GRANT is instead presented so that it can be taken grant_lag cycles
+  // after its function's reset began
+  int unsigned grant_lag;
+  // cycle each function's last FLUSH was first presented
+  longint unsigned t_flush_seen[int];
+
+  // be_req messages taken while log_req is set
+  bit log_req;
+  tb_be_req_seen_t req_log[$];
 
   // faults to inject
   int repeat_done;
@@ -189,7 +215,10 @@ class tb_backend;
   function void on_rsp_taken(tnv_pkg::tnv_be_rsp_t r);
     case (r.kind)
       tnv_pkg::BeGrant: begin
-        if (tags.exists(r.tag)) tags[r.tag].grant_taken = 1;
+        if (tags.exists(r.tag)) begin
+          tags[r.tag].grant_taken = 1;
+          tags[r.tag].t_grant = now();
+        end
         if (tag_cid.exists(r.tag) && hist.exists(tag_cid[r.tag]) && hist[tag_cid[r.tag]].tag == r.tag)
           hist[tag_cid[r.tag]].t_grant = now();
       end
@@ -236,6 +265,7 @@ class tb_backend;
   // One message from the block
   function void on_req(tnv_pkg::tnv_be_req_t m);
     tb_be_tag t;
+    if (log_req) req_log.push_back('{now(), int'(m.kind), int'(m.tag), int'(m.fn)});
     if (pending_link >= 0 && !(m.kind == tnv_pkg::BeCommand && m.linked)) begin
       fail($sformatf("back end: fused COMMAND of tag %0d not followed by its partner (got kind %0d tag %0d)",
                      pending_link, m.kind, m.tag));
@@ -321,6 +351,7 @@ class tb_backend;
         n_other++;
         event_acks.push_back(m.xfer_len);
         event_ack_t.push_back(req_since);
+        event_ack_taken.push_back(now());
       end
       tnv_pkg::BeFlush: begin
         n_flush[m.fn]++;
@@ -328,7 +359,8 @@ class tb_backend;
         if (trace) note($sformatf("back end: FLUSH of function %0d", m.fn));
         foreach (tags[i]) begin
           if (tags[i].msg.fn != m.fn) continue;
-          if (tags[i].grant_taken && tags[i].state == TagGranted)
+          // a GRANT taken from the cycle before FLUSH was first presented is dropped by the block
+          if (tags[i].grant_taken && tags[i].state == TagGranted && tags[i].t_grant + 1 < req_since)
             fail($sformatf("back end: FLUSH of function %0d while tag %0d has its GRANT and no TRANSFER_DONE",
                            m.fn, tags[i].tag));
           tags[i].flushed = 1;
@@ -473,6 +505,14 @@ class tb_backend;
     r.tag = t.tag;
     r.payload.grant.buf_addr = t.buf_addr;
     r.payload.grant.xfer_len = t.len;
+    if (hold_next_grant) begin
+      hold_next_grant = 0;
+      grant_held = 1;
+      held_grant = r;
+      held_grant_fn = t.msg.fn;
+      t.state = TagGranted;
+      return;
+    end
     if (early_done > 0) begin
       tnv_pkg::tnv_be_rsp_t d = '0;
       early_done--;
@@ -571,6 +611,7 @@ class tb_backend;
 
   // A FLUSH first presented while a host transaction of its function waits for its response
   function void flush_presented(int fn);
+    t_flush_seen[fn] = now();
     if (!check_host_at_flush) return;
     check(!host_open_fn.exists(fn) || host_open_fn[fn] == 0,
           $sformatf("back end: FLUSH of function %0d presented with %0d of its host transactions unanswered", fn,

@@ -58,6 +58,8 @@ class tb_knobs;
   // function's transfers when buf_write_err_fn is not negative
   int unsigned buf_write_err_pct = 0;
   int buf_write_err_fn = -1;
+  // every buffer write burst has a byte in every beat
+  bit buf_write_exact = 0;
 
   // back end
   int unsigned be_latency = 200;
@@ -178,6 +180,8 @@ bit be_req_hold;
 
 // Buffer transactions of each tag's region still waiting for their responses
 int unsigned buf_open[int];
+// Last cycle an AR or AW into each tag's region was taken
+longint unsigned buf_ax_last[int];
 
 // First cycle each function's FLR_DONE was presented on be_req, before it was taken
 longint unsigned flr_done_offered[int];

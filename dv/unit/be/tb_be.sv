@@ -106,6 +106,12 @@ module tb_be;
   tnv_kill_tag_t kill_tag;
   logic kill_tag_rsp_valid;
   tnv_kill_tag_rsp_t kill_tag_rsp;
+  logic ev_ack_valid;
+  logic ev_ack_ready;
+  logic [FnW-1:0] ev_ack_fn;
+  logic [31:0] ev_ack_dw0;
+  logic ev_ack_sent_valid;
+  logic [FnW-1:0] ev_ack_sent_fn;
 
   tnv_be #(
       .Cfg(Cfg)
@@ -141,10 +147,12 @@ module tb_be;
       .fn_cfg_valid(fn_cfg_valid),
       .fn_cfg_fn(),
       .fn_cfg(),
-      .event_ack_valid(1'b0),
-      .event_ack_ready(),
-      .event_ack_fn('0),
-      .event_ack_dw0('0),
+      .event_ack_valid(ev_ack_valid),
+      .event_ack_ready(ev_ack_ready),
+      .event_ack_fn(ev_ack_fn),
+      .event_ack_dw0(ev_ack_dw0),
+      .event_ack_sent_valid(ev_ack_sent_valid),
+      .event_ack_sent_fn(ev_ack_sent_fn),
       .cfs_set_all(cfs_set_all),
       .fn_ctl(fn_ctl),
       .fn_stop(fn_stop),
@@ -219,6 +227,12 @@ module tb_be;
   int seq_evt_seen[tnv_be_rsp_kind_e];
   tnv_seq_evt_t last_evt;
   bit flush_drops;
+  // The next response shows together with be_req_ready, for a GRANT that
+  // meets a held FLUSH at the same edge
+  bit rsp_sync;
+  int flush_cycle;
+  int grant_cycle[NumTags];
+  int grants_passed;
   int issue_fn;
   int issue_tag;
   bit hold_cpl;
@@ -234,6 +248,14 @@ module tb_be;
   int events_seen;
   int events_sent;
   bit traffic_on;
+
+  // EVENT_ACKs given during the random traffic, expected on be_req in order,
+  // each reported sent in the cycle after it leaves
+  logic [FnW+31:0] ack_expect[$];
+  int acks_given;
+  int acks_left;
+  bit ack_left_prev;
+  logic [FnW-1:0] ack_left_prev_fn;
   bit expect_partner;
   int partner_tag;
   int cmd_plan[$];
@@ -444,6 +466,26 @@ module tb_be;
 
   rsp_item_t rsp_now;
 
+  // EVENT_ACK source, one at a time during the random traffic
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_ack_valid <= 1'b0;
+      ev_ack_fn <= '0;
+      ev_ack_dw0 <= '0;
+      ack_expect.delete();
+    end else begin
+      if (ev_ack_valid && ev_ack_ready) begin
+        ack_expect.push_back({ev_ack_fn, ev_ack_dw0});
+        acks_given++;
+      end
+      if (!ev_ack_valid || ev_ack_ready) begin
+        ev_ack_valid <= traffic_on && !hold_rsp && $urandom_range(0, 15) == 0;
+        ev_ack_fn <= FnW'($urandom_range(0, Cfg.num_fn - 1));
+        ev_ack_dw0 <= $urandom;
+      end
+    end
+  end
+
   // Whether the function of the message on be_req was stopped when it was
   // first shown, which turns a clean TRANSFER_DONE into Data Transfer Error
   bit req_shown;
@@ -465,12 +507,18 @@ module tb_be;
       expect_partner = 1'b0;
       req_shown = 1'b0;
       req_stopped = 1'b0;
+      ack_left_prev = 1'b0;
     end else begin
       stop_at_show = req_shown ? req_stopped : fn_stop_seen[be_req.fn];
       req_shown = be_req_valid && !be_req_ready;
       req_stopped = stop_at_show;
       check(flr_done_valid == (be_req_valid && be_req_ready && be_req.kind == BeFlrDone) &&
             (!flr_done_valid || flr_done_fn == be_req.fn), "FLR_DONE reported as it leaves");
+      check(ev_ack_sent_valid == ack_left_prev &&
+            (!ack_left_prev || ev_ack_sent_fn == ack_left_prev_fn),
+            "EVENT_ACK reported in the cycle after it left");
+      ack_left_prev = be_req_valid && be_req_ready && be_req.kind == BeEventAck;
+      ack_left_prev_fn = be_req.fn;
       // Messages from the unit
       if (be_req_valid && be_req_ready) begin
         int tag;
@@ -530,6 +578,7 @@ module tb_be;
         end else if (be_req.kind == BeFlush || be_req.kind == BeShutdown ||
                      be_req.kind == BeFlrDone) begin
           seq_sent[be_req.kind]++;
+          if (be_req.kind == BeFlush) flush_cycle = cycle;
           // After FLUSH the back end drops what it still owed the function
           if (be_req.kind == BeFlush && flush_drops) begin
             for (int i = rsp_list.size() - 1; i >= 0; i--) begin
@@ -539,6 +588,11 @@ module tb_be;
               end
             end
           end
+        end else if (be_req.kind == BeEventAck) begin
+          check(ack_expect.size() > 0 && ack_expect[0] == {be_req.fn, be_req.xfer_len},
+                "EVENT_ACK out of order or not given");
+          if (ack_expect.size() > 0) void'(ack_expect.pop_front());
+          acks_left++;
         end else begin
           check(1'b0, "unexpected message kind");
         end
@@ -550,6 +604,7 @@ module tb_be;
         if (rsp_now.fault) begin
           faults_sent++;
         end else if (rsp_now.kind == BeGrant) begin
+          grant_cycle[rsp_now.tag] = cycle;
           check(life[rsp_now.tag] == AtBackEnd, "GRANT model order");
           life[rsp_now.tag] = Granted;
           granted[rsp_now.tag] = rsp_now.payload.grant;
@@ -575,7 +630,8 @@ module tb_be;
         end
         be_rsp_valid <= 1'b0;
       end
-      if (!(be_rsp_valid && !be_rsp_ready) && !hold_rsp && $urandom_range(0, 1) != 0) begin
+      if (!(be_rsp_valid && !be_rsp_ready) && !hold_rsp &&
+          (rsp_sync || $urandom_range(0, 1) != 0)) begin
         int idx;
         idx = -1;
         for (int i = 0; i < rsp_list.size(); i++) begin
@@ -592,7 +648,7 @@ module tb_be;
                 rsp_now
             )) begin
           be_rsp_valid <= 1'b1;
-        end else if ($urandom_range(0, 200) == 0) begin
+        end else if (!rsp_sync && $urandom_range(0, 200) == 0) begin
           rsp_now.fault = 1'b0;
           rsp_now.tag = 0;
           rsp_now.payload = '0;
@@ -610,6 +666,7 @@ module tb_be;
           rsp_now = rsp_list[idx];
           rsp_list.delete(idx);
           be_rsp_valid <= 1'b1;
+          if (rsp_sync) be_req_ready <= 1'b1;
         end
       end
       be_rsp.kind <= rsp_now.kind;
@@ -629,6 +686,7 @@ module tb_be;
         int tag;
         xdone_item_t item;
         tag = int'(grant.tag);
+        grants_passed++;
         check(life[tag] == Granted, "grant for a tag not granted");
         check(grant.buf_addr == granted[tag].buf_addr && grant.xfer_len == granted[tag].xfer_len,
               "grant payload");
@@ -1126,6 +1184,145 @@ module tb_be;
     flush_drops = 1'b0;
   endtask
 
+  // GRANTs that meet FLUSH of their function: one while FLUSH is held on
+  // be_req and one at the edge FLUSH is taken. Both are dropped without a
+  // fault, move no data and their tags are freed by the walk.
+  task automatic flush_grant_case();
+    int a;
+    int b;
+    int c;
+    int start;
+    int cfs_before;
+    int passed_before;
+    int sent_before;
+    tnv_status_t stop_status;
+    stop_status = '0;
+    stop_status.dnr = 1'b1;
+    stop_status.sc = ScInternalError;
+    flush_drops = 1'b1;
+    issue_cmd(1'b1, 2000, 1'b0, a);
+    issue_cmd(1'b1, 2000, 1'b0, b);
+    issue_cmd(1'b1, 2000, 1'b0, c);
+    wait_life(a, AtBackEnd, "flush grant: first command sent");
+    wait_life(b, AtBackEnd, "flush grant: second command sent");
+    wait_life(c, AtBackEnd, "flush grant: third command sent");
+    for (int i = rsp_list.size() - 1; i >= 0; i--) begin
+      if (rsp_list[i].tag == a || rsp_list[i].tag == b || rsp_list[i].tag == c) rsp_list.delete(i);
+    end
+    @(negedge clk);
+    fn_stop[0] = 1'b1;
+    repeat (8) @(posedge clk);
+    cfs_before = cfs_seen;
+    passed_before = grants_passed;
+    sent_before = seq_sent[BeFlush];
+
+    // FLUSH held on be_req, then a GRANT while it waits
+    hold_req = 1'b1;
+    repeat (2) @(posedge clk);
+    send_seq(BeFlush, 0);
+    start = cycle;
+    while (!(be_req_valid && be_req.kind == BeFlush) && cycle - start < 50) @(posedge clk);
+    check(be_req_valid && be_req.kind == BeFlush, "flush grant: FLUSH shown");
+    send_rsp(BeGrant, 0, b, 1'b0);
+    check(seq_sent[BeFlush] == sent_before, "flush grant: FLUSH still held");
+    life[b] = AtBackEnd;
+
+    // A GRANT taken at the edge that takes FLUSH
+    @(negedge clk);
+    rsp_sync = 1'b1;
+    send_rsp(BeGrant, 0, a, 1'b0);
+    rsp_sync = 1'b0;
+    hold_req = 1'b0;
+    life[a] = AtBackEnd;
+    check(seq_sent[BeFlush] == sent_before + 1, "flush grant: FLUSH sent");
+    check(flush_cycle == grant_cycle[a], $sformatf("flush grant: FLUSH taken at %0d, GRANT at %0d",
+                                                   flush_cycle, grant_cycle[a]));
+    repeat (6) @(posedge clk);
+    check(cfs_seen == cfs_before, "flush grant: dropped GRANTs are no faults");
+    check(grants_passed == passed_before, "flush grant: dropped GRANTs not passed on");
+    check(!be_fn_xfer[0], "flush grant: dropped GRANTs owe no TRANSFER_DONE");
+
+    // The walk frees all three, and no TRANSFER_DONE follows
+    expect_free[a] = 1'b1;
+    expect_free[b] = 1'b1;
+    expect_free[c] = 1'b1;
+    free_status[a] = stop_status;
+    free_status[b] = stop_status;
+    free_status[c] = stop_status;
+    send_rsp(BeFlushDone, 0, 0, 1'b0);
+    wait_pool(a, "flush grant: walk frees the tag granted with FLUSH");
+    wait_pool(b, "flush grant: walk frees the tag granted while FLUSH waited");
+    wait_pool(c, "flush grant: walk frees the tag waiting for GRANT");
+    start = cycle;
+    while (be_fn_tags[0] && cycle - start < NumTags + 20) @(posedge clk);
+    check(!be_fn_tags[0], "flush grant: no tag held after the walk");
+    repeat (40) @(posedge clk);
+    check(td_cycle[a] < 0 && td_cycle[b] < 0, "flush grant: no TRANSFER_DONE for dropped GRANTs");
+    check(grants_passed == passed_before && cfs_seen == cfs_before,
+          "flush grant: quiet after the walk");
+    @(negedge clk);
+    fn_stop[0]  = 1'b0;
+    flush_drops = 1'b0;
+  endtask
+
+  // A GRANT taken just before FLUSH reaches tnv_be is granted as usual, and
+  // FLUSH goes out only after its TRANSFER_DONE
+  task automatic flush_wait_case();
+    int d;
+    int start;
+    int sent_before;
+    int passed_before;
+    rsp_item_t item;
+    tnv_status_t stop_status;
+    stop_status = '0;
+    stop_status.dnr = 1'b1;
+    stop_status.sc = ScInternalError;
+    flush_drops = 1'b1;
+    issue_cmd(1'b1, 2000, 1'b0, d);
+    wait_life(d, AtBackEnd, "flush wait: command sent");
+    for (int i = rsp_list.size() - 1; i >= 0; i--) begin
+      if (rsp_list[i].tag == d) rsp_list.delete(i);
+    end
+    force_xd_delay[d] = 40;
+    @(negedge clk);
+    fn_stop[0] = 1'b1;
+    repeat (4) @(posedge clk);
+    sent_before = seq_sent[BeFlush];
+    passed_before = grants_passed;
+
+    item.due = cycle;
+    item.kind = BeGrant;
+    item.tag = d;
+    item.fn = '0;
+    item.payload = '0;
+    item.payload.grant.xfer_len = 32'(4096);
+    item.fault = 1'b0;
+    rsp_list.push_front(item);
+    wait_life(d, Granted, "flush wait: GRANT taken");
+    send_seq(BeFlush, 0);
+    start = cycle;
+    while (seq_sent[BeFlush] == sent_before && cycle - start < 500) @(posedge clk);
+    check(seq_sent[BeFlush] == sent_before + 1, "flush wait: FLUSH sent");
+    check(grants_passed == passed_before + 1, "flush wait: GRANT passed on");
+    check(td_cycle[d] >= 0 && td_cycle[d] < flush_cycle,
+          $sformatf("flush wait: TRANSFER_DONE at %0d, FLUSH at %0d", td_cycle[d], flush_cycle));
+
+    // A DONE already on be_rsp still frees the tag, else the walk does
+    repeat (4) @(posedge clk);
+    if (life[d] == WaitDone) begin
+      expect_free[d] = 1'b1;
+      free_status[d] = stop_status;
+    end
+    send_rsp(BeFlushDone, 0, 0, 1'b0);
+    wait_pool(d, "flush wait: tag freed");
+    start = cycle;
+    while (be_fn_tags[0] && cycle - start < NumTags + 20) @(posedge clk);
+    check(!be_fn_tags[0], "flush wait: no tag held after the walk");
+    @(negedge clk);
+    fn_stop[0]  = 1'b0;
+    flush_drops = 1'b0;
+  endtask
+
   // Response stream must stay open
   always @(posedge clk) begin
     if (rst_n && dut.enable_q && !be_rsp_ready && dut.event_count != 4) begin
@@ -1247,6 +1444,9 @@ module tb_be;
       kill_case();
       $display("tb_be: reset sequence messages at cycle %0d", cycle);
       reset_case();
+      $display("tb_be: GRANTs against FLUSH at cycle %0d", cycle);
+      flush_grant_case();
+      flush_wait_case();
 
       directed = 1'b0;
     end
@@ -1303,6 +1503,8 @@ module tb_be;
     check(ns_seen == ns_sent, "NS_CONFIG pulses");
     check(msix_seen == msix_sent, "MSIX_CONTROL pulses");
     check(events_seen == events_sent, "events passed on");
+    check(acks_left > 10 && ack_expect.size() == 0, $sformatf(
+          "%0d EVENT_ACKs left of %0d given, %0d waiting", acks_left, acks_given, ack_expect.size()));
     check(completed + aborted == issued, "every command completed once");
     $display("tb_be: %0d commands, %0d faults, %0d cycles", completed, faults_sent, cycle);
     $display("tb_be: %0d passed, %0d failed", passed, failed);
