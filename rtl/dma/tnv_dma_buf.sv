@@ -236,7 +236,8 @@ module tnv_dma_buf
   assign burst_push = fill_close || md_take;
   assign burst_in = md_take ? md_burst : data_burst;
   assign ram_we = fill_beat || md_take;
-  assign ram_wdata = md_take ? '{data: md.data, strb: md.strb} :
+  assign ram_wdata = md_take ?
+      '{data: md.data, strb: md.strb} :
       '{data: wr_beat.data, strb: wr_beat.strb};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -375,7 +376,7 @@ module tnv_dma_buf
       burst_ends <= 1'b0;
       burst_meta <= 1'b0;
       aw_valid_q <= 1'b0;
-      w_valid_q <= 1'b0;
+      w_valid_q  <= 1'b0;
     end else begin
       if (open_burst) begin
         burst_open <= 1'b1;
@@ -425,9 +426,13 @@ module tnv_dma_buf
   logic [$clog2(OrderDepth+1)-1:0] border_count;
   logic ends_now;
 
-  assign ends_now  = end_empty || (burst_ends && !burst_meta);
-  assign border_in = '{bus: burst_close, ends: ends_now, meta: burst_meta && burst_close,
-                       walk: burst_walk};
+  assign ends_now = end_empty || (burst_ends && !burst_meta);
+  assign border_in = '{
+          bus: burst_close,
+          ends: ends_now,
+          meta: burst_meta && burst_close,
+          walk: burst_walk
+      };
 
   tnv_fifo #(
       .data_t(border_t),
@@ -553,8 +558,7 @@ module tnv_dma_buf
   a_beats_in_region :
   assert property (@(posedge clk) disable iff (!rst_n) fill_beat |-> wr_rem != '0);
   a_beat_has_byte :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      buf_req.w_valid |-> buf_req.w.strb != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) buf_req.w_valid |-> buf_req.w.strb != '0);
   a_prefetch_room :
   assert property (@(posedge clk) disable iff (!rst_n) read_q |-> prefetch_ready);
   a_used_range :
