@@ -250,6 +250,13 @@ figure names the make target that measured it.
    twice.", "Found by reasoning, no rate test.", ""
    "weakness", "A slow host write burst holds every later burst.", "The burst
    buffer keeps the mover's order.", ""
+   "weakness", "The data buffer port holds each write burst until its last
+   beat is in, in a RAM of 128 lines of data and strobes.", "It adds up to a
+   burst of latency to buffer writes and nine ``fakeregfile_128x64`` macros
+   to ``tnv_dma``. Synthesis was not run on it.", ""
+   "weakness", "A metadata beat waits in the data buffer port until every
+   transfer end held there has been reported, whatever its walk.", "Found by
+   reasoning. No rate test interleaves protected Writes.", ""
    "weakness", "A protected Write whose walk fails early adds its metadata
    writes to its end.", "Only failing Writes take this path.", ""
    "weakness", "The guard store holds 512 guards per walk.", "A longer transfer
