@@ -250,12 +250,13 @@ figure names the make target that measured it.
    twice.", "Found by reasoning, no rate test.", ""
    "weakness", "A slow host write burst holds every later burst.", "The burst
    buffer keeps the mover's order.", ""
-   "failing test", "pi_write_park_strobes_enterprise: a Write stay parked
-   mid-burst pads the rest with empty strobes.", "A protected Write whose
-   walk parks between SGL segments leaves its open buffer write burst to be
-   filled with beats of no strobe. The check of every buffer write burst
-   runs in this test only, or with ``+buf_write_exact``, with which
-   random_mix_pi_enterprise fails too (117 checks).", "``make test``"
+   "weakness", "The data buffer port holds each write burst until its last
+   beat is in, in a RAM of 128 lines of data and strobes.", "It adds up to a
+   burst of latency to buffer writes and nine ``fakeregfile_128x64`` macros
+   to ``tnv_dma``. Synthesis was not run on it.", ""
+   "weakness", "A metadata beat waits in the data buffer port until every
+   transfer end held there has been reported, whatever its walk.", "Found by
+   reasoning. No rate test interleaves protected Writes.", ""
    "weakness", "A protected Write whose walk fails early adds its metadata
    writes to its end.", "Only failing Writes take this path.", ""
    "weakness", "The guard store holds 512 guards per walk.", "A longer transfer

@@ -118,6 +118,10 @@ Unit testbenches
        with PRP1 at 45Ch whose blocks 0, 1, 3, 6 or 15 fail, where the host
        model fails any beat without a strobe and any burst whose first byte
        is not its AW address (this host check is on in every case).
+       Parked protected Writes of 8 to 24 blocks of 512 bytes, where at
+       least a quarter as many bursts as Writes must end inside a data
+       region away from a 4 KiB boundary. The buffer model fails every
+       write beat without a strobe in every case.
        The host write engine alone: an entry sent beside a burst whose beats
        come one in 33 cycles (answered within 100 cycles, and the burst's AW
        only after its last beat), 30 entries whose B responses come while a
