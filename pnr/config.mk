@@ -41,6 +41,9 @@ PNR_UTILIZATION_tnv_cpl = 16
 # global route overflowed on 419 gcell edges. At 30 % the overflow is a
 # half or less of that, but the route does not close yet (known issues).
 PNR_UTILIZATION_tnv_be = 30
+# At 40 % the supply grid of tnv_cmd left a column of rails between two
+# macros with no via up to the stripes, which the final report refuses
+PNR_UTILIZATION_tnv_cmd = 35
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PNR_TOP)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
