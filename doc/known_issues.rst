@@ -13,12 +13,6 @@ figure names the make target that measured it.
    :header: "kind", "item", "reason", "best figure"
    :widths: 10 36 38 16
 
-   "weakness", "The check that every host write burst starts at its first
-   written byte and writes a byte in every beat runs in
-   pi_read_fail_strobes only, or with ``+host_write_exact``.", "The whole
-   suite was not run with the check on.", "rw_prp_sizes, random_mix,
-   sgl_mover_park, random_mix_pi, pi_full_beats and pi_formats pass with it
-   (``make test`` runs)"
    "unmet check", "Planted P12 (the in-flight count without its CONSUMEs) is
    not caught by delete_consume_busy.", "The test does not reach a Delete that
    could finish with a CONSUME still pending. P13 and P14 catch the rule in ``unit_cmd`` and

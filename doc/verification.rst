@@ -189,6 +189,12 @@ tests of all 32 functions need further functions, and ``sgl_meta`` and the
 protection information tests a namespace with metadata, so they run on the
 enterprise build only.
 
+In every test the host memory model fails a write burst whose first beat
+does not write the byte at ``aw.addr`` or that has a beat without a strobe,
+and the buffer model fails a write burst with a beat without a strobe. The
+buffer model does not hold the first beat to ``aw.addr``, because a line
+shared by two host segments may be written twice from its middle.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70

@@ -100,8 +100,6 @@ module tb_top;
     void'($value$plusargs("stall_cycles=%d", knobs.stall_cycles));
     void'($value$plusargs("max_cycles=%d", knobs.max_cycles));
     void'($value$plusargs("read_pct=%d", knobs.read_pct));
-    if ($test$plusargs("host_write_exact")) knobs.host_write_exact = 1;
-    if ($test$plusargs("buf_write_exact")) knobs.buf_write_exact = 1;
     void'($value$plusargs("command_pct=%d", knobs.command_pct));
     if ($test$plusargs("quiet")) knobs.quiet();
   end

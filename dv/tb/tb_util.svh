@@ -44,7 +44,7 @@ class tb_knobs;
   // w_ready alone, when set; host_ready_pct otherwise
   int host_w_ready_pct = -1;
   // every host write burst starts at its first written byte and has a byte in every beat
-  bit host_write_exact = 0;
+  bit host_write_exact = 1;
   int unsigned host_rvalid_pct = 100;
   int unsigned host_bvalid_delay = 4;
   int unsigned host_err_per_100k_beats = 0;
@@ -59,7 +59,7 @@ class tb_knobs;
   int unsigned buf_write_err_pct = 0;
   int buf_write_err_fn = -1;
   // every buffer write burst has a byte in every beat
-  bit buf_write_exact = 0;
+  bit buf_write_exact = 1;
 
   // back end
   int unsigned be_latency = 200;
