@@ -785,15 +785,32 @@ module tnv_regs
 
   // The enable sequence compares the admin CQ vector once the map can no
   // longer move, so the vectors of a ready function stay put after it
-  for (genvar f = 0; f < NumFn; f++) begin : g_ready_vec
-    logic settled;
-    logic [VecW-1:0] vec_base;
-    assign settled  = rdy_q[f] && !(seq_busy && seq_fn == FnW'(f));
-    assign vec_base = fn_map[f].vec_base;
-    a_ready_vec_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        settled && $past(settled) |-> $stable(vec_base));
+  logic [NumFn-1:0] ready_settled;
+  logic [NumFn-1:0] ready_settled_q;
+  logic [NumFn-1:0] ready_vec_moved;
+  logic [VecW-1:0] ready_vec_q[NumFn];
+
+  always_comb begin
+    for (int unsigned f = 0; f < NumFn; f++) begin
+      ready_settled[f] = rdy_q[f] && !(seq_busy && seq_fn == FnW'(f));
+      ready_vec_moved[f] = ready_settled[f] && ready_settled_q[f]
+                           && (fn_map[f].vec_base != ready_vec_q[f]);
+    end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_settled_q <= '0;
+      for (int unsigned f = 0; f < NumFn; f++) ready_vec_q[f] <= '0;
+    end else begin
+      ready_settled_q <= ready_settled;
+      for (int unsigned f = 0; f < NumFn; f++) ready_vec_q[f] <= fn_map[f].vec_base;
+    end
+  end
+
+  a_ready_vec_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) ready_vec_moved == '0)
+  else $error("vector base moved for ready functions %b", $sampled(ready_vec_moved));
   a_db_value_unmasked :
   assert property (@(posedge clk) disable iff (!rst_n)
       db_load |=> qop.value == $past(acc_data[QptrW-1:0]));
