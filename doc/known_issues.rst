@@ -3,9 +3,8 @@ Known issues
 
 Every feature of the specification is built, and every performance target
 of ``make test`` is met on both builds (README, Measured results). Every
-run of ``make test`` passes. The failing tests of the table are listed in
-dv/tests/known_failures.txt, so they are reported without failing the run,
-and formal/known_failures.txt is empty. The table lists failing tests, missed
+run of ``make test`` passes, and dv/tests/known_failures.txt and
+formal/known_failures.txt are empty. The table lists failing tests, missed
 targets, unmet or skipped checks and weaknesses, each with its reason. A
 figure names the make target that measured it.
 
@@ -30,22 +29,23 @@ figure names the make target that measured it.
    requires.", "-321.9 ps (``make synth-tnv_be``)"
    "missed target", "``make synth-tnv_arb`` misses by more than the -100 ps
    limit under the 55 % budgets.", "The path from ``qres`` to
-   ``u_sq.sq_credited`` is too long.", "-112.8 ps (``make synth-tnv_arb``)"
+   ``u_sq.sq_credited`` is too long.", "-156.4 ps, +17.2 ps by the layout
+   estimate (``make synth-tnv_arb``)"
    "missed target", "``tnv_regs``, ``tnv_qctx`` and ``tnv_pi`` miss by
    ideal-clock slack under the 55 % budgets.", "Paths straight from an input to
    an output remain in each.", "-392.4, -399.2 and -377.3 ps (``make
    synth-<unit>``)"
-   "missed target", "``tnv_cmd``, ``tnv_cpl`` and ``tnv_dma`` have only first
-   runs under the 55 % budgets, all failing.", "They were not rerun after their
-   fixes.", "-214.7, -604.8 and -343.7 ps (``make synth-<unit>``)"
-   "missed target", "``make synth-tnv_dma`` fails its negative-slack
-   check.", "The path from ``u_b2h.seg_q`` to ``u_b2h.meta_off_q`` is too long,
-   and the banked buffer did not change it.", "-46.1 ps, +33.8 ps by the layout
-   estimate (``make synth-tnv_dma``)"
-   "missed target", "``make synth-tnv_cmd`` misses in some runs.", "The path
-   from ``u_last.u_table.read_q`` to ``u_grant.u_xfer_out.mem`` is the worst,
-   and the 512 fused wait places add about 24,000 cells.", "-40.5 to +2.8 ps
-   (``make synth-tnv_cmd``)"
+   "missed target", "``tnv_cpl`` has only a first run under the 55 % budgets,
+   which fails.", "It was not rerun after its fixes.", "-604.8 ps (``make
+   synth-tnv_cpl``)"
+   "missed target", "``make synth-tnv_dma`` misses by ideal-clock slack under
+   the 55 % budgets.", "The worst path runs from ``m_axi_host_rsp`` straight
+   to ``hwr_ready``.", "-344.0 ps, -81.4 ps by the layout estimate (``make
+   synth-tnv_dma``)"
+   "missed target", "``make synth-tnv_cmd`` misses by ideal-clock slack under
+   the 55 % budgets.", "The path from ``qres`` to ``u_fetch.ent_link`` is the
+   worst, and the 512 fused wait places add about 24,000 cells.", "-202.7 ps,
+   +0.3 ps by the layout estimate (``make synth-tnv_cmd``)"
    "missed target", "``make synth`` fails on both tops.", "Inside a top a
    path's slack differs from its unit's alone by 200 to 650 ps, and the tops
    have no figure under the 55 % budgets.", "-60.8 ps client, -101.0 ps
@@ -61,17 +61,30 @@ figure names the make target that measured it.
    and qctx broke flr_done_offered and ``unit_qctx``.", ""
    "missed target", "``tnv_be`` does not pass ``make pnr``.", "The violations
    lie at macro pin edges, and 20 router passes at 30 % utilization did not
-   clear them.", "45 and one open net at 30 % utilization (``make
-   pnr-tnv_be``), 5 and one by a route step outside it"
+   clear them.", "182 violations and unrouted nets at 30 % utilization
+   (``make pnr-tnv_be``)"
+   "missed target", "``tnv_cmd`` misses setup at WC after layout.", "The path
+   from ``u_fetch.ent_consumed`` to the output ``fetch_entry_free`` does not
+   fit the 45 % of the period left by the port budget. At 40 % utilization the
+   supply grid failed its connectivity check instead.", "-75.6 ps at WC, 0
+   violations, equivalence proved, at 35 % utilization (``make
+   pnr-tnv_cmd``)"
+   "missed target", "``tnv_regs`` misses setup after layout.", "The path from
+   ``s_axil_req`` straight to ``s_axil_rsp`` remains.", "-402.8 ps at WC,
+   -350.6 ps at BC, 0 violations, equivalence proved (``make
+   pnr-tnv_regs``)"
    "unmet check", "``tnv_arb`` routes clean and meets timing, but its
-   equivalence check gave no answer.", "An undecided check is no pass.", "0
-   violations, timing met (``make pnr-tnv_arb``)"
-   "unmet check", "``tnv_regs`` passes layout only with an RTL change that is
-   not in the tree.", "That change is not merged.", ""
-   "unmet check", "``tnv_cmd``, ``tnv_cpl``, ``tnv_dma``, ``tnv_qctx``,
-   ``tnv_pi`` and the client top are not laid out on the present RTL.", "Their
-   runs were not made, and earlier results under 40 % budgets are
-   superseded.", ""
+   equivalence check gives no answer.", "Without a reset the check finds no
+   relation between the registers, and with ``rst_n`` named as the reset it
+   was stopped after 30 minutes with no answer. An undecided check is no
+   pass.", "0 violations, 321.7 ps setup at WC (``make pnr-tnv_arb``)"
+   "missed target", "``tnv_dma`` misses setup after layout.", "The path from
+   the input ``hwr_valid`` straight to the output ``hwr_ready`` remains.",
+   "-373.1 ps at WC, -335.2 ps at BC, 0 violations, equivalence proved
+   (``make pnr-tnv_dma``)"
+   "unmet check", "``tnv_cpl``, ``tnv_qctx``, ``tnv_pi`` and the client top are
+   not laid out on the present RTL.", "Their runs were not made, and earlier
+   results under 40 % budgets are superseded.", ""
    "unmet check", "The enterprise top is not laid out whole.", "Its 967,000
    cells are beyond one run of this machine, so its reset synchronizer and
    ``cfs_set_all`` gate are in no layout.", ""
@@ -98,7 +111,7 @@ figure names the make target that measured it.
    reasoning"
    "unmet check", "irq_many_vectors checks a bound of its own.", "The
    specification's bound needs slot admission and held cycles, which the ports
-   do not show.", "889 cycles against 4,000 (irq_many_vectors_enterprise,
+   do not show.", "838 cycles against 4,000 (irq_many_vectors_enterprise,
    ``make test``)"
    "unmet check", "A RESERVE that finds its CQ full has no bound.", "It waits
    for the host to return credit.", ""

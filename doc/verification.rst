@@ -506,7 +506,7 @@ shared by two host segments may be written twice from its middle.
      - eight functions with 64 vectors, Flushes on every queue and a host
        that takes one write beat in five. Each entry must be written within
        the test's own bound of 4,000 cycles of its command's DONE, and every
-       entry gets its message (889 cycles at worst, MEASURE line of
+       entry gets its message (838 cycles at worst, MEASURE line of
        ``make test``).
    * - flush_grant_same_edge
      - the GRANT of a Read of 8 blocks kept back until CC.EN is cleared, then
@@ -1294,9 +1294,10 @@ catch.
      - ``unit_dma``
      - a beat counted as arrived while queued for its bank, and every piece
        starting in bank 0
-   * - P19
+   * - P19, P20
      - perf_idle_latency
-     - the tail doorbell of an idle I/O SQ setting no work in ``tnv_arb``
+     - the tail doorbell of an idle I/O SQ setting no work in ``tnv_arb``,
+       or setting it six cycles late
 
 The completion engine's progress proofs ``cpl_live`` and ``cpl_lane`` run
 with interrupts on, for one function with two vectors and four tags. The
