@@ -17,12 +17,10 @@ figure names the make target that measured it.
    could finish with a CONSUME still pending. P13 and P14 catch the rule in ``unit_cmd`` and
    ``unit_qctx``.", "identical logs with and without P12 (``make planted``)"
    "missed target", "``make ci`` on 2 cores misses its 100 minutes.", "``test``
-   and ``formal`` alone take about 150 CPU-minutes there, and two cores inflate
-   CPU time by 20 to 45 % against more cores.", "``test`` step alone 116 min
-   on 2 cores, run stopped at 140 min (``make ci``)"
-   "missed target", "``make ci`` on 8 cores misses its aim of 30
-   minutes.", "Not measured since the coverage runs were shortened.", "36 min
-   49 s on an earlier tree (``make ci``)"
+   and ``formal`` alone take about 117 CPU-minutes on 8 cores, and two cores
+   inflate CPU time by 20 to 45 % against more cores. The present tree, with
+   30 more top-level runs, was not run on 2 cores.", "``test`` step alone 116
+   min on 2 cores on an earlier tree, run stopped at 140 min (``make ci``)"
    "missed target", "``make synth-tnv_be`` misses by ideal-clock slack under
    the 55 % port budgets.", "The FLR path from ``be_req_ready`` to
    ``flr_done_valid`` is combinational, as the specification's FLR window

@@ -1203,6 +1203,10 @@ time of the same runs on one thread (``corrupt_sgl_ci`` on the enterprise
 build 315 s against 112 s, ``rw_prp_sizes`` 251 s against 177 s), because
 the threads of a run wait on each other while the machine is full.
 
+On 8 cores, ``.ci/run`` on a clean clone with an empty HOME took 28 min
+4 s wall on the present RTL: ``mutants`` 143 s, ``formal`` 1,192 s (1,477
+CPU s), ``test`` 1,338 s (303 runs, 5,529 CPU s) and ``coverage`` 1,654 s.
+
 The 2-core figures come from one run of ``.ci/run`` on a clean clone of
 the tree before the last tests joined, started as
 ``HOME=$(mktemp -d) taskset -c 0,1 /usr/bin/time -v .ci/run``, so the
