@@ -19,7 +19,7 @@ figure names the make target that measured it.
    "missed target", "``make ci`` on 2 cores misses its 100 minutes.", "``test``
    and ``formal`` alone take about 117 CPU-minutes on 8 cores, and two cores
    inflate CPU time by 20 to 45 % against more cores. The present tree, with
-   30 more top-level runs, was not run on 2 cores.", "``test`` step alone 116
+   30 more runs, was not run on 2 cores.", "``test`` step alone 116
    min on 2 cores on an earlier tree, run stopped at 140 min (``make ci``)"
    "missed target", "``make synth-tnv_be`` misses by ideal-clock slack under
    the 55 % port budgets.", "The FLR path from ``be_req_ready`` to
